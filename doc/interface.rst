@@ -1,0 +1,733 @@
+==========================================
+Moquegua-VOQ interface specification
+==========================================
+
+1 Overview
+==========
+
+Moquegua-VOQ is the fabric adapter core of a router line card. It is one
+input module IM(i) and one output module OM(i) of a C(8,8,8)
+memory-space-memory Clos fabric with eight cores (k = 8), eight host
+channels per core (n = 8) and eight fabric links per core (m = 8). Host
+packets enter on eight AXI4-Stream slaves, are cut into cells of 240 payload
+bytes, wait in 256 virtual output queues (VOQs) in a 2 MiB ingress buffer, and
+leave on the fabric links. Cells arriving on the links are put back in order,
+reassembled into packets in a 1 MiB egress buffer and sent on eight
+AXI4-Stream masters.
+
+This document specifies what is seen at the ports and registers of
+``mqv_core``. It gives every rule and number that a reference model and a
+testbench need. Section 12 lists the parts of the architecture that are not
+built yet and the rules they will follow.
+
+Dispatch is static in this release. Fabric link r of core i carries only cells
+for OM((i + r) mod 8), and RX link r of core j receives only from core
+(j - r) mod 8. The method is that of *Static dispatching with internal
+backpressure in MSM Clos-network switches* (Kleban and Weclewski), section 3.
+
+2 Clock, reset and slot timing
+==============================
+
+2.1 Clock and reset
+-------------------
+
+One clock, ``clk_i``, drives every port and all logic. It is specified at
+384 MHz. ``rst_ni`` is an active-low asynchronous reset for the whole core and
+is the only reset domain. It is released inside the core through a two-stage
+synchroniser.
+
+The following hold while ``rst_ni`` is low and for the first two rising edges
+of ``clk_i`` after it rises:
+
+* every host ``tready`` is low and every host ``tvalid`` out is low;
+* APB ``pready`` is low;
+* every ``lnk_tx_valid_o`` is low and ``lnk_tx_sleep_o`` is low;
+* ``irq_o`` is low.
+
+From the third rising edge after ``rst_ni`` rises the core accepts transfers.
+A master may present a transfer while the core is in reset. It completes in
+the first cycle in which the core raises ready, which for APB is the third
+cycle after release. Every counter, configuration register, queue and buffer
+returns to its reset value. Cells and packets held inside the core are lost
+without being counted.
+
+2.2 Slots
+---------
+
+A slot is four cycles (10.42 ns). Each core keeps a 16-bit slot number and a
+beat phase from 0 to 3. ``slot_sync_i`` is a one-cycle pulse, synchronous to
+``clk_i``, that marks phase 0 of a slot whose chassis number is a multiple of
+128. The chassis may pulse every 128 slots or less often, on any multiple of
+128.
+
+The first pulse after reset sets the phase to 0 and the slot number to 0. A
+later pulse that arrives when the core's phase is 0 and its slot number is a
+multiple of 128 changes nothing. A pulse at any other time sets the phase to 0
+and clears the low seven bits of the slot number. It is counted in
+``SYNC_ERR`` and sets interrupt status bit 0. Only the low seven bits of the
+slot number are common to the chassis.
+
+Until the first pulse after reset the core is unsynchronised. Its TX links
+send nothing and ``STATUS.synced`` reads 0. Host ingress accepts packets but
+no cell is sent until the core is synchronised.
+
+3 Ports
+=======
+
+The ports of ``mqv_core`` are listed in the table below. Arrays are packed,
+index 0 is channel or link 0, and the host and APB buses use the request and
+response struct types given as type parameters (defaults in ``mqv_pkg``).
+
+.. list-table:: Ports of mqv_core
+   :header-rows: 1
+   :widths: 22 8 14 56
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk_i``
+     - in
+     - 1
+     - core clock, 384 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``core_id_i``
+     - in
+     - 3
+     - strap, core number i in the chassis; static while out of reset
+   * - ``arbiter_en_i``
+     - in
+     - 1
+     - strap, this core hosts the central arbiter; read in ``STATUS`` only in
+       this release
+   * - ``slot_sync_i``
+     - in
+     - 1
+     - chassis slot-sync pulse (section 2.2)
+   * - ``axis_in_req_i``
+     - in
+     - 8 x ``axis_req_t``
+     - host ingress slaves: tvalid, tdata (512), tkeep (64), tlast, tid (3),
+       tdest (6), tuser (2)
+   * - ``axis_in_rsp_o``
+     - out
+     - 8 x ``axis_rsp_t``
+     - host ingress tready
+   * - ``axis_out_req_o``
+     - out
+     - 8 x ``axis_req_t``
+     - host egress masters
+   * - ``axis_out_rsp_i``
+     - in
+     - 8 x ``axis_rsp_t``
+     - host egress tready
+   * - ``lnk_tx_data_o``
+     - out
+     - 8 x 512
+     - TX beat data
+   * - ``lnk_tx_sof_o``
+     - out
+     - 8
+     - TX start of cell, with beat 0
+   * - ``lnk_tx_valid_o``
+     - out
+     - 8
+     - TX beat valid
+   * - ``lnk_tx_sleep_o``
+     - out
+     - 8
+     - TX link may power down; always 0 in this release
+   * - ``lnk_rx_data_i``
+     - in
+     - 8 x 512
+     - RX beat data
+   * - ``lnk_rx_sof_i``
+     - in
+     - 8
+     - RX start of cell
+   * - ``lnk_rx_valid_i``
+     - in
+     - 8
+     - RX beat valid
+   * - ``lnk_rx_up_i``
+     - in
+     - 8
+     - PHY reports the RX link up
+   * - ``apb_req_i``
+     - in
+     - ``apb_req_t``
+     - APB4 slave request: psel, penable, pwrite, paddr (12), pwdata (32),
+       pstrb (4), pprot (3)
+   * - ``apb_rsp_o``
+     - out
+     - ``apb_rsp_t``
+     - APB4 slave response: pready, prdata (32), pslverr
+   * - ``irq_o``
+     - out
+     - 1
+     - interrupt, level, active high
+
+4 Host ingress
+==============
+
+4.1 AXI4-Stream rules
+---------------------
+
+Each ingress channel c is an AXI4-Stream slave with 64-byte beats. Byte b of a
+beat is in ``tdata[8b+7:8b]``, and packet bytes fill beats in order. The first
+beat of a packet carries ``tdest = {OM, port}`` (OM in bits 5:3) and
+``tuser = class``. These fields are ignored on later beats, and ``tid`` is
+ignored. Every beat but the last must have all 64 ``tkeep`` bits set. The last
+beat (``tlast``) must have ``tkeep`` contiguous from bit 0 with at least one
+bit set. Packets are 1 to 9600 bytes long. A channel accepts one beat per
+cycle when ``tready`` is high. Class 0 is the highest priority.
+
+4.2 Admission and drops
+-----------------------
+
+Admission is decided once per packet, on its first beat. The packet is
+admitted when both of the following hold for its VOQ v = {OM, port, class}:
+
+* the cells of VOQ v, counting cells stored and cells already written for
+  packets still arriving on any channel, are fewer than ``VOQ_THRESH[class]``;
+* all cells in the ingress buffer, counted the same way, are fewer than
+  ``SHARED_THRESH[class]``.
+
+The counts may be up to four cycles old when they are compared. Software must
+keep every ``SHARED_THRESH`` at or below 7872 (8192 less one 40-cell packet per
+channel), so an admitted packet always finds space.
+
+A packet is dropped whole, with the beats up to and including its ``tlast``
+accepted and discarded, in the cases in the table below. ``tready`` does not
+fall because of a drop.
+
+.. list-table:: Ingress drops
+   :header-rows: 1
+
+   * - Case
+     - Detected
+     - Counter (per channel)
+   * - not admitted
+     - first beat
+     - ``ING_DROP_ADMIT``
+   * - ``tkeep`` not all ones on a beat without ``tlast``, or not contiguous
+       from bit 0, or zero, on the ``tlast`` beat
+     - the offending beat
+     - ``ING_DROP_TKEEP``
+   * - more than 9600 bytes
+     - the beat that passes 9600
+     - ``ING_DROP_OVERSIZE``
+
+Every packet that is admitted and completes without a drop is counted in
+``ING_PKT_IN`` and is delivered or counted by the egress side of its
+destination (section 8). A packet is cut into cells of 240 bytes. Cell c of a
+packet holds packet bytes 240c to 240c + 239, and the last cell holds the
+rest. The packet's cells enter its VOQ together, after its last beat.
+
+5 Cells and fabric links
+========================
+
+5.1 Cell format
+---------------
+
+A cell is 256 bytes sent as four 512-bit beats in four consecutive cycles.
+Beat b carries cell bytes 64b to 64b + 63, byte 0 in bits 7:0. Bytes 0 to 11
+are the header, bytes 12 to 251 the payload (payload byte p is cell byte
+12 + p, and bytes past the cell's length are zero) and bytes 252 to 255 the
+CRC-32. The CRC is the value that Python's ``zlib.crc32`` returns over bytes 0
+to 251, stored least significant byte first in byte 252.
+
+The header is 96 bits, bit 0 being bit 0 of byte 0. Its fields are given in
+the table below.
+
+.. list-table:: Cell header
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - type
+     - 1:0
+     - 0 IDLE, 1 DATA, 2 SLEEP, 3 RESTART
+   * - src
+     - 4:2
+     - sending core
+   * - dst
+     - 7:5
+     - destination core (OM)
+   * - port
+     - 10:8
+     - destination host channel
+   * - class
+     - 12:11
+     - traffic class
+   * - pair_seq
+     - 21:13
+     - sequence number of the (src, dst) pair, mod 512
+   * - flow_seq
+     - 27:22
+     - cell count of the VOQ, mod 64
+   * - sop
+     - 28
+     - first cell of a packet
+   * - eop
+     - 29
+     - last cell of a packet
+   * - length
+     - 37:30
+     - payload bytes in this cell, 1 to 240
+   * - row
+     - 45:38
+     - overload row; 0 in this release
+   * - request
+     - 58:46
+     - valid (46), VOQ {port, class} (51:47), count (58:52); 0 in this release
+   * - grant
+     - 71:59
+     - valid (59), flow {port, class} (64:60), count (71:65); 0 in this
+       release
+   * - decision
+     - 95:72
+     - arbiter flag (72), target slot (79:73), four entries {discharge,
+       shift} of four bits at 80 + 4e for target - 3 + e; 0 in this release
+
+A DATA cell carries a packet segment. An IDLE cell has src set, dst set to the
+link's static destination, every other field 0 and a zero payload. SLEEP and
+RESTART cells are not sent in this release, and a receiver drops them after
+its CRC and dst checks.
+
+pair_seq starts at 0 after reset for every destination and increases by one
+for each DATA cell sent to that destination. flow_seq starts at 0 after reset
+for every VOQ and increases by one for each DATA cell of that VOQ.
+
+5.2 TX timing
+-------------
+
+Each TX link sends exactly one cell per slot once the core is synchronised and
+the link is enabled in ``TX_ENABLE``. Beat b of the cell is driven in phase b
+of the slot, with ``lnk_tx_valid_o`` high for the four beats and
+``lnk_tx_sof_o`` high with beat 0. A link with no DATA cell due sends an IDLE
+cell. A link disabled in ``TX_ENABLE``, or a core not yet synchronised, drives
+``lnk_tx_valid_o`` low for the whole slot.
+
+5.3 RX rules
+------------
+
+A cell arrives as four beats in consecutive cycles with ``lnk_rx_valid_i``
+high, the first with ``lnk_rx_sof_i``, at any phase. A beat with
+``lnk_rx_sof_i`` while a cell is incomplete, or a cycle without
+``lnk_rx_valid_i`` inside a cell, discards the incomplete cell and counts one
+CRC error. A valid beat outside a cell without sof is ignored.
+
+Each complete cell is checked in this order:
+
+1. CRC. A bad CRC drops the cell and counts ``LNK_CRC_ERR``.
+2. dst. A cell whose dst is not ``core_id_i`` is dropped and counted in
+   ``LNK_MISROUTE``.
+3. type. IDLE cells are counted in ``LNK_IDLE_RX`` and dropped. SLEEP and
+   RESTART cells are dropped. DATA cells are counted in ``LNK_CELLS_RX``.
+
+A link is down while ``lnk_rx_up_i`` is low, and from the ``DOWN_CRC``-th
+consecutive CRC error on. It is up again after ``UP_GOOD`` consecutive cells
+with a good CRC while ``lnk_rx_up_i`` is high. Each transition from up to down
+is counted in ``LNK_DOWN`` and sets interrupt status bit 1. Cells received
+while the link is down are checked and counted toward ``UP_GOOD`` but are not
+forwarded. Every link is up after reset.
+
+5.4 Fabric-element contract
+---------------------------
+
+The fabric elements FE(0) to FE(7) are outside this IP. TX link r of core i
+enters FE(r) at input i, and output j of FE(r) drives RX link r of core j. The
+testbench's fabric-element model follows these rules:
+
+* In every slot FE(r) connects input i to output (i + r) mod 8.
+* The first hop has one fixed latency for every link, a whole number of slots,
+  so an element switches whole cells.
+* The second hop adds a latency per output link, in cycles, with a skew of up
+  to 32 slots between links.
+* The maximum one-way latency from a TX beat to the matching RX beat is 40
+  slots.
+* A cell is delivered as four beats in consecutive cycles, or not at all.
+
+6 Dispatch and first-stage timing
+=================================
+
+This section fixes the ingress pipeline exactly, so the reference model can
+predict the slot in which every cell leaves.
+
+6.1 Definitions
+---------------
+
+The arrival slot t of a packet is the slot in which its last beat is accepted.
+Its departure slot for a cell is the slot in which the cell's beat 0 is driven
+on a TX link. The first-stage delay of a cell is its departure slot less its
+packet's arrival slot.
+
+Group g is the set of the 32 VOQs of OM g. In this release group g sends only
+on its static link (g - i) mod 8.
+
+6.2 Visibility and picks
+------------------------
+
+The cells of a packet with arrival slot t join their VOQ at the start of slot
+t + 3, after the cells of packets that joined earlier. Packets of different
+channels with the same arrival slot and the same VOQ join in an order the core
+chooses. A VOQ is eligible in slot p when it holds a cell that has joined and
+has not been picked.
+
+In each slot p every group with an eligible VOQ picks exactly one cell, the
+oldest cell of one VOQ, by the rules below. That cell departs in slot p + 4.
+The first-stage delay of a lone cell in an idle core is therefore 7 slots,
+and the cells of a multi-cell packet leave in consecutive slots when nothing
+else competes.
+
+Class selection is strict priority. The group picks from the lowest class
+number that has an eligible VOQ in the group.
+
+Port selection within class c of group g is deficit round robin on the link
+slot. Every cell costs 240 bytes whatever its length, because it occupies a
+whole slot. The state is a pointer P and a signed deficit D[q] for each port q,
+all 0 after reset. A pick in class c runs these steps:
+
+1. If port P is eligible in class c and D[P] > 0, port q = P is chosen.
+2. Otherwise q is the first eligible port in the order P + 1, P + 2, ..., P + 8
+   (mod 8), D[q] is increased by ``DRR_QUANTUM[q]`` and P becomes q.
+3. The oldest cell of VOQ (g, q, c) is picked and D[q] is decreased by 240.
+4. If that VOQ is no longer eligible, D[q] becomes 0.
+
+Each class has its own P and D. A deficit never exceeds 16383 or falls below
+-16384.
+
+6.3 Departures
+--------------
+
+A TX link sends its cells in pick order. A picked cell is guaranteed to depart
+in slot p + 4. Every figure of the reference model rests on that latency. The
+core checks it with an assertion, and a cell that misses its slot (which the
+design prevents) goes in the next free slot.
+
+7 Egress path
+=============
+
+7.1 Resequencer
+---------------
+
+Every DATA cell forwarded by an RX link goes to the resequencer of its source
+core. The resequencer of source s holds a window of 256 cells. Its head H is
+the next pair_seq it expects, 0 after reset. For a cell with pair_seq q the
+offset is (q - H) mod 512, and the cell is treated as the table below shows.
+
+.. list-table:: Resequencer check
+   :header-rows: 1
+
+   * - Offset
+     - Outcome
+     - Counter (per source)
+   * - 0 to 255, entry free
+     - accepted into the window
+     - none
+   * - 0 to 255, entry taken
+     - dropped as a duplicate
+     - ``RSQ_DUP``
+   * - 256 to 383
+     - dropped, out of window
+     - ``RSQ_OUT_OF_WINDOW``
+   * - 384 to 511
+     - dropped as late (behind the head)
+     - ``RSQ_LATE``
+
+An accepted cell is given an egress buffer cell and written. When no egress
+cell is free it is kept in the window as a lost entry without data, counted
+in ``RSQ_NO_BUFFER``.
+
+Entries are released in pair_seq order from the head, up to eight per slot
+for the whole core. A lost entry is released as a loss notice to reassembly.
+
+When the head entry is missing and any later entry of the window is present,
+a loss timer runs. After ``LOSS_TIMEOUT`` slots every missing entry before the
+first present one is skipped and counted in ``RSQ_LOST``, which sets
+interrupt status bit 3. The timer restarts from zero whenever the head
+advances. ``LOSS_TIMEOUT`` must exceed the discharge staging time plus the
+32-slot skew plus the RX pipeline, and its reset value of 48 slots does. The
+resequencer also keeps a 12-bit count of the cells it has skipped for each
+source, wrapping.
+
+Two cells of one source that take different links can arrive up to the skew
+apart, and cells of one source may arrive on eight links in one slot. The
+resequencer accepts eight cells per slot, all from one source, indefinitely.
+
+7.2 Reassembly
+--------------
+
+Reassembly keeps one open packet per flow (source, port, class). A released
+cell joins the open packet of its flow when its flow_seq is one more than
+that of the flow's previous cell. The first cell of a flow after reset is
+taken whatever its flow_seq. The cases below drop cells.
+
+.. list-table:: Reassembly drops
+   :header-rows: 1
+
+   * - Case
+     - Action
+     - Counter (per egress port)
+   * - flow_seq not the expected value, or a loss notice for the flow
+     - open packet dropped; cells dropped up to the next sop, which starts a
+       new packet
+     - ``EBM_DROP_GAP``, once per packet dropped
+   * - 64 or more cells of the source skipped since the flow's previous cell
+     - handled as a flow_seq gap
+     - ``EBM_DROP_GAP``
+   * - a non-sop cell with no open packet
+     - cells dropped up to the next sop
+     - ``EBM_DROP_GAP``, once for the run
+   * - no cell for an open packet during ``REASM_TIMEOUT`` slots
+     - open packet dropped
+     - ``EBM_DROP_TIMEOUT``
+
+The skip rule catches a loss of a multiple of 64 cells of one flow, which the
+6-bit flow_seq cannot see.
+
+7.3 Host egress
+---------------
+
+A packet whose eop cell has joined is complete and waits in the queue of its
+port and class. Each port sends whole packets, taking the next from the lowest
+class number with a complete packet. Packets of one flow leave in the order
+of their cells. Each master sends the packet bytes packed from byte 0 of the
+first beat, ``tkeep`` all ones but on the last beat, ``tlast`` on the last
+beat, ``tid`` = source core, ``tuser`` = class and ``tdest`` =
+{``core_id_i``, port}. It sends at most one beat per cycle and holds the beat
+while ``tready`` is low. Each packet sent is counted in ``EBM_PKT_OUT``.
+
+8 Delivery identity
+===================
+
+In a run without faults every packet counted in ``ING_PKT_IN`` at core i for
+OM j is delivered exactly once on port ``port`` of core j, with its bytes
+unchanged, ``tid`` = i and ``tuser`` = its class. Packets that entered on one
+ingress channel for one VOQ leave in the order they entered. Packets of
+different ingress channels for one VOQ have no order between them.
+
+Where faults occur, every packet that is not delivered is accounted for by a
+packet drop counter (``EBM_DROP_GAP``, ``EBM_DROP_TIMEOUT``) or had every one
+of its cells counted lost (``RSQ_LOST``, ``RSQ_NO_BUFFER``, ``LNK_CRC_ERR`` at
+the receiver). No packet is delivered twice or with corrupted bytes.
+
+9 Registers
+===========
+
+9.1 Access
+----------
+
+The APB4 slave is 32 bits wide with 12-bit byte addresses. Accesses complete
+with ``pready`` high in the access phase, with no wait states once out of
+reset. ``pstrb`` must be all ones on writes. ``pslverr`` is raised for an
+address outside the map below. Writes to read-only registers are ignored.
+
+Configuration registers are shadowed. A write changes the shadow copy, and a
+read returns it. ``COMMIT`` copies every shadow to the active configuration at
+a slot boundary, so all cores of a chassis can switch together.
+
+9.2 Map
+-------
+
+The registers are listed in the table below. Counters are 48 bits at two
+addresses, LO (bits 31:0) and HI (bits 47:32 in bits 15:0). A read of LO
+captures HI, and the next read of HI returns the captured value. Counters are
+cleared only by reset and wrap at 2^48.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 12 20 8 60
+
+   * - Offset
+     - Name
+     - Access
+     - Function
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4D515601
+   * - 0x004
+     - ``STATUS``
+     - RO
+     - bit 0 synced, bit 1 ``arbiter_en_i``, bits 6:4 ``core_id_i``, bit 8
+       commit pending
+   * - 0x008
+     - ``COMMIT``
+     - RW
+     - write: bits 15:0 slot number, bit 16 at-slot mode. With bit 16 set the
+       shadows are applied at phase 0 of the slot with that number, otherwise
+       at the next phase 0. Read: last value written, bit 31 pending
+   * - 0x00C
+     - ``IRQ_STATUS``
+     - W1C
+     - sticky: 0 sync error, 1 RX link down, 2 CRC error, 3 cell lost, 4
+       reassembly drop, 5 ingress drop, 6 commit applied
+   * - 0x010
+     - ``IRQ_ENABLE``
+     - RW
+     - enables for ``IRQ_STATUS``; ``irq_o`` is the OR of enabled set bits
+   * - 0x014
+     - ``CLK_HOLD``
+     - RW
+     - bits 7:0 hold the clock gates of the TX links open; kept for the
+       power work, no effect in this release
+   * - 0x040 + 4c
+     - ``VOQ_THRESH[c]``
+     - RW, shadow
+     - bits 13:0, VOQ admission threshold of class c in cells, reset 1024
+   * - 0x050 + 4c
+     - ``SHARED_THRESH[c]``
+     - RW, shadow
+     - bits 13:0, buffer admission threshold of class c in cells, reset
+       7872, 7488, 6912, 6144 for classes 0 to 3
+   * - 0x060 + 4p
+     - ``DRR_QUANTUM[p]``
+     - RW, shadow
+     - bits 13:0, DRR quantum of port p in bytes, reset 240
+   * - 0x080
+     - ``LOSS_TIMEOUT``
+     - RW, shadow
+     - bits 9:0, slots, reset 48
+   * - 0x084
+     - ``REASM_TIMEOUT``
+     - RW, shadow
+     - bits 11:0, slots, reset 1024
+   * - 0x088
+     - ``LINK_ERR``
+     - RW, shadow
+     - bits 3:0 ``DOWN_CRC``, reset 4; bits 11:8 ``UP_GOOD``, reset 4
+   * - 0x08C
+     - ``TX_ENABLE``
+     - RW, shadow
+     - bits 7:0, one per TX link, reset 0xFF
+   * - 0x100
+     - ``SYNC_ERR``
+     - RO
+     - off-schedule sync pulses
+   * - 0x200 + 0x20c
+     - ``ING_PKT_IN``, ``ING_DROP_ADMIT``, ``ING_DROP_TKEEP``,
+       ``ING_DROP_OVERSIZE``
+     - RO
+     - channel c, at +0x00, +0x08, +0x10, +0x18
+   * - 0x400 + 0x40l
+     - ``LNK_CELLS_TX``, ``LNK_IDLE_TX``, ``LNK_CELLS_RX``, ``LNK_IDLE_RX``,
+       ``LNK_CRC_ERR``, ``LNK_MISROUTE``, ``LNK_DOWN``, ``LNK_STAGE_DROP``
+     - RO
+     - link l, at +0x00, +0x08, ..., +0x38
+   * - 0x600 + 0x40s
+     - ``RSQ_LOST``, ``RSQ_LATE``, ``RSQ_DUP``, ``RSQ_OUT_OF_WINDOW``,
+       ``RSQ_NO_BUFFER``
+     - RO
+     - source s, at +0x00, +0x08, ..., +0x20
+   * - 0x800 + 0x20p
+     - ``EBM_PKT_OUT``, ``EBM_DROP_GAP``, ``EBM_DROP_TIMEOUT``
+     - RO
+     - egress port p, at +0x00, +0x08, +0x10
+
+Interrupt status bits 2, 4 and 5 are set by any CRC error, reassembly drop
+and ingress drop. Bit 6 is set when a commit is applied.
+
+9.3 Order of concurrent requests
+--------------------------------
+
+A write to ``COMMIT`` while a commit is pending replaces it. A register write
+in the cycle that a commit is applied reaches the shadow only, and is applied
+by the next commit. An APB read of a counter in the cycle it increments
+returns the old or the new value, and the next read returns the new one.
+
+10 Errors and counters
+======================
+
+Every error case of this release, its action and its counter are listed in
+the table below.
+
+.. list-table:: Errors
+   :header-rows: 1
+
+   * - Event
+     - Action
+     - Counter
+   * - packet not admitted, tkeep violation, oversize
+     - packet dropped at ingress
+     - ``ING_DROP_*`` of the channel
+   * - RX CRC error or framing error
+     - cell and header dropped
+     - ``LNK_CRC_ERR`` of the link
+   * - dst not this core
+     - cell dropped
+     - ``LNK_MISROUTE`` of the link
+   * - late, duplicate, out of window
+     - cell dropped before any buffer write
+     - ``RSQ_*`` of the source
+   * - no free egress cell
+     - entry kept as lost
+     - ``RSQ_NO_BUFFER`` of the source
+   * - loss timeout
+     - missing entries skipped
+     - ``RSQ_LOST`` of the source
+   * - flow_seq gap, skip of 64 or more, reassembly timeout
+     - packet dropped
+     - ``EBM_DROP_GAP``, ``EBM_DROP_TIMEOUT`` of the port
+   * - slot-sync pulse off schedule
+     - realign
+     - ``SYNC_ERR``
+
+11 Shared resources
+===================
+
+The outcome where two requests meet on one resource is given in the table
+below.
+
+.. list-table:: Requests meeting on one resource
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - two channels complete packets for one VOQ in one cycle
+     - both join; their order is free
+   * - a pick and a packet join on one VOQ in one slot
+     - the pick sees only cells that joined before the slot (section 6.2)
+   * - reads and writes on one ingress bank in one cycle
+     - the read goes first; writes are steered to other banks and wait,
+       lowering ``tready``, only when no bank can take them
+   * - two cells of one source with one pair_seq
+     - the first accepted, the second dropped as a duplicate
+   * - a cell and the loss timeout on the same head entry in one cycle
+     - the skip wins and the cell is counted late
+   * - a counter increment and an APB read
+     - section 9.3
+
+12 Parts not built yet
+======================
+
+Credit accounting, the load monitor, the central arbiter and discharge slots,
+the egress credit scheduler, link sleep, RESTART and bank sleep are not built
+in this release. The header fields that they use are sent as zero. Until the
+egress credit scheduler reserves space, a cell that finds no free egress cell
+is lost (section 7.1).
+
+They will follow the rules below, each settled from a review of the plan.
+
+* A grant that has waited ``CTRL_WAIT`` slots wakes its return link, and a
+  repeated request from a blocked VOQ makes the OM send its current grant
+  again, so one-way traffic at low load cannot stall on a sleeping link.
+* When an RX link comes back up, both ends of its static pair run the
+  per-peer RESTART procedure. Reservations for the lost cells are released
+  and counted, balances are voided and pair_seq restarts, so an outage longer
+  than the window cannot leak egress space.
+* One maximum-size packet of egress space per port is withheld from ordinary
+  grants and lent to one open packet at a time when free space runs out, so
+  partial packets cannot fill the egress buffer.
+* The reserved plus stored cells of each port are limited, and every port is
+  guaranteed a share of the egress buffer that other ports cannot reserve, so
+  a stalled host port cannot block the others.
+* Egress pacing counts bytes. A grant is charged a full payload and the
+  unused bytes are refunded when the cell arrives, and a port may issue two
+  grants per slot, so short packets can reach line rate.

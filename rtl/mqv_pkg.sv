@@ -1,0 +1,311 @@
+// ============================================================================
+// mqv_pkg.sv : shared types, configuration and cell format
+// ============================================================================
+
+package mqv_pkg;
+
+  // ==========================================================================
+  // Build-time configuration
+  // ==========================================================================
+
+  // Core, port and link counts are fixed at 8 in this release because the
+  // header fields are sized for them. Buffer, bank and window sizes scale.
+  typedef struct packed {
+    int unsigned NumCores;
+    int unsigned NumPorts;
+    int unsigned NumLinks;
+    int unsigned NumClasses;
+    int unsigned IbufCells;
+    int unsigned IbufBanks;
+    int unsigned EbufCells;
+    int unsigned EbufBanks;
+    int unsigned WindowCells;
+    int unsigned MaxPktCells;
+    int unsigned TxStaticDepth;
+    int unsigned TxDischargeDepth;
+    int unsigned EligLagSlots;
+    int unsigned PickLeadSlots;
+    int unsigned SPrepSlots;
+  } mqv_cfg_t;
+
+  localparam mqv_cfg_t MqvDefaultCfg = '{
+      NumCores:         8,
+      NumPorts:         8,
+      NumLinks:         8,
+      NumClasses:       4,
+      IbufCells:        8192,
+      IbufBanks:        8,
+      EbufCells:        4096,
+      EbufBanks:        8,
+      WindowCells:      256,
+      MaxPktCells:      40,
+      TxStaticDepth:    4,
+      TxDischargeDepth: 4,
+      EligLagSlots:     3,
+      PickLeadSlots:    4,
+      SPrepSlots:       6
+  };
+
+  // ==========================================================================
+  // Fixed format constants
+  // ==========================================================================
+
+  localparam int unsigned BeatBits      = 512;
+  localparam int unsigned BeatBytes     = 64;
+  localparam int unsigned SlotBeats     = 4;
+  localparam int unsigned CellBytes     = 256;
+  localparam int unsigned HdrBytes      = 12;
+  localparam int unsigned PayloadBytes  = 240;
+  localparam int unsigned PayloadBits   = PayloadBytes * 8;
+  localparam int unsigned CellBits      = CellBytes * 8;
+  localparam int unsigned CrcByteOffset = 252;
+  localparam int unsigned MaxPktBytes   = 9600;
+  localparam int unsigned SlotBits      = 16;
+  localparam int unsigned TargetBits    = 7;
+  localparam int unsigned PairSeqBits   = 9;
+  localparam int unsigned FlowSeqBits   = 6;
+  localparam int unsigned SkipBits      = 12;
+  localparam int unsigned NumVoqs       = 256;
+  localparam int unsigned CtrBits       = 48;
+
+  // ==========================================================================
+  // Identifiers
+  // ==========================================================================
+
+  typedef logic [2:0] core_id_t;
+  typedef logic [2:0] port_id_t;
+  typedef logic [2:0] link_id_t;
+  typedef logic [1:0] cls_t;
+  typedef logic [SlotBits-1:0] slot_t;
+  typedef logic [TargetBits-1:0] target_t;
+  typedef logic [PairSeqBits-1:0] pair_seq_t;
+  typedef logic [FlowSeqBits-1:0] flow_seq_t;
+  typedef logic [7:0] cell_len_t;
+  typedef logic [PayloadBits-1:0] payload_t;
+  typedef logic [BeatBits-1:0] beat_t;
+
+  // VOQ index {om, port, class}; flat index is om*32 + port*4 + class
+  typedef struct packed {
+    core_id_t om;
+    port_id_t port;
+    cls_t     cls;
+  } mqv_voq_t;
+
+  // Egress flow {source, port, class}
+  typedef struct packed {
+    core_id_t src;
+    port_id_t port;
+    cls_t     cls;
+  } mqv_flow_t;
+
+  // ==========================================================================
+  // Cell header, 96 bits in bytes 0 to 11 (byte 0 in bits 7:0)
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    CellIdle    = 2'd0,
+    CellData    = 2'd1,
+    CellSleep   = 2'd2,
+    CellRestart = 2'd3
+  } mqv_cell_type_e;
+
+  typedef struct packed {
+    logic           discharge;
+    logic [2:0]     shift;
+  } mqv_dec_entry_t;
+
+  // Field order runs from bit 95 down to bit 0
+  typedef struct packed {
+    mqv_dec_entry_t [3:0] dec_entry;     // 95:80, entry e is target - 3 + e
+    target_t              dec_target;    // 79:73
+    logic                 dec_arbiter;   // 72
+    logic [6:0]           gnt_count;     // 71:65
+    logic [4:0]           gnt_flow;      // 64:60, {port, class}
+    logic                 gnt_valid;     // 59
+    logic [6:0]           req_count;     // 58:52
+    logic [4:0]           req_voq;       // 51:47, {port, class}
+    logic                 req_valid;     // 46
+    logic [7:0]           row;           // 45:38
+    cell_len_t            len;           // 37:30
+    logic                 eop;           // 29
+    logic                 sop;           // 28
+    flow_seq_t            flow_seq;      // 27:22
+    pair_seq_t            pair_seq;      // 21:13
+    cls_t                 cls;           // 12:11
+    port_id_t             port;          // 10:8
+    core_id_t             dst;           // 7:5
+    core_id_t             src;           // 4:2
+    mqv_cell_type_e       ctype;         // 1:0
+  } mqv_hdr_t;
+
+  // ==========================================================================
+  // Host AXI4-Stream and APB4 defaults for the type parameters
+  // ==========================================================================
+
+  typedef struct packed {
+    logic        tvalid;
+    logic [511:0] tdata;
+    logic [63:0] tkeep;
+    logic        tlast;
+    logic [2:0]  tid;
+    logic [5:0]  tdest;
+    logic [1:0]  tuser;
+  } mqv_axis_req_t;
+
+  typedef struct packed {
+    logic tready;
+  } mqv_axis_rsp_t;
+
+  typedef struct packed {
+    logic        psel;
+    logic        penable;
+    logic        pwrite;
+    logic [11:0] paddr;
+    logic [31:0] pwdata;
+    logic [3:0]  pstrb;
+    logic [2:0]  pprot;
+  } mqv_apb_req_t;
+
+  typedef struct packed {
+    logic        pready;
+    logic [31:0] prdata;
+    logic        pslverr;
+  } mqv_apb_rsp_t;
+
+  // ==========================================================================
+  // Ingress path transfers
+  // ==========================================================================
+
+  // Host ingress to IBM, one cell of the current packet on a channel
+  typedef struct packed {
+    payload_t  data;
+    cell_len_t len;
+    logic      sop;
+    logic      eop;
+  } mqv_icell_t;
+
+  // Host ingress to IBM, packet end on a channel after its last cell
+  typedef struct packed {
+    logic      commit;
+    mqv_voq_t  voq;
+    target_t   slot;
+  } mqv_pkt_end_t;
+
+  // IBM enqueue event, a whole packet appended to a VOQ
+  typedef struct packed {
+    mqv_voq_t   voq;
+    port_id_t   chan;
+    logic [5:0] cells;
+    target_t    slot;
+  } mqv_enq_ev_t;
+
+  // Dispatcher to IBM, one dequeue from a group
+  typedef struct packed {
+    mqv_voq_t voq;
+    link_id_t link;
+    logic     discharge;
+  } mqv_deq_req_t;
+
+  // IBM to link TX, one cell entering a TX queue
+  typedef struct packed {
+    payload_t  data;
+    mqv_voq_t  voq;
+    cell_len_t len;
+    logic      sop;
+    logic      eop;
+    logic      discharge;
+  } mqv_tx_cell_t;
+
+  // ==========================================================================
+  // Egress path transfers
+  // ==========================================================================
+
+  // Link RX to resequencer, one good cell for this core
+  typedef struct packed {
+    mqv_hdr_t hdr;
+    payload_t data;
+  } mqv_rx_cell_t;
+
+  // Resequencer to egress buffer, one cell released in pair order
+  typedef struct packed {
+    mqv_flow_t              flow;
+    flow_seq_t              flow_seq;
+    logic                   sop;
+    logic                   eop;
+    cell_len_t              len;
+    logic [11:0]            addr;
+    logic [SkipBits-1:0]    skip_total;
+    logic                   lost;
+  } mqv_rel_cell_t;
+
+  // ==========================================================================
+  // Run-time configuration, active copy from the register block
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [3:0][13:0] voq_thresh;
+    logic [3:0][13:0] shared_thresh;
+    logic [7:0][13:0] drr_quantum;
+    logic [9:0]       loss_timeout;
+    logic [11:0]      reasm_timeout;
+    logic [3:0]       down_crc;
+    logic [3:0]       up_good;
+    logic [7:0]       tx_enable;
+  } mqv_rt_cfg_t;
+
+  localparam mqv_rt_cfg_t MqvRtCfgReset = '{
+      voq_thresh:    {4{14'd1024}},
+      shared_thresh: {14'd6144, 14'd6912, 14'd7488, 14'd7872},
+      drr_quantum:   {8{14'd240}},
+      loss_timeout:  10'd48,
+      reasm_timeout: 12'd1024,
+      down_crc:      4'd4,
+      up_good:       4'd4,
+      tx_enable:     8'hff
+  };
+
+  // ==========================================================================
+  // Counter events, one pulse per event per cycle
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [7:0] pkt_in;
+    logic [7:0] drop_admit;
+    logic [7:0] drop_tkeep;
+    logic [7:0] drop_oversize;
+  } mqv_ing_ev_t;
+
+  typedef struct packed {
+    logic [7:0] cells_tx;
+    logic [7:0] idle_tx;
+    logic [7:0] cells_rx;
+    logic [7:0] idle_rx;
+    logic [7:0] crc_err;
+    logic [7:0] misroute;
+    logic [7:0] down;
+    logic [7:0] stage_drop;
+  } mqv_link_ev_t;
+
+  typedef struct packed {
+    logic [7:0] lost;
+    logic [7:0] late;
+    logic [7:0] dup;
+    logic [7:0] out_of_window;
+    logic [7:0] no_buffer;
+  } mqv_reseq_ev_t;
+
+  typedef struct packed {
+    logic [7:0] pkt_out;
+    logic [7:0] drop_gap;
+    logic [7:0] drop_timeout;
+  } mqv_ebm_ev_t;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function automatic logic [7:0] voq_index(mqv_voq_t voq);
+    return {voq.om, voq.port, voq.cls};
+  endfunction
+
+endpackage
