@@ -1,0 +1,70 @@
+# ============================================================================
+# Makefile : lint, elaboration, tests, model and flow targets
+# ============================================================================
+
+SHELL     := /bin/bash
+BUILD     ?= build
+VERILATOR ?= verilator
+JOBS      ?= $(shell nproc)
+export TMPDIR ?= /tmp
+
+RTL_F     := rtl/mqv_core.f
+TOP       := mqv_core
+UNITS     := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
+SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
+             -Wno-fatal -Wno-lint -Wno-style -Irtl -j $(JOBS)
+
+.PHONY: all lint elab test unit chassis model sweep mutants synth pnr clean
+
+all: lint elab test
+
+# ============================================================================
+# Lint and elaboration
+# ============================================================================
+
+lint:
+	$(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f $(RTL_F) --top-module $(TOP)
+	slang --top $(TOP) -Weverything -Wno-unused-but-set-variable $$(grep -v '^#' $(RTL_F))
+	@echo "lint: clean"
+
+elab:
+	@mkdir -p $(BUILD)
+	yosys -q -l $(BUILD)/elab.log -s syn/elab.ys
+	@echo "elab: clean"
+
+# ============================================================================
+# Simulation
+# ============================================================================
+
+$(BUILD)/unit/%/sim: dv/unit/%/files.f dv/unit/%/tb_mqv_%.sv $(wildcard rtl/*.sv) $(wildcard dv/unit/%/*)
+	$(VERILATOR) $(SIM_FLAGS) --top-module tb_mqv_$* -f dv/unit/$*/files.f \
+	  dv/unit/$*/tb_mqv_$*.sv --Mdir $(BUILD)/unit/$* -o sim >$(BUILD)/unit_$*.build.log 2>&1 \
+	  || { tail -n 30 $(BUILD)/unit_$*.build.log; exit 1; }
+
+$(BUILD)/chassis/sim: $(wildcard rtl/*.sv rtl/*.f dv/tb/* dv/model/*)
+	@mkdir -p $(BUILD)
+	$(VERILATOR) $(SIM_FLAGS) --top-module tb_mqv_chassis -f $(RTL_F) -f dv/tb/tb.f \
+	  --Mdir $(BUILD)/chassis -o sim >$(BUILD)/chassis.build.log 2>&1 \
+	  || { tail -n 30 $(BUILD)/chassis.build.log; exit 1; }
+
+unit: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/sim)
+
+chassis: $(BUILD)/chassis/sim
+
+test: unit chassis
+	dv/scripts/run_tests.sh $(BUILD)
+
+# ============================================================================
+# Outside CI
+# ============================================================================
+
+model:
+	dv/murphi/run.sh $(BUILD)/murphi
+
+sweep:
+	$(VERILATOR) $(SIM_FLAGS) --top-module mqv_model_sweep -f dv/model/sweep.f \
+	  --Mdir $(BUILD)/sweep -o sweep >$(BUILD)/sweep.build.log 2>&1 || { tail -n 30 $(BUILD)/sweep.build.log; exit 1; }
+	$(BUILD)/sweep/sweep
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,298 @@
+// ============================================================================
+// mqv_core.sv : fabric adapter core top level
+// ============================================================================
+
+module mqv_core
+  import mqv_pkg::*;
+#(
+    parameter mqv_cfg_t Cfg        = MqvDefaultCfg,
+    parameter type      axis_req_t = mqv_axis_req_t,
+    parameter type      axis_rsp_t = mqv_axis_rsp_t,
+    parameter type      apb_req_t  = mqv_apb_req_t,
+    parameter type      apb_rsp_t  = mqv_apb_rsp_t
+) (
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  core_id_t                             core_id_i,
+    input  logic                                 arbiter_en_i,
+    input  logic                                 slot_sync_i,
+    // Host channels
+    input  axis_req_t [Cfg.NumPorts-1:0]         axis_in_req_i,
+    output axis_rsp_t [Cfg.NumPorts-1:0]         axis_in_rsp_o,
+    output axis_req_t [Cfg.NumPorts-1:0]         axis_out_req_o,
+    input  axis_rsp_t [Cfg.NumPorts-1:0]         axis_out_rsp_i,
+    // Fabric links
+    output logic      [Cfg.NumLinks-1:0][511:0]  lnk_tx_data_o,
+    output logic      [Cfg.NumLinks-1:0]         lnk_tx_sof_o,
+    output logic      [Cfg.NumLinks-1:0]         lnk_tx_valid_o,
+    output logic      [Cfg.NumLinks-1:0]         lnk_tx_sleep_o,
+    input  logic      [Cfg.NumLinks-1:0][511:0]  lnk_rx_data_i,
+    input  logic      [Cfg.NumLinks-1:0]         lnk_rx_sof_i,
+    input  logic      [Cfg.NumLinks-1:0]         lnk_rx_valid_i,
+    input  logic      [Cfg.NumLinks-1:0]         lnk_rx_up_i,
+    // Registers
+    input  apb_req_t                             apb_req_i,
+    output apb_rsp_t                             apb_rsp_o,
+    output logic                                 irq_o
+);
+
+  localparam int unsigned NumPorts = Cfg.NumPorts;
+  localparam int unsigned NumLinks = Cfg.NumLinks;
+  localparam int unsigned NumCores = Cfg.NumCores;
+
+  // ==========================================================================
+  // Reset and slot timing
+  // ==========================================================================
+
+  logic       rst_n;
+  logic       synced;
+  slot_t      slot;
+  logic [1:0] phase;
+  logic       slot_start;
+  logic       sync_err;
+
+  mqv_reset_sync u_reset_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  mqv_slot_timer u_slot_timer (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .sync_i      (slot_sync_i),
+      .synced_o    (synced),
+      .slot_o      (slot),
+      .phase_o     (phase),
+      .slot_start_o(slot_start),
+      .sync_err_o  (sync_err)
+  );
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  mqv_rt_cfg_t   rt_cfg;
+  mqv_ing_ev_t   ing_ev;
+  mqv_link_ev_t  link_ev;
+  mqv_reseq_ev_t reseq_ev;
+  mqv_ebm_ev_t   ebm_ev;
+  logic [7:0]    clk_hold;
+
+  mqv_regs #(
+      .Cfg      (Cfg),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_regs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .core_id_i   (core_id_i),
+      .arbiter_en_i(arbiter_en_i),
+      .synced_i    (synced),
+      .slot_i      (slot),
+      .slot_start_i(slot_start),
+      .apb_req_i   (apb_req_i),
+      .apb_rsp_o   (apb_rsp_o),
+      .cfg_o       (rt_cfg),
+      .sync_err_i  (sync_err),
+      .ing_ev_i    (ing_ev),
+      .link_ev_i   (link_ev),
+      .reseq_ev_i  (reseq_ev),
+      .ebm_ev_i    (ebm_ev),
+      .clk_hold_o  (clk_hold),
+      .irq_o       (irq_o)
+  );
+
+  // ==========================================================================
+  // Ingress path
+  // ==========================================================================
+
+  logic         [NumPorts-1:0] cell_valid;
+  logic         [NumPorts-1:0] cell_ready;
+  mqv_icell_t   [NumPorts-1:0] cell;
+  logic         [NumPorts-1:0] end_valid;
+  logic         [NumPorts-1:0] end_ready;
+  mqv_pkt_end_t [NumPorts-1:0] pkt_end;
+  logic         [         1:0] enq_valid;
+  mqv_enq_ev_t  [         1:0] enq;
+  logic         [NumCores-1:0] deq_valid;
+  logic         [NumCores-1:0] deq_ready;
+  mqv_deq_req_t [NumCores-1:0] deq;
+  logic         [NumCores-1:0] deq_fire;
+  logic         [NumLinks-1:0] tx_valid;
+  logic         [NumLinks-1:0] tx_ready;
+  mqv_tx_cell_t [NumLinks-1:0] tx_cell;
+  logic         [NumLinks-1:0] tx_static_depart;
+  logic         [NumLinks-1:0] tx_dis_depart;
+  logic [Cfg.IbufBanks-1:0]    bank_en;
+
+  assign deq_fire = deq_valid & deq_ready;
+
+  mqv_host_ingress #(
+      .Cfg       (Cfg),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t)
+  ) u_host_ingress (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .cfg_i      (rt_cfg),
+      .slot_i     (slot),
+      .axis_req_i (axis_in_req_i),
+      .axis_rsp_o (axis_in_rsp_o),
+      .cell_valid_o(cell_valid),
+      .cell_ready_i(cell_ready),
+      .cell_o     (cell),
+      .end_valid_o(end_valid),
+      .end_ready_i(end_ready),
+      .end_o      (pkt_end),
+      .enq_valid_i(enq_valid),
+      .enq_i      (enq),
+      .deq_valid_i(deq_fire),
+      .deq_i      (deq),
+      .ev_o       (ing_ev)
+  );
+
+  mqv_ibm #(
+      .Cfg(Cfg)
+  ) u_ibm (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .cfg_i       (rt_cfg),
+      .cell_valid_i(cell_valid),
+      .cell_ready_o(cell_ready),
+      .cell_i      (cell),
+      .end_valid_i (end_valid),
+      .end_ready_o (end_ready),
+      .end_i       (pkt_end),
+      .enq_valid_o (enq_valid),
+      .enq_o       (enq),
+      .deq_valid_i (deq_valid),
+      .deq_ready_o (deq_ready),
+      .deq_i       (deq),
+      .tx_valid_o  (tx_valid),
+      .tx_ready_i  (tx_ready),
+      .tx_o        (tx_cell),
+      .bank_en_o   (bank_en)
+  );
+
+  mqv_dispatch #(
+      .Cfg(Cfg)
+  ) u_dispatch (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .cfg_i             (rt_cfg),
+      .core_id_i         (core_id_i),
+      .synced_i          (synced),
+      .slot_i            (slot),
+      .slot_start_i      (slot_start),
+      .enq_valid_i       (enq_valid),
+      .enq_i             (enq),
+      .deq_valid_o       (deq_valid),
+      .deq_ready_i       (deq_ready),
+      .deq_o             (deq),
+      .tx_static_depart_i(tx_static_depart),
+      .tx_dis_depart_i   (tx_dis_depart)
+  );
+
+  // ==========================================================================
+  // Fabric links
+  // ==========================================================================
+
+  logic         [NumLinks-1:0] rx_valid;
+  mqv_rx_cell_t [NumLinks-1:0] rx_cell;
+  logic         [NumLinks-1:0] rx_hdr_valid;
+  mqv_hdr_t     [NumLinks-1:0] rx_hdr;
+  logic         [NumLinks-1:0] rx_up;
+
+  mqv_link #(
+      .Cfg(Cfg)
+  ) u_link (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .cfg_i             (rt_cfg),
+      .core_id_i         (core_id_i),
+      .synced_i          (synced),
+      .slot_i            (slot),
+      .phase_i           (phase),
+      .tx_valid_i        (tx_valid),
+      .tx_ready_o        (tx_ready),
+      .tx_i              (tx_cell),
+      .tx_static_depart_o(tx_static_depart),
+      .tx_dis_depart_o   (tx_dis_depart),
+      .lnk_tx_data_o     (lnk_tx_data_o),
+      .lnk_tx_sof_o      (lnk_tx_sof_o),
+      .lnk_tx_valid_o    (lnk_tx_valid_o),
+      .lnk_tx_sleep_o    (lnk_tx_sleep_o),
+      .lnk_rx_data_i     (lnk_rx_data_i),
+      .lnk_rx_sof_i      (lnk_rx_sof_i),
+      .lnk_rx_valid_i    (lnk_rx_valid_i),
+      .lnk_rx_up_i       (lnk_rx_up_i),
+      .rx_valid_o        (rx_valid),
+      .rx_o              (rx_cell),
+      .rx_hdr_valid_o    (rx_hdr_valid),
+      .rx_hdr_o          (rx_hdr),
+      .rx_up_o           (rx_up),
+      .ev_o              (link_ev)
+  );
+
+  // ==========================================================================
+  // Egress path
+  // ==========================================================================
+
+  logic          [NumLinks-1:0]       alloc_valid;
+  logic          [NumLinks-1:0][11:0] alloc_addr;
+  logic          [NumLinks-1:0]       wr_valid;
+  logic          [NumLinks-1:0][11:0] wr_addr;
+  payload_t      [NumLinks-1:0]       wr_data;
+  logic          [         1:0]       rel_valid;
+  mqv_rel_cell_t [         1:0]       rel;
+  logic                               rel_ready;
+
+  mqv_reseq #(
+      .Cfg(Cfg)
+  ) u_reseq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .cfg_i        (rt_cfg),
+      .slot_start_i (slot_start),
+      .rx_valid_i   (rx_valid),
+      .rx_i         (rx_cell),
+      .alloc_valid_i(alloc_valid),
+      .alloc_addr_i (alloc_addr),
+      .wr_valid_o   (wr_valid),
+      .wr_addr_o    (wr_addr),
+      .wr_data_o    (wr_data),
+      .rel_valid_o  (rel_valid),
+      .rel_o        (rel),
+      .rel_ready_i  (rel_ready),
+      .ev_o         (reseq_ev)
+  );
+
+  mqv_ebm #(
+      .Cfg       (Cfg),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t)
+  ) u_ebm (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .cfg_i        (rt_cfg),
+      .core_id_i    (core_id_i),
+      .slot_start_i (slot_start),
+      .alloc_valid_o(alloc_valid),
+      .alloc_addr_o (alloc_addr),
+      .wr_valid_i   (wr_valid),
+      .wr_addr_i    (wr_addr),
+      .wr_data_i    (wr_data),
+      .rel_valid_i  (rel_valid),
+      .rel_i        (rel),
+      .rel_ready_o  (rel_ready),
+      .axis_req_o   (axis_out_req_o),
+      .axis_rsp_i   (axis_out_rsp_i),
+      .ev_o         (ebm_ev)
+  );
+
+  // Kept for the arbiter, credit and power units, which read them later
+  logic unused_later;
+  assign unused_later = ^{rx_hdr_valid, rx_hdr, rx_up, bank_en, clk_hold, phase};
+
+endmodule

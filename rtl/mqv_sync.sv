@@ -1,0 +1,30 @@
+// ============================================================================
+// mqv_sync.sv : two-flop synchroniser
+// ============================================================================
+
+module mqv_sync #(
+    parameter int unsigned Width = 1,
+    parameter logic [Width-1:0] ResetValue = '0
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic [Width-1:0] d_i,
+    output logic [Width-1:0] q_o
+);
+
+  logic [Width-1:0] meta_q;
+  logic [Width-1:0] sync_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meta_q <= ResetValue;
+      sync_q <= ResetValue;
+    end else begin
+      meta_q <= d_i;
+      sync_q <= meta_q;
+    end
+  end
+
+  assign q_o = sync_q;
+
+endmodule

@@ -1,0 +1,14 @@
+# ============================================================================
+# elab.ys : read the whole design, reject latches, loops and bad nets
+# ============================================================================
+
+read_slang -D SYNTHESIS -f rtl/mqv_core.f --top mqv_core
+hierarchy -check -top mqv_core
+proc
+opt_clean
+
+# The design has no intended latch outside the clock-gate wrapper
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+
+# Undriven nets, multiple drivers and combinational loops fail the check
+check -assert
