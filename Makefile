@@ -47,7 +47,12 @@ $(BUILD)/chassis/sim: $(wildcard rtl/*.sv rtl/*.f dv/tb/* dv/model/*)
 	  --Mdir $(BUILD)/chassis -o sim >$(BUILD)/chassis.build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/chassis.build.log; exit 1; }
 
-unit: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/sim)
+$(BUILD)/model/sim: $(wildcard dv/model/*)
+	$(VERILATOR) $(SIM_FLAGS) --top-module mqv_model_selftest -f dv/model/selftest.f \
+	  --Mdir $(BUILD)/model -o sim >$(BUILD)/model.build.log 2>&1 \
+	  || { tail -n 30 $(BUILD)/model.build.log; exit 1; }
+
+unit: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/sim) $(BUILD)/model/sim
 
 chassis: $(BUILD)/chassis/sim
 

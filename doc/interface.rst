@@ -22,8 +22,10 @@ built yet and the rules they will follow.
 
 Dispatch is static in this release. Fabric link r of core i carries only cells
 for OM((i + r) mod 8), and RX link r of core j receives only from core
-(j - r) mod 8. The method is that of *Static dispatching with internal
-backpressure in MSM Clos-network switches* (Kleban and Weclewski), section 3.
+(j - r) mod 8. The method is that of Kleban and Weclewski, *Planowanie
+przeplywu pakietow w polach Closa typu MSM z wykorzystaniem stalych schematow
+polaczen* (packet dispatching in MSM Clos networks with static connection
+patterns).
 
 2 Clock, reset and slot timing
 ==============================
@@ -398,10 +400,16 @@ all 0 after reset. A pick in class c runs these steps:
 2. Otherwise q is the first eligible port in the order P + 1, P + 2, ..., P + 8
    (mod 8), D[q] is increased by ``DRR_QUANTUM[q]`` and P becomes q.
 3. The oldest cell of VOQ (g, q, c) is picked and D[q] is decreased by 240.
-4. If that VOQ is no longer eligible, D[q] becomes 0.
+4. If, after the pick, the VOQ holds no cell that joined by slot p, D[q]
+   becomes 0. A cell that joins in slot p + 1 does not keep the deficit.
 
-Each class has its own P and D. A deficit never exceeds 16383 or falls below
--16384.
+Each class has its own P and D. A deficit saturates at 16383 and -16384.
+Software must program every ``DRR_QUANTUM`` to at least 240. A smaller value
+still gives the port one cell per visit, so the ports alternate cell by cell.
+
+A group does not pick while its static link is disabled in ``TX_ENABLE`` or
+the core is unsynchronised, and its cells wait. Packets that arrive before the
+core is synchronised join at a slot the specification leaves open.
 
 6.3 Departures
 --------------

@@ -18,6 +18,7 @@ while read -r name kind target args; do
   start=$(date +%s)
   case "$kind" in
     unit)    "$build/unit/$target/sim" +verilator+rand+reset+2 +verilator+seed+1 $args >"$log" 2>&1 ;;
+    model)   "$build/model/sim" $args >"$log" 2>&1 ;;
     chassis) "$build/chassis/sim" +verilator+rand+reset+2 +verilator+seed+1 $args >"$log" 2>&1 ;;
     *)       echo "unknown kind $kind" >"$log"; false ;;
   esac

@@ -1,0 +1,149 @@
+=====================================
+Moquegua-VOQ design review findings
+=====================================
+
+1 Method
+========
+
+The plan was reviewed before design work by reviewers who had no part in it
+and read only the requirements and the plan. Each finding below is a concrete
+case that breaks the plan as written. The plan was corrected before the RTL
+was written, and each finding maps to the test or run that covers it. A
+second review of the plan added the findings S1 to S6. Findings whose unit is
+not built yet say so, and their rule is already written into the
+specification (``doc/interface.rst``, section 12).
+
+2 Findings
+==========
+
+The findings, their severity, the fix and the covering test are given in the
+table below. Test names are entries of ``dv/tests/tests.txt``.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A sleeping TX link of the arbiter core misses every copy of a
+       discharge decision, so one core and one fabric element keep the slot
+       static while the others shift.
+     - critical
+     - A shift is a candidate only while every arbiter TX link is awake. A
+       full diagonal wakes them first.
+     - not built yet (arbiter, link sleep)
+   * - R2
+     - With sleep allowed at any load, row changes and announcements meet
+       sleeping links and become hundreds of dedicated control cells above 30%
+       load.
+     - critical
+     - Links sleep only below a programmable offered load (default 0.2).
+       Dedicated control cells are counted per link.
+     - not built yet (link sleep)
+   * - R3
+     - A VOQ deeper than 128 cells wraps mod-128 counters, reads as nearly
+       empty and strands its cells.
+     - critical
+     - Full-width enqueue and pick counts per VOQ. The request carries a
+       bounded cumulative count.
+     - ``unit_ibm`` (VOQ past 128, 256 and 1000 cells, then drained); the
+       request encoding is not built yet
+   * - R4
+     - Copies of cumulative counts sent in a discharge slot arrive late on
+       skewed links and move a grant backwards, so cells leave without credit.
+     - critical
+     - Request, grant and row are taken only from the pair's static path and
+       only when ahead by 1 to 63.
+     - Murphi message model (``make model``); RTL not built yet (credits)
+   * - R5
+     - A RESTART quiet period shorter than twice the one-way latency accepts
+       a stale cell and an old grant.
+     - critical
+     - The quiet period exceeds twice the maximum one-way latency plus the RX
+       pipeline. Request and grant fields are ignored in either side's quiet
+       period.
+     - Murphi message model; RTL not built yet (RESTART)
+   * - R6
+     - Egress reservations in flight leak when a peer restarts, until the
+       egress buffer is fully reserved.
+     - critical
+     - Reservations in flight are kept per source and released and counted
+       on RESTART.
+     - Murphi message model; RTL not built yet (credits)
+   * - R7
+     - Eight discharge cells in one single-port bank cannot all be read in
+       one slot.
+     - critical
+     - Payloads are read when a cell enters a TX queue. Discharge picks are
+       made early enough for eight reads from one bank, and writes avoid
+       banks with reads pending.
+     - ``unit_ibm`` (eight cells of one VOQ in one bank read within two
+       slots)
+   * - R8
+     - A lead shorter than the latency makes a late decision look 108 slots
+       ahead. A lead decrease lets the arbiter re-decide an announced slot.
+     - critical
+     - A commit with a lead below the latency bound is refused. Followers
+       take only targets within 64 slots. The quiet period after a lead
+       change covers the longer lead.
+     - not built yet (arbiter)
+   * - R9
+     - Static cells overtake staged discharge cells by more than the loss
+       timeout, which then skips fault-free cells.
+     - major
+     - Discharge picks are made at exactly T - S_prep. The loss timeout
+       exceeds S_prep plus the skew plus the pipeline.
+     - ``unit_reseq`` (timeout one slot under and one over); Murphi staging
+       model; discharge not built yet
+   * - S1
+     - A grant waits for a cell that is going anyway, so an OM with no
+       traffic of its own never returns it on a sleeping link, and a blocked
+       VOQ stalls for good.
+     - critical
+     - A waiting grant wakes its link after CTRL_WAIT slots, and a repeated
+       request makes the OM send its current grant again.
+     - not built yet (credits, link sleep); rule in the specification
+   * - S2
+     - An outage that loses more than 256 cells of one pair leaves the
+       resequencer head behind the window. Later cells are dropped as late or
+       out of window until pair_seq wraps, and the lost cells are never
+       counted or their reservations released.
+     - critical
+     - When an RX link comes back up, both ends of its static pair run the
+       per-peer RESTART procedure.
+     - ``chassis_outage_long`` (fails on this release, listed); RESTART not
+       built yet
+   * - S3
+     - A loss of exactly 64 cells of one flow keeps flow_seq in step, so
+       reassembly splices two packets into one that looks good.
+     - major
+     - The resequencer counts skipped cells per source, and reassembly drops
+       the open packet when 64 or more were skipped since the flow's previous
+       cell.
+     - ``unit_ebm`` (skip of 64); ``unit_reseq`` (skip count)
+   * - S4
+     - Per-cell grants rotating over 256 flows of 20-cell packets fill the
+       egress buffer with partial packets, so nothing completes and nothing
+       more can be granted.
+     - critical
+     - One maximum-size packet of space per port is withheld from ordinary
+       grants and lent to one open packet at a time.
+     - not built yet (egress credit scheduler); rule in the specification
+   * - S5
+     - A host port that holds tready low gathers every egress cell and
+       blocks the other seven ports.
+     - major
+     - Reserved plus stored cells per port are limited, and each port has a
+       guaranteed share.
+     - not built yet (egress credit scheduler); rule in the specification
+   * - S6
+     - Pacing grants in cells holds two-cell 300-byte packets to 67% of line
+       rate, and 64-byte packets need more than one grant per slot.
+     - major
+     - Pacing counts bytes with a refund on arrival, and a port may grant
+       twice per slot.
+     - not built yet (egress credit scheduler); rule in the specification

@@ -1,0 +1,1 @@
+dv/model/mqv_model_pkg.sv
