@@ -23,8 +23,8 @@ all: lint elab test
 # ============================================================================
 
 lint:
-	$(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f $(RTL_F) --top-module $(TOP)
-	slang --top $(TOP) -Weverything -Wno-unused-but-set-variable $$(grep -v '^#' $(RTL_F))
+	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) --top-module $(TOP)
+	slang --top $(TOP) -Werror $$(grep -v '^#' $(RTL_F))
 	@echo "lint: clean"
 
 elab:
@@ -36,7 +36,9 @@ elab:
 # Simulation
 # ============================================================================
 
-$(BUILD)/unit/%/sim: dv/unit/%/files.f dv/unit/%/tb_mqv_%.sv $(wildcard rtl/*.sv) $(wildcard dv/unit/%/*)
+.SECONDEXPANSION:
+$(BUILD)/unit/%/sim: dv/unit/%/files.f $$(wildcard dv/unit/$$*/*.sv) $(wildcard rtl/*.sv)
+	@mkdir -p $(BUILD)/unit/$*
 	$(VERILATOR) $(SIM_FLAGS) --top-module tb_mqv_$* -f dv/unit/$*/files.f \
 	  dv/unit/$*/tb_mqv_$*.sv --Mdir $(BUILD)/unit/$* -o sim >$(BUILD)/unit_$*.build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/unit_$*.build.log; exit 1; }
@@ -48,6 +50,7 @@ $(BUILD)/chassis/sim: $(wildcard rtl/*.sv rtl/*.f dv/tb/* dv/model/*)
 	  || { tail -n 30 $(BUILD)/chassis.build.log; exit 1; }
 
 $(BUILD)/model/sim: $(wildcard dv/model/*)
+	@mkdir -p $(BUILD)/model
 	$(VERILATOR) $(SIM_FLAGS) --top-module mqv_model_selftest -f dv/model/selftest.f \
 	  --Mdir $(BUILD)/model -o sim >$(BUILD)/model.build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/model.build.log; exit 1; }

@@ -1,5 +1,5 @@
 // ============================================================================
-// verilator.vlt : lint waivers, each with its reason
+// waivers.vlt : Verilator lint waivers, each with its reason
 // ============================================================================
 
 `verilator_config

@@ -1,0 +1,508 @@
+// ============================================================================
+// tb_mqv_dispatch.sv : dispatcher unit test against a slot model
+// ============================================================================
+
+module tb_mqv_dispatch;
+  import mqv_pkg::*;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+
+  localparam int NumGroups = 8;
+  localparam int NumPorts = 8;
+  localparam int NumClasses = 4;
+  localparam int Lag = 3;
+  localparam int Depth = 4;
+  localparam int CellCost = 240;
+  localparam int DeficitMax = 16383;
+  localparam int DeficitMin = -16384;
+  localparam int HalfPeriod = 5;
+  localparam int WatchdogCycles = 200000;
+  localparam core_id_t CoreId = 3'd5;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+
+  logic                         clk;
+  logic                         rst_n;
+  mqv_rt_cfg_t                  cfg;
+  logic                         synced;
+  slot_t                        slot;
+  logic         [          1:0] phase;
+  logic                         slot_start;
+  logic         [          1:0] enq_valid;
+  mqv_enq_ev_t  [          1:0] enq;
+  logic         [NumGroups-1:0] deq_valid;
+  logic         [NumGroups-1:0] deq_ready;
+  mqv_deq_req_t [NumGroups-1:0] deq;
+  logic         [NumGroups-1:0] static_depart;
+
+  mqv_dispatch #(
+      .Cfg(MqvDefaultCfg)
+  ) dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .cfg_i             (cfg),
+      .core_id_i         (CoreId),
+      .synced_i          (synced),
+      .slot_i            (slot),
+      .slot_start_i      (slot_start),
+      .enq_valid_i       (enq_valid),
+      .enq_i             (enq),
+      .deq_valid_o       (deq_valid),
+      .deq_ready_i       (deq_ready),
+      .deq_o             (deq),
+      .tx_static_depart_i(static_depart),
+      .tx_dis_depart_i   ('0)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #HalfPeriod clk = ~clk;
+  end
+
+  // Slot timer stand-in; slot numbers run from reset, picks need synced
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase <= '0;
+      slot  <= '0;
+    end else begin
+      phase <= phase + 2'd1;
+      if (phase == 2'd3) begin
+        slot <= slot + slot_t'(1);
+      end
+    end
+  end
+
+  assign slot_start = synced && (phase == 2'd0);
+
+  // ==========================================================================
+  // Checking
+  // ==========================================================================
+
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  int unsigned cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("watchdog expired");
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 20) begin
+        $display("FAIL @%0d slot %0d: %s", cycle, slot, what);
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Reference model of visibility and picks
+  // ==========================================================================
+
+  typedef struct {
+    int join_slot;
+    int group;
+    int port;
+    int cls;
+    int cells;
+  } pending_t;
+
+  pending_t pending       [        $];
+  int       waiting       [NumGroups] [  NumPorts] [NumClasses];
+  int       pointer       [NumGroups] [NumClasses];
+  int       deficit       [NumGroups] [NumClasses] [  NumPorts];
+  int       quantum       [ NumPorts];
+  int       outstanding   [NumGroups];
+  int       tx_queue      [NumGroups] [         $];
+  bit       expect_valid  [NumGroups];
+  int       expect_port   [NumGroups];
+  int       expect_cls    [NumGroups];
+  bit       hold_link     [NumGroups];
+  int       abs_slot;
+  longint   cells_in;
+  longint   cells_out;
+  int       picks_renewed;
+  int       picks_kept;
+
+  function automatic int clamp(int value);
+    if (value > DeficitMax) return DeficitMax;
+    if (value < DeficitMin) return DeficitMin;
+    return value;
+  endfunction
+
+  function automatic void model_reset();
+    pending.delete();
+    foreach (waiting[g, p, c]) waiting[g][p][c] = 0;
+    foreach (pointer[g, c]) pointer[g][c] = 0;
+    foreach (deficit[g, c, p]) deficit[g][c][p] = 0;
+    foreach (outstanding[g]) begin
+      outstanding[g] = 0;
+      tx_queue[g].delete();
+      expect_valid[g] = 0;
+    end
+    cells_in  = 0;
+    cells_out = 0;
+  endfunction
+
+  function automatic bit eligible(int g, int p, int c);
+    return waiting[g][p][c] > 0;
+  endfunction
+
+  // Picks of one group in slot abs_slot, on the state at the slot start
+  function automatic void model_pick(int g);
+    int c;
+    int p;
+    int q;
+    bit any;
+    expect_valid[g] = 0;
+    if (outstanding[g] >= Depth) return;
+    c = -1;
+    for (int k = NumClasses - 1; k >= 0; k--) begin
+      any = 0;
+      for (int port = 0; port < NumPorts; port++) any |= eligible(g, port, k);
+      if (any) c = k;
+    end
+    if (c < 0) return;
+    p = pointer[g][c];
+    if (eligible(g, p, c) && deficit[g][c][p] > 0) begin
+      q = p;
+      picks_kept++;
+    end else begin
+      q = -1;
+      for (int k = 1; k <= NumPorts && q < 0; k++) begin
+        if (eligible(g, (p + k) % NumPorts, c)) q = (p + k) % NumPorts;
+      end
+      deficit[g][c][q] = clamp(deficit[g][c][q] + quantum[q]);
+      pointer[g][c] = q;
+      picks_renewed++;
+    end
+    waiting[g][q][c]--;
+    deficit[g][c][q] = clamp(deficit[g][c][q] - CellCost);
+    if (!eligible(g, q, c)) deficit[g][c][q] = 0;
+    expect_valid[g] = 1;
+    expect_port[g]  = q;
+    expect_cls[g]   = c;
+    outstanding[g]++;
+    tx_queue[g].push_back(abs_slot);
+    cells_out++;
+  endfunction
+
+  // Slot start: departures at phase 0 of pick slot + 3, joins, then picks
+  task automatic model_slot_start();
+    for (int g = 0; g < NumGroups; g++) begin
+      int link;
+      link = (g - int'(CoreId) + NumGroups) % NumGroups;
+      static_depart[link] = 1'b0;
+      if (!hold_link[g] && tx_queue[g].size() > 0 && tx_queue[g][0] <= abs_slot - 3) begin
+        void'(tx_queue[g].pop_front());
+        outstanding[g]--;
+        static_depart[link] = 1'b1;
+      end
+    end
+    for (int i = pending.size() - 1; i >= 0; i--) begin
+      if (pending[i].join_slot <= abs_slot) begin
+        waiting[pending[i].group][pending[i].port][pending[i].cls] += pending[i].cells;
+        pending.delete(i);
+      end
+    end
+    for (int g = 0; g < NumGroups; g++) model_pick(g);
+  endtask
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
+  int enq_percent;
+  int hot_percent;
+  int long_percent;
+
+  int narrow;
+  int late_percent;
+
+  task automatic drive_event(int lane, int g, int p, int c, int cells, int delay);
+    enq_valid[lane]    = 1'b1;
+    enq[lane].voq.om   = core_id_t'(g);
+    enq[lane].voq.port = port_id_t'(p);
+    enq[lane].voq.cls  = cls_t'(c);
+    enq[lane].chan     = port_id_t'($urandom_range(7));
+    enq[lane].cells    = 6'(cells);
+    enq[lane].slot     = target_t'(slot - slot_t'(delay));
+    // Before sync the cells are visible from the first slot start, and a late
+    // append joins at the first slot start after it is presented
+    pending.push_back('{synced ? ((delay < Lag) ? abs_slot - delay + Lag : abs_slot + 1) : 0, g, p,
+                      c, cells});
+    cells_in += cells;
+  endtask
+
+  // One random append; a stamp of 0 to 2 slots back is on time in any phase
+  task automatic drive_lane(int lane);
+    int g;
+    int p;
+    int c;
+    int cells;
+    enq_valid[lane] = 1'b0;
+    enq[lane]       = '0;
+    if ($urandom_range(99) >= enq_percent) return;
+    g     = ($urandom_range(99) < hot_percent) ? $urandom_range(1) : $urandom_range(NumGroups - 1);
+    p     = narrow ? $urandom_range(1) : $urandom_range(NumPorts - 1);
+    c     = (narrow || $urandom_range(9) < 2) ? 0 : $urandom_range(NumClasses - 1);
+    cells = ($urandom_range(99) < long_percent) ? 40 : $urandom_range(1, 5);
+    if (!synced) begin
+      drive_event(lane, g, p, c, cells, 0);
+    end else if ($urandom_range(99) < late_percent) begin
+      drive_event(lane, g, p, c, cells, $urandom_range(Lag, Lag + 3));
+    end else begin
+      drive_event(lane, g, p, c, cells, $urandom_range(Lag - 1));
+    end
+  endtask
+
+  task automatic set_quanta(input bit wide);
+    for (int p = 0; p < NumPorts; p++) begin
+      case (wide ? $urandom_range(
+          5
+      ) : 2)
+        0: quantum[p] = 0;
+        1: quantum[p] = 100;
+        2: quantum[p] = 240;
+        3: quantum[p] = 500;
+        4: quantum[p] = 1300;
+        default: quantum[p] = 16383;
+      endcase
+      cfg_next.drr_quantum[p] = 14'(quantum[p]);
+    end
+  endtask
+
+  // ==========================================================================
+  // Cycle loop
+  // ==========================================================================
+
+  bit                          traffic_on;
+  bit                          ready_random;
+  bit                          quanta_pending;
+  bit                          quanta_wide;
+
+  // Inputs change just after the rising edge, outputs are compared at the
+  // falling edge of phase 3
+  logic        [NumGroups-1:0] valid_phase2;
+  mqv_rt_cfg_t                 cfg_next;
+  bit                          cfg_due;
+
+  task automatic run_cycles(input int cycles);
+    repeat (cycles) begin
+      @(posedge clk);
+      #1;
+      abs_slot      = int'(slot);
+      static_depart = '0;
+      // A commit lands at the end of phase 0 and counts for that slot's pick
+      if (cfg_due) begin
+        cfg     = cfg_next;
+        cfg_due = 0;
+      end
+      if (slot_start) begin
+        if (quanta_pending) begin
+          set_quanta(quanta_wide);
+          quanta_pending = 0;
+          cfg_due        = 1;
+        end
+        model_slot_start();
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (traffic_on) begin
+          drive_lane(lane);
+        end else begin
+          enq_valid[lane] = 1'b0;
+        end
+      end
+      for (int g = 0; g < NumGroups; g++) begin
+        deq_ready[g] = (ready_random && phase == 2'd3) ? 1'($urandom_range(1)) : 1'b1;
+      end
+      @(negedge clk);
+      if (phase == 2'd2) begin
+        valid_phase2 = deq_valid;
+      end
+      if (phase == 2'd3 && synced) begin
+        for (int g = 0; g < NumGroups; g++) begin
+          if (expect_valid[g]) begin
+            check(deq_valid[g] && !valid_phase2[g], $sformatf("group %0d request in phase 3", g));
+            check(
+                deq[g].voq.om == core_id_t'(g) && deq[g].voq.port == port_id_t'(expect_port[g])
+                  && deq[g].voq.cls == cls_t'(expect_cls[g]),
+                $sformatf(
+                "group %0d pick port %0d class %0d, expected port %0d class %0d",
+                g,
+                deq[g].voq.port,
+                deq[g].voq.cls,
+                expect_port[g],
+                expect_cls[g]
+                ));
+            check(deq[g].link == link_id_t'(g - int'(CoreId)) && !deq[g].discharge, $sformatf(
+                  "group %0d static link", g));
+          end else begin
+            check(!deq_valid[g], $sformatf("group %0d no pick", g));
+          end
+        end
+      end
+    end
+  endtask
+
+  function automatic longint model_waiting();
+    longint total = 0;
+    foreach (waiting[g, p, c]) total += waiting[g][p][c];
+    foreach (pending[i]) total += pending[i].cells;
+    return total;
+  endfunction
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    void'($urandom(32'd11));
+    rst_n          = 1'b0;
+    synced         = 1'b0;
+    enq_valid      = '0;
+    enq            = '0;
+    deq_ready      = '1;
+    static_depart  = '0;
+    cfg            = MqvRtCfgReset;
+    cfg_next       = MqvRtCfgReset;
+    cfg_due        = 0;
+    valid_phase2   = '0;
+    abs_slot       = 0;
+    traffic_on     = 0;
+    narrow         = 0;
+    late_percent   = 0;
+    ready_random   = 0;
+    quanta_pending = 0;
+    picks_renewed  = 0;
+    picks_kept     = 0;
+    foreach (hold_link[g]) hold_link[g] = 0;
+    model_reset();
+    set_quanta(0);
+    cfg = cfg_next;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+
+    // Appends before sync are visible at the first slot start
+    enq_percent = 30;
+    hot_percent = 40;
+    long_percent = 0;
+    traffic_on = 1;
+    run_cycles(37);
+    traffic_on = 0;
+    run_cycles(4);
+    while (phase != 2'd3) run_cycles(1);
+    synced = 1'b1;
+
+    // Default quanta, moderate load with hot groups
+    traffic_on = 1;
+    enq_percent = 25;
+    long_percent = 2;
+    run_cycles(4 * 400);
+
+    // Mixed quanta, including 0 and the largest, under heavy load
+    quanta_wide    = 1;
+    quanta_pending = 1;
+    enq_percent    = 35;
+    ready_random   = 1;
+    run_cycles(4 * 300);
+    check(picks_renewed > 0 && picks_kept > 0, "both DRR steps seen");
+
+    // A TX link that stops taking cells caps its group at the queue depth
+    hold_link[3] = 1;
+    run_cycles(4 * 40);
+    check(outstanding[3] == Depth, "held link reaches the queue depth");
+    hold_link[3] = 0;
+    quanta_wide    = 1;
+    quanta_pending = 1;
+    run_cycles(4 * 300);
+
+    // Few VOQs, so appends of one VOQ meet in one cycle with different stamps
+    narrow      = 1;
+    hot_percent = 90;
+    enq_percent = 20;
+    run_cycles(4 * 150);
+    narrow       = 0;
+    hot_percent  = 40;
+
+    // Late appends (stamp three or more slots back)
+    late_percent = 20;
+    run_cycles(4 * 150);
+    late_percent = 0;
+
+    // Drain
+    traffic_on   = 0;
+    run_cycles(4 * 3000);
+    check(model_waiting() == 0, $sformatf("model drained, %0d cells left", model_waiting()));
+
+    // Quantum 0 on one deep VOQ drives its deficit to the floor, then a
+    // second port of the class competes
+    for (int p = 0; p < NumPorts; p++) begin
+      quantum[p] = (p == 0) ? 0 : 240;
+      cfg_next.drr_quantum[p] = 14'(quantum[p]);
+    end
+    cfg_due = 1;
+    run_cycles(2);
+    for (int k = 0; k < 3; k++) begin
+      drive_event(0, 2, 0, 1, 40, 0);
+      run_cycles(1);
+      enq_valid = '0;
+    end
+    run_cycles(4 * 90);
+    check(deficit[2][1][0] == DeficitMin, $sformatf("deficit floor reached: %0d", deficit[2][1][0]
+          ));
+    drive_event(0, 2, 1, 1, 20, 0);
+    run_cycles(1);
+    enq_valid = '0;
+    run_cycles(4 * 60);
+    check(model_waiting() == 0, $sformatf("model drained, %0d cells left", model_waiting()));
+    check(cells_out == cells_in, $sformatf("cells picked %0d of %0d", cells_out, cells_in));
+
+    // Reset in mid-traffic, then run again from a fresh sync
+    traffic_on  = 1;
+    enq_percent = 30;
+    run_cycles(4 * 100 + 2);
+    #2;
+    rst_n  = 1'b0;
+    synced = 1'b0;
+    #1;
+    check(deq_valid == '0, "requests drop with reset");
+    traffic_on = 0;
+    run_cycles(3);
+    model_reset();
+    #1;
+    rst_n = 1'b1;
+    traffic_on = 1;
+    run_cycles(20);
+    traffic_on = 0;
+    run_cycles(4);
+    while (phase != 2'd3) run_cycles(1);
+    synced     = 1'b1;
+    traffic_on = 1;
+    run_cycles(4 * 200);
+    traffic_on = 0;
+    run_cycles(4 * 1200);
+    check(cells_out == cells_in, $sformatf(
+          "after reset: cells picked %0d of %0d", cells_out, cells_in));
+
+    $display("picks with pointer kept %0d, renewed %0d", picks_kept, picks_renewed);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "dispatcher test failed");
+    end
+    $finish;
+  end
+
+endmodule

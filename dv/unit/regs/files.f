@@ -1,0 +1,3 @@
+rtl/mqv_pkg.sv
+rtl/mqv_regs_ctr.sv
+rtl/mqv_regs.sv

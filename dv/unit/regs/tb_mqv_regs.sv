@@ -1,0 +1,901 @@
+// ============================================================================
+// tb_mqv_regs.sv : register block unit test
+// ============================================================================
+
+module tb_mqv_regs;
+  import mqv_pkg::*;
+
+  // ==========================================================================
+  // Specified values
+  // ==========================================================================
+
+  localparam int unsigned WatchdogCycles = 100000;
+  localparam int unsigned HalfPeriod = 5;
+  localparam logic [31:0] SpecId = 32'h4D51_5601;
+  localparam int unsigned NumCtrGroups = 5;
+
+  // ==========================================================================
+  // DUT and slot timing
+  // ==========================================================================
+
+  logic                clk;
+  logic                rst_n;
+  core_id_t            core_id;
+  logic                arbiter_en;
+  logic                synced;
+  slot_t               slot;
+  logic          [1:0] phase;
+  logic                slot_start;
+  mqv_apb_req_t        apb_req;
+  mqv_apb_rsp_t        apb_rsp;
+  mqv_rt_cfg_t         cfg;
+  logic                sync_err;
+  mqv_ing_ev_t         ing_ev;
+  mqv_link_ev_t        link_ev;
+  mqv_reseq_ev_t       reseq_ev;
+  mqv_ebm_ev_t         ebm_ev;
+  logic          [7:0] clk_hold;
+  logic                irq;
+
+  mqv_regs #(
+      .Cfg      (MqvDefaultCfg),
+      .apb_req_t(mqv_apb_req_t),
+      .apb_rsp_t(mqv_apb_rsp_t)
+  ) dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .core_id_i   (core_id),
+      .arbiter_en_i(arbiter_en),
+      .synced_i    (synced),
+      .slot_i      (slot),
+      .slot_start_i(slot_start),
+      .apb_req_i   (apb_req),
+      .apb_rsp_o   (apb_rsp),
+      .cfg_o       (cfg),
+      .sync_err_i  (sync_err),
+      .ing_ev_i    (ing_ev),
+      .link_ev_i   (link_ev),
+      .reseq_ev_i  (reseq_ev),
+      .ebm_ev_i    (ebm_ev),
+      .clk_hold_o  (clk_hold),
+      .irq_o       (irq)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #HalfPeriod clk = ~clk;
+  end
+
+  // Slot timer stand-in, phase 0 carries the new slot number
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase <= '0;
+      slot  <= '0;
+    end else begin
+      phase <= phase + 2'd1;
+      if (phase == 2'd3) begin
+        slot <= slot + slot_t'(1);
+      end
+    end
+  end
+
+  assign slot_start = synced && (phase == 2'd0);
+
+  // ==========================================================================
+  // Checking
+  // ==========================================================================
+
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  longint      cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("watchdog expired");
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL @%0d: %s", cycle, what);
+    end
+  endtask
+
+  // ==========================================================================
+  // C header
+  // ==========================================================================
+
+  longint unsigned hdr[string];
+
+  task automatic parse_header();
+    string path;
+    string line;
+    string name;
+    string value;
+    int    fd;
+    if (!$value$plusargs("header=%s", path)) begin
+      path = "sw/mqv_regs.h";
+    end
+    fd = $fopen(path, "r");
+    check(fd != 0, {"open ", path});
+    if (fd == 0) begin
+      return;
+    end
+    while (!$feof(
+        fd
+    )) begin
+      longint unsigned number;
+      int              digits;
+      if ($fgets(line, fd) == 0) begin
+        break;
+      end
+      if ($sscanf(line, "#define %s %s", name, value) != 2) begin
+        continue;
+      end
+      // Object-like macros with a plain number only
+      if (value.len() < 2 || value.getc(value.len() - 1) != "u") begin
+        continue;
+      end
+      value = value.substr(0, value.len() - 2);
+      if (value.len() > 2 && value.substr(0, 1) == "0x") begin
+        digits = $sscanf(value.substr(2, value.len() - 1), "%h", number);
+      end else begin
+        digits = $sscanf(value, "%d", number);
+      end
+      if (digits == 1) begin
+        hdr[name] = number;
+      end
+    end
+    $fclose(fd);
+    check(hdr.num() > 100, $sformatf("header defines parsed: %0d", hdr.num()));
+  endtask
+
+  function automatic logic [31:0] h(input string name);
+    if (!hdr.exists(name)) begin
+      failed++;
+      $display("FAIL: header lacks %s", name);
+      return 32'hFFFF_FFFF;
+    end
+    return 32'(hdr[name]);
+  endfunction
+
+  // ==========================================================================
+  // APB master
+  // ==========================================================================
+
+  // Called just after a rising edge; the current cycle is the setup phase.
+  task automatic apb_xfer(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
+                          output logic [31:0] rdata, output logic err);
+    apb_req.psel    = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.pwrite  = write;
+    apb_req.paddr   = addr;
+    apb_req.pwdata  = wdata;
+    apb_req.pstrb   = 4'hF;
+    @(posedge clk);
+    #1;
+    apb_req.penable = 1'b1;
+    forever begin
+      @(negedge clk);
+      if (apb_rsp.pready) begin
+        rdata = apb_rsp.prdata;
+        err   = apb_rsp.pslverr;
+        @(posedge clk);
+        #1;
+        break;
+      end
+      @(posedge clk);
+      #1;
+    end
+    apb_req = '0;
+  endtask
+
+  task automatic wr(input logic [31:0] addr, input logic [31:0] data);
+    logic [31:0] unused;
+    logic        err;
+    apb_xfer(1'b1, addr[11:0], data, unused, err);
+    check(!err, $sformatf("write 0x%03x no error", addr));
+  endtask
+
+  task automatic rd(input logic [31:0] addr, output logic [31:0] data);
+    logic err;
+    apb_xfer(1'b0, addr[11:0], '0, data, err);
+    check(!err, $sformatf("read 0x%03x no error", addr));
+  endtask
+
+  task automatic rd_check(input logic [31:0] addr, input logic [31:0] expected, input string what);
+    logic [31:0] data;
+    rd(addr, data);
+    check(data == expected, $sformatf("%s: read 0x%08x expected 0x%08x", what, data, expected));
+  endtask
+
+  task automatic step(input int unsigned cycles);
+    repeat (cycles) @(posedge clk);
+    #1;
+  endtask
+
+  // Runs to just after the rising edge that starts a cycle of the given phase
+  task automatic align_phase(input logic [1:0] target);
+    do begin
+      @(posedge clk);
+      #1;
+    end while (phase != target);
+  endtask
+
+  // ==========================================================================
+  // Expected configuration
+  // ==========================================================================
+
+  function automatic mqv_rt_cfg_t spec_reset_cfg();
+    mqv_rt_cfg_t value;
+    for (int c = 0; c < 4; c++) begin
+      value.voq_thresh[c] = 14'd1024;
+    end
+    value.shared_thresh[0] = 14'd7872;
+    value.shared_thresh[1] = 14'd7488;
+    value.shared_thresh[2] = 14'd6912;
+    value.shared_thresh[3] = 14'd6144;
+    for (int p = 0; p < 8; p++) begin
+      value.drr_quantum[p] = 14'd240;
+    end
+    value.loss_timeout  = 10'd48;
+    value.reasm_timeout = 12'd1024;
+    value.down_crc      = 4'd4;
+    value.up_good       = 4'd4;
+    value.tx_enable     = 8'hFF;
+    return value;
+  endfunction
+
+  // Writes every shadow register from a configuration value
+  task automatic write_shadows(input mqv_rt_cfg_t value);
+    for (int c = 0; c < 4; c++) begin
+      wr(h("MQV_VOQ_THRESH_BASE") + h("MQV_VOQ_THRESH_STRIDE") * c, 32'(value.voq_thresh[c]));
+      wr(h("MQV_SHARED_THRESH_BASE") + h("MQV_SHARED_THRESH_STRIDE") * c,
+         32'(value.shared_thresh[c]));
+    end
+    for (int p = 0; p < 8; p++) begin
+      wr(h("MQV_DRR_QUANTUM_BASE") + h("MQV_DRR_QUANTUM_STRIDE") * p, 32'(value.drr_quantum[p]));
+    end
+    wr(h("MQV_LOSS_TIMEOUT_OFFSET"), 32'(value.loss_timeout) << h("MQV_LOSS_TIMEOUT_SLOTS_SHIFT"));
+    wr(h("MQV_REASM_TIMEOUT_OFFSET"), 32'(value.reasm_timeout) << h("MQV_REASM_TIMEOUT_SLOTS_SHIFT"
+       ));
+    wr(h("MQV_LINK_ERR_OFFSET"), (32'(value.down_crc) << h("MQV_LINK_ERR_DOWN_CRC_SHIFT"
+       )) | (32'(value.up_good) << h("MQV_LINK_ERR_UP_GOOD_SHIFT")));
+    wr(h("MQV_TX_ENABLE_OFFSET"), 32'(value.tx_enable) << h("MQV_TX_ENABLE_LINKS_SHIFT"));
+  endtask
+
+  function automatic mqv_rt_cfg_t random_cfg();
+    logic [9*32-1:0] bits;
+    bits = {
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom()
+    };
+    return bits[$bits(mqv_rt_cfg_t)-1:0];
+  endfunction
+
+  // Expects the active configuration to hold old_cfg up to and including
+  // phase 0 of slot target, and new_cfg from the next cycle on
+  task automatic expect_commit_at(input slot_t target, input mqv_rt_cfg_t old_cfg,
+                                  input mqv_rt_cfg_t new_cfg, input string what);
+    int unsigned guard = 0;
+    bit          early = 0;
+    forever begin
+      @(negedge clk);
+      if (cfg != old_cfg) begin
+        early = 1;
+        break;
+      end
+      if (slot_start && slot == target) begin
+        break;
+      end
+      guard++;
+      if (guard > 4000) begin
+        break;
+      end
+    end
+    check(!early && guard <= 4000, {what, ": configuration held until the commit slot"});
+    @(negedge clk);
+    check(cfg == new_cfg, {what, ": configuration applied at phase 0"});
+    @(posedge clk);
+    #1;
+  endtask
+
+  // ==========================================================================
+  // Counter events by name
+  // ==========================================================================
+
+  string group_prefix[NumCtrGroups] = '{"MQV_SYNC_ERR", "MQV_ING", "MQV_LNK", "MQV_RSQ", "MQV_EBM"};
+  int unsigned group_units[NumCtrGroups] = '{1, 8, 8, 8, 8};
+  int unsigned group_fields[NumCtrGroups] = '{1, 4, 8, 5, 3};
+  string field_name[NumCtrGroups][8] = '{
+      '{"", "", "", "", "", "", "", ""},
+      '{"PKT_IN", "DROP_ADMIT", "DROP_TKEEP", "DROP_OVERSIZE", "", "", "", ""},
+      '{"CELLS_TX", "IDLE_TX", "CELLS_RX", "IDLE_RX", "CRC_ERR", "MISROUTE", "DOWN", "STAGE_DROP"},
+      '{"LOST", "LATE", "DUP", "OUT_OF_WINDOW", "NO_BUFFER", "", "", ""},
+      '{"PKT_OUT", "DROP_GAP", "DROP_TIMEOUT", "", "", "", "", ""}
+  };
+
+  function automatic logic [31:0] ctr_addr(input int group, input int unit, input int field);
+    if (group == 0) begin
+      return h("MQV_SYNC_ERR_OFFSET");
+    end
+    return h(
+        {group_prefix[group], "_BASE"}
+    ) + h(
+        {group_prefix[group], "_STRIDE"}
+    ) * unit + h(
+        {group_prefix[group], "_", field_name[group][field]}
+    );
+  endfunction
+
+  task automatic set_event(input int group, input int unit, input int field, input logic value);
+    case (group)
+      0: sync_err = value;
+      1:
+      case (field)
+        0: ing_ev.pkt_in[unit] = value;
+        1: ing_ev.drop_admit[unit] = value;
+        2: ing_ev.drop_tkeep[unit] = value;
+        default: ing_ev.drop_oversize[unit] = value;
+      endcase
+      2:
+      case (field)
+        0: link_ev.cells_tx[unit] = value;
+        1: link_ev.idle_tx[unit] = value;
+        2: link_ev.cells_rx[unit] = value;
+        3: link_ev.idle_rx[unit] = value;
+        4: link_ev.crc_err[unit] = value;
+        5: link_ev.misroute[unit] = value;
+        6: link_ev.down[unit] = value;
+        default: link_ev.stage_drop[unit] = value;
+      endcase
+      3:
+      case (field)
+        0: reseq_ev.lost[unit] = value;
+        1: reseq_ev.late[unit] = value;
+        2: reseq_ev.dup[unit] = value;
+        3: reseq_ev.out_of_window[unit] = value;
+        default: reseq_ev.no_buffer[unit] = value;
+      endcase
+      default:
+      case (field)
+        0: ebm_ev.pkt_out[unit] = value;
+        1: ebm_ev.drop_gap[unit] = value;
+        default: ebm_ev.drop_timeout[unit] = value;
+      endcase
+    endcase
+  endtask
+
+  task automatic clear_events();
+    sync_err = 1'b0;
+    ing_ev   = '0;
+    link_ev  = '0;
+    reseq_ev = '0;
+    ebm_ev   = '0;
+  endtask
+
+  // ==========================================================================
+  // Test cases
+  // ==========================================================================
+
+  // A read presented during reset completes in the first cycle after release
+  task automatic test_access_at_release();
+    apb_req       = '0;
+    apb_req.psel  = 1'b1;
+    apb_req.paddr = h("MQV_ID_OFFSET");
+    step(1);
+    apb_req.penable = 1'b1;
+    repeat (2) begin
+      @(negedge clk);
+      check(!apb_rsp.pready, "pready low in reset");
+      check(!irq, "irq low in reset");
+      step(1);
+    end
+    rst_n = 1'b1;
+    @(negedge clk);
+    check(apb_rsp.pready && !apb_rsp.pslverr && apb_rsp.prdata == SpecId,
+          "read completes in the first cycle after reset");
+    step(1);
+    apb_req = '0;
+    step(1);
+  endtask
+
+  task automatic test_reset_values();
+    mqv_rt_cfg_t reset_cfg = spec_reset_cfg();
+    check(cfg == reset_cfg, "active configuration at reset");
+    check(clk_hold == 8'h00, "clk_hold at reset");
+    check(h("MQV_ID_RESET") == SpecId, "header ID value");
+    rd_check(h("MQV_ID_OFFSET"), SpecId, "ID");
+    rd_check(h("MQV_COMMIT_OFFSET"), 32'h0, "COMMIT reset");
+    rd_check(h("MQV_IRQ_STATUS_OFFSET"), 32'h0, "IRQ_STATUS reset");
+    rd_check(h("MQV_IRQ_ENABLE_OFFSET"), 32'h0, "IRQ_ENABLE reset");
+    rd_check(h("MQV_CLK_HOLD_OFFSET"), 32'h0, "CLK_HOLD reset");
+    check(h("MQV_COMMIT_RESET") == 0 && h("MQV_IRQ_STATUS_RESET") == 0 && h("MQV_IRQ_ENABLE_RESET"
+          ) == 0 && h("MQV_CLK_HOLD_RESET") == 0, "header zero resets");
+    for (int c = 0; c < 4; c++) begin
+      rd_check(h("MQV_VOQ_THRESH_BASE") + h("MQV_VOQ_THRESH_STRIDE") * c, 32'd1024, $sformatf(
+               "VOQ_THRESH[%0d] reset", c));
+      rd_check(h("MQV_SHARED_THRESH_BASE") + h("MQV_SHARED_THRESH_STRIDE") * c,
+               32'(reset_cfg.shared_thresh[c]), $sformatf("SHARED_THRESH[%0d] reset", c));
+      check(h($sformatf("MQV_SHARED_THRESH%0d_RESET", c)) == 32'(reset_cfg.shared_thresh[c]),
+            $sformatf("header SHARED_THRESH%0d reset", c));
+    end
+    check(h("MQV_VOQ_THRESH_RESET") == 1024, "header VOQ_THRESH reset");
+    for (int p = 0; p < 8; p++) begin
+      rd_check(h("MQV_DRR_QUANTUM_BASE") + h("MQV_DRR_QUANTUM_STRIDE") * p, 32'd240, $sformatf(
+               "DRR_QUANTUM[%0d] reset", p));
+    end
+    check(h("MQV_DRR_QUANTUM_RESET") == 240, "header DRR_QUANTUM reset");
+    rd_check(h("MQV_LOSS_TIMEOUT_OFFSET"), 32'd48, "LOSS_TIMEOUT reset");
+    rd_check(h("MQV_REASM_TIMEOUT_OFFSET"), 32'd1024, "REASM_TIMEOUT reset");
+    rd_check(h("MQV_LINK_ERR_OFFSET"), 32'h0404, "LINK_ERR reset");
+    rd_check(h("MQV_TX_ENABLE_OFFSET"), 32'hFF, "TX_ENABLE reset");
+    check(h("MQV_LOSS_TIMEOUT_RESET") == 48 && h("MQV_REASM_TIMEOUT_RESET") == 1024 && h(
+          "MQV_LINK_ERR_RESET") == 32'h0404 && h("MQV_TX_ENABLE_RESET") == 32'hFF,
+          "header scalar resets");
+  endtask
+
+  // Every offset the header names is mapped; array counts match the map
+  task automatic test_header_map();
+    logic        [31:0] data;
+    logic               err;
+    int unsigned        mapped = 0;
+    foreach (hdr[name]) begin
+      int unsigned count;
+      string       stem;
+      if (name.len() > 7 && name.substr(name.len() - 7, name.len() - 1) == "_OFFSET") begin
+        apb_xfer(1'b0, hdr[name][11:0], '0, data, err);
+        check(!err, {name, " is mapped"});
+        mapped++;
+      end
+      if (name.len() > 5 && name.substr(name.len() - 5, name.len() - 1) == "_BASE") begin
+        stem  = name.substr(0, name.len() - 6);
+        count = h({stem, "_COUNT"});
+        // The element after the last must not be the same register file
+        for (int unsigned e = 0; e < count; e++) begin
+          apb_xfer(1'b0, 12'(h(name) + h({stem, "_STRIDE"}) * e), '0, data, err);
+          check(!err, $sformatf("%s element %0d is mapped", stem, e));
+          mapped++;
+        end
+      end
+    end
+    check(mapped > 20, $sformatf("header offsets checked: %0d", mapped));
+  endtask
+
+  task automatic test_shadow_rw();
+    mqv_rt_cfg_t reset_cfg = spec_reset_cfg();
+    string fields[7] = '{
+        "MQV_VOQ_THRESH",
+        "MQV_SHARED_THRESH",
+        "MQV_DRR_QUANTUM",
+        "MQV_LOSS_TIMEOUT_SLOTS",
+        "MQV_REASM_TIMEOUT_SLOTS",
+        "MQV_LINK_ERR_DOWN_CRC",
+        "MQV_TX_ENABLE_LINKS"
+    };
+    string regs[7] = '{
+        "MQV_VOQ_THRESH_BASE",
+        "MQV_SHARED_THRESH_BASE",
+        "MQV_DRR_QUANTUM_BASE",
+        "MQV_LOSS_TIMEOUT_OFFSET",
+        "MQV_REASM_TIMEOUT_OFFSET",
+        "MQV_LINK_ERR_OFFSET",
+        "MQV_TX_ENABLE_OFFSET"
+    };
+    // Writing all ones leaves exactly the header's fields set
+    for (int r = 0; r < 7; r++) begin
+      logic [31:0] expected;
+      expected = h({fields[r], "_MASK"}) << h({fields[r], "_SHIFT"});
+      if (r == 5) begin
+        expected |= h("MQV_LINK_ERR_UP_GOOD_MASK") << h("MQV_LINK_ERR_UP_GOOD_SHIFT");
+      end
+      wr(h(regs[r]), 32'hFFFF_FFFF);
+      rd_check(h(regs[r]), expected, {regs[r], " field layout"});
+      wr(h(regs[r]), 32'h0);
+      rd_check(h(regs[r]), 32'h0, {regs[r], " cleared"});
+    end
+    wr(h("MQV_CLK_HOLD_OFFSET"), 32'hFFFF_FFFF);
+    rd_check(h("MQV_CLK_HOLD_OFFSET"), h("MQV_CLK_HOLD_TX_MASK") << h("MQV_CLK_HOLD_TX_SHIFT"),
+             "CLK_HOLD layout");
+    check(clk_hold == 8'hFF, "clk_hold_o follows CLK_HOLD");
+    wr(h("MQV_CLK_HOLD_OFFSET"), 32'h5A);
+    check(clk_hold == 8'h5A, "clk_hold_o value");
+    check(cfg == reset_cfg, "shadow writes leave the active configuration");
+    write_shadows(reset_cfg);
+  endtask
+
+  task automatic test_status();
+    logic [31:0] data;
+    logic [31:0] expected;
+    core_id    = 3'd5;
+    arbiter_en = 1'b1;
+    step(1);
+    rd(h("MQV_STATUS_OFFSET"), data);
+    expected = (32'(synced) << h("MQV_STATUS_SYNCED_SHIFT")) |
+        (32'(1) << h("MQV_STATUS_ARBITER_EN_SHIFT")) | (32'(5) << h("MQV_STATUS_CORE_ID_SHIFT"));
+    check(data == expected, $sformatf("STATUS 0x%08x expected 0x%08x", data, expected));
+    core_id    = 3'd2;
+    arbiter_en = 1'b0;
+    step(1);
+    rd(h("MQV_STATUS_OFFSET"), data);
+    expected = (32'(synced) << h("MQV_STATUS_SYNCED_SHIFT")) |
+        (32'(2) << h("MQV_STATUS_CORE_ID_SHIFT"));
+    check(data == expected, $sformatf("STATUS 0x%08x expected 0x%08x", data, expected));
+    wr(h("MQV_STATUS_OFFSET"), 32'hFFFF_FFFF);
+    wr(h("MQV_ID_OFFSET"), 32'h0);
+    rd_check(h("MQV_ID_OFFSET"), SpecId, "ID ignores writes");
+    rd_check(h("MQV_STATUS_OFFSET"), expected, "STATUS ignores writes");
+  endtask
+
+  // A commit before the first slot start waits for it
+  task automatic test_commit_unsynced();
+    mqv_rt_cfg_t old_cfg = cfg;
+    mqv_rt_cfg_t new_cfg = random_cfg();
+    logic [31:0] data;
+    write_shadows(new_cfg);
+    wr(h("MQV_COMMIT_OFFSET"), 32'h0);
+    step(20);
+    check(cfg == old_cfg, "no commit while unsynchronised");
+    rd(h("MQV_STATUS_OFFSET"), data);
+    check(data[h("MQV_STATUS_PENDING_SHIFT")], "commit pending while unsynchronised");
+    align_phase(2'd2);
+    synced = 1'b1;
+    expect_commit_at(slot + slot_t'(1), old_cfg, new_cfg, "first slot after sync");
+  endtask
+
+  task automatic test_commit_next();
+    mqv_rt_cfg_t        old_cfg;
+    mqv_rt_cfg_t        new_cfg;
+    logic        [31:0] data;
+    slot_t              target;
+    for (int trial = 0; trial < 4; trial++) begin
+      old_cfg = cfg;
+      new_cfg = random_cfg();
+      write_shadows(new_cfg);
+      check(cfg == old_cfg, "shadows do not reach the active configuration");
+      wr(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_ALL"));
+      // The COMMIT access phase falls in phase (trial + 3) mod 4
+      align_phase(2'(trial + 2));
+      wr(h("MQV_COMMIT_OFFSET"), 32'h0000_1234);
+      target = (phase == 2'd0) ? slot : slot + slot_t'(1);
+      expect_commit_at(target, old_cfg, new_cfg, $sformatf("next slot, phase %0d", (trial + 3) % 4
+                       ));
+      rd_check(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_COMMIT"), "commit interrupt status");
+      rd(h("MQV_COMMIT_OFFSET"), data);
+      check(data == 32'h0000_1234, "COMMIT reads back the last value without pending");
+    end
+  endtask
+
+  task automatic test_commit_at_slot();
+    mqv_rt_cfg_t        old_cfg;
+    mqv_rt_cfg_t        new_cfg;
+    mqv_rt_cfg_t        late_cfg;
+    logic        [31:0] data;
+    slot_t              far;
+    slot_t              near;
+    logic        [31:0] at_slot;
+    at_slot = 32'(1) << h("MQV_COMMIT_AT_SLOT_SHIFT");
+
+    // Named slot
+    old_cfg = cfg;
+    new_cfg = random_cfg();
+    write_shadows(new_cfg);
+    near = slot + slot_t'(9);
+    wr(h("MQV_COMMIT_OFFSET"), at_slot | 32'(near));
+    rd(h("MQV_COMMIT_OFFSET"), data);
+    check(data == (at_slot | 32'(near) | (32'(1) << h("MQV_COMMIT_PENDING_SHIFT"))),
+          "COMMIT read shows pending");
+    rd(h("MQV_STATUS_OFFSET"), data);
+    check(data[h("MQV_STATUS_PENDING_SHIFT")], "STATUS shows pending");
+    expect_commit_at(near, old_cfg, new_cfg, "named slot");
+    rd(h("MQV_STATUS_OFFSET"), data);
+    check(!data[h("MQV_STATUS_PENDING_SHIFT")], "STATUS pending clears");
+
+    // The whole 16-bit slot number is compared
+    old_cfg = cfg;
+    new_cfg = random_cfg();
+    write_shadows(new_cfg);
+    near = slot + slot_t'(133);
+    wr(h("MQV_COMMIT_OFFSET"), at_slot | 32'(near));
+    expect_commit_at(near, old_cfg, new_cfg, "named slot 128 slots on");
+
+    // A second COMMIT replaces the pending one
+    old_cfg = cfg;
+    new_cfg = random_cfg();
+    write_shadows(new_cfg);
+    far  = slot + slot_t'(30);
+    near = slot + slot_t'(12);
+    wr(h("MQV_COMMIT_OFFSET"), at_slot | 32'(far));
+    wr(h("MQV_COMMIT_OFFSET"), at_slot | 32'(near));
+    expect_commit_at(near, old_cfg, new_cfg, "replaced commit");
+    wr(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_ALL"));
+    while (slot != far + slot_t'(2)) begin
+      step(1);
+    end
+    check(cfg == new_cfg, "replaced commit never applies");
+    rd_check(h("MQV_IRQ_STATUS_OFFSET"), 32'h0, "replaced commit raises no interrupt");
+
+    // A write in the apply cycle reaches the shadow only
+    old_cfg = cfg;
+    new_cfg = random_cfg();
+    write_shadows(new_cfg);
+    late_cfg = new_cfg;
+    late_cfg.drr_quantum[2] = ~new_cfg.drr_quantum[2];
+    near = slot + slot_t'(6);
+    wr(h("MQV_COMMIT_OFFSET"), at_slot | 32'(near));
+    while (!(phase == 2'd3 && slot == near - slot_t'(1))) begin
+      step(1);
+    end
+    wr(h("MQV_DRR_QUANTUM_BASE") + 2 * h("MQV_DRR_QUANTUM_STRIDE"), 32'(late_cfg.drr_quantum[2]));
+    check(cfg == new_cfg, "write in the apply cycle is not applied");
+    rd_check(h("MQV_DRR_QUANTUM_BASE") + 2 * h("MQV_DRR_QUANTUM_STRIDE"),
+             32'(late_cfg.drr_quantum[2]), "write in the apply cycle reaches the shadow");
+    align_phase(2'd1);
+    wr(h("MQV_COMMIT_OFFSET"), 32'h0);
+    expect_commit_at(slot + slot_t'(1), new_cfg, late_cfg, "following commit");
+  endtask
+
+  task automatic test_irq();
+    logic [31:0] data;
+    int sources[6][3] = '{'{0, 0, 0}, '{2, 3, 6}, '{2, 7, 4}, '{3, 1, 0}, '{4, 6, 1}, '{1, 2, 2}};
+    wr(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_ALL"));
+    wr(h("MQV_IRQ_ENABLE_OFFSET"), 32'h0);
+    rd_check(h("MQV_IRQ_STATUS_OFFSET"), 32'h0, "IRQ_STATUS clear");
+    for (int b = 0; b < 6; b++) begin
+      set_event(sources[b][0], sources[b][1], sources[b][2], 1'b1);
+      step(1);
+      clear_events();
+      step(2);
+      rd_check(h("MQV_IRQ_STATUS_OFFSET"), 32'(1) << b, $sformatf("IRQ bit %0d set", b));
+      check(!irq, "irq_o low while disabled");
+      wr(h("MQV_IRQ_ENABLE_OFFSET"), 32'(1) << b);
+      step(1);
+      check(irq, $sformatf("irq_o for bit %0d", b));
+      wr(h("MQV_IRQ_ENABLE_OFFSET"), ~(32'(1) << b));
+      step(1);
+      check(!irq, "irq_o masked by other enables");
+      wr(h("MQV_IRQ_STATUS_OFFSET"), 32'(1) << b);
+      rd_check(h("MQV_IRQ_STATUS_OFFSET"), 32'h0, $sformatf("IRQ bit %0d cleared", b));
+      step(1);
+      check(!irq, "irq_o low after clear");
+      wr(h("MQV_IRQ_ENABLE_OFFSET"), 32'h0);
+    end
+    check(h("MQV_IRQ_SYNC_ERR") == 1 && h("MQV_IRQ_LINK_DOWN") == 2 && h("MQV_IRQ_CRC_ERR"
+          ) == 4 && h("MQV_IRQ_CELL_LOST") == 8 && h("MQV_IRQ_REASM_DROP") == 16 && h(
+          "MQV_IRQ_ING_DROP") == 32 && h("MQV_IRQ_COMMIT") == 64, "header IRQ bits");
+
+    // An event in the cycle of its clear keeps the bit set
+    set_event(0, 0, 0, 1'b1);
+    step(1);
+    clear_events();
+    apb_req.psel   = 1'b1;
+    apb_req.pwrite = 1'b1;
+    apb_req.paddr  = h("MQV_IRQ_STATUS_OFFSET");
+    apb_req.pwdata = h("MQV_IRQ_SYNC_ERR");
+    apb_req.pstrb  = 4'hF;
+    step(1);
+    apb_req.penable = 1'b1;
+    set_event(0, 0, 0, 1'b1);
+    step(1);
+    clear_events();
+    apb_req = '0;
+    rd_check(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_SYNC_ERR"), "set wins over clear");
+    wr(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_ALL"));
+    rd(h("MQV_IRQ_STATUS_OFFSET"), data);
+    check(data == 32'h0, "IRQ_STATUS clear at end");
+    wr(h("MQV_IRQ_ENABLE_OFFSET"), 32'h0);
+  endtask
+
+  // Counter n of the walk gets n + 1 events, so every increment is unique
+  task automatic test_counters();
+    int unsigned total = 0;
+    int unsigned index;
+    logic [31:0] data;
+    logic [31:0] base[161];
+    for (int g = 0; g < NumCtrGroups; g++) begin
+      total += group_units[g] * group_fields[g];
+    end
+    check(total == 161, "counter count");
+    index = 0;
+    for (int g = 0; g < NumCtrGroups; g++) begin
+      for (int u = 0; u < group_units[g]; u++) begin
+        for (int f = 0; f < group_fields[g]; f++) begin
+          rd(ctr_addr(g, u, f) + h("MQV_CTR_LO"), base[index]);
+          index++;
+        end
+      end
+    end
+    for (int unsigned cyc = 0; cyc < total; cyc++) begin
+      index = 0;
+      for (int g = 0; g < NumCtrGroups; g++) begin
+        for (int u = 0; u < group_units[g]; u++) begin
+          for (int f = 0; f < group_fields[g]; f++) begin
+            set_event(g, u, f, index >= cyc);
+            index++;
+          end
+        end
+      end
+      step(1);
+    end
+    clear_events();
+    step(1);
+    index = 0;
+    for (int g = 0; g < NumCtrGroups; g++) begin
+      for (int u = 0; u < group_units[g]; u++) begin
+        for (int f = 0; f < group_fields[g]; f++) begin
+          logic [31:0] addr;
+          addr = ctr_addr(g, u, f);
+          rd_check(addr + h("MQV_CTR_LO"), base[index] + index + 1, $sformatf(
+                   "counter %s %0d %s LO", group_prefix[g], u, field_name[g][f]));
+          rd_check(addr + h("MQV_CTR_HI"), 32'h0, $sformatf(
+                   "counter %s %0d %s HI", group_prefix[g], u, field_name[g][f]));
+          index++;
+        end
+      end
+    end
+
+    // Counters are read-only
+    wr(ctr_addr(2, 4, 4), 32'h0);
+    rd_check(ctr_addr(2, 4, 4), base[69] + 70, "counter ignores writes");
+    wr(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_ALL"));
+    rd(h("MQV_IRQ_STATUS_OFFSET"), data);
+    check(data == 32'h0, "IRQ_STATUS clear after counters");
+  endtask
+
+  // HI is read from the capture taken by the LO read
+  task automatic test_capture();
+    logic [31:0] lo_addr;
+    logic [31:0] hi_addr;
+    lo_addr = h("MQV_SYNC_ERR_OFFSET") + h("MQV_CTR_LO");
+    hi_addr = h("MQV_SYNC_ERR_OFFSET") + h("MQV_CTR_HI");
+    force dut.u_counters.g_ctr[0].count_q = 48'h0000_FFFF_FFFE;
+    step(1);
+    release dut.u_counters.g_ctr[0].count_q;
+    rd_check(lo_addr, 32'hFFFF_FFFE, "LO before carry");
+    set_event(0, 0, 0, 1'b1);
+    step(2);
+    clear_events();
+    step(1);
+    rd_check(hi_addr, 32'h0, "HI returns the value captured by LO");
+    rd_check(lo_addr, 32'h0, "LO after carry");
+    rd_check(hi_addr, 32'h1, "HI after the next LO read");
+    force dut.u_counters.g_ctr[0].count_q = 48'hFFFF_FFFF_FFFF;
+    step(1);
+    release dut.u_counters.g_ctr[0].count_q;
+    set_event(0, 0, 0, 1'b1);
+    step(1);
+    clear_events();
+    step(1);
+    rd_check(lo_addr, 32'h0, "counter wraps at 2^48, LO");
+    rd_check(hi_addr, 32'h0, "counter wraps at 2^48, HI");
+    wr(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_ALL"));
+  endtask
+
+  task automatic test_unmapped();
+    logic [11:0] holes[14] = '{
+        12'h002,
+        12'h018,
+        12'h03C,
+        12'h090,
+        12'h0FC,
+        12'h108,
+        12'h1FC,
+        12'h300,
+        12'h3FC,
+        12'h628,
+        12'h67C,
+        12'h818,
+        12'h900,
+        12'hFFC
+    };
+    logic [31:0] data;
+    logic err;
+    foreach (holes[i]) begin
+      apb_xfer(1'b0, holes[i], '0, data, err);
+      check(err, $sformatf("read 0x%03x raises pslverr", holes[i]));
+      apb_xfer(1'b1, holes[i], 32'hFFFF_FFFF, data, err);
+      check(err, $sformatf("write 0x%03x raises pslverr", holes[i]));
+    end
+    rd_check(h("MQV_ID_OFFSET"), SpecId, "map intact after unmapped writes");
+  endtask
+
+  // Reset during an access phase with state everywhere, then an access in
+  // the first cycle after release
+  task automatic test_reset_mid_operation();
+    logic [31:0] data;
+    write_shadows(random_cfg());
+    wr(h("MQV_COMMIT_OFFSET"), 32'h0);
+    step(8);
+    write_shadows(random_cfg());
+    wr(h("MQV_COMMIT_OFFSET"), (32'(1) << h("MQV_COMMIT_AT_SLOT_SHIFT")) | 32'(slot + 100));
+    wr(h("MQV_CLK_HOLD_OFFSET"), 32'hA5);
+    wr(h("MQV_IRQ_ENABLE_OFFSET"), h("MQV_IRQ_ALL"));
+    set_event(2, 3, 4, 1'b1);
+    step(1);
+    clear_events();
+    step(2);
+    check(irq, "irq_o before reset");
+    check(cfg != spec_reset_cfg(), "configuration changed before reset");
+
+    apb_req.psel   = 1'b1;
+    apb_req.pwrite = 1'b1;
+    apb_req.paddr  = h("MQV_CLK_HOLD_OFFSET");
+    apb_req.pwdata = 32'h3C;
+    apb_req.pstrb  = 4'hF;
+    step(1);
+    apb_req.penable = 1'b1;
+    #2;
+    rst_n = 1'b0;
+    #1;
+    check(!apb_rsp.pready, "pready falls with reset");
+    check(!irq, "irq_o falls with reset");
+    check(cfg == spec_reset_cfg(), "configuration resets");
+    check(clk_hold == 8'h00, "clk_hold resets");
+    step(3);
+    rst_n = 1'b1;
+    @(negedge clk);
+    check(apb_rsp.pready && !apb_rsp.pslverr, "write completes in the first cycle after reset");
+    step(1);
+    apb_req = '0;
+    check(clk_hold == 8'h3C, "write in the first cycle after reset applies");
+    rd_check(h("MQV_COMMIT_OFFSET"), 32'h0, "commit cleared by reset");
+    rd_check(h("MQV_IRQ_ENABLE_OFFSET"), 32'h0, "IRQ_ENABLE cleared by reset");
+    rd_check(h("MQV_LNK_BASE") + 3 * h("MQV_LNK_STRIDE") + h("MQV_LNK_CRC_ERR"), 32'h0,
+             "counter cleared by reset");
+    rd_check(h("MQV_SYNC_ERR_OFFSET"), 32'h0, "SYNC_ERR cleared by reset");
+    rd_check(h("MQV_LINK_ERR_OFFSET"), 32'h0404, "shadow cleared by reset");
+    rd(h("MQV_STATUS_OFFSET"), data);
+    check(!data[h("MQV_STATUS_PENDING_SHIFT")], "no commit pending after reset");
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    void'($urandom(32'd7));
+    rst_n      = 1'b0;
+    apb_req    = '0;
+    core_id    = 3'd0;
+    arbiter_en = 1'b0;
+    synced     = 1'b0;
+    clear_events();
+    parse_header();
+    repeat (3) @(posedge clk);
+    #1;
+
+    test_access_at_release();
+    test_reset_values();
+    test_header_map();
+    test_shadow_rw();
+    test_status();
+    test_commit_unsynced();
+    test_commit_next();
+    test_commit_at_slot();
+    test_irq();
+    test_counters();
+    test_capture();
+    test_unmapped();
+    test_reset_mid_operation();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "register block test failed");
+    end
+    $finish;
+  end
+
+endmodule

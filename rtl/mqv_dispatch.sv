@@ -1,0 +1,174 @@
+// ============================================================================
+// mqv_dispatch.sv : static dispatcher with eight group schedulers
+// ============================================================================
+
+module mqv_dispatch
+  import mqv_pkg::*;
+#(
+    parameter mqv_cfg_t Cfg = MqvDefaultCfg,
+    localparam int unsigned EnqLanes = 2,
+    localparam int unsigned NumGroups = Cfg.NumCores,
+    localparam int unsigned NumLinks = Cfg.NumLinks
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the DRR quanta and the low seven slot bits are used
+    input  mqv_rt_cfg_t                  cfg_i,
+    input  slot_t                        slot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  core_id_t                     core_id_i,
+    input  logic                         synced_i,
+    input  logic                         slot_start_i,
+    input  logic         [ EnqLanes-1:0] enq_valid_i,
+    input  mqv_enq_ev_t  [ EnqLanes-1:0] enq_i,
+    output logic         [NumGroups-1:0] deq_valid_o,
+    input  logic         [NumGroups-1:0] deq_ready_i,
+    output mqv_deq_req_t [NumGroups-1:0] deq_o,
+    input  logic         [ NumLinks-1:0] tx_static_depart_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Discharge queues are not fed in this release
+    input  logic         [ NumLinks-1:0] tx_dis_depart_i
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int unsigned GroupVoqs = Cfg.NumPorts * Cfg.NumClasses;
+  localparam int unsigned VoqBits = $clog2(GroupVoqs);
+  localparam int unsigned AgeBits = $clog2(Cfg.EligLagSlots + 1);
+  localparam int unsigned CellsBits = $clog2(Cfg.MaxPktCells + 1);
+
+  // ==========================================================================
+  // Append intake
+  // ==========================================================================
+
+  logic        [EnqLanes-1:0]                enq_valid_q;
+  mqv_enq_ev_t [EnqLanes-1:0]                enq_q;
+  target_t     [EnqLanes-1:0]                lane_delay;
+  logic        [EnqLanes-1:0][  VoqBits-1:0] lane_voq;
+  logic        [EnqLanes-1:0][CellsBits-1:0] lane_cells;
+  logic        [EnqLanes-1:0][  AgeBits-1:0] lane_age;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enq_valid_q <= '0;
+      enq_q       <= '0;
+    end else begin
+      enq_valid_q <= enq_valid_i;
+      enq_q       <= enq_i;
+    end
+  end
+
+  // The age is taken in the cycle the append is applied. A slot start in that
+  // cycle ages the bins at the same edge, so age a lands in bin a either way.
+  always_comb begin
+    for (int l = 0; l < EnqLanes; l++) begin
+      lane_delay[l] = slot_i[TargetBits-1:0] - enq_q[l].slot;
+      lane_voq[l]   = {enq_q[l].voq.port, enq_q[l].voq.cls};
+      lane_cells[l] = CellsBits'(enq_q[l].cells);
+      if (!synced_i || lane_delay[l] >= target_t'(Cfg.EligLagSlots)) begin
+        lane_age[l] = AgeBits'(Cfg.EligLagSlots);
+      end else begin
+        lane_age[l] = AgeBits'(lane_delay[l]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Pick phases
+  // ==========================================================================
+
+  // A slot start that cuts a pick short (sync realignment) starts no pick,
+  // so the snapshot never sees a count before the previous decrement.
+  logic snapshot_q;
+  logic select_q;
+  logic update_q;
+  logic pick_start;
+
+  assign pick_start = slot_start_i && !(snapshot_q || select_q || update_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snapshot_q <= 1'b0;
+      select_q   <= 1'b0;
+      update_q   <= 1'b0;
+    end else begin
+      snapshot_q <= pick_start;
+      select_q   <= snapshot_q;
+      update_q   <= select_q;
+    end
+  end
+
+  // ==========================================================================
+  // Group schedulers
+  // ==========================================================================
+
+  for (genvar g = 0; g < NumGroups; g++) begin : g_group
+    logic     [EnqLanes-1:0] lane_hit;
+    link_id_t                link;
+    port_id_t                port;
+    cls_t                    cls;
+
+    for (genvar l = 0; l < EnqLanes; l++) begin : g_lane
+      assign lane_hit[l] = enq_valid_q[l] && (enq_q[l].voq.om == core_id_t'(g));
+    end
+
+    // Static link of group g is (g - core_id) mod 8
+    assign link = link_id_t'(g) - link_id_t'(core_id_i);
+
+    mqv_dispatch_group #(
+        .Cfg(Cfg)
+    ) u_group (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .quantum_i   (cfg_i.drr_quantum),
+        .join_shift_i(slot_start_i),
+        .snapshot_i  (snapshot_q),
+        .select_i    (select_q),
+        .lane_valid_i(lane_hit),
+        .lane_voq_i  (lane_voq),
+        .lane_cells_i(lane_cells),
+        .lane_age_i  (lane_age),
+        .depart_i    (tx_static_depart_i[link]),
+        .deq_valid_o (deq_valid_o[g]),
+        .deq_ready_i (deq_ready_i[g]),
+        .deq_port_o  (port),
+        .deq_cls_o   (cls)
+    );
+
+    assign deq_o[g].voq.om    = core_id_t'(g);
+    assign deq_o[g].voq.port  = port;
+    assign deq_o[g].voq.cls   = cls;
+    assign deq_o[g].link      = link;
+    assign deq_o[g].discharge = 1'b0;
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Requests go out by phase 3 of the pick slot
+  for (genvar g = 0; g < NumGroups; g++) begin : g_check
+    a_deq_phase :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) deq_valid_o[g] && !$past(
+        deq_valid_o[g]
+    ) |-> update_q);
+
+    a_deq_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        deq_valid_o[g] && !deq_ready_i[g] |=> $stable(
+        deq_o[g]
+    ));
+  end
+
+  a_pick_phases :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {snapshot_q, select_q, update_q}
+  ));
+`endif
+
+endmodule

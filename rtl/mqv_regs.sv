@@ -1,0 +1,388 @@
+// ============================================================================
+// mqv_regs.sv : APB4 registers, shadow configuration and interrupts
+// ============================================================================
+
+module mqv_regs
+  import mqv_pkg::*;
+#(
+    parameter mqv_cfg_t Cfg = MqvDefaultCfg,
+    parameter type apb_req_t = mqv_apb_req_t,
+    parameter type apb_rsp_t = mqv_apb_rsp_t
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  core_id_t            core_id_i,
+    input  logic                arbiter_en_i,
+    input  logic                synced_i,
+    input  slot_t               slot_i,
+    input  logic                slot_start_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // pstrb is all ones by rule and pprot is not checked
+    input  apb_req_t            apb_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output apb_rsp_t            apb_rsp_o,
+    output mqv_rt_cfg_t         cfg_o,
+    input  logic                sync_err_i,
+    input  mqv_ing_ev_t         ing_ev_i,
+    input  mqv_link_ev_t        link_ev_i,
+    input  mqv_reseq_ev_t       reseq_ev_i,
+    input  mqv_ebm_ev_t         ebm_ev_i,
+    output logic          [7:0] clk_hold_o,
+    output logic                irq_o
+);
+
+  // ==========================================================================
+  // Register map
+  // ==========================================================================
+
+  localparam int unsigned AddrBits = 12;
+  localparam int unsigned DataBits = 32;
+
+  localparam logic [AddrBits-1:0] AddrId = 12'h000;
+  localparam logic [AddrBits-1:0] AddrStatus = 12'h004;
+  localparam logic [AddrBits-1:0] AddrCommit = 12'h008;
+  localparam logic [AddrBits-1:0] AddrIrqStatus = 12'h00C;
+  localparam logic [AddrBits-1:0] AddrIrqEnable = 12'h010;
+  localparam logic [AddrBits-1:0] AddrClkHold = 12'h014;
+  localparam logic [AddrBits-1:0] AddrVoqThresh = 12'h040;
+  localparam logic [AddrBits-1:0] AddrSharedThresh = 12'h050;
+  localparam logic [AddrBits-1:0] AddrDrrQuantum = 12'h060;
+  localparam logic [AddrBits-1:0] AddrLossTimeout = 12'h080;
+  localparam logic [AddrBits-1:0] AddrReasmTimeout = 12'h084;
+  localparam logic [AddrBits-1:0] AddrLinkErr = 12'h088;
+  localparam logic [AddrBits-1:0] AddrTxEnable = 12'h08C;
+
+  localparam logic [DataBits-1:0] IdValue = 32'h4D51_5601;
+
+  // Field positions
+  localparam int unsigned StatusSynced = 0;
+  localparam int unsigned StatusArbiter = 1;
+  localparam int unsigned StatusCoreId = 4;
+  localparam int unsigned StatusPending = 8;
+  localparam int unsigned CommitAtSlot = 16;
+  localparam int unsigned CommitPending = 31;
+  localparam int unsigned LinkErrDownCrc = 0;
+  localparam int unsigned LinkErrUpGood = 8;
+
+  localparam int unsigned ThreshBits = 14;
+  localparam int unsigned QuantumBits = 14;
+  localparam int unsigned LossBits = 10;
+  localparam int unsigned ReasmBits = 12;
+  localparam int unsigned LinkErrBits = 4;
+  localparam int unsigned TxEnableBits = 8;
+  localparam int unsigned ClkHoldBits = 8;
+  localparam int unsigned ClassBits = $clog2(Cfg.NumClasses);
+  localparam int unsigned PortBits = $clog2(Cfg.NumPorts);
+
+  // Interrupt status bits
+  localparam int unsigned IrqBits = 7;
+  localparam int unsigned IrqSyncErr = 0;
+  localparam int unsigned IrqLinkDown = 1;
+  localparam int unsigned IrqCrcErr = 2;
+  localparam int unsigned IrqCellLost = 3;
+  localparam int unsigned IrqReasmDrop = 4;
+  localparam int unsigned IrqIngDrop = 5;
+  localparam int unsigned IrqCommit = 6;
+
+  // ==========================================================================
+  // Access decode
+  // ==========================================================================
+
+  logic                 access;
+  logic                 write_en;
+  logic                 read_en;
+  logic                 aligned;
+  logic [ AddrBits-1:0] addr;
+  logic [ DataBits-1:0] wdata;
+  logic                 sel_id;
+  logic                 sel_status;
+  logic                 sel_commit;
+  logic                 sel_irq_status;
+  logic                 sel_irq_enable;
+  logic                 sel_clk_hold;
+  logic                 sel_voq_thresh;
+  logic                 sel_shared_thresh;
+  logic                 sel_drr_quantum;
+  logic                 sel_loss_timeout;
+  logic                 sel_reasm_timeout;
+  logic                 sel_link_err;
+  logic                 sel_tx_enable;
+  logic [ClassBits-1:0] class_index;
+  logic [ PortBits-1:0] port_index;
+  logic                 reg_hit;
+  logic                 ctr_hit;
+  logic [ DataBits-1:0] ctr_rdata;
+
+  // Access phase completes at once because pready is high out of reset
+  assign access = apb_req_i.psel && apb_req_i.penable;
+  assign write_en = access && apb_req_i.pwrite;
+  assign read_en = access && !apb_req_i.pwrite;
+  assign addr = apb_req_i.paddr;
+  assign wdata = apb_req_i.pwdata;
+  assign aligned = (addr[1:0] == 2'b00);
+
+  assign sel_id = aligned && (addr == AddrId);
+  assign sel_status = aligned && (addr == AddrStatus);
+  assign sel_commit = aligned && (addr == AddrCommit);
+  assign sel_irq_status = aligned && (addr == AddrIrqStatus);
+  assign sel_irq_enable = aligned && (addr == AddrIrqEnable);
+  assign sel_clk_hold = aligned && (addr == AddrClkHold);
+  assign sel_loss_timeout = aligned && (addr == AddrLossTimeout);
+  assign sel_reasm_timeout = aligned && (addr == AddrReasmTimeout);
+  assign sel_link_err = aligned && (addr == AddrLinkErr);
+  assign sel_tx_enable = aligned && (addr == AddrTxEnable);
+
+  assign sel_voq_thresh    = aligned &&
+      (addr[AddrBits-1:ClassBits+2] == AddrVoqThresh[AddrBits-1:ClassBits+2]);
+  assign sel_shared_thresh = aligned &&
+      (addr[AddrBits-1:ClassBits+2] == AddrSharedThresh[AddrBits-1:ClassBits+2]);
+  assign sel_drr_quantum   = aligned &&
+      (addr[AddrBits-1:PortBits+2] == AddrDrrQuantum[AddrBits-1:PortBits+2]);
+  assign class_index = addr[ClassBits+1:2];
+  assign port_index = addr[PortBits+1:2];
+
+  assign reg_hit = |{sel_id, sel_status, sel_commit, sel_irq_status, sel_irq_enable,
+                     sel_clk_hold, sel_voq_thresh, sel_shared_thresh, sel_drr_quantum,
+                     sel_loss_timeout, sel_reasm_timeout, sel_link_err, sel_tx_enable};
+
+  // ==========================================================================
+  // Shadow and active configuration
+  // ==========================================================================
+
+  mqv_rt_cfg_t shadow_q;
+  mqv_rt_cfg_t active_q;
+  logic        commit_pending_q;
+  logic        commit_at_slot_q;
+  slot_t       commit_slot_q;
+  logic        commit_apply;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q <= MqvRtCfgReset;
+    end else if (write_en) begin
+      if (sel_voq_thresh) begin
+        shadow_q.voq_thresh[class_index] <= wdata[ThreshBits-1:0];
+      end
+      if (sel_shared_thresh) begin
+        shadow_q.shared_thresh[class_index] <= wdata[ThreshBits-1:0];
+      end
+      if (sel_drr_quantum) begin
+        shadow_q.drr_quantum[port_index] <= wdata[QuantumBits-1:0];
+      end
+      if (sel_loss_timeout) begin
+        shadow_q.loss_timeout <= wdata[LossBits-1:0];
+      end
+      if (sel_reasm_timeout) begin
+        shadow_q.reasm_timeout <= wdata[ReasmBits-1:0];
+      end
+      if (sel_link_err) begin
+        shadow_q.down_crc <= wdata[LinkErrDownCrc+:LinkErrBits];
+        shadow_q.up_good  <= wdata[LinkErrUpGood+:LinkErrBits];
+      end
+      if (sel_tx_enable) begin
+        shadow_q.tx_enable <= wdata[TxEnableBits-1:0];
+      end
+    end
+  end
+
+  // A new COMMIT replaces a pending one. Until the core is synchronised
+  // there is no slot start, so a commit waits for the first one.
+  assign commit_apply = commit_pending_q && slot_start_i &&
+      (!commit_at_slot_q || (slot_i == commit_slot_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_pending_q <= 1'b0;
+      commit_at_slot_q <= 1'b0;
+      commit_slot_q    <= '0;
+    end else if (write_en && sel_commit) begin
+      commit_pending_q <= 1'b1;
+      commit_at_slot_q <= wdata[CommitAtSlot];
+      commit_slot_q    <= wdata[SlotBits-1:0];
+    end else if (commit_apply) begin
+      commit_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= MqvRtCfgReset;
+    end else if (commit_apply) begin
+      active_q <= shadow_q;
+    end
+  end
+
+  assign cfg_o = active_q;
+
+  // ==========================================================================
+  // Interrupts and clock hold
+  // ==========================================================================
+
+  logic [    IrqBits-1:0] irq_set;
+  logic [    IrqBits-1:0] irq_status_q;
+  logic [    IrqBits-1:0] irq_enable_q;
+  logic [ClkHoldBits-1:0] clk_hold_q;
+  logic                   irq_q;
+
+  always_comb begin
+    irq_set               = '0;
+    irq_set[IrqSyncErr]   = sync_err_i;
+    irq_set[IrqLinkDown]  = |link_ev_i.down;
+    irq_set[IrqCrcErr]    = |link_ev_i.crc_err;
+    irq_set[IrqCellLost]  = |reseq_ev_i.lost;
+    irq_set[IrqReasmDrop] = |{ebm_ev_i.drop_gap, ebm_ev_i.drop_timeout};
+    irq_set[IrqIngDrop]   = |{ing_ev_i.drop_admit, ing_ev_i.drop_tkeep, ing_ev_i.drop_oversize};
+    irq_set[IrqCommit]    = commit_apply;
+  end
+
+  // A bit raised in the cycle that software clears it stays set
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      clk_hold_q   <= '0;
+      irq_q        <= 1'b0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~((write_en && sel_irq_status) ? wdata[IrqBits-1:0] : '0))
+          | irq_set;
+      if (write_en && sel_irq_enable) begin
+        irq_enable_q <= wdata[IrqBits-1:0];
+      end
+      if (write_en && sel_clk_hold) begin
+        clk_hold_q <= wdata[ClkHoldBits-1:0];
+      end
+      irq_q <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  assign clk_hold_o = clk_hold_q;
+  assign irq_o      = irq_q;
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+
+  mqv_regs_ctr #(
+      .Cfg(Cfg)
+  ) u_counters (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .sync_err_i(sync_err_i),
+      .ing_ev_i  (ing_ev_i),
+      .link_ev_i (link_ev_i),
+      .reseq_ev_i(reseq_ev_i),
+      .ebm_ev_i  (ebm_ev_i),
+      .addr_i    (addr),
+      .read_i    (read_en),
+      .hit_o     (ctr_hit),
+      .rdata_o   (ctr_rdata)
+  );
+
+  // ==========================================================================
+  // Read data and response
+  // ==========================================================================
+
+  logic [DataBits-1:0] reg_rdata;
+
+  always_comb begin
+    reg_rdata = '0;
+    if (sel_id) begin
+      reg_rdata = IdValue;
+    end
+    if (sel_status) begin
+      reg_rdata[StatusSynced]                   = synced_i;
+      reg_rdata[StatusArbiter]                  = arbiter_en_i;
+      reg_rdata[StatusCoreId+:$bits(core_id_t)] = core_id_i;
+      reg_rdata[StatusPending]                  = commit_pending_q;
+    end
+    if (sel_commit) begin
+      reg_rdata[SlotBits-1:0]  = commit_slot_q;
+      reg_rdata[CommitAtSlot]  = commit_at_slot_q;
+      reg_rdata[CommitPending] = commit_pending_q;
+    end
+    if (sel_irq_status) begin
+      reg_rdata[IrqBits-1:0] = irq_status_q;
+    end
+    if (sel_irq_enable) begin
+      reg_rdata[IrqBits-1:0] = irq_enable_q;
+    end
+    if (sel_clk_hold) begin
+      reg_rdata[ClkHoldBits-1:0] = clk_hold_q;
+    end
+    if (sel_voq_thresh) begin
+      reg_rdata[ThreshBits-1:0] = shadow_q.voq_thresh[class_index];
+    end
+    if (sel_shared_thresh) begin
+      reg_rdata[ThreshBits-1:0] = shadow_q.shared_thresh[class_index];
+    end
+    if (sel_drr_quantum) begin
+      reg_rdata[QuantumBits-1:0] = shadow_q.drr_quantum[port_index];
+    end
+    if (sel_loss_timeout) begin
+      reg_rdata[LossBits-1:0] = shadow_q.loss_timeout;
+    end
+    if (sel_reasm_timeout) begin
+      reg_rdata[ReasmBits-1:0] = shadow_q.reasm_timeout;
+    end
+    if (sel_link_err) begin
+      reg_rdata[LinkErrDownCrc+:LinkErrBits] = shadow_q.down_crc;
+      reg_rdata[LinkErrUpGood+:LinkErrBits]  = shadow_q.up_good;
+    end
+    if (sel_tx_enable) begin
+      reg_rdata[TxEnableBits-1:0] = shadow_q.tx_enable;
+    end
+  end
+
+  // pready follows the synchronised reset, so a transfer presented during
+  // reset completes in the first cycle after release
+  always_comb begin
+    apb_rsp_o         = '0;
+    apb_rsp_o.pready  = rst_ni;
+    apb_rsp_o.pslverr = access && !(reg_hit || ctr_hit);
+    apb_rsp_o.prdata  = read_en ? (reg_rdata | ctr_rdata) : '0;
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_decode_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {
+        sel_id,
+        sel_status,
+        sel_commit,
+        sel_irq_status,
+        sel_irq_enable,
+        sel_clk_hold,
+        sel_voq_thresh,
+        sel_shared_thresh,
+        sel_drr_quantum,
+        sel_loss_timeout,
+        sel_reasm_timeout,
+        sel_link_err,
+        sel_tx_enable,
+        ctr_hit
+      }
+  ));
+
+  a_irq_sticky :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_set != '0 |=> (irq_status_q & $past(
+      irq_set
+  )) == $past(
+      irq_set
+  ));
+
+  a_cfg_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      commit_apply
+  ) |-> $stable(
+      active_q
+  ));
+
+  a_ready_out_of_reset :
+  assert property (@(posedge clk_i) apb_rsp_o.pready == rst_ni);
+`endif
+
+endmodule

@@ -1,0 +1,175 @@
+/* ============================================================================
+ * mqv_regs.h : Moquegua-VOQ register offsets, fields and resets
+ * ============================================================================ */
+
+#ifndef MQV_REGS_H
+#define MQV_REGS_H
+
+/*
+ * Offsets are bytes from the base of the APB4 slave (32-bit registers, 12-bit
+ * addresses). A field is (value >> NAME_SHIFT) & NAME_MASK. Configuration
+ * registers are shadowed: a write reaches the shadow, and a write to COMMIT
+ * copies every shadow to the active configuration at a slot boundary.
+ */
+
+/* ============================================================================
+ * Identification, status and control
+ * ============================================================================ */
+
+#define MQV_ID_OFFSET                   0x000u
+#define MQV_ID_RESET                    0x4D515601u
+
+#define MQV_STATUS_OFFSET               0x004u
+#define MQV_STATUS_SYNCED_SHIFT         0u
+#define MQV_STATUS_SYNCED_MASK          0x1u
+#define MQV_STATUS_ARBITER_EN_SHIFT     1u
+#define MQV_STATUS_ARBITER_EN_MASK      0x1u
+#define MQV_STATUS_CORE_ID_SHIFT        4u
+#define MQV_STATUS_CORE_ID_MASK         0x7u
+#define MQV_STATUS_PENDING_SHIFT        8u
+#define MQV_STATUS_PENDING_MASK         0x1u
+
+#define MQV_COMMIT_OFFSET               0x008u
+#define MQV_COMMIT_RESET                0x00000000u
+#define MQV_COMMIT_SLOT_SHIFT           0u
+#define MQV_COMMIT_SLOT_MASK            0xFFFFu
+#define MQV_COMMIT_AT_SLOT_SHIFT        16u
+#define MQV_COMMIT_AT_SLOT_MASK         0x1u
+#define MQV_COMMIT_PENDING_SHIFT        31u
+#define MQV_COMMIT_PENDING_MASK         0x1u
+
+/* Interrupt status (write 1 to clear) and enable share the bit layout */
+#define MQV_IRQ_STATUS_OFFSET           0x00Cu
+#define MQV_IRQ_STATUS_RESET            0x00000000u
+#define MQV_IRQ_ENABLE_OFFSET           0x010u
+#define MQV_IRQ_ENABLE_RESET            0x00000000u
+#define MQV_IRQ_SYNC_ERR                0x01u
+#define MQV_IRQ_LINK_DOWN               0x02u
+#define MQV_IRQ_CRC_ERR                 0x04u
+#define MQV_IRQ_CELL_LOST               0x08u
+#define MQV_IRQ_REASM_DROP              0x10u
+#define MQV_IRQ_ING_DROP                0x20u
+#define MQV_IRQ_COMMIT                  0x40u
+#define MQV_IRQ_ALL                     0x7Fu
+
+#define MQV_CLK_HOLD_OFFSET             0x014u
+#define MQV_CLK_HOLD_RESET              0x00000000u
+#define MQV_CLK_HOLD_TX_SHIFT           0u
+#define MQV_CLK_HOLD_TX_MASK            0xFFu
+
+/* ============================================================================
+ * Shadow configuration
+ * ============================================================================ */
+
+/* VOQ admission threshold of class c, in cells */
+#define MQV_VOQ_THRESH_BASE             0x040u
+#define MQV_VOQ_THRESH_STRIDE           0x4u
+#define MQV_VOQ_THRESH_COUNT            4u
+#define MQV_VOQ_THRESH_SHIFT            0u
+#define MQV_VOQ_THRESH_MASK             0x3FFFu
+#define MQV_VOQ_THRESH_RESET            1024u
+#define MQV_VOQ_THRESH_OFFSET(c)        (MQV_VOQ_THRESH_BASE + MQV_VOQ_THRESH_STRIDE * (c))
+
+/* Shared buffer admission threshold of class c, in cells */
+#define MQV_SHARED_THRESH_BASE          0x050u
+#define MQV_SHARED_THRESH_STRIDE        0x4u
+#define MQV_SHARED_THRESH_COUNT         4u
+#define MQV_SHARED_THRESH_SHIFT         0u
+#define MQV_SHARED_THRESH_MASK          0x3FFFu
+#define MQV_SHARED_THRESH0_RESET        7872u
+#define MQV_SHARED_THRESH1_RESET        7488u
+#define MQV_SHARED_THRESH2_RESET        6912u
+#define MQV_SHARED_THRESH3_RESET        6144u
+#define MQV_SHARED_THRESH_OFFSET(c)     (MQV_SHARED_THRESH_BASE + MQV_SHARED_THRESH_STRIDE * (c))
+
+/* DRR quantum of port p, in bytes */
+#define MQV_DRR_QUANTUM_BASE            0x060u
+#define MQV_DRR_QUANTUM_STRIDE          0x4u
+#define MQV_DRR_QUANTUM_COUNT           8u
+#define MQV_DRR_QUANTUM_SHIFT           0u
+#define MQV_DRR_QUANTUM_MASK            0x3FFFu
+#define MQV_DRR_QUANTUM_RESET           240u
+#define MQV_DRR_QUANTUM_OFFSET(p)       (MQV_DRR_QUANTUM_BASE + MQV_DRR_QUANTUM_STRIDE * (p))
+
+#define MQV_LOSS_TIMEOUT_OFFSET         0x080u
+#define MQV_LOSS_TIMEOUT_RESET          48u
+#define MQV_LOSS_TIMEOUT_SLOTS_SHIFT    0u
+#define MQV_LOSS_TIMEOUT_SLOTS_MASK     0x3FFu
+
+#define MQV_REASM_TIMEOUT_OFFSET        0x084u
+#define MQV_REASM_TIMEOUT_RESET         1024u
+#define MQV_REASM_TIMEOUT_SLOTS_SHIFT   0u
+#define MQV_REASM_TIMEOUT_SLOTS_MASK    0xFFFu
+
+#define MQV_LINK_ERR_OFFSET             0x088u
+#define MQV_LINK_ERR_RESET              0x00000404u
+#define MQV_LINK_ERR_DOWN_CRC_SHIFT     0u
+#define MQV_LINK_ERR_DOWN_CRC_MASK      0xFu
+#define MQV_LINK_ERR_UP_GOOD_SHIFT      8u
+#define MQV_LINK_ERR_UP_GOOD_MASK       0xFu
+
+#define MQV_TX_ENABLE_OFFSET            0x08Cu
+#define MQV_TX_ENABLE_RESET             0xFFu
+#define MQV_TX_ENABLE_LINKS_SHIFT       0u
+#define MQV_TX_ENABLE_LINKS_MASK        0xFFu
+
+/* ============================================================================
+ * Counters
+ * ============================================================================ */
+
+/*
+ * Every counter is 48 bits at two words: LO holds bits 31:0 and HI holds bits
+ * 47:32 in bits 15:0. Read LO first: it captures HI, and the next read of HI
+ * returns the captured bits. Counters are read-only and clear only on reset.
+ */
+#define MQV_CTR_LO                      0x0u
+#define MQV_CTR_HI                      0x4u
+#define MQV_CTR_HI_MASK                 0xFFFFu
+
+#define MQV_SYNC_ERR_OFFSET             0x100u
+
+/* Ingress channel c */
+#define MQV_ING_BASE                    0x200u
+#define MQV_ING_STRIDE                  0x20u
+#define MQV_ING_COUNT                   8u
+#define MQV_ING_PKT_IN                  0x00u
+#define MQV_ING_DROP_ADMIT              0x08u
+#define MQV_ING_DROP_TKEEP              0x10u
+#define MQV_ING_DROP_OVERSIZE           0x18u
+#define MQV_ING_CTR(c, ctr)             (MQV_ING_BASE + MQV_ING_STRIDE * (c) + (ctr))
+
+/* Fabric link l */
+#define MQV_LNK_BASE                    0x400u
+#define MQV_LNK_STRIDE                  0x40u
+#define MQV_LNK_COUNT                   8u
+#define MQV_LNK_CELLS_TX                0x00u
+#define MQV_LNK_IDLE_TX                 0x08u
+#define MQV_LNK_CELLS_RX                0x10u
+#define MQV_LNK_IDLE_RX                 0x18u
+#define MQV_LNK_CRC_ERR                 0x20u
+#define MQV_LNK_MISROUTE                0x28u
+#define MQV_LNK_DOWN                    0x30u
+#define MQV_LNK_STAGE_DROP              0x38u
+#define MQV_LNK_CTR(l, ctr)             (MQV_LNK_BASE + MQV_LNK_STRIDE * (l) + (ctr))
+
+/* Resequencer of source core s */
+#define MQV_RSQ_BASE                    0x600u
+#define MQV_RSQ_STRIDE                  0x40u
+#define MQV_RSQ_COUNT                   8u
+#define MQV_RSQ_LOST                    0x00u
+#define MQV_RSQ_LATE                    0x08u
+#define MQV_RSQ_DUP                     0x10u
+#define MQV_RSQ_OUT_OF_WINDOW           0x18u
+#define MQV_RSQ_NO_BUFFER               0x20u
+#define MQV_RSQ_CTR(s, ctr)             (MQV_RSQ_BASE + MQV_RSQ_STRIDE * (s) + (ctr))
+
+/* Egress port p */
+#define MQV_EBM_BASE                    0x800u
+#define MQV_EBM_STRIDE                  0x20u
+#define MQV_EBM_COUNT                   8u
+#define MQV_EBM_PKT_OUT                 0x00u
+#define MQV_EBM_DROP_GAP                0x08u
+#define MQV_EBM_DROP_TIMEOUT            0x10u
+#define MQV_EBM_CTR(p, ctr)             (MQV_EBM_BASE + MQV_EBM_STRIDE * (p) + (ctr))
+
+#endif /* MQV_REGS_H */
