@@ -539,15 +539,22 @@ address outside the map below. Writes to read-only registers are ignored.
 
 Configuration registers are shadowed. A write changes the shadow copy, and a
 read returns it. ``COMMIT`` copies every shadow to the active configuration at
-a slot boundary, so all cores of a chassis can switch together.
+a slot boundary, so all cores of a chassis can switch together. The copy is
+made at the clock edge that ends phase 0 of the slot, so the new values act
+from phase 1 and the picks of that slot already use them. A commit written
+before the first sync pulse waits for the first slot start.
+
+An address with ``paddr[1:0]`` not zero raises ``pslverr``. ``pstrb`` and
+``pprot`` are ignored.
 
 9.2 Map
 -------
 
 The registers are listed in the table below. Counters are 48 bits at two
 addresses, LO (bits 31:0) and HI (bits 47:32 in bits 15:0). A read of LO
-captures HI, and the next read of HI returns the captured value. Counters are
-cleared only by reset and wrap at 2^48.
+captures HI. A read of the HI word of the counter whose LO was read last
+returns the captured value, and a read of any other HI word returns its live
+bits. Counters are cleared only by reset and wrap at 2^48.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -640,12 +647,15 @@ cleared only by reset and wrap at 2^48.
      - egress port p, at +0x00, +0x08, +0x10
 
 Interrupt status bits 2, 4 and 5 are set by any CRC error, reassembly drop
-and ingress drop. Bit 6 is set when a commit is applied.
+and ingress drop. Bit 3 is set by ``RSQ_LOST`` only. Bit 6 is set when a
+commit is applied. A status bit set and cleared in the same cycle stays set.
 
 9.3 Order of concurrent requests
 --------------------------------
 
-A write to ``COMMIT`` while a commit is pending replaces it. A register write
+A write to ``COMMIT`` while a commit is pending replaces it. A write to
+``COMMIT`` in the cycle that a pending commit is applied leaves the old one
+applied and the new one pending. A register write
 in the cycle that a commit is applied reaches the shadow only, and is applied
 by the next commit. An APB read of a counter in the cycle it increments
 returns the old or the new value, and the next read returns the new one.

@@ -13,7 +13,7 @@ module mqv_dispatch
     input  logic                         clk_i,
     input  logic                         rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the DRR quanta and the low seven slot bits are used
+    // Only the DRR quanta, TX enables and the low seven slot bits are used
     input  mqv_rt_cfg_t                  cfg_i,
     input  slot_t                        slot_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -127,7 +127,7 @@ module mqv_dispatch
         .quantum_i   (cfg_i.drr_quantum),
         .join_shift_i(slot_start_i),
         .snapshot_i  (snapshot_q),
-        .select_i    (select_q),
+        .select_i    (select_q && cfg_i.tx_enable[link]),
         .lane_valid_i(lane_hit),
         .lane_voq_i  (lane_voq),
         .lane_cells_i(lane_cells),

@@ -1,0 +1,1104 @@
+// ============================================================================
+// tb_mqv_link.sv : link layer testbench over an eight-core fabric
+// ============================================================================
+
+module tb_mqv_link;
+  import mqv_pkg::*;
+
+  // ==========================================================================
+  // Parameters and types
+  // ==========================================================================
+
+  localparam int NumCores = 8;
+  localparam int NumLinks = 8;
+  localparam int StDepth = int'(MqvDefaultCfg.TxStaticDepth);
+  localparam int DisDepth = int'(MqvDefaultCfg.TxDischargeDepth);
+  localparam int LineSize = 512;
+  localparam int FirstHop = 8;
+  localparam int MaxSkew = 128;
+  localparam int SyncStart = 40;
+  localparam int SyncEvery = 512;
+  localparam int EvWindow = 8;
+  localparam int RxWindow = 8;
+  localparam int MaxCycles = 60000;
+  localparam int MaxVectors = 256;
+  localparam int MaxReports = 40;
+
+  localparam string VectorFile = "dv/tests/cases/crc32_cells.hex";
+
+  typedef logic [CellBits-1:0] image_t;
+  typedef logic [CellBits-33:0] body_t;
+
+  typedef enum int {
+    EvCellsTx   = 0,
+    EvIdleTx    = 1,
+    EvStageDrop = 2,
+    EvCellsRx   = 3,
+    EvIdleRx    = 4,
+    EvCrcErr    = 5,
+    EvMisroute  = 6,
+    EvDown      = 7
+  } ev_kind_e;
+  localparam int NumKinds = 8;
+
+  typedef enum int {
+    FaultNone    = 0,
+    FaultCorrupt = 1,
+    FaultGap     = 2,
+    FaultSof     = 3,
+    FaultNoSof   = 4
+  } fault_e;
+
+  // Cell held in a TX queue of the model
+  typedef struct packed {
+    mqv_tx_cell_t tx;
+    pair_seq_t    pair_seq;
+    flow_seq_t    flow_seq;
+  } qcell_t;
+
+  // Cell expected on a TX link
+  typedef struct packed {
+    logic [63:0] start;
+    logic        data;
+    image_t      image;
+  } send_t;
+
+  // Cell expected at an RX output
+  typedef struct packed {
+    logic [63:0]  stamp;
+    mqv_rx_cell_t rx;
+  } rx_exp_t;
+
+  // Beat in a fabric delay line
+  typedef struct packed {
+    logic       valid;
+    logic       sof;
+    logic [1:0] index;
+    beat_t      data;
+  } fbeat_t;
+
+  // ==========================================================================
+  // Clock, checks and watchdog
+  // ==========================================================================
+
+  logic        clk = 1'b0;
+  longint      cyc = 0;
+  int unsigned n_pass = 0;
+  int unsigned n_fail = 0;
+
+  always #1 clk = ~clk;
+
+  function automatic void fail(string msg);
+    n_fail++;
+    if (n_fail <= MaxReports) $display("[%0d] FAIL %s", cyc, msg);
+  endfunction
+
+  `define CHECK(cond, msg) \
+    if (cond) n_pass++; \
+    else fail($sformatf msg);
+
+  always @(posedge clk) begin
+    if (cyc > MaxCycles) begin
+      $display("[%0d] FAIL watchdog expired", cyc);
+      $display("%0d passed, %0d failed", n_pass, n_fail + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // ==========================================================================
+  // Reference CRC, table driven over bytes
+  // ==========================================================================
+
+  logic [31:0] crc_table[256];
+
+  function automatic void build_crc_table();
+    logic [31:0] value;
+    for (int i = 0; i < 256; i++) begin
+      value = 32'(i);
+      for (int k = 0; k < 8; k++) value = value[0] ? (value >> 1) ^ 32'hEDB88320 : value >> 1;
+      crc_table[i] = value;
+    end
+  endfunction
+
+  function automatic logic [31:0] zlib_crc(body_t body);
+    logic [31:0] state = 32'hFFFFFFFF;
+    for (int i = 0; i < CrcByteOffset; i++) begin
+      state = crc_table[state[7:0]^body[8*i+:8]] ^ (state >> 8);
+    end
+    return ~state;
+  endfunction
+
+  function automatic image_t make_image(mqv_hdr_t hdr, payload_t payload);
+    body_t body = {payload, hdr};
+    return {zlib_crc(body), body};
+  endfunction
+
+  function automatic payload_t mask_payload(payload_t data, cell_len_t len);
+    payload_t masked = '0;
+    for (int p = 0; p < int'(len) && p < PayloadBytes; p++) masked[8*p+:8] = data[8*p+:8];
+    return masked;
+  endfunction
+
+  function automatic payload_t random_payload();
+    payload_t data;
+    for (int w = 0; w < PayloadBits / 32; w++) data[32*w+:32] = $urandom;
+    return data;
+  endfunction
+
+  // ==========================================================================
+  // Devices under test
+  // ==========================================================================
+
+  logic                        rst_n       [NumCores];
+  mqv_rt_cfg_t                 cfg         [NumCores];
+  logic                        synced      [NumCores];
+  slot_t                       slot        [NumCores];
+  logic         [         1:0] phase       [NumCores];
+  logic         [NumLinks-1:0] tx_valid    [NumCores];
+  logic         [NumLinks-1:0] tx_ready    [NumCores];
+  mqv_tx_cell_t [NumLinks-1:0] tx_cell     [NumCores];
+  logic         [NumLinks-1:0] st_depart   [NumCores];
+  logic         [NumLinks-1:0] dis_depart  [NumCores];
+  beat_t        [NumLinks-1:0] tx_data     [NumCores];
+  logic         [NumLinks-1:0] tx_sof      [NumCores];
+  logic         [NumLinks-1:0] tx_lvalid   [NumCores];
+  logic         [NumLinks-1:0] tx_sleep    [NumCores];
+  beat_t        [NumLinks-1:0] rx_data     [NumCores];
+  logic         [NumLinks-1:0] rx_sof      [NumCores];
+  logic         [NumLinks-1:0] rx_lvalid   [NumCores];
+  logic         [NumLinks-1:0] rx_up_in    [NumCores];
+  logic         [NumLinks-1:0] rx_valid    [NumCores];
+  mqv_rx_cell_t [NumLinks-1:0] rx_cell     [NumCores];
+  logic         [NumLinks-1:0] rx_hdr_valid[NumCores];
+  mqv_hdr_t     [NumLinks-1:0] rx_hdr      [NumCores];
+  logic         [NumLinks-1:0] rx_up       [NumCores];
+  mqv_link_ev_t                ev          [NumCores];
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_core
+    mqv_link #(
+        .Cfg(MqvDefaultCfg)
+    ) u_dut (
+        .clk_i             (clk),
+        .rst_ni            (rst_n[c]),
+        .cfg_i             (cfg[c]),
+        .core_id_i         (core_id_t'(c)),
+        .synced_i          (synced[c]),
+        .slot_i            (slot[c]),
+        .phase_i           (phase[c]),
+        .tx_valid_i        (tx_valid[c]),
+        .tx_ready_o        (tx_ready[c]),
+        .tx_i              (tx_cell[c]),
+        .tx_static_depart_o(st_depart[c]),
+        .tx_dis_depart_o   (dis_depart[c]),
+        .lnk_tx_data_o     (tx_data[c]),
+        .lnk_tx_sof_o      (tx_sof[c]),
+        .lnk_tx_valid_o    (tx_lvalid[c]),
+        .lnk_tx_sleep_o    (tx_sleep[c]),
+        .lnk_rx_data_i     (rx_data[c]),
+        .lnk_rx_sof_i      (rx_sof[c]),
+        .lnk_rx_valid_i    (rx_lvalid[c]),
+        .lnk_rx_up_i       (rx_up_in[c]),
+        .rx_valid_o        (rx_valid[c]),
+        .rx_o              (rx_cell[c]),
+        .rx_hdr_valid_o    (rx_hdr_valid[c]),
+        .rx_hdr_o          (rx_hdr[c]),
+        .rx_up_o           (rx_up[c]),
+        .ev_o              (ev[c])
+    );
+  end
+
+  // CRC units on their own for the vector test
+  logic            vec_rst_n = 1'b0;
+  logic            vec_start = 1'b0;
+  mqv_hdr_t        vec_hdr = '0;
+  payload_t        vec_payload = '0;
+  logic            vec_done;
+  logic     [31:0] vec_crc;
+  logic     [31:0] vec_step_in = '0;
+  beat_t           vec_step_data = '0;
+  logic     [31:0] vec_step_out;
+  image_t          vectors            [MaxVectors];
+
+  mqv_crc32_gen u_vec_gen (
+      .clk_i    (clk),
+      .rst_ni   (vec_rst_n),
+      .start_i  (vec_start),
+      .hdr_i    (vec_hdr),
+      .payload_i(vec_payload),
+      .done_o   (vec_done),
+      .crc_o    (vec_crc)
+  );
+
+  mqv_crc32_step #(
+      .DataBits(BeatBits),
+      .ZeroBits(0)
+  ) u_vec_step (
+      .crc_i (vec_step_in),
+      .data_i(vec_step_data),
+      .crc_o (vec_step_out)
+  );
+
+  // ==========================================================================
+  // Test controls, set by the sequence at posedge and applied at negedge
+  // ==========================================================================
+
+  int                 load_pct       [NumCores];
+  int                 dis_todo       [NumCores] [NumLinks];
+  logic               rst_req        [NumCores];
+  logic               rel_on_sof     [NumCores];
+  logic               slip_req       [NumCores];
+  mqv_rt_cfg_t        cfg_req        [NumCores];
+  logic               up_req         [NumCores] [NumLinks];
+  int                 fe_shift_req   [NumLinks];
+  int                 fe_shift       [NumLinks];
+  fault_e             fault_kind     [NumLinks] [NumCores];
+  int                 fault_count    [NumLinks] [NumCores];
+  logic               dark_req       [NumLinks] [NumCores];
+
+  // ==========================================================================
+  // Stimulus and fabric state
+  // ==========================================================================
+
+  logic               drv_valid      [NumCores] [NumLinks];
+  mqv_tx_cell_t       drv_cell       [NumCores] [NumLinks];
+  logic               core_synced    [NumCores];
+  logic         [1:0] core_phase     [NumCores];
+  slot_t              core_slot      [NumCores];
+  longint             release_cyc    [NumCores];
+  longint             first_sof_cyc  [NumCores];
+  int                 first_sof_link [NumCores];
+
+  fbeat_t             line           [NumLinks] [NumCores] [ LineSize];
+  int                 delay          [NumLinks] [NumCores];
+  logic         [1:0] in_index       [NumCores] [NumLinks];
+  fault_e             cur_kind       [NumLinks] [NumCores];
+  int                 cur_beat       [NumLinks] [NumCores];
+  int                 cur_bit        [NumLinks] [NumCores];
+  logic               dark_on        [NumLinks] [NumCores];
+
+  // ==========================================================================
+  // Model state
+  // ==========================================================================
+
+  qcell_t             st_q           [NumCores] [NumLinks] [        $];
+  qcell_t             dis_q          [NumCores] [NumLinks] [        $];
+  send_t              sends          [NumCores] [NumLinks] [        $];
+  pair_seq_t          pair_cnt       [NumCores] [NumCores];
+  flow_seq_t          flow_cnt       [NumCores] [ NumVoqs];
+  image_t             idle_image     [NumCores] [NumLinks];
+  logic               alive          [NumCores];
+  logic               prev_synced    [NumCores];
+  logic         [1:0] prev_phase     [NumCores];
+
+  logic               rxm_in_cell    [NumCores] [NumLinks];
+  int                 rxm_index      [NumCores] [NumLinks];
+  beat_t              rxm_buf        [NumCores] [NumLinks] [SlotBeats];
+  logic               rxm_up         [NumCores] [NumLinks];
+  int                 rxm_err_run    [NumCores] [NumLinks];
+  int                 rxm_good_run   [NumCores] [NumLinks];
+  longint             rxm_changed    [NumCores] [NumLinks];
+  longint             rxm_last_cyc   [NumCores] [NumLinks];
+  longint             rxm_start_cyc  [NumCores] [NumLinks];
+  rx_exp_t            exp_rx         [NumCores] [NumLinks] [        $];
+  rx_exp_t            exp_hdr        [NumCores] [NumLinks] [        $];
+  longint             ev_pend        [NumCores] [NumLinks] [ NumKinds] [$];
+
+  // Tallies for the closing coverage checks
+  int unsigned        tally          [NumKinds];
+  int unsigned        backpressure;
+  int unsigned        frame_errors;
+  int unsigned        first_sof_seen;
+  int unsigned        dis_refused;
+
+  // ==========================================================================
+  // Model helpers
+  // ==========================================================================
+
+  function automatic image_t data_image(int c, qcell_t q);
+    mqv_hdr_t hdr = '0;
+    hdr.ctype    = CellData;
+    hdr.src      = core_id_t'(c);
+    hdr.dst      = q.tx.voq.om;
+    hdr.port     = q.tx.voq.port;
+    hdr.cls      = q.tx.voq.cls;
+    hdr.pair_seq = q.pair_seq;
+    hdr.flow_seq = q.flow_seq;
+    hdr.sop      = q.tx.sop;
+    hdr.eop      = q.tx.eop;
+    hdr.len      = q.tx.len;
+    return make_image(hdr, mask_payload(q.tx.data, q.tx.len));
+  endfunction
+
+  function automatic void push_ev(int c, int l, ev_kind_e kind);
+    ev_pend[c][l][kind].push_back(cyc);
+    tally[kind]++;
+  endfunction
+
+  function automatic int thresh(logic [3:0] value);
+    return (value == 0) ? 1 : int'(value);
+  endfunction
+
+  function automatic void reset_model(int c);
+    for (int l = 0; l < NumLinks; l++) begin
+      st_q[c][l].delete();
+      dis_q[c][l].delete();
+      sends[c][l].delete();
+      exp_rx[c][l].delete();
+      exp_hdr[c][l].delete();
+      for (int k = 0; k < NumKinds; k++) ev_pend[c][l][k].delete();
+      rxm_in_cell[c][l]  = 1'b0;
+      rxm_index[c][l]    = 0;
+      rxm_up[c][l]       = 1'b1;
+      rxm_err_run[c][l]  = 0;
+      rxm_good_run[c][l] = 0;
+      rxm_changed[c][l]  = cyc;
+      rxm_last_cyc[c][l] = -10;
+    end
+    for (int d = 0; d < NumCores; d++) pair_cnt[c][d] = '0;
+    for (int v = 0; v < NumVoqs; v++) flow_cnt[c][v] = '0;
+    alive[c]       = 1'b0;
+    prev_synced[c] = 1'b0;
+    prev_phase[c]  = '0;
+  endfunction
+
+  // A CRC or framing error, and the link-down rule that follows it
+  function automatic void rx_bad(int j, int r);
+    push_ev(j, r, EvCrcErr);
+    if (rxm_err_run[j][r] < 15) rxm_err_run[j][r]++;
+    rxm_good_run[j][r] = 0;
+    if (rx_up_in[j][r] && rxm_up[j][r] && rxm_err_run[j][r] >= thresh(cfg[j].down_crc)) begin
+      rxm_up[j][r]      = 1'b0;
+      rxm_changed[j][r] = cyc;
+      push_ev(j, r, EvDown);
+    end
+  endfunction
+
+  function automatic void rx_complete(int j, int r);
+    image_t   image;
+    mqv_hdr_t hdr;
+    logic     forward;
+    for (int b = 0; b < SlotBeats; b++) image[BeatBits*b+:BeatBits] = rxm_buf[j][r][b];
+    rxm_last_cyc[j][r] = cyc;
+    if (first_sof_cyc[j] >= 0 && rxm_start_cyc[j][r] == first_sof_cyc[j]) first_sof_seen++;
+    if (zlib_crc(image[CellBits-33:0]) != image[CellBits-1-:32]) begin
+      rx_bad(j, r);
+      return;
+    end
+    rxm_err_run[j][r] = 0;
+    if (rx_up_in[j][r] && rxm_good_run[j][r] < 15) rxm_good_run[j][r]++;
+    hdr     = mqv_hdr_t'(image[95:0]);
+    forward = (hdr.dst == core_id_t'(j)) && rxm_up[j][r] && rx_up_in[j][r];
+    if (hdr.dst != core_id_t'(j)) push_ev(j, r, EvMisroute);
+    else if (hdr.ctype == CellData) push_ev(j, r, EvCellsRx);
+    else if (hdr.ctype == CellIdle) push_ev(j, r, EvIdleRx);
+    if (forward) begin
+      exp_hdr[j][r].push_back('{stamp: cyc, rx: '{hdr: hdr, data: image[CellBits-33:96]}});
+      if (hdr.ctype == CellData) begin
+        exp_rx[j][r].push_back('{stamp: cyc, rx: '{hdr: hdr, data: image[CellBits-33:96]}});
+      end
+    end
+    if (rx_up_in[j][r] && !rxm_up[j][r] && rxm_good_run[j][r] >= thresh(cfg[j].up_good)) begin
+      rxm_up[j][r]      = 1'b1;
+      rxm_changed[j][r] = cyc;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Model and checks, at every rising edge
+  // ==========================================================================
+
+  // The loops over cores and links stay rolled, because Verilator would
+  // otherwise unroll them into a build of several minutes.
+  always @(posedge clk) begin
+    // TX side of every core
+    /*verilator unroll_disable*/
+    for (int c = 0; c < NumCores; c++) begin
+      if (!rst_n[c]) begin
+        reset_model(c);
+        for (int l = 0; l < NumLinks; l++) begin
+          `CHECK(!tx_ready[c][l] && !tx_lvalid[c][l] && !rx_valid[c][l] && !rx_hdr_valid[c][l],
+                 ("core %0d link %0d active in reset", c, l))
+        end
+        continue;
+      end
+      begin
+        logic kill;
+        kill = !synced[c] || (prev_synced[c] && phase[c] != prev_phase[c] + 2'd1);
+        for (int l = 0; l < NumLinks; l++) begin
+          logic  exp_ready;
+          logic  take_data;
+          send_t send;
+
+          // Ready from the queue the offered cell would enter
+          exp_ready = alive[c] && (tx_cell[c][l].discharge ? dis_q[c][l].size() < DisDepth :
+                                                            st_q[c][l].size() < StDepth);
+          `CHECK(tx_ready[c][l] == exp_ready,
+                 ("core %0d link %0d tx_ready %0b, expected %0b", c, l, tx_ready[c][l], exp_ready))
+          if (tx_valid[c][l] && !tx_ready[c][l] && alive[c]) backpressure++;
+          if (!tx_valid[c][l] && tx_cell[c][l].discharge && !tx_ready[c][l] && alive[c]) begin
+            dis_refused++;
+          end
+
+          // Realign or loss of sync drops every cell not fully sent
+          if (kill) begin
+            foreach (sends[c][l][s]) if (sends[c][l][s].data) push_ev(c, l, EvStageDrop);
+            sends[c][l].delete();
+          end
+
+          // Take at phase 0 for the next slot
+          take_data = 1'b0;
+          if (synced[c] && phase[c] == 2'd0 && cfg[c].tx_enable[l]) begin
+            send.start = 64'(cyc + SlotBeats);
+            if (st_q[c][l].size() != 0) begin
+              send.data  = 1'b1;
+              send.image = data_image(c, st_q[c][l].pop_front());
+              take_data  = 1'b1;
+            end else begin
+              send.data  = 1'b0;
+              send.image = idle_image[c][l];
+            end
+            sends[c][l].push_back(send);
+          end
+          `CHECK(st_depart[c][l] == take_data && !dis_depart[c][l],
+                 ("core %0d link %0d depart %0b/%0b, expected %0b", c, l, st_depart[c][l],
+                  dis_depart[c][l], take_data))
+
+          // Handshake, stamped in the model
+          if (tx_valid[c][l] && tx_ready[c][l]) begin
+            qcell_t q;
+            q.tx       = tx_cell[c][l];
+            q.pair_seq = pair_cnt[c][tx_cell[c][l].voq.om];
+            q.flow_seq = flow_cnt[c][voq_index(tx_cell[c][l].voq)];
+            pair_cnt[c][tx_cell[c][l].voq.om]++;
+            flow_cnt[c][voq_index(tx_cell[c][l].voq)]++;
+            if (q.tx.discharge) dis_q[c][l].push_back(q);
+            else st_q[c][l].push_back(q);
+            drv_valid[c][l] = 1'b0;
+          end
+
+          // Wire
+          if (sends[c][l].size() != 0 && sends[c][l][0].start <= 64'(cyc)) begin
+            int b;
+            b = int'(64'(cyc) - sends[c][l][0].start);
+            `CHECK(
+                tx_lvalid[c][l] && tx_sof[c][l] == (b == 0) && phase[c] == 2'(b) && tx_data[c][l] == sends[c][l][0].image[BeatBits*b+:BeatBits],
+                ("core %0d link %0d beat %0d wrong (valid %0b sof %0b)", c, l, b, tx_lvalid[c][l], tx_sof[c][l]))
+            if (b == SlotBeats - 1) begin
+              push_ev(c, l, sends[c][l][0].data ? EvCellsTx : EvIdleTx);
+              void'(sends[c][l].pop_front());
+            end
+          end else begin
+            `CHECK(!tx_lvalid[c][l] && !tx_sof[c][l],
+                   ("core %0d link %0d drives a beat with none due", c, l))
+          end
+          `CHECK(!tx_sleep[c][l], ("core %0d link %0d sleep raised", c, l))
+        end
+      end
+    end
+
+    // Fabric inputs
+    /*verilator unroll_disable*/
+    for (int i = 0; i < NumCores; i++) begin
+      for (int r = 0; r < NumLinks; r++) begin
+        if (tx_lvalid[i][r]) begin
+          int     j;
+          int     at;
+          fbeat_t beat;
+          j = (i + r + fe_shift[r]) % NumCores;
+          in_index[i][r] = tx_sof[i][r] ? 2'd0 : in_index[i][r] + 2'd1;
+          at = int'((cyc + longint'(delay[r][j])) % LineSize);
+          `CHECK(!line[r][j][at].valid, ("fabric collision on FE %0d output %0d", r, j))
+          beat.valid = 1'b1;
+          beat.sof = tx_sof[i][r];
+          beat.index = in_index[i][r];
+          beat.data = tx_data[i][r];
+          line[r][j][at] = beat;
+        end
+      end
+    end
+
+    // RX model
+    /*verilator unroll_disable*/
+    for (int j = 0; j < NumCores; j++) begin
+      if (!rst_n[j]) continue;
+      for (int r = 0; r < NumLinks; r++) begin
+        if (!rx_up_in[j][r]) begin
+          if (rxm_up[j][r]) begin
+            rxm_up[j][r]      = 1'b0;
+            rxm_changed[j][r] = cyc;
+            push_ev(j, r, EvDown);
+          end
+          rxm_good_run[j][r] = 0;
+        end
+        if (rx_lvalid[j][r] && rx_sof[j][r]) begin
+          if (rxm_in_cell[j][r]) begin
+            frame_errors++;
+            rx_bad(j, r);
+          end
+          rxm_in_cell[j][r]   = 1'b1;
+          rxm_buf[j][r][0]    = rx_data[j][r];
+          rxm_index[j][r]     = 1;
+          rxm_start_cyc[j][r] = cyc;
+        end else if (rx_lvalid[j][r] && rxm_in_cell[j][r]) begin
+          rxm_buf[j][r][rxm_index[j][r]] = rx_data[j][r];
+          if (rxm_index[j][r] == SlotBeats - 1) begin
+            rxm_in_cell[j][r] = 1'b0;
+            rx_complete(j, r);
+          end else begin
+            rxm_index[j][r]++;
+          end
+        end else if (!rx_lvalid[j][r] && rxm_in_cell[j][r]) begin
+          frame_errors++;
+          rxm_in_cell[j][r] = 1'b0;
+          rx_bad(j, r);
+        end
+      end
+    end
+
+    // RX outputs against the model
+    /*verilator unroll_disable*/
+    for (int j = 0; j < NumCores; j++) begin
+      if (!rst_n[j]) continue;
+      for (int r = 0; r < NumLinks; r++) begin
+        if (rx_hdr_valid[j][r]) begin
+          if (exp_hdr[j][r].size() == 0) begin
+            fail($sformatf("core %0d link %0d unexpected header", j, r));
+          end else begin
+            rx_exp_t e;
+            e = exp_hdr[j][r].pop_front();
+            `CHECK(rx_hdr[j][r] == e.rx.hdr && 64'(cyc) - e.stamp <= RxWindow,
+                   ("core %0d link %0d header mismatch", j, r))
+          end
+        end
+        if (rx_valid[j][r]) begin
+          if (exp_rx[j][r].size() == 0) begin
+            fail($sformatf("core %0d link %0d unexpected cell", j, r));
+          end else begin
+            rx_exp_t e;
+            e = exp_rx[j][r].pop_front();
+            `CHECK(rx_cell[j][r] == e.rx && 64'(cyc) - e.stamp <= RxWindow,
+                   ("core %0d link %0d cell mismatch (pair_seq %0d, expected %0d)", j, r,
+                    rx_cell[j][r].hdr.pair_seq, e.rx.hdr.pair_seq))
+          end
+        end
+        while (exp_hdr[j][r].size() != 0 && exp_hdr[j][r][0].stamp + RxWindow < 64'(cyc)) begin
+          fail($sformatf("core %0d link %0d header never delivered", j, r));
+          void'(exp_hdr[j][r].pop_front());
+        end
+        while (exp_rx[j][r].size() != 0 && exp_rx[j][r][0].stamp + RxWindow < 64'(cyc)) begin
+          fail($sformatf("core %0d link %0d cell never delivered", j, r));
+          void'(exp_rx[j][r].pop_front());
+        end
+        if (cyc - rxm_changed[j][r] >= 6 && cyc - release_cyc[j] >= 6) begin
+          `CHECK(rx_up[j][r] == rxm_up[j][r],
+                 ("core %0d link %0d up %0b, expected %0b", j, r, rx_up[j][r], rxm_up[j][r]))
+        end
+      end
+    end
+
+    // Counter events against the model
+    /*verilator unroll_disable*/
+    for (int c = 0; c < NumCores; c++) begin
+      if (!rst_n[c]) continue;
+      for (int l = 0; l < NumLinks; l++) begin
+        logic [NumKinds-1:0] pulse;
+        pulse = {
+          ev[c].down[l],
+          ev[c].misroute[l],
+          ev[c].crc_err[l],
+          ev[c].idle_rx[l],
+          ev[c].cells_rx[l],
+          ev[c].stage_drop[l],
+          ev[c].idle_tx[l],
+          ev[c].cells_tx[l]
+        };
+        for (int k = 0; k < NumKinds; k++) begin
+          ev_kind_e kind;
+          kind = ev_kind_e'(k);
+          if (pulse[k]) begin
+            if (ev_pend[c][l][k].size() != 0 && ev_pend[c][l][k][0] + EvWindow >= cyc) begin
+              void'(ev_pend[c][l][k].pop_front());
+              n_pass++;
+            end else begin
+              fail($sformatf("core %0d link %0d unexpected event %s", c, l, kind.name()));
+            end
+          end
+          while (ev_pend[c][l][k].size() != 0 && ev_pend[c][l][k][0] + EvWindow < cyc) begin
+            fail($sformatf("core %0d link %0d missing event %s", c, l, kind.name()));
+            void'(ev_pend[c][l][k].pop_front());
+          end
+        end
+      end
+    end
+
+    for (int c = 0; c < NumCores; c++) begin
+      alive[c]       = rst_n[c];
+      prev_synced[c] = rst_n[c] && synced[c];
+      prev_phase[c]  = phase[c];
+    end
+    cyc++;
+  end
+
+  // ==========================================================================
+  // Stimulus, slot timing and fabric outputs, at every falling edge
+  // ==========================================================================
+
+  always @(negedge clk) begin
+    logic pulse;
+    pulse = (cyc >= SyncStart) && ((cyc - SyncStart) % SyncEvery == 0);
+
+    /*verilator unroll_disable*/
+    for (int c = 0; c < NumCores; c++) begin
+      cfg[c] = cfg_req[c];
+
+      // Reset, released on an RX sof when asked
+      if (rst_req[c]) begin
+        rst_n[c] = 1'b0;
+      end else if (!rst_n[c]) begin
+        logic release_now;
+        release_now = 1'b1;
+        first_sof_link[c] = -1;
+        if (rel_on_sof[c]) begin
+          release_now = 1'b0;
+          for (int r = 0; r < NumLinks; r++) begin
+            fbeat_t e;
+            e = line[r][c][int'(cyc%LineSize)];
+            if (e.valid && e.sof && !release_now) begin
+              release_now = 1'b1;
+              first_sof_link[c] = r;
+            end
+          end
+        end
+        if (release_now) begin
+          rst_n[c] = 1'b1;
+          release_cyc[c] = cyc;
+          if (rel_on_sof[c]) first_sof_cyc[c] = cyc;
+          rel_on_sof[c] = 1'b0;
+        end
+      end
+
+      // Slot timer of the core
+      if (!rst_n[c]) begin
+        core_synced[c] = 1'b0;
+        core_phase[c]  = '0;
+        core_slot[c]   = '0;
+      end else if (pulse) begin
+        if (!core_synced[c]) core_slot[c] = '0;
+        else core_slot[c] = {core_slot[c][SlotBits-1:7], 7'd0};
+        core_synced[c] = 1'b1;
+        core_phase[c]  = '0;
+      end else if (core_synced[c]) begin
+        if (slip_req[c] && core_phase[c] != 2'd3) begin
+          core_phase[c] = '0;
+          slip_req[c]   = 1'b0;
+        end else begin
+          if (core_phase[c] == 2'd3) core_slot[c]++;
+          core_phase[c]++;
+        end
+      end
+      synced[c] = core_synced[c];
+      phase[c]  = core_phase[c];
+      slot[c]   = core_slot[c];
+
+      // Host side of the TX lanes
+      for (int l = 0; l < NumLinks; l++) begin
+        if (!drv_valid[c][l] && (dis_todo[c][l] != 0 || $urandom_range(99) < load_pct[c])) begin
+          mqv_tx_cell_t fresh;
+          fresh.data = random_payload();
+          fresh.voq.om = core_id_t'((c + l) % NumCores);
+          fresh.voq.port = port_id_t'($urandom_range(7));
+          fresh.voq.cls = cls_t'($urandom_range(3));
+          fresh.len = ($urandom_range(3) == 0) ? cell_len_t'($urandom_range(1, PayloadBytes)) :
+              cell_len_t'(PayloadBytes);
+          fresh.sop = 1'($urandom);
+          fresh.eop = 1'($urandom);
+          fresh.discharge = (dis_todo[c][l] != 0);
+          if (dis_todo[c][l] != 0) dis_todo[c][l]--;
+          drv_cell[c][l]  = fresh;
+          drv_valid[c][l] = 1'b1;
+        end
+        tx_valid[c][l] = drv_valid[c][l];
+        if (drv_valid[c][l]) begin
+          tx_cell[c][l] = drv_cell[c][l];
+        end else begin
+          tx_cell[c][l].discharge = 1'($urandom);
+        end
+      end
+    end
+
+    // Fabric routing changes on whole slots
+    if (cyc % SlotBeats == (SyncStart % SlotBeats)) begin
+      for (int r = 0; r < NumLinks; r++) fe_shift[r] = fe_shift_req[r];
+    end
+
+    // Fabric outputs with faults
+    /*verilator unroll_disable*/
+    for (int r = 0; r < NumLinks; r++) begin
+      for (int j = 0; j < NumCores; j++) begin
+        fbeat_t e;
+        int     at;
+        at = int'(cyc % LineSize);
+        e = line[r][j][at];
+        line[r][j][at] = '0;
+        if (e.valid && e.index == 2'd0) begin
+          dark_on[r][j]  = dark_req[r][j];
+          cur_kind[r][j] = FaultNone;
+          if (fault_count[r][j] != 0) begin
+            fault_count[r][j]--;
+            cur_kind[r][j] = fault_kind[r][j];
+            cur_bit[r][j]  = $urandom_range(BeatBits - 1);
+            unique case (fault_kind[r][j])
+              FaultCorrupt: cur_beat[r][j] = $urandom_range(SlotBeats - 1);
+              FaultNoSof:   cur_beat[r][j] = 0;
+              default:      cur_beat[r][j] = $urandom_range(1, SlotBeats - 1);
+            endcase
+          end
+        end
+        if (e.valid && dark_on[r][j]) begin
+          e.valid = 1'b0;
+          e.sof   = 1'b0;
+        end else if (e.valid && cur_kind[r][j] != FaultNone && int'(e.index) == cur_beat[r][j]) begin
+          unique case (cur_kind[r][j])
+            FaultCorrupt: e.data[cur_bit[r][j]] = ~e.data[cur_bit[r][j]];
+            FaultGap:     e.valid = 1'b0;
+            FaultSof:     e.sof = 1'b1;
+            default:      e.valid = 1'b0;
+          endcase
+        end
+        rx_lvalid[j][r] = e.valid;
+        rx_sof[j][r]    = e.valid && e.sof;
+        rx_data[j][r]   = e.data;
+
+        // PHY up changes wait until the previous cycle held no last beat
+        if (rx_up_in[j][r] != up_req[j][r] && rxm_last_cyc[j][r] != cyc - 1) begin
+          rx_up_in[j][r] = up_req[j][r];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sequence helpers
+  // ==========================================================================
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_slots(int n);
+    wait_cycles(n * SlotBeats);
+  endtask
+
+  task automatic set_load(int pct);
+    for (int c = 0; c < NumCores; c++) load_pct[c] = pct;
+  endtask
+
+  task automatic arm_fault(int r, int j, fault_e kind, int count);
+    fault_kind[r][j]  = kind;
+    fault_count[r][j] = count;
+  endtask
+
+  task automatic wait_chassis_pulse();
+    @(posedge clk);
+    while (((cyc - SyncStart) % SyncEvery) != 1) @(posedge clk);
+  endtask
+
+  // ==========================================================================
+  // CRC unit against the zlib vectors
+  // ==========================================================================
+
+  task automatic crc_vector_test();
+    image_t sentinel;
+    int     count;
+    string  path;
+    sentinel = {CellBytes{8'hA5}};
+    foreach (vectors[i]) vectors[i] = sentinel;
+    if (!$value$plusargs("crc_vectors=%s", path)) path = VectorFile;
+    $readmemh(path, vectors);
+    count = 0;
+    while (count < MaxVectors && vectors[count] != sentinel) count++;
+    `CHECK(count >= 32, ("only %0d CRC vectors read from %s", count, path))
+
+    @(negedge clk);
+    vec_rst_n = 1'b1;
+    for (int i = 0; i < count; i++) begin
+      image_t vector;
+      image_t flipped;
+      logic [31:0] state;
+      vector = vectors[i];
+
+      // Reference table against zlib
+      `CHECK(zlib_crc(vector[CellBits-33:0]) == vector[CellBits-1-:32],
+             ("vector %0d: reference CRC disagrees with zlib", i))
+
+      // Streaming generator, four chunks after the start
+      @(negedge clk);
+      vec_hdr     = mqv_hdr_t'(vector[95:0]);
+      vec_payload = vector[CellBits-33:96];
+      vec_start   = 1'b1;
+      @(negedge clk);
+      vec_start = 1'b0;
+      repeat (3) @(negedge clk);
+      `CHECK(vec_done && vec_crc == vector[CellBits-1-:32],
+             ("vector %0d: generator %08h, zlib %08h", i, vec_crc, vector[CellBits-1-:32]))
+
+      // Beat steps of the receiver, whole cell to the residue
+      state = 32'hFFFFFFFF;
+      for (int b = 0; b < SlotBeats; b++) begin
+        vec_step_in   = state;
+        vec_step_data = vector[BeatBits*b+:BeatBits];
+        @(negedge clk);
+        state = vec_step_out;
+      end
+      `CHECK(state == 32'hDEBB20E3, ("vector %0d: residue %08h", i, state))
+
+      // One flipped bit must break the residue
+      flipped = vector;
+      flipped[$urandom_range(CellBits-1)] ^= 1'b1;
+      state = 32'hFFFFFFFF;
+      for (int b = 0; b < SlotBeats; b++) begin
+        vec_step_in   = state;
+        vec_step_data = flipped[BeatBits*b+:BeatBits];
+        @(negedge clk);
+        state = vec_step_out;
+      end
+      `CHECK(state != 32'hDEBB20E3, ("vector %0d: flipped bit passes", i))
+    end
+    $display("[%0d] CRC vectors: %0d cells checked", cyc, count);
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    int unsigned fail_mark;
+
+    build_crc_table();
+    /*verilator unroll_disable*/
+    for (int c = 0; c < NumCores; c++) begin
+      rst_n[c]          = 1'b0;
+      rst_req[c]        = 1'b1;
+      rel_on_sof[c]     = 1'b0;
+      slip_req[c]       = 1'b0;
+      load_pct[c]       = 0;
+      cfg_req[c]        = MqvRtCfgReset;
+      cfg[c]            = MqvRtCfgReset;
+      release_cyc[c]    = 0;
+      first_sof_cyc[c]  = -1;
+      first_sof_link[c] = -1;
+      core_synced[c]    = 1'b0;
+      core_phase[c]     = '0;
+      core_slot[c]      = '0;
+      synced[c]         = 1'b0;
+      phase[c]          = '0;
+      slot[c]           = '0;
+      tx_valid[c]       = '0;
+      tx_cell[c]        = '0;
+      rx_lvalid[c]      = '0;
+      rx_sof[c]         = '0;
+      rx_data[c]        = '0;
+      rx_up_in[c]       = '1;
+      reset_model(c);
+      for (int l = 0; l < NumLinks; l++) begin
+        mqv_hdr_t hdr = '0;
+        drv_valid[c][l]  = 1'b0;
+        drv_cell[c][l]   = '0;
+        dis_todo[c][l]   = 0;
+        up_req[c][l]     = 1'b1;
+        in_index[c][l]   = '0;
+        hdr.ctype        = CellIdle;
+        hdr.src          = core_id_t'(c);
+        hdr.dst          = core_id_t'((c + l) % NumCores);
+        idle_image[c][l] = make_image(hdr, '0);
+      end
+    end
+    /*verilator unroll_disable*/
+    for (int r = 0; r < NumLinks; r++) begin
+      fe_shift[r]     = 0;
+      fe_shift_req[r] = 0;
+      for (int j = 0; j < NumCores; j++) begin
+        delay[r][j]       = FirstHop + $urandom_range(MaxSkew);
+        fault_kind[r][j]  = FaultNone;
+        fault_count[r][j] = 0;
+        cur_kind[r][j]    = FaultNone;
+        cur_beat[r][j]    = 0;
+        cur_bit[r][j]     = 0;
+        dark_req[r][j]    = 1'b0;
+        dark_on[r][j]     = 1'b0;
+        for (int a = 0; a < LineSize; a++) line[r][j][a] = '0;
+      end
+    end
+    foreach (tally[k]) tally[k] = 0;
+    backpressure   = 0;
+    frame_errors   = 0;
+    first_sof_seen = 0;
+    dis_refused    = 0;
+
+    // Link thresholds differ per core, including the zero settings
+    cfg_req[2].down_crc = 4'd2;
+    cfg_req[2].up_good  = 4'd3;
+    cfg_req[5].down_crc = 4'd0;
+    cfg_req[5].up_good  = 4'd0;
+
+    crc_vector_test();
+
+    // Cells offered during reset are taken only once it ends
+    set_load(60);
+    wait_cycles(6);
+    for (int c = 0; c < NumCores; c++) rst_req[c] = 1'b0;
+    wait_chassis_pulse();
+    wait_cycles(2);
+    `CHECK(synced[0] && synced[7], ("cores not synchronised"))
+
+    // Heavy static traffic with backpressure
+    $display("[%0d] phase: static traffic", cyc);
+    fail_mark = n_fail;
+    wait_slots(600);
+    `CHECK(n_fail == fail_mark, ("static traffic phase failed"))
+
+    // Random corrupted cells, some in runs that take links down
+    $display("[%0d] phase: corruption", cyc);
+    set_load(25);
+    for (int n = 0; n < 16; n++) begin
+      arm_fault($urandom_range(NumLinks - 1), $urandom_range(NumCores - 1), FaultCorrupt,
+                $urandom_range(1, 5));
+      wait_slots(20);
+    end
+
+    // DOWN_CRC consecutive errors, then UP_GOOD good cells
+    $display("[%0d] phase: down by CRC errors", cyc);
+    begin
+      longint down_at;
+      longint up_at;
+      down_at = -1;
+      up_at   = -1;
+      arm_fault(3, 0, FaultCorrupt, 4);
+      for (int n = 0; n < 80 * SlotBeats && up_at < 0; n++) begin
+        @(posedge clk);
+        if (!rx_up[0][3] && down_at < 0) down_at = cyc;
+        if (rx_up[0][3] && down_at >= 0) up_at = cyc;
+      end
+      `CHECK(down_at >= 0 && up_at >= 0, ("link 3 of core 0 did not go down and up"))
+      `CHECK(up_at - down_at >= 3 * SlotBeats && up_at - down_at <= 5 * SlotBeats,
+             ("link 3 of core 0 down for %0d cycles, UP_GOOD is four cells", up_at - down_at))
+    end
+
+    // PHY down with cells flowing, and a dark link
+    $display("[%0d] phase: PHY down", cyc);
+    up_req[4][1]   = 1'b0;
+    dark_req[6][6] = 1'b1;
+    wait_slots(50);
+    up_req[6][6] = 1'b0;
+    wait_slots(30);
+    `CHECK(!rx_up[4][1] && !rx_up[6][6], ("links up while the PHY is down"))
+    up_req[4][1] = 1'b1;
+    up_req[6][6] = 1'b1;
+    wait_slots(10);
+    dark_req[6][6] = 1'b0;
+    wait_slots(60);
+    `CHECK(rx_up[4][1] && rx_up[6][6], ("links not back up after the PHY"))
+
+    // Framing errors
+    $display("[%0d] phase: framing", cyc);
+    for (int n = 0; n < 18; n++) begin
+      arm_fault($urandom_range(NumLinks - 1), $urandom_range(NumCores - 1),
+                fault_e'(FaultGap + (n % 3)), $urandom_range(1, 2));
+      wait_slots(15);
+    end
+
+    // Misrouting fabric element
+    $display("[%0d] phase: misroute", cyc);
+    fe_shift_req[5] = 1;
+    wait_slots(25);
+    fe_shift_req[5] = 0;
+    wait_slots(60);
+
+    // TX_ENABLE cleared on two links, queues hold
+    $display("[%0d] phase: TX enable", cyc);
+    set_load(40);
+    cfg_req[1].tx_enable[2] = 1'b0;
+    cfg_req[1].tx_enable[5] = 1'b0;
+    wait_slots(40);
+    cfg_req[1].tx_enable = '1;
+    wait_slots(60);
+
+    // Discharge queues fill and are never served in this release
+    $display("[%0d] phase: discharge queue", cyc);
+    for (int l = 0; l < NumLinks; l++) dis_todo[6][l] = DisDepth;
+    wait_slots(80);
+
+    // Slot timer realign under traffic
+    $display("[%0d] phase: realign", cyc);
+    set_load(60);
+    wait_cycles(2);
+    slip_req[5] = 1'b1;
+    wait_slots(40);
+
+    // Two realigns in a row hold phase 0 for two cycles
+    wait_cycles(3);
+    slip_req[2] = 1'b1;
+    while (slip_req[2]) @(posedge clk);
+    slip_req[2] = 1'b1;
+    wait_slots(2);
+    `CHECK(!slip_req[2], ("second realign of core 2 not applied"))
+    wait_chassis_pulse();
+    wait_slots(60);
+
+    // Reset of one core mid-traffic, released on an RX sof
+    $display("[%0d] phase: core reset", cyc);
+    wait_cycles($urandom_range(2, 9));
+    rst_req[3]    = 1'b1;
+    rel_on_sof[3] = 1'b1;
+    wait_cycles(12);
+    rst_req[3] = 1'b0;
+    wait_cycles(40);
+    `CHECK(rst_n[3] && first_sof_link[3] >= 0, ("core 3 reset not released on a sof"))
+    wait_chassis_pulse();
+    wait_slots(150);
+
+    // Mixed faults at moderate load
+    $display("[%0d] phase: mixed", cyc);
+    set_load(30);
+    for (int n = 0; n < 20; n++) begin
+      arm_fault($urandom_range(NumLinks - 1), $urandom_range(NumCores - 1), fault_e'($urandom_range(
+                FaultCorrupt, FaultNoSof)), 1);
+      wait_slots(12);
+    end
+
+    // Drain
+    $display("[%0d] phase: drain", cyc);
+    set_load(0);
+    wait_slots(80);
+    for (int c = 0; c < NumCores; c++) begin
+      for (int l = 0; l < NumLinks; l++) begin
+        `CHECK(!drv_valid[c][l] && st_q[c][l].size() == 0 && exp_rx[c][l].size() == 0,
+               ("core %0d link %0d not drained", c, l))
+        `CHECK(dis_q[c][l].size() == ((c == 6) ? DisDepth : 0),
+               ("core %0d link %0d holds %0d discharge cells", c, l, dis_q[c][l].size()))
+        `CHECK(rx_up[c][l], ("core %0d link %0d down at the end", c, l))
+      end
+    end
+
+    // Every case was exercised
+    `CHECK(tally[EvCellsRx] > 10000, ("only %0d DATA cells received", tally[EvCellsRx]))
+    `CHECK(tally[EvCrcErr] > 20, ("only %0d CRC errors", tally[EvCrcErr]))
+    `CHECK(frame_errors > 10, ("only %0d framing errors", frame_errors))
+    `CHECK(tally[EvMisroute] > 20, ("only %0d misrouted cells", tally[EvMisroute]))
+    `CHECK(tally[EvDown] > 4, ("only %0d link downs", tally[EvDown]))
+    `CHECK(tally[EvStageDrop] > 0, ("no stage drop"))
+    `CHECK(backpressure > 100, ("only %0d cycles of backpressure", backpressure))
+    `CHECK(dis_refused > 0, ("full discharge queue never refused a cell"))
+    `CHECK(first_sof_seen > 0, ("no cell taken from the first cycle after reset"))
+
+    $display("[%0d] events: cells_tx %0d idle_tx %0d stage_drop %0d cells_rx %0d idle_rx %0d", cyc,
+             tally[EvCellsTx], tally[EvIdleTx], tally[EvStageDrop], tally[EvCellsRx],
+             tally[EvIdleRx]);
+    $display("[%0d] events: crc_err %0d (framing %0d) misroute %0d down %0d", cyc, tally[EvCrcErr],
+             frame_errors, tally[EvMisroute], tally[EvDown]);
+    $display("%0d passed, %0d failed", n_pass, n_fail);
+    if (n_fail != 0) $fatal(1, "tb_mqv_link failed");
+    $finish;
+  end
+
+endmodule

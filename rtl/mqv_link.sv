@@ -1,0 +1,157 @@
+// ============================================================================
+// mqv_link.sv : fabric link layer, eight TX and RX links
+// ============================================================================
+
+// The slot number input waits for the decision field of the arbiter work
+// verilog_format: off
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-port"
+// verilog_format: on
+
+module mqv_link
+  import mqv_pkg::*;
+#(
+    parameter mqv_pkg::mqv_cfg_t Cfg = mqv_pkg::MqvDefaultCfg
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the link fields of the configuration are read
+    input  mqv_rt_cfg_t                     cfg_i,
+    input  core_id_t                        core_id_i,
+    input  logic                            synced_i,
+    input  slot_t                           slot_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic         [             1:0] phase_i,
+    input  logic         [Cfg.NumLinks-1:0] tx_valid_i,
+    output logic         [Cfg.NumLinks-1:0] tx_ready_o,
+    input  mqv_tx_cell_t [Cfg.NumLinks-1:0] tx_i,
+    output logic         [Cfg.NumLinks-1:0] tx_static_depart_o,
+    output logic         [Cfg.NumLinks-1:0] tx_dis_depart_o,
+    output beat_t        [Cfg.NumLinks-1:0] lnk_tx_data_o,
+    output logic         [Cfg.NumLinks-1:0] lnk_tx_sof_o,
+    output logic         [Cfg.NumLinks-1:0] lnk_tx_valid_o,
+    output logic         [Cfg.NumLinks-1:0] lnk_tx_sleep_o,
+    input  beat_t        [Cfg.NumLinks-1:0] lnk_rx_data_i,
+    input  logic         [Cfg.NumLinks-1:0] lnk_rx_sof_i,
+    input  logic         [Cfg.NumLinks-1:0] lnk_rx_valid_i,
+    input  logic         [Cfg.NumLinks-1:0] lnk_rx_up_i,
+    output logic         [Cfg.NumLinks-1:0] rx_valid_o,
+    output mqv_rx_cell_t [Cfg.NumLinks-1:0] rx_o,
+    output logic         [Cfg.NumLinks-1:0] rx_hdr_valid_o,
+    output mqv_hdr_t     [Cfg.NumLinks-1:0] rx_hdr_o,
+    output logic         [Cfg.NumLinks-1:0] rx_up_o,
+    output mqv_link_ev_t                    ev_o
+);
+
+  localparam int unsigned NumLinks = Cfg.NumLinks;
+
+  logic      [NumLinks-1:0] stamp;
+  mqv_voq_t  [NumLinks-1:0] stamp_voq;
+  pair_seq_t [NumLinks-1:0] pair_seq;
+  flow_seq_t [NumLinks-1:0] flow_seq;
+
+  // ==========================================================================
+  // Pair sequencer
+  // ==========================================================================
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLinks; l++) begin
+      stamp[l]     = tx_valid_i[l] && tx_ready_o[l];
+      stamp_voq[l] = tx_i[l].voq;
+    end
+  end
+
+  mqv_pair_seq #(
+      .Cfg(Cfg)
+  ) u_pair_seq (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .stamp_i   (stamp),
+      .voq_i     (stamp_voq),
+      .pair_seq_o(pair_seq),
+      .flow_seq_o(flow_seq)
+  );
+
+  // ==========================================================================
+  // Links
+  // ==========================================================================
+
+  for (genvar l = 0; l < NumLinks; l++) begin : g_link
+    mqv_link_tx #(
+        .Cfg(Cfg)
+    ) u_tx (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .core_id_i      (core_id_i),
+        .link_i         (link_id_t'(l)),
+        .enable_i       (cfg_i.tx_enable[l]),
+        .synced_i       (synced_i),
+        .phase_i        (phase_i),
+        // No discharge slots and no piggyback fields in this release
+        .dis_slot_i     (1'b0),
+        .slot_hdr_i     ('0),
+        .tx_valid_i     (tx_valid_i[l]),
+        .tx_ready_o     (tx_ready_o[l]),
+        .tx_i           (tx_i[l]),
+        .pair_seq_i     (pair_seq[l]),
+        .flow_seq_i     (flow_seq[l]),
+        .static_depart_o(tx_static_depart_o[l]),
+        .dis_depart_o   (tx_dis_depart_o[l]),
+        .lnk_data_o     (lnk_tx_data_o[l]),
+        .lnk_sof_o      (lnk_tx_sof_o[l]),
+        .lnk_valid_o    (lnk_tx_valid_o[l]),
+        .lnk_sleep_o    (lnk_tx_sleep_o[l]),
+        .cells_tx_o     (ev_o.cells_tx[l]),
+        .idle_tx_o      (ev_o.idle_tx[l]),
+        .stage_drop_o   (ev_o.stage_drop[l])
+    );
+
+    mqv_link_rx #(
+        .Cfg(Cfg)
+    ) u_rx (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .core_id_i     (core_id_i),
+        .down_crc_i    (cfg_i.down_crc),
+        .up_good_i     (cfg_i.up_good),
+        .lnk_data_i    (lnk_rx_data_i[l]),
+        .lnk_sof_i     (lnk_rx_sof_i[l]),
+        .lnk_valid_i   (lnk_rx_valid_i[l]),
+        .lnk_up_i      (lnk_rx_up_i[l]),
+        .rx_valid_o    (rx_valid_o[l]),
+        .rx_o          (rx_o[l]),
+        .rx_hdr_valid_o(rx_hdr_valid_o[l]),
+        .up_o          (rx_up_o[l]),
+        .cells_rx_o    (ev_o.cells_rx[l]),
+        .idle_rx_o     (ev_o.idle_rx[l]),
+        .crc_err_o     (ev_o.crc_err[l]),
+        .misroute_o    (ev_o.misroute[l]),
+        .down_o        (ev_o.down[l])
+    );
+
+    assign rx_hdr_o[l] = rx_o[l].hdr;
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (NumLinks == 8 && Cfg.NumCores == 8)
+    else $fatal(1, "the link event struct and header are sized for eight links");
+  end
+
+  a_rx_hdr_with_cell :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rx_valid_o & ~rx_hdr_valid_o) == '0);
+
+  a_tx_silent_unsynced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !synced_i |-> lnk_tx_valid_o == '0);
+`endif
+
+endmodule
+
+// verilog_format: off
+`pragma diagnostic pop
+// verilog_format: on

@@ -1,0 +1,548 @@
+// ============================================================================
+// mqv_link_tx.sv : fabric TX link, queues, header, CRC, beats
+// ============================================================================
+
+module mqv_link_tx
+  import mqv_pkg::*;
+#(
+    parameter mqv_pkg::mqv_cfg_t Cfg = mqv_pkg::MqvDefaultCfg
+) (
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  core_id_t           core_id_i,
+    input  link_id_t           link_i,
+    input  logic               enable_i,
+    input  logic               synced_i,
+    input  logic         [1:0] phase_i,
+    input  logic               dis_slot_i,
+    input  mqv_hdr_t           slot_hdr_i,
+    input  logic               tx_valid_i,
+    output logic               tx_ready_o,
+    input  mqv_tx_cell_t       tx_i,
+    input  pair_seq_t          pair_seq_i,
+    input  flow_seq_t          flow_seq_i,
+    output logic               static_depart_o,
+    output logic               dis_depart_o,
+    output beat_t              lnk_data_o,
+    output logic               lnk_sof_o,
+    output logic               lnk_valid_o,
+    output logic               lnk_sleep_o,
+    output logic               cells_tx_o,
+    output logic               idle_tx_o,
+    output logic               stage_drop_o
+);
+
+  // ==========================================================================
+  // Parameters and types
+  // ==========================================================================
+
+  localparam int unsigned StDepth = Cfg.TxStaticDepth;
+  localparam int unsigned DisDepth = Cfg.TxDischargeDepth;
+  localparam int unsigned QDepth = StDepth + DisDepth;
+  localparam int unsigned AddrW = $clog2(QDepth);
+  localparam int unsigned StPtrW = (StDepth > 1) ? $clog2(StDepth) : 1;
+  localparam int unsigned DisPtrW = (DisDepth > 1) ? $clog2(DisDepth) : 1;
+  localparam int unsigned StCntW = $clog2(StDepth + 1);
+  localparam int unsigned DisCntW = $clog2(DisDepth + 1);
+  localparam int unsigned HdrBits = HdrBytes * 8;
+  localparam int unsigned BodyBits = HdrBits + PayloadBits;
+  localparam int unsigned TailBits = BodyBits - (SlotBeats - 1) * BeatBits;
+  localparam int unsigned DropCntW = 2;
+  localparam int unsigned DropMax = 2 ** DropCntW - 1;
+
+  typedef enum logic [2:0] {
+    TxDown    = 3'd0,
+    TxRestart = 3'd1,
+    TxAwake   = 3'd2,
+    TxSleep   = 3'd3,
+    TxWake    = 3'd4
+  } tx_state_e;
+
+  // One queue entry, a whole cell with its stamps
+  typedef struct packed {
+    payload_t  data;
+    mqv_voq_t  voq;
+    cell_len_t len;
+    logic      sop;
+    logic      eop;
+    pair_seq_t pair_seq;
+    flow_seq_t flow_seq;
+  } entry_t;
+
+  typedef logic [AddrW-1:0] addr_t;
+  typedef logic [StPtrW-1:0] st_ptr_t;
+  typedef logic [DisPtrW-1:0] dis_ptr_t;
+  typedef logic [StCntW-1:0] st_cnt_t;
+  typedef logic [DisCntW-1:0] dis_cnt_t;
+  typedef logic [BodyBits-1:0] body_t;
+  typedef logic [TailBits-1:0] tail_t;
+
+  // Only the piggyback fields of the slot header are used
+  localparam mqv_hdr_t PiggyMask = '{
+      dec_entry: '1,
+      dec_target: '1,
+      dec_arbiter: 1'b1,
+      gnt_count: '1,
+      gnt_flow: '1,
+      gnt_valid: 1'b1,
+      req_count: '1,
+      req_voq: '1,
+      req_valid: 1'b1,
+      row: '1,
+      len: '0,
+      eop: 1'b0,
+      sop: 1'b0,
+      flow_seq: '0,
+      pair_seq: '0,
+      cls: '0,
+      port: '0,
+      dst: '0,
+      src: '0,
+      ctype: CellIdle
+  };
+
+  // ==========================================================================
+  // Signals
+  // ==========================================================================
+
+  tx_state_e                state_q;
+  tx_state_e                state_d;
+  logic                     alive_q;
+  logic                     synced_q;
+  logic      [         1:0] phase_q;
+  logic                     slot_edge;
+  logic                     slip;
+  logic                     kill;
+
+  st_ptr_t                  st_wr_q;
+  st_ptr_t                  st_rd_q;
+  st_cnt_t                  st_cnt_q;
+  dis_ptr_t                 dis_wr_q;
+  dis_ptr_t                 dis_rd_q;
+  dis_cnt_t                 dis_cnt_q;
+  logic                     st_full;
+  logic                     dis_full;
+  logic                     push;
+  logic                     push_st;
+  logic                     push_dis;
+  addr_t                    waddr;
+  entry_t                   wentry;
+  payload_t                 keep_mask;
+
+  logic                     sending;
+  logic                     take_st;
+  logic                     take_dis;
+  logic                     take_data;
+  addr_t                    raddr;
+  entry_t                   rentry;
+  logic                     take_q;
+  logic                     take_data_q;
+  mqv_hdr_t                 piggy_q;
+
+  core_id_t                 static_dst;
+  mqv_hdr_t                 build_hdr;
+  payload_t                 build_pay;
+  mqv_hdr_t                 build_hdr_q;
+  payload_t                 build_pay_q;
+  logic                     build_valid_q;
+  logic                     build_data_q;
+  logic                     crc_start_q;
+  body_t                    body;
+  logic                     crc_done;
+  logic      [        31:0] crc;
+
+  tail_t                    tail_q;
+  logic                     tail_valid_q;
+  logic                     tail_data_q;
+  beat_t                    beat_d;
+  logic                     valid_d;
+  logic                     sof_d;
+  beat_t                    beat_q;
+  logic                     valid_q;
+  logic                     sof_q;
+  logic                     cells_q;
+  logic                     idle_q;
+
+  logic      [DropCntW-1:0] drop_pend_q;
+  logic      [DropCntW-1:0] drop_pend_d;
+  logic      [DropCntW-1:0] killed;
+
+  assign static_dst = core_id_i + core_id_t'(link_i);
+
+  // ==========================================================================
+  // Slot state
+  // ==========================================================================
+
+  // A slot timer realign moves phase 0 under the cells in flight. They are
+  // dropped and counted, and their remaining beats are not driven, so no beat
+  // ever leaves out of phase.
+  assign slot_edge  = synced_i && (phase_i == 2'd0);
+  assign slip       = synced_i && synced_q && (phase_i != phase_q + 2'd1);
+  assign kill       = !synced_i || slip;
+
+  // RESTART, SLEEP and WAKE belong to the power and recovery work
+  always_comb begin
+    state_d = state_q;
+    if (!synced_i) begin
+      state_d = TxDown;
+    end else if (slot_edge) begin
+      case (state_q)
+        TxDown, TxAwake:            state_d = enable_i ? TxAwake : TxDown;
+        TxRestart, TxSleep, TxWake: state_d = TxDown;
+        default:                    state_d = TxDown;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= TxDown;
+      alive_q  <= 1'b0;
+      synced_q <= 1'b0;
+      phase_q  <= '0;
+    end else begin
+      state_q  <= state_d;
+      alive_q  <= 1'b1;
+      synced_q <= synced_i;
+      phase_q  <= phase_i;
+    end
+  end
+
+  // ==========================================================================
+  // Queue write
+  // ==========================================================================
+
+  assign st_full    = (st_cnt_q == st_cnt_t'(StDepth));
+  assign dis_full   = (dis_cnt_q == dis_cnt_t'(DisDepth));
+  assign tx_ready_o = alive_q && (tx_i.discharge ? !dis_full : !st_full);
+  assign push       = tx_valid_i && tx_ready_o;
+  assign push_st    = push && !tx_i.discharge;
+  assign push_dis   = push && tx_i.discharge;
+
+  // Bytes past the length go out as zero whatever the buffer held
+  always_comb begin
+    for (int unsigned p = 0; p < PayloadBytes; p++) begin
+      keep_mask[8*p+:8] = (p < 32'(tx_i.len)) ? 8'hFF : 8'h00;
+    end
+  end
+
+  always_comb begin
+    wentry.data     = tx_i.data & keep_mask;
+    wentry.voq      = tx_i.voq;
+    wentry.len      = tx_i.len;
+    wentry.sop      = tx_i.sop;
+    wentry.eop      = tx_i.eop;
+    wentry.pair_seq = pair_seq_i;
+    wentry.flow_seq = flow_seq_i;
+    if (tx_i.discharge) begin
+      waddr = addr_t'(StDepth) + addr_t'(dis_wr_q);
+    end else begin
+      waddr = addr_t'(st_wr_q);
+    end
+  end
+
+  mqv_ram_1r1w #(
+      .Depth(QDepth),
+      .Width($bits(entry_t))
+  ) u_queue_ram (
+      .clk_i  (clk_i),
+      .we_i   (push),
+      .waddr_i(waddr),
+      .wdata_i(wentry),
+      .re_i   (take_data),
+      .raddr_i(raddr),
+      .rdata_o(rentry)
+  );
+
+  // ==========================================================================
+  // Queue pointers
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_wr_q  <= '0;
+      st_rd_q  <= '0;
+      st_cnt_q <= '0;
+    end else begin
+      if (push_st) begin
+        st_wr_q <= (st_wr_q == st_ptr_t'(StDepth - 1)) ? '0 : st_wr_q + st_ptr_t'(1);
+      end
+      if (take_st) begin
+        st_rd_q <= (st_rd_q == st_ptr_t'(StDepth - 1)) ? '0 : st_rd_q + st_ptr_t'(1);
+      end
+      if (push_st && !take_st) begin
+        st_cnt_q <= st_cnt_q + st_cnt_t'(1);
+      end else if (take_st && !push_st) begin
+        st_cnt_q <= st_cnt_q - st_cnt_t'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dis_wr_q  <= '0;
+      dis_rd_q  <= '0;
+      dis_cnt_q <= '0;
+    end else begin
+      if (push_dis) begin
+        dis_wr_q <= (dis_wr_q == dis_ptr_t'(DisDepth - 1)) ? '0 : dis_wr_q + dis_ptr_t'(1);
+      end
+      if (take_dis) begin
+        dis_rd_q <= (dis_rd_q == dis_ptr_t'(DisDepth - 1)) ? '0 : dis_rd_q + dis_ptr_t'(1);
+      end
+      if (push_dis && !take_dis) begin
+        dis_cnt_q <= dis_cnt_q + dis_cnt_t'(1);
+      end else if (take_dis && !push_dis) begin
+        dis_cnt_q <= dis_cnt_q - dis_cnt_t'(1);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Take at phase 0
+  // ==========================================================================
+
+  assign sending         = slot_edge && (state_d == TxAwake);
+  assign take_dis        = sending && dis_slot_i && (dis_cnt_q != '0);
+  assign take_st         = sending && !dis_slot_i && (st_cnt_q != '0);
+  assign take_data       = take_st || take_dis;
+  assign raddr           = take_dis ? addr_t'(StDepth) + addr_t'(dis_rd_q) : addr_t'(st_rd_q);
+
+  assign static_depart_o = take_st;
+  assign dis_depart_o    = take_dis;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_q      <= 1'b0;
+      take_data_q <= 1'b0;
+      piggy_q     <= '0;
+    end else begin
+      take_q      <= sending;
+      take_data_q <= take_data;
+      if (slot_edge) begin
+        piggy_q <= slot_hdr_i & PiggyMask;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Header and build register, phase 1
+  // ==========================================================================
+
+  always_comb begin
+    build_hdr       = piggy_q;
+    build_hdr.src   = core_id_i;
+    build_hdr.dst   = static_dst;
+    build_hdr.ctype = CellIdle;
+    build_pay       = '0;
+    if (take_data_q) begin
+      build_hdr.ctype    = CellData;
+      build_hdr.dst      = rentry.voq.om;
+      build_hdr.port     = rentry.voq.port;
+      build_hdr.cls      = rentry.voq.cls;
+      build_hdr.pair_seq = rentry.pair_seq;
+      build_hdr.flow_seq = rentry.flow_seq;
+      build_hdr.sop      = rentry.sop;
+      build_hdr.eop      = rentry.eop;
+      build_hdr.len      = rentry.len;
+      build_pay          = rentry.data;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      build_hdr_q   <= '0;
+      build_pay_q   <= '0;
+      build_valid_q <= 1'b0;
+      build_data_q  <= 1'b0;
+      crc_start_q   <= 1'b0;
+    end else begin
+      crc_start_q <= 1'b0;
+      if (kill) begin
+        build_valid_q <= 1'b0;
+      end else if (phase_i == 2'd1) begin
+        build_valid_q <= take_q;
+        build_data_q  <= take_data_q;
+        crc_start_q   <= take_q;
+        if (take_q) begin
+          build_hdr_q <= build_hdr;
+          build_pay_q <= build_pay;
+        end
+      end
+    end
+  end
+
+  assign body = {build_pay_q, build_hdr_q};
+
+  // ==========================================================================
+  // CRC, phases 2 to 1
+  // ==========================================================================
+
+  mqv_crc32_gen u_crc (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .start_i  (crc_start_q),
+      .hdr_i    (build_hdr_q),
+      .payload_i(build_pay_q),
+      .done_o   (crc_done),
+      .crc_o    (crc)
+  );
+
+  // ==========================================================================
+  // Beats, beat b driven in phase b
+  // ==========================================================================
+
+  always_comb begin
+    beat_d  = '0;
+    valid_d = 1'b0;
+    sof_d   = 1'b0;
+    unique case (phase_i)
+      2'd3: begin
+        beat_d  = body[0*BeatBits+:BeatBits];
+        valid_d = build_valid_q;
+        sof_d   = build_valid_q;
+      end
+      2'd0: begin
+        beat_d  = body[1*BeatBits+:BeatBits];
+        valid_d = build_valid_q;
+      end
+      2'd1: begin
+        beat_d  = body[2*BeatBits+:BeatBits];
+        valid_d = build_valid_q;
+      end
+      2'd2: begin
+        beat_d  = {crc, tail_q};
+        valid_d = tail_valid_q;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q       <= '0;
+      tail_valid_q <= 1'b0;
+      tail_data_q  <= 1'b0;
+      beat_q       <= '0;
+      valid_q      <= 1'b0;
+      sof_q        <= 1'b0;
+      cells_q      <= 1'b0;
+      idle_q       <= 1'b0;
+    end else begin
+      if (kill || phase_i == 2'd3) begin
+        tail_valid_q <= 1'b0;
+      end else if (phase_i == 2'd1) begin
+        tail_q       <= body[(SlotBeats-1)*BeatBits+:TailBits];
+        tail_valid_q <= build_valid_q;
+        tail_data_q  <= build_data_q;
+      end
+      beat_q  <= beat_d;
+      valid_q <= valid_d && !kill;
+      sof_q   <= sof_d && !kill;
+      cells_q <= (phase_i == 2'd2) && tail_valid_q && tail_data_q && !kill;
+      idle_q  <= (phase_i == 2'd2) && tail_valid_q && !tail_data_q && !kill;
+    end
+  end
+
+  // A kill in the cycle of a beat stops that beat as well
+  assign lnk_data_o  = beat_q;
+  assign lnk_valid_o = valid_q && !kill;
+  assign lnk_sof_o   = sof_q && !kill;
+  assign lnk_sleep_o = (state_q == TxSleep);
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+
+  // Up to two DATA cells die in one kill and the event is one bit wide, so
+  // the drops are queued and reported one per cycle.
+  always_comb begin
+    killed = '0;
+    if (kill) begin
+      killed = DropCntW'(take_q && take_data_q) + DropCntW'(build_valid_q && build_data_q) +
+          DropCntW'(tail_valid_q && tail_data_q);
+    end
+    drop_pend_d = drop_pend_q + killed - DropCntW'(drop_pend_q != '0);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_pend_q <= '0;
+    end else begin
+      drop_pend_q <= drop_pend_d;
+    end
+  end
+
+  assign cells_tx_o   = cells_q && !kill;
+  assign idle_tx_o    = idle_q && !kill;
+  assign stage_drop_o = (drop_pend_q != '0);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (StDepth >= 1 && DisDepth >= 1)
+    else $fatal(1, "both TX queues need at least one entry");
+    assert (TailBits + 32 == BeatBits)
+    else $fatal(1, "cell layout does not match the beat width");
+  end
+
+  // verilog_format: off
+  a_tx_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tx_valid_i && !tx_ready_o |=> tx_valid_i && $stable(tx_i));
+
+  a_beat_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lnk_valid_o && phase_i != 2'd0 |-> $past(lnk_valid_o) && phase_i == phase_q + 2'd1);
+  // verilog_format: on
+
+  a_static_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push_st |-> st_cnt_q < st_cnt_t'(StDepth));
+
+  a_dis_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push_dis |-> dis_cnt_q < dis_cnt_t'(DisDepth));
+
+  a_static_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) st_cnt_q <= st_cnt_t'(StDepth));
+
+  a_dis_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dis_cnt_q <= dis_cnt_t'(DisDepth));
+
+  a_static_dst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_st |-> tx_i.voq.om == static_dst);
+
+  a_cell_len :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push |-> tx_i.len >= 8'd1 && tx_i.len <= 8'(PayloadBytes));
+
+  a_no_ready_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !tx_ready_o);
+
+  a_sof_phase0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lnk_sof_o |-> lnk_valid_o && phase_i == 2'd0);
+
+  a_beat_phase0_sof :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lnk_valid_o && phase_i == 2'd0 |-> lnk_sof_o);
+
+  a_valid_synced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lnk_valid_o |-> synced_i);
+
+  a_crc_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tail_valid_q && phase_i == 2'd2 |-> crc_done);
+
+  a_drop_pend_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(drop_pend_q) + 32'(killed) - 32'(drop_pend_q != '0) <= DropMax);
+
+  a_no_sleep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !lnk_sleep_o);
+`endif
+
+endmodule

@@ -1,0 +1,97 @@
+// ============================================================================
+// mqv_pair_seq.sv : pair and flow sequence stamps for TX queues
+// ============================================================================
+
+module mqv_pair_seq
+  import mqv_pkg::*;
+#(
+    parameter mqv_pkg::mqv_cfg_t Cfg = mqv_pkg::MqvDefaultCfg
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic      [Cfg.NumLinks-1:0] stamp_i,
+    input  mqv_voq_t  [Cfg.NumLinks-1:0] voq_i,
+    output pair_seq_t [Cfg.NumLinks-1:0] pair_seq_o,
+    output flow_seq_t [Cfg.NumLinks-1:0] flow_seq_o
+);
+
+  localparam int unsigned NumLinks = Cfg.NumLinks;
+  localparam int unsigned NumDst = Cfg.NumCores;
+
+  pair_seq_t [ NumDst-1:0] pair_q;
+  flow_seq_t [NumVoqs-1:0] flow_q;
+  logic      [ NumDst-1:0] pair_inc;
+  logic      [NumVoqs-1:0] flow_inc;
+
+  // ==========================================================================
+  // Stamps, read before the increment
+  // ==========================================================================
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLinks; l++) begin
+      pair_seq_o[l] = pair_q[voq_i[l].om];
+      flow_seq_o[l] = flow_q[voq_index(voq_i[l])];
+    end
+  end
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+
+  // One cell per group per cycle over all lanes, so no counter sees two
+  // increments in one cycle.
+  always_comb begin
+    pair_inc = '0;
+    flow_inc = '0;
+    for (int unsigned l = 0; l < NumLinks; l++) begin
+      if (stamp_i[l]) begin
+        pair_inc[voq_i[l].om]         = 1'b1;
+        flow_inc[voq_index(voq_i[l])] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_q <= '0;
+    end else begin
+      for (int unsigned d = 0; d < NumDst; d++) begin
+        if (pair_inc[d]) begin
+          pair_q[d] <= pair_q[d] + pair_seq_t'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flow_q <= '0;
+    end else begin
+      for (int unsigned v = 0; v < NumVoqs; v++) begin
+        if (flow_inc[v]) begin
+          flow_q[v] <= flow_q[v] + flow_seq_t'(1);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (NumDst * Cfg.NumPorts * Cfg.NumClasses == NumVoqs)
+    else $fatal(1, "VOQ count does not match the configuration");
+  end
+
+  for (genvar a = 0; a < NumLinks; a++) begin : g_one_per_group
+    for (genvar b = a + 1; b < NumLinks; b++) begin : g_pair
+      a_one_stamp_per_group :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        stamp_i[a] && stamp_i[b] |-> voq_i[a].om != voq_i[b].om);
+    end
+  end
+`endif
+
+endmodule
