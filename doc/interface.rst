@@ -314,7 +314,11 @@ the link is enabled in ``TX_ENABLE``. Beat b of the cell is driven in phase b
 of the slot, with ``lnk_tx_valid_o`` high for the four beats and
 ``lnk_tx_sof_o`` high with beat 0. A link with no DATA cell due sends an IDLE
 cell. A link disabled in ``TX_ENABLE``, or a core not yet synchronised, drives
-``lnk_tx_valid_o`` low for the whole slot.
+``lnk_tx_valid_o`` low for the whole slot. ``TX_ENABLE`` and the sync state
+are read at phase 0 of the slot before, so the slot of the first sync pulse is
+silent and the first cell goes out in the next slot. A disabled link keeps the
+cells already queued and sends them in order once enabled again. A DATA cell
+cut short by a realigning sync pulse is counted in ``LNK_STAGE_DROP``.
 
 5.3 RX rules
 ------------
@@ -338,7 +342,9 @@ consecutive CRC error on. It is up again after ``UP_GOOD`` consecutive cells
 with a good CRC while ``lnk_rx_up_i`` is high. Each transition from up to down
 is counted in ``LNK_DOWN`` and sets interrupt status bit 1. Cells received
 while the link is down are checked and counted toward ``UP_GOOD`` but are not
-forwarded. Every link is up after reset.
+forwarded, but are counted in ``LNK_CELLS_RX``, ``LNK_IDLE_RX`` and
+``LNK_MISROUTE`` as usual. A ``DOWN_CRC`` or ``UP_GOOD`` of 0 acts as 1.
+Every link is up after reset.
 
 5.4 Fabric-element contract
 ---------------------------
@@ -353,7 +359,8 @@ testbench's fabric-element model follows these rules:
 * The second hop adds a latency per output link, in cycles, with a skew of up
   to 32 slots between links.
 * The maximum one-way latency from a TX beat to the matching RX beat is 40
-  slots.
+  slots. The bound also covers any duplicate of a cell that the fabric
+  delivers.
 * A cell is delivered as four beats in consecutive cycles, or not at all.
 
 6 Dispatch and first-stage timing
@@ -457,10 +464,14 @@ Entries are released in pair_seq order from the head, up to eight per slot
 for the whole core. A lost entry is released as a loss notice to reassembly.
 
 When the head entry is missing and any later entry of the window is present,
-a loss timer runs. After ``LOSS_TIMEOUT`` slots every missing entry before the
-first present one is skipped and counted in ``RSQ_LOST``, which sets
-interrupt status bit 3. The timer restarts from zero whenever the head
-advances. ``LOSS_TIMEOUT`` must exceed the discharge staging time plus the
+a loss timer runs, counting slot starts. At the slot start at which it reaches
+``LOSS_TIMEOUT``, every missing entry before the first present one is marked
+for skipping, and the skip takes effect in phase 2 of that slot. A head cell
+that arrives before phase 2 is kept and cancels the skip. One that arrives
+from phase 2 on is late. Skipped entries are counted in ``RSQ_LOST``, which
+sets interrupt status bit 3. The timer restarts from zero whenever the head
+advances. The ``RSQ_*`` counters may trail the events they count by up to 256
+cycles, because one source can see several events in one cycle. ``LOSS_TIMEOUT`` must exceed the discharge staging time plus the
 32-slot skew plus the RX pipeline, and its reset value of 48 slots does. The
 resequencer also keeps a 12-bit count of the cells it has skipped for each
 source, wrapping.

@@ -176,6 +176,8 @@ package mqv_pkg;
   // Ingress path transfers
   // ==========================================================================
 
+  // Payload byte p of a cell sits in bits 8p+7:8p of payload_t
+
   // Host ingress to IBM, one cell of the current packet on a channel
   typedef struct packed {
     payload_t  data;

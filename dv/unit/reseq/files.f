@@ -1,0 +1,5 @@
+rtl/mqv_pkg.sv
+rtl/mqv_ram_1r1w.sv
+rtl/mqv_reseq_out.sv
+rtl/mqv_reseq_store.sv
+rtl/mqv_reseq.sv

@@ -1,0 +1,726 @@
+// ============================================================================
+// tb_mqv_reseq.sv : resequencer unit test against a reference model
+// ============================================================================
+
+module tb_mqv_reseq;
+  import mqv_pkg::*;
+
+  localparam mqv_cfg_t Cfg = MqvDefaultCfg;
+  localparam int NumLanes = Cfg.NumLinks;
+  localparam int NumSrc = Cfg.NumCores;
+  localparam int Window = Cfg.WindowCells;
+  localparam int SeqSpace = 512;
+  localparam int LateStart = SeqSpace - Window / 2;
+  localparam int EbufCells = 4096;
+  localparam longint Watchdog = 2_000_000;
+
+  // ==========================================================================
+  // Clock, reset, slots
+  // ==========================================================================
+
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+  int     phase = 0;
+  logic   slot_start;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) begin
+      $display("FATAL watchdog at cycle %0d", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // phase 0 is the slot start; the slot counter runs through reset
+  always @(negedge clk) phase <= (phase + 1) % 4;
+  assign slot_start = phase == 0;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+
+  mqv_rt_cfg_t                        cfg;
+  logic          [NumLanes-1:0]       rx_valid;
+  mqv_rx_cell_t  [NumLanes-1:0]       rx;
+  logic          [NumLanes-1:0]       alloc_valid;
+  logic          [NumLanes-1:0][11:0] alloc_addr;
+  logic          [NumLanes-1:0]       wr_valid;
+  logic          [NumLanes-1:0][11:0] wr_addr;
+  payload_t      [NumLanes-1:0]       wr_data;
+  logic          [         1:0]       rel_valid;
+  mqv_rel_cell_t [         1:0]       rel;
+  logic                               rel_ready;
+  mqv_reseq_ev_t                      ev;
+
+  mqv_reseq #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .cfg_i        (cfg),
+      .slot_start_i (slot_start),
+      .rx_valid_i   (rx_valid),
+      .rx_i         (rx),
+      .alloc_valid_i(alloc_valid),
+      .alloc_addr_i (alloc_addr),
+      .wr_valid_o   (wr_valid),
+      .wr_addr_o    (wr_addr),
+      .wr_data_o    (wr_data),
+      .rel_valid_o  (rel_valid),
+      .rel_o        (rel),
+      .rel_ready_i  (rel_ready),
+      .ev_o         (ev)
+  );
+
+  // ==========================================================================
+  // Bookkeeping
+  // ==========================================================================
+
+  int passed = 0;
+  int failed = 0;
+  string test_name = "";
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL [%s] cycle %0d: %s", test_name, cycle, what);
+    end
+  endtask
+
+  // ==========================================================================
+  // Cell drivers, one schedule per lane
+  // ==========================================================================
+
+  typedef struct {
+    longint at;
+    int     src;
+    int     seq;
+    int     tag;
+  } cell_t;
+
+  cell_t  lane_q       [NumLanes] [$];
+  longint lane_last    [NumLanes];
+  int     next_tag = 1;
+
+  function automatic payload_t payload_of(input int tag);
+    payload_t p;
+    for (int i = 0; i < PayloadBits / 32; i++) p[i*32+:32] = tag ^ (i * 32'h9e37_79b9);
+    return p;
+  endfunction
+
+  // header fields derived from the tag so that the check needs only the tag
+  function automatic mqv_hdr_t header_of(input int src, input int seq, input int tag);
+    mqv_hdr_t h;
+    h          = '0;
+    h.ctype    = CellData;
+    h.src      = core_id_t'(src);
+    h.dst      = 3'd0;
+    h.port     = port_id_t'(tag);
+    h.cls      = cls_t'(tag >> 3);
+    h.flow_seq = flow_seq_t'(tag >> 5);
+    h.sop      = tag[11];
+    h.eop      = tag[12];
+    h.len      = cell_len_t'(1 + (tag % 240));
+    h.pair_seq = pair_seq_t'(seq);
+    return h;
+  endfunction
+
+  // schedule one arrival at or after a cycle; returns its tag
+  function automatic int send(input int lane, input int src, input int seq, input longint at);
+    cell_t c;
+    c.at  = at;
+    c.src = src;
+    c.seq = seq % SeqSpace;
+    c.tag = next_tag++;
+    lane_q[lane].push_back(c);
+    return c.tag;
+  endfunction
+
+  function automatic bit lanes_idle();
+    for (int l = 0; l < NumLanes; l++) if (lane_q[l].size() != 0) return 0;
+    return 1;
+  endfunction
+
+  // inputs change on the falling edge
+  always @(negedge clk) begin
+    for (int l = 0; l < NumLanes; l++) begin
+      rx_valid[l] <= 1'b0;
+      rx[l]       <= 'x;
+      if (lane_q[l].size() != 0 && lane_q[l][0].at <= cycle + 1 &&
+          cycle + 1 - lane_last[l] >= 4) begin
+        rx_valid[l]  <= 1'b1;
+        rx[l].hdr    <= header_of(lane_q[l][0].src, lane_q[l][0].seq, lane_q[l][0].tag);
+        rx[l].data   <= payload_of(lane_q[l][0].tag);
+        lane_last[l] <= cycle + 1;
+        void'(lane_q[l].pop_front());
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Egress buffer tokens
+  // ==========================================================================
+
+  bit starve[NumLanes];
+  int free_q[$];
+  bit in_use[EbufCells];
+  int mem_tag[EbufCells];
+  int token[NumLanes];
+  bit token_ok[NumLanes];
+  bit ready_random = 0;
+  int ready_pct = 100;
+
+  task automatic ebm_reset();
+    free_q.delete();
+    for (int a = 0; a < EbufCells; a++) begin
+      in_use[a] = 0;
+      free_q.push_back(a);
+    end
+    for (int l = 0; l < NumLanes; l++) begin
+      token[l]    = free_q.pop_front();
+      token_ok[l] = 1;
+      starve[l]   = 0;
+    end
+  endtask
+
+  always @(negedge clk) begin
+    for (int l = 0; l < NumLanes; l++) begin
+      if (!token_ok[l] && free_q.size() != 0) begin
+        token[l]    = free_q.pop_front();
+        token_ok[l] = 1;
+      end
+      alloc_valid[l] <= token_ok[l] && !starve[l];
+      alloc_addr[l]  <= 12'(token[l]);
+    end
+    rel_ready <= ready_random ? ($urandom_range(99) < ready_pct) : 1'b1;
+  end
+
+  // ==========================================================================
+  // Reference model of the specification
+  // ==========================================================================
+
+  typedef struct {
+    bit present;
+    int seq;
+    int tag;
+    bit lost;
+  } entry_t;
+
+  typedef struct {
+    int tag;
+    bit lost;
+    int skip_total;
+    int seq;
+  } expect_t;
+
+  entry_t  m_win       [NumSrc] [Window];
+  int      m_head      [NumSrc];
+  int      m_timer     [NumSrc];
+  longint  m_skip_at   [NumSrc];
+  int      m_skip_total[NumSrc];
+  expect_t m_rel       [NumSrc] [     $];
+  int m_late[NumSrc], m_dup[NumSrc], m_oow[NumSrc], m_nobuf[NumSrc], m_lost[NumSrc];
+  int d_late[NumSrc], d_dup[NumSrc], d_oow[NumSrc], d_nobuf[NumSrc], d_lost[NumSrc];
+  int rel_count;
+
+  task automatic model_reset();
+    for (int s = 0; s < NumSrc; s++) begin
+      for (int i = 0; i < Window; i++) m_win[s][i].present = 0;
+      m_head[s]       = 0;
+      m_timer[s]      = 0;
+      m_skip_at[s]    = -1;
+      m_skip_total[s] = 0;
+      m_rel[s].delete();
+      m_late[s]  = 0;
+      m_dup[s]   = 0;
+      m_oow[s]   = 0;
+      m_nobuf[s] = 0;
+      m_lost[s]  = 0;
+      d_late[s]  = 0;
+      d_dup[s]   = 0;
+      d_oow[s]   = 0;
+      d_nobuf[s] = 0;
+      d_lost[s]  = 0;
+    end
+    rel_count = 0;
+  endtask
+
+  function automatic bit m_hole(input int s);
+    bit any = 0;
+    for (int i = 0; i < Window; i++) any |= m_win[s][i].present;
+    return !m_win[s][m_head[s]%Window].present && any;
+  endfunction
+
+  // The skip lands in phase 2 of the slot whose start completes the
+  // timeout: the unit finds the first present entry in phase 1.
+  localparam int SkipLag = 2;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic bit hole_before[NumSrc];
+      for (int s = 0; s < NumSrc; s++) hole_before[s] = m_hole(s);
+
+      // skips due in this cycle come before the arrivals
+      for (int s = 0; s < NumSrc; s++) begin
+        if (m_skip_at[s] == cycle) begin
+          if ($test$plusargs("trace")) $display("SKIP cyc %0d phase %0d src %0d", cycle, phase, s);
+          m_skip_at[s] = -1;
+          if (m_hole(s)) begin
+            automatic int gap = 0;
+            while (!m_win[s][(m_head[s]+gap)%Window].present) gap++;
+            m_head[s]       = (m_head[s] + gap) % SeqSpace;
+            m_skip_total[s] = (m_skip_total[s] + gap) % 4096;
+            m_lost[s] += gap;
+            m_timer[s] = 0;
+          end
+        end
+      end
+
+      // arrivals in lane order
+      for (int l = 0; l < NumLanes; l++) begin
+        if (rx_valid[l]) begin
+          automatic int s = int'(rx[l].hdr.src);
+          automatic int q = int'(rx[l].hdr.pair_seq);
+          automatic int off = (q - m_head[s] + SeqSpace) % SeqSpace;
+          if ($test$plusargs("trace"))
+            $display(
+                "ARR cyc %0d phase %0d slot_start %0b src %0d seq %0d",
+                cycle,
+                phase,
+                slot_start,
+                s,
+                q
+            );
+          if (off < Window) begin
+            if (m_win[s][q%Window].present) begin
+              m_dup[s]++;
+            end else begin
+              m_win[s][q%Window].present = 1;
+              m_win[s][q%Window].seq = q;
+              m_win[s][q%Window].tag = int'(rx[l].data[31:0]);
+              m_win[s][q%Window].lost = !alloc_valid[l];
+              if (!alloc_valid[l]) m_nobuf[s]++;
+            end
+          end else if (off < LateStart) begin
+            m_oow[s]++;
+          end else begin
+            m_late[s]++;
+          end
+        end
+      end
+
+      // loss timers at the slot start, from the state before the arrivals
+      if (slot_start) begin
+        for (int s = 0; s < NumSrc; s++) begin
+          if (hole_before[s]) begin
+            m_timer[s]++;
+            if ($test$plusargs("trace") && s == 5)
+              $display("TICK cyc %0d src %0d timer %0d", cycle, s, m_timer[s]);
+            if (m_timer[s] >= int'(cfg.loss_timeout) && m_skip_at[s] < 0)
+              m_skip_at[s] = cycle + SkipLag;
+          end else begin
+            m_timer[s] = 0;
+          end
+        end
+      end
+
+      // in-order release
+      for (int s = 0; s < NumSrc; s++) begin
+        while (m_win[s][m_head[s]%Window].present) begin
+          expect_t e;
+          e.tag = m_win[s][m_head[s]%Window].tag;
+          e.lost = m_win[s][m_head[s]%Window].lost;
+          e.skip_total = m_skip_total[s];
+          e.seq = m_head[s];
+          m_rel[s].push_back(e);
+          m_win[s][m_head[s]%Window].present = 0;
+          m_head[s] = (m_head[s] + 1) % SeqSpace;
+          m_timer[s] = 0;
+          m_skip_at[s] = -1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Checks on the DUT outputs
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // egress writes
+      for (int l = 0; l < NumLanes; l++) begin
+        if (wr_valid[l]) begin
+          automatic int a = int'(wr_addr[l]);
+          check(alloc_valid[l] && a == token[l], $sformatf(
+                "write uses the lane token: lane %0d addr %0d token %0d valid %0d ok %0d",
+                l,
+                a,
+                token[l],
+                alloc_valid[l],
+                token_ok[l]
+                ));
+          check(!in_use[a], "write to a cell in use");
+          in_use[a]  = 1;
+          mem_tag[a] = int'(wr_data[l][31:0]);
+          check(wr_data[l] == payload_of(mem_tag[a]), "payload written whole");
+          token_ok[l] = 0;
+        end
+      end
+
+      // releases, lane 0 first
+      if (rel_ready) begin
+        for (int k = 0; k < 2; k++) begin
+          if (rel_valid[k]) begin
+            automatic int s = int'(rel[k].flow.src);
+            rel_count++;
+            if (m_rel[s].size() == 0) begin
+              check(0, $sformatf("release from source %0d with none expected", s));
+            end else begin
+              automatic expect_t  e = m_rel[s].pop_front();
+              automatic mqv_hdr_t h = header_of(s, e.seq, e.tag);
+              check(rel[k].lost == e.lost, $sformatf("src %0d seq %0d lost flag", s, e.seq));
+              check(int'(rel[k].skip_total) == e.skip_total, $sformatf(
+                    "src %0d seq %0d skip_total %0d expected %0d",
+                    s,
+                    e.seq,
+                    rel[k].skip_total,
+                    e.skip_total
+                    ));
+              check(
+                  rel[k].flow.port == h.port && rel[k].flow.cls == h.cls &&
+                    rel[k].flow_seq == h.flow_seq && rel[k].sop == h.sop &&
+                    rel[k].eop == h.eop && rel[k].len == h.len,
+                  $sformatf("src %0d seq %0d header fields", s, e.seq));
+              if (!e.lost) begin
+                automatic int a = int'(rel[k].addr);
+                check(in_use[a] && mem_tag[a] == e.tag, $sformatf(
+                      "src %0d seq %0d data at address %0d", s, e.seq, a));
+                in_use[a] = 0;
+                free_q.push_back(a);
+              end
+            end
+          end
+        end
+        check(!(rel_valid[1] && !rel_valid[0]), "lane 1 valid without lane 0");
+      end
+
+      // counter pulses
+      for (int s = 0; s < NumSrc; s++) begin
+        d_late[s] += int'(ev.late[s]);
+        d_dup[s] += int'(ev.dup[s]);
+        d_oow[s] += int'(ev.out_of_window[s]);
+        d_nobuf[s] += int'(ev.no_buffer[s]);
+        d_lost[s] += int'(ev.lost[s]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Test helpers
+  // ==========================================================================
+
+  task automatic do_reset(input int loss_timeout);
+    rst_n = 1'b0;
+    for (int l = 0; l < NumLanes; l++) begin
+      lane_q[l].delete();
+      lane_last[l] = -100;
+    end
+    ready_random = 0;
+    cfg = MqvRtCfgReset;
+    cfg.loss_timeout = 10'(loss_timeout);
+    ebm_reset();
+    model_reset();
+    repeat (4) @(posedge clk);
+    // release just after an edge, as the reset synchroniser does
+    #0.5 rst_n = 1'b1;
+  endtask
+
+  // schedule time of an arrival in phase 0, some slots ahead; a cell due at
+  // cycle c is sampled by the edge that sees the phase after c's
+  function automatic longint slot_cycle(input int slots_ahead);
+    longint c = cycle + 1;
+    while ((phase + (c - cycle) + 3) % 4 != 0) c++;
+    return c + 4 * slots_ahead;
+  endfunction
+
+  task automatic drain(input int max_cycles);
+    int n = 0;
+    while (n < max_cycles) begin
+      bit busy = !lanes_idle();
+      for (int s = 0; s < NumSrc; s++) if (m_rel[s].size() != 0) busy = 1;
+      if (!busy) break;
+      @(posedge clk);
+      n++;
+    end
+    repeat (300) @(posedge clk);
+    for (int s = 0; s < NumSrc; s++) begin
+      check(m_rel[s].size() == 0, $sformatf("source %0d: %0d releases missing", s, m_rel[s].size()
+            ));
+    end
+  endtask
+
+  task automatic check_counters();
+    for (int s = 0; s < NumSrc; s++) begin
+      check(d_late[s] == m_late[s], $sformatf(
+            "src %0d RSQ_LATE %0d expected %0d", s, d_late[s], m_late[s]));
+      check(d_dup[s] == m_dup[s], $sformatf(
+            "src %0d RSQ_DUP %0d expected %0d", s, d_dup[s], m_dup[s]));
+      check(d_oow[s] == m_oow[s], $sformatf(
+            "src %0d RSQ_OUT_OF_WINDOW %0d expected %0d", s, d_oow[s], m_oow[s]));
+      check(d_nobuf[s] == m_nobuf[s], $sformatf(
+            "src %0d RSQ_NO_BUFFER %0d expected %0d", s, d_nobuf[s], m_nobuf[s]));
+      check(d_lost[s] == m_lost[s], $sformatf(
+            "src %0d RSQ_LOST %0d expected %0d", s, d_lost[s], m_lost[s]));
+    end
+  endtask
+
+  task automatic begin_test(input string name, input int loss_timeout);
+    test_name = name;
+    do_reset(loss_timeout);
+    @(posedge clk);
+  endtask
+
+  task automatic end_test(input int max_cycles);
+    drain(max_cycles);
+    check_counters();
+    $display("[%s] done at cycle %0d, %0d releases", test_name, cycle, rel_count);
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  // fabric of static and discharge slots over eight links of fixed latency
+  task automatic t_reorder(input int slots, input int drop_pct, input bit backpressure);
+    int     lat     [NumLanes];
+    int     next_seq[  NumSrc];
+    longint base;
+    for (int l = 0; l < NumLanes; l++) lat[l] = $urandom_range(32 * 4);
+    lat[$urandom_range(NumLanes-1)] = 0;
+    lat[$urandom_range(NumLanes-1)] = 32 * 4;
+    for (int s = 0; s < NumSrc; s++) next_seq[s] = 0;
+    ready_random = backpressure;
+    ready_pct = 60;
+    base = slot_cycle(1);
+    for (int t = 0; t < slots; t++) begin
+      if ($urandom_range(99) < 10) begin
+        // discharge slot: one source on every link, picks in link order
+        int s = $urandom_range(NumSrc - 1);
+        int picks = $urandom_range(NumLanes);
+        for (int l = 0; l < picks; l++) begin
+          if ($urandom_range(99) >= drop_pct) void'(send(l, s, next_seq[s], base + 4 * t + lat[l]));
+          next_seq[s]++;
+        end
+      end else begin
+        // static slot: link l carries source l
+        for (int l = 0; l < NumLanes; l++) begin
+          if ($urandom_range(99) < 45) begin
+            if ($urandom_range(99) >= drop_pct)
+              void'(send(l, l, next_seq[l], base + 4 * t + lat[l]));
+            next_seq[l]++;
+          end
+        end
+      end
+    end
+  endtask
+
+  // eight cells of one source in one cycle of every slot
+  task automatic t_rate(input int slots, input bit parity_split);
+    longint base = slot_cycle(1);
+    int     seq = 0;
+    for (int t = 0; t < slots; t++) begin
+      int order[NumLanes];
+      for (int l = 0; l < NumLanes; l++) order[l] = l;
+      order.shuffle();
+      for (int l = 0; l < NumLanes; l++) begin
+        int q;
+        // two slots of even then odd numbers put every write of a cycle on
+        // one index parity
+        if (parity_split) q = (t / 2) * 16 + 2 * order[l] + (t % 2);
+        else q = seq + order[l];
+        void'(send(l, 2, q, base + 4 * t));
+      end
+      seq += NumLanes;
+    end
+  endtask
+
+  // window classes from a fixed head of 0, then the pair_seq wrap
+  task automatic t_window();
+    longint c = slot_cycle(1);
+    int seqs[$] = '{255, 1, 256, 383, 384, 511, 128};
+    foreach (seqs[i]) void'(send(i % NumLanes, 4, seqs[i], c));
+    c += 40;
+    // offsets 2..254 and then the head release everything
+    for (int q = 2; q < 255; q++) begin
+      if (q != 128) void'(send(q % NumLanes, 4, q, c + 4 * (q / NumLanes)));
+    end
+    c += 4 * 40;
+    void'(send(0, 4, 0, c));
+    // through the wrap: 256 to 511 and 0 to 300 of the next lap, in order
+    c += 40;
+    for (int n = 0; n < 556; n++) begin
+      void'(send(n % NumLanes, 4, (256 + n) % SeqSpace, c + 4 * (n / NumLanes)));
+    end
+  endtask
+
+  // duplicates: same cycle, while held, after release
+  task automatic t_dup();
+    longint c = slot_cycle(1);
+    void'(send(0, 6, 1, c));
+    void'(send(1, 6, 1, c));
+    void'(send(2, 6, 1, c + 8));
+    void'(send(3, 6, 2, c + 8));
+    void'(send(4, 6, 2, c + 8));
+    void'(send(5, 6, 0, c + 20));
+    void'(send(6, 6, 0, c + 40));
+    void'(send(7, 6, 2, c + 40));
+    void'(send(0, 6, 3, c + 41));
+  endtask
+
+  // The missing cell arrives some slots after the hole opened. The hole
+  // opens when cell 1 is seen, in the cycle after it arrives.
+  task automatic t_timeout(input int lt, input int arrive_slot, input int arrive_phase,
+                           input int src);
+    longint c = slot_cycle(1);
+    void'(send(0, src, 1, c));
+    void'(send(1, src, 2, c + 1));
+    void'(send(2, src, 0, c + 4 * arrive_slot + arrive_phase));
+    void'(send(3, src, 3, c + 4 * (arrive_slot + 2)));
+  endtask
+
+  // a cell after its own timeout skip
+  task automatic t_late_after_skip(input int lt);
+    longint c = slot_cycle(1);
+    void'(send(0, 1, 5, c));
+    void'(send(1, 1, 6, c + 4));
+    void'(send(2, 1, 0, c + 4 * (lt + 4)));
+    void'(send(3, 1, 3, c + 4 * (lt + 5)));
+    void'(send(4, 1, 7, c + 4 * (lt + 6)));
+  endtask
+
+  // no egress token: entries become loss notices
+  task automatic t_no_buffer();
+    longint c = slot_cycle(1);
+    starve[1] = 1;
+    starve[3] = 1;
+    for (int n = 0; n < 64; n++) void'(send(n % NumLanes, 0, n, c + 4 * (n / NumLanes)));
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    if (!$value$plusargs("seed=%d", next_tag)) next_tag = 1;
+    void'($urandom(32'd20261220));
+    rx_valid = '0;
+    alloc_valid = '0;
+    rel_ready = 1'b1;
+    cfg = MqvRtCfgReset;
+
+    begin_test("reorder, 8 links, 32 slots skew", 48);
+    t_reorder(3000, 0, 0);
+    end_test(200_000);
+    check(m_lost[0] + m_lost[1] + m_lost[7] == 0, "no skip in fault-free traffic");
+
+    begin_test("reorder with backpressure", 48);
+    t_reorder(3000, 0, 1);
+    end_test(200_000);
+
+    begin_test("reorder with lost cells", 48);
+    t_reorder(3000, 2, 0);
+    end_test(200_000);
+
+    begin_test("eight per slot, one source", 48);
+    t_rate(2000, 0);
+    end_test(100_000);
+
+    begin_test("eight per slot, one index parity per cycle", 48);
+    t_rate(1000, 1);
+    end_test(100_000);
+
+    begin_test("window edges and pair_seq wrap", 1000);
+    t_window();
+    end_test(100_000);
+    check(m_oow[4] == 2 && m_late[4] == 2, "window classes of the table");
+
+    begin_test("duplicates", 48);
+    t_dup();
+    end_test(10_000);
+    check(m_dup[6] == 3 && m_late[6] == 2, "duplicate and late copies");
+
+    // The hole opens in slot 0 and the timer reaches 48 at the start of
+    // slot 48, so the skip lands in phase 2 of slot 48.
+    begin_test("timeout one slot under", 48);
+    t_timeout(48, 47, 0, 5);
+    end_test(10_000);
+    check(m_lost[5] == 0 && m_late[5] == 0, "cell one slot inside the timeout kept");
+
+    begin_test("timeout one slot over", 48);
+    t_timeout(48, 49, 0, 5);
+    end_test(10_000);
+    check(m_lost[5] == 1 && m_late[5] == 1, "cell one slot past the timeout late");
+
+    begin_test("timeout, head in the finding cycle", 48);
+    t_timeout(48, 48, 1, 5);
+    end_test(10_000);
+    check(m_lost[5] == 0 && m_late[5] == 0, "head before the skip lands");
+
+    begin_test("timeout, head in the skip cycle", 48);
+    t_timeout(48, 48, 2, 5);
+    end_test(10_000);
+    check(m_lost[5] == 1 && m_late[5] == 1, "skip wins over a cell in its cycle");
+
+    begin_test("staging model: static overtake plus skew", 4);
+    // trail of 3.5 slots from the staging model against a timeout of 4
+    t_timeout(4, 3, 3, 3);
+    end_test(10_000);
+    check(m_lost[3] == 0 && m_late[3] == 0, "3.5 slots of trail inside a timeout of 4");
+
+    begin_test("fabric model: trail equal to the timeout", 1);
+    t_timeout(1, 1, 3, 3);
+    end_test(10_000);
+    check(m_lost[3] == 1 && m_late[3] == 1, "a trail of one slot is late at a timeout of 1");
+
+    begin_test("late cell after its timeout skip", 8);
+    t_late_after_skip(8);
+    end_test(10_000);
+    check(m_late[1] == 2 && m_lost[1] == 5, "late after skip");
+
+    begin_test("token starvation", 48);
+    t_no_buffer();
+    end_test(10_000);
+    check(m_nobuf[0] == 16, "lost entries without a token");
+
+    // reset in mid-traffic, then a cell in the first cycle after reset
+    begin_test("reset in mid-traffic", 48);
+    t_reorder(200, 0, 1);
+    repeat (300) @(posedge clk);
+    test_name = "first cycle after reset";
+    rst_n = 1'b0;
+    for (int l = 0; l < NumLanes; l++) lane_q[l].delete();
+    repeat (3) @(posedge clk);
+    ebm_reset();
+    model_reset();
+    for (int l = 0; l < NumLanes; l++) lane_last[l] = -100;
+    // Reset ends just after this edge, and the cells are driven at the
+    // next falling edge, so the first edge after reset takes them.
+    @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    void'(send(3, 3, 0, cycle + 1));
+    void'(send(4, 6, 0, cycle + 1));
+    end_test(10_000);
+    check(rel_count == 2, "both cells of the first cycle released");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_mqv_reseq failed");
+    $finish;
+  end
+
+endmodule
