@@ -223,6 +223,10 @@ fall because of a drop.
      - the beat that passes 9600
      - ``ING_DROP_OVERSIZE``
 
+A packet is counted in one drop counter only. Admission is checked first,
+then tkeep, then size, and on one beat a tkeep violation is counted before
+an oversize.
+
 Every packet that is admitted and completes without a drop is counted in
 ``ING_PKT_IN`` and is delivered or counted by the egress side of its
 destination (section 8). A packet is cut into cells of 240 bytes. Cell c of a

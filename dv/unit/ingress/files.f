@@ -1,0 +1,4 @@
+rtl/mqv_pkg.sv
+rtl/mqv_segmenter.sv
+rtl/mqv_ing_admit.sv
+rtl/mqv_host_ingress.sv
