@@ -724,12 +724,15 @@ below.
    * - Requests
      - Outcome
    * - two channels complete packets for one VOQ in one cycle
-     - both join; their order is free
+     - both join; their order is free (the design takes them in the order of
+       its two append lanes)
    * - a pick and a packet join on one VOQ in one slot
      - the pick sees only cells that joined before the slot (section 6.2)
    * - reads and writes on one ingress bank in one cycle
      - the read goes first; writes are steered to other banks and wait,
-       lowering ``tready``, only when no bank can take them
+       lowering ``tready``, when no bank can take them or, for one cycle,
+       while the link to the channel's previous cell waits for a link RAM
+       port
    * - two cells of one source with one pair_seq
      - the first accepted, the second dropped as a duplicate
    * - a cell and the loss timeout on the same head entry in one cycle

@@ -109,7 +109,7 @@ module mqv_core
 
   logic         [NumPorts-1:0] cell_valid;
   logic         [NumPorts-1:0] cell_ready;
-  mqv_icell_t   [NumPorts-1:0] cell;
+  mqv_icell_t   [NumPorts-1:0] icell;
   logic         [NumPorts-1:0] end_valid;
   logic         [NumPorts-1:0] end_ready;
   mqv_pkt_end_t [NumPorts-1:0] pkt_end;
@@ -141,7 +141,7 @@ module mqv_core
       .axis_rsp_o (axis_in_rsp_o),
       .cell_valid_o(cell_valid),
       .cell_ready_i(cell_ready),
-      .cell_o     (cell),
+      .cell_o      (icell),
       .end_valid_o(end_valid),
       .end_ready_i(end_ready),
       .end_o      (pkt_end),
@@ -160,7 +160,7 @@ module mqv_core
       .cfg_i       (rt_cfg),
       .cell_valid_i(cell_valid),
       .cell_ready_o(cell_ready),
-      .cell_i      (cell),
+      .cell_i      (icell),
       .end_valid_i (end_valid),
       .end_ready_o (end_ready),
       .end_i       (pkt_end),

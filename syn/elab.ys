@@ -2,7 +2,7 @@
 # elab.ys : read the whole design, reject latches, loops and bad nets
 # ============================================================================
 
-read_slang -D SYNTHESIS -f rtl/mqv_core.f --top mqv_core
+read_slang --keep-hierarchy -D SYNTHESIS -f rtl/mqv_core.f --top mqv_core
 hierarchy -check -top mqv_core
 proc
 opt_clean

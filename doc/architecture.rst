@@ -1,0 +1,208 @@
+=================================
+Moquegua-VOQ design description
+=================================
+
+1 Design
+========
+
+``mqv_core`` is one input module and one output module of a C(8,8,8) Clos
+fabric. Host packets enter on eight AXI4-Stream slaves, are segmented into
+240-byte cells and wait in 256 VOQs in an 8192-cell ingress buffer. Each of
+the eight groups of VOQs (one per destination OM) feeds its static fabric
+link, and a link layer frames, sequences and protects every cell with a
+CRC-32. On the egress side a resequencer restores the order of each source's
+cells, and the egress buffer reassembles packets and sends them on eight
+AXI4-Stream masters. Every unit runs on the one 384 MHz clock, and a slot is
+four cycles.
+
+The units are connected as shown below.
+
+.. code-block:: text
+
+   AXI-S in x8 --> host ingress --> IBM (8 banks x 1024 cells) --> link TX x8 --> fabric
+                      |  ^            ^  |  enqueue                   ^
+                      |  |  dequeue   |  v                            | depart
+                      |  +--------- dispatcher (8 groups, SP + DRR) ---+
+   fabric --> link RX x8 --> resequencer (8 x 256 window) --> EBM (8 banks x 512) --> AXI-S out x8
+                                                             registers (APB4, counters, commit)
+
+The build-time configuration is the one struct ``mqv_cfg_t`` in ``mqv_pkg``.
+The core, port and link counts are fixed at eight in this release because the
+header fields are sized for them. Buffer, bank and window sizes scale.
+
+2 Unit descriptions
+===================
+
+2.1 Slot timer and reset
+------------------------
+
+``mqv_reset_sync`` releases the core reset two cycles after ``rst_ni`` rises.
+``mqv_slot_timer`` counts phases and slots from the chassis sync pulse. The
+pulse cycle is phase 0 of its slot, so the count resumes at phase 1 in the
+next cycle. An off-schedule pulse realigns the count and raises
+``sync_err_o``.
+
+2.2 Host ingress
+----------------
+
+Each host channel has a two-entry input register whose ``tready`` is a flop,
+low in reset. A merge stage places chunk k (16 bytes) of beat j at cell chunk
+(4j + k) mod 15, so cell c starts at packet byte 240c and the offsets in the
+beat run 0, 48, 32 and 16. Cells are built in place in a three-entry buffer,
+and a last beat may complete two cells. Bytes past ``tkeep`` are zeroed, and
+the arrival slot is the low seven bits of the slot of the last beat.
+
+Admission is decided in the cycle in which the first beat leaves the input
+register. The committed count of the packet's VOQ plus the cells written by
+every channel for packets not yet handed over must be below
+``VOQ_THRESH[class]``, and the same total over the buffer below
+``SHARED_THRESH[class]``. Cells are counted per channel as they are written
+and move to the per-VOQ counts at the commit handshake, so the counts never
+depend on the append latency of the buffer manager. The 256 committed counts
+are updated in their own registered stage from at most two commits and one
+dequeue per VOQ per cycle. A round robin lets at most two channels offer a
+packet end at once, which matches the two appends per cycle of the buffer
+manager. With no backpressure the last cell of a packet is offered two cycles
+after its last beat and the end three cycles after. Dropped packets are
+consumed at one beat per cycle.
+
+2.3 Ingress buffer manager
+--------------------------
+
+The IBM stores cells in eight single-port banks of 1024 x 1920 bits. Each
+bank has a descriptor RAM (length, sop and eop, or the next free index while
+the cell is free) and a link RAM. A bank does one thing per cycle: a dequeue
+read, a cell write, a step of draining an aborted packet, or nothing.
+
+A dequeue issues in the cycle it is accepted. It reads payload, descriptor and
+link together and frees the cell at once, and the cell reaches its TX lane
+one cycle later. Each group issues in request order, the oldest request first
+across groups, at most one per bank and one per lane per cycle. A dequeue of
+the same VOQ in the next cycle takes its address straight from the link being
+read.
+
+Writes are allocated by rank matching over the banks that are awake, have a
+free cell and are not wanted by a dequeue in that cycle, so the k-th
+requesting channel gets the k-th usable bank. Each bank's free list hands out
+indices from a fill counter first and then from a LIFO chained through the
+descriptor RAM, so no initialisation loop runs after reset. Restricting the
+usable bank set and holding the rotation start is how cells will be packed
+into an active bank set for bank sleep.
+
+Each channel links its packet as the cells arrive. At packet end the whole
+chain joins its VOQ in one step, two packets per cycle, and a link write is
+forwarded to a read of the same address in the same cycle. An aborted chain
+is walked back onto the free lists in idle bank cycles. The head, tail and
+14-bit count of every VOQ are held in flops, and an assertion checks in every
+cycle that all 8192 cells are accounted for.
+
+2.4 Dispatcher
+--------------
+
+The dispatcher holds a visible, unpicked count for every VOQ in flops. Three
+join bins per VOQ age by one at each slot start, and the oldest joins the
+count, so cells stamped with arrival slot t become eligible at phase 0 of slot
+t + 3 exactly. In each slot every group registers an eligibility snapshot in
+phase 1, chooses in phase 2 by strict class priority and then the deficit
+round robin of the specification, and presents its dequeue request in phase
+3. The deficit and the count are updated at the end of phase 3. A per-link
+count of picked and not yet departed cells stops picking at the static queue
+depth of four, and a group does not pick while its link is disabled.
+
+2.5 Fabric link layer
+---------------------
+
+The pair sequencer stamps pair_seq per destination and flow_seq per VOQ at
+the TX handshake. The whole cell (1953 bits) is written into an 8-entry
+``mqv_ram_1r1w`` per link, whose entries 0 to 3 are the static queue and 4 to
+7 the discharge queue. At phase 0 of slot q an enabled, synchronised link
+takes the static queue head, or builds an IDLE cell when the queue is empty.
+It reads the queue in phase 0, loads header and payload in phase 1, runs the
+CRC from phase 2 to phase 1 and drives beat b in phase b of slot q + 1.
+
+The CRC is the sum of two linear terms. A 96-bit header step includes the
+advance over the 1920 payload bits, and the payload runs through four
+registered 480-bit steps from zero. Their XOR, inverted, is the zlib value,
+sent least significant byte first. The RX registers the pins, frames cells at
+any phase and runs one registered 512-bit step per beat. After the fourth beat
+it compares the remainder with the CRC-32 residue 0xDEBB20E3, then checks dst
+and type. Forwarded cells and headers appear three cycles after the last beat.
+The TX state machine has the states DOWN, RESTART, AWAKE, SLEEP and WAKE, of
+which only DOWN and AWAKE are reached in this release.
+
+2.6 Resequencer
+---------------
+
+The resequencer holds a 256-entry window for each of the eight sources, with
+present bits in flops and entry descriptors in four 1R1W banks that are
+written through per-lane holding registers. Every arriving cell is classified
+against its source's head in its arrival cycle, before any buffer write, as
+accepted, duplicate, out of window or late. An accepted cell takes its lane's
+egress token, or becomes a lost entry when no token is offered. Entries leave
+in pair_seq order, up to two per cycle, through an eight-entry queue toward
+reassembly. When the head has been missing for ``LOSS_TIMEOUT`` slots while a
+later entry is present, every missing entry before the first present one is
+skipped in one step, added to the source's 12-bit skip count and reported as
+lost.
+
+2.7 Egress buffer and reassembly
+--------------------------------
+
+EBM_TEXT
+
+2.8 Registers
+-------------
+
+The register block is an APB4 slave with no wait states, whose ``pready``
+follows the synchronised reset. Shadow configuration is copied to the active
+configuration at the phase 0 edge of the slot that ``COMMIT`` names, or of
+the next slot. The 161 counters of 48 bits are generated from a table of base,
+stride, units and fields, and a LO read captures the HI word. Interrupt status
+is sticky and write-one-to-clear, and ``irq_o`` is the registered OR of the
+enabled bits.
+
+3 Protocol models
+=================
+
+Two Murphi models, run by ``make model``, checked the fabric protocol before
+the resequencer RTL was written.
+
+.. list-table:: Murphi models
+   :header-rows: 1
+
+   * - Model
+     - Checks
+     - Size
+     - Leaves out
+   * - ``dv/murphi/mqv_fabric.m``
+     - in-order delivery without duplicates, no cell accepted from an
+       earlier incarnation after RESTART, no cell without a reservation,
+       reservations equal to unused grants plus unresolved cells, drain
+       liveness, deadlock
+     - one pair, one flow, two links, pair_seq space 8, window 4, counts mod
+       8, two egress cells, latencies of 1 and 2 slots
+     - rows and decisions, traffic in the reverse direction, loss of RESTART
+       cells, duplicates older than the latency bound
+   * - ``dv/murphi/mqv_staging.m``
+     - static cells overtake a staged cell by at most S_prep, no fault-free
+       cell skipped by the loss timer, no queue overflow, staged cells leave
+       in slot T, discharge picks done in the staging slot
+     - S_prep 4 and static latency 2 (scaled from 6 and 4), two links, one
+       group, one VOQ, skew of 6 cycles
+     - the buffer manager (its order is request order), link-down drops
+
+The models settled the following rules.
+
+* The loss timeout must exceed the trail of a fault-free cell. A timeout equal
+  to the skew skips a cell still in flight.
+* The RESTART quiet period must cover the round trip of the static and the
+  slowest discharge path, or a stale cell joins the new incarnation.
+* A cumulative count is applied only when it is ahead, even on the static
+  path, because a duplicated cell moves it backwards otherwise.
+* The fabric's latency bound must also cover duplicated cells.
+* Five discharge slots can be staged at once with S_prep of 6 and no four
+  discharge slots in a row, so the discharge queue needs five entries, or the
+  arbiter must allow at most four discharges in any S_prep window.
+* Discharge picks take priority in the staging slot. Eight of them and a
+  static pick do not fit in four cycles, so they spread over the slots
+  T - S_prep and T - S_prep + 1.

@@ -1,0 +1,887 @@
+// ============================================================================
+// tb_mqv_ibm.sv : ingress buffer manager unit testbench
+// ============================================================================
+
+module tb_mqv_ibm;
+  import mqv_pkg::*;
+
+  // ==========================================================================
+  // Parameters
+  // ==========================================================================
+
+  localparam mqv_cfg_t Cfg = MqvDefaultCfg;
+  localparam int NumChans = Cfg.NumPorts;
+  localparam int NumGroups = Cfg.NumCores;
+  localparam int NumLanes = Cfg.NumLinks;
+  localparam int NumBanks = Cfg.IbufBanks;
+  localparam int BankCells = Cfg.IbufCells / Cfg.IbufBanks;
+  localparam int IdxBits = $clog2(BankCells);
+  localparam int GroupVoqs = NumVoqs / NumGroups;
+  localparam int MaxCycles = 400_000;
+
+  // Admission in the host ingress, same limits as the reset thresholds
+  localparam int VoqLimit = 1024;
+  localparam int BufLimit = 7872 - 8 * Cfg.MaxPktCells;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+
+  logic                         clk;
+  logic                         rst_n;
+  logic         [ NumChans-1:0] cell_valid;
+  logic         [ NumChans-1:0] cell_ready;
+  mqv_icell_t   [ NumChans-1:0] icell;
+  logic         [ NumChans-1:0] end_valid;
+  logic         [ NumChans-1:0] end_ready;
+  mqv_pkt_end_t [ NumChans-1:0] pkt_end;
+  logic         [          1:0] enq_valid;
+  mqv_enq_ev_t  [          1:0] enq;
+  logic         [NumGroups-1:0] deq_valid;
+  logic         [NumGroups-1:0] deq_ready;
+  mqv_deq_req_t [NumGroups-1:0] deq;
+  logic         [ NumLanes-1:0] tx_valid;
+  logic         [ NumLanes-1:0] tx_ready;
+  mqv_tx_cell_t [ NumLanes-1:0] tx_cell;
+  logic         [ NumBanks-1:0] bank_en;
+
+  mqv_ibm #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .cfg_i       (MqvRtCfgReset),
+      .cell_valid_i(cell_valid),
+      .cell_ready_o(cell_ready),
+      .cell_i      (icell),
+      .end_valid_i (end_valid),
+      .end_ready_o (end_ready),
+      .end_i       (pkt_end),
+      .enq_valid_o (enq_valid),
+      .enq_o       (enq),
+      .deq_valid_i (deq_valid),
+      .deq_ready_o (deq_ready),
+      .deq_i       (deq),
+      .tx_valid_o  (tx_valid),
+      .tx_ready_i  (tx_ready),
+      .tx_o        (tx_cell),
+      .bank_en_o   (bank_en)
+  );
+
+  assign tx_ready = '1;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+
+  int passed;
+  int failed;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) begin
+        $display("FAIL %0t: %s", $time, what);
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Cell contents
+  // ==========================================================================
+
+  function automatic logic [31:0] mix(input logic [31:0] a, input logic [31:0] b);
+    logic [31:0] x;
+    x = a * 32'h9E37_79B1 ^ (b * 32'h85EB_CA77 + 32'h27D4_EB2F);
+    x = x ^ (x >> 15);
+    x = x * 32'h2C1B_3C6D;
+    x = x ^ (x >> 12);
+    return x;
+  endfunction
+
+  function automatic payload_t cell_data(input int unsigned id);
+    payload_t data;
+    for (int w = 0; w < PayloadBits / 32; w++) begin
+      data[w*32+:32] = mix(id, w);
+    end
+    return data;
+  endfunction
+
+  // ==========================================================================
+  // Model state
+  // ==========================================================================
+
+  typedef struct {
+    int unsigned first_id;
+    int          cells;
+    int          last_len;
+    mqv_voq_t    voq;
+    bit          commit;
+    target_t     slot;
+    longint      app_cyc;
+  } pkt_t;
+
+  typedef struct {
+    mqv_voq_t voq;
+    link_id_t link;
+    bit       discharge;
+    longint   acc_cyc;
+    bit       timed;
+  } req_t;
+
+  longint cyc;
+  int unsigned next_id;
+
+  // Host channel drivers
+  pkt_t ch_cur[NumChans];
+  bit ch_busy[NumChans];
+  int ch_idx[NumChans];
+  pkt_t ch_end_q[NumChans][$];
+  bit ch_end_shown[NumChans];
+  pkt_t ch_commit_q[NumChans][$];
+
+  // VOQ model
+  pkt_t voq_q[NumVoqs][$];
+  int voq_pos[NumVoqs];
+  int voq_avail[NumVoqs];
+  int voq_pending[NumVoqs];
+  int buf_cells;
+
+  // Dequeue drivers
+  req_t grp_q[NumGroups][$];
+  bit dq_valid[NumGroups];
+  req_t dq_req[NumGroups];
+  longint dq_last_slot[NumGroups];
+  int dq_phase[NumGroups];
+  int burst_link[NumGroups];
+
+  // Test knobs
+  bit wr_on;
+  int wr_voq_mode;  // 0 any VOQ, 1 small set, 2 one VOQ
+  mqv_voq_t wr_voq_one;
+  int wr_abort_pct;
+  int wr_gap_pct;
+  int wr_max_cells;
+  bit wr_overlap;
+  int rd_mode;  // 0 none, 1 one per group per slot, 2 one per cycle
+  int rd_pct;
+  bit rd_phase3;
+  logic [NumGroups-1:0] rd_groups;
+  mqv_voq_t rd_voq_one;
+  bit rd_one_voq;
+  bit timed;
+  bit rd_pref_on;
+  logic [NumGroups-1:0] rd_burst;
+  int rd_pref[NumGroups];
+
+  // Statistics
+  int deq_full_slots;
+  int deq_slot_count;
+  longint deq_slot_cur;
+  int late_cells;
+  int tx_cells;
+  int enq_events;
+  int aborts;
+  longint first_deq_cyc;
+  longint last_tx_cyc;
+
+  // ==========================================================================
+  // Model helpers
+  // ==========================================================================
+
+  function automatic int free_cells();
+    int total;
+    total = 0;
+    for (int b = 0; b < NumBanks; b++) begin
+      total += BankCells - int'(dut.u_free.fill_q[b]) + int'(dut.u_free.list_cnt_q[b]);
+    end
+    return total;
+  endfunction
+
+  function automatic mqv_voq_t voq_of(input int v);
+    mqv_voq_t voq;
+    voq = mqv_voq_t'(v[7:0]);
+    return voq;
+  endfunction
+
+  function automatic void model_clear();
+    for (int c = 0; c < NumChans; c++) begin
+      ch_busy[c] = 0;
+      ch_end_q[c].delete();
+      ch_end_shown[c] = 0;
+      ch_commit_q[c].delete();
+    end
+    for (int v = 0; v < NumVoqs; v++) begin
+      voq_q[v].delete();
+      voq_pos[v]     = 0;
+      voq_avail[v]   = 0;
+      voq_pending[v] = 0;
+    end
+    for (int g = 0; g < NumGroups; g++) begin
+      grp_q[g].delete();
+      dq_valid[g]     = 0;
+      dq_last_slot[g] = -1;
+    end
+    buf_cells = 0;
+  endfunction
+
+  function automatic mqv_voq_t pick_write_voq(input int c);
+    int v;
+    case (wr_voq_mode)
+      1: v = (($urandom % 8) * GroupVoqs) + (($urandom % 2) * 9) + c % 2;
+      2: return wr_voq_one;
+      default: v = $urandom % NumVoqs;
+    endcase
+    return voq_of(v);
+  endfunction
+
+  // A new packet is admitted like the host ingress does it
+  function automatic bit new_packet(input int c, input int exact);
+    pkt_t pkt;
+    int   roll;
+    pkt.voq = pick_write_voq(c);
+    roll    = $urandom % 100;
+    if (roll < 45) begin
+      pkt.cells = 1;
+    end else if (roll < 80) begin
+      pkt.cells = 2 + $urandom % 4;
+    end else begin
+      pkt.cells = 1 + $urandom % wr_max_cells;
+    end
+    if (pkt.cells > wr_max_cells) begin
+      pkt.cells = wr_max_cells;
+    end
+    if (exact != 0) begin
+      pkt.cells = exact;
+    end
+    if (voq_pending[voq_index(pkt.voq)] >= VoqLimit || buf_cells >= BufLimit) begin
+      return 0;
+    end
+    pkt.first_id = next_id;
+    next_id += pkt.cells;
+    pkt.last_len = 1 + $urandom % PayloadBytes;
+    pkt.commit   = ($urandom % 100) >= wr_abort_pct;
+    pkt.slot     = target_t'($urandom);
+    pkt.app_cyc  = 0;
+    voq_pending[voq_index(pkt.voq)] += pkt.cells;
+    buf_cells += pkt.cells;
+    ch_cur[c]  = pkt;
+    ch_busy[c] = 1;
+    ch_idx[c]  = 0;
+    return 1;
+  endfunction
+
+  function automatic mqv_icell_t make_cell(input pkt_t pkt, input int idx);
+    mqv_icell_t icell;
+    icell.data = cell_data(pkt.first_id + idx);
+    icell.len  = cell_len_t'((idx == pkt.cells - 1) ? pkt.last_len : PayloadBytes);
+    icell.sop  = (idx == 0);
+    icell.eop  = (idx == pkt.cells - 1);
+    return icell;
+  endfunction
+
+  // Deadline of a request accepted in cycle acc: phase 3 of slot p + 2
+  function automatic longint deadline(input longint acc);
+    return 4 * (acc / 4 + 2) + 3;
+  endfunction
+
+  function automatic bit pick_read_voq(input int g, output mqv_voq_t voq);
+    int start;
+    if (rd_pref_on && voq_avail[rd_pref[g]] > 0) begin
+      voq = voq_of(rd_pref[g]);
+      return 1;
+    end
+    if (rd_one_voq) begin
+      if (int'(rd_voq_one.om) == g && voq_avail[voq_index(rd_voq_one)] > 0) begin
+        voq = rd_voq_one;
+        return 1;
+      end
+      return 0;
+    end
+    start = $urandom % GroupVoqs;
+    for (int i = 0; i < GroupVoqs; i++) begin
+      int v;
+      v = g * GroupVoqs + (start + i) % GroupVoqs;
+      if (voq_avail[v] > 0) begin
+        voq = voq_of(v);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // ==========================================================================
+  // Cycle model
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    bit [NumGroups-1:0] group_out;
+
+    if (!rst_n) begin
+      check(cell_ready == '0 && end_ready == '0 && deq_ready == '0, "ready while in reset");
+    end else begin
+      // Cell writes and packet ends
+      for (int c = 0; c < NumChans; c++) begin
+        if (cell_valid[c] && cell_ready[c]) begin
+          ch_idx[c]++;
+          if (ch_idx[c] == ch_cur[c].cells) begin
+            ch_end_q[c].push_back(ch_cur[c]);
+            ch_busy[c] = 0;
+          end
+        end
+        if (end_valid[c] && end_ready[c]) begin
+          pkt_t pkt;
+          pkt = ch_end_q[c].pop_front();
+          ch_end_shown[c] = 0;
+          if (pkt.commit) begin
+            ch_commit_q[c].push_back(pkt);
+          end else begin
+            voq_pending[voq_index(pkt.voq)] -= pkt.cells;
+            buf_cells -= pkt.cells;
+            aborts++;
+          end
+        end
+      end
+
+      // Enqueue events, lane 0 first
+      for (int k = 0; k < 2; k++) begin
+        if (enq_valid[k]) begin
+          int   c;
+          int   v;
+          pkt_t pkt;
+          c = int'(enq[k].chan);
+          enq_events++;
+          if (ch_commit_q[c].size() == 0) begin
+            check(0, $sformatf("enq event with no packet on channel %0d", c));
+          end else begin
+            pkt = ch_commit_q[c].pop_front();
+            v   = voq_index(pkt.voq);
+            check(
+                enq[k].voq == pkt.voq && int'(enq[k].cells) == pkt.cells && enq[k].slot == pkt.slot,
+                $sformatf(
+                "enq event chan %0d voq %h cells %0d slot %0d, expected %h %0d %0d",
+                c,
+                enq[k].voq,
+                enq[k].cells,
+                enq[k].slot,
+                pkt.voq,
+                pkt.cells,
+                pkt.slot
+                ));
+            pkt.app_cyc = cyc;
+            voq_q[v].push_back(pkt);
+            voq_avail[v] += pkt.cells;
+          end
+        end
+      end
+
+      // Dequeue requests
+      for (int g = 0; g < NumGroups; g++) begin
+        if (deq_valid[g] && deq_ready[g]) begin
+          req_t req;
+          req         = dq_req[g];
+          req.acc_cyc = cyc;
+          grp_q[g].push_back(req);
+          dq_valid[g] = 0;
+          if (cyc / 4 != deq_slot_cur) begin
+            if (deq_slot_count == NumGroups) begin
+              deq_full_slots++;
+            end
+            deq_slot_cur   = cyc / 4;
+            deq_slot_count = 0;
+          end
+          deq_slot_count++;
+        end
+      end
+
+      // Cells on the TX lanes
+      group_out = '0;
+      for (int l = 0; l < NumLanes; l++) begin
+        if (tx_valid[l]) begin
+          int   g;
+          int   v;
+          req_t req;
+          g = int'(tx_cell[l].voq.om);
+          check(!group_out[g], $sformatf("two cells of group %0d in one cycle", g));
+          group_out[g] = 1;
+          tx_cells++;
+          last_tx_cyc = cyc;
+          if (grp_q[g].size() == 0) begin
+            check(0, $sformatf("cell on lane %0d with no request of group %0d", l, g));
+          end else begin
+            req = grp_q[g].pop_front();
+            v   = voq_index(req.voq);
+            check(
+                tx_cell[l].voq == req.voq && int'(req.link) == l &&
+                      tx_cell[l].discharge == req.discharge,
+                $sformatf(
+                "lane %0d voq %h, request order gives voq %h link %0d",
+                l,
+                tx_cell[l].voq,
+                req.voq,
+                req.link
+                ));
+            if (req.timed) begin
+              check(
+                  cyc <= deadline(req.acc_cyc), $sformatf(
+                  "cell of voq %h accepted in cycle %0d delivered in %0d", req.voq, req.acc_cyc, cyc
+                  ));
+            end
+            if (cyc > deadline(req.acc_cyc)) begin
+              late_cells++;
+            end
+            if (voq_q[v].size() == 0) begin
+              check(0, $sformatf("cell of empty model voq %h", req.voq));
+            end else begin
+              pkt_t pkt;
+              int   idx;
+              // Packets of one cycle's appends to one VOQ join in either order
+              if (voq_pos[v] == 0 && voq_q[v].size() > 1 &&
+                  voq_q[v][0].app_cyc == voq_q[v][1].app_cyc &&
+                  tx_cell[l].data == cell_data(
+                      voq_q[v][1].first_id
+                  )) begin
+                pkt         = voq_q[v][0];
+                voq_q[v][0] = voq_q[v][1];
+                voq_q[v][1] = pkt;
+              end
+              pkt = voq_q[v][0];
+              idx = voq_pos[v];
+              check(tx_cell[l].data == cell_data(pkt.first_id + idx
+                    ) && int'(tx_cell[l].len) ==
+                        ((idx == pkt.cells - 1) ? pkt.last_len : PayloadBytes) &&
+                        tx_cell[l].sop == (idx == 0) && tx_cell[l].eop == (idx == pkt.cells - 1),
+                    $sformatf(
+                    "cell %0d of packet %0d of voq %h: data, len %0d, sop, eop wrong",
+                    idx,
+                    pkt.first_id,
+                    req.voq,
+                    tx_cell[l].len
+                    ));
+              voq_pos[v]++;
+              if (voq_pos[v] == pkt.cells) begin
+                void'(voq_q[v].pop_front());
+                voq_pos[v] = 0;
+                voq_pending[v] -= pkt.cells;
+                buf_cells -= pkt.cells;
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // Next cycle's drive
+    cyc++;
+    for (int c = 0; c < NumChans; c++) begin
+      bit may_start;
+      // The next packet's first cell may be shown beside the previous end
+      may_start = (ch_end_q[c].size() == 0) ||
+          (wr_overlap && ch_end_q[c].size() == 1 && ch_end_shown[c]);
+      if (!ch_busy[c] && wr_on && may_start && ($urandom % 100) >= wr_gap_pct) begin
+        void'(new_packet(c, 0));
+      end
+      if (ch_end_q[c].size() != 0 && !ch_end_shown[c] && ($urandom % 100) >= wr_gap_pct) begin
+        ch_end_shown[c] = 1;
+      end
+    end
+
+    for (int g = 0; g < NumGroups; g++) begin
+      longint   slot;
+      mqv_voq_t voq;
+      slot = cyc / 4;
+      if (cyc % 4 == 0) begin
+        dq_phase[g] = rd_phase3 ? 3 : $urandom % 4;
+      end
+      if (!dq_valid[g] && rd_groups[g]) begin
+        if (rd_mode == 1 && !rd_burst[g] && dq_last_slot[g] != slot && cyc % 4 == dq_phase[g] &&
+            ($urandom % 100) < rd_pct) begin
+          if (pick_read_voq(g, voq)) begin
+            dq_valid[g] = 1;
+            dq_req[g] = '{
+                voq: voq,
+                link: link_id_t'(g),
+                discharge: 0,
+                acc_cyc: 0,
+                timed: timed
+            };
+            dq_last_slot[g] = slot;
+            voq_avail[voq_index(voq)]--;
+          end
+        end else if ((rd_mode == 2 || rd_burst[g]) && rd_mode != 0 && pick_read_voq(g, voq)) begin
+          dq_valid[g] = 1;
+          dq_req[g] = '{
+              voq: voq,
+              link: link_id_t'(burst_link[g]),
+              discharge: 1,
+              acc_cyc: 0,
+              timed: timed
+          };
+          burst_link[g] = (burst_link[g] + 1) % NumLanes;
+          voq_avail[voq_index(voq)]--;
+        end
+      end
+    end
+
+    drive();
+
+    if (cyc > MaxCycles) begin
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog: test ran past %0d cycles", MaxCycles);
+    end
+  end
+
+  // Drive values change just after the edge
+  task automatic drive();
+    for (int c = 0; c < NumChans; c++) begin
+      cell_valid[c] <= ch_busy[c];
+      icell[c]      <= ch_busy[c] ? make_cell(ch_cur[c], ch_idx[c]) : '0;
+      end_valid[c]  <= ch_end_q[c].size() != 0 && ch_end_shown[c];
+      if (ch_end_q[c].size() != 0) begin
+        pkt_end[c] <= '{
+            commit: ch_end_q[c][0].commit,
+            voq: ch_end_q[c][0].voq,
+            slot: ch_end_q[c][0].slot
+        };
+      end else begin
+        pkt_end[c] <= '0;
+      end
+    end
+    for (int g = 0; g < NumGroups; g++) begin
+      deq_valid[g] <= dq_valid[g];
+      if (dq_valid[g]) begin
+        deq[g] <= '{voq: dq_req[g].voq, link: dq_req[g].link, discharge: dq_req[g].discharge};
+      end else begin
+        deq[g] <= '0;
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Test steps
+  // ==========================================================================
+
+  task automatic idle_knobs();
+    wr_on        = 0;
+    wr_voq_mode  = 0;
+    wr_abort_pct = 10;
+    wr_gap_pct   = 30;
+    wr_max_cells = Cfg.MaxPktCells;
+    wr_overlap   = 1;
+    rd_mode      = 0;
+    rd_pct       = 100;
+    rd_phase3    = 0;
+    rd_groups    = '1;
+    rd_one_voq   = 0;
+    rd_pref_on   = 0;
+    rd_burst     = '0;
+    timed        = 1;
+  endtask
+
+  function automatic bit writers_idle();
+    for (int c = 0; c < NumChans; c++) begin
+      if (ch_busy[c] || ch_end_q[c].size() != 0 || ch_commit_q[c].size() != 0) begin
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  function automatic int cells_waiting();
+    int total;
+    total = 0;
+    for (int v = 0; v < NumVoqs; v++) begin
+      total += voq_avail[v];
+    end
+    for (int g = 0; g < NumGroups; g++) begin
+      total += grp_q[g].size() + int'(dq_valid[g]);
+    end
+    return total;
+  endfunction
+
+  // Stop writing, read everything out, and check that every cell is free
+  task automatic drain_all(input string name);
+    int wait_cycles;
+    @(negedge clk);
+    wr_on       = 0;
+    rd_mode     = 1;
+    rd_one_voq  = 0;
+    rd_groups   = '1;
+    wait_cycles = 0;
+    while ((!writers_idle() || cells_waiting() != 0) && wait_cycles < 60_000) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    repeat (200) @(negedge clk);
+    check(writers_idle() && cells_waiting() == 0, $sformatf("%s: drain did not finish", name));
+    check(free_cells() == Cfg.IbufCells, $sformatf(
+          "%s: %0d cells free after the drain", name, free_cells()));
+    for (int v = 0; v < NumVoqs; v++) begin
+      if (dut.u_voq.count_q[v] != '0 || voq_q[v].size() != 0) begin
+        check(0, $sformatf("%s: voq %0d holds cells after the drain", name, v));
+      end
+    end
+    rd_mode = 0;
+    $display("%s: done at cycle %0d, %0d cells out, %0d late, %0d aborts, %0d full dequeue slots",
+             name, cyc, tx_cells, late_cells, aborts, deq_full_slots);
+  endtask
+
+  // Eight dequeues in most slots while the buffer is loaded
+  task automatic run_random(input string name, input int cycles, input int voq_mode,
+                            input bit phase3);
+    int full_before;
+    @(negedge clk);
+    wr_voq_mode = voq_mode;
+    wr_on       = 1;
+    rd_mode     = 1;
+    rd_phase3   = phase3;
+    full_before = deq_full_slots;
+    repeat (cycles) @(negedge clk);
+    check(deq_full_slots - full_before > cycles / 8, $sformatf(
+          "%s: only %0d slots with eight dequeues", name, deq_full_slots - full_before));
+    drain_all(name);
+  endtask
+
+  // One VOQ past 128, 256 and 1000 cells, then drained
+  task automatic run_deep_voq();
+    int v;
+    int marks[3] = '{128, 256, 1000};
+    int m;
+    @(negedge clk);
+    wr_voq_one   = mqv_voq_t'(8'hb5);
+    v            = voq_index(wr_voq_one);
+    wr_voq_mode  = 2;
+    wr_abort_pct = 5;
+    wr_on        = 1;
+    m            = 0;
+    while (m < 3 && cyc < MaxCycles) begin
+      @(negedge clk);
+      if (voq_avail[v] > marks[m]) begin
+        check(int'(dut.u_voq.count_q[v]) == voq_avail[v], $sformatf(
+              "deep voq holds %0d cells, model %0d", dut.u_voq.count_q[v], voq_avail[v]));
+        $display("deep voq: %0d cells at cycle %0d", voq_avail[v], cyc);
+        m++;
+      end
+    end
+    wr_on = 0;
+    while (!writers_idle()) @(negedge clk);
+    @(negedge clk);
+    check(int'(dut.u_voq.count_q[v]) == voq_avail[v] && voq_avail[v] > 1000, $sformatf(
+          "deep voq stopped at %0d cells, model %0d", dut.u_voq.count_q[v], voq_avail[v]));
+
+    // Drain at one request per cycle, then at one per slot
+    rd_voq_one = wr_voq_one;
+    rd_one_voq = 1;
+    rd_groups  = '0;
+    rd_groups[wr_voq_one.om] = 1;
+    rd_mode    = 2;
+    while (voq_avail[v] > 400) @(negedge clk);
+    rd_mode = 1;
+    while (voq_avail[v] > 0) @(negedge clk);
+    repeat (20) @(negedge clk);
+    check(dut.u_voq.count_q[v] == '0 && voq_q[v].size() == 0, "deep voq not empty after drain");
+    idle_knobs();
+    drain_all("deep voq");
+  endtask
+
+  // Writes pinned to one bank so that eight reads meet there
+  task automatic fill_one_bank(input int bank, input int voqs[], input int cells);
+    @(negedge clk);
+    force dut.bank_active = NumBanks'(1) << bank;
+    for (int i = 0; i < voqs.size(); i++) begin
+      int c;
+      c = i % NumChans;
+      while (ch_busy[c] || ch_end_q[c].size() != 0) @(negedge clk);
+      wr_voq_one   = voq_of(voqs[i]);
+      wr_voq_mode  = 2;
+      wr_abort_pct = 0;
+      check(new_packet(c, cells), "one bank: packet admitted");
+      @(negedge clk);
+    end
+    while (!writers_idle()) @(negedge clk);
+    repeat (4) @(negedge clk);
+    release dut.bank_active;
+    for (int i = 0; i < voqs.size(); i++) begin
+      check(int'(dut.u_voq.head_q[voqs[i]][IdxBits+:3]) == bank, $sformatf(
+            "voq %0d head not in bank %0d", voqs[i], bank));
+    end
+  endtask
+
+  task automatic run_one_bank();
+    int   voqs  [] ;
+    int   one   [] ;
+    longint first;
+
+    // Eight groups ask at phase 3 of one slot for cells all in bank 5
+    idle_knobs();
+    voqs = new[NumGroups];
+    for (int g = 0; g < NumGroups; g++) begin
+      voqs[g] = g * GroupVoqs + 4 * g % GroupVoqs + 1;
+    end
+    fill_one_bank(5, voqs, 1);
+    while (cyc % 4 != 1) @(negedge clk);
+    rd_mode   = 1;
+    rd_phase3 = 1;
+    rd_pct    = 100;
+    first     = tx_cells;
+    repeat (16) @(negedge clk);
+    rd_mode = 0;
+    check(tx_cells - first == NumGroups, $sformatf(
+          "one bank, eight groups: %0d cells out", tx_cells - first));
+    check(deq_full_slots > 0 || deq_slot_count == NumGroups, "eight requests in one slot");
+
+    // One group, eight cells of one VOQ in bank 2, one request per cycle
+    one    = new[1];
+    one[0] = 3 * GroupVoqs + 17;
+    fill_one_bank(2, one, 8);
+    while (cyc % 4 != 3) @(negedge clk);
+    rd_voq_one    = voq_of(one[0]);
+    rd_one_voq    = 1;
+    rd_groups     = '0;
+    rd_groups[3]  = 1;
+    rd_mode       = 2;
+    first_deq_cyc = cyc + 1;
+    first         = tx_cells;
+    repeat (12) @(negedge clk);
+    rd_mode = 0;
+    check(tx_cells - first == 8, $sformatf("one bank, one VOQ: %0d cells out", tx_cells - first));
+    check(last_tx_cyc - first_deq_cyc <= 8, $sformatf(
+          "eight cells of one bank took %0d cycles", last_tx_cyc - first_deq_cyc));
+
+    // Same again with all channels writing beside the reads
+    fill_one_bank(6, voqs, 1);
+    for (int g = 0; g < NumGroups; g++) begin
+      rd_pref[g] = voqs[g];
+    end
+    rd_pref_on   = 1;
+    wr_voq_mode  = 0;
+    wr_abort_pct = 10;
+    wr_gap_pct   = 0;
+    wr_on        = 1;
+    repeat (40) @(negedge clk);
+    rd_one_voq = 0;
+    rd_groups  = '1;
+    rd_phase3  = 1;
+    rd_mode    = 1;
+    repeat (200) @(negedge clk);
+    idle_knobs();
+    drain_all("one bank");
+  endtask
+
+  // One group asks every cycle on all lanes while the others ask once per
+  // slot on their own lanes, so requests meet on a lane. Deadlines are not
+  // checked because a lane can only take one cell per cycle.
+  task automatic run_mixed();
+    longint first;
+    @(negedge clk);
+    wr_voq_mode = 0;
+    wr_on       = 1;
+    repeat (2000) @(negedge clk);
+    timed       = 0;
+    rd_burst    = '0;
+    rd_burst[6] = 1;
+    rd_mode     = 1;
+    first       = tx_cells;
+    repeat (4000) @(negedge clk);
+    check(tx_cells - first > 4000, $sformatf("mixed: %0d cells out", tx_cells - first));
+    rd_burst = '0;
+    drain_all("mixed");
+    idle_knobs();
+  endtask
+
+  // Reset in mid-traffic, with a cell shown through the reset
+  task automatic run_reset();
+    int hs_cycle;
+    longint release_cyc;
+    @(negedge clk);
+    wr_voq_mode = 0;
+    wr_gap_pct  = 0;
+    wr_on       = 1;
+    rd_mode     = 1;
+    repeat (3000) @(negedge clk);
+    check(free_cells() < Cfg.IbufCells - 100, "reset test: buffer busy before the reset");
+    #2 rst_n = 1'b0;
+    wr_on   = 0;
+    rd_mode = 0;
+    model_clear();
+    repeat (4) @(negedge clk);
+
+    // One-cell packet on channel 3, shown from inside the reset
+    wr_voq_mode  = 2;
+    wr_voq_one   = mqv_voq_t'(8'h6a);
+    wr_abort_pct = 0;
+    void'(new_packet(3, 1));
+    repeat (3) @(negedge clk);
+    check(ch_idx[3] == 0, "cell taken while in reset");
+    #3 rst_n = 1'b1;
+    release_cyc = cyc;
+    hs_cycle = -1;
+    for (int i = 0; i < 4; i++) begin
+      @(posedge clk);
+      #1;
+      if (hs_cycle < 0 && !ch_busy[3]) begin
+        hs_cycle = i;
+      end
+    end
+    check(hs_cycle == 1, $sformatf(
+          "first cell after reset taken in cycle %0d after release", hs_cycle));
+    wr_abort_pct = 10;
+    wr_gap_pct   = 30;
+    while (!writers_idle()) @(negedge clk);
+    rd_mode = 1;
+    while (cells_waiting() != 0) @(negedge clk);
+    repeat (10) @(negedge clk);
+    check(free_cells() == Cfg.IbufCells, "reset test: buffer not empty after the first packet");
+    check(release_cyc > 0, "reset test ran");
+    run_random("after reset", 6000, 0, 0);
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    passed       = 0;
+    failed       = 0;
+    cyc          = 0;
+    next_id      = 1;
+    deq_slot_cur = -1;
+    for (int g = 0; g < NumGroups; g++) begin
+      burst_link[g] = 0;
+    end
+    idle_knobs();
+    model_clear();
+    // A real falling edge, so the flops reset before the first clock edge
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Random traffic over all VOQs, then over a few VOQs that often run dry
+    run_random("random", 20_000, 0, 0);
+    wr_abort_pct = 20;
+    wr_max_cells = 6;
+    run_random("few voqs", 12_000, 1, 1);
+    idle_knobs();
+
+    run_deep_voq();
+    run_one_bank();
+    run_mixed();
+    run_reset();
+
+    check(late_cells == 0, $sformatf("%0d cells missed their slot", late_cells));
+    $display("%0d cells, %0d enqueue events, %0d aborts, %0d full dequeue slots", tx_cells,
+             enq_events, aborts, deq_full_slots);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "tb_mqv_ibm failed");
+    end
+    $finish;
+  end
+
+endmodule
