@@ -9,6 +9,7 @@ These are deliberate test bugs. They are applied to copies under build/,
 never to the RTL in rtl/.
 """
 import argparse
+import concurrent.futures
 import hashlib
 import os
 import re
@@ -117,7 +118,7 @@ def draw(args):
             new += text[len(text.split("//")[0]):]
             rows.append({"id": "M%02d" % next_id, "unit": unit, "file": path, "line": str(number),
                          "kind": kind, "old": text.strip(), "new": new.strip(),
-                         "test": default_test(unit)})
+                         "test": default_test(path)})
             next_id += 1
     write_table(rows)
     print("%d rows in %s" % (len(rows), TABLE))
@@ -135,9 +136,12 @@ def random_source(seed):
     return path
 
 
-def default_test(unit):
-    return {"ingress": "unit_segmenter", "ibm": "unit_ibm", "regs": "unit_regs",
-            "link": "unit_link", "reseq": "unit_reseq", "ebm": "unit_ebm"}.get(unit, "chassis_smoke")
+def default_test(path):
+    base = os.path.basename(path)
+    if base.startswith("mqv_segmenter"):
+        return "unit_segmenter"
+    return "unit_" + {"ingress": "ingress", "ibm": "ibm", "dispatch": "dispatch", "link": "link",
+                      "reseq": "reseq", "ebm": "ebm", "regs": "regs"}[unit_of(path)]
 
 
 def read_table():
@@ -202,8 +206,9 @@ def run(args):
     os.makedirs(root, exist_ok=True)
     survived = 0
     counted = 0
-    for row in rows:
-        outcome = run_one(row, root)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = list(pool.map(lambda row: run_one(row, root), rows))
+    for row, outcome in zip(rows, outcomes):
         print("%s %-8s %-10s %s:%s" % (row["id"], row["unit"], outcome, row["file"], row["line"]))
         if outcome in ("gone", "no-build"):
             continue
@@ -220,6 +225,7 @@ def main():
     r = sub.add_parser("run")
     r.add_argument("--units", default="")
     r.add_argument("--build", default="build")
+    r.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     return draw(args) if args.cmd == "draw" else run(args)
 
