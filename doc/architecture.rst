@@ -148,7 +148,22 @@ lost.
 2.7 Egress buffer and reassembly
 --------------------------------
 
-EBM_TEXT
+The egress buffer holds 4096 cells of 240 bytes in eight single-port banks
+of 512 cells. A write always wins its bank and lands one cycle after the
+resequencer issues it, because the eight tokens on offer are kept in eight
+different banks. Each bank's free list is a never-used counter, a RAM FIFO
+and a two-entry prefetch.
+
+Released cells pass a four-stage reassembly pipeline that keeps one open
+packet per flow (8 sources x 8 ports x 4 classes) in flops, with same-flow
+chaining so that two releases per cycle may belong to one flow. A scan beside
+the pipeline visits one flow per cycle for the reassembly timeout. Complete
+packets join per-port, per-class queues linked through a link RAM, and each
+port serves the lowest class holding a complete packet. Each of the eight
+masters keeps three cells in flight and shifts them in 16-byte steps onto
+64-byte beats, at one beat per cycle. Dropped packets are returned to the
+free lists by two walkers, and a read of a cell is held while a write of its
+link entry is still queued.
 
 2.8 Registers
 -------------

@@ -513,7 +513,21 @@ taken whatever its flow_seq. The cases below drop cells.
      - ``EBM_DROP_TIMEOUT``
 
 The skip rule catches a loss of a multiple of 64 cells of one flow, which the
-6-bit flow_seq cannot see.
+6-bit flow_seq cannot see. The following rules complete the table.
+
+* A run of dropped cells ends at an eop cell, or at a loss notice for a sop
+  or eop cell. A non-sop cell after that starts a new run and is counted
+  again.
+* A sop that arrives while a packet is open, even in sequence, drops the open
+  packet and is counted in ``EBM_DROP_GAP``. The sop starts a new packet.
+* A 40th cell without eop drops the packet and is counted in
+  ``EBM_DROP_GAP``.
+* A loss notice while no packet is open changes nothing. A gap found while
+  cells are already being dropped is not counted again.
+* Every cell but the last of a packet is taken as 240 bytes.
+* The reassembly timeout fires between ``REASM_TIMEOUT`` and
+  ``REASM_TIMEOUT`` + 64 slots after the packet's last cell.
+* ``EBM_*`` counters may trail the drop by a few cycles.
 
 7.3 Host egress
 ---------------

@@ -1,0 +1,1170 @@
+// ============================================================================
+// tb_mqv_ebm.sv : egress buffer unit testbench
+// ============================================================================
+
+module tb_mqv_ebm;
+  import mqv_pkg::*;
+
+  localparam mqv_cfg_t Cfg = MqvDefaultCfg;
+  localparam int Lanes = 8;
+  localparam int Ports = 8;
+  localparam int Flows = 256;
+  localparam int Cells = 4096;
+  localparam int MaxCells = 40;
+  localparam core_id_t CoreId = 3'd5;
+  localparam longint Watchdog = 3_000_000;
+  localparam int Seed = 20261220;
+
+  // ==========================================================================
+  // Records
+  // ==========================================================================
+
+  class cell_c;
+    mqv_flow_t        flow;
+    flow_seq_t        seq;
+    bit               sop;
+    bit               eop;
+    bit               lost;
+    int               len;
+    logic      [11:0] skip;
+    payload_t         data;
+    logic      [11:0] addr;
+    longint           wcycle;
+  endclass
+
+  class pkt_c;
+    byte unsigned data [$];
+    int           src;
+    int           cls;
+    int           port;
+  endclass
+
+  // Packet being sent by the far end on one flow
+  class tx_c;
+    mqv_flow_t flow;
+    int        remaining;
+    bit        first;
+  endclass
+
+  // Reference state of one flow
+  class mflow_c;
+    bit           seen;
+    int           expect_seq;
+    int           last_skip;
+    int           mode;
+    int           cells;
+    byte unsigned data       [$];
+  endclass
+
+  localparam int ModeIdle = 0;
+  localparam int ModeOpen = 1;
+  localparam int ModeDiscard = 2;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+
+  logic                            clk = 1'b0;
+  logic                            rst_ni = 1'b1;
+  mqv_rt_cfg_t                     cfg;
+  logic                            slot_start;
+  logic          [Lanes-1:0]       alloc_valid;
+  logic          [Lanes-1:0][11:0] alloc_addr;
+  logic          [Lanes-1:0]       wr_valid;
+  logic          [Lanes-1:0][11:0] wr_addr;
+  payload_t      [Lanes-1:0]       wr_data;
+  logic          [      1:0]       rel_valid;
+  mqv_rel_cell_t [      1:0]       rel;
+  logic                            rel_ready;
+  mqv_axis_req_t [Ports-1:0]       axis_req;
+  mqv_axis_rsp_t [Ports-1:0]       axis_rsp;
+  mqv_ebm_ev_t                     ev;
+
+  always #1 clk = ~clk;
+
+  mqv_ebm #(
+      .Cfg       (Cfg),
+      .axis_req_t(mqv_axis_req_t),
+      .axis_rsp_t(mqv_axis_rsp_t)
+  ) dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg),
+      .core_id_i    (CoreId),
+      .slot_start_i (slot_start),
+      .alloc_valid_o(alloc_valid),
+      .alloc_addr_o (alloc_addr),
+      .wr_valid_i   (wr_valid),
+      .wr_addr_i    (wr_addr),
+      .wr_data_i    (wr_data),
+      .rel_valid_i  (rel_valid),
+      .rel_i        (rel),
+      .rel_ready_o  (rel_ready),
+      .axis_req_o   (axis_req),
+      .axis_rsp_i   (axis_rsp),
+      .ev_o         (ev)
+  );
+
+  // ==========================================================================
+  // Testbench state
+  // ==========================================================================
+
+  int                   passed;
+  int                   failed;
+  longint               cycle;
+
+  // Release stream: written up to wr_index, released from the front
+  cell_c                stream              [    $];
+  int                   wr_index;
+  cell_c                shown               [    $];
+  bit                   hold_release;
+  int                   write_pct;
+  int                   rel_pct;
+  int                   ready_pct;
+  bit                   ready_burst         [Ports];
+
+  // Far end
+  tx_c                  active              [    $];
+  bit                   flow_busy           [Flows];
+  flow_seq_t            tx_seq              [Flows];
+  logic          [11:0] src_skip            [    8];
+  int                   err_pct;
+  int                   max_len;
+  int                   max_active;
+
+  // Reference model and scoreboard
+  mflow_c               mflow               [Flows];
+  pkt_c                 expect_q            [Flows] [$];
+  int                   expect_count;
+  int                   model_gap           [Ports];
+  int                   model_timeout       [Ports];
+  int                   seen_gap            [Ports];
+  int                   seen_timeout        [Ports];
+  int                   seen_pkt_out        [Ports];
+  int                   rx_packets          [Ports];
+  byte unsigned         rx_data             [Ports] [$];
+  int                   rx_src              [Ports];
+  int                   rx_cls              [Ports];
+  bit                   rx_open             [Ports];
+  mqv_axis_req_t        held_beat           [Ports];
+  bit                   held                [Ports];
+  int                   fill_addr_seen      [Cells];
+  bit                   track_addresses;
+  bit                   rel_pair;
+  int                   only_port;
+  longint               out_cycle;
+  longint               since_reset;
+  int                   released;
+  int                   beats               [Ports];
+  int                   generated;
+
+  // ==========================================================================
+  // Corner events seen inside the buffer
+  // ==========================================================================
+
+  int                   cov_pop_held;
+  int                   cov_pop_linked;
+  int                   cov_push_at_pop;
+  int                   cov_push_at_promote;
+  int                   cov_read_blocked;
+  int                   cov_same_flow;
+  int                   cov_chain_walk;
+  int                   cov_full_beat_span;
+
+  always @(posedge clk) begin
+    if (rst_ni) begin
+      for (int q = 0; q < 32; q++) begin
+        bit pop;
+        bit push;
+        pop = dut.u_pktq.pop_valid_i[q/4] && dut.u_pktq.pop_cls_i[q/4] == 2'(q % 4);
+        push = (dut.u_pktq.done_valid_i[0] && dut.u_pktq.push_queue[0] == 5'(q))
+            || (dut.u_pktq.done_valid_i[1] && dut.u_pktq.push_queue[1] == 5'(q));
+        if (pop && dut.u_pktq.next_valid_q[q]) cov_pop_held++;
+        if (pop && !dut.u_pktq.next_valid_q[q] && dut.u_pktq.count_q[q] >= 2) cov_pop_linked++;
+        if (pop && push && dut.u_pktq.count_q[q] == 1) cov_push_at_pop++;
+        if (push && !dut.u_pktq.head_valid_q[q] && !dut.u_pktq.pending_q[q]
+            && dut.u_pktq.next_valid_q[q])
+          cov_push_at_promote++;
+      end
+      cov_read_blocked += $countones(dut.req_valid & dut.req_block);
+      cov_same_flow += int'(dut.u_reasm.s1_same_q && (&dut.u_reasm.s1_valid_q));
+      for (int w = 0; w < 2; w++) begin
+        if (dut.u_drop.gnt_i[w] && dut.u_drop.left_q[w] > 1) cov_chain_walk++;
+      end
+      for (int p = 0; p < Ports; p++) begin
+        if (axis_req[p].tvalid && axis_req[p].tlast && axis_req[p].tkeep == '1)
+          cov_full_beat_span++;
+      end
+    end
+  end
+
+  task automatic check_corners();
+    check(cov_pop_held > 0, $sformatf("corner: pop with successor held (%0d)", cov_pop_held));
+    check(cov_pop_linked > 0, $sformatf("corner: pop with successor linked (%0d)", cov_pop_linked));
+    check(cov_push_at_pop > 0, $sformatf(
+          "corner: push while the last packet pops (%0d)", cov_push_at_pop));
+    check(cov_push_at_promote > 0, $sformatf(
+          "corner: push during promotion (%0d)", cov_push_at_promote));
+    check(cov_read_blocked > 0, $sformatf(
+          "corner: read held for a link write (%0d)", cov_read_blocked));
+    check(cov_same_flow > 0, $sformatf(
+          "corner: two cells of one flow in a cycle (%0d)", cov_same_flow));
+    check(cov_chain_walk > 0, $sformatf("corner: dropped chain walked (%0d)", cov_chain_walk));
+    $display(
+        "corners: held %0d linked %0d push-at-pop %0d push-at-promote %0d blocked %0d same-flow %0d chain %0d full-last %0d",
+        cov_pop_held, cov_pop_linked, cov_push_at_pop, cov_push_at_promote, cov_read_blocked,
+        cov_same_flow, cov_chain_walk, cov_full_beat_span);
+  endtask
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+
+  task automatic check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (cycle > Watchdog) begin
+        $display("FAIL watchdog at cycle %0d", cycle);
+        $display("%0d passed, %0d failed", passed, failed + 1);
+        $fatal(1, "watchdog");
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Reference model, from the reassembly rules
+  // ==========================================================================
+
+  task automatic model_reset();
+    for (int f = 0; f < Flows; f++) begin
+      mflow[f] = new();
+      expect_q[f].delete();
+    end
+    expect_count = 0;
+  endtask
+
+  task automatic model_drop_count(int port);
+    model_gap[port]++;
+  endtask
+
+  task automatic model_complete(mqv_flow_t flow);
+    pkt_c p;
+    p      = new();
+    p.data = mflow[flow].data;
+    p.src  = int'(flow.src);
+    p.cls  = int'(flow.cls);
+    p.port = int'(flow.port);
+    expect_q[flow].push_back(p);
+    expect_count++;
+  endtask
+
+  task automatic model_append(mqv_flow_t flow, cell_c c);
+    int n;
+    n = c.eop ? c.len : 240;
+    for (int b = 0; b < n; b++) begin
+      mflow[flow].data.push_back(c.data[b*8+:8]);
+    end
+    mflow[flow].cells++;
+  endtask
+
+  task automatic model_release(cell_c c);
+    mflow_c m;
+    bit     gap;
+    int     port;
+    m = mflow[c.flow];
+    port = int'(c.flow.port);
+    gap  = m.seen && ((int'(c.seq) != m.expect_seq)
+                   || (((int'(c.skip) - m.last_skip) & 4095) >= 64));
+    m.seen = 1;
+    m.expect_seq = (int'(c.seq) + 1) % 64;
+    m.last_skip = int'(c.skip);
+
+    if (c.lost) begin
+      if (m.mode == ModeOpen) model_drop_count(port);
+      if (c.sop || c.eop) m.mode = ModeIdle;
+      else if (m.mode == ModeOpen) m.mode = ModeDiscard;
+    end else if (c.sop) begin
+      if (m.mode == ModeOpen) model_drop_count(port);
+      m.data.delete();
+      m.cells = 0;
+      model_append(c.flow, c);
+      if (c.eop) begin
+        model_complete(c.flow);
+        m.mode = ModeIdle;
+      end else begin
+        m.mode = ModeOpen;
+      end
+    end else if (m.mode == ModeOpen) begin
+      if (gap) begin
+        model_drop_count(port);
+        m.mode = c.eop ? ModeIdle : ModeDiscard;
+      end else begin
+        model_append(c.flow, c);
+        if (c.eop) begin
+          model_complete(c.flow);
+          m.mode = ModeIdle;
+        end else if (m.cells == MaxCells) begin
+          model_drop_count(port);
+          m.mode = ModeDiscard;
+        end
+      end
+    end else begin
+      if (m.mode == ModeIdle) model_drop_count(port);
+      m.mode = c.eop ? ModeIdle : ModeDiscard;
+    end
+  endtask
+
+  task automatic model_timeout_all();
+    for (int f = 0; f < Flows; f++) begin
+      if (mflow[f].mode == ModeOpen) begin
+        model_timeout[(f>>2)&7]++;
+        mflow[f].mode = ModeIdle;
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Far end: packets of random flows, cut into cells, with injected faults
+  // ==========================================================================
+
+  function automatic payload_t random_payload();
+    payload_t d;
+    for (int w = 0; w < PayloadBits / 32; w++) begin
+      d[w*32+:32] = $urandom;
+    end
+    return d;
+  endfunction
+
+  function automatic int random_length();
+    int r;
+    int len;
+    r = $urandom_range(99);
+    if (r < 40) len = $urandom_range(1, 240);
+    else if (r < 70) len = $urandom_range(241, 1500);
+    else if (r < 90) len = $urandom_range(1501, 4000);
+    else len = $urandom_range(4001, 9600);
+    return (len > max_len) ? $urandom_range(1, max_len) : len;
+  endfunction
+
+  function automatic cell_c make_cell(mqv_flow_t flow, bit sop, int len, bit eop);
+    cell_c c;
+    c            = new();
+    c.flow       = flow;
+    c.seq        = tx_seq[flow];
+    c.sop        = sop;
+    c.eop        = eop;
+    c.len        = len;
+    c.skip       = src_skip[flow.src];
+    c.data       = random_payload();
+    tx_seq[flow] = tx_seq[flow] + 1'b1;
+    return c;
+  endfunction
+
+  task automatic start_packet();
+    tx_c       t;
+    mqv_flow_t flow;
+    int        tries;
+    tries = 0;
+    do begin
+      flow = mqv_flow_t'($urandom_range(Flows - 1));
+      if (only_port >= 0) flow.port = port_id_t'(only_port);
+      tries++;
+    end while (flow_busy[flow] && tries < 64);
+    if (flow_busy[flow]) return;
+    t           = new();
+    t.flow      = flow;
+    t.remaining = random_length();
+    t.first     = 1;
+    // Far end loses the first cell without a sequence gap
+    if (err_pct != 0 && $urandom_range(99) < err_pct / 2 && t.remaining > 240) begin
+      t.remaining -= 240;
+      t.first = 0;
+    end
+    flow_busy[flow] = 1;
+    active.push_back(t);
+  endtask
+
+  task automatic generate_cell();
+    tx_c   t;
+    cell_c c;
+    int    pick;
+    int    len;
+    int    fault;
+    bit    abort;
+    if (active.size() < max_active) start_packet();
+    if (active.size() == 0) return;
+    pick  = $urandom_range(active.size() - 1);
+    t     = active[pick];
+    fault = (err_pct != 0 && $urandom_range(99) < err_pct) ? $urandom_range(1, 4) : 0;
+    abort = 0;
+    if (fault == 1) begin
+      int missing;
+      missing = $urandom_range(1, 3);
+      tx_seq[t.flow] = tx_seq[t.flow] + flow_seq_t'(missing);
+      src_skip[t.flow.src] = src_skip[t.flow.src] + 12'(missing);
+    end else if (fault == 2) begin
+      src_skip[t.flow.src] = src_skip[t.flow.src] + 12'($urandom_range(64, 200));
+    end
+    len = (t.remaining > 240) ? 240 : t.remaining;
+    t.remaining -= len;
+    c = make_cell(t.flow, t.first, len, t.remaining == 0);
+    t.first = 0;
+    if (fault == 3) c.lost = 1;
+    if (fault == 4 && !c.eop) abort = 1;
+    stream.push_back(c);
+    generated++;
+    if (c.eop || abort) begin
+      flow_busy[t.flow] = 0;
+      active.delete(pick);
+    end
+  endtask
+
+  // ==========================================================================
+  // One cycle of every bus-functional model, driven at the falling edge
+  // ==========================================================================
+
+  task automatic sink_port(int p);
+    mqv_axis_req_t beat;
+    bit            take;
+    beat = axis_req[p];
+    if (held[p]) begin
+      check(
+          beat.tvalid && beat.tdata == held_beat[p].tdata && beat.tkeep == held_beat[p].tkeep
+            && beat.tlast == held_beat[p].tlast && beat.tid == held_beat[p].tid
+            && beat.tuser == held_beat[p].tuser && beat.tdest == held_beat[p].tdest,
+          $sformatf("port %0d beat changed under backpressure", p));
+    end
+    if ($urandom_range(99) < 3) ready_burst[p] = !ready_burst[p];
+    take = (ready_pct >= 100) || (!ready_burst[p] && ($urandom_range(99) < ready_pct));
+    axis_rsp[p].tready = take;
+    held[p] = beat.tvalid && !take;
+    held_beat[p] = beat;
+    if (beat.tvalid && take) begin
+      int keep_bytes;
+      beats[p]++;
+      keep_bytes = 0;
+      for (int b = 0; b < 64; b++) begin
+        if (beat.tkeep[b]) keep_bytes = b + 1;
+      end
+      if (!beat.tlast && beat.tkeep != '1) begin
+        check(0, $sformatf("port %0d partial beat before tlast", p));
+      end
+      if (!rx_open[p]) begin
+        rx_open[p] = 1;
+        rx_src[p]  = int'(beat.tid);
+        rx_cls[p]  = int'(beat.tuser);
+      end else if (rx_src[p] != int'(beat.tid) || rx_cls[p] != int'(beat.tuser)) begin
+        check(0, $sformatf("port %0d tid or tuser changed inside a packet", p));
+      end
+      if (beat.tdest != {CoreId, port_id_t'(p)}) begin
+        check(0, $sformatf("port %0d tdest %0h", p, beat.tdest));
+      end
+      for (int b = 0; b < keep_bytes; b++) begin
+        rx_data[p].push_back(beat.tdata[b*8+:8]);
+      end
+      if (beat.tlast) begin
+        finish_packet(p);
+      end
+    end
+  endtask
+
+  task automatic finish_packet(int p);
+    mqv_flow_t flow;
+    pkt_c      want;
+    bit        same;
+    flow.src   = core_id_t'(rx_src[p]);
+    flow.port  = port_id_t'(p);
+    flow.cls   = cls_t'(rx_cls[p]);
+    rx_open[p] = 0;
+    rx_packets[p]++;
+    if (expect_q[flow].size() == 0) begin
+      check(0, $sformatf(
+            "port %0d unexpected packet of flow %0h, %0d bytes", p, flow, rx_data[p].size()));
+    end else begin
+      want = expect_q[flow].pop_front();
+      expect_count--;
+      same = (want.data.size() == rx_data[p].size());
+      if (same) begin
+        foreach (want.data[b]) begin
+          if (want.data[b] != rx_data[p][b]) same = 0;
+        end
+      end
+      check(same, $sformatf(
+            "port %0d flow %0h packet of %0d bytes (expected %0d)",
+            p,
+            flow,
+            rx_data[p].size(),
+            want.data.size()
+            ));
+    end
+    rx_data[p].delete();
+  endtask
+
+  task automatic drive_writes();
+    int order[Lanes];
+    wr_valid = '0;
+    for (int l = 0; l < Lanes; l++) order[l] = l;
+    order.shuffle();
+    for (int i = 0; i < Lanes; i++) begin
+      int l;
+      l = order[i];
+      while (wr_index < stream.size() && stream[wr_index].lost) begin
+        stream[wr_index].wcycle = cycle - 1;
+        wr_index++;
+      end
+      if (wr_index < stream.size() && alloc_valid[l] && $urandom_range(99) < write_pct) begin
+        wr_valid[l] = 1'b1;
+        wr_addr[l] = alloc_addr[l];
+        wr_data[l] = stream[wr_index].data;
+        stream[wr_index].addr = alloc_addr[l];
+        stream[wr_index].wcycle = cycle;
+        if (track_addresses) begin
+          if (fill_addr_seen[alloc_addr[l]] != 0) begin
+            check(0, $sformatf("address %0h handed out twice", alloc_addr[l]));
+          end
+          fill_addr_seen[alloc_addr[l]]++;
+        end
+        wr_index++;
+      end
+    end
+  endtask
+
+  task automatic drive_releases();
+    int n;
+    // A shown release stays until it is taken
+    if (shown.size() == 0 && !hold_release && (rel_pair || $urandom_range(99) < rel_pct)) begin
+      n = rel_pair ? 2 : $urandom_range(1, 2);
+      while (n > 0 && wr_index > 0 && stream[0].wcycle < cycle) begin
+        shown.push_back(stream.pop_front());
+        wr_index--;
+        n--;
+      end
+    end
+    rel_valid = '0;
+    for (int k = 0; k < shown.size(); k++) begin
+      rel_valid[k]      = 1'b1;
+      rel[k]            = '0;
+      rel[k].flow       = shown[k].flow;
+      rel[k].flow_seq   = shown[k].seq;
+      rel[k].sop        = shown[k].sop;
+      rel[k].eop        = shown[k].eop;
+      rel[k].len        = cell_len_t'(shown[k].len);
+      rel[k].addr       = shown[k].lost ? 12'hfff : shown[k].addr;
+      rel[k].skip_total = shown[k].skip;
+      rel[k].lost       = shown[k].lost;
+    end
+    if (rel_ready && shown.size() != 0) begin
+      released += shown.size();
+      foreach (shown[k]) model_release(shown[k]);
+      shown.delete();
+    end
+  endtask
+
+  // A lane whose token was used gets the next one at once while every bank
+  // has free cells. A freed cell takes two cycles to reach the head of an
+  // exhausted bank, hence the margin.
+  task automatic check_tokens();
+    bit room;
+    room = 1;
+    for (int b = 0; b < 8; b++) begin
+      if (dut.free_count[b] < 3) room = 0;
+    end
+    if (since_reset > 1 && room && alloc_valid != '1) begin
+      check(0, $sformatf("token missing on lanes %b", ~alloc_valid));
+    end
+  endtask
+
+  task automatic count_events();
+    for (int p = 0; p < Ports; p++) begin
+      seen_gap[p] += int'(ev.drop_gap[p]);
+      seen_timeout[p] += int'(ev.drop_timeout[p]);
+      seen_pkt_out[p] += int'(ev.pkt_out[p]);
+    end
+  endtask
+
+  task automatic step(int gen_per_cycle = 0);
+    @(negedge clk);
+    cycle++;
+    count_events();
+    if (!rst_ni) begin
+      check(!rel_ready && alloc_valid == '0, "ready or token in reset");
+      for (int p = 0; p < Ports; p++) begin
+        check(!axis_req[p].tvalid, "tvalid in reset");
+      end
+      since_reset = 0;
+      return;
+    end
+    since_reset++;
+    check_tokens();
+    for (int g = 0; g < gen_per_cycle; g++) begin
+      if (stream.size() < 96) generate_cell();
+    end
+    drive_writes();
+    drive_releases();
+    for (int p = 0; p < Ports; p++) sink_port(p);
+  endtask
+
+  // ==========================================================================
+  // Phases
+  // ==========================================================================
+
+  task automatic clear_bench();
+    stream.delete();
+    shown.delete();
+    active.delete();
+    wr_index  = 0;
+    wr_valid  = '0;
+    rel_valid = '0;
+    for (int f = 0; f < Flows; f++) flow_busy[f] = 0;
+    for (int p = 0; p < Ports; p++) begin
+      rx_data[p].delete();
+      rx_open[p]       = 0;
+      held[p]          = 0;
+      model_gap[p]     = 0;
+      model_timeout[p] = 0;
+      seen_gap[p]      = 0;
+      seen_timeout[p]  = 0;
+      seen_pkt_out[p]  = 0;
+      rx_packets[p]    = 0;
+    end
+    for (int a = 0; a < Cells; a++) fill_addr_seen[a] = 0;
+    model_reset();
+  endtask
+
+  task automatic apply_reset(int cycles);
+    @(negedge clk);
+    rst_ni = 1'b0;
+    clear_bench();
+    for (int i = 0; i < cycles; i++) step();
+    @(negedge clk);
+    rst_ni = 1'b1;
+  endtask
+
+  // Addresses may be reused once a cell has been freed
+  task automatic forget_addresses();
+    for (int a = 0; a < Cells; a++) fill_addr_seen[a] = 0;
+  endtask
+
+  task automatic wait_drained(string phase);
+    int quiet_cycles;
+    longint start;
+    start        = cycle;
+    quiet_cycles = 0;
+    while (quiet_cycles < 300 && cycle - start < 200000) begin
+      step();
+      if (stream.size() == 0 && shown.size() == 0 && expect_count == 0 && dut.quiet) begin
+        quiet_cycles++;
+      end else begin
+        quiet_cycles = 0;
+      end
+    end
+    check(quiet_cycles >= 300, $sformatf(
+          "%s: drained (%0d cells, %0d packets left)", phase, stream.size(), expect_count));
+  endtask
+
+  // Open packets are closed by a short reassembly timeout, then every
+  // counter and the free cell count are compared
+  task automatic close_and_compare(string phase);
+    int free_cells;
+    wait_drained(phase);
+    cfg.reasm_timeout = 12'd1;
+    for (int i = 0; i < 800; i++) begin
+      slot_start = (cycle % 4 == 0);
+      step();
+    end
+    slot_start = 1'b0;
+    model_timeout_all();
+    cfg.reasm_timeout = 12'd4095;
+    for (int i = 0; i < 100; i++) step();
+    for (int p = 0; p < Ports; p++) begin
+      check(seen_gap[p] == model_gap[p], $sformatf(
+            "%s: port %0d gap drops %0d, expected %0d", phase, p, seen_gap[p], model_gap[p]));
+      check(seen_timeout[p] == model_timeout[p], $sformatf(
+            "%s: port %0d timeouts %0d, expected %0d", phase, p, seen_timeout[p], model_timeout[p]
+            ));
+      check(seen_pkt_out[p] == rx_packets[p], $sformatf(
+            "%s: port %0d packets out %0d, received %0d", phase, p, seen_pkt_out[p], rx_packets[p]
+            ));
+    end
+    free_cells = int'(dut.free_total) + $countones(alloc_valid);
+    check(free_cells == Cells, $sformatf("%s: %0d cells free at the end", phase, free_cells));
+    check(dut.used_q == 0, $sformatf("%s: %0d cells still in use", phase, dut.used_q));
+    $display("%s: done at cycle %0d, %0d packets delivered", phase, cycle, total_rx());
+  endtask
+
+  function automatic int total_rx();
+    int n;
+    n = 0;
+    for (int p = 0; p < Ports; p++) n += rx_packets[p];
+    return n;
+  endfunction
+
+  task automatic zero_counts();
+    for (int p = 0; p < Ports; p++) begin
+      model_gap[p]     = 0;
+      model_timeout[p] = 0;
+      seen_gap[p]      = 0;
+      seen_timeout[p]  = 0;
+      seen_pkt_out[p]  = 0;
+      rx_packets[p]    = 0;
+    end
+  endtask
+
+  task automatic run_random(string phase, int cells, int errors, int ready);
+    zero_counts();
+    err_pct   = errors;
+    ready_pct = ready;
+    generated = 0;
+    while (generated < cells) begin
+      step(2);
+    end
+    close_and_compare(phase);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Directed packets
+  // --------------------------------------------------------------------------
+
+  task automatic push_packet(mqv_flow_t flow, int bytes);
+    int left;
+    bit first;
+    left  = bytes;
+    first = 1;
+    while (left > 0) begin
+      int len;
+      len = (left > 240) ? 240 : left;
+      left -= len;
+      stream.push_back(make_cell(flow, first, len, left == 0));
+      first = 0;
+    end
+  endtask
+
+  task automatic run_sizes();
+    int sizes[] = '{
+        1,
+        15,
+        16,
+        63,
+        64,
+        65,
+        127,
+        128,
+        191,
+        192,
+        193,
+        239,
+        240,
+        241,
+        255,
+        256,
+        304,
+        479,
+        480,
+        481,
+        720,
+        959,
+        960,
+        961,
+        1500,
+        4000,
+        9599,
+        9600
+    };
+    zero_counts();
+    ready_pct = 100;
+    foreach (sizes[i]) begin
+      mqv_flow_t flow;
+      flow.src  = core_id_t'(i % 8);
+      flow.port = port_id_t'((i * 3) % 8);
+      flow.cls  = cls_t'(i % 4);
+      push_packet(flow, sizes[i]);
+    end
+    close_and_compare("sizes");
+    check(total_rx() == sizes.size(), "sizes: every packet delivered");
+  endtask
+
+  // Each rule of the reassembly table once, on one flow, with the expected
+  // outcome written out by hand beside the model's
+  task automatic run_rules();
+    mqv_flow_t flow;
+    cell_c     c;
+    zero_counts();
+    ready_pct = 100;
+    flow      = '{src: 3'd2, port: 3'd6, cls: 2'd1};
+
+    // Whole packet
+    push_packet(flow, 700);
+
+    // flow_seq gap inside a packet: dropped with the rest of it
+    stream.push_back(make_cell(flow, 1, 240, 0));
+    tx_seq[flow] = tx_seq[flow] + 1'b1;
+    stream.push_back(make_cell(flow, 0, 240, 0));
+    stream.push_back(make_cell(flow, 0, 100, 1));
+    push_packet(flow, 300);
+
+    // Loss notice inside a packet
+    stream.push_back(make_cell(flow, 1, 240, 0));
+    c      = make_cell(flow, 0, 240, 0);
+    c.lost = 1;
+    stream.push_back(c);
+    stream.push_back(make_cell(flow, 0, 50, 1));
+    push_packet(flow, 1);
+
+    // 64 cells of the source skipped between two cells in sequence
+    stream.push_back(make_cell(flow, 1, 240, 0));
+    src_skip[flow.src] = src_skip[flow.src] + 12'd64;
+    stream.push_back(make_cell(flow, 0, 10, 1));
+    push_packet(flow, 480);
+
+    // Run without sop, counted once
+    stream.push_back(make_cell(flow, 0, 240, 0));
+    stream.push_back(make_cell(flow, 0, 240, 0));
+    stream.push_back(make_cell(flow, 0, 20, 1));
+    push_packet(flow, 64);
+
+    // sop while a packet is open
+    stream.push_back(make_cell(flow, 1, 240, 0));
+    push_packet(flow, 250);
+
+    // Loss notice with no packet open changes nothing
+    c      = make_cell(flow, 1, 240, 1);
+    c.lost = 1;
+    stream.push_back(c);
+    push_packet(flow, 240);
+
+    // 63 cells skipped is not a gap
+    src_skip[flow.src] = src_skip[flow.src] + 12'd63;
+    push_packet(flow, 2);
+
+    // Longer than the maximum packet
+    for (int i = 0; i < 40; i++) stream.push_back(make_cell(flow, i == 0, 240, 0));
+    stream.push_back(make_cell(flow, 0, 240, 1));
+    push_packet(flow, 9600);
+
+    close_and_compare("rules");
+    check(rx_packets[6] == 9, $sformatf("rules: %0d packets delivered, expected 9", rx_packets[6]));
+    check(model_gap[6] == 6 && seen_gap[6] == 6, $sformatf(
+          "rules: gap drops %0d, expected 6", seen_gap[6]));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Reassembly timeout
+  // --------------------------------------------------------------------------
+
+  task automatic run_timeout();
+    mqv_flow_t quick;
+    mqv_flow_t slow;
+    longint    last_cell;
+    longint    fired;
+    zero_counts();
+    ready_pct         = 100;
+    quick             = '{src: 3'd1, port: 3'd3, cls: 2'd0};
+    slow              = '{src: 3'd4, port: 3'd5, cls: 2'd2};
+    cfg.reasm_timeout = 12'd20;
+
+    // The slow packet stops after two cells
+    stream.push_back(make_cell(slow, 1, 240, 0));
+    stream.push_back(make_cell(slow, 0, 240, 0));
+    while (stream.size() != 0 || shown.size() != 0) begin
+      slot_start = (cycle % 4 == 0);
+      step();
+    end
+    last_cell = cycle;
+
+    // A pause shorter than the timeout keeps the packet
+    stream.push_back(make_cell(quick, 1, 240, 0));
+    for (int i = 0; i < 40; i++) begin
+      slot_start = (cycle % 4 == 0);
+      step();
+    end
+    stream.push_back(make_cell(quick, 0, 240, 0));
+    stream.push_back(make_cell(quick, 0, 33, 1));
+
+    // The slow packet is dropped between REASM_TIMEOUT and 64 slots later
+    fired = 0;
+    for (int i = 0; i < 4 * (20 + 64 + 8); i++) begin
+      slot_start = (cycle % 4 == 0);
+      step();
+      if (ev.drop_timeout[5] && fired == 0) fired = cycle;
+    end
+    slot_start = 1'b0;
+    check(fired != 0 && (fired - last_cell) / 4 >= 19 && (fired - last_cell) / 4 <= 20 + 66,
+          $sformatf("timeout: fired %0d slots after the last cell", (fired - last_cell) / 4));
+    check(seen_timeout[3] == 0, "timeout: short pause kept");
+    model_timeout[5]++;
+    mflow[slow].mode = ModeIdle;
+
+    // Its late cells find no open packet
+    stream.push_back(make_cell(slow, 0, 240, 0));
+    stream.push_back(make_cell(slow, 0, 7, 1));
+    push_packet(slow, 1000);
+    cfg.reasm_timeout = 12'd4095;
+    close_and_compare("timeout");
+    check(rx_packets[3] == 1 && rx_packets[5] == 1, "timeout: survivors delivered");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // A cell meets the timeout scan of its own expired packet
+  // --------------------------------------------------------------------------
+
+  // Release the oldest written cell so that it reaches the flow table in the
+  // cycle the timeout scan reads the given flow
+  task automatic release_at_scan(int target, output bit sent);
+    longint start;
+    start = cycle;
+    sent  = 0;
+    while (!sent && cycle - start < 600) begin
+      slot_start = (cycle % 4 == 0);
+      step();
+      if (wr_index != 0 && stream[0].wcycle < cycle && rel_ready
+          && 8'(dut.u_reasm.scan_index_q + 1'b1) == 8'(target)) begin
+        shown.push_back(stream.pop_front());
+        wr_index--;
+        rel_valid         = 2'b01;
+        rel[0]            = '0;
+        rel[0].flow       = shown[0].flow;
+        rel[0].flow_seq   = shown[0].seq;
+        rel[0].sop        = shown[0].sop;
+        rel[0].eop        = shown[0].eop;
+        rel[0].len        = cell_len_t'(shown[0].len);
+        rel[0].addr       = shown[0].addr;
+        rel[0].skip_total = shown[0].skip;
+        model_release(shown.pop_front());
+        sent = 1;
+      end
+    end
+  endtask
+
+  // The packet is opened just after the scan passed its flow, then its next
+  // cell arrives with the scan's next visit, when the packet is long past
+  // the timeout. The cell wins and the packet is kept.
+  task automatic run_scan_race();
+    mqv_flow_t flow;
+    bit        sent;
+    zero_counts();
+    ready_pct         = 100;
+    hold_release      = 1;
+    flow              = '{src: 3'd6, port: 3'd2, cls: 2'd3};
+    cfg.reasm_timeout = 12'd8;
+    stream.push_back(make_cell(flow, 1, 240, 0));
+    stream.push_back(make_cell(flow, 0, 240, 0));
+    stream.push_back(make_cell(flow, 0, 99, 1));
+    release_at_scan(int'(flow) + 1, sent);
+    check(sent, "scan race: first cell shown");
+    release_at_scan(int'(flow), sent);
+    check(sent, "scan race: second cell shown in the scan cycle");
+    hold_release = 0;
+    for (int i = 0; i < 40; i++) begin
+      slot_start = (cycle % 4 == 0);
+      step();
+    end
+    slot_start        = 1'b0;
+    cfg.reasm_timeout = 12'd4095;
+    check(seen_timeout[2] == 0, "scan race: no timeout drop");
+    close_and_compare("scan race");
+    check(rx_packets[2] == 1, "scan race: packet delivered");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Reset under traffic, then a release waiting at the end of reset
+  // --------------------------------------------------------------------------
+
+  task automatic run_reset();
+    mqv_flow_t flow;
+    cell_c     c;
+    int        wait_cycles;
+    zero_counts();
+    err_pct   = 4;
+    ready_pct = 60;
+    for (int i = 0; i < 3000 + $urandom_range(500); i++) step(2);
+
+    // Reset with a loss notice shown throughout; it must be taken at the
+    // first rising edge with rel_ready high and not before
+    @(negedge clk);
+    rst_ni = 1'b0;
+    clear_bench();
+    flow = '{src: 3'd7, port: 3'd0, cls: 2'd3};
+    for (int p = 0; p < Ports; p++) axis_rsp[p].tready = 1'b1;
+    c        = make_cell(flow, 0, 240, 0);
+    c.lost   = 1;
+    c.wcycle = -1;
+    shown.push_back(c);
+    rel_valid         = 2'b01;
+    rel[0]            = '0;
+    rel[0].flow       = flow;
+    rel[0].flow_seq   = c.seq;
+    rel[0].lost       = 1'b1;
+    rel[0].skip_total = c.skip;
+    for (int i = 0; i < 6; i++) step();
+    @(negedge clk);
+    rst_ni = 1'b1;
+    wait_cycles = 0;
+    while (shown.size() != 0 && wait_cycles < 10) begin
+      @(negedge clk);
+      cycle++;
+      count_events();
+      if (wait_cycles == 0) begin
+        check(alloc_valid == '1, "reset: every lane has a token in the first cycle");
+      end
+      if (rel_ready) begin
+        model_release(shown.pop_front());
+      end else begin
+        wait_cycles++;
+      end
+    end
+    check(wait_cycles == 0, $sformatf(
+          "reset: release waited %0d cycles after the first edge", wait_cycles));
+
+    // Then a packet written as soon as the first token appears
+    write_pct = 100;
+    push_packet(flow, 500);
+    for (int i = 0; i < 3000; i++) step(2);
+    write_pct = 70;
+    close_and_compare("reset");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Whole buffer taken, then drained
+  // --------------------------------------------------------------------------
+
+  task automatic run_fill();
+    int written;
+    zero_counts();
+    ready_pct    = 80;
+    hold_release = 1;
+    write_pct    = 100;
+    forget_addresses();
+    track_addresses = 1;
+    for (int i = 0; i < Cells + 64; i++) begin
+      mqv_flow_t flow;
+      flow = mqv_flow_t'($urandom_range(Flows - 1));
+      push_packet(flow, $urandom_range(1, 240));
+    end
+    for (int i = 0; i < 2000; i++) step();
+    written = 0;
+    for (int a = 0; a < Cells; a++) written += (fill_addr_seen[a] != 0);
+    check(written == Cells && wr_index == Cells, $sformatf(
+          "fill: %0d distinct cells written, %0d writes", written, wr_index));
+    check(alloc_valid == '0, "fill: no token while the buffer is full");
+    hold_release    = 0;
+    track_addresses = 0;
+    write_pct = 70;
+    close_and_compare("fill");
+    check(total_rx() == Cells + 64, $sformatf("fill: %0d packets delivered", total_rx()));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Throughput: two releases per cycle, one beat per cycle on a busy port
+  // --------------------------------------------------------------------------
+
+  task automatic run_rate();
+    longint start;
+    int     rel_start;
+    int     beat_start;
+    real    rel_rate;
+    real    beat_rate;
+    zero_counts();
+    err_pct   = 0;
+    ready_pct = 100;
+    write_pct = 100;
+    rel_pair  = 1;
+    for (int p = 0; p < Ports; p++) ready_burst[p] = 0;
+
+    // Releases spread over every port
+    max_len = 1500;
+    for (int i = 0; i < 500; i++) step(3);
+    start     = cycle;
+    rel_start = released;
+    for (int i = 0; i < 4000; i++) step(3);
+    rel_rate = real'(released - rel_start) / real'(cycle - start);
+    check(rel_rate >= 1.9, $sformatf("rate: %0.3f releases per cycle", rel_rate));
+    $display("rate: %0.3f releases per cycle", rel_rate);
+    close_and_compare("rate spread");
+
+    // Long packets to one port
+    zero_counts();
+    max_len   = 9600;
+    only_port = 3;
+    for (int i = 0; i < 1000; i++) step(3);
+    start      = cycle;
+    beat_start = beats[3];
+    for (int i = 0; i < 4000; i++) step(3);
+    beat_rate = real'(beats[3] - beat_start) / real'(cycle - start);
+    check(beat_rate >= 0.95, $sformatf("rate: %0.3f beats per cycle on one port", beat_rate));
+    $display("rate: %0.3f beats per cycle on one port", beat_rate);
+    only_port = -1;
+    rel_pair  = 0;
+    write_pct = 70;
+    for (int p = 0; p < Ports; p++) ready_burst[p] = 0;
+    close_and_compare("rate port");
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    rst_ni = 1'b0;
+    void'($urandom(Seed));
+    cfg               = MqvRtCfgReset;
+    cfg.reasm_timeout = 12'd4095;
+    slot_start        = 1'b0;
+    wr_valid          = '0;
+    wr_addr           = '0;
+    wr_data           = '0;
+    rel_valid         = '0;
+    rel               = '0;
+    axis_rsp          = '0;
+    passed            = 0;
+    failed            = 0;
+    cycle             = 0;
+    write_pct         = 70;
+    rel_pct           = 80;
+    ready_pct         = 100;
+    err_pct           = 0;
+    max_len           = 9600;
+    max_active        = 12;
+    hold_release      = 0;
+    track_addresses   = 0;
+    generated         = 0;
+    rel_pair          = 0;
+    only_port         = -1;
+    released          = 0;
+    since_reset       = 0;
+    for (int s = 0; s < 8; s++) src_skip[s] = '0;
+    for (int f = 0; f < Flows; f++) tx_seq[f] = '0;
+    for (int p = 0; p < Ports; p++) ready_burst[p] = 0;
+    for (int p = 0; p < Ports; p++) beats[p] = 0;
+
+    apply_reset(5);
+    run_sizes();
+    run_random("random", 12000, 0, 70);
+    run_rules();
+    run_random("faults", 12000, 6, 50);
+    max_len    = 700;
+    max_active = 40;
+    run_random("short", 12000, 3, 90);
+    max_len    = 9600;
+    max_active = 12;
+    run_timeout();
+    run_scan_race();
+    run_rate();
+    run_reset();
+    run_fill();
+    check_corners();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "unit test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,237 @@
+// ============================================================================
+// mqv_ebm_alloc.sv : egress cell tokens and bank write stage
+// ============================================================================
+
+module mqv_ebm_alloc
+  import mqv_pkg::*;
+  import mqv_ebm_pkg::*;
+#(
+    parameter mqv_cfg_t Cfg = MqvDefaultCfg,
+    localparam int unsigned Lanes = Cfg.NumLinks,
+    localparam int unsigned Banks = Cfg.EbufBanks,
+    localparam int unsigned BankCells = Cfg.EbufCells / Cfg.EbufBanks,
+    localparam int unsigned IndexBits = $clog2(BankCells),
+    localparam int unsigned BankBits = $clog2(Banks)
+) (
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    // Free list heads
+    input  logic     [Banks-1:0]                   head_valid_i,
+    input  logic     [Banks-1:0][   IndexBits-1:0] head_index_i,
+    output logic     [Banks-1:0]                   pop_o,
+    // Tokens and writes
+    output logic     [Lanes-1:0]                   alloc_valid_o,
+    output logic     [Lanes-1:0][CellAddrBits-1:0] alloc_addr_o,
+    input  logic     [Lanes-1:0]                   wr_valid_i,
+    input  logic     [Lanes-1:0][CellAddrBits-1:0] wr_addr_i,
+    input  payload_t [Lanes-1:0]                   wr_data_i,
+    // Bank writes, one cycle after the lane write
+    output logic     [Banks-1:0]                   bank_we_o,
+    output logic     [Banks-1:0][   IndexBits-1:0] bank_windex_o,
+    output payload_t [Banks-1:0]                   bank_wdata_o,
+    output logic     [Lanes-1:0]                   stage_valid_o,
+    output logic     [Lanes-1:0][CellAddrBits-1:0] stage_addr_o,
+    // Tokens consumed this cycle
+    output logic     [Lanes-1:0]                   consume_o
+);
+
+  localparam int unsigned LaneBits = $clog2(Lanes);
+  localparam int unsigned RankBits = $clog2(Banks) + 1;
+
+  // ==========================================================================
+  // Token registers
+  // ==========================================================================
+
+  // Every offered token sits in a bank of its own, so the writes of one cycle
+  // never meet in a bank and each lands exactly one cycle after its lane write.
+  logic     [   Lanes-1:0]                   tok_valid_q;
+  logic     [   Lanes-1:0][CellAddrBits-1:0] tok_addr_q;
+  logic     [   Lanes-1:0]                   stage_valid_q;
+  logic     [   Lanes-1:0][CellAddrBits-1:0] stage_addr_q;
+  payload_t [   Lanes-1:0]                   stage_data_q;
+  logic     [BankBits-1:0]                   rot_q;
+
+  logic     [   Lanes-1:0]                   consume;
+  logic     [   Lanes-1:0]                   need;
+  logic     [   Banks-1:0]                   held;
+  logic     [   Banks-1:0]                   avail;
+  logic     [   Lanes-1:0][    RankBits-1:0] lane_rank;
+  logic     [   Banks-1:0][    RankBits-1:0] bank_rank;
+  logic     [   Lanes-1:0]                   got;
+  logic     [   Lanes-1:0][    BankBits-1:0] got_bank;
+
+  function automatic logic [BankBits-1:0] bank_of(logic [CellAddrBits-1:0] addr);
+    return BankBits'(addr >> IndexBits);
+  endfunction
+
+  assign consume   = wr_valid_i & tok_valid_q;
+  assign need      = ~tok_valid_q | consume;
+  assign consume_o = consume;
+
+  always_comb begin
+    held = '0;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      if (tok_valid_q[l] && !consume[l]) begin
+        held[bank_of(tok_addr_q[l])] = 1'b1;
+      end
+    end
+    avail = ~held & head_valid_i;
+  end
+
+  // ==========================================================================
+  // Refill matching
+  // ==========================================================================
+
+  // The k-th lane that needs a token, counted from a rotating start, gets the
+  // k-th bank that can give one, counted from the same start
+  always_comb begin
+    logic [RankBits-1:0] count;
+    // Defaults keep synthesis from feeding the rotated writes back on themselves
+    lane_rank = '0;
+    bank_rank = '0;
+    count     = '0;
+    for (int unsigned k = 0; k < Lanes; k++) begin
+      logic [LaneBits-1:0] lane;
+      lane            = LaneBits'(32'(rot_q) + k);
+      lane_rank[lane] = count;
+      if (need[lane]) begin
+        count = count + 1'b1;
+      end
+    end
+    count = '0;
+    for (int unsigned k = 0; k < Banks; k++) begin
+      logic [BankBits-1:0] bank;
+      bank            = BankBits'(32'(rot_q) + k);
+      bank_rank[bank] = count;
+      if (avail[bank]) begin
+        count = count + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    got      = '0;
+    got_bank = '0;
+    pop_o    = '0;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      for (int unsigned b = 0; b < Banks; b++) begin
+        if (need[l] && avail[b] && (lane_rank[l] == bank_rank[b])) begin
+          got[l]      = 1'b1;
+          got_bank[l] = BankBits'(b);
+          pop_o[b]    = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tok_valid_q <= '0;
+      rot_q       <= '0;
+    end else begin
+      rot_q <= rot_q + 1'b1;
+      for (int unsigned l = 0; l < Lanes; l++) begin
+        if (need[l]) begin
+          tok_valid_q[l] <= got[l];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      if (need[l] && got[l]) begin
+        tok_addr_q[l] <= {got_bank[l], head_index_i[got_bank[l]]};
+      end
+    end
+  end
+
+  assign alloc_valid_o = tok_valid_q;
+  assign alloc_addr_o  = tok_addr_q;
+
+  // ==========================================================================
+  // Write stage
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+    end else begin
+      stage_valid_q <= consume;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      if (consume[l]) begin
+        stage_addr_q[l] <= tok_addr_q[l];
+        stage_data_q[l] <= wr_data_i[l];
+      end
+    end
+  end
+
+  always_comb begin
+    bank_we_o     = '0;
+    bank_windex_o = '0;
+    for (int unsigned b = 0; b < Banks; b++) begin
+      bank_wdata_o[b] = '0;
+    end
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      if (stage_valid_q[l]) begin
+        bank_we_o[bank_of(stage_addr_q[l])]     = 1'b1;
+        bank_windex_o[bank_of(stage_addr_q[l])] = stage_addr_q[l][IndexBits-1:0];
+        bank_wdata_o[bank_of(stage_addr_q[l])]  = stage_data_q[l];
+      end
+    end
+  end
+
+  assign stage_valid_o = stage_valid_q;
+  assign stage_addr_o  = stage_addr_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (Banks >= Lanes && (Banks & (Banks - 1)) == 0 && (Lanes & (Lanes - 1)) == 0)
+    else $error("bank and lane counts must be powers of two with banks >= lanes");
+  end
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane_sva
+    a_write_has_token :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_i[l] |-> alloc_valid_o[l]);
+
+    a_write_addr :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wr_valid_i[l] |-> wr_addr_i[l] == alloc_addr_o[l]);
+
+    a_token_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        alloc_valid_o[l] && !wr_valid_i[l] |=> alloc_valid_o[l] && $stable(
+        alloc_addr_o[l]
+    ));
+
+    for (genvar m = l + 1; m < Lanes; m++) begin : g_pair
+      a_token_banks_differ :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          alloc_valid_o[l] && alloc_valid_o[m]
+          |-> bank_of(
+          alloc_addr_o[l]
+      ) != bank_of(
+          alloc_addr_o[m]
+      ));
+
+      a_stage_banks_differ :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          stage_valid_q[l] && stage_valid_q[m]
+          |-> bank_of(
+          stage_addr_q[l]
+      ) != bank_of(
+          stage_addr_q[m]
+      ));
+    end
+  end
+`endif
+
+endmodule
