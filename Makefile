@@ -62,6 +62,10 @@ chassis: $(BUILD)/chassis/sim
 test: unit chassis
 	dv/scripts/run_tests.sh $(BUILD)
 
+# Each mutant of dv/mutants/table.tsv on a copy of the tree, against its test
+mutants:
+	python3 dv/scripts/mutants.py run --build $(BUILD) --jobs 4
+
 # ============================================================================
 # Outside CI
 # ============================================================================

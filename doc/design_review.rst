@@ -115,8 +115,8 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
      - critical
      - When an RX link comes back up, both ends of its static pair run the
        per-peer RESTART procedure.
-     - ``chassis_outage_long`` (fails on this release, listed); RESTART not
-       built yet
+     - not built yet (RESTART); the case is planned in the test plan and
+       listed in the known issues
    * - S3
      - A loss of exactly 64 cells of one flow keeps flow_seq in step, so
        reassembly splices two packets into one that looks good.

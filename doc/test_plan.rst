@@ -67,12 +67,12 @@ The cover points below must each be hit by at least one test of the list.
    * - eight dequeues in one slot, one per group
      - ``unit_ibm``
    * - DRR with unequal quanta and strict priority between classes
-     - ``chassis_directed``, model self-test
+     - ``unit_dispatch``, ``model_selftest``
    * - CRC against zlib vectors
      - ``unit_link``
    * - RX link down by ``lnk_rx_up_i`` and by ``DOWN_CRC`` errors, up after
        ``UP_GOOD``
-     - ``unit_link``, ``chassis_faults``
+     - ``unit_link``, ``chassis_link_down``
    * - resequencer reorder over 32 slots of skew, window edge, pair_seq wrap
      - ``unit_reseq``
    * - loss timeout one slot under and one over, a late cell after its skip
@@ -86,9 +86,13 @@ The cover points below must each be hit by at least one test of the list.
    * - commit at a named slot and at the next slot
      - ``unit_regs``
    * - reset in mid-traffic and an access in the first cycle after reset
-     - every unit test, ``chassis_reset``
+     - every unit test, ``chassis_reset``, ``chassis_reset_core``
    * - uniform and bursty traffic over skewed links
-     - ``chassis_uniform``, ``chassis_bursty``
+     - ``chassis_uniform``, ``chassis_bursty``, ``chassis_bursty60``
+   * - a lone cell leaves seven slots after its packet's last beat
+     - ``chassis_latency``
+   * - CRC corruption on the fabric, every loss counted
+     - ``chassis_crc``
 
 4 Cases for units not built yet
 ===============================
@@ -127,3 +131,6 @@ unit lands.
    * - a late cell after its timeout skip, a link drop in a discharge slot,
        the arbiter core reset while the others run
      - every cell delivered once or counted lost
+   * - an RX outage that loses more than 256 cells of one pair
+     - the per-peer restart runs on link up; every lost cell is counted and
+       its reservation released

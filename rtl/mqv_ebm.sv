@@ -432,8 +432,21 @@ module mqv_ebm
   // Nothing in flight between the release input and the masters
   assign quiet = reasm_idle && drop_idle && (done_valid == '0);
 
+  // Checked from the third clock edge of reset on, because a reset held low
+  // from time zero clears the flops only at the first edge in simulation.
+  logic [1:0] reset_edges_q;
+  initial reset_edges_q = 2'd0;
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      reset_edges_q <= 2'd0;
+    end else if (reset_edges_q != 2'd3) begin
+      reset_edges_q <= reset_edges_q + 2'd1;
+    end
+  end
+
   a_reset_quiet :
-  assert property (@(posedge clk_i) !rst_ni |-> !rel_ready_o && alloc_valid_o == '0);
+  assert property (@(posedge clk_i)
+    reset_edges_q == 2'd3 && !rst_ni |-> !rel_ready_o && alloc_valid_o == '0);
 `endif
 
 endmodule

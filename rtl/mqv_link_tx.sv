@@ -519,8 +519,20 @@ module mqv_link_tx
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     push |-> tx_i.len >= 8'd1 && tx_i.len <= 8'(PayloadBytes));
 
+  // Checked from the third clock edge of reset on, because a reset held low
+  // from time zero clears the flops only at the first edge in simulation.
+  logic [1:0] reset_edges_q;
+  initial reset_edges_q = 2'd0;
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      reset_edges_q <= 2'd0;
+    end else if (reset_edges_q != 2'd3) begin
+      reset_edges_q <= reset_edges_q + 2'd1;
+    end
+  end
+
   a_no_ready_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !tx_ready_o);
+  assert property (@(posedge clk_i) reset_edges_q == 2'd3 && !rst_ni |-> !tx_ready_o);
 
   a_sof_phase0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -440,9 +440,9 @@ module mqv_reseq
   logic [NumSrc-1:0] moved;
 
   always_comb begin
+    // A released head was present, so its hole flag already restarts the
+    // timer. Only a skip moves the head past a missing entry.
     moved = '0;
-    if (sel_a_valid) moved[sel_a] = 1'b1;
-    if (sel_b_valid) moved[sel_b] = 1'b1;
     if (skip_apply) moved[skip_src_q] = 1'b1;
   end
 

@@ -497,8 +497,20 @@ module mqv_segmenter
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Checked from the third clock edge of reset on, because a reset held low
+  // from time zero clears the flops only at the first edge in simulation.
+  logic [1:0] reset_edges_q;
+  initial reset_edges_q = 2'd0;
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      reset_edges_q <= 2'd0;
+    end else if (reset_edges_q != 2'd3) begin
+      reset_edges_q <= reset_edges_q + 2'd1;
+    end
+  end
+
   // Host side
-  assert property (@(posedge clk_i) !rst_ni |-> !axis_rsp_o.tready)
+  assert property (@(posedge clk_i) reset_edges_q == 2'd3 && !rst_ni |-> !axis_rsp_o.tready)
   else $error("tready high in reset");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

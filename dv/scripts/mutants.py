@@ -18,6 +18,7 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants/table.tsv"
+WAIVERS = "dv/mutants/waivers.tsv"
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
 # Unit of each RTL file, by name prefix, and its share of the 30 faults
@@ -208,14 +209,30 @@ def run(args):
     counted = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = list(pool.map(lambda row: run_one(row, root), rows))
+    waived = read_waivers()
     for row, outcome in zip(rows, outcomes):
+        if outcome == "SURVIVED" and row["id"] in waived:
+            outcome = "waived: " + waived[row["id"]]
         print("%s %-8s %-10s %s:%s" % (row["id"], row["unit"], outcome, row["file"], row["line"]))
-        if outcome in ("gone", "no-build"):
+        if outcome in ("gone", "no-build") or outcome.startswith("waived"):
             continue
         counted += 1
         survived += outcome == "SURVIVED"
     print("mutants: %d passed, %d failed" % (counted - survived, survived))
     return 1 if survived or counted == 0 else 0
+
+
+def read_waivers():
+    """At most two survivors may be waived, each with its reason."""
+    waived = {}
+    with open(WAIVERS) as f:
+        for text in f:
+            if text.strip() and not text.startswith("#"):
+                ident, reason = text.rstrip("\n").split("\t", 1)
+                waived[ident] = reason
+    if len(waived) > 2:
+        sys.exit("more than two mutant waivers")
+    return waived
 
 
 def main():

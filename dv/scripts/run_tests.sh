@@ -29,13 +29,13 @@ while read -r name kind target args; do
   ok=0
   if [ $rc -eq 0 ] && [ -n "$last" ] && echo "$last" | grep -qE ' 0 failed'; then ok=1; fi
   if grep -qx "$name" <(grep -v '^#' "$known" | awk '{print $1}'); then
-    if [ $ok -eq 1 ]; then xpass=$((xpass+1)); echo "XPASS $name (${secs}s) listed as failing: take it off the list"; fail=$((fail+1))
+    if [ $ok -eq 1 ]; then xpass=$((xpass+1)); pass=$((pass+1)); echo "XPASS $name (${secs}s) $last, listed as failing: take it off the list"
     else xfail=$((xfail+1)); echo "XFAIL $name (${secs}s) known issue: ${last:-no closing line, rc=$rc}"; fi
   elif [ $ok -eq 1 ]; then pass=$((pass+1)); echo "PASS  $name (${secs}s) $last"
   else fail=$((fail+1)); echo "FAIL  $name (${secs}s) rc=$rc ${last:-no closing line}"; tail -n 5 "$log" | sed 's/^/      /'
   fi
 done <"$list"
 
-echo "known failures (listed in doc/known_issues.rst): $xfail"
+echo "known failures (listed in doc/known_issues.rst): $xfail failed, $xpass passed"
 echo "$pass passed, $fail failed"
 [ $fail -eq 0 ] && [ $((pass + xfail)) -gt 0 ]

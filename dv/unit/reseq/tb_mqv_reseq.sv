@@ -604,6 +604,28 @@ module tb_mqv_reseq;
     void'(send(4, 1, 7, c + 4 * (lt + 6)));
   endtask
 
+  // Source 1 waits near its timeout behind a hole, then its head is released
+  // on release lane 1 beside source 0 and the next entry is missing too. The
+  // second hole must get a whole timeout of its own from the head advance.
+  task automatic t_lane1_restart(input int lt, input int refill_slots);
+    longint c = slot_cycle(1);
+    void'(send(2, 1, 2, c));
+    c += 4 * (lt - 2);
+    void'(send(0, 0, 0, c));
+    void'(send(1, 1, 0, c));
+    void'(send(3, 1, 1, c + 4 * refill_slots));
+    void'(send(4, 1, 3, c + 4 * (refill_slots + 2)));
+  endtask
+
+  // releases of one source on lane 1 beside another on lane 0
+  int lane1_pairs = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rel_ready && rel_valid[0] && rel_valid[1] &&
+        rel[0].flow.src != rel[1].flow.src && int'(rel[1].flow.src) == 1)
+      lane1_pairs++;
+  end
+
   // no egress token: entries become loss notices
   task automatic t_no_buffer();
     longint c = slot_cycle(1);
@@ -692,6 +714,22 @@ module tb_mqv_reseq;
     t_late_after_skip(8);
     end_test(10_000);
     check(m_late[1] == 2 && m_lost[1] == 5, "late after skip");
+
+    // The refill comes one slot inside a fresh timeout but well past the
+    // first one, so it is kept only if the head advance restarted the timer.
+    begin_test("timer restart after a lane 1 release", 8);
+    lane1_pairs = 0;
+    t_lane1_restart(8, 7);
+    end_test(10_000);
+    check(lane1_pairs == 1, "source 1 head released on lane 1 beside source 0");
+    check(m_lost[1] == 0 && m_late[1] == 0, "second hole kept inside its own timeout");
+
+    begin_test("timeout after a lane 1 release", 8);
+    lane1_pairs = 0;
+    t_lane1_restart(8, 9);
+    end_test(10_000);
+    check(lane1_pairs == 1, "source 1 head released on lane 1 beside source 0");
+    check(m_lost[1] == 1 && m_late[1] == 1, "second hole skipped after its own timeout");
 
     begin_test("token starvation", 48);
     t_no_buffer();

@@ -1,0 +1,269 @@
+// ============================================================================
+// mqv_tb_core_monitor.sv : reset, TX link and cell format checks of one core
+// ============================================================================
+
+module mqv_tb_core_monitor
+  import mqv_pkg::*;
+  import mqv_tb_pkg::*;
+  import mqv_tb_sb_pkg::*;
+(
+    input int                                  core_i,
+    input logic                                clk_i,
+    input logic                                core_rst_ni,
+    input int                                  slot_i,
+    input int                                  phase_i,
+    input logic                                slot_sync_i,
+    input mqv_axis_req_t [NumChans-1:0]        axis_in_req_i,
+    input mqv_axis_rsp_t [NumChans-1:0]        axis_in_rsp_i,
+    input mqv_axis_req_t [NumChans-1:0]        axis_out_req_i,
+    input logic          [NumLinks-1:0][511:0] tx_data_i,
+    input logic          [NumLinks-1:0]        tx_sof_i,
+    input logic          [NumLinks-1:0]        tx_valid_i,
+    input logic          [NumLinks-1:0]        tx_sleep_i,
+    input mqv_apb_req_t                        apb_req_i,
+    input mqv_apb_rsp_t                        apb_rsp_i,
+    input logic                                irq_i
+);
+
+  /* verilator no_inline_module */
+
+  // Slots after the first sync pulse in which a link may still be silent
+  localparam int TxGraceSlots = 4;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  int                        since_release;
+  int                        reset_edges;
+  bit                        quiet_ok;
+  bit                        synced;
+  int                        synced_slot;
+  int                        resets_seen;
+  bit         [NumChans-1:0] held_beat;
+
+  bit                        collecting    [NumLinks];
+  int                        beat_count    [NumLinks];
+  int                        cell_slot     [NumLinks];
+  cell_bits_t                cell_data     [NumLinks];
+  int                        exp_pair      [NumCores];
+  int                        exp_flow      [ NumVoqs];
+  int                        shown         [NumLinks];
+
+  function automatic void clear_tx_state();
+    for (int l = 0; l < NumLinks; l++) begin
+      shown[l]               = 0;
+      collecting[l]          = 0;
+      beat_count[l]          = 0;
+      tx_data_cnt[core_i][l] = 0;
+      tx_idle_cnt[core_i][l] = 0;
+    end
+    for (int d = 0; d < NumCores; d++) exp_pair[d] = 0;
+    for (int v = 0; v < NumVoqs; v++) exp_flow[v] = 0;
+  endfunction
+
+  initial begin
+    since_release = 0;
+    reset_edges   = 0;
+    quiet_ok      = 1;
+    synced        = 0;
+    synced_slot   = 0;
+    resets_seen   = 0;
+    clear_tx_state();
+  end
+
+  // ==========================================================================
+  // One finished cell
+  // ==========================================================================
+
+  function automatic void cell_done(int link, cell_bits_t bits, int slot);
+    mqv_hdr_t        hdr;
+    logic     [31:0] crc;
+    string           where;
+    bit              ok;
+    int              voq;
+
+    hdr   = cell_hdr(bits);
+    crc   = cell_crc(bits);
+    where = $sformatf("TX core %0d link %0d slot %0d", core_i, link, slot);
+
+    if (bits[8*CrcByteOffset+:32] == crc) n_pass++;
+    else
+      shown[link] = fail_few(
+          shown[link],
+          $sformatf(
+              "%s: CRC %08h, expected %08h", where, bits[8*CrcByteOffset+:32], crc)
+      );
+
+    ok = (int'(hdr.src) == core_i) && (int'(hdr.dst) == (core_i + link) % NumCores) && hdr.row == '0 &&
+        !hdr.req_valid && hdr.req_voq == '0 && hdr.req_count == '0 && !hdr.gnt_valid &&
+        hdr.gnt_flow == '0 && hdr.gnt_count == '0 && !hdr.dec_arbiter && hdr.dec_target == '0 &&
+        hdr.dec_entry == '0;
+    if (!ok)
+      shown[link] = fail_few(
+          shown[link],
+          $sformatf(
+              "%s: header %024h has wrong src, dst or a field that must be 0", where, bits[95:0])
+      );
+
+    case (hdr.ctype)
+      CellIdle: begin
+        ok = hdr.port == '0 && hdr.cls == '0 && hdr.pair_seq == '0 && hdr.flow_seq == '0 &&
+            !hdr.sop && !hdr.eop && hdr.len == '0 && bits[8*CrcByteOffset-1:8*HdrBytes] == '0;
+        if (!ok)
+          shown[link] = fail_few(
+              shown[link], $sformatf("%s: IDLE cell with a field or payload not 0", where)
+          );
+        tx_idle_cnt[core_i][link]++;
+      end
+      CellData: begin
+        voq = int'({hdr.dst, hdr.port, hdr.cls});
+        if (int'(hdr.pair_seq) != exp_pair[hdr.dst])
+          shown[link] = fail_few(
+              shown[link],
+              $sformatf(
+                  "%s: pair_seq %0d, expected %0d", where, hdr.pair_seq, exp_pair[hdr.dst])
+          );
+        if (int'(hdr.flow_seq) != exp_flow[voq])
+          shown[link] = fail_few(
+              shown[link],
+              $sformatf(
+                  "%s: flow_seq %0d of VOQ %0d, expected %0d",
+                  where,
+                  hdr.flow_seq,
+                  voq,
+                  exp_flow[voq])
+          );
+        exp_pair[hdr.dst] = (int'(hdr.pair_seq) + 1) % 512;
+        exp_flow[voq]     = (int'(hdr.flow_seq) + 1) % 64;
+        if (hdr.len == '0 || int'(hdr.len) > PayloadBytes)
+          shown[link] = fail_few(
+              shown[link], $sformatf("%s: DATA cell length %0d", where, hdr.len)
+          );
+        else sb_tx_cell(core_i, link, slot, bits);
+        tx_data_cnt[core_i][link]++;
+      end
+      default:
+      shown[link] = fail_few(shown[link], $sformatf("%s: cell type %0d is not sent in this release",
+                                                    where, hdr.ctype));
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Per cycle
+  // ==========================================================================
+
+  always @(posedge clk_i) begin
+    bit quiet;
+
+    // Reset and the two edges after it. The edge that ends the cycle in
+    // which reset fell is not checked, because that cycle began before it.
+    if (!core_rst_ni) begin
+      if (since_release != 0 || resets_seen == 0) begin
+        resets_seen++;
+        quiet_ok    = 1;
+        reset_edges = 0;
+      end
+      reset_edges++;
+      since_release = 0;
+      synced        = 0;
+      clear_tx_state();
+    end else begin
+      since_release = (since_release < 1_000_000) ? since_release + 1 : since_release;
+    end
+
+    if ((!core_rst_ni && reset_edges > 1) || (core_rst_ni && since_release <= 2 && reset_edges > 0)) begin
+      quiet = 1;
+      for (int c = 0; c < NumChans; c++)
+      if (axis_in_rsp_i[c].tready || axis_out_req_i[c].tvalid) quiet = 0;
+      if (apb_rsp_i.pready || tx_valid_i != '0 || tx_sleep_i != '0 || irq_i) quiet = 0;
+      if (!quiet && quiet_ok) begin
+        quiet_ok = 0;
+        fail($sformatf(
+             "core %0d: tready, tvalid, pready, TX valid, sleep or irq high in reset or within two edges after it (edge %0d)",
+             core_i,
+             since_release
+             ));
+      end
+    end
+
+    // First edge that may accept: a transfer held through reset completes now
+    if (since_release == 3) begin
+      if (quiet_ok) n_pass++;
+      held_beat = '0;
+      for (int c = 0; c < NumChans; c++) begin
+        if (axis_in_req_i[c].tvalid) begin
+          check(
+              axis_in_rsp_i[c].tready, $sformatf(
+              "core %0d channel %0d: beat held through reset not taken on the third edge", core_i, c
+              ));
+          held_beat[c] = !axis_in_rsp_i[c].tready;
+        end
+      end
+      if (apb_req_i.psel && apb_req_i.penable) begin
+        check(apb_rsp_i.pready, $sformatf(
+              "core %0d: APB access held through reset not completed on the third edge", core_i));
+      end
+    end
+
+    // How late a refused held beat is taken
+    if (core_rst_ni && since_release > 3 && held_beat != '0) begin
+      for (int c = 0; c < NumChans; c++) begin
+        if (held_beat[c] && axis_in_req_i[c].tvalid && axis_in_rsp_i[c].tready) begin
+          $display(
+              "  core %0d channel %0d: beat held through reset taken on edge %0d after release",
+              core_i, c, since_release);
+          held_beat[c] = 1'b0;
+        end
+      end
+    end
+
+    // Outside reset, nothing may sleep in this release
+    if (core_rst_ni && tx_sleep_i != '0)
+      shown[0] = fail_few(shown[0], $sformatf("core %0d: lnk_tx_sleep_o %02h", core_i, tx_sleep_i));
+
+    // Synchronisation
+    if (core_rst_ni && since_release >= 3 && slot_sync_i && !synced) begin
+      synced      = 1;
+      synced_slot = slot_i;
+    end
+
+    // TX links
+    if (core_rst_ni && since_release >= 3) begin
+      for (int l = 0; l < NumLinks; l++) begin
+        string where;
+        where = $sformatf("TX core %0d link %0d slot %0d phase %0d", core_i, l, slot_i, phase_i);
+        if (!synced && tx_valid_i[l])
+          shown[l] = fail_few(shown[l], $sformatf("%s: valid before the first sync pulse", where));
+        if (synced && slot_i >= synced_slot + TxGraceSlots && tx_enable_cfg[core_i][l] && !tx_valid_i[l])
+          shown[l] = fail_few(shown[l], $sformatf("%s: no beat on an enabled link", where));
+        if (tx_valid_i[l]) begin
+          if (tx_sof_i[l]) begin
+            if (collecting[l])
+              shown[l] = fail_few(shown[l], $sformatf("%s: sof inside a cell", where));
+            if (phase_i != 0)
+              shown[l] = fail_few(shown[l], $sformatf("%s: sof off phase 0", where));
+            collecting[l] = 1;
+            beat_count[l] = 0;
+            cell_slot[l]  = slot_i;
+          end else if (!collecting[l]) begin
+            shown[l] = fail_few(shown[l], $sformatf("%s: beat outside a cell", where));
+          end
+          if (collecting[l]) begin
+            cell_data[l][BeatBits*beat_count[l]+:BeatBits] = tx_data_i[l];
+            beat_count[l]++;
+            if (beat_count[l] == SlotBeats) begin
+              collecting[l] = 0;
+              cell_done(l, cell_data[l], cell_slot[l]);
+            end
+          end
+        end else if (collecting[l]) begin
+          shown[l] = fail_few(
+              shown[l], $sformatf("%s: cell cut short after %0d beats", where, beat_count[l]));
+          collecting[l] = 0;
+        end
+      end
+    end
+  end
+
+endmodule

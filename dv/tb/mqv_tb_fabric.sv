@@ -1,0 +1,254 @@
+// ============================================================================
+// mqv_tb_fabric.sv : fabric-element model for one link index
+// ============================================================================
+
+module mqv_tb_fabric
+  import mqv_pkg::*;
+  import mqv_tb_pkg::*;
+  import mqv_tb_sb_pkg::*;
+(
+    input  int                           link_i,
+    input  logic                         clk_i,
+    input  logic                         fe_rst_ni,
+    input  logic   [NumCores-1:0]        core_rst_ni,
+    input  longint                       cycle_i,
+    input  int                           slot_i,
+    input  logic   [NumCores-1:0][511:0] tx_data_i,
+    input  logic   [NumCores-1:0]        tx_sof_i,
+    input  logic   [NumCores-1:0]        tx_valid_i,
+    output logic   [NumCores-1:0][511:0] rx_data_o,
+    output logic   [NumCores-1:0]        rx_sof_o,
+    output logic   [NumCores-1:0]        rx_valid_o,
+    output logic   [NumCores-1:0]        rx_up_o
+);
+
+  /* verilator no_inline_module */
+
+  typedef enum int {
+    FateDeliver,
+    FateDrop,
+    FateCorrupt,
+    FateTruncate
+  } fate_e;
+
+  // ==========================================================================
+  // First hop, one delay line per input
+  // ==========================================================================
+
+  beat_t ring_data [NumCores] [FabricDepth];
+  bit    ring_sof  [NumCores] [FabricDepth];
+  bit    ring_valid[NumCores] [FabricDepth];
+
+  // ==========================================================================
+  // Per output state
+  // ==========================================================================
+
+  bit    active    [NumCores];
+  int    beat_index[NumCores];
+  fate_e fate      [NumCores];
+  int    flip_bit  [NumCores];
+  bit    up_now    [NumCores];
+
+  // Predicted RX link state of the receiving core
+  bit    link_down [NumCores];
+  int    crc_run   [NumCores];
+  int    good_run  [NumCores];
+
+  function automatic bit in_window(int slot, int from, int to);
+    return from >= 0 && slot >= from && slot < to;
+  endfunction
+
+  function automatic bit selected(mqv_hdr_t hdr, hit_sel_e sel);
+    case (sel)
+      HitSingle: return hdr.sop && hdr.eop;
+      HitMiddle: return !hdr.sop && !hdr.eop;
+      HitFirst:  return hdr.sop && !hdr.eop;
+      default:   return 1'b1;
+    endcase
+  endfunction
+
+  function automatic void clear_output(int j);
+    active[j]     = 0;
+    beat_index[j] = 0;
+    fate[j]       = FateDeliver;
+    up_now[j]     = 1;
+    link_down[j]  = 0;
+    crc_run[j]    = 0;
+    good_run[j]   = 0;
+  endfunction
+
+  // Cell start: choose its fate, then follow the receiver's link rules
+  function automatic void start_cell(int j, beat_t beat0);
+    mqv_hdr_t hdr;
+    bit       is_data;
+    bit       crc_ok;
+    bit       forward;
+    bit       maybe;
+    int       src;
+
+    hdr       = mqv_hdr_t'(beat0[8*HdrBytes-1:0]);
+    is_data   = (hdr.ctype == CellData);
+    src       = (j - link_i + NumCores) % NumCores;
+
+    // Link state changes only between cells
+    up_now[j] = !in_window(slot_i, fe_down_from[link_i][j], fe_down_to[link_i][j]);
+
+    if (in_window(slot_i, fe_drop_from[link_i][j], fe_drop_to[link_i][j])) begin
+      fate[j] = FateDrop;
+    end else if (fe_corrupt_cells[link_i][j] > 0) begin
+      fe_corrupt_cells[link_i][j]--;
+      fate[j] = FateCorrupt;
+    end else if (fe_truncate[link_i][j] > 0) begin
+      fe_truncate[link_i][j]--;
+      fate[j] = FateTruncate;
+    end else if (is_data && fe_corrupt_data[link_i][j] > 0 && selected(
+            hdr, fe_corrupt_sel[link_i][j]
+        )) begin
+      fe_corrupt_data[link_i][j]--;
+      fate[j] = FateCorrupt;
+    end else if (!is_data && fe_corrupt_idle[link_i][j] > 0) begin
+      fe_corrupt_idle[link_i][j]--;
+      fate[j] = FateCorrupt;
+    end else if (fe_corrupt_ppm > 0 && $urandom_range(999_999, 0) < fe_corrupt_ppm) begin
+      fate[j] = FateCorrupt;
+    end else begin
+      fate[j] = FateDeliver;
+    end
+    flip_bit[j] = $urandom_range(CellBits - 1, 0);
+
+    // Receiver's view
+    forward = 0;
+    maybe = 0;
+    if (!up_now[j]) begin
+      if (!link_down[j]) fe_down_events[link_i][j]++;
+      link_down[j] = 1;
+      good_run[j]  = 0;
+    end
+    if (fate[j] != FateDrop) begin
+      crc_ok = (fate[j] == FateDeliver);
+      if (!crc_ok) fe_crc_bad[link_i][j]++;
+      if (!up_now[j]) begin
+        // PHY down: checked and counted, neither forwarded nor toward UP_GOOD
+      end else if (!crc_ok) begin
+        crc_run[j]++;
+        good_run[j] = 0;
+        if (crc_run[j] >= rx_down_crc[j] && !link_down[j]) begin
+          fe_down_events[link_i][j]++;
+          link_down[j] = 1;
+        end
+      end else begin
+        crc_run[j] = 0;
+        if (link_down[j]) begin
+          good_run[j]++;
+          if (good_run[j] >= rx_up_good[j]) begin
+            link_down[j] = 0;
+            maybe        = 1;
+          end
+        end else begin
+          forward = 1;
+        end
+      end
+      if (crc_ok && is_data) fe_data_out[link_i][j]++;
+      if (crc_ok && !is_data && hdr.ctype == CellIdle) fe_idle_out[link_i][j]++;
+    end
+
+    if (is_data) begin
+      if (forward) fe_data_fwd[link_i][j]++;
+      else if (maybe) begin
+        fe_cells_maybe[link_i][j]++;
+        sb_cell_hit(src, j, int'(hdr.pair_seq), 1);
+      end else begin
+        fe_cells_hit[link_i][j]++;
+        sb_cell_hit(src, j, int'(hdr.pair_seq), 0);
+      end
+    end
+  endfunction
+
+  initial begin
+    rx_data_o  = '0;
+    rx_sof_o   = '0;
+    rx_valid_o = '0;
+    rx_up_o    = '1;
+    for (int j = 0; j < NumCores; j++) clear_output(j);
+  end
+
+  always @(posedge clk_i) begin
+    int    wr;
+    int    rd;
+    int    src;
+    beat_t data;
+    bit    sof;
+    bit    valid;
+
+    wr = int'(cycle_i % FabricDepth);
+    for (int i = 0; i < NumCores; i++) begin
+      ring_data[i][wr]  = tx_data_i[i];
+      ring_sof[i][wr]   = tx_sof_i[i] && fe_rst_ni;
+      ring_valid[i][wr] = tx_valid_i[i] && fe_rst_ni;
+    end
+
+    for (int j = 0; j < NumCores; j++) begin
+      if (!fe_rst_ni) begin
+        // Fabric reset empties every delay line
+        for (int i = 0; i < NumCores; i++) ring_valid[i][wr] = 0;
+        for (int k = 0; k < FabricDepth; k++) ring_valid[j][k] = 0;
+        clear_output(j);
+        rx_valid_o[j] <= 1'b0;
+        rx_sof_o[j]   <= 1'b0;
+        rx_up_o[j]    <= 1'b1;
+        continue;
+      end
+      if (!core_rst_ni[j]) begin
+        link_down[j]              = 0;
+        crc_run[j]                = 0;
+        good_run[j]               = 0;
+        fe_data_out[link_i][j]    = 0;
+        fe_data_fwd[link_i][j]    = 0;
+        fe_idle_out[link_i][j]    = 0;
+        fe_crc_bad[link_i][j]     = 0;
+        fe_down_events[link_i][j] = 0;
+        fe_cells_hit[link_i][j]   = 0;
+        fe_cells_maybe[link_i][j] = 0;
+      end
+
+      src = (j - link_i + NumCores) % NumCores;
+      rd    = int'((cycle_i + FabricDepth - (fe_first_hop_slots * CyclesPerSlot + fe_second_hop[link_i][j]) + 1)
+                   % FabricDepth);
+      data = ring_data[src][rd];
+      sof = ring_sof[src][rd];
+      valid = ring_valid[src][rd];
+
+      if (valid && sof) begin
+        if (active[j] && beat_index[j] < SlotBeats)
+          fail($sformatf("fabric %0d output %0d: cell cut short at the TX side", link_i, j));
+        active[j]     = 1;
+        beat_index[j] = 0;
+        start_cell(j, data);
+      end else if (!active[j]) begin
+        // No cell on the wire: the link state may follow the window at once
+        up_now[j] = !in_window(slot_i, fe_down_from[link_i][j], fe_down_to[link_i][j]);
+      end
+
+      if (active[j] && valid) begin
+        case (fate[j])
+          FateDrop: valid = 0;
+          FateTruncate: if (beat_index[j] == SlotBeats - 1) valid = 0;
+          FateCorrupt:
+          if (flip_bit[j] / BeatBits == beat_index[j])
+            data[flip_bit[j]%BeatBits] = ~data[flip_bit[j]%BeatBits];
+          default: ;
+        endcase
+        beat_index[j]++;
+        if (beat_index[j] == SlotBeats) active[j] = 0;
+      end else if (active[j]) begin
+        active[j] = 0;
+      end
+
+      rx_data_o[j]  <= data;
+      rx_sof_o[j]   <= sof && valid;
+      rx_valid_o[j] <= valid;
+      rx_up_o[j]    <= up_now[j];
+    end
+  end
+
+endmodule

@@ -1,0 +1,196 @@
+// ============================================================================
+// tb_mqv_chassis.sv : eight-core chassis testbench top
+// ============================================================================
+
+module tb_mqv_chassis;
+
+  import mqv_pkg::*;
+  import mqv_tb_pkg::*;
+
+  localparam int HalfPeriodPs = 1302;
+
+  // ==========================================================================
+  // Clock, cycle count and slot sync
+  // ==========================================================================
+
+  logic   clk;
+  longint cycle;
+  int     slot;
+  int     phase;
+  logic   sync_en;
+  logic   sync_extra;
+  logic   slot_sync;
+
+  initial begin
+    clk   = 1'b0;
+    cycle = 0;
+    forever #(HalfPeriodPs) clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  assign slot      = int'(cycle / CyclesPerSlot);
+  assign phase     = int'(cycle % CyclesPerSlot);
+  assign slot_sync = (sync_en && phase == 0 && (slot % SyncSlots) == 0) || sync_extra;
+
+  // ==========================================================================
+  // Chassis wiring, indexed [core][channel or link]
+  // ==========================================================================
+
+  logic          [NumCores-1:0]                      core_rst_n;
+  logic                                              fe_rst_n;
+  logic          [NumCores-1:0]                      irq;
+
+  mqv_axis_req_t [NumCores-1:0][NumChans-1:0]        in_req;
+  mqv_axis_rsp_t [NumCores-1:0][NumChans-1:0]        in_rsp;
+  mqv_axis_req_t [NumCores-1:0][NumChans-1:0]        out_req;
+  mqv_axis_rsp_t [NumCores-1:0][NumChans-1:0]        out_rsp;
+  mqv_apb_req_t  [NumCores-1:0]                      apb_req;
+  mqv_apb_rsp_t  [NumCores-1:0]                      apb_rsp;
+
+  logic          [NumCores-1:0][NumLinks-1:0][511:0] tx_data;
+  logic          [NumCores-1:0][NumLinks-1:0]        tx_sof;
+  logic          [NumCores-1:0][NumLinks-1:0]        tx_valid;
+  logic          [NumCores-1:0][NumLinks-1:0]        tx_sleep;
+  logic          [NumCores-1:0][NumLinks-1:0][511:0] rx_data;
+  logic          [NumCores-1:0][NumLinks-1:0]        rx_sof;
+  logic          [NumCores-1:0][NumLinks-1:0]        rx_valid;
+  logic          [NumCores-1:0][NumLinks-1:0]        rx_up;
+
+  // Fabric side, indexed [link][core]
+  logic          [NumLinks-1:0][NumCores-1:0][511:0] fe_tx_data;
+  logic          [NumLinks-1:0][NumCores-1:0]        fe_tx_sof;
+  logic          [NumLinks-1:0][NumCores-1:0]        fe_tx_valid;
+  logic          [NumLinks-1:0][NumCores-1:0][511:0] fe_rx_data;
+  logic          [NumLinks-1:0][NumCores-1:0]        fe_rx_sof;
+  logic          [NumLinks-1:0][NumCores-1:0]        fe_rx_valid;
+  logic          [NumLinks-1:0][NumCores-1:0]        fe_rx_up;
+
+  // ==========================================================================
+  // Cores and their bus-functional models
+  // ==========================================================================
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_core
+
+    mqv_core u_core (
+        .clk_i         (clk),
+        .rst_ni        (core_rst_n[c]),
+        .core_id_i     (3'(c)),
+        .arbiter_en_i  (c == 0),
+        .slot_sync_i   (slot_sync),
+        .axis_in_req_i (in_req[c]),
+        .axis_in_rsp_o (in_rsp[c]),
+        .axis_out_req_o(out_req[c]),
+        .axis_out_rsp_i(out_rsp[c]),
+        .lnk_tx_data_o (tx_data[c]),
+        .lnk_tx_sof_o  (tx_sof[c]),
+        .lnk_tx_valid_o(tx_valid[c]),
+        .lnk_tx_sleep_o(tx_sleep[c]),
+        .lnk_rx_data_i (rx_data[c]),
+        .lnk_rx_sof_i  (rx_sof[c]),
+        .lnk_rx_valid_i(rx_valid[c]),
+        .lnk_rx_up_i   (rx_up[c]),
+        .apb_req_i     (apb_req[c]),
+        .apb_rsp_o     (apb_rsp[c]),
+        .irq_o         (irq[c])
+    );
+
+    mqv_tb_apb_bfm u_apb (
+        .core_i (c),
+        .clk_i  (clk),
+        .cycle_i(cycle),
+        .req_o  (apb_req[c]),
+        .rsp_i  (apb_rsp[c])
+    );
+
+    for (genvar ch = 0; ch < NumChans; ch++) begin : g_chan
+      mqv_tb_axis_src u_src (
+          .core_i     (c),
+          .chan_i     (ch),
+          .clk_i      (clk),
+          .core_rst_ni(core_rst_n[c]),
+          .slot_i     (slot),
+          .req_o      (in_req[c][ch]),
+          .rsp_i      (in_rsp[c][ch])
+      );
+
+      mqv_tb_axis_sink u_sink (
+          .core_i     (c),
+          .port_i     (ch),
+          .clk_i      (clk),
+          .core_rst_ni(core_rst_n[c]),
+          .slot_i     (slot),
+          .req_i      (out_req[c][ch]),
+          .rsp_o      (out_rsp[c][ch])
+      );
+    end
+
+    mqv_tb_core_monitor u_monitor (
+        .core_i        (c),
+        .clk_i         (clk),
+        .core_rst_ni   (core_rst_n[c]),
+        .slot_i        (slot),
+        .phase_i       (phase),
+        .slot_sync_i   (slot_sync),
+        .axis_in_req_i (in_req[c]),
+        .axis_in_rsp_i (in_rsp[c]),
+        .axis_out_req_i(out_req[c]),
+        .tx_data_i     (tx_data[c]),
+        .tx_sof_i      (tx_sof[c]),
+        .tx_valid_i    (tx_valid[c]),
+        .tx_sleep_i    (tx_sleep[c]),
+        .apb_req_i     (apb_req[c]),
+        .apb_rsp_i     (apb_rsp[c]),
+        .irq_i         (irq[c])
+    );
+
+    for (genvar l = 0; l < NumLinks; l++) begin : g_link
+      assign fe_tx_data[l][c]  = tx_data[c][l];
+      assign fe_tx_sof[l][c]   = tx_sof[c][l];
+      assign fe_tx_valid[l][c] = tx_valid[c][l];
+      assign rx_data[c][l]     = fe_rx_data[l][c];
+      assign rx_sof[c][l]      = fe_rx_sof[l][c];
+      assign rx_valid[c][l]    = fe_rx_valid[l][c];
+      assign rx_up[c][l]       = fe_rx_up[l][c];
+    end
+  end
+
+  // ==========================================================================
+  // Fabric elements
+  // ==========================================================================
+
+  for (genvar r = 0; r < NumLinks; r++) begin : g_fe
+    mqv_tb_fabric u_fe (
+        .link_i     (r),
+        .clk_i      (clk),
+        .fe_rst_ni  (fe_rst_n),
+        .core_rst_ni(core_rst_n),
+        .cycle_i    (cycle),
+        .slot_i     (slot),
+        .tx_data_i  (fe_tx_data[r]),
+        .tx_sof_i   (fe_tx_sof[r]),
+        .tx_valid_i (fe_tx_valid[r]),
+        .rx_data_o  (fe_rx_data[r]),
+        .rx_sof_o   (fe_rx_sof[r]),
+        .rx_valid_o (fe_rx_valid[r]),
+        .rx_up_o    (fe_rx_up[r])
+    );
+  end
+
+  // ==========================================================================
+  // Test sequences
+  // ==========================================================================
+
+  mqv_tb_test u_test (
+      .clk_i       (clk),
+      .cycle_i     (cycle),
+      .slot_i      (slot),
+      .phase_i     (phase),
+      .irq_i       (irq),
+      .core_rst_no (core_rst_n),
+      .fe_rst_no   (fe_rst_n),
+      .sync_en_o   (sync_en),
+      .sync_extra_o(sync_extra)
+  );
+
+endmodule

@@ -1,0 +1,92 @@
+# Moquegua-VOQ
+
+Moquegua-VOQ is the fabric adapter core of a modular router line card: one
+800 Gb/s ingress and egress stage of a three-stage memory-space-memory Clos
+fabric. Eight 100 GbE host channels enter on 512-bit AXI4-Stream slaves, wait
+in 256 virtual output queues in a 2 MiB cell buffer and leave on eight fabric
+links of 256-byte cells. The egress side puts each source's cells back in
+order, reassembles packets in a 1 MiB buffer and sends them on eight
+AXI4-Stream masters. One clock of 384 MHz drives the whole core.
+
+```
+ AXI-S in x8 -> host ingress -> ingress buffer (8 banks x 1024 cells) -> link TX x8 -> fabric
+                  segment,        VOQ lists, free lists       ^  dispatcher: one pick per group
+                  admit                                       |  per slot, strict priority + DRR
+ fabric -> link RX x8 -> resequencer (8 x 256 window) -> egress buffer (8 x 512) -> AXI-S out x8
+                          order, loss timeout              reassembly, class queues
+ APB4 -> registers: shadow configuration applied at a slot boundary, 48-bit counters, interrupts
+```
+
+## Features on main
+
+- Eight host channels at one beat per cycle, segmentation into 240-byte
+  cells, admission against per-class VOQ and shared thresholds, whole-packet
+  drops for admission, tkeep and oversize, each counted.
+- Ingress buffer of eight single-port banks with free lists, per-channel
+  pending lists and per-VOQ linked lists with full-width counts.
+- Static dispatch: link r of core i carries only cells for OM (i + r) mod 8,
+  picked by strict priority over four classes and deficit round robin over
+  ports, with an exactly specified first-stage latency of seven slots.
+- Fabric link layer with per-pair sequence numbers, per-VOQ flow sequence
+  numbers, CRC-32 per cell, idle cells, link down and up detection and
+  per-link counters.
+- Resequencer with a 256-cell window per source, late, duplicate and
+  out-of-window checks before any buffer write, and a loss timeout.
+- Egress buffer with reassembly per source, port and class, drops of packets
+  hit by a loss (including a loss of a multiple of 64 cells of one flow), a
+  reassembly timeout, and strict-priority output per port.
+- APB4 registers with shadow configuration committed on a slot boundary,
+  161 counters of 48 bits, sticky interrupts, and the C header
+  `sw/mqv_regs.h`.
+
+Credit accounting, the load monitor, the central arbiter with discharge
+slots, the egress credit scheduler, link and bank sleep and RESTART are not
+built yet. `doc/known_issues.rst` lists them with every open problem.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | the design, `mqv_core.f` file list, lint waivers |
+| `dv/` | chassis testbench (`tb/`), reference model (`model/`), unit testbenches (`unit/`), Murphi models (`murphi/`), test list and inputs (`tests/`), mutant table (`mutants/`), scripts |
+| `doc/` | interface specification, design description, test plan, design review, known issues |
+| `syn/` | elaboration script and flow configuration |
+| `sw/` | register header |
+
+## Use
+
+The tools are Verilator 5.052, Yosys with slang, slang, Python 3 and, for
+`make model`, Debian's rumur package.
+
+| Command | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the core |
+| `make elab` | Yosys reads the core and rejects latches, loops and bad nets |
+| `make test` | builds and runs every test in `dv/tests/tests.txt` |
+| `make model` | runs the Murphi models (outside CI) |
+| `make sweep` | runs the reference model's load sweep (outside CI) |
+| `make mutants` | runs the deliberate test bugs of `dv/mutants/table.tsv` on copies |
+
+`.ci/run` runs `make lint`, `make elab` and `make test`. `make mutants`
+applies each row of the mutant table to a copy of the tree and runs its test;
+it is not in CI yet.
+
+## Measured results
+
+The figures below were measured on main, each by the make target named.
+
+| Measurement | Figure | Target |
+|---|---|---|
+| lint: Verilator `-Wall` and slang on `mqv_core` | clean | `make lint` |
+| elaboration: latches, loops, undriven and multiply driven nets | none, about 3 minutes | `make elab` |
+| unit tests: segmenter, ingress, IBM, dispatcher, registers, link, resequencer, egress buffer, model self-test | all pass | `make test` |
+| Murphi fabric message model | 2,508,280 states, no error, 75 s | `make model` |
+| Murphi discharge staging model | 684,531 states, no error, 19 s | `make model` |
+| reference model, uniform traffic, core normalisation, loads 0.05 to 1 | 100% delivered, first-stage delay 7.0 to 7.5 slots | `make sweep` |
+| reference model, bursty traffic, core normalisation | 100% delivered, delay 7.2 to 16.8 slots | `make sweep` |
+| reference model, trans-diagonal, static dispatch only | saturates above a load of 0.415 | `make sweep` |
+
+The chassis tests build and run in `make test` but have not yet been seen to
+complete on the RTL, so they are listed as known failures. The eight-core
+first-stage delay, throughput and order figures are therefore not yet
+measured on the RTL.
