@@ -94,26 +94,45 @@ design. None of them fails a test on main.
 
 The chassis tests below are in ``dv/tests/tests.txt`` and run in every
 ``make test``, but are listed in ``dv/tests/known_failing.txt``, so a failure
-is reported as XFAIL and does not fail CI. None of them has yet been seen to
-complete on the RTL. The first chassis build on the RTL stopped in its first
-clock cycle on a reset assertion of the link TX, which sampled flops that a
-reset held low from time zero clears only at the first clock edge. That
-assertion, and two of the same form in the segmenter and the egress buffer,
-now start checking at the third edge of reset. The runs before that were made
-against a stand-in for the core and say nothing about the RTL. A listed test
-that passes is reported as XPASS and must then be taken off the list.
+is reported as XFAIL and does not fail CI. A listed test that passes is
+reported as XPASS and must then be taken off the list.
 
-.. list-table:: Listed chassis tests
+The figures come from one chassis build of the RTL, run from all-zero initial
+state, before the reset assertions were changed to start at the third edge of
+reset (with random initial state that build stopped at the first clock edge).
+In those runs the scoreboard found every admitted packet delivered once, with
+its bytes, in order, and every ingress, link, resequencer and egress counter
+matched the testbench's tallies, including the CRC and link-down loss cases.
+Two faults remain.
+
+.. list-table:: Failing chassis tests
    :header-rows: 1
+   :widths: 40 60
 
    * - Test
-     - Reason listed
-   * - ``chassis_latency``, ``chassis_lengths``, ``chassis_registers``,
-       ``chassis_uniform``, ``chassis_uniform70``, ``chassis_uniform95``,
-       ``chassis_bursty``, ``chassis_bursty60``, ``chassis_transdiag``,
-       ``chassis_drops``, ``chassis_crc``, ``chassis_link_down``,
-       ``chassis_reset``, ``chassis_reset_core``, ``chassis_reset_arb``
-     - not yet seen to complete on the RTL
+     - Failure
+   * - ``chassis_latency``, ``chassis_lengths``, ``chassis_uniform``,
+       ``chassis_uniform70``, ``chassis_bursty``, ``chassis_bursty60``,
+       ``chassis_drops``, ``chassis_crc``, ``chassis_link_down``
+     - Every DATA cell departs one slot earlier than interface section 6
+       specifies: a lone cell leaves six slots after its packet's last beat
+       instead of seven, so no cell departs in the reference model's slot.
+       All their other checks pass.
+   * - ``chassis_reset``, ``chassis_reset_core``, ``chassis_reset_arb``
+     - A host beat presented through reset is not taken on the third rising
+       edge after ``rst_ni`` rises, which interface section 2.1 requires;
+       ``tready`` rises a cycle or more later. An APB access held through
+       reset completes on the third edge as specified.
+   * - ``chassis_registers``
+     - passed in that build; listed until a run of the current build shows
+       it passing
+   * - ``chassis_uniform95``, ``chassis_transdiag``
+     - not yet run on the RTL
+
+The chassis simulation is slow: on a loaded machine an unoptimised build ran
+at about 20 cycles per second, and ``chassis_lengths`` took 26 minutes, so the
+documents' 15,000 plus 35,000-slot measurement mode has not been run on the
+RTL.
 
 5 Checks not in CI yet
 ======================

@@ -86,7 +86,9 @@ The figures below were measured on main, each by the make target named.
 | reference model, bursty traffic, core normalisation | 100% delivered, delay 7.2 to 16.8 slots | `make sweep` |
 | reference model, trans-diagonal, static dispatch only | saturates above a load of 0.415 | `make sweep` |
 
-The chassis tests build and run in `make test` but have not yet been seen to
-complete on the RTL, so they are listed as known failures. The eight-core
-first-stage delay, throughput and order figures are therefore not yet
-measured on the RTL.
+The chassis tests run in `make test` and are listed as known failures. On the
+RTL they deliver every packet once, intact and in order, with every counter
+matching, but every cell leaves one slot earlier than the specified
+first-stage latency, and a host beat held through reset is taken late
+(`doc/known_issues.rst`). The eight-core delay and throughput targets are not
+yet measured on the RTL.
