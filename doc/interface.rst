@@ -17,12 +17,14 @@ AXI4-Stream masters.
 
 This document specifies what is seen at the ports and registers of
 ``mqv_core``. It gives every rule and number that a reference model and a
-testbench need. Section 12 lists the parts of the architecture that are not
+testbench need. Section 13 lists the parts of the architecture that are not
 built yet and the rules they will follow.
 
-Dispatch is static in this release. Fabric link r of core i carries only cells
-for OM((i + r) mod 8), and RX link r of core j receives only from core
-(j - r) mod 8. The method is that of Kleban and Weclewski, *Planowanie
+In a static slot fabric link r of core i carries only cells for
+OM((i + r) mod 8), and RX link r of core j receives only from core
+(j - r) mod 8. When a central arbiter sees a full cyclic diagonal of overload
+bits, it orders a discharge slot in which every link of core i carries cells
+for one OM (section 12). The method is that of Kleban and Weclewski, *Planowanie
 przeplywu pakietow w polach Closa typu MSM z wykorzystaniem stalych schematow
 polaczen* (packet dispatching in MSM Clos networks with static connection
 patterns).
@@ -103,8 +105,7 @@ response struct types given as type parameters (defaults in ``mqv_pkg``).
    * - ``arbiter_en_i``
      - in
      - 1
-     - strap, this core hosts the central arbiter; read in ``STATUS`` only in
-       this release
+     - strap, this core hosts the central arbiter (section 12.2)
    * - ``slot_sync_i``
      - in
      - 1
@@ -288,7 +289,7 @@ the table below.
      - payload bytes in this cell, 1 to 240
    * - row
      - 45:38
-     - overload row; 0 in this release
+     - overload row (section 12.1)
    * - request
      - 58:46
      - valid (46), VOQ {port, class} (51:47), count (58:52); 0 in this release
@@ -299,10 +300,11 @@ the table below.
    * - decision
      - 95:72
      - arbiter flag (72), target slot (79:73), four entries {discharge,
-       shift} of four bits at 80 + 4e for target - 3 + e; 0 in this release
+       shift} of four bits at 80 + 4e for target - 3 + e (section 12.3)
 
 A DATA cell carries a packet segment. An IDLE cell has src set, dst set to the
-link's static destination, every other field 0 and a zero payload. SLEEP and
+link's destination in its slot (section 12.5), the row and decision fields
+set as for every cell, every other field 0 and a zero payload. SLEEP and
 RESTART cells are not sent in this release, and a receiver drops them after
 its CRC and dst checks.
 
@@ -357,7 +359,11 @@ The fabric elements FE(0) to FE(7) are outside this IP. TX link r of core i
 enters FE(r) at input i, and output j of FE(r) drives RX link r of core j. The
 testbench's fabric-element model follows these rules:
 
-* In every slot FE(r) connects input i to output (i + r) mod 8.
+* FE(r) connects input i to output (i + r) mod 8 for the cells sent in a
+  static slot. For the cells sent in slot T it applies shift s instead,
+  connecting input i to output (i + s) mod 8, when a cell from the arbiter
+  core that entered FE(r) before slot T carried a discharge with shift s for
+  target T, taken with the window rule of section 12.4.
 * The first hop has one fixed latency for every link, a whole number of slots,
   so an element switches whole cells.
 * The second hop adds a latency per output link, in cycles, with a skew of up
@@ -394,7 +400,8 @@ chooses. A VOQ is eligible in slot p when it holds a cell that has joined and
 has not been picked.
 
 In each slot p every group with an eligible VOQ picks exactly one cell, the
-oldest cell of one VOQ, by the rules below. That cell departs in slot p + 4.
+oldest cell of one VOQ, by the rules below, except in the slots that section
+12.5 reserves for discharge slots. That cell departs in slot p + 4.
 The first-stage delay of a lone cell in an idle core is therefore 7 slots,
 and the cells of a multi-cell packet leave in consecutive slots when nothing
 else competes.
@@ -426,7 +433,8 @@ core is synchronised join at a slot the specification leaves open.
 --------------
 
 A TX link sends its cells in pick order. A picked cell is guaranteed to depart
-in slot p + 4. Every figure of the reference model rests on that latency. The
+in slot p + 4, unless that slot becomes a discharge slot late (section
+12.5). Every figure of the reference model rests on that latency. The
 core checks it with an assertion, and a cell that misses its slot (which the
 design prevents) goes in the next free slot.
 
@@ -754,12 +762,209 @@ below.
    * - a counter increment and an APB read
      - section 9.3
 
-12 Parts not built yet
+12 Discharge slots and the central arbiter
+==========================================
+
+This section adds discharge slots to the static dispatch of section 6. Until
+the load monitor and the arbiter are built, every slot is static and the
+fields below are sent as zero.
+
+12.1 Overload row
+-----------------
+
+Each core keeps an overload row R with one bit per OM. For slot p and OM j
+the net count is
+
+    N(p, j) = W(p, j) - 8 H(p, j)
+
+where W(p, j) is the number of cells in the 32 VOQs of OM j that have joined
+(section 6.2) and have not been picked, counted at the start of slot p before
+the picks of slot p, and H(p, j) is the number of discharge slots toward OM j
+(section 12.4) that the core has in its decision table at the start of slot p
+and whose staging slot T - 6 is p or later. Once credit accounting is built, W
+counts min(waiting, balance) per VOQ instead. Row bit j is updated once per
+slot. It becomes 1 when N(p, j) is at least ``LOAD_ON``, becomes 0 when
+N(p, j) is below ``LOAD_OFF``, and keeps its value otherwise. The row is 0
+after reset.
+
+Every cell that a core sends in slot d carries in its row field the row
+computed for slot d - 3. The row is carried in every cell type.
+
+12.2 Central arbiter
+--------------------
+
+The core with ``arbiter_en_i`` high is the arbiter core a. Exactly one core of
+a chassis is strapped so. Its engine holds a row matrix M with one row per
+core. Row x (x not a) is the row field of the newest cell from core x that
+arrived on x's static path, RX link (a - x) mod 8, with a good CRC, dst = a
+and src = x, while that link was up. A cell arrives in the slot in which its
+last beat is received, and a row that arrives in slot q is used from slot
+q + 2. Row x reads as zero while the static-path link is down, when no such
+cell has arrived since reset, and when the newest one arrived more than
+``ARB_ROW_AGE`` slots before the slot of use. Row a is the row that core a
+itself sends in the slot of use.
+
+In each slot t the engine decides target slot T = t + L, where L is
+``ARB_LEAD``, from M as used in slot t. Shift s (0 to 7) is full when
+M[x][(x + s) mod 8] is 1 for every core x. A full shift s is a candidate
+unless one of the following holds:
+
+* shift s was ordered for any of the targets T - ``ARB_SPACING`` to T - 1
+  (a spacing below 2 acts as 2);
+* targets T - 3, T - 2 and T - 1 are all discharge slots;
+* the engine is quiet (section 12.6).
+
+The engine keeps a round-robin pointer P, 0 after reset. If there are
+candidates, the first of P, P + 1, ..., P + 7 (mod 8) that is a candidate is
+ordered as the shift of T and P becomes that shift plus 1 (mod 8). Otherwise T
+is a static slot. Each order is counted in ``ARB_ORDERS``.
+
+12.3 Decision fields
+--------------------
+
+Every cell that the arbiter core sends in slot d, of any type and on every
+link, carries the arbiter flag set, the target field (d + L - 2) mod 128 and
+four entries for the targets d + L - 5 to d + L - 2, entry e (bits 83 + 4e to
+80 + 4e) holding the decision for target d + L - 5 + e as {discharge, shift},
+discharge in the high bit. A static target has entry 0. Cells of every other
+core carry zero in bits 95:72. Each decision therefore leaves the arbiter core
+in four consecutive slots. Because three discharge slots in a row is the most
+the engine orders, at least one of the four copies takes each static path.
+
+12.4 Decision table
+-------------------
+
+Every core keeps a decision table of 128 entries indexed by target slot mod
+128. A core takes the four entries of every cell that it receives with a good
+CRC, dst equal to its core number and the arbiter flag set, on any RX link and
+in any slot, while that link is up. An entry for target T taken in slot q is
+written only if (T - q) mod 128 is 1 to 64. A cell that arrives in slot q is
+taken in slot q + 2. The arbiter core writes its own decision for T in slot
+t + 1. Writing a decision that the table already holds changes nothing. An
+entry is cleared to static at the end of its slot, so a decision is never
+used 128 slots later.
+
+Slot T is a discharge slot with shift s for a core when its table holds the
+discharge for T at the start of slot T - 1. The discharge is in time when the
+table held it at the start of slot T - 6, the staging slot, and late
+otherwise. A late discharge is counted in ``DIS_LATE`` and sets interrupt
+status bit 8.
+
+12.5 Discharge slots
+--------------------
+
+In a discharge slot T with shift s every TX link of core i carries a cell for
+OM (i + s) mod 8, so the fabric elements connect input i to output
+(i + s) mod 8 on every link. Each link sends the cell staged for T on it, or
+else an IDLE cell with dst (i + s) mod 8, counted in ``LNK_IDLE_FILL`` of the
+link. Static cells never leave in a discharge slot. A static cell whose
+departure slot becomes a discharge slot through a late discharge leaves in the
+next static slot, after the cells queued before it. Every discharge slot is
+counted in ``DIS_SLOTS``.
+
+Group g = (i + s) mod 8 stages the cells of an in-time discharge. In the four
+cycles of slot T - 6 and the four of slot T - 5 it makes one pick per cycle,
+up to eight picks in all, by the class and port rules of section 6.2 applied
+to each pick in turn. The picks see the cells that joined by the start of slot
+T - 6, and they stop when the group has no eligible VOQ. Pick k goes to the
+k-th link that is enabled in ``TX_ENABLE`` at the start of slot T - 6, counted
+from link 0. The group makes no static pick in slots T - 6 and T - 5. No group
+makes a static pick in slot p when slot p + 4 is a discharge slot that the
+table holds at the start of slot p. Staged cells take their pair_seq in pick
+order with the static picks, as in section 5.1. A staged cell whose link is
+disabled in ``TX_ENABLE`` at slot T is dropped and counted in
+``LNK_STAGE_DROP``. A late discharge stages nothing, so every link sends IDLE
+cells in T.
+
+The first-stage delay of a staged cell is T less its packet's arrival slot.
+Its departure slot is the discharge slot, so it may leave after static cells
+of its VOQ that were picked later, by at most six slots. The loss timeout of
+section 7.1 covers this.
+
+Each link's discharge queue holds five cells, which covers every discharge
+that can be staged at once (targets within six slots with at most three in a
+row).
+
+12.6 Lead, latency bound and quiet periods
+------------------------------------------
+
+``ARB_MAX_LAT`` holds the maximum one-way latency D of the chassis in slots
+(section 5.4). A commit is refused when the shadow ``ARB_LEAD`` is outside 16
+to 64 or below D + 13 for the shadow D. A refused commit applies no register,
+sets bit 30 of ``COMMIT`` until the next write to ``COMMIT``, and sets
+interrupt status bit 7. The bound covers the last of the four copies (sent in
+slot T - L + 5), its flight of up to D slots, the two slots to the table and
+the six slots of staging. The reset values L = 64 and D = 40 meet it.
+
+The engine is quiet, and orders only static slots, for L + 4 slots after the
+core leaves reset or ``arbiter_en_i`` changes, and for max(L_old, L_new) + 4
+slots after a commit that changes L. Decisions announced before a quiet period
+are therefore never contradicted by a later one. Followers need no lead value,
+because targets are absolute slot numbers.
+
+12.7 Registers and counters
+---------------------------
+
+The registers and counters of this section are listed in the table below.
+The configuration registers are shadowed as in section 9.
+
+.. list-table:: Discharge registers
+   :header-rows: 1
+   :widths: 12 20 12 56
+
+   * - Offset
+     - Name
+     - Access
+     - Function
+   * - 0x018
+     - ``LOAD_ROW``
+     - RO
+     - bits 7:0 the row computed for the current slot
+   * - 0x090
+     - ``ARB_LEAD``
+     - RW, shadow
+     - bits 6:0, lead L in slots, reset 64
+   * - 0x094
+     - ``ARB_MAX_LAT``
+     - RW, shadow
+     - bits 5:0, maximum one-way latency D in slots, reset 40
+   * - 0x098
+     - ``ARB_SPACING``
+     - RW, shadow
+     - bits 5:0, slots between orders of one shift, reset 2
+   * - 0x09C
+     - ``ARB_ROW_AGE``
+     - RW, shadow
+     - bits 7:0, slots after which a row reads as zero, reset 16
+   * - 0x0A0
+     - ``LOAD_THRESH``
+     - RW, shadow
+     - bits 13:0 ``LOAD_ON``, reset 8; bits 29:16 ``LOAD_OFF``, reset 4
+   * - 0x120
+     - ``DIS_SLOTS``
+     - RO
+     - discharge slots executed
+   * - 0x128
+     - ``DIS_LATE``
+     - RO
+     - late discharges
+   * - 0x130
+     - ``ARB_ORDERS``
+     - RO
+     - discharge slots ordered by this core's engine
+   * - 0x140 + 0x8l
+     - ``LNK_IDLE_FILL``
+     - RO
+     - IDLE cells sent by link l in discharge slots
+
+Interrupt status bit 7 is set by a refused commit and bit 8 by a late
+discharge.
+
+13 Parts not built yet
 ======================
 
-Credit accounting, the load monitor, the central arbiter and discharge slots,
-the egress credit scheduler, link sleep, RESTART and bank sleep are not built
-in this release. The header fields that they use are sent as zero. Until the
+Credit accounting, the egress credit scheduler, link sleep, RESTART and bank
+sleep are not built in this release. The header fields that they use are sent as zero. Until the
 egress credit scheduler reserves space, a cell that finds no free egress cell
 is lost (section 7.1).
 

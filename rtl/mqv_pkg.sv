@@ -40,7 +40,7 @@ package mqv_pkg;
       WindowCells:      256,
       MaxPktCells:      40,
       TxStaticDepth:    4,
-      TxDischargeDepth: 4,
+      TxDischargeDepth: 5,
       EligLagSlots:     3,
       PickLeadSlots:    4,
       SPrepSlots:       6
@@ -206,6 +206,7 @@ package mqv_pkg;
     mqv_voq_t voq;
     link_id_t link;
     logic     discharge;
+    target_t  target;
   } mqv_deq_req_t;
 
   // IBM to link TX, one cell entering a TX queue
@@ -216,6 +217,7 @@ package mqv_pkg;
     logic      sop;
     logic      eop;
     logic      discharge;
+    target_t   target;
   } mqv_tx_cell_t;
 
   // ==========================================================================
@@ -241,6 +243,40 @@ package mqv_pkg;
   } mqv_rel_cell_t;
 
   // ==========================================================================
+  // Discharge slots
+  // ==========================================================================
+
+  // Slots from a staging slot to its discharge slot, and the latency bound
+  // margin that a lead must leave over the chassis latency
+  localparam int unsigned StageLeadSlots = 6;
+  localparam int unsigned LeadMarginSlots = 13;
+  localparam int unsigned RowLagSlots = 3;
+  localparam int unsigned DischargeCells = 8;
+
+  // Decision fields of a header, bits 95:72
+  typedef struct packed {
+    mqv_dec_entry_t [3:0] entry;
+    target_t              target;
+    logic                 arbiter;
+  } mqv_hdr_dec_t;
+
+  // Follower table read by dispatch and link TX, updated at each slot start:
+  // depart is slot + 1, pick is slot + 4 and stage is slot + 6 (in time)
+  typedef struct packed {
+    mqv_dec_entry_t depart;
+    logic           depart_late;
+    mqv_dec_entry_t pick;
+    mqv_dec_entry_t stage;
+  } mqv_dec_view_t;
+
+  typedef struct packed {
+    logic       dis_slot;
+    logic       dis_late;
+    logic       arb_order;
+    logic [7:0] idle_fill;
+  } mqv_dis_ev_t;
+
+  // ==========================================================================
   // Run-time configuration, active copy from the register block
   // ==========================================================================
 
@@ -253,6 +289,12 @@ package mqv_pkg;
     logic [3:0]       down_crc;
     logic [3:0]       up_good;
     logic [7:0]       tx_enable;
+    logic [6:0]       arb_lead;
+    logic [5:0]       arb_max_lat;
+    logic [5:0]       arb_spacing;
+    logic [7:0]       arb_row_age;
+    logic [13:0]      load_on;
+    logic [13:0]      load_off;
   } mqv_rt_cfg_t;
 
   localparam mqv_rt_cfg_t MqvRtCfgReset = '{
@@ -263,7 +305,13 @@ package mqv_pkg;
       reasm_timeout: 12'd1024,
       down_crc:      4'd4,
       up_good:       4'd4,
-      tx_enable:     8'hff
+      tx_enable:     8'hff,
+      arb_lead:      7'd64,
+      arb_max_lat:   6'd40,
+      arb_spacing:   6'd2,
+      arb_row_age:   8'd16,
+      load_on:       14'd8,
+      load_off:      14'd4
   };
 
   // ==========================================================================
