@@ -11,10 +11,22 @@ export TMPDIR ?= /tmp
 RTL_F     := rtl/mqv_core.f
 TOP       := mqv_core
 UNITS     := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
-SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
-             -Wno-fatal -Wno-lint -Wno-style -Irtl -j $(JOBS)
 
-.PHONY: all lint elab test unit chassis model sweep mutants synth pnr clean
+# Generated C++ at -O2 rather than Verilator's -Os, split into small functions
+# because gcc's time grows faster than linearly with function size
+OPT_FAST     ?= -O2
+OPT_GLOBAL   ?= -O2
+SPLIT_CFUNCS ?= 2000
+SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
+             -Wno-fatal -Wno-lint -Wno-style -Irtl -j $(JOBS) \
+             --output-split-cfuncs $(SPLIT_CFUNCS) \
+             -MAKEFLAGS OPT_FAST=$(OPT_FAST) -MAKEFLAGS OPT_GLOBAL=$(OPT_GLOBAL)
+
+# The chassis verilates one core once, through a parameterless wrapper, and
+# shares it among the eight instances
+CHASSIS_FLAGS := --hierarchical dv/tb/mqv_tb_core_wrap.vlt
+
+.PHONY: all lint elab test unit chassis model sweep measure mutants synth pnr clean
 
 all: lint elab test
 
@@ -45,7 +57,7 @@ $(BUILD)/unit/%/sim: dv/unit/%/files.f $$(wildcard dv/unit/$$*/*.sv) $(wildcard 
 
 $(BUILD)/chassis/sim: $(wildcard rtl/*.sv rtl/*.f dv/tb/* dv/model/*)
 	@mkdir -p $(BUILD)
-	$(VERILATOR) $(SIM_FLAGS) --top-module tb_mqv_chassis -f $(RTL_F) -f dv/tb/tb.f \
+	$(VERILATOR) $(SIM_FLAGS) $(CHASSIS_FLAGS) --top-module tb_mqv_chassis -f $(RTL_F) -f dv/tb/tb.f \
 	  --Mdir $(BUILD)/chassis -o sim >$(BUILD)/chassis.build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/chassis.build.log; exit 1; }
 
@@ -72,6 +84,30 @@ mutants:
 
 model:
 	dv/murphi/run.sh $(BUILD)/murphi
+
+# Chassis runs of 15,000 warm-up and 35,000 measured slots, all at once
+MEASURE_RUNS ?= uniform:0.3 uniform:0.6 uniform:0.9 bursty:0.3 bursty:0.6 bursty:0.9
+
+measure: chassis
+	@mkdir -p $(BUILD)/measure
+	@for run in $(MEASURE_RUNS); do \
+	  pattern=$${run%:*}; load=$${run#*:}; log=$(BUILD)/measure/$$pattern-$$load.log; \
+	  ( start=$$(date +%s); \
+	    $(BUILD)/chassis/sim +verilator+rand+reset+2 +verilator+seed+1 +test=measure \
+	      +pattern=$$pattern +load=$$load >$$log 2>&1; \
+	    echo "$$? $$(( $$(date +%s) - start ))" >$$log.rc ) & \
+	done; wait
+	@failed=0; \
+	for run in $(MEASURE_RUNS); do \
+	  pattern=$${run%:*}; load=$${run#*:}; log=$(BUILD)/measure/$$pattern-$$load.log; \
+	  read -r rc secs <$$log.rc; \
+	  printf '%-8s %-5s %5ss rc=%s %s\n' $$pattern $$load $$secs $$rc \
+	    "$$(grep -h 'measured:' $$log | sed 's/^ *measured: //')"; \
+	  grep -h 'FAIL' $$log | head -n 5 | sed 's/^/    /'; \
+	  [ "$$rc" -eq 0 ] || failed=$$((failed + 1)); \
+	done; \
+	echo "measure: $$failed of $(words $(MEASURE_RUNS)) runs failed a check"; \
+	[ $$failed -eq 0 ]
 
 sweep:
 	$(VERILATOR) $(SIM_FLAGS) --top-module mqv_model_sweep -f dv/model/sweep.f \

@@ -11,13 +11,21 @@ known=dv/tests/known_failing.txt
 pass=0; fail=0; xfail=0; xpass=0
 mkdir -p "$build/logs"
 
-# Run every selected test, several at a time, then judge them in list order
+# Run every selected test, several at a time, then judge them in list order.
+# Chassis tests start first because they are the longest.
 jobs=${TEST_JOBS:-$(nproc)}
 names=()
+first=()
+later=()
 while read -r name kind target args; do
   case "$name" in ''|'#'*) continue ;; esac
   [ -n "$filter" ] && [[ "$name" != $filter ]] && continue
   names+=("$name")
+  if [ "$kind" = chassis ]; then first+=("$name $kind $target $args")
+  else later+=("$name $kind $target $args"); fi
+done <"$list"
+for entry in "${first[@]}" "${later[@]}"; do
+  read -r name kind target args <<<"$entry"
   log="$build/logs/$name.log"
   (
     start=$(date +%s)
@@ -30,7 +38,7 @@ while read -r name kind target args; do
     echo "$? $(( $(date +%s) - start ))" >"$log.rc"
   ) &
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
-done <"$list"
+done
 wait
 
 for name in "${names[@]}"; do

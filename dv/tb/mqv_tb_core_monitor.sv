@@ -76,23 +76,31 @@ module mqv_tb_core_monitor
   // One finished cell
   // ==========================================================================
 
+  // Places are formatted only for a failure, because these run for every
+  // cell and every cycle
+  function automatic string cell_where(int link, int slot);
+    return $sformatf("TX core %0d link %0d slot %0d", core_i, link, slot);
+  endfunction
+
+  function automatic string beat_where(int link);
+    return $sformatf("TX core %0d link %0d slot %0d phase %0d", core_i, link, slot_i, phase_i);
+  endfunction
+
   function automatic void cell_done(int link, cell_bits_t bits, int slot);
     mqv_hdr_t        hdr;
     logic     [31:0] crc;
-    string           where;
     bit              ok;
     int              voq;
 
-    hdr   = cell_hdr(bits);
-    crc   = cell_crc(bits);
-    where = $sformatf("TX core %0d link %0d slot %0d", core_i, link, slot);
+    hdr = cell_hdr(bits);
+    crc = cell_crc(bits);
 
     if (bits[8*CrcByteOffset+:32] == crc) n_pass++;
     else
       shown[link] = fail_few(
           shown[link],
           $sformatf(
-              "%s: CRC %08h, expected %08h", where, bits[8*CrcByteOffset+:32], crc)
+              "%s: CRC %08h, expected %08h", cell_where(link, slot), bits[8*CrcByteOffset+:32], crc)
       );
 
     ok = (int'(hdr.src) == core_i) && (int'(hdr.dst) == (core_i + link) % NumCores) && hdr.row == '0 &&
@@ -103,7 +111,11 @@ module mqv_tb_core_monitor
       shown[link] = fail_few(
           shown[link],
           $sformatf(
-              "%s: header %024h has wrong src, dst or a field that must be 0", where, bits[95:0])
+              "%s: header %024h has wrong src, dst or a field that must be 0",
+              cell_where(
+                  link, slot
+              ),
+              bits[95:0])
       );
 
     case (hdr.ctype)
@@ -112,7 +124,9 @@ module mqv_tb_core_monitor
             !hdr.sop && !hdr.eop && hdr.len == '0 && bits[8*CrcByteOffset-1:8*HdrBytes] == '0;
         if (!ok)
           shown[link] = fail_few(
-              shown[link], $sformatf("%s: IDLE cell with a field or payload not 0", where)
+              shown[link],
+              $sformatf(
+                  "%s: IDLE cell with a field or payload not 0", cell_where(link, slot))
           );
         tx_idle_cnt[core_i][link]++;
       end
@@ -122,14 +136,21 @@ module mqv_tb_core_monitor
           shown[link] = fail_few(
               shown[link],
               $sformatf(
-                  "%s: pair_seq %0d, expected %0d", where, hdr.pair_seq, exp_pair[hdr.dst])
+                  "%s: pair_seq %0d, expected %0d",
+                  cell_where(
+                      link, slot
+                  ),
+                  hdr.pair_seq,
+                  exp_pair[hdr.dst])
           );
         if (int'(hdr.flow_seq) != exp_flow[voq])
           shown[link] = fail_few(
               shown[link],
               $sformatf(
                   "%s: flow_seq %0d of VOQ %0d, expected %0d",
-                  where,
+                  cell_where(
+                      link, slot
+                  ),
                   hdr.flow_seq,
                   voq,
                   exp_flow[voq])
@@ -138,14 +159,17 @@ module mqv_tb_core_monitor
         exp_flow[voq]     = (int'(hdr.flow_seq) + 1) % 64;
         if (hdr.len == '0 || int'(hdr.len) > PayloadBytes)
           shown[link] = fail_few(
-              shown[link], $sformatf("%s: DATA cell length %0d", where, hdr.len)
+              shown[link], $sformatf("%s: DATA cell length %0d", cell_where(link, slot), hdr.len)
           );
         else sb_tx_cell(core_i, link, slot, bits);
         tx_data_cnt[core_i][link]++;
       end
       default:
-      shown[link] = fail_few(shown[link], $sformatf("%s: cell type %0d is not sent in this release",
-                                                    where, hdr.ctype));
+      shown[link] = fail_few(
+          shown[link],
+          $sformatf(
+              "%s: cell type %0d is not sent in this release", cell_where(link, slot), hdr.ctype)
+      );
     endcase
   endfunction
 
@@ -231,23 +255,23 @@ module mqv_tb_core_monitor
     // TX links
     if (core_rst_ni && since_release >= 3) begin
       for (int l = 0; l < NumLinks; l++) begin
-        string where;
-        where = $sformatf("TX core %0d link %0d slot %0d phase %0d", core_i, l, slot_i, phase_i);
         if (!synced && tx_valid_i[l])
-          shown[l] = fail_few(shown[l], $sformatf("%s: valid before the first sync pulse", where));
+          shown[l] = fail_few(
+            shown[l], $sformatf("%s: valid before the first sync pulse", beat_where(l))
+          );
         if (synced && slot_i >= synced_slot + TxGraceSlots && tx_enable_cfg[core_i][l] && !tx_valid_i[l])
-          shown[l] = fail_few(shown[l], $sformatf("%s: no beat on an enabled link", where));
+          shown[l] = fail_few(shown[l], $sformatf("%s: no beat on an enabled link", beat_where(l)));
         if (tx_valid_i[l]) begin
           if (tx_sof_i[l]) begin
             if (collecting[l])
-              shown[l] = fail_few(shown[l], $sformatf("%s: sof inside a cell", where));
+              shown[l] = fail_few(shown[l], $sformatf("%s: sof inside a cell", beat_where(l)));
             if (phase_i != 0)
-              shown[l] = fail_few(shown[l], $sformatf("%s: sof off phase 0", where));
+              shown[l] = fail_few(shown[l], $sformatf("%s: sof off phase 0", beat_where(l)));
             collecting[l] = 1;
             beat_count[l] = 0;
             cell_slot[l]  = slot_i;
           end else if (!collecting[l]) begin
-            shown[l] = fail_few(shown[l], $sformatf("%s: beat outside a cell", where));
+            shown[l] = fail_few(shown[l], $sformatf("%s: beat outside a cell", beat_where(l)));
           end
           if (collecting[l]) begin
             cell_data[l][BeatBits*beat_count[l]+:BeatBits] = tx_data_i[l];
@@ -258,8 +282,8 @@ module mqv_tb_core_monitor
             end
           end
         end else if (collecting[l]) begin
-          shown[l] = fail_few(
-              shown[l], $sformatf("%s: cell cut short after %0d beats", where, beat_count[l]));
+          shown[l] = fail_few(shown[l], $sformatf("%s: cell cut short after %0d beats",
+                                                  beat_where(l), beat_count[l]));
           collecting[l] = 0;
         end
       end

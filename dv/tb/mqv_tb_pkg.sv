@@ -207,6 +207,7 @@ package mqv_tb_pkg;
     int    first;
     int    seg_start;
     int    offset;
+    /* verilator no_inline_task */
     first = beat * BeatBytes;
     for (int w = 0; w < BeatBytes / 8; w++) data[64*w+:64] = mix64(id, (first >> 3) + w);
     for (int s = first / PayloadBytes; s * PayloadBytes < first + BeatBytes; s++) begin
@@ -217,6 +218,32 @@ package mqv_tb_pkg;
       end
     end
     for (int b = 0; b < BeatBytes; b++) if (first + b >= bytes) data[8*b+:8] = 8'h00;
+    return data;
+  endfunction
+
+  // Every byte of a delivered packet, bytes past tkeep on the last beat ignored
+  function automatic bit pkt_beats_match(int unsigned id, int bytes, beat_t beats[$],
+                                         logic [63:0] last_keep);
+    beat_t mask;
+    /* verilator no_inline_task */
+    for (int b = 0; b < beats.size(); b++) begin
+      mask = '1;
+      if (b == beats.size() - 1)
+        for (int k = 0; k < BeatBytes; k++) if (!last_keep[k]) mask[8*k+:8] = 8'h00;
+      if ((beats[b] & mask) != pkt_beat(id, b, bytes)) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Payload of one segment as it must leave in a cell, bytes past len zero.
+  // Segments start on a word boundary of the hash, so each word is drawn once.
+  function automatic logic [PayloadBits-1:0] seg_payload(int unsigned id, int index, int len);
+    logic [PayloadBits-1:0] data;
+    /* verilator no_inline_task */
+    for (int w = 0; w < PayloadBytes / 8; w++)
+    data[64*w+:64] = mix64(id, index * (PayloadBytes / 8) + w);
+    for (int o = 0; o < TagBytes; o++) data[8*o+:8] = tag_byte(id, index, o);
+    if (len < PayloadBytes) data &= ~({PayloadBits{1'b1}} << (8 * len));
     return data;
   endfunction
 
@@ -240,6 +267,7 @@ package mqv_tb_pkg;
 
   function automatic int popcount64(logic [63:0] value);
     int n;
+    /* verilator no_inline_task */
     n = 0;
     for (int i = 0; i < 64; i++) n += int'(value[i]);
     return n;

@@ -330,6 +330,10 @@ package mqv_tb_sb_pkg;
     return 0;
   endfunction
 
+  function automatic string tx_where(int core, int link, int slot, int voq);
+    return $sformatf("TX core %0d link %0d slot %0d voq %0d", core, link, slot, voq);
+  endfunction
+
   // One DATA cell leaving core on link in slot; the monitor checks its header
   function automatic void sb_tx_cell(int core, int link, int slot, cell_bits_t bits);
     mqv_hdr_t           hdr;
@@ -342,15 +346,16 @@ package mqv_tb_sb_pkg;
     obs_cell_t          obs;
     string              where;
 
-    hdr   = cell_hdr(bits);
-    voq   = voq_flat(int'(hdr.dst), int'(hdr.port), int'(hdr.cls));
-    len   = int'(hdr.len);
-    where = $sformatf("TX core %0d link %0d slot %0d voq %0d", core, link, slot, voq);
+    // The place is formatted only for a failure, because this runs for every cell
+    hdr = cell_hdr(bits);
+    voq = voq_flat(int'(hdr.dst), int'(hdr.port), int'(hdr.cls));
+    len = int'(hdr.len);
     for (int b = 0; b < 4; b++) first_bytes[8*b+:8] = cell_payload_byte(bits, b);
 
     // Identify
     if (hdr.sop) begin
       if (tx_open_id[core][voq] != 0) begin
+        where = tx_where(core, link, slot, voq);
         fail($sformatf(
              "%s: sop while packet %0d is open at cell %0d",
              where,
@@ -367,6 +372,7 @@ package mqv_tb_sb_pkg;
       index = tx_open_next[core][voq];
     end
     if (id == 0 || !pkts.exists(id)) begin
+      where = tx_where(core, link, slot, voq);
       fail($sformatf(
            "%s: cell of unknown packet (id %0d, sop %0d, len %0d)", where, id, hdr.sop, len));
       return;
@@ -376,6 +382,7 @@ package mqv_tb_sb_pkg;
     if (pkts[id].src != core || voq_flat(
             pkts[id].om, pkts[id].port, pkts[id].cls
         ) != voq || pkts[id].err != ErrNone || pkts[id].state != PktArrived) begin
+      where = tx_where(core, link, slot, voq);
       fail($sformatf(
            "%s: packet %0d does not belong here (src %0d voq %0d state %0d)",
            where,
@@ -389,11 +396,13 @@ package mqv_tb_sb_pkg;
       return;
     end
     if (index != pkts[id].cells_tx) begin
+      where = tx_where(core, link, slot, voq);
       fail($sformatf(
            "%s: packet %0d cell %0d sent after %0d cells", where, id, index, pkts[id].cells_tx));
     end
     expected_len = cell_len(pkts[id].bytes, index);
     if (len != expected_len || hdr.sop != (index == 0) || hdr.eop != (index == pkts[id].cells - 1)) begin
+      where = tx_where(core, link, slot, voq);
       fail($sformatf(
            "%s: packet %0d cell %0d len %0d sop %0d eop %0d, expected %0d %0d %0d",
            where,
@@ -406,25 +415,27 @@ package mqv_tb_sb_pkg;
            index == 0,
            index == pkts[id].cells - 1
            ));
+    end else if (bits[8*HdrBytes+:PayloadBits] == seg_payload(id, index, len)) begin
+      n_pass++;
     end else begin
-      bit good;
-      good = 1;
-      for (int p = 0; p < PayloadBytes; p++) begin
-        if (p < len) begin
-          if (cell_payload_byte(bits, p) != pkt_byte(id, index * PayloadBytes + p)) good = 0;
-        end else if (cell_payload_byte(bits, p) != 8'h00) begin
-          good = 0;
-        end
-      end
-      check(good, $sformatf("%s: packet %0d cell %0d payload", where, id, index));
+      fail($sformatf("%s: packet %0d cell %0d payload", tx_where(core, link, slot, voq), id, index
+           ));
     end
 
     // First-stage order per (channel, VOQ)
     if (index == 0) begin
       int chan;
       chan = pkts[id].chan;
-      check(pkts[id].seq > tx_last_seq[core][chan][voq], $sformatf(
-            "%s: packet %0d leaves after a later packet of channel %0d", where, id, chan));
+      if (pkts[id].seq > tx_last_seq[core][chan][voq]) n_pass++;
+      else
+        fail($sformatf(
+             "%s: packet %0d leaves after a later packet of channel %0d",
+             tx_where(
+                 core, link, slot, voq
+             ),
+             id,
+             chan
+             ));
       tx_last_seq[core][chan][voq] = pkts[id].seq;
       admitted[id]                 = 1;
       arr_slot_of[id]              = pkts[id].arrival_slot;
@@ -522,20 +533,11 @@ package mqv_tb_sb_pkg;
            pkts[id].bytes,
            pkts[id].err
            ));
+    end else if (pkt_beats_match(id, bytes, beats, last_keep)) begin
+      n_pass++;
     end else begin
-      for (int b = 0; b < beats.size(); b++) begin
-        beat_t expected;
-        beat_t mask;
-        expected = pkt_beat(id, b, bytes);
-        mask     = '1;
-        if (b == beats.size() - 1)
-          for (int k = 0; k < BeatBytes; k++) if (!last_keep[k]) mask[8*k+:8] = 8'h00;
-        if ((beats[b] & mask) != expected) good = 0;
-      end
-      if (!good) begin
-        n_corrupt++;
-        fail($sformatf("%s: packet %0d of %0d bytes has corrupt bytes", where, id, bytes));
-      end else n_pass++;
+      n_corrupt++;
+      fail($sformatf("%s: packet %0d of %0d bytes has corrupt bytes", where, id, bytes));
     end
 
     // Order per (ingress channel, VOQ)

@@ -579,8 +579,8 @@ module mqv_tb_test
     offered_pct = (win_offered_bytes == 0) ? 100.0 :
         100.0 * real'(win_delivered_bytes) / real'(win_offered_bytes);
     $display(
-        "  measured: offered %0d bytes, delivered %0.3f%%, mean first-stage delay %0.4f slots against model %0.4f",
-        win_offered_bytes, offered_pct, cmp_obs_mean, cmp_model_mean);
+        "  measured: offered %0d bytes, delivered %0.3f%%, mean first-stage delay %0.4f slots against model %0.4f, %0d out of order, %0d duplicated",
+        win_offered_bytes, offered_pct, cmp_obs_mean, cmp_model_mean, n_order, n_dup);
     check(offered_pct >= 99.0, $sformatf(
           "target: delivered %0.3f%% of offered, need 99%%", offered_pct));
     check(cmp_obs_mean <= 1.1 * cmp_model_mean && cmp_obs_mean >= 0.9 * cmp_model_mean, $sformatf(

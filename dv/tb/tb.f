@@ -7,4 +7,5 @@ dv/tb/mqv_tb_apb_bfm.sv
 dv/tb/mqv_tb_fabric.sv
 dv/tb/mqv_tb_core_monitor.sv
 dv/tb/mqv_tb_test.sv
+dv/tb/mqv_tb_core_wrap.sv
 dv/tb/tb_mqv_chassis.sv

@@ -72,7 +72,7 @@ module tb_mqv_chassis;
 
   for (genvar c = 0; c < NumCores; c++) begin : g_core
 
-    mqv_core u_core (
+    mqv_tb_core_wrap u_core (
         .clk_i         (clk),
         .rst_ni        (core_rst_n[c]),
         .core_id_i     (3'(c)),
