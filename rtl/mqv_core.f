@@ -28,6 +28,7 @@ rtl/mqv_link_rx.sv
 rtl/mqv_link.sv
 rtl/mqv_reseq_store.sv
 rtl/mqv_reseq_out.sv
+rtl/mqv_reseq_check.sv
 rtl/mqv_reseq.sv
 rtl/mqv_ebm_free.sv
 rtl/mqv_ebm_alloc.sv

@@ -41,7 +41,6 @@ module mqv_ebm
   localparam int unsigned FreeBits = IndexBits + 1;
   localparam int unsigned Walkers = 2;
   localparam int unsigned Requesters = Ports + Walkers;
-  localparam int unsigned GapPendBits = 4;
 
   // ==========================================================================
   // Free lists and write stage
@@ -307,11 +306,9 @@ module mqv_ebm
   // Counter events
   // ==========================================================================
 
-  // Two gap drops of one port can come in one cycle, so they queue in a
-  // small count and leave one per cycle
-  logic        [Ports-1:0][GapPendBits-1:0] gap_pend_q;
-  logic        [Ports-1:0][GapPendBits-1:0] gap_add;
-  mqv_ebm_ev_t                              ev_q;
+  // Two gap drops of one port can come in one cycle
+  logic        [Ports-1:0][1:0] gap_add;
+  mqv_ebm_ev_t                  ev_q;
 
   always_comb begin
     gap_add = '0;
@@ -326,12 +323,10 @@ module mqv_ebm
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gap_pend_q <= '0;
-      ev_q       <= '0;
+      ev_q <= '0;
     end else begin
       for (int unsigned p = 0; p < Ports; p++) begin
-        gap_pend_q[p]        <= gap_pend_q[p] + gap_add[p] - GapPendBits'(gap_pend_q[p] != '0);
-        ev_q.drop_gap[p]     <= (gap_pend_q[p] != '0);
+        ev_q.drop_gap[p]     <= gap_add[p];
         ev_q.drop_timeout[p] <= timeout_valid && (timeout_port == port_id_t'(p));
         ev_q.pkt_out[p]      <= pkt_out[p];
       end
@@ -422,11 +417,6 @@ module mqv_ebm
     a_release_written :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         rel_valid_i[k] && rel_ready_o && !rel_i[k].lost |-> taken_q[rel_i[k].addr]);
-  end
-
-  for (genvar p = 0; p < Ports; p++) begin : g_gap_sva
-    a_gap_count_room :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) gap_pend_q[p] != '1);
   end
 
   // Nothing in flight between the release input and the masters

@@ -267,8 +267,14 @@ package mqv_pkg;
   };
 
   // ==========================================================================
-  // Counter events, one pulse per event per cycle
+  // Counter events, one bit or one count per counter and cycle
   // ==========================================================================
+
+  localparam int unsigned EvCountBits = 4;
+  localparam int unsigned EvLostBits  = 8;
+
+  // events of one counter in one cycle, 0 to 8
+  typedef logic [EvCountBits-1:0] ev_count_t;
 
   typedef struct packed {
     logic [7:0] pkt_in;
@@ -288,18 +294,20 @@ package mqv_pkg;
     logic [7:0] stage_drop;
   } mqv_link_ev_t;
 
+  // Per source. A skip loses up to 255 entries at once.
   typedef struct packed {
-    logic [7:0] lost;
-    logic [7:0] late;
-    logic [7:0] dup;
-    logic [7:0] out_of_window;
-    logic [7:0] no_buffer;
+    logic      [7:0][EvLostBits-1:0] lost;
+    ev_count_t [7:0]                 late;
+    ev_count_t [7:0]                 dup;
+    ev_count_t [7:0]                 out_of_window;
+    ev_count_t [7:0]                 no_buffer;
   } mqv_reseq_ev_t;
 
+  // Per port. The two release lanes can each drop a packet of one port.
   typedef struct packed {
-    logic [7:0] pkt_out;
-    logic [7:0] drop_gap;
-    logic [7:0] drop_timeout;
+    logic [7:0]      pkt_out;
+    logic [7:0][1:0] drop_gap;
+    logic [7:0]      drop_timeout;
   } mqv_ebm_ev_t;
 
   // ==========================================================================

@@ -17,6 +17,7 @@ module mqv_reseq
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        slot_start_i,
 
+    // the payload is read two cycles after the valid
     input logic         [NumLanes-1:0] rx_valid_i,
     input mqv_rx_cell_t [NumLanes-1:0] rx_i,
 
@@ -42,13 +43,9 @@ module mqv_reseq
   localparam int unsigned IdxBits = $clog2(Window);
   localparam int unsigned SrcBits = $clog2(NumSrc);
   localparam int unsigned SeqBits = PairSeqBits;
-  localparam int unsigned SeqSpace = 1 << SeqBits;
-  localparam int unsigned LateStart = SeqSpace - Window / 2;
   localparam int unsigned TimerBits = $bits(cfg_i.loss_timeout);
   localparam int unsigned OutDepth = 8;
   localparam int unsigned OutCntBits = $clog2(OutDepth + 1);
-  localparam int unsigned EvBits = 6;
-  localparam int unsigned LostBits = 12;
   localparam int unsigned BankBits = 2;
 
   typedef logic [SeqBits-1:0] seq_t;
@@ -71,91 +68,86 @@ module mqv_reseq
   // State
   // ==========================================================================
 
-  logic  [  NumSrc-1:0][   Window-1:0] present_q;
-  logic  [  NumSrc-1:0][   Window-1:0] group_q;
-  seq_t  [  NumSrc-1:0]                head_q;
-  logic  [  NumSrc-1:0][ SkipBits-1:0] skip_total_q;
-  logic  [  NumSrc-1:0][TimerBits-1:0] timer_q;
-  logic  [  NumSrc-1:0]                expired_q;
+  logic     [  NumSrc-1:0][   Window-1:0] present_q;
+  logic     [  NumSrc-1:0][   Window-1:0] group_q;
+  seq_t     [  NumSrc-1:0]                head_q;
+  logic     [  NumSrc-1:0][ SkipBits-1:0] skip_total_q;
+  logic     [  NumSrc-1:0][TimerBits-1:0] timer_q;
+  logic     [  NumSrc-1:0]                expired_q;
 
   // skip in flight: found in one cycle, applied in the next
-  logic                                skip_valid_q;
-  src_t                                skip_src_q;
-  seq_t                                skip_dist_q;
-  seq_t                                skip_head_q;
+  logic                                   skip_valid_q;
+  src_t                                   skip_src_q;
+  seq_t                                   skip_dist_q;
+  seq_t                                   skip_head_q;
 
   // accepts of the previous cycle, to abort a skip that they overlap
-  logic  [NumLanes-1:0]                acc_q;
-  src_t  [NumLanes-1:0]                acc_src_q;
-  seq_t  [NumLanes-1:0]                acc_off_q;
+  logic     [NumLanes-1:0]                acc_q;
+  src_t     [NumLanes-1:0]                acc_src_q;
+  seq_t     [NumLanes-1:0]                acc_off_q;
 
   // ==========================================================================
   // Arrival check
   // ==========================================================================
 
-  src_t  [NumLanes-1:0]                rx_src;
-  seq_t  [NumLanes-1:0]                rx_seq;
-  idx_t  [NumLanes-1:0]                rx_idx;
-  seq_t  [NumLanes-1:0]                rx_off;
-  logic  [NumLanes-1:0]                is_late;
-  logic  [NumLanes-1:0]                is_oow;
-  logic  [NumLanes-1:0]                is_dup;
-  logic  [NumLanes-1:0]                accept;
-  desc_t [NumLanes-1:0]                rx_desc;
-  logic                                skip_abort;
-  logic                                skip_apply;
+  src_t     [NumLanes-1:0]                rx_src;
+  idx_t     [NumLanes-1:0]                rx_idx;
+  seq_t     [NumLanes-1:0]                rx_off;
+  mqv_hdr_t [NumLanes-1:0]                rx_hdr;
+  logic     [NumLanes-1:0]                accept;
+  logic     [NumLanes-1:0]                is_late;
+  logic     [NumLanes-1:0]                is_dup;
+  logic     [NumLanes-1:0]                is_oow;
+  desc_t    [NumLanes-1:0]                rx_desc;
+  logic     [         1:0]                rd_valid;
+  src_t     [         1:0]                rd_src;
+  idx_t     [         1:0]                rd_idx;
+  logic                                   skip_abort;
+  logic                                   skip_apply;
 
-  // A skip and a cell of the skipped range in one cycle: the skip wins and
-  // the cell is late. Offsets are taken from the head after the skip.
+  mqv_reseq_check #(
+      .Cfg(Cfg)
+  ) u_check (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rx_valid_i   (rx_valid_i),
+      .rx_i         (rx_i),
+      .present_i    (present_q),
+      .head_i       (head_q),
+      .clear_i      (rd_valid),
+      .clear_src_i  (rd_src),
+      .clear_idx_i  (rd_idx),
+      .skip_i       (skip_apply),
+      .skip_src_i   (skip_src_q),
+      .skip_dist_i  (skip_dist_q),
+      .skip_head_i  (skip_head_q),
+      .alloc_valid_i(alloc_valid_i),
+      .alloc_addr_i (alloc_addr_i),
+      .hdr_o        (rx_hdr),
+      .src_o        (rx_src),
+      .idx_o        (rx_idx),
+      .off_o        (rx_off),
+      .accept_o     (accept),
+      .late_o       (is_late),
+      .dup_o        (is_dup),
+      .oow_o        (is_oow),
+      .wr_valid_o   (wr_valid_o),
+      .wr_addr_o    (wr_addr_o),
+      .wr_data_o    (wr_data_o)
+  );
+
+  // the token is taken in the decision cycle, the write follows a cycle later
   always_comb begin
     for (int l = 0; l < NumLanes; l++) begin
-      automatic logic in_window;
-      automatic logic behind_skip;
-      automatic seq_t eff_off;
-
-      rx_src[l]   = rx_i[l].hdr.src[SrcBits-1:0];
-      rx_seq[l]   = rx_i[l].hdr.pair_seq;
-      rx_idx[l]   = rx_seq[l][IdxBits-1:0];
-      rx_off[l]   = rx_seq[l] - head_q[rx_src[l]];
-
-      behind_skip = 1'b0;
-      eff_off     = rx_off[l];
-      if (skip_apply && rx_src[l] == skip_src_q) begin
-        behind_skip = rx_off[l] < skip_dist_q;
-        eff_off     = rx_seq[l] - skip_head_q;
-      end
-
-      in_window = !behind_skip && 32'(eff_off) < Window;
-      is_late[l] = rx_valid_i[l] && (behind_skip || 32'(eff_off) >= LateStart);
-      is_oow[l]  = rx_valid_i[l] && !behind_skip && 32'(eff_off) >= Window &&
-                   32'(eff_off) < LateStart;
-
-      // the lower lane wins between two copies in one cycle
-      is_dup[l] = rx_valid_i[l] && in_window && present_q[rx_src[l]][rx_idx[l]];
-      for (int m = 0; m < l; m++) begin
-        if (rx_valid_i[m] && rx_i[m].hdr.src == rx_i[l].hdr.src && rx_seq[m] == rx_seq[l] &&
-            in_window) begin
-          is_dup[l] = rx_valid_i[l];
-        end
-      end
-      accept[l]           = rx_valid_i[l] && in_window && !is_dup[l];
-
-      rx_desc[l].port     = rx_i[l].hdr.port;
-      rx_desc[l].cls      = rx_i[l].hdr.cls;
-      rx_desc[l].flow_seq = rx_i[l].hdr.flow_seq;
-      rx_desc[l].sop      = rx_i[l].hdr.sop;
-      rx_desc[l].eop      = rx_i[l].hdr.eop;
-      rx_desc[l].len      = rx_i[l].hdr.len;
+      rx_desc[l].port     = rx_hdr[l].port;
+      rx_desc[l].cls      = rx_hdr[l].cls;
+      rx_desc[l].flow_seq = rx_hdr[l].flow_seq;
+      rx_desc[l].sop      = rx_hdr[l].sop;
+      rx_desc[l].eop      = rx_hdr[l].eop;
+      rx_desc[l].len      = rx_hdr[l].len;
       rx_desc[l].addr     = alloc_valid_i[l] ? alloc_addr_i[l] : '0;
       rx_desc[l].lost     = !alloc_valid_i[l];
     end
-  end
-
-  // payload goes straight to the egress buffer with the lane's token
-  for (genvar l = 0; l < NumLanes; l++) begin : g_write
-    assign wr_valid_o[l] = accept[l] && alloc_valid_i[l];
-    assign wr_addr_o[l]  = alloc_addr_i[l];
-    assign wr_data_o[l]  = rx_i[l].data;
   end
 
   // ==========================================================================
@@ -165,10 +157,7 @@ module mqv_reseq
   logic  [NumLanes-1:0]               hold_valid;
   src_t  [NumLanes-1:0]               hold_src;
   idx_t  [NumLanes-1:0]               hold_idx;
-  logic  [         1:0]               rd_valid;
   logic  [         1:0][BankBits-1:0] rd_bank;
-  src_t  [         1:0]               rd_src;
-  idx_t  [         1:0]               rd_idx;
   desc_t [         1:0]               rd_desc;
 
   mqv_reseq_store #(
@@ -438,6 +427,17 @@ module mqv_reseq
   // ==========================================================================
 
   logic [NumSrc-1:0] moved;
+  logic              slot_tick_q;
+
+  // Slot starts are taken one cycle late, as the cells are, so a cell keeps
+  // its place before or after a slot start as seen at the RX output.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_tick_q <= 1'b0;
+    end else begin
+      slot_tick_q <= slot_start_i;
+    end
+  end
 
   always_comb begin
     // A released head was present, so its hole flag already restarts the
@@ -487,7 +487,7 @@ module mqv_reseq
         if (moved[s] || !hole[s]) begin
           timer_q[s]   <= '0;
           expired_q[s] <= 1'b0;
-        end else if (slot_start_i) begin
+        end else if (slot_tick_q) begin
           if (timer_q[s] != '1) begin
             timer_q[s] <= timer_q[s] + TimerBits'(1);
           end
@@ -512,74 +512,35 @@ module mqv_reseq
   // Counter events
   // ==========================================================================
 
-  // Several lanes can hit one source in a cycle while the event is one pulse
-  // per cycle, so the surplus drains from a small count.
-  logic [NumSrc-1:0][  EvBits-1:0] late_pend_q;
-  logic [NumSrc-1:0][  EvBits-1:0] dup_pend_q;
-  logic [NumSrc-1:0][  EvBits-1:0] oow_pend_q;
-  logic [NumSrc-1:0][  EvBits-1:0] nobuf_pend_q;
-  logic [NumSrc-1:0][LostBits-1:0] lost_pend_q;
-  logic [NumSrc-1:0][         3:0] late_new;
-  logic [NumSrc-1:0][         3:0] dup_new;
-  logic [NumSrc-1:0][         3:0] oow_new;
-  logic [NumSrc-1:0][         3:0] nobuf_new;
-  logic [NumSrc-1:0][ SeqBits-1:0] lost_new;
+  mqv_reseq_ev_t ev_d;
+  mqv_reseq_ev_t ev_q;
 
   always_comb begin
-    late_new  = '0;
-    dup_new   = '0;
-    oow_new   = '0;
-    nobuf_new = '0;
-    lost_new  = '0;
-    for (int l = 0; l < NumLanes; l++) begin
-      late_new[rx_src[l]]  = late_new[rx_src[l]] + 4'(is_late[l]);
-      dup_new[rx_src[l]]   = dup_new[rx_src[l]] + 4'(is_dup[l]);
-      oow_new[rx_src[l]]   = oow_new[rx_src[l]] + 4'(is_oow[l]);
-      nobuf_new[rx_src[l]] = nobuf_new[rx_src[l]] + 4'(accept[l] && !alloc_valid_i[l]);
+    ev_d = '0;
+    for (int s = 0; s < NumSrc; s++) begin
+      for (int l = 0; l < NumLanes; l++) begin
+        if (rx_src[l] == src_t'(s)) begin
+          ev_d.late[s]          = ev_d.late[s] + ev_count_t'(is_late[l]);
+          ev_d.dup[s]           = ev_d.dup[s] + ev_count_t'(is_dup[l]);
+          ev_d.out_of_window[s] = ev_d.out_of_window[s] + ev_count_t'(is_oow[l]);
+          ev_d.no_buffer[s]     = ev_d.no_buffer[s] + ev_count_t'(accept[l] && !alloc_valid_i[l]);
+        end
+      end
     end
     if (skip_apply) begin
-      lost_new[skip_src_q] = skip_dist_q;
+      ev_d.lost[skip_src_q] = EvLostBits'(skip_dist_q);
     end
   end
-
-  function automatic logic [EvBits-1:0] drain(input logic [EvBits-1:0] pend, input logic [3:0] add,
-                                              input logic pulse);
-    logic [EvBits:0] sum;
-    sum = {1'b0, pend} + (EvBits + 1)'(add) - (EvBits + 1)'(pulse);
-    return sum[EvBits] ? '1 : sum[EvBits-1:0];
-  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      late_pend_q  <= '0;
-      dup_pend_q   <= '0;
-      oow_pend_q   <= '0;
-      nobuf_pend_q <= '0;
-      lost_pend_q  <= '0;
+      ev_q <= '0;
     end else begin
-      for (int s = 0; s < NumSrc; s++) begin
-        automatic logic [LostBits:0] lost_sum;
-        late_pend_q[s]  <= drain(late_pend_q[s], late_new[s], ev_o.late[s]);
-        dup_pend_q[s]   <= drain(dup_pend_q[s], dup_new[s], ev_o.dup[s]);
-        oow_pend_q[s]   <= drain(oow_pend_q[s], oow_new[s], ev_o.out_of_window[s]);
-        nobuf_pend_q[s] <= drain(nobuf_pend_q[s], nobuf_new[s], ev_o.no_buffer[s]);
-        lost_sum = {1'b0, lost_pend_q[s]} + (LostBits + 1)'(lost_new[s]) -
-                   (LostBits + 1)'(ev_o.lost[s]);
-        lost_pend_q[s] <= lost_sum[LostBits] ? '1 : lost_sum[LostBits-1:0];
-      end
+      ev_q <= ev_d;
     end
   end
 
-  always_comb begin
-    ev_o = '0;
-    for (int s = 0; s < NumSrc; s++) begin
-      ev_o.late[s]          = late_pend_q[s] != '0 || late_new[s] != '0;
-      ev_o.dup[s]           = dup_pend_q[s] != '0 || dup_new[s] != '0;
-      ev_o.out_of_window[s] = oow_pend_q[s] != '0 || oow_new[s] != '0;
-      ev_o.no_buffer[s]     = nobuf_pend_q[s] != '0 || nobuf_new[s] != '0;
-      ev_o.lost[s]          = lost_pend_q[s] != '0 || lost_new[s] != '0;
-    end
-  end
+  assign ev_o = ev_q;
 
   // ==========================================================================
   // Assertions
@@ -608,30 +569,6 @@ module mqv_reseq
         skip_clear = 1'b0;
       end
     end
-  end
-
-  for (genvar l = 0; l < NumLanes; l++) begin : g_lane_assert
-    a_rx_spacing :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        rx_valid_i[l] |=> !rx_valid_i[l] ##1 !rx_valid_i[l] ##1 !rx_valid_i[l]);
-
-    a_rx_data_only :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        rx_valid_i[l] |-> rx_i[l].hdr.ctype == CellData && 32'(rx_i[l].hdr.src) < NumSrc);
-
-    a_accept_window :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        accept[l] |-> !present_q[rx_src[l]][rx_idx[l]] &&
-        (skip_apply && rx_src[l] == skip_src_q ?
-         32'(seq_t'(rx_seq[l] - skip_head_q)) < Window : 32'(rx_off[l]) < Window));
-
-    a_one_outcome :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) rx_valid_i[l] |-> $onehot(
-        {accept[l], is_dup[l], is_late[l], is_oow[l]}
-    ));
-
-    a_token_used :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_o[l] |-> alloc_valid_i[l]);
   end
 
   a_release_order :

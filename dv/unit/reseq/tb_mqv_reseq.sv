@@ -75,6 +75,35 @@ module tb_mqv_reseq;
       .ev_o         (ev)
   );
 
+  // counters read back over APB
+  mqv_apb_req_t       apb_req;
+  mqv_apb_rsp_t       apb_rsp;
+  mqv_rt_cfg_t        regs_cfg;
+  logic               irq;
+  logic         [7:0] clk_hold;
+
+  mqv_regs #(
+      .Cfg(Cfg)
+  ) u_regs (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .core_id_i   (3'd0),
+      .arbiter_en_i(1'b0),
+      .synced_i    (1'b1),
+      .slot_i      ('0),
+      .slot_start_i(slot_start),
+      .apb_req_i   (apb_req),
+      .apb_rsp_o   (apb_rsp),
+      .cfg_o       (regs_cfg),
+      .sync_err_i  (1'b0),
+      .ing_ev_i    ('0),
+      .link_ev_i   ('0),
+      .reseq_ev_i  (ev),
+      .ebm_ev_i    ('0),
+      .clk_hold_o  (clk_hold),
+      .irq_o       (irq)
+  );
+
   // ==========================================================================
   // Bookkeeping
   // ==========================================================================
@@ -146,11 +175,12 @@ module tb_mqv_reseq;
     return 1;
   endfunction
 
-  // inputs change on the falling edge
+  // Inputs change on the falling edge. A cell stays on its lane for the two
+  // cycles after its valid, as the RX link holds it, and is unknown after.
   always @(negedge clk) begin
     for (int l = 0; l < NumLanes; l++) begin
       rx_valid[l] <= 1'b0;
-      rx[l]       <= 'x;
+      if (cycle + 1 - lane_last[l] >= 3) rx[l] <= 'x;
       if (lane_q[l].size() != 0 && lane_q[l][0].at <= cycle + 1 &&
           cycle + 1 - lane_last[l] >= 4) begin
         rx_valid[l]  <= 1'b1;
@@ -422,6 +452,47 @@ module tb_mqv_reseq;
   end
 
   // ==========================================================================
+  // Counters over APB
+  // ==========================================================================
+
+  // RSQ_LOST, RSQ_LATE, RSQ_DUP, RSQ_OUT_OF_WINDOW and RSQ_NO_BUFFER of source s
+  localparam int RsqBase = 'h600;
+  localparam int RsqStride = 'h40;
+  localparam int RsqStep = 'h08;
+
+  task automatic apb_read(input int addr, output logic [31:0] data);
+    @(negedge clk);
+    apb_req       = '0;
+    apb_req.psel  = 1'b1;
+    apb_req.paddr = 12'(addr);
+    apb_req.pstrb = 4'hF;
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    #0.5;
+    data = apb_rsp.prdata;
+    check(apb_rsp.pready && !apb_rsp.pslverr, $sformatf("APB read of 0x%03x", addr));
+    @(negedge clk);
+    apb_req = '0;
+  endtask
+
+  function automatic int rsq_addr(input int s, input int field);
+    return RsqBase + RsqStride * s + RsqStep * field;
+  endfunction
+
+  task automatic check_apb_counters();
+    string names[5] = '{"RSQ_LOST", "RSQ_LATE", "RSQ_DUP", "RSQ_OUT_OF_WINDOW", "RSQ_NO_BUFFER"};
+    for (int s = 0; s < NumSrc; s++) begin
+      int expected[5] = '{m_lost[s], m_late[s], m_dup[s], m_oow[s], m_nobuf[s]};
+      for (int f = 0; f < 5; f++) begin
+        logic [31:0] value;
+        apb_read(rsq_addr(s, f), value);
+        check(int'(value) == expected[f], $sformatf(
+              "APB %s of source %0d reads %0d, expected %0d", names[f], s, value, expected[f]));
+      end
+    end
+  endtask
+
+  // ==========================================================================
   // Test helpers
   // ==========================================================================
 
@@ -489,6 +560,7 @@ module tb_mqv_reseq;
   task automatic end_test(input int max_cycles);
     drain(max_cycles);
     check_counters();
+    check_apb_counters();
     $display("[%s] done at cycle %0d, %0d releases", test_name, cycle, rel_count);
   endtask
 
@@ -634,6 +706,151 @@ module tb_mqv_reseq;
     for (int n = 0; n < 64; n++) void'(send(n % NumLanes, 0, n, c + 4 * (n / NumLanes)));
   endtask
 
+  // One source on all eight lanes, two lanes in each phase, so cells of one
+  // source arrive in every cycle. Order within a slot is random.
+  task automatic t_stagger(input int slots);
+    longint base = slot_cycle(1);
+    for (int t = 0; t < slots; t++) begin
+      int order[NumLanes];
+      for (int l = 0; l < NumLanes; l++) order[l] = l;
+      order.shuffle();
+      for (int l = 0; l < NumLanes; l++) begin
+        void'(send(l, 2, t * NumLanes + order[l], base + 4 * t + l % 4));
+      end
+    end
+  endtask
+
+  // Copies in one cycle, in consecutive cycles and two cycles apart. The
+  // head of source 6 is held back, so no copy meets a release.
+  task automatic t_dup_cycles();
+    longint c = slot_cycle(1);
+    void'(send(0, 6, 1, c));
+    void'(send(3, 6, 1, c));
+    void'(send(7, 6, 1, c));
+    void'(send(1, 6, 2, c + 1));
+    void'(send(2, 6, 2, c + 2));
+    void'(send(4, 6, 3, c + 1));
+    void'(send(5, 6, 3, c + 3));
+    for (int k = 0; k < NumLanes; k++) void'(send(k, 6, 4, c + 8 + k));
+    // one pair_seq from two sources
+    void'(send(0, 6, 5, c + 20));
+    void'(send(1, 5, 5, c + 20));
+    // a copy in the next cycle beside a third in that cycle
+    void'(send(2, 6, 6, c + 24));
+    void'(send(3, 6, 6, c + 25));
+    void'(send(4, 6, 6, c + 25));
+    for (int q = 0; q < 5; q++) void'(send(q, 5, q, c + 30));
+    // the head releases all, then a copy of a released cell is late
+    void'(send(5, 6, 0, c + 40));
+    void'(send(6, 6, 3, c + 80));
+  endtask
+
+  // Accepts of the skipping source in the finding cycle and in the skip
+  // cycle, past the skipped range, beside accepts of another source.
+  task automatic t_skip_accept(input int lt);
+    longint c = slot_cycle(1);
+    longint f = c + 4 * lt + 1;
+    void'(send(0, 5, 2, c));
+    void'(send(1, 5, 5, f));
+    void'(send(2, 4, 0, f));
+    void'(send(0, 5, 1, f + 1));
+    void'(send(3, 5, 3, f + 1));
+    void'(send(4, 5, 4, f + 1));
+    // out of the window before the skip, inside it after
+    void'(send(5, 5, 257, f + 1));
+    void'(send(6, 5, 2, f + 1));
+    void'(send(7, 4, 1, f + 1));
+    void'(send(1, 5, 0, f + 5));
+    void'(send(0, 5, 6, f + 5));
+  endtask
+
+  // Bursts of eight events of one kind in one cycle of every slot
+  task automatic t_bursts(input int late_slots, input int oow_slots, input int dup_slots);
+    longint base = slot_cycle(1);
+    int     t = 0;
+    for (int n = 0; n < late_slots; n++, t++) begin
+      for (int l = 0; l < NumLanes; l++) begin
+        void'(send(l, 3, 384 + (n * NumLanes + l) % 128, base + 4 * t));
+      end
+    end
+    for (int n = 0; n < oow_slots; n++, t++) begin
+      for (int l = 0; l < NumLanes; l++) begin
+        void'(send(l, 4, 256 + (n * NumLanes + l) % 128, base + 4 * t));
+      end
+    end
+    // the first slot is accepted behind a missing head, the rest are copies
+    for (int n = 0; n < dup_slots; n++, t++) begin
+      for (int l = 0; l < NumLanes; l++) void'(send(l, 6, 1 + l, base + 4 * t));
+    end
+    void'(send(0, 6, 0, base + 4 * t));
+  endtask
+
+  // A cell of the next lap arrives in the cycle that its index is released:
+  // one entry, two of one source, and one on each release lane. A lone cell
+  // is selected for release three cycles after it arrives.
+  localparam int ReleaseLag = 3;
+
+  task automatic t_next_lap();
+    longint c = slot_cycle(1);
+    void'(send(0, 1, 0, c));
+    void'(send(1, 1, 256, c + ReleaseLag));
+    void'(send(2, 1, 1, c + 20));
+    void'(send(3, 1, 2, c + 20));
+    void'(send(4, 1, 258, c + 20 + ReleaseLag));
+    void'(send(5, 1, 257, c + 20 + ReleaseLag));
+    void'(send(5, 1, 3, c + 40));
+    void'(send(6, 2, 0, c + 40));
+    void'(send(7, 2, 256, c + 40 + ReleaseLag));
+    void'(send(0, 1, 259, c + 40 + ReleaseLag));
+  endtask
+
+  // Decisions whose lookup was changed by the accepts or releases of the
+  // cycle before, counted to show that a test reaches the forwarding
+  int fwd_filled = 0;
+  int fwd_released = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int l = 0; l < NumLanes; l++) begin
+        if (dut.u_check.valid_q[l]) begin
+          for (int m = 0; m < NumLanes; m++) begin
+            if (dut.u_check.acc_q[m] && dut.u_check.acc_src_q[m] == dut.u_check.src[l] &&
+                dut.u_check.acc_idx_q[m] == dut.u_check.idx[l])
+              fwd_filled++;
+          end
+          for (int r = 0; r < 2; r++) begin
+            if (dut.u_check.clear_q[r] && dut.u_check.clear_src_q[r] == dut.u_check.src[l] &&
+                dut.u_check.clear_idx_q[r] == dut.u_check.idx[l])
+              fwd_released++;
+          end
+        end
+      end
+    end
+  end
+
+  // eight entries per cycle without a token
+  task automatic t_no_buffer_burst(input int slots);
+    longint base = slot_cycle(1);
+    for (int l = 0; l < NumLanes; l++) starve[l] = 1;
+    for (int t = 0; t < slots; t++) begin
+      for (int l = 0; l < NumLanes; l++) void'(send(l, 2, t * NumLanes + l, base + 4 * t));
+    end
+  endtask
+
+  // Latency of a lone head cell from the check input to the egress write and
+  // to the release, measured for the record
+  longint lat_rx = -1;
+  longint lat_wr = -1;
+  longint lat_rel = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && test_name == "latency") begin
+      if (rx_valid != '0 && lat_rx < 0) lat_rx = cycle;
+      if (wr_valid != '0 && lat_wr < 0) lat_wr = cycle;
+      if (rel_valid[0] && lat_rel < 0) lat_rel = cycle;
+    end
+  end
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -643,6 +860,7 @@ module tb_mqv_reseq;
     void'($urandom(32'd20261220));
     rx_valid = '0;
     alloc_valid = '0;
+    apb_req = '0;
     rel_ready = 1'b1;
     cfg = MqvRtCfgReset;
 
@@ -735,6 +953,61 @@ module tb_mqv_reseq;
     t_no_buffer();
     end_test(10_000);
     check(m_nobuf[0] == 16, "lost entries without a token");
+
+    begin_test("eight lanes of one source, two per cycle", 48);
+    t_stagger(2000);
+    end_test(100_000);
+
+    begin_test("duplicates in one and in consecutive cycles", 48);
+    fwd_filled = 0;
+    t_dup_cycles();
+    end_test(10_000);
+    check(m_dup[6] == 13 && m_late[6] == 1 && m_dup[5] == 0, "copies across lanes and cycles");
+    check(fwd_filled == 4, $sformatf("copies one cycle behind an accept: %0d", fwd_filled));
+
+    begin_test("next lap in the release cycle", 48);
+    fwd_released = 0;
+    t_next_lap();
+    end_test(10_000);
+    check(m_dup[1] == 0 && m_dup[2] == 0 && m_oow[1] == 0 && m_lost[1] == 252,
+          "next-lap cells accepted");
+    check(fwd_released == 5, $sformatf(
+          "cells one cycle behind their index's release: %0d", fwd_released));
+
+    begin_test("skip beside accepts", 8);
+    t_skip_accept(8);
+    end_test(10_000);
+    check(m_lost[5] == 252 && m_late[5] == 2 && m_dup[5] == 1 && m_oow[5] == 0,
+          "skip cycle accepts, late and duplicate");
+
+    begin_test("counter bursts", 1000);
+    t_bursts(200, 100, 100);
+    end_test(100_000);
+    begin
+      logic [31:0] value;
+      apb_read(rsq_addr(3, 1), value);
+      check(value == 1600, $sformatf("RSQ_LATE after 200 slots of eight reads %0d", value));
+      apb_read(rsq_addr(4, 3), value);
+      check(value == 800, $sformatf("RSQ_OUT_OF_WINDOW after 100 slots of eight reads %0d", value));
+      apb_read(rsq_addr(6, 2), value);
+      check(value == 792, $sformatf("RSQ_DUP after 99 slots of eight copies reads %0d", value));
+    end
+
+    begin_test("no token on any lane", 48);
+    t_no_buffer_burst(32);
+    end_test(10_000);
+    begin
+      logic [31:0] value;
+      apb_read(rsq_addr(2, 4), value);
+      check(value == 256, $sformatf("RSQ_NO_BUFFER after 32 slots of eight reads %0d", value));
+    end
+
+    begin_test("latency", 48);
+    void'(send(0, 0, 0, slot_cycle(1)));
+    end_test(1_000);
+    check(lat_rx >= 0 && lat_wr >= 0 && lat_rel >= 0, "latency cell written and released");
+    $display("latency from the check input: egress write %0d cycles, release %0d cycles",
+             lat_wr - lat_rx, lat_rel - lat_rx);
 
     // reset in mid-traffic, then a cell in the first cycle after reset
     begin_test("reset in mid-traffic", 48);
