@@ -474,11 +474,15 @@ for skipping, and the skip takes effect in phase 2 of that slot. A head cell
 that arrives before phase 2 is kept and cancels the skip. One that arrives
 from phase 2 on is late. Skipped entries are counted in ``RSQ_LOST``, which
 sets interrupt status bit 3. The timer restarts from zero whenever the head
-advances. The ``RSQ_*`` counters may trail the events they count by up to 256
-cycles, because one source can see several events in one cycle. ``LOSS_TIMEOUT`` must exceed the discharge staging time plus the
+advances. ``LOSS_TIMEOUT`` must exceed the discharge staging time plus the
 32-slot skew plus the RX pipeline, and its reset value of 48 slots does. The
 resequencer also keeps a 12-bit count of the cells it has skipped for each
 source, wrapping.
+
+Every ``RSQ_*`` event is counted, up to eight of one kind for one source in
+one cycle. A counter shows a cell's event from the seventh cycle after the
+cell's last beat on its RX link, and a skip from the fourth cycle after the
+cycle in which it takes effect.
 
 Two cells of one source that take different links can arrive up to the skew
 apart, and cells of one source may arrive on eight links in one slot. The
@@ -583,7 +587,8 @@ The registers are listed in the table below. Counters are 48 bits at two
 addresses, LO (bits 31:0) and HI (bits 47:32 in bits 15:0). A read of LO
 captures HI. A read of the HI word of the counter whose LO was read last
 returns the captured value, and a read of any other HI word returns its live
-bits. Counters are cleared only by reset and wrap at 2^48.
+bits. Counters are cleared only by reset and wrap at 2^48. A counter counts
+every event, also when several of its events fall in one cycle.
 
 .. list-table:: Register map
    :header-rows: 1

@@ -341,7 +341,9 @@ module tb_mqv_regs;
     );
   endfunction
 
-  task automatic set_event(input int group, input int unit, input int field, input logic value);
+  // Resequencer counts take 0 to 8 events a cycle (RSQ_LOST up to 255) and
+  // EBM_DROP_GAP 0 to 2; every other counter takes one
+  task automatic set_event(input int group, input int unit, input int field, input int value);
     case (group)
       0: sync_err = value;
       1:
@@ -364,16 +366,16 @@ module tb_mqv_regs;
       endcase
       3:
       case (field)
-        0: reseq_ev.lost[unit] = value;
-        1: reseq_ev.late[unit] = value;
-        2: reseq_ev.dup[unit] = value;
-        3: reseq_ev.out_of_window[unit] = value;
-        default: reseq_ev.no_buffer[unit] = value;
+        0: reseq_ev.lost[unit] = EvLostBits'(value);
+        1: reseq_ev.late[unit] = ev_count_t'(value);
+        2: reseq_ev.dup[unit] = ev_count_t'(value);
+        3: reseq_ev.out_of_window[unit] = ev_count_t'(value);
+        default: reseq_ev.no_buffer[unit] = ev_count_t'(value);
       endcase
       default:
       case (field)
         0: ebm_ev.pkt_out[unit] = value;
-        1: ebm_ev.drop_gap[unit] = value;
+        1: ebm_ev.drop_gap[unit] = 2'(value);
         default: ebm_ev.drop_timeout[unit] = value;
       endcase
     endcase
@@ -755,6 +757,108 @@ module tb_mqv_regs;
     check(data == 32'h0, "IRQ_STATUS clear after counters");
   endtask
 
+  function automatic int max_inc(input int group, input int field);
+    if (group == 3) return field == 0 ? 255 : 8;
+    if (group == 4 && field == 1) return 2;
+    return 1;
+  endfunction
+
+  // Several events of one counter in one cycle are all counted: eight late
+  // cells a cycle for 200 cycles, then the largest increment on every
+  // counter, then random increments
+  task automatic test_bursts();
+    logic        [31:0] base      [161];
+    longint             added     [161];
+    logic        [31:0] late_base;
+    logic        [31:0] late_addr;
+    int unsigned        index;
+
+    late_addr = ctr_addr(3, 5, 1) + h("MQV_CTR_LO");
+    rd(late_addr, late_base);
+    for (int cyc = 0; cyc < 200; cyc++) begin
+      set_event(3, 5, 1, 8);
+      step(1);
+    end
+    clear_events();
+    step(1);
+    rd_check(late_addr, late_base + 1600, "RSQ_LATE after eight late cells a cycle for 200 cycles");
+
+    index = 0;
+    for (int g = 0; g < NumCtrGroups; g++) begin
+      for (int u = 0; u < group_units[g]; u++) begin
+        for (int f = 0; f < group_fields[g]; f++) begin
+          rd(ctr_addr(g, u, f) + h("MQV_CTR_LO"), base[index]);
+          added[index] = 0;
+          index++;
+        end
+      end
+    end
+    for (int cyc = 0; cyc < 500; cyc++) begin
+      index = 0;
+      for (int g = 0; g < NumCtrGroups; g++) begin
+        for (int u = 0; u < group_units[g]; u++) begin
+          for (int f = 0; f < group_fields[g]; f++) begin
+            int value;
+            value = cyc < 200 ? max_inc(g, f) : $urandom_range(max_inc(g, f));
+            set_event(g, u, f, value);
+            added[index] += value;
+            index++;
+          end
+        end
+      end
+      step(1);
+    end
+    clear_events();
+    step(1);
+    index = 0;
+    for (int g = 0; g < NumCtrGroups; g++) begin
+      for (int u = 0; u < group_units[g]; u++) begin
+        for (int f = 0; f < group_fields[g]; f++) begin
+          logic [31:0] addr;
+          addr = ctr_addr(g, u, f);
+          rd_check(addr + h("MQV_CTR_LO"), base[index] + 32'(added[index]), $sformatf(
+                   "burst %s %0d %s LO", group_prefix[g], u, field_name[g][f]));
+          rd_check(addr + h("MQV_CTR_HI"), 32'h0, $sformatf(
+                   "burst %s %0d %s HI", group_prefix[g], u, field_name[g][f]));
+          index++;
+        end
+      end
+    end
+    wr(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_ALL"));
+  endtask
+
+  // Carries of a multi-event increment into bits 16, 32 and 47
+  task automatic test_wide_carry();
+    logic [31:0] lost_addr;
+    logic [31:0] late_addr;
+    lost_addr = ctr_addr(3, 0, 0);
+    late_addr = ctr_addr(3, 0, 1);
+    force dut.u_counters.g_ctr[97].count_q = 48'h7FFF_FFFF_FF80;
+    force dut.u_counters.g_ctr[98].count_q = 48'h0000_0000_FFF9;
+    step(1);
+    release dut.u_counters.g_ctr[97].count_q;
+    release dut.u_counters.g_ctr[98].count_q;
+    set_event(3, 0, 0, 255);
+    set_event(3, 0, 1, 8);
+    step(1);
+    clear_events();
+    step(2);
+    rd_check(lost_addr + h("MQV_CTR_LO"), 32'h0000_007F, "255 events over bit 32, LO");
+    rd_check(lost_addr + h("MQV_CTR_HI"), 32'h0000_8000, "255 events over bit 32, HI");
+    rd_check(late_addr + h("MQV_CTR_LO"), 32'h0001_0001, "eight events over bit 16, LO");
+    rd_check(late_addr + h("MQV_CTR_HI"), 32'h0, "eight events over bit 16, HI");
+    force dut.u_counters.g_ctr[97].count_q = 48'hFFFF_FFFF_FFFE;
+    step(1);
+    release dut.u_counters.g_ctr[97].count_q;
+    set_event(3, 0, 0, 3);
+    step(1);
+    clear_events();
+    step(2);
+    rd_check(lost_addr + h("MQV_CTR_LO"), 32'h1, "three events wrap at 2^48, LO");
+    rd_check(lost_addr + h("MQV_CTR_HI"), 32'h0, "three events wrap at 2^48, HI");
+    wr(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_ALL"));
+  endtask
+
   // HI is read from the capture taken by the LO read
   task automatic test_capture();
     logic [31:0] lo_addr;
@@ -887,6 +991,8 @@ module tb_mqv_regs;
     test_commit_at_slot();
     test_irq();
     test_counters();
+    test_bursts();
+    test_wide_carry();
     test_capture();
     test_unmapped();
     test_reset_mid_operation();

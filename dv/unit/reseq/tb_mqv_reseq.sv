@@ -842,12 +842,17 @@ module tb_mqv_reseq;
   longint lat_rx = -1;
   longint lat_wr = -1;
   longint lat_rel = -1;
+  longint lat_late_rx = -1;
+  longint lat_late_ctr = -1;
 
   always @(posedge clk) begin
     if (rst_n && test_name == "latency") begin
       if (rx_valid != '0 && lat_rx < 0) lat_rx = cycle;
       if (wr_valid != '0 && lat_wr < 0) lat_wr = cycle;
       if (rel_valid[0] && lat_rel < 0) lat_rel = cycle;
+      if (rx_valid[0] && rx[0].hdr.src == 3'd7 && lat_late_rx < 0) lat_late_rx = cycle;
+      // RSQ_LATE of source 7
+      if (u_regs.u_counters.g_ctr[133].count_q != '0 && lat_late_ctr < 0) lat_late_ctr = cycle;
     end
   end
 
@@ -1004,10 +1009,13 @@ module tb_mqv_reseq;
 
     begin_test("latency", 48);
     void'(send(0, 0, 0, slot_cycle(1)));
+    void'(send(0, 7, 400, slot_cycle(10)));
     end_test(1_000);
-    check(lat_rx >= 0 && lat_wr >= 0 && lat_rel >= 0, "latency cell written and released");
+    check(lat_rx >= 0 && lat_wr >= 0 && lat_rel >= 0 && lat_late_ctr >= 0,
+          "latency cells written, released and counted");
     $display("latency from the check input: egress write %0d cycles, release %0d cycles",
              lat_wr - lat_rx, lat_rel - lat_rx);
+    $display("latency from the check input to RSQ_LATE: %0d cycles", lat_late_ctr - lat_late_rx);
 
     // reset in mid-traffic, then a cell in the first cycle after reset
     begin_test("reset in mid-traffic", 48);
