@@ -765,9 +765,11 @@ below.
 12 Discharge slots and the central arbiter
 ==========================================
 
-This section adds discharge slots to the static dispatch of section 6. Until
-the load monitor and the arbiter are built, every slot is static and the
-fields below are sent as zero.
+This section adds discharge slots to the static dispatch of section 6. The
+row, the decision fields, the decision table and the counters follow this
+section. Until discharge staging is built in the dispatcher and the TX links,
+picks and TX links treat every slot as static and ``LNK_IDLE_FILL`` stays at
+zero.
 
 12.1 Overload row
 -----------------
@@ -781,11 +783,13 @@ where W(p, j) is the number of cells in the 32 VOQs of OM j that have joined
 (section 6.2) and have not been picked, counted at the start of slot p before
 the picks of slot p, and H(p, j) is the number of discharge slots toward OM j
 (section 12.4) that the core has in its decision table at the start of slot p
-and whose staging slot T - 6 is p or later. Once credit accounting is built, W
-counts min(waiting, balance) per VOQ instead. Row bit j is updated once per
-slot. It becomes 1 when N(p, j) is at least ``LOAD_ON``, becomes 0 when
-N(p, j) is below ``LOAD_OFF``, and keeps its value otherwise. The row is 0
-after reset.
+and whose staging slot T - 6 is p or later, that is with (T - p) mod 128 from
+6 to 64. The OM of a discharge with shift s is (i + s) mod 8 for core i. Once
+credit accounting is built, W counts min(waiting, balance) per VOQ instead.
+Row bit j is updated once per slot. It becomes 1 when N(p, j) is at least
+``LOAD_ON``, becomes 0 when N(p, j) is below ``LOAD_OFF``, and keeps its value
+otherwise. When both hold, which needs ``LOAD_OFF`` above ``LOAD_ON``, it
+becomes 1. The row is 0 after reset.
 
 Every cell that a core sends in slot d carries in its row field the row
 computed for slot d - 3. The row is carried in every cell type.
@@ -799,13 +803,16 @@ core. Row x (x not a) is the row field of the newest cell from core x that
 arrived on x's static path, RX link (a - x) mod 8, with a good CRC, dst = a
 and src = x, while that link was up. A cell arrives in the slot in which its
 last beat is received, and a row that arrives in slot q is used from slot
-q + 2. Row x reads as zero while the static-path link is down, when no such
-cell has arrived since reset, and when the newest one arrived more than
-``ARB_ROW_AGE`` slots before the slot of use. Row a is the row that core a
-itself sends in the slot of use.
+q + 2. Row x reads as zero while the static-path link is down in phase 1 of
+the slot of use, when no such cell has arrived since reset, and when the newest
+one arrived more than ``ARB_ROW_AGE`` slots before the slot of use. Row a is
+the row that core a itself sends in the slot of use.
 
 In each slot t the engine decides target slot T = t + L, where L is
-``ARB_LEAD``, from M as used in slot t. Shift s (0 to 7) is full when
+``ARB_LEAD``, from M as used in slot t. ``ARB_LEAD``, ``ARB_SPACING`` and
+``ARB_ROW_AGE`` are the values in force in slot t, so a commit applied in
+phase 0 of slot t already acts on its decision (section 9.1). Shift s (0 to 7)
+is full when
 M[x][(x + s) mod 8] is 1 for every core x. A full shift s is a candidate
 unless one of the following holds:
 
@@ -824,11 +831,15 @@ is a static slot. Each order is counted in ``ARB_ORDERS``.
 
 Every cell that the arbiter core sends in slot d, of any type and on every
 link, carries the arbiter flag set, the target field (d + L - 2) mod 128 and
-four entries for the targets d + L - 5 to d + L - 2, entry e (bits 83 + 4e to
-80 + 4e) holding the decision for target d + L - 5 + e as {discharge, shift},
-discharge in the high bit. A static target has entry 0. Cells of every other
-core carry zero in bits 95:72. Each decision therefore leaves the arbiter core
-in four consecutive slots. Because three discharge slots in a row is the most
+four entries for the targets d + L - 5 to d + L - 2, where L is the lead in
+force in slot d - 5. Entry e (bits 83 + 4e to 80 + 4e) holds the decision for
+target d + L - 5 + e as {discharge, shift}, discharge in the high bit. A
+static target, and a target that the engine has not decided, has entry 0. A
+core sends the flag when ``arbiter_en_i`` is high in phase 0 of slot d - 1.
+Cells of every other core carry zero in bits 95:72. Each decision therefore
+leaves the arbiter core in four consecutive slots, also across a change of L,
+because the lead of slot d - 5 keeps the window on the decisions made before
+the change for three more slots. Because three discharge slots in a row is the most
 the engine orders, at least one of the four copies takes each static path.
 
 12.4 Decision table
@@ -837,18 +848,25 @@ the engine orders, at least one of the four copies takes each static path.
 Every core keeps a decision table of 128 entries indexed by target slot mod
 128. A core takes the four entries of every cell that it receives with a good
 CRC, dst equal to its core number and the arbiter flag set, on any RX link and
-in any slot, while that link is up. An entry for target T taken in slot q is
-written only if (T - q) mod 128 is 1 to 64. A cell that arrives in slot q is
-taken in slot q + 2. The arbiter core writes its own decision for T in slot
-t + 1. Writing a decision that the table already holds changes nothing. An
-entry is cleared to static at the end of its slot, so a decision is never
-used 128 slots later.
+in any slot, while that link is up. A cell that arrives in slot q is taken
+at the start of slot u = q + 2, and an entry for target T is written then only
+if it is a discharge and (T - u) mod 128 is 1 to 64. The arbiter core writes
+its own decision for T at the start of slot t + 1. A static entry writes
+nothing, and a discharge for a target that already holds one changes nothing.
+When entries taken at the same slot start disagree, the arbiter core's own
+decision is written first, then the copy from the lowest-numbered RX link.
+An entry is cleared to static at the end of its slot, so a decision is never
+used 128 slots later. Cells whose last beat arrives before the cycle of the
+first sync pulse after reset are ignored here and by the engine.
+
+The table at the start of slot p is its content in phase 0 of slot p, with the
+entries taken at that slot start and without the entry of slot p - 1.
 
 Slot T is a discharge slot with shift s for a core when its table holds the
 discharge for T at the start of slot T - 1. The discharge is in time when the
 table held it at the start of slot T - 6, the staging slot, and late
 otherwise. A late discharge is counted in ``DIS_LATE`` and sets interrupt
-status bit 8.
+status bit 8. ``DIS_SLOTS`` and ``DIS_LATE`` count in slot T - 1.
 
 12.5 Discharge slots
 --------------------
@@ -892,14 +910,22 @@ row).
 (section 5.4). A commit is refused when the shadow ``ARB_LEAD`` is outside 16
 to 64 or below D + 13 for the shadow D. A refused commit applies no register,
 sets bit 30 of ``COMMIT`` until the next write to ``COMMIT``, and sets
-interrupt status bit 7. The bound covers the last of the four copies (sent in
+interrupt status bit 7, not bit 6. The bound covers the last of the four copies (sent in
 slot T - L + 5), its flight of up to D slots, the two slots to the table and
 the six slots of staging. The reset values L = 64 and D = 40 meet it.
 
-The engine is quiet, and orders only static slots, for L + 4 slots after the
-core leaves reset or ``arbiter_en_i`` changes, and for max(L_old, L_new) + 4
-slots after a commit that changes L. Decisions announced before a quiet period
-are therefore never contradicted by a later one. Followers need no lead value,
+The engine is quiet, and orders only static slots, in the slots below:
+
+* slots 0 to L + 3 of the count started by the first sync pulse after reset;
+* slot t and the L + 3 slots after it, when ``arbiter_en_i`` in phase 0 of
+  slot t differs from its value in phase 0 of slot t - 1;
+* slot c and the max(L_old, L_new) + 3 slots after it, when a commit applied
+  in phase 0 of slot c changes L.
+
+L is the lead in force in the slot that starts the period. Decisions announced
+before a quiet period are therefore never contradicted by a later one. An
+engine whose core has ``arbiter_en_i`` low in phase 0 of slot t orders nothing
+for that slot. Followers need no lead value,
 because targets are absolute slot numbers.
 
 12.7 Registers and counters
@@ -919,7 +945,8 @@ The configuration registers are shadowed as in section 9.
    * - 0x018
      - ``LOAD_ROW``
      - RO
-     - bits 7:0 the row computed for the current slot
+     - bits 7:0, row R(p - 2) when read in slot p, the row that the cells
+       sent in slot p + 1 carry
    * - 0x090
      - ``ARB_LEAD``
      - RW, shadow
@@ -956,6 +983,10 @@ The configuration registers are shadowed as in section 9.
      - ``LNK_IDLE_FILL``
      - RO
      - IDLE cells sent by link l in discharge slots
+
+The counters of this section keep their own HI capture. A read of one of
+their LO words captures HI for this group only, and a LO read of any other
+counter leaves it unchanged, and the other way round.
 
 Interrupt status bit 7 is set by a refused commit and bit 8 by a late
 discharge.

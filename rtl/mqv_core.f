@@ -7,6 +7,7 @@ rtl/mqv_reset_sync.sv
 rtl/mqv_clock_gate.sv
 rtl/mqv_slot_timer.sv
 rtl/mqv_regs_ctr.sv
+rtl/mqv_arb_ctr.sv
 rtl/mqv_regs.sv
 rtl/mqv_segmenter.sv
 rtl/mqv_ing_admit.sv
@@ -26,6 +27,10 @@ rtl/mqv_pair_seq.sv
 rtl/mqv_link_tx.sv
 rtl/mqv_link_rx.sv
 rtl/mqv_link.sv
+rtl/mqv_load_mon.sv
+rtl/mqv_arb_follower.sv
+rtl/mqv_arb_engine.sv
+rtl/mqv_arbiter.sv
 rtl/mqv_reseq_store.sv
 rtl/mqv_reseq_out.sv
 rtl/mqv_reseq.sv

@@ -11,45 +11,47 @@ module mqv_core
     parameter type      apb_req_t  = mqv_apb_req_t,
     parameter type      apb_rsp_t  = mqv_apb_rsp_t
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  core_id_t                             core_id_i,
-    input  logic                                 arbiter_en_i,
-    input  logic                                 slot_sync_i,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  core_id_t                            core_id_i,
+    input  logic                                arbiter_en_i,
+    input  logic                                slot_sync_i,
     // Host channels
-    input  axis_req_t [Cfg.NumPorts-1:0]         axis_in_req_i,
-    output axis_rsp_t [Cfg.NumPorts-1:0]         axis_in_rsp_o,
-    output axis_req_t [Cfg.NumPorts-1:0]         axis_out_req_o,
-    input  axis_rsp_t [Cfg.NumPorts-1:0]         axis_out_rsp_i,
+    input  axis_req_t [Cfg.NumPorts-1:0]        axis_in_req_i,
+    output axis_rsp_t [Cfg.NumPorts-1:0]        axis_in_rsp_o,
+    output axis_req_t [Cfg.NumPorts-1:0]        axis_out_req_o,
+    input  axis_rsp_t [Cfg.NumPorts-1:0]        axis_out_rsp_i,
     // Fabric links
-    output logic      [Cfg.NumLinks-1:0][511:0]  lnk_tx_data_o,
-    output logic      [Cfg.NumLinks-1:0]         lnk_tx_sof_o,
-    output logic      [Cfg.NumLinks-1:0]         lnk_tx_valid_o,
-    output logic      [Cfg.NumLinks-1:0]         lnk_tx_sleep_o,
-    input  logic      [Cfg.NumLinks-1:0][511:0]  lnk_rx_data_i,
-    input  logic      [Cfg.NumLinks-1:0]         lnk_rx_sof_i,
-    input  logic      [Cfg.NumLinks-1:0]         lnk_rx_valid_i,
-    input  logic      [Cfg.NumLinks-1:0]         lnk_rx_up_i,
+    output logic      [Cfg.NumLinks-1:0][511:0] lnk_tx_data_o,
+    output logic      [Cfg.NumLinks-1:0]        lnk_tx_sof_o,
+    output logic      [Cfg.NumLinks-1:0]        lnk_tx_valid_o,
+    output logic      [Cfg.NumLinks-1:0]        lnk_tx_sleep_o,
+    input  logic      [Cfg.NumLinks-1:0][511:0] lnk_rx_data_i,
+    input  logic      [Cfg.NumLinks-1:0]        lnk_rx_sof_i,
+    input  logic      [Cfg.NumLinks-1:0]        lnk_rx_valid_i,
+    input  logic      [Cfg.NumLinks-1:0]        lnk_rx_up_i,
     // Registers
-    input  apb_req_t                             apb_req_i,
-    output apb_rsp_t                             apb_rsp_o,
-    output logic                                 irq_o
+    input  apb_req_t                            apb_req_i,
+    output apb_rsp_t                            apb_rsp_o,
+    output logic                                irq_o
 );
 
   localparam int unsigned NumPorts = Cfg.NumPorts;
   localparam int unsigned NumLinks = Cfg.NumLinks;
   localparam int unsigned NumCores = Cfg.NumCores;
+  localparam int unsigned CountBits = $clog2(Cfg.IbufCells + 1);
+  localparam int unsigned HeldBits = 7;
 
   // ==========================================================================
   // Reset and slot timing
   // ==========================================================================
 
-  logic       rst_n;
-  logic       synced;
-  slot_t      slot;
-  logic [1:0] phase;
-  logic       slot_start;
-  logic       sync_err;
+  logic        rst_n;
+  logic        synced;
+  slot_t       slot;
+  logic  [1:0] phase;
+  logic        slot_start;
+  logic        sync_err;
 
   mqv_reset_sync u_reset_sync (
       .clk_i (clk_i),
@@ -77,7 +79,9 @@ module mqv_core
   mqv_link_ev_t  link_ev;
   mqv_reseq_ev_t reseq_ev;
   mqv_ebm_ev_t   ebm_ev;
+  mqv_dis_ev_t   dis_ev;
   logic [7:0]    clk_hold;
+  logic [NumCores-1:0] load_row;
 
   mqv_regs #(
       .Cfg      (Cfg),
@@ -99,6 +103,8 @@ module mqv_core
       .link_ev_i   (link_ev),
       .reseq_ev_i  (reseq_ev),
       .ebm_ev_i    (ebm_ev),
+      .dis_ev_i    (dis_ev),
+      .load_row_i  (load_row),
       .clk_hold_o  (clk_hold),
       .irq_o       (irq_o)
   );
@@ -107,24 +113,26 @@ module mqv_core
   // Ingress path
   // ==========================================================================
 
-  logic         [NumPorts-1:0] cell_valid;
-  logic         [NumPorts-1:0] cell_ready;
-  mqv_icell_t   [NumPorts-1:0] icell;
-  logic         [NumPorts-1:0] end_valid;
-  logic         [NumPorts-1:0] end_ready;
-  mqv_pkt_end_t [NumPorts-1:0] pkt_end;
-  logic         [         1:0] enq_valid;
-  mqv_enq_ev_t  [         1:0] enq;
-  logic         [NumCores-1:0] deq_valid;
-  logic         [NumCores-1:0] deq_ready;
-  mqv_deq_req_t [NumCores-1:0] deq;
-  logic         [NumCores-1:0] deq_fire;
-  logic         [NumLinks-1:0] tx_valid;
-  logic         [NumLinks-1:0] tx_ready;
-  mqv_tx_cell_t [NumLinks-1:0] tx_cell;
-  logic         [NumLinks-1:0] tx_static_depart;
-  logic         [NumLinks-1:0] tx_dis_depart;
-  logic [Cfg.IbufBanks-1:0]    bank_en;
+  logic          [     NumPorts-1:0]                cell_valid;
+  logic          [     NumPorts-1:0]                cell_ready;
+  mqv_icell_t    [     NumPorts-1:0]                icell;
+  logic          [     NumPorts-1:0]                end_valid;
+  logic          [     NumPorts-1:0]                end_ready;
+  mqv_pkt_end_t  [     NumPorts-1:0]                pkt_end;
+  logic          [              1:0]                enq_valid;
+  mqv_enq_ev_t   [              1:0]                enq;
+  logic          [     NumCores-1:0]                deq_valid;
+  logic          [     NumCores-1:0]                deq_ready;
+  mqv_deq_req_t  [     NumCores-1:0]                deq;
+  logic          [     NumCores-1:0]                deq_fire;
+  logic          [     NumLinks-1:0]                tx_valid;
+  logic          [     NumLinks-1:0]                tx_ready;
+  mqv_tx_cell_t  [     NumLinks-1:0]                tx_cell;
+  logic          [     NumLinks-1:0]                tx_static_depart;
+  logic          [     NumLinks-1:0]                tx_dis_depart;
+  logic          [Cfg.IbufBanks-1:0]                bank_en;
+  logic          [      NumVoqs-1:0][CountBits-1:0] voq_waiting;
+  mqv_dec_view_t                                    dec_view;
 
   assign deq_fire = deq_valid & deq_ready;
 
@@ -133,23 +141,23 @@ module mqv_core
       .axis_req_t(axis_req_t),
       .axis_rsp_t(axis_rsp_t)
   ) u_host_ingress (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .cfg_i      (rt_cfg),
-      .slot_i     (slot),
-      .axis_req_i (axis_in_req_i),
-      .axis_rsp_o (axis_in_rsp_o),
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .cfg_i       (rt_cfg),
+      .slot_i      (slot),
+      .axis_req_i  (axis_in_req_i),
+      .axis_rsp_o  (axis_in_rsp_o),
       .cell_valid_o(cell_valid),
       .cell_ready_i(cell_ready),
       .cell_o      (icell),
-      .end_valid_o(end_valid),
-      .end_ready_i(end_ready),
-      .end_o      (pkt_end),
-      .enq_valid_i(enq_valid),
-      .enq_i      (enq),
-      .deq_valid_i(deq_fire),
-      .deq_i      (deq),
-      .ev_o       (ing_ev)
+      .end_valid_o (end_valid),
+      .end_ready_i (end_ready),
+      .end_o       (pkt_end),
+      .enq_valid_i (enq_valid),
+      .enq_i       (enq),
+      .deq_valid_i (deq_fire),
+      .deq_i       (deq),
+      .ev_o        (ing_ev)
   );
 
   mqv_ibm #(
@@ -191,18 +199,72 @@ module mqv_core
       .deq_ready_i       (deq_ready),
       .deq_o             (deq),
       .tx_static_depart_i(tx_static_depart),
-      .tx_dis_depart_i   (tx_dis_depart)
+      .tx_dis_depart_i   (tx_dis_depart),
+      .dec_view_i        (dec_view),
+      .voq_waiting_o     (voq_waiting)
   );
+
+  // ==========================================================================
+  // Load monitor and central arbiter
+  // ==========================================================================
+
+  logic         [NumLinks-1:0]               rx_valid;
+  mqv_rx_cell_t [NumLinks-1:0]               rx_cell;
+  logic         [NumLinks-1:0]               rx_hdr_valid;
+  mqv_hdr_t     [NumLinks-1:0]               rx_hdr;
+  logic         [NumLinks-1:0]               rx_up;
+  logic         [NumCores-1:0][HeldBits-1:0] held;
+  mqv_hdr_dec_t                              hdr_dec;
+
+  // Credit accounting will drive the per-VOQ balance; all ones leaves the
+  // waiting counts as they are
+  mqv_load_mon #(
+      .Cfg      (Cfg),
+      .CountBits(CountBits),
+      .HeldBits (HeldBits)
+  ) u_load_mon (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .synced_i     (synced),
+      .phase_i      (phase),
+      .load_on_i    (rt_cfg.load_on),
+      .load_off_i   (rt_cfg.load_off),
+      .voq_waiting_i(voq_waiting),
+      .voq_balance_i('1),
+      .held_i       (held),
+      .row_o        (load_row)
+  );
+
+  mqv_arbiter #(
+      .Cfg     (Cfg),
+      .HeldBits(HeldBits)
+  ) u_arbiter (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .cfg_i         (rt_cfg),
+      .core_id_i     (core_id_i),
+      .arbiter_en_i  (arbiter_en_i),
+      .synced_i      (synced),
+      .slot_i        (slot),
+      .phase_i       (phase),
+      .rx_hdr_valid_i(rx_hdr_valid),
+      .rx_hdr_i      (rx_hdr),
+      .rx_up_i       (rx_up),
+      .row_i         (load_row),
+      .dec_view_o    (dec_view),
+      .hdr_dec_o     (hdr_dec),
+      .held_o        (held),
+      .dis_slot_o    (dis_ev.dis_slot),
+      .dis_late_o    (dis_ev.dis_late),
+      .order_o       (dis_ev.arb_order)
+  );
+
+  // Idle fill is counted by the TX links once they run discharge slots
+  assign dis_ev.idle_fill = '0;
 
   // ==========================================================================
   // Fabric links
   // ==========================================================================
-
-  logic         [NumLinks-1:0] rx_valid;
-  mqv_rx_cell_t [NumLinks-1:0] rx_cell;
-  logic         [NumLinks-1:0] rx_hdr_valid;
-  mqv_hdr_t     [NumLinks-1:0] rx_hdr;
-  logic         [NumLinks-1:0] rx_up;
 
   mqv_link #(
       .Cfg(Cfg)
@@ -214,6 +276,9 @@ module mqv_core
       .synced_i          (synced),
       .slot_i            (slot),
       .phase_i           (phase),
+      .row_i             (load_row),
+      .hdr_dec_i         (hdr_dec),
+      .dec_view_i        (dec_view),
       .tx_valid_i        (tx_valid),
       .tx_ready_o        (tx_ready),
       .tx_i              (tx_cell),
@@ -291,8 +356,8 @@ module mqv_core
       .ev_o         (ebm_ev)
   );
 
-  // Kept for the arbiter, credit and power units, which read them later
+  // Kept for the credit and power units, which read them later
   logic unused_later;
-  assign unused_later = ^{rx_hdr_valid, rx_hdr, rx_up, bank_en, clk_hold, phase};
+  assign unused_later = ^{bank_en, clk_hold};
 
 endmodule

@@ -8,28 +8,32 @@ module mqv_dispatch
     parameter mqv_cfg_t Cfg = MqvDefaultCfg,
     localparam int unsigned EnqLanes = 2,
     localparam int unsigned NumGroups = Cfg.NumCores,
-    localparam int unsigned NumLinks = Cfg.NumLinks
+    localparam int unsigned NumLinks = Cfg.NumLinks,
+    localparam int unsigned CountBits = $clog2(Cfg.IbufCells + 1)
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the DRR quanta, TX enables and the low seven slot bits are used
-    input  mqv_rt_cfg_t                  cfg_i,
-    input  slot_t                        slot_i,
+    input  mqv_rt_cfg_t                                  cfg_i,
+    input  slot_t                                        slot_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  core_id_t                     core_id_i,
-    input  logic                         synced_i,
-    input  logic                         slot_start_i,
-    input  logic         [ EnqLanes-1:0] enq_valid_i,
-    input  mqv_enq_ev_t  [ EnqLanes-1:0] enq_i,
-    output logic         [NumGroups-1:0] deq_valid_o,
-    input  logic         [NumGroups-1:0] deq_ready_i,
-    output mqv_deq_req_t [NumGroups-1:0] deq_o,
-    input  logic         [ NumLinks-1:0] tx_static_depart_i,
+    input  core_id_t                                     core_id_i,
+    input  logic                                         synced_i,
+    input  logic                                         slot_start_i,
+    input  logic          [ EnqLanes-1:0]                enq_valid_i,
+    input  mqv_enq_ev_t   [ EnqLanes-1:0]                enq_i,
+    output logic          [NumGroups-1:0]                deq_valid_o,
+    input  logic          [NumGroups-1:0]                deq_ready_i,
+    output mqv_deq_req_t  [NumGroups-1:0]                deq_o,
+    input  logic          [ NumLinks-1:0]                tx_static_depart_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Discharge queues are not fed in this release
-    input  logic         [ NumLinks-1:0] tx_dis_depart_i
+    input  logic          [ NumLinks-1:0]                tx_dis_depart_i,
+    // Discharge staging reads the decision view in a later release
+    input  mqv_dec_view_t                                dec_view_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic          [  NumVoqs-1:0][CountBits-1:0] voq_waiting_o
 );
 
   // ==========================================================================
@@ -136,7 +140,8 @@ module mqv_dispatch
         .deq_valid_o (deq_valid_o[g]),
         .deq_ready_i (deq_ready_i[g]),
         .deq_port_o  (port),
-        .deq_cls_o   (cls)
+        .deq_cls_o   (cls),
+        .waiting_o   (voq_waiting_o[g*32+:32])
     );
 
     assign deq_o[g].voq.om    = core_id_t'(g);

@@ -10,7 +10,8 @@ module mqv_dispatch_group
     localparam int unsigned GroupVoqs = Cfg.NumPorts * Cfg.NumClasses,
     localparam int unsigned VoqBits = $clog2(GroupVoqs),
     localparam int unsigned AgeBits = $clog2(Cfg.EligLagSlots + 1),
-    localparam int unsigned CellsBits = $clog2(Cfg.MaxPktCells + 1)
+    localparam int unsigned CellsBits = $clog2(Cfg.MaxPktCells + 1),
+    localparam int unsigned CountBits = $clog2(Cfg.IbufCells + 1)
 ) (
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
@@ -26,7 +27,8 @@ module mqv_dispatch_group
     output logic                                       deq_valid_o,
     input  logic                                       deq_ready_i,
     output port_id_t                                   deq_port_o,
-    output cls_t                                       deq_cls_o
+    output cls_t                                       deq_cls_o,
+    output logic     [   GroupVoqs-1:0][CountBits-1:0] waiting_o
 );
 
   // ==========================================================================
@@ -79,7 +81,8 @@ module mqv_dispatch_group
       .dec_valid_i (pick_valid_q),
       .dec_voq_i   ({pick_port_q, pick_cls_q}),
       .nonzero_o   (nonzero),
-      .single_o    (single)
+      .single_o    (single),
+      .count_o     (waiting_o)
   );
 
   // ==========================================================================

@@ -11,7 +11,8 @@ module mqv_dispatch_join
     localparam int unsigned VoqBits = $clog2(GroupVoqs),
     localparam int unsigned JoinBins = Cfg.EligLagSlots,
     localparam int unsigned AgeBits = $clog2(JoinBins + 1),
-    localparam int unsigned CellsBits = $clog2(Cfg.MaxPktCells + 1)
+    localparam int unsigned CellsBits = $clog2(Cfg.MaxPktCells + 1),
+    localparam int unsigned CountBits = $clog2(Cfg.IbufCells + 1)
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
@@ -23,14 +24,14 @@ module mqv_dispatch_join
     input  logic                                dec_valid_i,
     input  logic [  VoqBits-1:0]                dec_voq_i,
     output logic [GroupVoqs-1:0]                nonzero_o,
-    output logic [GroupVoqs-1:0]                single_o
+    output logic [GroupVoqs-1:0]                single_o,
+    output logic [GroupVoqs-1:0][CountBits-1:0] count_o
 );
 
   // ==========================================================================
   // Sizes
   // ==========================================================================
 
-  localparam int unsigned CountBits = $clog2(Cfg.IbufCells + 1);
   localparam int unsigned MergedBits = CellsBits + 1;
 
   // A channel can end one long packet and SlotBeats - 1 one-beat packets in a
@@ -108,6 +109,7 @@ module mqv_dispatch_join
 
     assign nonzero_o[v] = (count_q != '0);
     assign single_o[v]  = (count_q == CountBits'(1));
+    assign count_o[v]   = count_q;
   end
 
   // ==========================================================================

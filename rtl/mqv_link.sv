@@ -2,7 +2,7 @@
 // mqv_link.sv : fabric link layer, eight TX and RX links
 // ============================================================================
 
-// The slot number input waits for the decision field of the arbiter work
+// The slot number input waits for the discharge slots of the TX links
 // verilog_format: off
 `pragma diagnostic push
 `pragma diagnostic ignore="-Wunused-port"
@@ -13,35 +13,41 @@ module mqv_link
 #(
     parameter mqv_pkg::mqv_cfg_t Cfg = mqv_pkg::MqvDefaultCfg
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
     // verilator lint_off UNUSEDSIGNAL
     // Only the link fields of the configuration are read
-    input  mqv_rt_cfg_t                     cfg_i,
-    input  core_id_t                        core_id_i,
-    input  logic                            synced_i,
-    input  slot_t                           slot_i,
+    input  mqv_rt_cfg_t                      cfg_i,
+    input  core_id_t                         core_id_i,
+    input  logic                             synced_i,
+    input  slot_t                            slot_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic         [             1:0] phase_i,
-    input  logic         [Cfg.NumLinks-1:0] tx_valid_i,
-    output logic         [Cfg.NumLinks-1:0] tx_ready_o,
-    input  mqv_tx_cell_t [Cfg.NumLinks-1:0] tx_i,
-    output logic         [Cfg.NumLinks-1:0] tx_static_depart_o,
-    output logic         [Cfg.NumLinks-1:0] tx_dis_depart_o,
-    output beat_t        [Cfg.NumLinks-1:0] lnk_tx_data_o,
-    output logic         [Cfg.NumLinks-1:0] lnk_tx_sof_o,
-    output logic         [Cfg.NumLinks-1:0] lnk_tx_valid_o,
-    output logic         [Cfg.NumLinks-1:0] lnk_tx_sleep_o,
-    input  beat_t        [Cfg.NumLinks-1:0] lnk_rx_data_i,
-    input  logic         [Cfg.NumLinks-1:0] lnk_rx_sof_i,
-    input  logic         [Cfg.NumLinks-1:0] lnk_rx_valid_i,
-    input  logic         [Cfg.NumLinks-1:0] lnk_rx_up_i,
-    output logic         [Cfg.NumLinks-1:0] rx_valid_o,
-    output mqv_rx_cell_t [Cfg.NumLinks-1:0] rx_o,
-    output logic         [Cfg.NumLinks-1:0] rx_hdr_valid_o,
-    output mqv_hdr_t     [Cfg.NumLinks-1:0] rx_hdr_o,
-    output logic         [Cfg.NumLinks-1:0] rx_up_o,
-    output mqv_link_ev_t                    ev_o
+    input  logic          [             1:0] phase_i,
+    input  logic          [Cfg.NumCores-1:0] row_i,
+    input  mqv_hdr_dec_t                     hdr_dec_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Discharge slots in the TX links read the decision view in a later release
+    input  mqv_dec_view_t                    dec_view_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic          [Cfg.NumLinks-1:0] tx_valid_i,
+    output logic          [Cfg.NumLinks-1:0] tx_ready_o,
+    input  mqv_tx_cell_t  [Cfg.NumLinks-1:0] tx_i,
+    output logic          [Cfg.NumLinks-1:0] tx_static_depart_o,
+    output logic          [Cfg.NumLinks-1:0] tx_dis_depart_o,
+    output beat_t         [Cfg.NumLinks-1:0] lnk_tx_data_o,
+    output logic          [Cfg.NumLinks-1:0] lnk_tx_sof_o,
+    output logic          [Cfg.NumLinks-1:0] lnk_tx_valid_o,
+    output logic          [Cfg.NumLinks-1:0] lnk_tx_sleep_o,
+    input  beat_t         [Cfg.NumLinks-1:0] lnk_rx_data_i,
+    input  logic          [Cfg.NumLinks-1:0] lnk_rx_sof_i,
+    input  logic          [Cfg.NumLinks-1:0] lnk_rx_valid_i,
+    input  logic          [Cfg.NumLinks-1:0] lnk_rx_up_i,
+    output logic          [Cfg.NumLinks-1:0] rx_valid_o,
+    output mqv_rx_cell_t  [Cfg.NumLinks-1:0] rx_o,
+    output logic          [Cfg.NumLinks-1:0] rx_hdr_valid_o,
+    output mqv_hdr_t      [Cfg.NumLinks-1:0] rx_hdr_o,
+    output logic          [Cfg.NumLinks-1:0] rx_up_o,
+    output mqv_link_ev_t                     ev_o
 );
 
   localparam int unsigned NumLinks = Cfg.NumLinks;
@@ -50,6 +56,20 @@ module mqv_link
   mqv_voq_t  [NumLinks-1:0] stamp_voq;
   pair_seq_t [NumLinks-1:0] pair_seq;
   flow_seq_t [NumLinks-1:0] flow_seq;
+  mqv_hdr_t                 slot_hdr;
+
+  // ==========================================================================
+  // Piggyback fields of the slot
+  // ==========================================================================
+
+  // The TX links latch these at phase 0 of the slot before they send
+  always_comb begin
+    slot_hdr             = '0;
+    slot_hdr.row         = row_i;
+    slot_hdr.dec_entry   = hdr_dec_i.entry;
+    slot_hdr.dec_target  = hdr_dec_i.target;
+    slot_hdr.dec_arbiter = hdr_dec_i.arbiter;
+  end
 
   // ==========================================================================
   // Pair sequencer
@@ -88,9 +108,9 @@ module mqv_link
         .enable_i       (cfg_i.tx_enable[l]),
         .synced_i       (synced_i),
         .phase_i        (phase_i),
-        // No discharge slots and no piggyback fields in this release
+        // No discharge slots in this release
         .dis_slot_i     (1'b0),
-        .slot_hdr_i     ('0),
+        .slot_hdr_i     (slot_hdr),
         .tx_valid_i     (tx_valid_i[l]),
         .tx_ready_o     (tx_ready_o[l]),
         .tx_i           (tx_i[l]),

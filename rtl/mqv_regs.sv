@@ -27,6 +27,8 @@ module mqv_regs
     input  mqv_link_ev_t        link_ev_i,
     input  mqv_reseq_ev_t       reseq_ev_i,
     input  mqv_ebm_ev_t         ebm_ev_i,
+    input  mqv_dis_ev_t         dis_ev_i,
+    input  logic          [7:0] load_row_i,
     output logic          [7:0] clk_hold_o,
     output logic                irq_o
 );
@@ -54,6 +56,22 @@ module mqv_regs
 
   localparam logic [DataBits-1:0] IdValue = 32'h4D51_5601;
 
+  // Discharge and arbiter registers
+  localparam logic [AddrBits-1:0] AddrLoadRow = 12'h018;
+  localparam logic [AddrBits-1:0] AddrArbLead = 12'h090;
+  localparam logic [AddrBits-1:0] AddrArbMaxLat = 12'h094;
+  localparam logic [AddrBits-1:0] AddrArbSpacing = 12'h098;
+  localparam logic [AddrBits-1:0] AddrArbRowAge = 12'h09C;
+  localparam logic [AddrBits-1:0] AddrLoadThresh = 12'h0A0;
+  localparam int unsigned CommitRefused = 30;
+  localparam int unsigned LeadBits = 7;
+  localparam int unsigned MaxLatBits = 6;
+  localparam int unsigned SpacingBits = 6;
+  localparam int unsigned RowAgeBits = 8;
+  localparam int unsigned LoadOffShift = 16;
+  localparam int unsigned LeadMin = 16;
+  localparam int unsigned LeadMax = 64;
+
   // Field positions
   localparam int unsigned StatusSynced = 0;
   localparam int unsigned StatusArbiter = 1;
@@ -75,7 +93,7 @@ module mqv_regs
   localparam int unsigned PortBits = $clog2(Cfg.NumPorts);
 
   // Interrupt status bits
-  localparam int unsigned IrqBits = 7;
+  localparam int unsigned IrqBits = 9;
   localparam int unsigned IrqSyncErr = 0;
   localparam int unsigned IrqLinkDown = 1;
   localparam int unsigned IrqCrcErr = 2;
@@ -83,6 +101,8 @@ module mqv_regs
   localparam int unsigned IrqReasmDrop = 4;
   localparam int unsigned IrqIngDrop = 5;
   localparam int unsigned IrqCommit = 6;
+  localparam int unsigned IrqCommitRefused = 7;
+  localparam int unsigned IrqDisLate = 8;
 
   // ==========================================================================
   // Access decode
@@ -146,6 +166,35 @@ module mqv_regs
                      sel_loss_timeout, sel_reasm_timeout, sel_link_err, sel_tx_enable};
 
   // ==========================================================================
+  // Discharge register decode
+  // ==========================================================================
+
+  logic                sel_load_row;
+  logic                sel_arb_lead;
+  logic                sel_arb_max_lat;
+  logic                sel_arb_spacing;
+  logic                sel_arb_row_age;
+  logic                sel_load_thresh;
+  logic                arb_reg_hit;
+  logic                arb_ctr_hit;
+  logic                arb_hit;
+  logic [DataBits-1:0] arb_rdata;
+  logic [DataBits-1:0] arb_ctr_rdata;
+  logic                commit_refused;
+  logic                commit_refused_q;
+  logic [ IrqBits-1:0] irq_arb_set;
+
+  assign sel_load_row = aligned && (addr == AddrLoadRow);
+  assign sel_arb_lead = aligned && (addr == AddrArbLead);
+  assign sel_arb_max_lat = aligned && (addr == AddrArbMaxLat);
+  assign sel_arb_spacing = aligned && (addr == AddrArbSpacing);
+  assign sel_arb_row_age = aligned && (addr == AddrArbRowAge);
+  assign sel_load_thresh = aligned && (addr == AddrLoadThresh);
+  assign arb_reg_hit = |{sel_load_row, sel_arb_lead, sel_arb_max_lat, sel_arb_spacing,
+                         sel_arb_row_age, sel_load_thresh};
+  assign arb_hit = arb_reg_hit || arb_ctr_hit;
+
+  // ==========================================================================
   // Shadow and active configuration
   // ==========================================================================
 
@@ -182,6 +231,22 @@ module mqv_regs
       if (sel_tx_enable) begin
         shadow_q.tx_enable <= wdata[TxEnableBits-1:0];
       end
+      if (sel_arb_lead) begin
+        shadow_q.arb_lead <= wdata[LeadBits-1:0];
+      end
+      if (sel_arb_max_lat) begin
+        shadow_q.arb_max_lat <= wdata[MaxLatBits-1:0];
+      end
+      if (sel_arb_spacing) begin
+        shadow_q.arb_spacing <= wdata[SpacingBits-1:0];
+      end
+      if (sel_arb_row_age) begin
+        shadow_q.arb_row_age <= wdata[RowAgeBits-1:0];
+      end
+      if (sel_load_thresh) begin
+        shadow_q.load_on  <= wdata[ThreshBits-1:0];
+        shadow_q.load_off <= wdata[LoadOffShift+:ThreshBits];
+      end
     end
   end
 
@@ -207,12 +272,38 @@ module mqv_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= MqvRtCfgReset;
-    end else if (commit_apply) begin
+    end else if (commit_apply && !commit_refused) begin
       active_q <= shadow_q;
     end
   end
 
   assign cfg_o = active_q;
+
+  // ==========================================================================
+  // Commit refusal
+  // ==========================================================================
+
+  // A lead outside 16 to 64, or shorter than the latency bound, keeps every
+  // active register. The flag stays until software writes COMMIT again.
+  assign commit_refused = (32'(shadow_q.arb_lead) < LeadMin) ||
+      (32'(shadow_q.arb_lead) > LeadMax) ||
+      (32'(shadow_q.arb_lead) < 32'(shadow_q.arb_max_lat) + LeadMarginSlots);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_refused_q <= 1'b0;
+    end else if (write_en && sel_commit) begin
+      commit_refused_q <= 1'b0;
+    end else if (commit_apply && commit_refused) begin
+      commit_refused_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    irq_arb_set                   = '0;
+    irq_arb_set[IrqCommitRefused] = commit_apply && commit_refused;
+    irq_arb_set[IrqDisLate]       = dis_ev_i.dis_late;
+  end
 
   // ==========================================================================
   // Interrupts and clock hold
@@ -225,14 +316,14 @@ module mqv_regs
   logic                   irq_q;
 
   always_comb begin
-    irq_set               = '0;
+    irq_set               = irq_arb_set;
     irq_set[IrqSyncErr]   = sync_err_i;
     irq_set[IrqLinkDown]  = |link_ev_i.down;
     irq_set[IrqCrcErr]    = |link_ev_i.crc_err;
     irq_set[IrqCellLost]  = |reseq_ev_i.lost;
     irq_set[IrqReasmDrop] = |{ebm_ev_i.drop_gap, ebm_ev_i.drop_timeout};
     irq_set[IrqIngDrop]   = |{ing_ev_i.drop_admit, ing_ev_i.drop_tkeep, ing_ev_i.drop_oversize};
-    irq_set[IrqCommit]    = commit_apply;
+    irq_set[IrqCommit]    = commit_apply && !commit_refused;
   end
 
   // A bit raised in the cycle that software clears it stays set
@@ -277,6 +368,48 @@ module mqv_regs
       .hit_o     (ctr_hit),
       .rdata_o   (ctr_rdata)
   );
+
+  // ==========================================================================
+  // Discharge counters and read data
+  // ==========================================================================
+
+  mqv_arb_ctr #(
+      .Cfg(Cfg)
+  ) u_arb_counters (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .ev_i   (dis_ev_i),
+      .addr_i (addr),
+      .read_i (read_en),
+      .hit_o  (arb_ctr_hit),
+      .rdata_o(arb_ctr_rdata)
+  );
+
+  always_comb begin
+    arb_rdata = arb_ctr_rdata;
+    if (sel_commit) begin
+      arb_rdata[CommitRefused] = commit_refused_q;
+    end
+    if (sel_load_row) begin
+      arb_rdata[7:0] = load_row_i;
+    end
+    if (sel_arb_lead) begin
+      arb_rdata[LeadBits-1:0] = shadow_q.arb_lead;
+    end
+    if (sel_arb_max_lat) begin
+      arb_rdata[MaxLatBits-1:0] = shadow_q.arb_max_lat;
+    end
+    if (sel_arb_spacing) begin
+      arb_rdata[SpacingBits-1:0] = shadow_q.arb_spacing;
+    end
+    if (sel_arb_row_age) begin
+      arb_rdata[RowAgeBits-1:0] = shadow_q.arb_row_age;
+    end
+    if (sel_load_thresh) begin
+      arb_rdata[ThreshBits-1:0]           = shadow_q.load_on;
+      arb_rdata[LoadOffShift+:ThreshBits] = shadow_q.load_off;
+    end
+  end
 
   // ==========================================================================
   // Read data and response
@@ -338,8 +471,8 @@ module mqv_regs
   always_comb begin
     apb_rsp_o         = '0;
     apb_rsp_o.pready  = rst_ni;
-    apb_rsp_o.pslverr = access && !(reg_hit || ctr_hit);
-    apb_rsp_o.prdata  = read_en ? (reg_rdata | ctr_rdata) : '0;
+    apb_rsp_o.pslverr = access && !(reg_hit || ctr_hit || arb_hit);
+    apb_rsp_o.prdata  = read_en ? (reg_rdata | ctr_rdata | arb_rdata) : '0;
   end
 
   // ==========================================================================
@@ -365,6 +498,26 @@ module mqv_regs
         sel_tx_enable,
         ctr_hit
       }
+  ));
+
+  a_arb_decode_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {
+        sel_load_row,
+        sel_arb_lead,
+        sel_arb_max_lat,
+        sel_arb_spacing,
+        sel_arb_row_age,
+        sel_load_thresh,
+        arb_ctr_hit,
+        reg_hit || ctr_hit
+      }
+  ));
+
+  a_refused_keeps_cfg :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_apply && commit_refused |=> $stable(
+      active_q
   ));
 
   a_irq_sticky :

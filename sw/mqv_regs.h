@@ -35,6 +35,8 @@
 #define MQV_COMMIT_SLOT_MASK            0xFFFFu
 #define MQV_COMMIT_AT_SLOT_SHIFT        16u
 #define MQV_COMMIT_AT_SLOT_MASK         0x1u
+#define MQV_COMMIT_REFUSED_SHIFT        30u
+#define MQV_COMMIT_REFUSED_MASK         0x1u
 #define MQV_COMMIT_PENDING_SHIFT        31u
 #define MQV_COMMIT_PENDING_MASK         0x1u
 
@@ -50,12 +52,19 @@
 #define MQV_IRQ_REASM_DROP              0x10u
 #define MQV_IRQ_ING_DROP                0x20u
 #define MQV_IRQ_COMMIT                  0x40u
-#define MQV_IRQ_ALL                     0x7Fu
+#define MQV_IRQ_COMMIT_REFUSED          0x80u
+#define MQV_IRQ_DIS_LATE                0x100u
+#define MQV_IRQ_ALL                     0x1FFu
 
 #define MQV_CLK_HOLD_OFFSET             0x014u
 #define MQV_CLK_HOLD_RESET              0x00000000u
 #define MQV_CLK_HOLD_TX_SHIFT           0u
 #define MQV_CLK_HOLD_TX_MASK            0xFFu
+
+/* Overload row that the cells sent in the next slot carry */
+#define MQV_LOAD_ROW_OFFSET             0x018u
+#define MQV_LOAD_ROW_ROW_SHIFT          0u
+#define MQV_LOAD_ROW_ROW_MASK           0xFFu
 
 /* ============================================================================
  * Shadow configuration
@@ -113,6 +122,38 @@
 #define MQV_TX_ENABLE_LINKS_SHIFT       0u
 #define MQV_TX_ENABLE_LINKS_MASK        0xFFu
 
+/* Central arbiter and load monitor. A commit is refused when ARB_LEAD is
+ * outside 16 to 64 or below ARB_MAX_LAT + 13. */
+#define MQV_ARB_LEAD_OFFSET             0x090u
+#define MQV_ARB_LEAD_RESET              64u
+#define MQV_ARB_LEAD_SLOTS_SHIFT        0u
+#define MQV_ARB_LEAD_SLOTS_MASK         0x7Fu
+#define MQV_ARB_LEAD_MIN                16u
+#define MQV_ARB_LEAD_MAX                64u
+#define MQV_ARB_LEAD_MARGIN             13u
+
+#define MQV_ARB_MAX_LAT_OFFSET          0x094u
+#define MQV_ARB_MAX_LAT_RESET           40u
+#define MQV_ARB_MAX_LAT_SLOTS_SHIFT     0u
+#define MQV_ARB_MAX_LAT_SLOTS_MASK      0x3Fu
+
+#define MQV_ARB_SPACING_OFFSET          0x098u
+#define MQV_ARB_SPACING_RESET           2u
+#define MQV_ARB_SPACING_SLOTS_SHIFT     0u
+#define MQV_ARB_SPACING_SLOTS_MASK      0x3Fu
+
+#define MQV_ARB_ROW_AGE_OFFSET          0x09Cu
+#define MQV_ARB_ROW_AGE_RESET           16u
+#define MQV_ARB_ROW_AGE_SLOTS_SHIFT     0u
+#define MQV_ARB_ROW_AGE_SLOTS_MASK      0xFFu
+
+#define MQV_LOAD_THRESH_OFFSET          0x0A0u
+#define MQV_LOAD_THRESH_RESET           0x00040008u
+#define MQV_LOAD_THRESH_ON_SHIFT        0u
+#define MQV_LOAD_THRESH_ON_MASK         0x3FFFu
+#define MQV_LOAD_THRESH_OFF_SHIFT       16u
+#define MQV_LOAD_THRESH_OFF_MASK        0x3FFFu
+
 /* ============================================================================
  * Counters
  * ============================================================================ */
@@ -127,6 +168,17 @@
 #define MQV_CTR_HI_MASK                 0xFFFFu
 
 #define MQV_SYNC_ERR_OFFSET             0x100u
+
+/* Discharge counters, with a HI capture of their own */
+#define MQV_DIS_SLOTS_OFFSET            0x120u
+#define MQV_DIS_LATE_OFFSET             0x128u
+#define MQV_ARB_ORDERS_OFFSET           0x130u
+
+/* IDLE cells sent by link l in discharge slots */
+#define MQV_LNK_IDLE_FILL_BASE          0x140u
+#define MQV_LNK_IDLE_FILL_STRIDE        0x8u
+#define MQV_LNK_IDLE_FILL_COUNT         8u
+#define MQV_LNK_IDLE_FILL_OFFSET(l)     (MQV_LNK_IDLE_FILL_BASE + MQV_LNK_IDLE_FILL_STRIDE * (l))
 
 /* Ingress channel c */
 #define MQV_ING_BASE                    0x200u

@@ -1,0 +1,147 @@
+// ============================================================================
+// mqv_arbiter.sv : central arbiter engine and decision follower
+// ============================================================================
+
+module mqv_arbiter
+  import mqv_pkg::*;
+#(
+    parameter mqv_cfg_t Cfg = MqvDefaultCfg,
+    parameter int unsigned HeldBits = 7
+) (
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the arbiter fields of the configuration are read
+    input  mqv_rt_cfg_t                               cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  core_id_t                                  core_id_i,
+    input  logic                                      arbiter_en_i,
+    input  logic                                      synced_i,
+    input  slot_t                                     slot_i,
+    input  logic          [                     1:0]  phase_i,
+    input  logic          [      Cfg.NumLinks-1:0]    rx_hdr_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only src, row and the decision fields of a header are read
+    input  mqv_hdr_t      [      Cfg.NumLinks-1:0]    rx_hdr_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic          [      Cfg.NumLinks-1:0]    rx_up_i,
+    input  logic          [      Cfg.NumCores-1:0]    row_i,
+    output mqv_dec_view_t                             dec_view_o,
+    output mqv_hdr_dec_t                              hdr_dec_o,
+    output logic          [      Cfg.NumCores-1:0][HeldBits-1:0] held_o,
+    output logic                                      dis_slot_o,
+    output logic                                      dis_late_o,
+    output logic                                      order_o
+);
+
+  localparam int unsigned NumLinks = Cfg.NumLinks;
+  localparam int unsigned HdrLagCycles = 3;
+
+  // ==========================================================================
+  // Header arrival slot
+  // ==========================================================================
+
+  // The link forwards a header three cycles after the cell's last beat, so a
+  // header seen in phase 3 arrived in this slot and one seen in phases 0 to 2
+  // arrived in the slot before. Headers whose last beat came before the sync
+  // pulse are dropped, which needs three synchronised cycles.
+  logic         [           1:0] synced_run_q;
+  logic                          hdr_ok;
+  target_t                       arrival;
+  logic         [NumLinks-1:0]   hdr_valid;
+  mqv_hdr_dec_t [NumLinks-1:0]   hdr_dec;
+  core_id_t     [NumLinks-1:0]   hdr_src;
+  logic         [NumLinks-1:0][7:0] hdr_row;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      synced_run_q <= '0;
+    end else if (!synced_i) begin
+      synced_run_q <= '0;
+    end else if (synced_run_q != 2'(HdrLagCycles - 1)) begin
+      synced_run_q <= synced_run_q + 2'd1;
+    end
+  end
+
+  assign hdr_ok  = synced_i && (synced_run_q == 2'(HdrLagCycles - 1));
+  assign arrival = slot_i[TargetBits-1:0] - target_t'(phase_i != 2'd3);
+
+  always_comb begin
+    for (int r = 0; r < NumLinks; r++) begin
+      hdr_valid[r] = rx_hdr_valid_i[r] && hdr_ok;
+      hdr_dec[r]   = {rx_hdr_i[r].dec_entry, rx_hdr_i[r].dec_target, rx_hdr_i[r].dec_arbiter};
+      hdr_src[r]   = rx_hdr_i[r].src;
+      hdr_row[r]   = rx_hdr_i[r].row;
+    end
+  end
+
+  // ==========================================================================
+  // Engine and follower
+  // ==========================================================================
+
+  logic           own_valid;
+  target_t        own_target;
+  mqv_dec_entry_t own_entry;
+
+  mqv_arb_engine #(
+      .Cfg(Cfg)
+  ) u_engine (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .core_id_i   (core_id_i),
+      .arbiter_en_i(arbiter_en_i),
+      .synced_i    (synced_i),
+      .slot_i      (slot_i),
+      .phase_i     (phase_i),
+      .lead_i      (cfg_i.arb_lead),
+      .spacing_i   (cfg_i.arb_spacing),
+      .row_age_i   (cfg_i.arb_row_age),
+      .hdr_valid_i (hdr_valid),
+      .hdr_src_i   (hdr_src),
+      .hdr_row_i   (hdr_row),
+      .rx_up_i     (rx_up_i),
+      .row_i       (row_i),
+      .own_valid_o (own_valid),
+      .own_target_o(own_target),
+      .own_entry_o (own_entry),
+      .hdr_dec_o   (hdr_dec_o),
+      .order_o     (order_o)
+  );
+
+  mqv_arb_follower #(
+      .Cfg     (Cfg),
+      .HeldBits(HeldBits)
+  ) u_follower (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .core_id_i   (core_id_i),
+      .synced_i    (synced_i),
+      .slot_i      (slot_i[TargetBits-1:0]),
+      .phase_i     (phase_i),
+      .hdr_valid_i (hdr_valid),
+      .hdr_dec_i   (hdr_dec),
+      .arrival_i   (arrival),
+      .own_valid_i (own_valid),
+      .own_target_i(own_target),
+      .own_entry_i (own_entry),
+      .view_o      (dec_view_o),
+      .held_o      (held_o),
+      .dis_slot_o  (dis_slot_o),
+      .dis_late_o  (dis_late_o)
+  );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_hdr_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $bits(mqv_hdr_dec_t) == 24 && hdr_dec[0] == rx_hdr_i[0][95:72]);
+
+  a_no_decisions_from_others :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !arbiter_en_i |-> hdr_dec_o == '0);
+`endif
+
+endmodule
