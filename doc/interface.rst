@@ -833,9 +833,10 @@ Every cell that the arbiter core sends in slot d, of any type and on every
 link, carries the arbiter flag set, the target field (d + L - 2) mod 128 and
 four entries for the targets d + L - 5 to d + L - 2, where L is the lead in
 force in slot d - 5. Entry e (bits 83 + 4e to 80 + 4e) holds the decision for
-target d + L - 5 + e as {discharge, shift}, discharge in the high bit. A
-static target, and a target that the engine has not decided, has entry 0. A
-core sends the flag when ``arbiter_en_i`` is high in phase 0 of slot d - 1.
+target d + L - 5 + e as {discharge, shift}, discharge in the high bit, as the
+core's decision table holds it at the start of slot d - 1 (section 12.4). A
+static target has entry 0. A core sends the flag when ``arbiter_en_i`` is high
+in phase 0 of slot d - 1.
 Cells of every other core carry zero in bits 95:72. Each decision therefore
 leaves the arbiter core in four consecutive slots, also across a change of L,
 because the lead of slot d - 5 keeps the window on the decisions made before

@@ -25,7 +25,8 @@ module mqv_arb_engine
     output logic                                   own_valid_o,
     output target_t                                own_target_o,
     output mqv_dec_entry_t                         own_entry_o,
-    output mqv_hdr_dec_t                           hdr_dec_o,
+    output target_t                                next_target_o,
+    output target_t                                hdr_target_o,
     output logic                                   order_o
 );
 
@@ -285,51 +286,35 @@ module mqv_arb_engine
   assign order_o               = own_valid_o;
 
   // ==========================================================================
-  // Decision history and header fields
+  // Decision history and header target
   // ==========================================================================
 
-  // The header sent in slot d covers the decisions of slots d - 5 to d - 2
-  // with the lead of slot d - 5. It is formed at the end of slot d - 2. A
-  // decision made with another lead is static and is left out.
-  logic         [HistDepth-1:0][6:0] lead_hist_q;
-  decision_t    [  HistDepth:0]      recent;
-  mqv_hdr_dec_t                      hdr_d;
-  mqv_hdr_dec_t                      hdr_q;
+  // The header sent in slot d names target d + L - 2 with the lead of slot
+  // d - 5, so the decisions made before a lead change keep their four copies.
+  // It is formed at the end of slot d - 2; the entries come from the table.
+  logic      [HistDepth-1:0][6:0] lead_hist_q;
+  target_t                        hdr_target_q;
+  decision_t                      made;
 
-  always_comb begin
-    recent[0].discharge = order;
-    recent[0].shift     = order_shift;
-    recent[0].target    = target_t'(target_q);
-    for (int k = 0; k < HistDepth; k++) begin
-      recent[k+1] = hist_q[k];
-    end
-    hdr_d.arbiter = 1'b1;
-    hdr_d.target  = slot_i[TargetBits-1:0] + target_t'(lead_hist_q[HistDepth-1]);
-    for (int e = 0; e < 4; e++) begin
-      decision_t made;
-      made = recent[HistDepth-e];
-      if (made.discharge && made.target == hdr_d.target - target_t'(HistDepth - e)) begin
-        hdr_d.entry[e].discharge = 1'b1;
-        hdr_d.entry[e].shift     = made.shift;
-      end else begin
-        hdr_d.entry[e] = '0;
-      end
-    end
-  end
+  assign made.discharge = order;
+  assign made.shift     = order_shift;
+  assign made.target    = target_t'(target_q);
+
+  assign next_target_o  = slot_i[TargetBits-1:0] + target_t'(lead_hist_q[HistDepth-1]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hist_q      <= '0;
-      lead_hist_q <= {HistDepth{ResetLead}};
-      hdr_q       <= '0;
+      hist_q       <= '0;
+      lead_hist_q  <= {HistDepth{ResetLead}};
+      hdr_target_q <= '0;
     end else if (slot_end) begin
-      hist_q      <= recent[HistDepth-1:0];
-      lead_hist_q <= {lead_hist_q[HistDepth-2:0], lead_i};
-      hdr_q       <= hdr_d;
+      hist_q       <= {hist_q[HistDepth-2:0], made};
+      lead_hist_q  <= {lead_hist_q[HistDepth-2:0], lead_i};
+      hdr_target_q <= next_target_o;
     end
   end
 
-  assign hdr_dec_o = arbiter_en_i ? hdr_q : '0;
+  assign hdr_target_o = hdr_target_q;
 
   // ==========================================================================
   // Assertions
@@ -363,13 +348,9 @@ module mqv_arb_engine
   a_order_once_per_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) order_o |-> phase_i == 2'd3);
 
-  a_flag_only_when_strapped :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_dec_o.arbiter |-> arbiter_en_i);
-
   a_header_newest_target :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_end && lead_hist_q == {HistDepth{lead_i}} |->
-      hdr_d.target == target_t'(target_q));
+      slot_end && lead_hist_q == {HistDepth{lead_i}} |-> next_target_o == target_t'(target_q));
 `endif
 
 endmodule

@@ -20,6 +20,8 @@ module mqv_arb_follower
     input  logic                                            own_valid_i,
     input  target_t                                         own_target_i,
     input  mqv_dec_entry_t                                  own_entry_i,
+    input  target_t                                         hdr_target_i,
+    output mqv_dec_entry_t [             3:0]               hdr_entry_o,
     output mqv_dec_view_t                                   view_o,
     output logic           [Cfg.NumCores-1:0][HeldBits-1:0] held_o,
     output logic                                            dis_slot_o,
@@ -171,9 +173,29 @@ module mqv_arb_follower
     end
   end
 
-  assign view_o     = view_q;
-  assign dis_slot_o = synced_i && (phase_i == 2'd0) && view_q.depart.discharge;
-  assign dis_late_o = dis_slot_o && view_q.depart_late;
+  assign view_o = view_q;
+
+  // ==========================================================================
+  // Header entries for the next slot
+  // ==========================================================================
+
+  // The four targets up to the header's target as the table holds them at
+  // the next slot start
+  mqv_dec_entry_t [HdrEntries-1:0] hdr_entry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_entry_q <= '0;
+    end else if (slot_end) begin
+      for (int e = 0; e < HdrEntries; e++) begin
+        hdr_entry_q[e] <= table_d[hdr_target_i-target_t'(HdrEntries-1-e)].entry;
+      end
+    end
+  end
+
+  assign hdr_entry_o = hdr_entry_q;
+  assign dis_slot_o  = synced_i && (phase_i == 2'd0) && view_q.depart.discharge;
+  assign dis_late_o  = dis_slot_o && view_q.depart_late;
 
   // ==========================================================================
   // Held discharges per OM

@@ -8,30 +8,30 @@ module mqv_arbiter
     parameter mqv_cfg_t Cfg = MqvDefaultCfg,
     parameter int unsigned HeldBits = 7
 ) (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
     // verilator lint_off UNUSEDSIGNAL
     // Only the arbiter fields of the configuration are read
-    input  mqv_rt_cfg_t                               cfg_i,
+    input  mqv_rt_cfg_t                                    cfg_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  core_id_t                                  core_id_i,
-    input  logic                                      arbiter_en_i,
-    input  logic                                      synced_i,
-    input  slot_t                                     slot_i,
-    input  logic          [                     1:0]  phase_i,
-    input  logic          [      Cfg.NumLinks-1:0]    rx_hdr_valid_i,
+    input  core_id_t                                       core_id_i,
+    input  logic                                           arbiter_en_i,
+    input  logic                                           synced_i,
+    input  slot_t                                          slot_i,
+    input  logic          [             1:0]               phase_i,
+    input  logic          [Cfg.NumLinks-1:0]               rx_hdr_valid_i,
     // verilator lint_off UNUSEDSIGNAL
     // Only src, row and the decision fields of a header are read
-    input  mqv_hdr_t      [      Cfg.NumLinks-1:0]    rx_hdr_i,
+    input  mqv_hdr_t      [Cfg.NumLinks-1:0]               rx_hdr_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic          [      Cfg.NumLinks-1:0]    rx_up_i,
-    input  logic          [      Cfg.NumCores-1:0]    row_i,
-    output mqv_dec_view_t                             dec_view_o,
-    output mqv_hdr_dec_t                              hdr_dec_o,
-    output logic          [      Cfg.NumCores-1:0][HeldBits-1:0] held_o,
-    output logic                                      dis_slot_o,
-    output logic                                      dis_late_o,
-    output logic                                      order_o
+    input  logic          [Cfg.NumLinks-1:0]               rx_up_i,
+    input  logic          [Cfg.NumCores-1:0]               row_i,
+    output mqv_dec_view_t                                  dec_view_o,
+    output mqv_hdr_dec_t                                   hdr_dec_o,
+    output logic          [Cfg.NumCores-1:0][HeldBits-1:0] held_o,
+    output logic                                           dis_slot_o,
+    output logic                                           dis_late_o,
+    output logic                                           order_o
 );
 
   localparam int unsigned NumLinks = Cfg.NumLinks;
@@ -45,12 +45,12 @@ module mqv_arbiter
   // header seen in phase 3 arrived in this slot and one seen in phases 0 to 2
   // arrived in the slot before. Headers whose last beat came before the sync
   // pulse are dropped, which needs three synchronised cycles.
-  logic         [           1:0] synced_run_q;
-  logic                          hdr_ok;
-  target_t                       arrival;
-  logic         [NumLinks-1:0]   hdr_valid;
-  mqv_hdr_dec_t [NumLinks-1:0]   hdr_dec;
-  core_id_t     [NumLinks-1:0]   hdr_src;
+  logic         [         1:0]      synced_run_q;
+  logic                             hdr_ok;
+  target_t                          arrival;
+  logic         [NumLinks-1:0]      hdr_valid;
+  mqv_hdr_dec_t [NumLinks-1:0]      hdr_dec;
+  core_id_t     [NumLinks-1:0]      hdr_src;
   logic         [NumLinks-1:0][7:0] hdr_row;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -79,33 +79,37 @@ module mqv_arbiter
   // Engine and follower
   // ==========================================================================
 
-  logic           own_valid;
-  target_t        own_target;
-  mqv_dec_entry_t own_entry;
+  logic                 own_valid;
+  target_t              own_target;
+  mqv_dec_entry_t       own_entry;
+  target_t              next_target;
+  target_t              hdr_target;
+  mqv_dec_entry_t [3:0] hdr_entry;
 
   mqv_arb_engine #(
       .Cfg(Cfg)
   ) u_engine (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .core_id_i   (core_id_i),
-      .arbiter_en_i(arbiter_en_i),
-      .synced_i    (synced_i),
-      .slot_i      (slot_i),
-      .phase_i     (phase_i),
-      .lead_i      (cfg_i.arb_lead),
-      .spacing_i   (cfg_i.arb_spacing),
-      .row_age_i   (cfg_i.arb_row_age),
-      .hdr_valid_i (hdr_valid),
-      .hdr_src_i   (hdr_src),
-      .hdr_row_i   (hdr_row),
-      .rx_up_i     (rx_up_i),
-      .row_i       (row_i),
-      .own_valid_o (own_valid),
-      .own_target_o(own_target),
-      .own_entry_o (own_entry),
-      .hdr_dec_o   (hdr_dec_o),
-      .order_o     (order_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .core_id_i    (core_id_i),
+      .arbiter_en_i (arbiter_en_i),
+      .synced_i     (synced_i),
+      .slot_i       (slot_i),
+      .phase_i      (phase_i),
+      .lead_i       (cfg_i.arb_lead),
+      .spacing_i    (cfg_i.arb_spacing),
+      .row_age_i    (cfg_i.arb_row_age),
+      .hdr_valid_i  (hdr_valid),
+      .hdr_src_i    (hdr_src),
+      .hdr_row_i    (hdr_row),
+      .rx_up_i      (rx_up_i),
+      .row_i        (row_i),
+      .own_valid_o  (own_valid),
+      .own_target_o (own_target),
+      .own_entry_o  (own_entry),
+      .next_target_o(next_target),
+      .hdr_target_o (hdr_target),
+      .order_o      (order_o)
   );
 
   mqv_arb_follower #(
@@ -124,11 +128,23 @@ module mqv_arbiter
       .own_valid_i (own_valid),
       .own_target_i(own_target),
       .own_entry_i (own_entry),
+      .hdr_target_i(next_target),
+      .hdr_entry_o (hdr_entry),
       .view_o      (dec_view_o),
       .held_o      (held_o),
       .dis_slot_o  (dis_slot_o),
       .dis_late_o  (dis_late_o)
   );
+
+  // Only the strapped core sends decision fields
+  always_comb begin
+    hdr_dec_o = '0;
+    if (arbiter_en_i) begin
+      hdr_dec_o.arbiter = 1'b1;
+      hdr_dec_o.target  = hdr_target;
+      hdr_dec_o.entry   = hdr_entry;
+    end
+  end
 
   // ==========================================================================
   // Assertions
@@ -136,12 +152,12 @@ module mqv_arbiter
 
 `ifndef SYNTHESIS
   a_hdr_fields :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $bits(mqv_hdr_dec_t) == 24 && hdr_dec[0] == rx_hdr_i[0][95:72]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $bits(
+      mqv_hdr_dec_t
+  ) == 24 && hdr_dec[0] == rx_hdr_i[0][95:72]);
 
   a_no_decisions_from_others :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !arbiter_en_i |-> hdr_dec_o == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !arbiter_en_i |-> hdr_dec_o == '0);
 `endif
 
 endmodule
