@@ -80,45 +80,45 @@ module tb_mqv_arbiter;
   // ==========================================================================
 
   class core_model;
-    int            core;
-    bit            synced;
-    longint        sync_cycle;
-    longint        base;
+    int                  core;
+    bit                  synced;
+    longint              sync_cycle;
+    longint              base;
 
     // Inputs in force per local slot
-    int            lead_of          [int];
-    int            spacing_of       [int];
-    int            age_of           [int];
-    int            on_of            [int];
-    int            off_of           [int];
-    bit            en_of            [int];
-    logic    [7:0] up_of            [int];
-    longint        wsum_of          [int];
-    cell_t         arrived          [$];
+    int                  lead_of[int];
+    int                  spacing_of[int];
+    int                  age_of[int];
+    int                  on_of[int];
+    int                  off_of[int];
+    bit                  en_of[int];
+    logic          [7:0] up_of[int];
+    longint              wsum_of[int];
+    cell_t               arrived             [  $];
 
     // Decision table
-    bit            tdis             [128];
-    int            tshift           [128];
-    bit            tlate            [128];
+    bit                  tdis                [128];
+    int                  tshift              [128];
+    bit                  tlate               [128];
 
     // Engine
-    int            decided          [longint];
-    bit            ordered_in       [int];
-    int            ordered_shift    [int];
-    longint        ordered_target   [int];
-    int            pointer;
-    int            quiet_from       [$];
-    int            quiet_to         [$];
-    bit            row_have         [8];
-    int            row_slot         [8];
-    logic    [7:0] row_val          [8];
+    int                  decided[longint];
+    bit                  ordered_in[int];
+    int                  ordered_shift[int];
+    longint              ordered_target[int];
+    int                  pointer;
+    int                  quiet_from          [  $];
+    int                  quiet_to            [  $];
+    bit                  row_have            [  8];
+    int                  row_slot            [  8];
+    logic          [7:0] row_val             [  8];
 
     // Load monitor
-    logic    [7:0] rows             [int];
-    int            held_of          [int];
+    logic          [7:0] rows[int];
+    int                  held_of[int];
 
-    mqv_dec_view_t view;
-    int            cov              [string];
+    mqv_dec_view_t       view;
+    int                  cov[string];
 
     function new(int core_id);
       core = core_id;
@@ -210,8 +210,8 @@ module tb_mqv_arbiter;
 
     // Engine decision in slot t for target t + L
     function void decide(int t);
-      logic [7:0] matrix [8];
-      bit         full   [8];
+      logic [7:0] matrix   [8];
+      bit         full     [8];
       bit         any_full;
       bit         three;
       int         target;
@@ -247,9 +247,9 @@ module tb_mqv_arbiter;
         if (any_full) bump("quiet_suppressed");
         return;
       end
-      target  = t + lead_of[t];
+      target = t + lead_of[t];
       spacing = (spacing_of[t] < 2) ? 2 : spacing_of[t];
-      three   = decided.exists(target - 1) && decided.exists(target - 2) &&
+      three = decided.exists(target - 1) && decided.exists(target - 2) &&
           decided.exists(target - 3);
       if (any_full && three) bump("three_blocked");
       pick = -1;
@@ -402,8 +402,9 @@ module tb_mqv_arbiter;
         int target = m128(d + lead - 5 + e);
         value.entry[e].discharge = tdis[target];
         value.entry[e].shift     = 3'(tshift[target]);
-        if (tdis[target] && !(ordered_in.exists(d - 5 + e) && ordered_in[d-5+e] &&
-                              ordered_target[d-5+e] == d + lead - 5 + e)) begin
+        if (tdis[target] && !(ordered_in.exists(
+                d - 5 + e
+            ) && ordered_in[d-5+e] && ordered_target[d-5+e] == d + lead - 5 + e)) begin
           bump("older_decision_resent");
         end
       end
@@ -415,26 +416,26 @@ module tb_mqv_arbiter;
   // DUTs
   // ==========================================================================
 
-  logic                                                clk;
-  logic                                                sync_pulse;
-  logic          [       NumDuts-1:0]                  rst_n;
-  logic          [       NumDuts-1:0]                  arbiter_en;
-  mqv_rt_cfg_t                                         cfg          [NumDuts];
-  logic          [      NumLinks-1:0]                  rx_hdr_valid [NumDuts];
-  mqv_hdr_t      [      NumLinks-1:0]                  rx_hdr       [NumDuts];
-  logic          [      NumLinks-1:0]                  rx_up        [NumDuts];
-  logic          [       NumVoqs-1:0][CountBits-1:0]   waiting      [NumDuts];
-  logic          [       NumVoqs-1:0][CountBits-1:0]   balance      [NumDuts];
-  logic                                                synced       [NumDuts];
-  slot_t                                               slot         [NumDuts];
-  logic          [               1:0]                  phase        [NumDuts];
-  logic          [      NumCores-1:0]                  row          [NumDuts];
-  mqv_dec_view_t                                       view         [NumDuts];
-  mqv_hdr_dec_t                                        hdr_dec      [NumDuts];
-  logic          [      NumCores-1:0][ HeldBits-1:0]   held         [NumDuts];
-  logic                                                dis_slot     [NumDuts];
-  logic                                                dis_late     [NumDuts];
-  logic                                                order        [NumDuts];
+  logic                                        clk;
+  logic                                        sync_pulse;
+  logic          [ NumDuts-1:0]                rst_n;
+  logic          [ NumDuts-1:0]                arbiter_en;
+  mqv_rt_cfg_t                                 cfg         [NumDuts];
+  logic          [NumLinks-1:0]                rx_hdr_valid[NumDuts];
+  mqv_hdr_t      [NumLinks-1:0]                rx_hdr      [NumDuts];
+  logic          [NumLinks-1:0]                rx_up       [NumDuts];
+  logic          [ NumVoqs-1:0][CountBits-1:0] waiting     [NumDuts];
+  logic          [ NumVoqs-1:0][CountBits-1:0] balance     [NumDuts];
+  logic                                        synced      [NumDuts];
+  slot_t                                       slot        [NumDuts];
+  logic          [         1:0]                phase       [NumDuts];
+  logic          [NumCores-1:0]                row         [NumDuts];
+  mqv_dec_view_t                               view        [NumDuts];
+  mqv_hdr_dec_t                                hdr_dec     [NumDuts];
+  logic          [NumCores-1:0][ HeldBits-1:0] held        [NumDuts];
+  logic                                        dis_slot    [NumDuts];
+  logic                                        dis_late    [NumDuts];
+  logic                                        order       [NumDuts];
 
   for (genvar k = 0; k < NumDuts; k++) begin : g_dut
     logic slot_start;
@@ -519,35 +520,35 @@ module tb_mqv_arbiter;
   // Stimulus state, set by the sequence
   // ==========================================================================
 
-  core_model          model                  [NumDuts];
-  bit                 reset_hold             [NumDuts];
-  bit                 en_set                 [NumDuts];
-  logic        [ 7:0] up_set                 [NumDuts];
-  logic        [ 7:0] mute                   [NumDuts];
-  bit                 fabric_to              [NumDuts];
-  int                 lat                    [NumDuts] [NumLinks];
-  mqv_rt_cfg_t        cfg_pend               [NumDuts];
-  bit                 cfg_pend_valid         [NumDuts];
-  delivery_t          dq                     [NumDuts] [NumLinks] [$];
-  int                 fab_shift              [longint];
+  core_model         model            [ NumDuts];
+  bit                reset_hold       [ NumDuts];
+  bit                en_set           [ NumDuts];
+  logic        [7:0] up_set           [ NumDuts];
+  logic        [7:0] mute             [ NumDuts];
+  bit                fabric_to        [ NumDuts];
+  int                lat              [ NumDuts] [NumLinks];
+  mqv_rt_cfg_t       cfg_pend         [ NumDuts];
+  bit                cfg_pend_valid   [ NumDuts];
+  delivery_t         dq               [ NumDuts] [NumLinks] [$];
+  int                fab_shift        [longint];
 
   // Rows of the six cores outside the test, per slot
-  int                 row_density;
-  bit                 pattern_on;
-  logic        [ 7:0] row_pattern            [NumCores];
-  logic        [ 7:0] rowgen                 [NumCores];
+  int                row_density;
+  bit                pattern_on;
+  logic        [7:0] row_pattern      [NumCores];
+  logic        [7:0] rowgen           [NumCores];
 
   // Waiting cells: 0 sums per OM, 1 random near the thresholds, 2 tracking
   // ON + 8H + delta of the model
-  int                 wmode                  [NumDuts];
-  longint             wsum_set               [NumDuts] [NumCores];
-  int                 wdelta                 [NumDuts] [NumCores];
-  bit                 balance_random;
+  int                wmode            [ NumDuts];
+  longint            wsum_set         [ NumDuts] [NumCores];
+  int                wdelta           [ NumDuts] [NumCores];
+  bit                balance_random;
 
   // Observed orders of the arbiter DUT: slot and shift from the header
-  bit                 order_seen             [NumDuts];
-  int                 dut_orders             [int];
-  int                 first_order_slot;
+  bit                order_seen       [ NumDuts];
+  int                dut_orders       [int];
+  int                first_order_slot;
 
   // ==========================================================================
   // Per-cycle driver, model and checks
@@ -619,8 +620,12 @@ module tb_mqv_arbiter;
         p = model[k].local_slot(c);
         model[k].end_slot(p - 1);
         check(model[k].ordered_in[p-1] == order_seen[k], $sformatf(
-              "dut %0d order in slot %0d: dut %0d model %0d", k, p - 1, order_seen[k],
-              model[k].ordered_in[p-1]));
+              "dut %0d order in slot %0d: dut %0d model %0d",
+              k,
+              p - 1,
+              order_seen[k],
+              model[k].ordered_in[p-1]
+              ));
         if (k == Arb && model[k].ordered_in[p-1]) begin
           fab_shift[model[k].base+model[k].ordered_target[p-1]] = model[k].ordered_shift[p-1];
         end
@@ -701,9 +706,9 @@ module tb_mqv_arbiter;
       end
     end
     for (int x = 0; x < NumCores; x++) begin
-      int           src_dut = core_dut(x);
-      logic   [7:0] cell_row;
-      mqv_hdr_dec_t cell_dec;
+      int                 src_dut = core_dut(x);
+      logic         [7:0] cell_row;
+      mqv_hdr_dec_t       cell_dec;
       if (src_dut >= 0) begin
         if (!rst_n[src_dut] || !synced[src_dut]) continue;
         cell_row = row[src_dut];
@@ -740,8 +745,8 @@ module tb_mqv_arbiter;
     for (int k = 0; k < NumDuts; k++) begin
       int p;
       if (!rst_n[k] || !model[k].synced || c == model[k].sync_cycle) begin
-        check(!order[k] && !dis_slot[k] && row[k] == '0 && view[k] == '0,
-              $sformatf("dut %0d silent before sync", k));
+        check(!order[k] && !dis_slot[k] && row[k] == '0 && view[k] == '0, $sformatf(
+              "dut %0d silent before sync", k));
         order_seen[k] = 0;
         continue;
       end
@@ -749,28 +754,42 @@ module tb_mqv_arbiter;
       check(synced[k] && phase[k] == 2'(ph) && slot[k] == slot_t'(p), $sformatf(
             "dut %0d slot timer matches the chassis", k));
       check(row[k] == model[k].row_at(p - 2), $sformatf(
-            "dut %0d row in slot %0d: dut %02x model R(p-2) %02x", k, p, row[k], model[k].row_at(
-            p - 2)));
-      check(view[k] == model[k].view, $sformatf("dut %0d view in slot %0d: dut %p model %p", k,
-                                                p, view[k], model[k].view));
+            "dut %0d row in slot %0d: dut %02x model R(p-2) %02x",
+            k,
+            p,
+            row[k],
+            model[k].row_at(
+                p - 2
+            )
+            ));
+      check(view[k] == model[k].view, $sformatf(
+            "dut %0d view in slot %0d: dut %p model %p", k, p, view[k], model[k].view));
       for (int j = 0; j < NumCores; j++) begin
         int expected = (ph >= 2) ? model[k].held_at(p, j) : model[k].held_at(p - 1, j);
         check(int'(held[k][j]) == expected, $sformatf(
-              "dut %0d held OM %0d slot %0d phase %0d: dut %0d model %0d", k, j, p, ph, held[k][j],
-              expected));
+              "dut %0d held OM %0d slot %0d phase %0d: dut %0d model %0d",
+              k,
+              j,
+              p,
+              ph,
+              held[k][j],
+              expected
+              ));
       end
       if (ph == 0 && p >= 1) begin
         mqv_hdr_dec_t expected = arbiter_en[k] ? model[k].header(p + 1) : '0;
-        check(dis_slot[k] == model[k].view.depart.discharge &&
-                  dis_late[k] == model[k].view.depart_late, $sformatf(
-              "dut %0d discharge events in slot %0d", k, p));
+        check(
+            dis_slot[k] == model[k].view.depart.discharge &&
+                  dis_late[k] == model[k].view.depart_late,
+            $sformatf("dut %0d discharge events in slot %0d", k, p));
         check(hdr_dec[k] == expected, $sformatf(
               "dut %0d header for slot %0d: dut %p model %p", k, p + 1, hdr_dec[k], expected));
         // The newest entry names the order of the last slot while the lead
         // stays put; otherwise only the slot of the order is known
         if (k == Arb && order_seen[k]) begin
-          if (hdr_dec[k].target == target_t'(m128(p - 1 + int'(cfg[k].arb_lead))) &&
-              hdr_dec[k].entry[3].discharge) begin
+          if (hdr_dec[k].target == target_t'(m128(
+                  p - 1 + int'(cfg[k].arb_lead)
+              )) && hdr_dec[k].entry[3].discharge) begin
             dut_orders[p-1] = int'(hdr_dec[k].entry[3].shift);
           end else begin
             dut_orders[p-1] = 8;
@@ -891,8 +910,9 @@ module tb_mqv_arbiter;
     check(item.present > cyc, "injection in the future");
     at = dq[k][link].size();
     for (int i = 0; i < dq[k][link].size(); i++) begin
-      check(dq[k][link][i].present >= item.present + 4 ||
-                dq[k][link][i].present <= item.present - 4, "injection keeps link spacing");
+      check(
+          dq[k][link][i].present >= item.present + 4 || dq[k][link][i].present <= item.present - 4,
+          "injection keeps link spacing");
       if (at == dq[k][link].size() && dq[k][link][i].present > item.present) at = i;
     end
     dq[k][link].insert(at, item);
@@ -958,7 +978,7 @@ module tb_mqv_arbiter;
       value.load_off    = 14'($urandom % (value.load_on + 6));
       commit(Arb, value);
       value = cfg[Fol];
-      value.load_on  = 14'(4 + $urandom % 30);
+      value.load_on = 14'(4 + $urandom % 30);
       value.load_off = 14'($urandom % (value.load_on + 6));
       commit(Fol, value);
       row_density = 80 + int'($urandom % 20);
@@ -987,8 +1007,8 @@ module tb_mqv_arbiter;
       from = arb_slot();
       wait_slots(35);
       check(orders_between(from, arb_slot() - 2, s) > 0, $sformatf("shift %0d ordered", s));
-      check(orders_between(from, arb_slot() - 2, -1) == orders_between(
-            from, arb_slot() - 2, s), $sformatf("only shift %0d ordered", s));
+      check(orders_between(from, arb_slot() - 2, -1) == orders_between(from, arb_slot() - 2, s),
+            $sformatf("only shift %0d ordered", s));
     end
   endtask
 
@@ -1008,8 +1028,8 @@ module tb_mqv_arbiter;
       if (n < low) low = n;
       if (n > high) high = n;
     end
-    check(high - low <= 1 && low >= 30, $sformatf("round robin fair: %0d to %0d orders", low,
-                                                  high));
+    check(high - low <= 1 && low >= 30, $sformatf("round robin fair: %0d to %0d orders", low, high
+          ));
     check(orders_between(from, from + 399, -1) >= 290, "three of four slots ordered when all full");
   endtask
 
@@ -1162,9 +1182,9 @@ module tb_mqv_arbiter;
 
   // Netting: held discharges toward one OM move both thresholds by 8 each
   task automatic test_netting();
-    longint last;
-    int     u;
-    int     om;
+    longint      last;
+    int          u;
+    int          om;
     mqv_rt_cfg_t value = cfg[Fol];
     value.load_on  = 14'd12;
     value.load_off = 14'd5;
@@ -1193,9 +1213,9 @@ module tb_mqv_arbiter;
       end
       wait_slots(60);
     end
-    check(model[Fol].count("netted_at_on") > 0 && model[Fol].count("netted_below_on") > 0 &&
-              model[Fol].count("netted_at_off") > 0 && model[Fol].count("netted_below_off") > 0,
-          "thresholds hit with held discharges");
+    check(model[Fol].count("netted_at_on") > 0 && model[Fol].count("netted_below_on"
+          ) > 0 && model[Fol].count("netted_at_off") > 0 && model[Fol].count("netted_below_off"
+          ) > 0, "thresholds hit with held discharges");
     wmode[Fol] = 1;
     fabric_to[Fol] = 1;
   endtask
@@ -1217,8 +1237,8 @@ module tb_mqv_arbiter;
     step(7);
     reset_hold[k] = 0;
     for (int r = 0; r < NumLinks; r++) begin
-      inject(k, r, cyc + 1 - HdrLagCycles, m8((k == Arb ? ArbCore : FolCore) - r),
-             decision(m128(chassis_slot(cyc) + 30), 4'b1111, r, r, r, r));
+      inject(k, r, cyc + 1 - HdrLagCycles, m8((k == Arb ? ArbCore : FolCore) - r), decision(
+             m128(chassis_slot(cyc) + 30), 4'b1111, r, r, r, r));
     end
     step(12);
     fabric_to[k] = 1;
@@ -1305,7 +1325,8 @@ module tb_mqv_arbiter;
           "headers before the sync pulse ignored");
     check(model[Arb].count("hysteresis_hold") > 0 && model[Fol].count("hysteresis_hold") > 0,
           "row hysteresis held");
-    check(model[Arb].count("netted") > 0 && model[Fol].count("netted") > 0, "held discharges netted");
+    check(model[Arb].count("netted") > 0 && model[Fol].count("netted") > 0,
+          "held discharges netted");
     for (int k = 0; k < NumDuts; k++) begin
       foreach (model[k].cov[name]) $display("  dut %0d %-20s %0d", k, name, model[k].cov[name]);
     end

@@ -34,6 +34,8 @@ module tb_mqv_regs;
   mqv_link_ev_t        link_ev;
   mqv_reseq_ev_t       reseq_ev;
   mqv_ebm_ev_t         ebm_ev;
+  mqv_dis_ev_t         dis_ev;
+  logic          [7:0] load_row;
   logic          [7:0] clk_hold;
   logic                irq;
 
@@ -57,6 +59,8 @@ module tb_mqv_regs;
       .link_ev_i   (link_ev),
       .reseq_ev_i  (reseq_ev),
       .ebm_ev_i    (ebm_ev),
+      .dis_ev_i    (dis_ev),
+      .load_row_i  (load_row),
       .clk_hold_o  (clk_hold),
       .irq_o       (irq)
   );
@@ -249,6 +253,12 @@ module tb_mqv_regs;
     value.down_crc      = 4'd4;
     value.up_good       = 4'd4;
     value.tx_enable     = 8'hFF;
+    value.arb_lead      = 7'd64;
+    value.arb_max_lat   = 6'd40;
+    value.arb_spacing   = 6'd2;
+    value.arb_row_age   = 8'd16;
+    value.load_on       = 14'd8;
+    value.load_off      = 14'd4;
     return value;
   endfunction
 
@@ -268,6 +278,16 @@ module tb_mqv_regs;
     wr(h("MQV_LINK_ERR_OFFSET"), (32'(value.down_crc) << h("MQV_LINK_ERR_DOWN_CRC_SHIFT"
        )) | (32'(value.up_good) << h("MQV_LINK_ERR_UP_GOOD_SHIFT")));
     wr(h("MQV_TX_ENABLE_OFFSET"), 32'(value.tx_enable) << h("MQV_TX_ENABLE_LINKS_SHIFT"));
+    write_arb_shadows(value);
+  endtask
+
+  task automatic write_arb_shadows(input mqv_rt_cfg_t value);
+    wr(h("MQV_ARB_LEAD_OFFSET"), 32'(value.arb_lead) << h("MQV_ARB_LEAD_SLOTS_SHIFT"));
+    wr(h("MQV_ARB_MAX_LAT_OFFSET"), 32'(value.arb_max_lat) << h("MQV_ARB_MAX_LAT_SLOTS_SHIFT"));
+    wr(h("MQV_ARB_SPACING_OFFSET"), 32'(value.arb_spacing) << h("MQV_ARB_SPACING_SLOTS_SHIFT"));
+    wr(h("MQV_ARB_ROW_AGE_OFFSET"), 32'(value.arb_row_age) << h("MQV_ARB_ROW_AGE_SLOTS_SHIFT"));
+    wr(h("MQV_LOAD_THRESH_OFFSET"), (32'(value.load_on) << h("MQV_LOAD_THRESH_ON_SHIFT"
+       )) | (32'(value.load_off) << h("MQV_LOAD_THRESH_OFF_SHIFT")));
   endtask
 
   function automatic mqv_rt_cfg_t random_cfg();
@@ -283,7 +303,16 @@ module tb_mqv_regs;
       $urandom(),
       $urandom()
     };
-    return bits[$bits(mqv_rt_cfg_t)-1:0];
+    return legal_lead(bits[$bits(mqv_rt_cfg_t)-1:0]);
+  endfunction
+
+  // A lead from max(16, D + 13) to 64, so that the commit is accepted
+  function automatic mqv_rt_cfg_t legal_lead(input mqv_rt_cfg_t value);
+    int low;
+    value.arb_max_lat = 6'($urandom % 52);
+    low = (int'(value.arb_max_lat) + 13 > 16) ? int'(value.arb_max_lat) + 13 : 16;
+    value.arb_lead = 7'(low + int'($urandom % (65 - low)));
+    return value;
   endfunction
 
   // Expects the active configuration to hold old_cfg up to and including
@@ -385,6 +414,7 @@ module tb_mqv_regs;
     link_ev  = '0;
     reseq_ev = '0;
     ebm_ev   = '0;
+    dis_ev   = '0;
   endtask
 
   // ==========================================================================
@@ -785,13 +815,15 @@ module tb_mqv_regs;
   endtask
 
   task automatic test_unmapped();
-    logic [11:0] holes[14] = '{
+    logic [11:0] holes[16] = '{
         12'h002,
-        12'h018,
+        12'h01C,
         12'h03C,
-        12'h090,
+        12'h0A4,
         12'h0FC,
         12'h108,
+        12'h138,
+        12'h180,
         12'h1FC,
         12'h300,
         12'h3FC,
@@ -862,6 +894,224 @@ module tb_mqv_regs;
   endtask
 
   // ==========================================================================
+  // Discharge registers
+  // ==========================================================================
+
+  task automatic test_arb_reset_values();
+    string regs[5] = '{
+        "MQV_ARB_LEAD",
+        "MQV_ARB_MAX_LAT",
+        "MQV_ARB_SPACING",
+        "MQV_ARB_ROW_AGE",
+        "MQV_LOAD_THRESH"
+    };
+    logic [31:0] resets[5] = '{32'd64, 32'd40, 32'd2, 32'd16, 32'h0004_0008};
+    for (int r = 0; r < 5; r++) begin
+      rd_check(h({regs[r], "_OFFSET"}), resets[r], {regs[r], " reset"});
+      check(h({regs[r], "_RESET"}) == resets[r], {"header ", regs[r], " reset"});
+    end
+    rd_check(h("MQV_LOAD_ROW_OFFSET"), 32'h0, "LOAD_ROW at reset");
+  endtask
+
+  task automatic test_arb_registers();
+    string regs[5] = '{
+        "MQV_ARB_LEAD",
+        "MQV_ARB_MAX_LAT",
+        "MQV_ARB_SPACING",
+        "MQV_ARB_ROW_AGE",
+        "MQV_LOAD_THRESH"
+    };
+    mqv_rt_cfg_t saved = cfg;
+    for (int r = 0; r < 5; r++) begin
+      logic [31:0] layout;
+      if (r == 4) begin
+        layout = (h("MQV_LOAD_THRESH_ON_MASK") << h("MQV_LOAD_THRESH_ON_SHIFT")) |
+            (h("MQV_LOAD_THRESH_OFF_MASK") << h("MQV_LOAD_THRESH_OFF_SHIFT"));
+      end else begin
+        layout = h({regs[r], "_SLOTS_MASK"}) << h({regs[r], "_SLOTS_SHIFT"});
+      end
+      wr(h({regs[r], "_OFFSET"}), 32'hFFFF_FFFF);
+      rd_check(h({regs[r], "_OFFSET"}), layout, {regs[r], " field layout"});
+      wr(h({regs[r], "_OFFSET"}), 32'h0);
+      rd_check(h({regs[r], "_OFFSET"}), 32'h0, {regs[r], " cleared"});
+    end
+    check(cfg == saved, "discharge shadows leave the active configuration");
+    write_arb_shadows(saved);
+    check(h("MQV_ARB_LEAD_MIN") == 16 && h("MQV_ARB_LEAD_MAX") == 64 && h("MQV_ARB_LEAD_MARGIN"
+          ) == 13 && h("MQV_COMMIT_REFUSED_SHIFT") == 30, "header lead bound");
+
+    // LOAD_ROW is read-only and shows the monitor's row
+    load_row = 8'hA5;
+    rd_check(h("MQV_LOAD_ROW_OFFSET"), 32'h0000_00A5, "LOAD_ROW follows the row");
+    wr(h("MQV_LOAD_ROW_OFFSET"), 32'h0);
+    load_row = 8'h3C;
+    rd_check(h("MQV_LOAD_ROW_OFFSET"), 32'h0000_003C, "LOAD_ROW ignores writes");
+  endtask
+
+  // Lead outside 16 to 64 or below D + 13: nothing applied, bit 30 and
+  // interrupt bit 7 until the next COMMIT write
+  task automatic test_commit_refused();
+    int                 leads   [6] = '{15, 65, 52, 0, 127, 20};
+    int                 lats    [6] = '{0, 0, 40, 0, 10, 8};
+    int                 goods   [3] = '{16, 64, 53};
+    int                 glats   [3] = '{3, 51, 40};
+    mqv_rt_cfg_t        old_cfg;
+    mqv_rt_cfg_t        value;
+    logic        [31:0] data;
+    slot_t              target;
+    wr(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_ALL"));
+    for (int n = 0; n < 6; n++) begin
+      old_cfg           = cfg;
+      value             = random_cfg();
+      value.arb_lead    = 7'(leads[n]);
+      value.arb_max_lat = 6'(lats[n]);
+      write_shadows(value);
+      align_phase(2'(n));
+      if (n == 5) begin
+        wr(h("MQV_COMMIT_OFFSET"), (32'(1) << h("MQV_COMMIT_AT_SLOT_SHIFT")) | 32'(slot + 5));
+      end else begin
+        wr(h("MQV_COMMIT_OFFSET"), 32'h0);
+      end
+      step(32);
+      check(cfg == old_cfg, $sformatf("refused commit %0d applies nothing", n));
+      rd(h("MQV_COMMIT_OFFSET"), data);
+      check(data[h("MQV_COMMIT_REFUSED_SHIFT")] && !data[h("MQV_COMMIT_PENDING_SHIFT")], $sformatf(
+            "refused commit %0d: COMMIT 0x%08x", n, data));
+      rd_check(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_COMMIT_REFUSED"), $sformatf(
+               "refused commit %0d raises bit 7 alone", n));
+      wr(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_ALL"));
+      step(40);
+      rd(h("MQV_COMMIT_OFFSET"), data);
+      check(data[h("MQV_COMMIT_REFUSED_SHIFT")], "bit 30 held until the next COMMIT write");
+    end
+    check(h("MQV_IRQ_COMMIT_REFUSED") == 32'h80 && h("MQV_IRQ_DIS_LATE") == 32'h100 && h(
+          "MQV_IRQ_ALL") == 32'h1FF, "header discharge IRQ bits");
+
+    // The bound's edges are accepted, and the write clears bit 30 at once
+    for (int n = 0; n < 3; n++) begin
+      old_cfg           = cfg;
+      value             = random_cfg();
+      value.arb_lead    = 7'(goods[n]);
+      value.arb_max_lat = 6'(glats[n]);
+      write_shadows(value);
+      align_phase(2'd1);
+      wr(h("MQV_COMMIT_OFFSET"), 32'h0);
+      target = (phase == 2'd0) ? slot : slot + slot_t'(1);
+      expect_commit_at(target, old_cfg, value, $sformatf(
+                       "lead %0d with latency %0d", goods[n], glats[n]));
+      rd(h("MQV_COMMIT_OFFSET"), data);
+      check(!data[h("MQV_COMMIT_REFUSED_SHIFT")], "COMMIT write clears bit 30");
+      rd_check(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_COMMIT"), "accepted commit raises bit 6");
+      wr(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_ALL"));
+    end
+  endtask
+
+  task automatic test_dis_counters();
+    logic [31:0] addrs[11];
+    logic [31:0] base [11];
+    logic [31:0] data;
+    addrs[0] = h("MQV_DIS_SLOTS_OFFSET");
+    addrs[1] = h("MQV_DIS_LATE_OFFSET");
+    addrs[2] = h("MQV_ARB_ORDERS_OFFSET");
+    for (int l = 0; l < 8; l++) begin
+      addrs[3+l] = h("MQV_LNK_IDLE_FILL_BASE") + h("MQV_LNK_IDLE_FILL_STRIDE") * l;
+    end
+    check(h("MQV_LNK_IDLE_FILL_COUNT") == 8, "header idle fill count");
+    foreach (addrs[n]) rd(addrs[n] + h("MQV_CTR_LO"), base[n]);
+
+    // Counter n gets n + 1 events
+    for (int cycle = 0; cycle < 11; cycle++) begin
+      dis_ev.dis_slot  = (cycle <= 0);
+      dis_ev.dis_late  = (cycle <= 1);
+      dis_ev.arb_order = (cycle <= 2);
+      for (int l = 0; l < 8; l++) dis_ev.idle_fill[l] = (cycle <= 3 + l);
+      step(1);
+    end
+    clear_events();
+    step(1);
+    foreach (addrs[n]) begin
+      rd_check(addrs[n] + h("MQV_CTR_LO"), base[n] + n + 1, $sformatf(
+               "discharge counter at 0x%03x LO", addrs[n]));
+      rd_check(addrs[n] + h("MQV_CTR_HI"), 32'h0, $sformatf(
+               "discharge counter at 0x%03x HI", addrs[n]));
+    end
+    wr(addrs[2], 32'h0);
+    rd_check(addrs[2], base[2] + 3, "discharge counter ignores writes");
+
+    // The group keeps its own HI capture
+    force dut.u_arb_counters.g_ctr[0].count_q = 48'h0000_FFFF_FFFE;
+    step(1);
+    release dut.u_arb_counters.g_ctr[0].count_q;
+    rd_check(addrs[0], 32'hFFFF_FFFE, "DIS_SLOTS LO before carry");
+    dis_ev.dis_slot = 1'b1;
+    step(2);
+    clear_events();
+    step(1);
+    rd(h("MQV_SYNC_ERR_OFFSET") + h("MQV_CTR_LO"), data);
+    rd_check(addrs[0] + h("MQV_CTR_HI"), 32'h0, "HI from the group's capture after another LO");
+    rd_check(addrs[0], 32'h0, "DIS_SLOTS LO after carry");
+    rd_check(addrs[0] + h("MQV_CTR_HI"), 32'h1, "DIS_SLOTS HI after its LO read");
+    wr(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_ALL"));
+  endtask
+
+  task automatic test_irq_discharge();
+    wr(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_ALL"));
+    dis_ev.dis_slot  = 1'b1;
+    dis_ev.arb_order = 1'b1;
+    step(1);
+    clear_events();
+    step(2);
+    rd_check(h("MQV_IRQ_STATUS_OFFSET"), 32'h0, "discharge slots raise no interrupt");
+    dis_ev.dis_late = 1'b1;
+    step(1);
+    clear_events();
+    step(2);
+    rd_check(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_DIS_LATE"), "late discharge raises bit 8");
+    wr(h("MQV_IRQ_ENABLE_OFFSET"), h("MQV_IRQ_DIS_LATE"));
+    step(1);
+    check(irq, "irq_o for bit 8");
+    wr(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_DIS_LATE"));
+    step(1);
+    check(!irq, "irq_o low after clearing bit 8");
+    wr(h("MQV_IRQ_ENABLE_OFFSET"), 32'h0);
+  endtask
+
+  // Reset with the refusal flag, discharge counts and shadows set, then a
+  // write in the first cycle after release
+  task automatic test_arb_reset();
+    mqv_rt_cfg_t value = cfg;
+    value.arb_lead = 7'd10;
+    write_arb_shadows(value);
+    align_phase(2'd1);
+    wr(h("MQV_COMMIT_OFFSET"), 32'h0);
+    step(12);
+    dis_ev.arb_order = 1'b1;
+    step(3);
+    clear_events();
+    apb_req.psel   = 1'b1;
+    apb_req.pwrite = 1'b1;
+    apb_req.paddr  = h("MQV_ARB_SPACING_OFFSET");
+    apb_req.pwdata = 32'd9;
+    apb_req.pstrb  = 4'hF;
+    step(1);
+    apb_req.penable = 1'b1;
+    #2;
+    rst_n = 1'b0;
+    #1;
+    check(cfg == spec_reset_cfg(), "discharge configuration resets");
+    step(3);
+    rst_n = 1'b1;
+    @(negedge clk);
+    check(apb_rsp.pready && !apb_rsp.pslverr, "ARB_SPACING write in the first cycle after reset");
+    step(1);
+    apb_req = '0;
+    rd_check(h("MQV_ARB_SPACING_OFFSET"), 32'd9, "ARB_SPACING written in the first cycle");
+    rd_check(h("MQV_ARB_LEAD_OFFSET"), 32'd64, "ARB_LEAD shadow reset");
+    rd_check(h("MQV_COMMIT_OFFSET"), 32'h0, "refusal flag reset");
+    rd_check(h("MQV_ARB_ORDERS_OFFSET"), 32'h0, "ARB_ORDERS reset");
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -872,6 +1122,7 @@ module tb_mqv_regs;
     core_id    = 3'd0;
     arbiter_en = 1'b0;
     synced     = 1'b0;
+    load_row   = '0;
     clear_events();
     parse_header();
     repeat (3) @(posedge clk);
@@ -879,6 +1130,7 @@ module tb_mqv_regs;
 
     test_access_at_release();
     test_reset_values();
+    test_arb_reset_values();
     test_header_map();
     test_shadow_rw();
     test_status();
@@ -888,8 +1140,13 @@ module tb_mqv_regs;
     test_irq();
     test_counters();
     test_capture();
+    test_arb_registers();
+    test_commit_refused();
+    test_dis_counters();
+    test_irq_discharge();
     test_unmapped();
     test_reset_mid_operation();
+    test_arb_reset();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
