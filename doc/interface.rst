@@ -788,8 +788,8 @@ and whose staging slot T - 6 is p or later, that is with (T - p) mod 128 from
 credit accounting is built, W counts min(waiting, balance) per VOQ instead.
 Row bit j is updated once per slot. It becomes 1 when N(p, j) is at least
 ``LOAD_ON``, becomes 0 when N(p, j) is below ``LOAD_OFF``, and keeps its value
-otherwise. When both hold, which needs ``LOAD_OFF`` above ``LOAD_ON``, it
-becomes 1. The row is 0 after reset.
+otherwise, with the thresholds in force in slot p. When both hold, which needs
+``LOAD_OFF`` above ``LOAD_ON``, it becomes 1. The row is 0 after reset.
 
 Every cell that a core sends in slot d carries in its row field the row
 computed for slot d - 3. The row is carried in every cell type.
@@ -812,9 +812,8 @@ In each slot t the engine decides target slot T = t + L, where L is
 ``ARB_LEAD``, from M as used in slot t. ``ARB_LEAD``, ``ARB_SPACING`` and
 ``ARB_ROW_AGE`` are the values in force in slot t, so a commit applied in
 phase 0 of slot t already acts on its decision (section 9.1). Shift s (0 to 7)
-is full when
-M[x][(x + s) mod 8] is 1 for every core x. A full shift s is a candidate
-unless one of the following holds:
+is full when M[x][(x + s) mod 8] is 1 for every core x. A full shift s is a
+candidate unless one of the following holds:
 
 * shift s was ordered for any of the targets T - ``ARB_SPACING`` to T - 1
   (a spacing below 2 acts as 2);
@@ -836,12 +835,12 @@ force in slot d - 5. Entry e (bits 83 + 4e to 80 + 4e) holds the decision for
 target d + L - 5 + e as {discharge, shift}, discharge in the high bit, as the
 core's decision table holds it at the start of slot d - 1 (section 12.4). A
 static target has entry 0. A core sends the flag when ``arbiter_en_i`` is high
-in phase 0 of slot d - 1.
-Cells of every other core carry zero in bits 95:72. Each decision therefore
-leaves the arbiter core in four consecutive slots, also across a change of L,
-because the lead of slot d - 5 keeps the window on the decisions made before
-the change for three more slots. Because three discharge slots in a row is the most
-the engine orders, at least one of the four copies takes each static path.
+in phase 0 of slot d - 1. Cells of every other core carry zero in bits 95:72.
+Each decision therefore leaves the arbiter core in four consecutive slots,
+also across a change of L, because the lead of slot d - 5 keeps the window on
+the decisions made before the change for three more slots. Because three
+discharge slots in a row is the most the engine orders, at least one of the
+four copies takes each static path.
 
 12.4 Decision table
 -------------------
@@ -911,23 +910,24 @@ row).
 (section 5.4). A commit is refused when the shadow ``ARB_LEAD`` is outside 16
 to 64 or below D + 13 for the shadow D. A refused commit applies no register,
 sets bit 30 of ``COMMIT`` until the next write to ``COMMIT``, and sets
-interrupt status bit 7, not bit 6. The bound covers the last of the four copies (sent in
-slot T - L + 5), its flight of up to D slots, the two slots to the table and
-the six slots of staging. The reset values L = 64 and D = 40 meet it.
+interrupt status bit 7, not bit 6. The bound covers the last of the four
+copies (sent in slot T - L + 5), its flight of up to D slots, the two slots to
+the table and the six slots of staging. The reset values L = 64 and D = 40
+meet it.
 
 The engine is quiet, and orders only static slots, in the slots below:
 
 * slots 0 to L + 3 of the count started by the first sync pulse after reset;
 * slot t and the L + 3 slots after it, when ``arbiter_en_i`` in phase 0 of
-  slot t differs from its value in phase 0 of slot t - 1;
+  slot t differs from its value in phase 0 of slot t - 1, for t from 2 on;
 * slot c and the max(L_old, L_new) + 3 slots after it, when a commit applied
   in phase 0 of slot c changes L.
 
 L is the lead in force in the slot that starts the period. Decisions announced
 before a quiet period are therefore never contradicted by a later one. An
 engine whose core has ``arbiter_en_i`` low in phase 0 of slot t orders nothing
-for that slot. Followers need no lead value,
-because targets are absolute slot numbers.
+for that slot. Followers need no lead value, because targets are absolute slot
+numbers.
 
 12.7 Registers and counters
 ---------------------------
