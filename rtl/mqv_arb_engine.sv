@@ -155,7 +155,8 @@ module mqv_arb_engine
         quiet_start = quiet_t'(lead_i) + quiet_t'(QuietMargin);
       end
     end
-    quiet_lead = ((lead_i > lead_prev_q) ? quiet_t'(lead_i) : quiet_t'(lead_prev_q)) + quiet_t'(QuietMargin);
+    quiet_lead = (lead_i > lead_prev_q) ? quiet_t'(lead_i) : quiet_t'(lead_prev_q);
+    quiet_lead = quiet_lead + quiet_t'(QuietMargin);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

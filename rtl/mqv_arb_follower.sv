@@ -108,10 +108,19 @@ module mqv_arb_follower
   // Table update at the slot start
   // ==========================================================================
 
-  // The entry of the ending slot is cleared. A held discharge is kept; else
-  // the own decision, then the lowest link with a discharge, is written.
-  slot_entry_t [NumTargets-1:0] table_q;
-  slot_entry_t [NumTargets-1:0] table_d;
+  // The entry of the ending slot is cleared and a held discharge is kept.
+  // Otherwise the own decision is written first, then the lowest link.
+  slot_entry_t [NumTargets-1:0]                 table_q;
+  slot_entry_t [NumTargets-1:0]                 table_d;
+  logic        [  NumLinks-1:0][NumTargets-1:0] base_hit;
+
+  always_comb begin
+    for (int r = 0; r < NumLinks; r++) begin
+      for (int x = 0; x < NumTargets; x++) begin
+        base_hit[r][x] = (pend_q[r].base == target_t'(x));
+      end
+    end
+  end
 
   always_comb begin
     for (int x = 0; x < NumTargets; x++) begin
@@ -125,14 +134,14 @@ module mqv_arb_follower
         found      = 1'b1;
       end
       for (int r = 0; r < NumLinks; r++) begin
-        target_t offset;
-        offset = target_t'(x) - pend_q[r].base;
-        if (!found && pend_valid_q[r] && (32'(offset) < HdrEntries) &&
-            pend_q[r].write[offset[1:0]]) begin
-          take.entry.discharge = 1'b1;
-          take.entry.shift     = pend_q[r].shift[offset[1:0]];
-          take.late            = pend_q[r].late[offset[1:0]];
-          found                = 1'b1;
+        for (int e = 0; e < HdrEntries; e++) begin
+          if (!found && pend_valid_q[r] && pend_q[r].write[e] &&
+              base_hit[r][(x-e+NumTargets)%NumTargets]) begin
+            take.entry.discharge = 1'b1;
+            take.entry.shift     = pend_q[r].shift[e];
+            take.late            = pend_q[r].late[e];
+            found                = 1'b1;
+          end
         end
       end
       if (target_t'(x) == slot_i) begin
