@@ -122,15 +122,20 @@ module mqv_arb_follower
     end
   end
 
-  always_comb begin
-    for (int x = 0; x < NumTargets; x++) begin
-      slot_entry_t take;
-      logic        found;
+  logic own_late;
+
+  assign own_late = 32'(target_t'(own_target_i - slot_i - target_t'(1))) < StageLeadSlots;
+
+  for (genvar x = 0; x < NumTargets; x++) begin : g_entry
+    slot_entry_t take;
+
+    always_comb begin
+      logic found;
       take  = '0;
       found = 1'b0;
       if (own_valid_i && own_entry_i.discharge && own_target_i == target_t'(x)) begin
         take.entry = own_entry_i;
-        take.late  = 32'(target_t'(own_target_i - slot_i - target_t'(1))) < StageLeadSlots;
+        take.late  = own_late;
         found      = 1'b1;
       end
       for (int r = 0; r < NumLinks; r++) begin
@@ -144,14 +149,10 @@ module mqv_arb_follower
           end
         end
       end
-      if (target_t'(x) == slot_i) begin
-        table_d[x] = '0;
-      end else if (table_q[x].entry.discharge) begin
-        table_d[x] = table_q[x];
-      end else begin
-        table_d[x] = take;
-      end
     end
+
+    assign table_d[x] = (target_t'(x) == slot_i) ? '0 :
+        table_q[x].entry.discharge ? table_q[x] : take;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -81,7 +81,7 @@ module mqv_core
   mqv_ebm_ev_t   ebm_ev;
   mqv_dis_ev_t   dis_ev;
   logic [7:0]    clk_hold;
-  logic [NumCores-1:0] load_row;
+  logic [7:0]    load_row;
 
   mqv_regs #(
       .Cfg      (Cfg),
@@ -216,8 +216,8 @@ module mqv_core
   logic         [NumCores-1:0][HeldBits-1:0] held;
   mqv_hdr_dec_t                              hdr_dec;
 
-  // Credit accounting will drive the per-VOQ balance; all ones leaves the
-  // waiting counts as they are
+  // Credit accounting will drive the per-VOQ balance. Until then it is all
+  // ones, which leaves the waiting counts as they are.
   mqv_load_mon #(
       .Cfg      (Cfg),
       .CountBits(CountBits),
