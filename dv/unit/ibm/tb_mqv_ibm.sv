@@ -555,7 +555,7 @@ module tb_mqv_ibm;
     for (int g = 0; g < NumGroups; g++) begin
       deq_valid[g] <= dq_valid[g];
       if (dq_valid[g]) begin
-        deq[g] <= '{voq: dq_req[g].voq, link: dq_req[g].link, discharge: dq_req[g].discharge};
+        deq[g] <= '{voq: dq_req[g].voq, link: dq_req[g].link, discharge: dq_req[g].discharge, target: '0};
       end else begin
         deq[g] <= '0;
       end
