@@ -45,12 +45,14 @@ next cycle. An off-schedule pulse realigns the count and raises
 2.2 Host ingress
 ----------------
 
-Each host channel has a two-entry input register whose ``tready`` is a flop,
-low in reset. A merge stage places chunk k (16 bytes) of beat j at cell chunk
-(4j + k) mod 15, so cell c starts at packet byte 240c and the offsets in the
-beat run 0, 48, 32 and 16. Cells are built in place in a three-entry buffer,
-and a last beat may complete two cells. Bytes past ``tkeep`` are zeroed, and
-the arrival slot is the low seven bits of the slot of the last beat.
+Each host channel has a two-entry input register. Its ``tready`` is high while
+the second entry is free and the synchronised reset is released, so a beat
+held through reset is taken on the first edge after the release. A merge stage
+places chunk k (16 bytes) of beat j at cell chunk (4j + k) mod 15, so cell c
+starts at packet byte 240c and the offsets in the beat run 0, 48, 32 and 16.
+Cells are built in place in a three-entry buffer, and a last beat may complete
+two cells. Bytes past ``tkeep`` are zeroed, and the arrival slot is the low
+seven bits of the slot of the last beat.
 
 Admission is decided in the cycle in which the first beat leaves the input
 register. The committed count of the packet's VOQ plus the cells written by
@@ -107,18 +109,24 @@ phase 1, chooses in phase 2 by strict class priority and then the deficit
 round robin of the specification, and presents its dequeue request in phase
 3. The deficit and the count are updated at the end of phase 3. A per-link
 count of picked and not yet departed cells stops picking at the static queue
-depth of four, and a group does not pick while its link is disabled.
+depth of four, and a group does not pick while its link is disabled. Each pick
+is released to its static link at the slot start three slots after the pick
+slot.
 
 2.5 Fabric link layer
 ---------------------
 
-The pair sequencer stamps pair_seq per destination and flow_seq per VOQ at
-the TX handshake. The whole cell (1953 bits) is written into an 8-entry
+The pair sequencer stamps pair_seq per destination and flow_seq per VOQ at the
+TX handshake. The whole cell (1953 bits) is written into an 8-entry
 ``mqv_ram_1r1w`` per link, whose entries 0 to 3 are the static queue and 4 to
 7 the discharge queue. At phase 0 of slot q an enabled, synchronised link
-takes the static queue head, or builds an IDLE cell when the queue is empty.
-It reads the queue in phase 0, loads header and payload in phase 1, runs the
-CRC from phase 2 to phase 1 and drives beat b in phase b of slot q + 1.
+takes the static queue head when a release is owed, or builds an IDLE cell
+otherwise. A cell picked in slot p is thus taken at phase 0 of slot p + 3 and
+departs in slot p + 4, and its bank read may issue up to seven cycles after
+the dequeue request. Releases that find the link disabled are counted and paid
+in order once it is enabled again. The link reads the queue in phase 0, loads
+header and payload in phase 1, runs the CRC from phase 2 to phase 1 and drives
+beat b in phase b of slot q + 1.
 
 The CRC is the sum of two linear terms. A 96-bit header step includes the
 advance over the 1920 payload bits, and the payload runs through four

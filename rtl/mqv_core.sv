@@ -123,6 +123,7 @@ module mqv_core
   logic         [NumLinks-1:0] tx_ready;
   mqv_tx_cell_t [NumLinks-1:0] tx_cell;
   logic         [NumLinks-1:0] tx_static_depart;
+  logic         [NumLinks-1:0] tx_static_due;
   logic         [NumLinks-1:0] tx_dis_depart;
   logic [Cfg.IbufBanks-1:0]    bank_en;
 
@@ -191,6 +192,7 @@ module mqv_core
       .deq_ready_i       (deq_ready),
       .deq_o             (deq),
       .tx_static_depart_i(tx_static_depart),
+      .tx_static_due_o   (tx_static_due),
       .tx_dis_depart_i   (tx_dis_depart)
   );
 
@@ -217,6 +219,7 @@ module mqv_core
       .tx_valid_i        (tx_valid),
       .tx_ready_o        (tx_ready),
       .tx_i              (tx_cell),
+      .tx_static_due_i   (tx_static_due),
       .tx_static_depart_o(tx_static_depart),
       .tx_dis_depart_o   (tx_dis_depart),
       .lnk_tx_data_o     (lnk_tx_data_o),

@@ -26,6 +26,7 @@ module mqv_dispatch
     input  logic         [NumGroups-1:0] deq_ready_i,
     output mqv_deq_req_t [NumGroups-1:0] deq_o,
     input  logic         [ NumLinks-1:0] tx_static_depart_i,
+    output logic         [ NumLinks-1:0] tx_static_due_o,
     /* verilator lint_off UNUSEDSIGNAL */
     // Discharge queues are not fed in this release
     input  logic         [ NumLinks-1:0] tx_dis_depart_i
@@ -106,6 +107,8 @@ module mqv_dispatch
   // Group schedulers
   // ==========================================================================
 
+  logic [NumGroups-1:0] group_due;
+
   for (genvar g = 0; g < NumGroups; g++) begin : g_group
     logic     [EnqLanes-1:0] lane_hit;
     link_id_t                link;
@@ -133,6 +136,7 @@ module mqv_dispatch
         .lane_cells_i(lane_cells),
         .lane_age_i  (lane_age),
         .depart_i    (tx_static_depart_i[link]),
+        .due_o       (group_due[g]),
         .deq_valid_o (deq_valid_o[g]),
         .deq_ready_i (deq_ready_i[g]),
         .deq_port_o  (port),
@@ -144,6 +148,14 @@ module mqv_dispatch
     assign deq_o[g].voq.cls   = cls;
     assign deq_o[g].link      = link;
     assign deq_o[g].discharge = 1'b0;
+  end
+
+  // Releases to the static link of each group
+  always_comb begin
+    tx_static_due_o = '0;
+    for (int g = 0; g < NumGroups; g++) begin
+      tx_static_due_o[link_id_t'(g)-link_id_t'(core_id_i)] = group_due[g];
+    end
   end
 
   // ==========================================================================

@@ -23,6 +23,7 @@ module mqv_dispatch_group
     input  logic     [    EnqLanes-1:0][CellsBits-1:0] lane_cells_i,
     input  logic     [    EnqLanes-1:0][  AgeBits-1:0] lane_age_i,
     input  logic                                       depart_i,
+    output logic                                       due_o,
     output logic                                       deq_valid_o,
     input  logic                                       deq_ready_i,
     output port_id_t                                   deq_port_o,
@@ -41,6 +42,7 @@ module mqv_dispatch_group
   localparam int signed DeficitMin = -16384;
   localparam int signed CellCost = PayloadBytes;
   localparam int unsigned OutBits = $clog2(Cfg.TxStaticDepth + 1);
+  localparam int unsigned DueStages = Cfg.PickLeadSlots - 2;
 
   typedef logic signed [DeficitBits-1:0] deficit_t;
   typedef logic signed [WideBits-1:0] wide_t;
@@ -208,6 +210,33 @@ module mqv_dispatch_group
   end
 
   // ==========================================================================
+  // Departure release
+  // ==========================================================================
+
+  // The link sends a static cell only when its pick is released, at the slot
+  // start PickLeadSlots - 1 slots after the pick slot. The cell then departs
+  // exactly PickLeadSlots slots after its pick, however long the bank read took.
+  logic                 picked_q;
+  logic [DueStages-1:0] due_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      picked_q <= 1'b0;
+      due_q    <= '0;
+    end else if (join_shift_i) begin
+      picked_q <= can_pick;
+      due_q[0] <= picked_q;
+      for (int s = 1; s < DueStages; s++) begin
+        due_q[s] <= due_q[s-1];
+      end
+    end else begin
+      picked_q <= picked_q || can_pick;
+    end
+  end
+
+  assign due_o = join_shift_i && due_q[DueStages-1];
+
+  // ==========================================================================
   // Deficit update (phase 3)
   // ==========================================================================
 
@@ -268,6 +297,13 @@ module mqv_dispatch_group
 
   a_one_pick :
   assert property (@(posedge clk_i) disable iff (!rst_ni) can_pick |=> !can_pick);
+
+  // Every release belongs to a cell picked and not yet departed
+  a_due_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) due_o |-> outstanding_q != '0);
+
+  a_one_pick_per_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) picked_q && !join_shift_i |-> !can_pick);
 `endif
 
 endmodule

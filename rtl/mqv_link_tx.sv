@@ -21,6 +21,7 @@ module mqv_link_tx
     input  mqv_tx_cell_t       tx_i,
     input  pair_seq_t          pair_seq_i,
     input  flow_seq_t          flow_seq_i,
+    input  logic               static_due_i,
     output logic               static_depart_o,
     output logic               dis_depart_o,
     output beat_t              lnk_data_o,
@@ -130,6 +131,8 @@ module mqv_link_tx
   payload_t                 keep_mask;
 
   logic                     sending;
+  st_cnt_t                  owed_q;
+  logic                     owed;
   logic                     take_st;
   logic                     take_dis;
   logic                     take_data;
@@ -302,14 +305,25 @@ module mqv_link_tx
   // Take at phase 0
   // ==========================================================================
 
+  // A static cell waits in the queue until the dispatcher releases its pick.
+  // Releases that find the link disabled are owed and paid in order later.
+  assign owed            = (owed_q != '0) || static_due_i;
   assign sending         = slot_edge && (state_d == TxAwake);
   assign take_dis        = sending && dis_slot_i && (dis_cnt_q != '0);
-  assign take_st         = sending && !dis_slot_i && (st_cnt_q != '0);
+  assign take_st         = sending && !dis_slot_i && owed && (st_cnt_q != '0);
   assign take_data       = take_st || take_dis;
   assign raddr           = take_dis ? addr_t'(StDepth) + addr_t'(dis_rd_q) : addr_t'(st_rd_q);
 
   assign static_depart_o = take_st;
   assign dis_depart_o    = take_dis;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= owed_q + st_cnt_t'(static_due_i) - st_cnt_t'(take_st);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -511,6 +525,19 @@ module mqv_link_tx
 
   a_dis_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dis_cnt_q <= dis_cnt_t'(DisDepth));
+
+  // A released cell is in the queue when its slot comes, so every static
+  // cell departs exactly in its due slot while the link is enabled
+  a_static_on_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sending && !dis_slot_i && owed |-> st_cnt_q != '0);
+
+  a_owed_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(owed_q) + 32'(static_due_i) <= StDepth);
+
+  a_due_on_slot_edge :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) static_due_i |-> slot_edge);
 
   a_static_dst :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_st |-> tx_i.voq.om == static_dst);

@@ -95,7 +95,7 @@ module mqv_segmenter
   logic     beat_valid_q;
   logic     skid_valid_q;
   logic     skid_valid_d;
-  logic     tready_q;
+  logic     tready;
   logic     accept;
   logic     fire;
 
@@ -109,20 +109,21 @@ module mqv_segmenter
     beat_in.slot     = slot_i[TargetBits-1:0];
   end
 
-  assign accept = axis_req_i.tvalid && tready_q;
+  // tready follows the released reset directly, because a flop behind that
+  // reset would first rise one edge after the core is to accept a beat
+  assign tready = rst_ni && !skid_valid_q;
+  assign accept = axis_req_i.tvalid && tready;
   assign skid_valid_d = skid_valid_q ? !fire : (accept && beat_valid_q && !fire);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_valid_q <= 1'b0;
       skid_valid_q <= 1'b0;
-      tready_q     <= 1'b0;
     end else begin
       if (!beat_valid_q || fire) begin
         beat_valid_q <= skid_valid_q || accept;
       end
       skid_valid_q <= skid_valid_d;
-      tready_q     <= !skid_valid_d;
     end
   end
 
@@ -141,7 +142,7 @@ module mqv_segmenter
 
   always_comb begin
     axis_rsp_o        = '0;
-    axis_rsp_o.tready = tready_q;
+    axis_rsp_o.tready = tready;
   end
 
   assign lookup_voq_o = beat_q.voq;
@@ -512,6 +513,14 @@ module mqv_segmenter
   // Host side
   assert property (@(posedge clk_i) reset_edges_q == 2'd3 && !rst_ni |-> !axis_rsp_o.tready)
   else $error("tready high in reset");
+
+  // The first edge after the release takes a beat held through reset
+  logic released_q;
+  initial released_q = 1'b1;
+  always @(posedge clk_i) released_q <= rst_ni;
+
+  assert property (@(posedge clk_i) rst_ni && !released_q |-> axis_rsp_o.tready)
+  else $error("tready low in the first cycle after reset");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       axis_req_i.tvalid && !axis_rsp_o.tready |=> axis_req_i.tvalid && $stable(

@@ -38,6 +38,7 @@ module tb_mqv_dispatch;
   logic         [NumGroups-1:0] deq_ready;
   mqv_deq_req_t [NumGroups-1:0] deq;
   logic         [NumGroups-1:0] static_depart;
+  logic         [NumGroups-1:0] static_due;
 
   mqv_dispatch #(
       .Cfg(MqvDefaultCfg)
@@ -55,6 +56,7 @@ module tb_mqv_dispatch;
       .deq_ready_i       (deq_ready),
       .deq_o             (deq),
       .tx_static_depart_i(static_depart),
+      .tx_static_due_o   (static_due),
       .tx_dis_depart_i   ('0)
   );
 
@@ -125,6 +127,9 @@ module tb_mqv_dispatch;
   int       quantum       [ NumPorts];
   int       outstanding   [NumGroups];
   int       tx_queue      [NumGroups] [         $];
+  int       due_queue     [NumGroups] [         $];
+  logic     [NumGroups-1:0] expect_due;
+  int       dues_seen;
   bit       expect_valid  [NumGroups];
   int       expect_port   [NumGroups];
   int       expect_cls    [NumGroups];
@@ -149,6 +154,7 @@ module tb_mqv_dispatch;
     foreach (outstanding[g]) begin
       outstanding[g] = 0;
       tx_queue[g].delete();
+      due_queue[g].delete();
       expect_valid[g] = 0;
     end
     cells_in  = 0;
@@ -195,15 +201,22 @@ module tb_mqv_dispatch;
     expect_cls[g]   = c;
     outstanding[g]++;
     tx_queue[g].push_back(abs_slot);
+    due_queue[g].push_back(abs_slot);
     cells_out++;
   endfunction
 
-  // Slot start: departures at phase 0 of pick slot + 3, joins, then picks
+  // Slot start: departures at phase 0 of pick slot + 3, joins, then picks.
+  // The release to the link comes at that slot start even if the link holds.
   task automatic model_slot_start();
     for (int g = 0; g < NumGroups; g++) begin
       int link;
       link = (g - int'(CoreId) + NumGroups) % NumGroups;
       static_depart[link] = 1'b0;
+      expect_due[link] = 1'b0;
+      if (due_queue[g].size() > 0 && due_queue[g][0] == abs_slot - 3) begin
+        void'(due_queue[g].pop_front());
+        expect_due[link] = 1'b1;
+      end
       if (!hold_link[g] && tx_queue[g].size() > 0 && tx_queue[g][0] <= abs_slot - 3) begin
         void'(tx_queue[g].pop_front());
         outstanding[g]--;
@@ -304,6 +317,7 @@ module tb_mqv_dispatch;
       #1;
       abs_slot      = int'(slot);
       static_depart = '0;
+      expect_due    = '0;
       // A commit lands at the end of phase 0 and counts for that slot's pick
       if (cfg_due) begin
         cfg     = cfg_next;
@@ -330,6 +344,11 @@ module tb_mqv_dispatch;
       @(negedge clk);
       if (phase == 2'd2) begin
         valid_phase2 = deq_valid;
+      end
+      if (rst_n) begin
+        check(static_due == expect_due, $sformatf(
+              "releases %02h, expected %02h", static_due, expect_due));
+        dues_seen += $countones(static_due);
       end
       if (phase == 2'd3 && synced) begin
         for (int g = 0; g < NumGroups; g++) begin
@@ -379,6 +398,8 @@ module tb_mqv_dispatch;
     cfg_next       = MqvRtCfgReset;
     cfg_due        = 0;
     valid_phase2   = '0;
+    expect_due     = '0;
+    dues_seen      = 0;
     abs_slot       = 0;
     traffic_on     = 0;
     narrow         = 0;
@@ -496,8 +517,10 @@ module tb_mqv_dispatch;
     run_cycles(4 * 1200);
     check(cells_out == cells_in, $sformatf(
           "after reset: cells picked %0d of %0d", cells_out, cells_in));
+    check(dues_seen > 0, "releases seen");
 
-    $display("picks with pointer kept %0d, renewed %0d", picks_kept, picks_renewed);
+    $display("picks with pointer kept %0d, renewed %0d, releases %0d", picks_kept, picks_renewed,
+             dues_seen);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "dispatcher test failed");

@@ -603,9 +603,14 @@ module tb_mqv_ingress;
     end
     cfg.voq_thresh[0] = 14'd2;
     send(0, 64, voq_a);
+    send(3, 200, make_voq(2, 3, 1));
     @(negedge clk) rst_ni = 1'b1;
     clear_counters();
-    repeat (2) @(posedge clk);
+    @(posedge clk);
+    #0.1;
+    check(pkt_q[0].size() == 0 && drv_beat[3] == 1,
+          "after reset: beats held through reset taken on the first edge");
+    @(posedge clk);
     #0.1;
     check(pkt_q[0].size() == 0,
           "after reset: beat waiting at the port taken in the first ready cycle");

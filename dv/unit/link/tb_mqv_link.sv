@@ -157,6 +157,7 @@ module tb_mqv_link;
   logic         [NumLinks-1:0] tx_valid    [NumCores];
   logic         [NumLinks-1:0] tx_ready    [NumCores];
   mqv_tx_cell_t [NumLinks-1:0] tx_cell     [NumCores];
+  logic         [NumLinks-1:0] st_due      [NumCores];
   logic         [NumLinks-1:0] st_depart   [NumCores];
   logic         [NumLinks-1:0] dis_depart  [NumCores];
   beat_t        [NumLinks-1:0] tx_data     [NumCores];
@@ -188,6 +189,7 @@ module tb_mqv_link;
         .tx_valid_i        (tx_valid[c]),
         .tx_ready_o        (tx_ready[c]),
         .tx_i              (tx_cell[c]),
+        .tx_static_due_i   (st_due[c]),
         .tx_static_depart_o(st_depart[c]),
         .tx_dis_depart_o   (dis_depart[c]),
         .lnk_tx_data_o     (tx_data[c]),
@@ -254,6 +256,7 @@ module tb_mqv_link;
   fault_e             fault_kind     [NumLinks] [NumCores];
   int                 fault_count    [NumLinks] [NumCores];
   logic               dark_req       [NumLinks] [NumCores];
+  int                 due_pct        [NumCores];
 
   // ==========================================================================
   // Stimulus and fabric state
@@ -289,6 +292,12 @@ module tb_mqv_link;
   logic               alive          [NumCores];
   logic               prev_synced    [NumCores];
   logic         [1:0] prev_phase     [NumCores];
+  int                 unreleased     [NumCores] [NumLinks];
+  int                 owed           [NumCores] [NumLinks];
+  longint             due_cyc        [NumCores] [NumLinks];
+  longint             taken_cyc      [NumCores] [NumLinks];
+  int                 held_core;
+  int unsigned        held_departs;
 
   logic               rxm_in_cell    [NumCores] [NumLinks];
   int                 rxm_index      [NumCores] [NumLinks];
@@ -353,6 +362,8 @@ module tb_mqv_link;
       rxm_good_run[c][l] = 0;
       rxm_changed[c][l]  = cyc;
       rxm_last_cyc[c][l] = -10;
+      unreleased[c][l]   = 0;
+      owed[c][l]         = 0;
     end
     for (int d = 0; d < NumCores; d++) pair_cnt[c][d] = '0;
     for (int v = 0; v < NumVoqs; v++) flow_cnt[c][v] = '0;
@@ -445,11 +456,17 @@ module tb_mqv_link;
             sends[c][l].delete();
           end
 
-          // Take at phase 0 for the next slot
+          // Take at phase 0 for the next slot, a static cell only once released
           take_data = 1'b0;
+          if (st_due[c][l]) begin
+            owed[c][l]++;
+            due_cyc[c][l] = cyc;
+          end
           if (synced[c] && phase[c] == 2'd0 && cfg[c].tx_enable[l]) begin
             send.start = 64'(cyc + SlotBeats);
-            if (st_q[c][l].size() != 0) begin
+            if (st_q[c][l].size() != 0 && owed[c][l] != 0) begin
+              owed[c][l]--;
+              taken_cyc[c][l] = cyc;
               send.data  = 1'b1;
               send.image = data_image(c, st_q[c][l].pop_front());
               take_data  = 1'b1;
@@ -462,6 +479,7 @@ module tb_mqv_link;
           `CHECK(st_depart[c][l] == take_data && !dis_depart[c][l],
                  ("core %0d link %0d depart %0b/%0b, expected %0b", c, l, st_depart[c][l],
                   dis_depart[c][l], take_data))
+          if (c == held_core && st_depart[c][l]) held_departs++;
 
           // Handshake, stamped in the model
           if (tx_valid[c][l] && tx_ready[c][l]) begin
@@ -471,8 +489,12 @@ module tb_mqv_link;
             q.flow_seq = flow_cnt[c][voq_index(tx_cell[c][l].voq)];
             pair_cnt[c][tx_cell[c][l].voq.om]++;
             flow_cnt[c][voq_index(tx_cell[c][l].voq)]++;
-            if (q.tx.discharge) dis_q[c][l].push_back(q);
-            else st_q[c][l].push_back(q);
+            if (q.tx.discharge) begin
+              dis_q[c][l].push_back(q);
+            end else begin
+              st_q[c][l].push_back(q);
+              unreleased[c][l]++;
+            end
             drv_valid[c][l] = 1'b0;
           end
 
@@ -700,6 +722,17 @@ module tb_mqv_link;
       phase[c]  = core_phase[c];
       slot[c]   = core_slot[c];
 
+      // Releases of queued static cells come at slot starts, one per slot at
+      // most, and never for a cell that is not yet in the queue
+      for (int l = 0; l < NumLinks; l++) begin
+        st_due[c][l] = 1'b0;
+        if (rst_n[c] && synced[c] && phase[c] == 2'd0 && unreleased[c][l] != 0 &&
+            $urandom_range(99) < due_pct[c]) begin
+          st_due[c][l] = 1'b1;
+          unreleased[c][l]--;
+        end
+      end
+
       // Host side of the TX lanes
       for (int l = 0; l < NumLinks; l++) begin
         if (!drv_valid[c][l] && (dis_todo[c][l] != 0 || $urandom_range(99) < load_pct[c])) begin
@@ -885,6 +918,8 @@ module tb_mqv_link;
       cfg_req[c]        = MqvRtCfgReset;
       cfg[c]            = MqvRtCfgReset;
       release_cyc[c]    = 0;
+      due_pct[c]        = 75;
+      st_due[c]         = '0;
       first_sof_cyc[c]  = -1;
       first_sof_link[c] = -1;
       core_synced[c]    = 1'b0;
@@ -930,6 +965,8 @@ module tb_mqv_link;
       end
     end
     foreach (tally[k]) tally[k] = 0;
+    held_core      = -1;
+    held_departs   = 0;
     backpressure   = 0;
     frame_errors   = 0;
     first_sof_seen = 0;
@@ -1013,6 +1050,27 @@ module tb_mqv_link;
     wait_slots(25);
     fe_shift_req[5] = 0;
     wait_slots(60);
+
+    // Without releases the static queues fill and nothing departs, then each
+    // release sends one cell in the next slot
+    $display("[%0d] phase: release", cyc);
+    set_load(40);
+    due_pct[4] = 0;
+    wait_slots(StDepth + 1);
+    held_core = 4;
+    wait_slots(30);
+    held_core = -1;
+    `CHECK(held_departs == 0, ("%0d static cells left core 4 without a release", held_departs))
+    `CHECK(st_q[4][1].size() == StDepth,
+           ("core 4 link 1 holds %0d cells without releases", st_q[4][1].size()))
+    load_pct[4] = 0;
+    due_pct[4]  = 100;
+    wait_slots(1);
+    wait_cycles(1);
+    `CHECK(taken_cyc[4][1] == due_cyc[4][1] && owed[4][1] == 0,
+           ("core 4 link 1 release at %0d, taken at %0d", due_cyc[4][1], taken_cyc[4][1]))
+    wait_slots(8);
+    `CHECK(st_q[4][1].size() == 0 && owed[4][1] == 0, ("core 4 link 1 not drained by releases"))
 
     // TX_ENABLE cleared on two links, queues hold
     $display("[%0d] phase: TX enable", cyc);

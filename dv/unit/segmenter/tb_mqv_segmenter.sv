@@ -253,6 +253,7 @@ module tb_mqv_segmenter;
   bit reset_hold = 1'b0;
   int first_after_reset = -1;
   longint release_cycle = 0;
+  int held_taken = 0;
 
   task automatic present_beat(input int p, input int b);
     logic [BeatBits-1:0] data;
@@ -321,6 +322,9 @@ module tb_mqv_segmenter;
           expect_packet(drv_pkt);
           if (drv_pkt == first_after_reset) begin
             check(cycle - release_cycle <= 2, "first beat after reset not taken at once");
+            check(cycle == release_cycle, $sformatf(
+                  "beat held through reset taken %0d edges late", cycle - release_cycle));
+            held_taken++;
             first_after_reset <= -1;
           end
         end
@@ -579,6 +583,7 @@ module tb_mqv_segmenter;
       check(offset_seen[k] > 0, $sformatf("no cell at offset class %0d", k));
     end
     check(two_cell_beats > 0, "no last beat that completed two cells");
+    check(held_taken >= 4, $sformatf("only %0d beats held through reset", held_taken));
     $display("cells by start offset 0/48/32/16: %0d %0d %0d %0d, two-cell last beats %0d",
              offset_seen[0], offset_seen[1], offset_seen[2], offset_seen[3], two_cell_beats);
     $display("%0d passed, %0d failed", passed, failed);
