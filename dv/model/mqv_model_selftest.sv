@@ -340,6 +340,15 @@ module mqv_model_selftest;
     check("last beat of 1024 bytes three slots later", last_beat_slot(10, 1024) == 13);
   endtask
 
+  // Discharge cases of mqv_dis_selftest_pkg
+  task automatic case_discharge();
+    mqv_dis_selftest_pkg::mqv_dis_selftest cases;
+    cases = new();
+    cases.run_all();
+    passed += cases.passed;
+    failed += cases.failed;
+  endtask
+
   initial begin
     case_lone_cell();
     case_strict_priority();
@@ -349,6 +358,7 @@ module mqv_model_selftest;
     case_small_quantum();
     case_join_order_and_reset();
     case_traffic();
+    case_discharge();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "model self-test failed");
     $finish;

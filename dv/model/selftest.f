@@ -1,2 +1,4 @@
 dv/model/mqv_model_pkg.sv
+dv/model/mqv_dis_model_pkg.sv
+dv/model/mqv_dis_selftest_pkg.sv
 dv/model/mqv_model_selftest.sv

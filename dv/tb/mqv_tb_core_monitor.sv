@@ -95,15 +95,14 @@ module mqv_tb_core_monitor
               "%s: CRC %08h, expected %08h", where, bits[8*CrcByteOffset+:32], crc)
       );
 
-    ok = (int'(hdr.src) == core_i) && (int'(hdr.dst) == (core_i + link) % NumCores) && hdr.row == '0 &&
-        !hdr.req_valid && hdr.req_voq == '0 && hdr.req_count == '0 && !hdr.gnt_valid &&
-        hdr.gnt_flow == '0 && hdr.gnt_count == '0 && !hdr.dec_arbiter && hdr.dec_target == '0 &&
-        hdr.dec_entry == '0;
+    // dst, row and decision fields are checked by mqv_tb_shift_check
+    ok = (int'(hdr.src) == core_i) && !hdr.req_valid && hdr.req_voq == '0 && hdr.req_count == '0 &&
+        !hdr.gnt_valid && hdr.gnt_flow == '0 && hdr.gnt_count == '0;
     if (!ok)
       shown[link] = fail_few(
           shown[link],
           $sformatf(
-              "%s: header %024h has wrong src, dst or a field that must be 0", where, bits[95:0])
+              "%s: header %024h has wrong src or a field that must be 0", where, bits[95:0])
       );
 
     case (hdr.ctype)

@@ -6,10 +6,12 @@ module mqv_tb_fabric
   import mqv_pkg::*;
   import mqv_tb_pkg::*;
   import mqv_tb_sb_pkg::*;
+  import mqv_tb_dis_pkg::*;
 (
     input  int                           link_i,
     input  logic                         clk_i,
     input  logic                         fe_rst_ni,
+    input  logic                         slot_sync_i,
     input  logic   [NumCores-1:0]        core_rst_ni,
     input  longint                       cycle_i,
     input  int                           slot_i,
@@ -54,6 +56,48 @@ module mqv_tb_fabric
   int    crc_run   [NumCores];
   int    good_run  [NumCores];
 
+  // ==========================================================================
+  // Discharge routing (interface section 5.4)
+  // ==========================================================================
+
+  // The element keeps its own seven-bit slot number from the sync pulse and
+  // takes the decision fields of the arbiter core's cells entering it.
+  bit    fe_synced;
+  int    slot7;
+
+  function automatic void fe_slot_start(int slot);
+    mqv_hdr_t hdr;
+    int       target;
+    int       ahead;
+    int       index;
+
+    if (slot_sync_i) begin
+      if (fe_synced) fe_table[link_i][slot7] = StaticRoute;
+      fe_synced = 1;
+      slot7     = 0;
+    end else if (fe_synced) begin
+      fe_table[link_i][slot7] = StaticRoute;
+      slot7 = (slot7 + 1) % FeTableSlots;
+    end
+
+    index                         = slot % ShiftRing;
+    fe_route[link_i][index]       = fe_synced ? fe_table[link_i][slot7] : StaticRoute;
+    fe_route_tag[link_i][index]   = slot;
+
+    if (fe_synced && tx_valid_i[arb_core] && tx_sof_i[arb_core]) begin
+      hdr = mqv_hdr_t'(tx_data_i[arb_core][8*HdrBytes-1:0]);
+      if (hdr.dec_arbiter) begin
+        for (int e = 0; e < 4; e++) begin
+          target = (int'(hdr.dec_target) - 3 + e + FeTableSlots) % FeTableSlots;
+          ahead  = (target - slot7 + FeTableSlots) % FeTableSlots;
+          if (ahead >= 1 && ahead <= FeWindowSlots)
+            fe_table[link_i][target] = hdr.dec_entry[e].discharge ?
+                int'(hdr.dec_entry[e].shift) : StaticRoute;
+        end
+      end
+    end
+  endfunction
+
   function automatic bit in_window(int slot, int from, int to);
     return from >= 0 && slot >= from && slot < to;
   endfunction
@@ -78,22 +122,22 @@ module mqv_tb_fabric
   endfunction
 
   // Cell start: choose its fate, then follow the receiver's link rules
-  function automatic void start_cell(int j, beat_t beat0);
+  function automatic void start_cell(int j, beat_t beat0, int src, int tx_slot);
     mqv_hdr_t hdr;
     bit       is_data;
     bit       crc_ok;
     bit       forward;
     bit       maybe;
-    int       src;
 
     hdr       = mqv_hdr_t'(beat0[8*HdrBytes-1:0]);
     is_data   = (hdr.ctype == CellData);
-    src       = (j - link_i + NumCores) % NumCores;
 
     // Link state changes only between cells
     up_now[j] = !in_window(slot_i, fe_down_from[link_i][j], fe_down_to[link_i][j]);
 
-    if (in_window(slot_i, fe_drop_from[link_i][j], fe_drop_to[link_i][j])) begin
+    if (in_window(tx_slot, fe_txdrop_from[link_i][src], fe_txdrop_to[link_i][src])) begin
+      fate[j] = FateDrop;
+    end else if (in_window(slot_i, fe_drop_from[link_i][j], fe_drop_to[link_i][j])) begin
       fate[j] = FateDrop;
     end else if (fe_corrupt_cells[link_i][j] > 0) begin
       fe_corrupt_cells[link_i][j]--;
@@ -156,9 +200,11 @@ module mqv_tb_fabric
       if (forward) fe_data_fwd[link_i][j]++;
       else if (maybe) begin
         fe_cells_maybe[link_i][j]++;
+        fe_src_maybe[src][j]++;
         sb_cell_hit(src, j, int'(hdr.pair_seq), 1);
       end else begin
         fe_cells_hit[link_i][j]++;
+        fe_src_hit[src][j]++;
         sb_cell_hit(src, j, int'(hdr.pair_seq), 0);
       end
     end
@@ -170,6 +216,8 @@ module mqv_tb_fabric
     rx_valid_o = '0;
     rx_up_o    = '1;
     for (int j = 0; j < NumCores; j++) clear_output(j);
+    fe_synced = 0;
+    slot7     = 0;
   end
 
   always @(posedge clk_i) begin
@@ -179,6 +227,15 @@ module mqv_tb_fabric
     beat_t data;
     bit    sof;
     bit    valid;
+    int    tx_slot;
+    int    route;
+
+    if (!fe_rst_ni) begin
+      fe_synced = 0;
+      for (int k = 0; k < FeTableSlots; k++) fe_table[link_i][k] = StaticRoute;
+    end else if (cycle_i % CyclesPerSlot == 0) begin
+      fe_slot_start(int'(cycle_i / CyclesPerSlot));
+    end
 
     wr = int'(cycle_i % FabricDepth);
     for (int i = 0; i < NumCores; i++) begin
@@ -209,9 +266,17 @@ module mqv_tb_fabric
         fe_down_events[link_i][j] = 0;
         fe_cells_hit[link_i][j]   = 0;
         fe_cells_maybe[link_i][j] = 0;
+        for (int i = 0; i < NumCores; i++) begin
+          fe_src_hit[i][j]   = 0;
+          fe_src_maybe[i][j] = 0;
+        end
       end
 
-      src = (j - link_i + NumCores) % NumCores;
+      // Input by the route of the slot in which the beat was sent
+      tx_slot = int'((cycle_i - (fe_first_hop_slots * CyclesPerSlot + fe_second_hop[link_i][j]) + 1) /
+                     CyclesPerSlot);
+      route = fe_route_of(link_i, tx_slot);
+      src = (route < 0) ? (j - link_i + NumCores) % NumCores : (j - route + NumCores) % NumCores;
       rd    = int'((cycle_i + FabricDepth - (fe_first_hop_slots * CyclesPerSlot + fe_second_hop[link_i][j]) + 1)
                    % FabricDepth);
       data = ring_data[src][rd];
@@ -223,7 +288,7 @@ module mqv_tb_fabric
           fail($sformatf("fabric %0d output %0d: cell cut short at the TX side", link_i, j));
         active[j]     = 1;
         beat_index[j] = 0;
-        start_cell(j, data);
+        start_cell(j, data, src, tx_slot);
       end else if (!active[j]) begin
         // No cell on the wire: the link state may follow the window at once
         up_now[j] = !in_window(slot_i, fe_down_from[link_i][j], fe_down_to[link_i][j]);

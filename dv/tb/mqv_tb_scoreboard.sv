@@ -8,7 +8,10 @@ package mqv_tb_sb_pkg;
   import mqv_tb_pkg::*;
   import mqv_model_pkg::pkt_t;
   import mqv_model_pkg::dep_t;
-  import mqv_model_pkg::mqv_ref_model;
+  import mqv_dis_model_pkg::mqv_dis_model;
+  import mqv_tb_dis_pkg::dis_model_setup;
+  import mqv_tb_dis_pkg::dis_model_slot;
+  import mqv_tb_dis_pkg::dis_model_done;
 
   // ==========================================================================
   // Packet records
@@ -693,7 +696,7 @@ package mqv_tb_sb_pkg;
   // VOQ and arrival slot may trade places, so such a swap counts as a match.
   function automatic void sb_model_compare(int quantum[NumCores][NumChans], int first_slot,
                                            int last_slot);
-    mqv_ref_model model;
+    mqv_dis_model model;
     dep_t         d;
     obs_cell_t    pred_q       [NumCores][NumLinks][$];
     obs_cell_t    pred;
@@ -718,6 +721,7 @@ package mqv_tb_sb_pkg;
     model        = new(NumCores);
     for (int c = 0; c < NumCores; c++)
     for (int p = 0; p < NumChans; p++) model.set_quantum(c, p, quantum[c][p]);
+    dis_model_setup(model);
 
     next_arrival = 0;
     for (int slot = first_slot; slot <= last_slot; slot++) begin
@@ -728,6 +732,7 @@ package mqv_tb_sb_pkg;
         next_arrival++;
       end
       model.step(slot);
+      dis_model_slot(model, slot);
       while (model.pop_departure(
           d
       )) begin
@@ -819,6 +824,7 @@ package mqv_tb_sb_pkg;
       end
     end
 
+    dis_model_done(model);
     cmp_obs_mean   = (obs_count == 0) ? 0.0 : real'(obs_sum) / real'(obs_count);
     cmp_model_mean = (model_count == 0) ? 0.0 : real'(model_sum) / real'(model_count);
   endfunction

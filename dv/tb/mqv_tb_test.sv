@@ -11,6 +11,7 @@ module mqv_tb_test
   import mqv_model_pkg::PatUniform;
   import mqv_model_pkg::PatBursty;
   import mqv_model_pkg::PatTransDiag;
+  import mqv_tb_dis_pkg::*;
 (
     input  logic                  clk_i,
     input  longint                cycle_i,
@@ -376,11 +377,9 @@ module mqv_tb_test
       end
       for (int s = 0; s < cores_n; s++) begin
         string w;
-        int    r;
         w = $sformatf("core %0d source %0d", i, s);
-        r = (i - s + NumCores) % NumCores;
-        check_range(ctr_rsq[i][s][RsqLost], fe_cells_hit[r][i],
-                    fe_cells_hit[r][i] + fe_cells_maybe[r][i], {
+        check_range(ctr_rsq[i][s][RsqLost], fe_src_hit[s][i],
+                    fe_src_hit[s][i] + fe_src_maybe[s][i], {
                     w, ": RSQ_LOST against cells lost on the way"});
         check_eq(ctr_rsq[i][s][RsqLate], 0, {w, ": RSQ_LATE"});
         check_eq(ctr_rsq[i][s][RsqDup], 0, {w, ": RSQ_DUP"});
@@ -475,6 +474,7 @@ module mqv_tb_test
       check_eq(cmp_mismatch, 0, "cells departing in another slot than the model's");
       check(cmp_obs == cmp_pred, $sformatf("cells seen %0d, model %0d", cmp_obs, cmp_pred));
     end
+    dis_model_report(must_match);
   endtask
 
   // Sets up the end-of-test checks that main runs once
@@ -924,6 +924,9 @@ module mqv_tb_test
     finish_checks(0, 7'h41, 7'h00, 0);
   endtask
 
+  // Discharge tests
+  `include "dv/tb/mqv_tb_dis_tests.sv"
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -935,6 +938,7 @@ module mqv_tb_test
     tally_reset();
     sb_init();
     fabric_defaults();
+    dis_defaults();
     for (int c = 0; c < NumCores; c++) begin
       fabric_tally_clear(c);
       sync_base[c]   = 0;
@@ -1004,7 +1008,7 @@ module mqv_tb_test
       "reset_chassis":     test_reset_chassis();
       "reset_core":        test_reset_core(3);
       "reset_arbiter":     test_reset_core(0);
-      default:             fail($sformatf("no test named %s", test_name));
+      default:             dis_select(test_name);
     endcase
     if (final_run) run_final_checks();
     if (test_name == "measure") measure_report();

@@ -164,6 +164,7 @@ module tb_mqv_chassis;
         .link_i     (r),
         .clk_i      (clk),
         .fe_rst_ni  (fe_rst_n),
+        .slot_sync_i(slot_sync),
         .core_rst_ni(core_rst_n),
         .cycle_i    (cycle),
         .slot_i     (slot),
@@ -176,6 +177,20 @@ module tb_mqv_chassis;
         .rx_up_o    (fe_rx_up[r])
     );
   end
+
+  // ==========================================================================
+  // Same shift in every core and fabric element
+  // ==========================================================================
+
+  mqv_tb_shift_check u_shift_check (
+      .clk_i      (clk),
+      .slot_i     (slot),
+      .phase_i    (phase),
+      .core_rst_ni(core_rst_n),
+      .tx_data_i  (tx_data),
+      .tx_sof_i   (tx_sof),
+      .tx_valid_i (tx_valid)
+  );
 
   // ==========================================================================
   // Test sequences

@@ -1,0 +1,841 @@
+// ============================================================================
+// mqv_dis_model_pkg.sv : chassis model with overload rows and discharge
+// ============================================================================
+
+// The package file holds its classes
+/* verilator lint_off DECLFILENAME */
+// Integer indices use only their low bits
+/* verilator lint_off UNUSEDSIGNAL */
+
+package mqv_dis_model_pkg;
+
+  import mqv_model_pkg::*;
+
+  // ==========================================================================
+  // Figures of the interface specification, section 12
+  // ==========================================================================
+
+  // verilog_format: off
+  localparam int TableSlots     = 128;
+  localparam int WindowSlots    = 64;
+  localparam int HistSlots      = 256;
+  localparam int StageLead      = 6;
+  localparam int RowLag         = 3;
+  localparam int TakeLag        = 2;
+  localparam int CopyEntries    = 4;
+  localparam int DischargeCells = 8;
+  localparam int DefaultLead    = 64;
+  localparam int DefaultSpacing = 2;
+  localparam int DefaultRowAge  = 16;
+  localparam int DefaultLoadOn  = 8;
+  localparam int DefaultLoadOff = 4;
+  localparam int StaticShift    = -1;
+  // verilog_format: on
+
+  // One cell in a TX queue
+  typedef struct {
+    longint id;
+    int     cell_index;
+    int     arrival_slot;
+    int     due;
+  } cell_t;
+
+  // One header's decision entries on its way to a core, taken in slot take
+  typedef struct {
+    int        core;
+    int        first_target;
+    bit [15:0] entries;
+  } copy_t;
+
+  typedef struct {
+    int       slot;
+    bit [7:0] row;
+  } row_arrival_t;
+
+  typedef struct {
+    int slot;
+    int lead;
+  } lead_change_t;
+
+  // {discharge, shift} of one decision entry, as in the header
+  function automatic bit [3:0] entry_of(int shift);
+    return (shift < 0) ? 4'h0 : {1'b1, 3'(shift)};
+  endfunction
+
+  function automatic int shift_of(bit [3:0] entry);
+    return entry[3] ? int'(entry[2:0]) : StaticShift;
+  endfunction
+
+  function automatic int mod_of(int value, int base);
+    return ((value % base) + base) % base;
+  endfunction
+
+  // ==========================================================================
+  // Chassis model: dispatch, load monitor, arbiter and discharge slots
+  // ==========================================================================
+
+  class mqv_dis_model;
+    int                   cores;
+
+    // Configuration
+    int                   arb_core;
+    int                   lead;
+    int                   spacing;
+    int                   row_age;
+    int                   load_on;
+    int                   load_off;
+    int                   quiet_until;
+    bit             [7:0] tx_enable          [         MaxCores];
+    int                   arrive_after       [         MaxCores] [MaxCores];
+    lead_change_t         lead_changes       [                $];
+
+    // Queues and pick state
+    voq_entry_t           voq_q              [          MaxVoqs] [       $];
+    bit             [7:0] elig_ports         [           MaxDrr];
+    bit             [7:0] busy_groups        [         MaxCores];
+    int                   drr_ptr            [           MaxDrr];
+    int                   deficit            [MaxDrr * NumPorts];
+    int                   quantum            [         MaxCores] [NumPorts];
+    longint               voq_cells          [          MaxVoqs];
+    int                   waiting_cells      [         MaxCores] [MaxCores];
+    pkt_t                 waiting            [                $];
+
+    // TX queues, [core][link]
+    cell_t                static_q           [         MaxCores] [MaxCores] [$];
+    cell_t                staged_q           [         MaxCores] [MaxCores] [$];
+    int                   stage_busy_to      [         MaxCores] [MaxCores];
+
+    // Load monitor
+    bit             [7:0] row_reg            [         MaxCores];
+    bit             [7:0] row_hist           [         MaxCores] [HistSlots];
+
+    // Decision tables, indexed by target mod 128, shift or StaticShift
+    int                   table_shift        [         MaxCores] [TableSlots];
+    int                   table_target       [         MaxCores] [TableSlots];
+    int                   table_held         [         MaxCores];
+    copy_t                copy_ring          [       TableSlots] [       $];
+    int                   staged_shift       [         MaxCores] [HistSlots];
+    int                   staged_tag         [         MaxCores] [HistSlots];
+    int                   depart_shift       [         MaxCores];
+    int                   next_shift         [         MaxCores];
+
+    // Arbiter engine
+    int                   arb_shift          [        HistSlots];
+    int                   arb_tag            [        HistSlots];
+    int                   rr_ptr;
+    row_arrival_t         row_arrivals       [         MaxCores] [$];
+    int                   row_newest_slot    [         MaxCores];
+    bit             [7:0] row_newest         [         MaxCores];
+    bit                   row_have           [         MaxCores];
+
+    // What the cores sent in the last slot stepped
+    int                   sent_slot;
+    int                   sent_shift         [         MaxCores];
+    bit             [7:0] sent_row           [         MaxCores];
+    bit             [6:0] sent_target;
+    bit             [15:0] sent_entries;
+
+    // Departures and measurement window [window_first, window_end)
+    dep_t                 departures         [                $];
+    bit                   keep_departures;
+    int                   last_step;
+    int                   late_arrivals;
+    int                   window_first;
+    int                   window_end;
+    longint               offered_cells      [         MaxCores];
+    longint               delivered_cells    [         MaxCores];
+    longint               delay_sum          [         MaxCores];
+    int                   delay_max          [         MaxCores];
+    longint               window_slots;
+    longint               window_dis_slots;
+
+    // Counters of section 12.7 and model anomalies
+    longint               dis_slots          [         MaxCores];
+    longint               dis_late           [         MaxCores];
+    longint               arb_orders;
+    longint               idle_fill          [         MaxCores] [MaxCores];
+    longint               stage_drop         [         MaxCores] [MaxCores];
+    longint               pushed_static      [         MaxCores];
+    longint               full_discharges    [         MaxCores];
+    longint               contradictions;
+
+    function new(int num_cores);
+      cores           = (num_cores > MaxCores) ? MaxCores : num_cores;
+      arb_core        = -1;
+      lead            = DefaultLead;
+      spacing         = DefaultSpacing;
+      row_age         = DefaultRowAge;
+      load_on         = DefaultLoadOn;
+      load_off        = DefaultLoadOff;
+      quiet_until     = 0;
+      keep_departures = 1;
+      window_first    = 0;
+      window_end      = NeverSlot;
+      last_step       = -1;
+      late_arrivals   = 0;
+      rr_ptr          = 0;
+      arb_orders      = 0;
+      contradictions  = 0;
+      sent_slot       = -1;
+      for (int c = 0; c < MaxCores; c++) begin
+        tx_enable[c] = 8'hFF;
+        for (int l = 0; l < MaxCores; l++) arrive_after[l][c] = 1;
+      end
+      for (int k = 0; k < HistSlots; k++) begin
+        arb_shift[k] = StaticShift;
+        arb_tag[k]   = -1;
+      end
+      clear_stats();
+      for (int c = 0; c < MaxCores; c++) reset_core(c);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Indexing
+    // ------------------------------------------------------------------------
+
+    function int voq_index(int core, int om, int port, int cls);
+      return ((core * MaxCores + om) * NumPorts + port) * NumClasses + cls;
+    endfunction
+
+    function int drr_index(int core, int om, int cls);
+      return (core * MaxCores + om) * NumClasses + cls;
+    endfunction
+
+    function int link_of(int core, int om);
+      return (om - core + cores) % cores;
+    endfunction
+
+    static function longint join_key(pkt_t p);
+      return mqv_ref_model::join_key(p);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Configuration
+    // ------------------------------------------------------------------------
+
+    function void set_quantum(int core, int port, int bytes);
+      quantum[core][port] = bytes;
+    endfunction
+
+    function void set_window(int first_slot, int end_slot);
+      window_first = first_slot;
+      window_end   = end_slot;
+    endfunction
+
+    // Core hosting the engine, or -1 for a chassis without discharge
+    function void set_arbiter(int core);
+      arb_core = core;
+    endfunction
+
+    function void set_lead(int slots);
+      lead = slots;
+    endfunction
+
+    // ARB_LEAD applied by a commit in slot, with its quiet period
+    function void change_lead(int slot, int slots);
+      lead_change_t change;
+      change.slot = slot;
+      change.lead = slots;
+      lead_changes.push_back(change);
+    endfunction
+
+    function void set_spacing(int slots);
+      spacing = (slots < 2) ? 2 : slots;
+    endfunction
+
+    function void set_row_age(int slots);
+      row_age = slots;
+    endfunction
+
+    function void set_load(int on_count, int off_count);
+      load_on  = on_count;
+      load_off = off_count;
+    endfunction
+
+    function void set_tx_enable(int core, bit [7:0] mask);
+      tx_enable[core] = mask;
+    endfunction
+
+    // Engine quiet before this slot, from its reset (section 12.6)
+    function void set_quiet_until(int slot);
+      quiet_until = slot;
+    endfunction
+
+    // One-way latency in cycles from TX beat 0 on link to RX beat 0 at core.
+    // The cell arrives in the slot of its last beat.
+    function void set_latency(int link, int core, int cycles);
+      arrive_after[link][core] = (cycles + SlotBeats - 1) / SlotBeats;
+    endfunction
+
+    function void clear_stats();
+      window_slots     = 0;
+      window_dis_slots = 0;
+      for (int c = 0; c < MaxCores; c++) begin
+        offered_cells[c]   = 0;
+        delivered_cells[c] = 0;
+        delay_sum[c]       = 0;
+        delay_max[c]       = 0;
+      end
+    endfunction
+
+    function void reset_core(int core);
+      for (int om = 0; om < MaxCores; om++) begin
+        waiting_cells[core][om] = 0;
+        stage_busy_to[core][om] = -1;
+        static_q[core][om].delete();
+        staged_q[core][om].delete();
+        idle_fill[core][om]  = 0;
+        stage_drop[core][om] = 0;
+        for (int cls = 0; cls < NumClasses; cls++) begin
+          elig_ports[drr_index(core, om, cls)] = '0;
+          drr_ptr[drr_index(core, om, cls)]    = 0;
+          for (int port = 0; port < NumPorts; port++) begin
+            voq_q[voq_index(core, om, port, cls)].delete();
+            voq_cells[voq_index(core, om, port, cls)]       = 0;
+            deficit[drr_index(core, om, cls)*NumPorts+port] = 0;
+          end
+        end
+      end
+      busy_groups[core] = '0;
+      row_reg[core]     = '0;
+      table_held[core]  = 0;
+      depart_shift[core] = StaticShift;
+      next_shift[core]   = StaticShift;
+      sent_shift[core]   = StaticShift;
+      sent_row[core]     = '0;
+      row_have[core]     = 0;
+      row_arrivals[core].delete();
+      dis_slots[core]     = 0;
+      dis_late[core]      = 0;
+      pushed_static[core] = 0;
+      full_discharges[core] = 0;
+      for (int port = 0; port < NumPorts; port++) quantum[core][port] = DefaultQuantum;
+      for (int k = 0; k < HistSlots; k++) begin
+        row_hist[core][k]     = '0;
+        staged_shift[core][k] = StaticShift;
+        staged_tag[core][k]   = -1;
+      end
+      for (int k = 0; k < TableSlots; k++) begin
+        table_shift[core][k]  = StaticShift;
+        table_target[core][k] = -1;
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Arrivals and joins
+    // ------------------------------------------------------------------------
+
+    function void packet_arrival(pkt_t p);
+      int pos;
+      if (p.arrival_slot >= window_first && p.arrival_slot < window_end) begin
+        offered_cells[p.src] += longint'(cells_of(p.bytes));
+      end
+      if (p.arrival_slot + JoinLag <= last_step) late_arrivals++;
+      if (waiting.size() == 0 || waiting[$].arrival_slot <= p.arrival_slot) begin
+        waiting.push_back(p);
+      end else begin
+        pos = waiting.size();
+        while (pos > 0 && waiting[pos-1].arrival_slot > p.arrival_slot) pos--;
+        waiting.insert(pos, p);
+      end
+    endfunction
+
+    function void join_packet(pkt_t p);
+      voq_entry_t entry;
+      int         voq;
+      entry.id           = p.id;
+      entry.cells        = cells_of(p.bytes);
+      entry.next_cell    = 0;
+      entry.arrival_slot = p.arrival_slot;
+      voq                = voq_index(p.src, p.om, p.port, p.cls);
+      voq_q[voq].push_back(entry);
+      voq_cells[voq] += longint'(entry.cells);
+      waiting_cells[p.src][p.om] += entry.cells;
+      elig_ports[drr_index(p.src, p.om, p.cls)][p.port] = 1'b1;
+      busy_groups[p.src][p.om] = 1'b1;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // One pick by the class and port rules of section 6.2
+    // ------------------------------------------------------------------------
+
+    function int clamp_deficit(int value);
+      if (value > DeficitMax) return DeficitMax;
+      if (value < DeficitMin) return DeficitMin;
+      return value;
+    endfunction
+
+    function cell_t pick(int core, int om);
+      int         cls;
+      int         drr;
+      int         ptr;
+      int         port;
+      int         voq;
+      bit   [7:0] ports;
+      voq_entry_t head;
+      cell_t      item;
+
+      // Strict priority
+      cls = 0;
+      while (cls < NumClasses && elig_ports[drr_index(core, om, cls)] == '0) cls++;
+      drr   = drr_index(core, om, cls);
+      ptr   = drr_ptr[drr];
+      ports = elig_ports[drr];
+
+      // Deficit round robin
+      if (ports[ptr] && deficit[drr*NumPorts+ptr] > 0) begin
+        port = ptr;
+      end else begin
+        port = ptr;
+        for (int offset = 1; offset <= NumPorts; offset++) begin
+          if (ports[(ptr+offset)%NumPorts]) begin
+            port = (ptr + offset) % NumPorts;
+            break;
+          end
+        end
+        deficit[drr*NumPorts+port] =
+            clamp_deficit(deficit[drr*NumPorts+port] + quantum[core][port]);
+        drr_ptr[drr] = port;
+      end
+
+      // Oldest cell of the VOQ
+      voq                = voq_index(core, om, port, cls);
+      head               = voq_q[voq][0];
+      item.id            = head.id;
+      item.cell_index    = head.next_cell;
+      item.arrival_slot  = head.arrival_slot;
+      item.due           = 0;
+      if (head.next_cell + 1 == head.cells) void'(voq_q[voq].pop_front());
+      else voq_q[voq][0].next_cell = head.next_cell + 1;
+      voq_cells[voq]--;
+      waiting_cells[core][om]--;
+      deficit[drr*NumPorts+port] = clamp_deficit(deficit[drr*NumPorts+port] - CellPayload);
+
+      if (voq_cells[voq] == 0) begin
+        deficit[drr*NumPorts+port] = 0;
+        elig_ports[drr][port]      = 1'b0;
+        if (elig_ports[drr_index(core, om, 0)] == '0 && elig_ports[drr_index(core, om, 1)] == '0 &&
+            elig_ports[drr_index(core, om, 2)] == '0 && elig_ports[drr_index(core, om, 3)] == '0)
+          busy_groups[core][om] = 1'b0;
+      end
+      return item;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Decision tables
+    // ------------------------------------------------------------------------
+
+    function int held_shift(int core, int target);
+      int index;
+      index = mod_of(target, TableSlots);
+      return (table_target[core][index] == target) ? table_shift[core][index] : StaticShift;
+    endfunction
+
+    // Window rule of section 12.4, in seven-bit slot numbers
+    function void table_write(int core, int slot, int target, int shift);
+      int index;
+      int ahead;
+      ahead = mod_of(target - slot, TableSlots);
+      if (ahead < 1 || ahead > WindowSlots) return;
+      index = mod_of(target, TableSlots);
+      if (table_shift[core][index] >= 0) table_held[core]--;
+      table_shift[core][index]  = shift;
+      table_target[core][index] = slot + ahead;
+      if (shift >= 0) table_held[core]++;
+    endfunction
+
+    function void table_clear(int core, int target);
+      int index;
+      index = mod_of(target, TableSlots);
+      if (table_target[core][index] == target) begin
+        if (table_shift[core][index] >= 0) table_held[core]--;
+        table_shift[core][index]  = StaticShift;
+        table_target[core][index] = -1;
+      end
+    endfunction
+
+    function void send_copy(int core, int take, int first_target, bit [15:0] entries);
+      copy_t copy;
+      copy.core         = core;
+      copy.first_target = first_target;
+      copy.entries      = entries;
+      copy_ring[mod_of(take, TableSlots)].push_back(copy);
+    endfunction
+
+    function int arb_decision(int target);
+      int index;
+      index = mod_of(target, HistSlots);
+      return (arb_tag[index] == target) ? arb_shift[index] : StaticShift;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Slot start: tables, lead, joins, rows, picks
+    // ------------------------------------------------------------------------
+
+    function void take_copies(int slot);
+      copy_t copy;
+      int    index;
+      index = mod_of(slot, TableSlots);
+      while (copy_ring[index].size() > 0) begin
+        copy = copy_ring[index].pop_front();
+        for (int e = 0; e < CopyEntries; e++)
+          table_write(copy.core, slot, copy.first_target + e, shift_of(copy.entries[4*e+:4]));
+      end
+    endfunction
+
+    function void apply_lead(int slot);
+      int longer;
+      while (lead_changes.size() > 0 && lead_changes[0].slot <= slot) begin
+        if (lead_changes[0].lead != lead) begin
+          longer      = (lead_changes[0].lead > lead) ? lead_changes[0].lead : lead;
+          quiet_until = (slot + longer + 4 > quiet_until) ? slot + longer + 4 : quiet_until;
+          lead        = lead_changes[0].lead;
+        end
+        void'(lead_changes.pop_front());
+      end
+    endfunction
+
+    // Net count N = W - 8H with hysteresis, before the picks of the slot
+    function void update_row(int core, int slot);
+      int held[MaxCores];
+      int net;
+      int index;
+      int target;
+      for (int om = 0; om < MaxCores; om++) held[om] = 0;
+      if (table_held[core] > 0) begin
+        for (int ahead = StageLead; ahead <= WindowSlots; ahead++) begin
+          target = slot + ahead;
+          index  = mod_of(target, TableSlots);
+          if (table_target[core][index] == target && table_shift[core][index] >= 0)
+            held[(core+table_shift[core][index])%cores]++;
+        end
+      end
+      for (int om = 0; om < cores; om++) begin
+        net = waiting_cells[core][om] - DischargeCells * held[om];
+        if (net >= load_on) row_reg[core][om] = 1'b1;
+        else if (net < load_off) row_reg[core][om] = 1'b0;
+      end
+      row_hist[core][mod_of(slot, HistSlots)] = row_reg[core];
+    endfunction
+
+    function void stage(int core, int slot, int target, int shift);
+      int    group;
+      int    link;
+      cell_t item;
+      group = (core + shift) % cores;
+      staged_shift[core][mod_of(target, HistSlots)] = shift;
+      staged_tag[core][mod_of(target, HistSlots)]   = target;
+      stage_busy_to[core][group]                    = slot + 1;
+      link                                          = 0;
+      for (int k = 0; k < DischargeCells; k++) begin
+        while (link < cores && !tx_enable[core][link]) link++;
+        if (link >= cores || !busy_groups[core][group]) break;
+        item     = pick(core, group);
+        item.due = target;
+        staged_q[core][link].push_back(item);
+        link++;
+      end
+    endfunction
+
+    function void core_slot_start(int core, int slot);
+      int shift;
+
+      update_row(core, slot);
+
+      // Discharge of slot + 1 is fixed now, its staging was at slot - 5
+      depart_shift[core] = next_shift[core];
+      next_shift[core]   = held_shift(core, slot + 1);
+
+      shift = held_shift(core, slot + StageLead);
+      if (shift >= 0) stage(core, slot, slot + StageLead, shift);
+
+      // Static picks
+      if (held_shift(core, slot + PickLead) >= 0 || busy_groups[core] == '0) return;
+      for (int om = 0; om < cores; om++) begin
+        if (busy_groups[core][om] && stage_busy_to[core][om] < slot &&
+            tx_enable[core][link_of(core, om)]) begin
+          cell_t item;
+          item     = pick(core, om);
+          item.due = slot + PickLead;
+          static_q[core][link_of(core, om)].push_back(item);
+        end
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // TX in the slot
+    // ------------------------------------------------------------------------
+
+    function void depart(int core, int link, int slot, cell_t item);
+      dep_t d;
+      int   delay;
+      d.id         = item.id;
+      d.cell_index = item.cell_index;
+      d.core       = core;
+      d.link       = link;
+      d.slot       = slot;
+      if (slot >= window_first && slot < window_end) begin
+        delay = slot - item.arrival_slot;
+        delivered_cells[core]++;
+        delay_sum[core] += longint'(delay);
+        if (delay > delay_max[core]) delay_max[core] = delay;
+      end
+      if (keep_departures) departures.push_back(d);
+    endfunction
+
+    function void core_transmit(int core, int slot);
+      int    shift;
+      bit    in_time;
+      int    dst;
+      int    sent_count;
+      cell_t item;
+
+      shift            = depart_shift[core];
+      sent_shift[core] = shift;
+      sent_row[core]   = row_hist[core][mod_of(slot - RowLag, HistSlots)];
+
+      // Staged cells left over from a discharge that did not happen
+      for (int l = 0; l < cores; l++) begin
+        while (staged_q[core][l].size() > 0 &&
+               (staged_q[core][l][0].due < slot || (staged_q[core][l][0].due == slot && shift < 0))) begin
+          void'(staged_q[core][l].pop_front());
+          contradictions++;
+        end
+      end
+
+      if (shift >= 0) begin
+        dis_slots[core]++;
+        in_time = staged_tag[core][mod_of(slot, HistSlots)] == slot &&
+            staged_shift[core][mod_of(slot, HistSlots)] == shift;
+        if (!in_time) dis_late[core]++;
+        sent_count = 0;
+        for (int l = 0; l < cores; l++) begin
+          bit sent;
+          sent = 0;
+          if (staged_q[core][l].size() > 0 && staged_q[core][l][0].due == slot) begin
+            item = staged_q[core][l].pop_front();
+            if (!tx_enable[core][l]) stage_drop[core][l]++;
+            else if (in_time) begin
+              depart(core, l, slot, item);
+              sent = 1;
+              sent_count++;
+            end else contradictions++;
+          end
+          if (!sent && tx_enable[core][l]) idle_fill[core][l]++;
+          if (static_q[core][l].size() > 0 && static_q[core][l][0].due <= slot)
+            pushed_static[core]++;
+        end
+        if (sent_count == DischargeCells) full_discharges[core]++;
+      end else begin
+        for (int l = 0; l < cores; l++) begin
+          if (tx_enable[core][l] && static_q[core][l].size() > 0 &&
+              static_q[core][l][0].due <= slot)
+            depart(core, l, slot, static_q[core][l].pop_front());
+        end
+      end
+
+      // Row toward the arbiter on the static path
+      if (arb_core >= 0 && core != arb_core) begin
+        int link;
+        link = link_of(core, arb_core);
+        dst  = (shift >= 0) ? (core + shift) % cores : arb_core;
+        if (tx_enable[core][link] && dst == arb_core) begin
+          row_arrival_t arrival;
+          arrival.slot = slot + arrive_after[link][arb_core];
+          arrival.row  = sent_row[core];
+          row_arrivals[core].push_back(arrival);
+        end
+      end
+    endfunction
+
+    // Decision fields of every cell the arbiter core sends (section 12.3)
+    function void arbiter_copies(int slot);
+      int        first;
+      bit [15:0] entries;
+      int        dst;
+      first = slot + lead - 5;
+      for (int e = 0; e < CopyEntries; e++) entries[4*e+:4] = entry_of(arb_decision(first + e));
+      sent_target  = 7'(mod_of(slot + lead - 2, TableSlots));
+      sent_entries = entries;
+      for (int l = 0; l < cores; l++) begin
+        if (!tx_enable[arb_core][l]) continue;
+        dst = (sent_shift[arb_core] >= 0) ? (arb_core + sent_shift[arb_core]) % cores :
+            (arb_core + l) % cores;
+        send_copy(dst, slot + arrive_after[l][dst] + TakeLag, first, entries);
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Arbiter engine (section 12.2)
+    // ------------------------------------------------------------------------
+
+    function void engine(int slot);
+      bit [7:0] rows  [MaxCores];
+      bit [7:0] full;
+      bit [7:0] candidates;
+      int       target;
+      int       gap;
+      int       chosen;
+      int       index;
+
+      for (int x = 0; x < cores; x++) begin
+        if (x == arb_core) begin
+          rows[x] = sent_row[x];
+          continue;
+        end
+        while (row_arrivals[x].size() > 0 && row_arrivals[x][0].slot + TakeLag <= slot) begin
+          row_have[x]        = 1;
+          row_newest_slot[x] = row_arrivals[x][0].slot;
+          row_newest[x]      = row_arrivals[x][0].row;
+          void'(row_arrivals[x].pop_front());
+        end
+        rows[x] = (row_have[x] && slot - row_newest_slot[x] <= row_age) ? row_newest[x] : '0;
+      end
+
+      for (int s = 0; s < cores; s++) begin
+        full[s] = 1'b1;
+        for (int x = 0; x < cores; x++) if (!rows[x][(x+s)%cores]) full[s] = 1'b0;
+      end
+
+      target = slot + lead;
+      index  = mod_of(target, HistSlots);
+
+      // A quiet engine orders nothing and leaves earlier orders standing
+      if (slot < quiet_until) return;
+
+      gap        = (spacing < 2) ? 2 : spacing;
+      candidates = full;
+      for (int s = 0; s < cores; s++) begin
+        for (int k = 1; k <= gap; k++) if (arb_decision(target - k) == s) candidates[s] = 1'b0;
+      end
+      if (arb_decision(target - 1) >= 0 && arb_decision(target - 2) >= 0 &&
+          arb_decision(target - 3) >= 0)
+        candidates = '0;
+
+      chosen = StaticShift;
+      for (int k = 0; k < cores; k++) begin
+        if (candidates[(rr_ptr+k)%cores]) begin
+          chosen = (rr_ptr + k) % cores;
+          break;
+        end
+      end
+      arb_shift[index] = chosen;
+      arb_tag[index]   = target;
+      if (chosen >= 0) begin
+        rr_ptr = (chosen + 1) % cores;
+        arb_orders++;
+      end
+
+      // Own table, written in slot + 1
+      send_copy(arb_core, slot + 1, target, {12'h0, entry_of(chosen)});
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // One slot, called for every slot in order
+    // ------------------------------------------------------------------------
+
+    function void step(int slot);
+      for (int c = 0; c < cores; c++) table_clear(c, slot - 1);
+      take_copies(slot);
+      apply_lead(slot);
+
+      while (waiting.size() > 0 && waiting[0].arrival_slot + JoinLag <= slot) begin
+        join_packet(waiting.pop_front());
+      end
+
+      for (int c = 0; c < cores; c++) core_slot_start(c, slot);
+      for (int c = 0; c < cores; c++) core_transmit(c, slot);
+      if (arb_core >= 0) begin
+        arbiter_copies(slot);
+        engine(slot);
+      end else begin
+        sent_target  = '0;
+        sent_entries = '0;
+      end
+
+      if (slot >= window_first && slot < window_end) begin
+        window_slots++;
+        if (sent_shift[0] >= 0) window_dis_slots++;
+      end
+      sent_slot = slot;
+      last_step = slot;
+    endfunction
+
+    function bit pop_departure(output dep_t d);
+      d = '{default: 0};
+      if (departures.size() == 0) return 0;
+      d = departures.pop_front();
+      return 1;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Results
+    // ------------------------------------------------------------------------
+
+    function longint cells_held(int core = -1);
+      longint total;
+      total = 0;
+      for (int c = 0; c < cores; c++) begin
+        if (core < 0 || core == c) begin
+          for (int om = 0; om < cores; om++) begin
+            total += longint'(waiting_cells[c][om]) + longint'(static_q[c][om].size()) +
+                longint'(staged_q[c][om].size());
+          end
+          foreach (waiting[w]) begin
+            if (waiting[w].src == c) total += longint'(cells_of(waiting[w].bytes));
+          end
+        end
+      end
+      return total;
+    endfunction
+
+    function longint offered(int core = -1);
+      longint total;
+      total = 0;
+      for (int c = 0; c < cores; c++) if (core < 0 || core == c) total += offered_cells[c];
+      return total;
+    endfunction
+
+    function longint delivered(int core = -1);
+      longint total;
+      total = 0;
+      for (int c = 0; c < cores; c++) if (core < 0 || core == c) total += delivered_cells[c];
+      return total;
+    endfunction
+
+    function real mean_delay(int core = -1);
+      longint sum;
+      longint count;
+      sum   = 0;
+      count = 0;
+      for (int c = 0; c < cores; c++) begin
+        if (core < 0 || core == c) begin
+          sum += delay_sum[c];
+          count += delivered_cells[c];
+        end
+      end
+      return (count == 0) ? 0.0 : real'(sum) / real'(count);
+    endfunction
+
+    function int max_delay(int core = -1);
+      int worst;
+      worst = 0;
+      for (int c = 0; c < cores; c++) begin
+        if ((core < 0 || core == c) && delay_max[c] > worst) worst = delay_max[c];
+      end
+      return worst;
+    endfunction
+
+    function real discharge_share();
+      return (window_slots == 0) ? 0.0 : real'(window_dis_slots) / real'(window_slots);
+    endfunction
+
+    function longint idle_fill_total(int core);
+      longint total;
+      total = 0;
+      for (int l = 0; l < cores; l++) total += idle_fill[core][l];
+      return total;
+    endfunction
+  endclass
+
+endpackage

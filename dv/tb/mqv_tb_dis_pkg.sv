@@ -1,0 +1,254 @@
+// ============================================================================
+// mqv_tb_dis_pkg.sv : discharge state shared by fabric, checker and tests
+// ============================================================================
+
+package mqv_tb_dis_pkg;
+
+  import mqv_pkg::*;
+  import mqv_tb_pkg::*;
+  import mqv_dis_model_pkg::mqv_dis_model;
+
+  // ==========================================================================
+  // Figures
+  // ==========================================================================
+
+  // verilog_format: off
+  localparam int FeTableSlots  = 128;
+  localparam int FeWindowSlots = 64;
+  localparam int ShiftRing     = 256;
+  localparam int StaticRoute   = -1;
+  localparam int MixedRoute    = -2;
+  localparam int UnknownRoute  = -3;
+
+  localparam logic [11:0] RegLoadRow    = 12'h018;
+  localparam logic [11:0] RegArbLead    = 12'h090;
+  localparam logic [11:0] RegArbMaxLat  = 12'h094;
+  localparam logic [11:0] RegArbSpacing = 12'h098;
+  localparam logic [11:0] RegArbRowAge  = 12'h09C;
+  localparam logic [11:0] RegLoadThresh = 12'h0A0;
+  localparam logic [11:0] RegDisSlots   = 12'h120;
+  localparam logic [11:0] RegDisLate    = 12'h128;
+  localparam logic [11:0] RegArbOrders  = 12'h130;
+  localparam logic [11:0] RegIdleFill   = 12'h140;
+  // verilog_format: on
+
+  // ==========================================================================
+  // Fabric elements
+  // ==========================================================================
+
+  // Core strapped with arbiter_en_i
+  int arb_core = 0;
+
+  // Decision table of FE(r), shift or StaticRoute, by seven-bit target
+  int fe_table[NumLinks][FeTableSlots];
+
+  // Route FE(r) applied to the cells sent in a slot, by testbench slot
+  int fe_route[NumLinks][ShiftRing];
+  int fe_route_tag[NumLinks][ShiftRing];
+
+  // Cells of input i on FE(r) sent in TX slots [from, to) are dropped
+  int fe_txdrop_from[NumLinks][NumCores];
+  int fe_txdrop_to[NumLinks][NumCores];
+
+  // DATA cells kept from the resequencer, [source][destination]
+  longint fe_src_hit[NumCores][NumCores];
+  longint fe_src_maybe[NumCores][NumCores];
+
+  function automatic int fe_route_of(int link, int slot);
+    int index;
+    if (slot < 0) return StaticRoute;
+    index = slot % ShiftRing;
+    return (fe_route_tag[link][index] == slot) ? fe_route[link][index] : StaticRoute;
+  endfunction
+
+  // First slot at or after from that FE(0) holds as a discharge, or -1
+  function automatic int fe_next_discharge(int from, int now, output int shift);
+    shift = StaticRoute;
+    for (int ahead = 0; ahead <= FeWindowSlots; ahead++) begin
+      if (now + ahead >= from && fe_table[0][(now+ahead)%FeTableSlots] != StaticRoute) begin
+        shift = fe_table[0][(now+ahead)%FeTableSlots];
+        return now + ahead;
+      end
+    end
+    return -1;
+  endfunction
+
+  // ==========================================================================
+  // What the shift checker saw, by testbench slot
+  // ==========================================================================
+
+  bit        [ 7:0] obs_row           [NumCores][int];
+  int               obs_route         [NumCores][int];
+  logic      [23:0] obs_dec           [int];
+  int               release_slot      [NumCores];
+  bit               rtl_built;
+
+  longint           shift_slots;
+  longint           shift_fe_disagree;
+  longint           shift_bad_dst;
+  longint           shift_fe_dis_slots;
+  longint           shift_fe_dis_by   [NumCores];
+  int               fe_dis_list       [$];
+
+  // ==========================================================================
+  // Configuration images for the model
+  // ==========================================================================
+
+  typedef struct {
+    int slot;
+    int lead;
+  } lead_at_t;
+
+  bit               expect_built;
+  int               cfg_lead;
+  int               cfg_spacing;
+  int               cfg_row_age;
+  int               cfg_load_on;
+  int               cfg_load_off;
+  lead_at_t         cfg_lead_changes  [$];
+
+  // ==========================================================================
+  // Results of the last model run
+  // ==========================================================================
+
+  bit               mdl_built;
+  longint           mdl_dis_slots     [NumCores];
+  longint           mdl_dis_late      [NumCores];
+  longint           mdl_idle_fill     [NumCores][NumLinks];
+  longint           mdl_stage_drop    [NumCores][NumLinks];
+  longint           mdl_arb_orders;
+  longint           mdl_full          [NumCores];
+  longint           mdl_anomalies;
+  real              mdl_share;
+  longint           cmp_row_bad;
+  longint           cmp_route_bad;
+  longint           cmp_dec_bad;
+  longint           cmp_slots;
+  int               cmp_shown;
+
+  function automatic void dis_defaults();
+    for (int r = 0; r < NumLinks; r++) begin
+      for (int k = 0; k < FeTableSlots; k++) fe_table[r][k] = StaticRoute;
+      for (int k = 0; k < ShiftRing; k++) fe_route_tag[r][k] = -1;
+      for (int i = 0; i < NumCores; i++) begin
+        fe_txdrop_from[r][i] = -1;
+        fe_txdrop_to[r][i]   = -1;
+      end
+    end
+    for (int s = 0; s < NumCores; s++) begin
+      release_slot[s]       = 0;
+      shift_fe_dis_by[s]    = 0;
+      for (int d = 0; d < NumCores; d++) begin
+        fe_src_hit[s][d]   = 0;
+        fe_src_maybe[s][d] = 0;
+      end
+    end
+    rtl_built          = 0;
+    expect_built       = 0;
+    shift_slots        = 0;
+    shift_fe_disagree  = 0;
+    shift_bad_dst      = 0;
+    shift_fe_dis_slots = 0;
+    fe_dis_list.delete();
+    cfg_lead           = 64;
+    cfg_spacing        = 2;
+    cfg_row_age        = 16;
+    cfg_load_on        = 8;
+    cfg_load_off       = 4;
+    cfg_lead_changes.delete();
+  endfunction
+
+  // ==========================================================================
+  // Model hooks of the scoreboard's comparison
+  // ==========================================================================
+
+  // The load monitor and arbiter count as built once any core has sent a
+  // row or a decision field; until then the fields are zero and every slot
+  // is static (interface section 12), and the model runs without an arbiter.
+  function automatic void dis_model_setup(mqv_dis_model m);
+    mdl_built = rtl_built || expect_built;
+    for (int c = 0; c < NumCores; c++) m.set_tx_enable(c, tx_enable_cfg[c]);
+    for (int r = 0; r < NumLinks; r++)
+    for (int j = 0; j < NumCores; j++)
+    m.set_latency(r, j, fe_first_hop_slots * CyclesPerSlot + fe_second_hop[r][j]);
+    cmp_row_bad   = 0;
+    cmp_route_bad = 0;
+    cmp_dec_bad   = 0;
+    cmp_slots     = 0;
+    cmp_shown     = 0;
+    if (!mdl_built) return;
+    m.set_arbiter(arb_core);
+    m.set_lead(cfg_lead);
+    m.set_spacing(cfg_spacing);
+    m.set_row_age(cfg_row_age);
+    m.set_load(cfg_load_on, cfg_load_off);
+    m.set_quiet_until(release_slot[arb_core] + cfg_lead + 4);
+    foreach (cfg_lead_changes[k]) m.change_lead(cfg_lead_changes[k].slot, cfg_lead_changes[k].lead);
+  endfunction
+
+  function automatic void show(string what);
+    if (cmp_shown < 10) $display("  discharge mismatch %s", what);
+    cmp_shown++;
+  endfunction
+
+  // Rows, routes and decision fields sent in one slot against the model
+  function automatic void dis_model_slot(mqv_dis_model m, int slot);
+    logic [23:0] expected;
+    if (!mdl_built) return;
+    for (int c = 0; c < NumCores; c++) begin
+      if (!obs_row[c].exists(slot)) continue;
+      cmp_slots++;
+      if (obs_row[c][slot] != m.sent_row[c]) begin
+        cmp_row_bad++;
+        show($sformatf("core %0d slot %0d: row %02h, model %02h", c, slot, obs_row[c][slot],
+                       m.sent_row[c]));
+      end
+      if (obs_route[c][slot] != m.sent_shift[c] && obs_route[c][slot] != UnknownRoute) begin
+        cmp_route_bad++;
+        show($sformatf("core %0d slot %0d: shift %0d, model %0d (-1 static)", c, slot,
+                       obs_route[c][slot], m.sent_shift[c]));
+      end
+    end
+    if (obs_dec.exists(slot)) begin
+      expected = {m.sent_entries, m.sent_target, 1'b1};
+      if (obs_dec[slot] != expected) begin
+        cmp_dec_bad++;
+        show($sformatf("arbiter slot %0d: decision fields %06h, model %06h", slot, obs_dec[slot],
+                       expected));
+      end
+    end
+  endfunction
+
+  function automatic void dis_model_done(mqv_dis_model m);
+    for (int c = 0; c < NumCores; c++) begin
+      mdl_dis_slots[c] = m.dis_slots[c];
+      mdl_dis_late[c]  = m.dis_late[c];
+      for (int l = 0; l < NumLinks; l++) begin
+        mdl_idle_fill[c][l]  = m.idle_fill[c][l];
+        mdl_stage_drop[c][l] = m.stage_drop[c][l];
+      end
+    end
+    mdl_arb_orders = m.arb_orders;
+    for (int c = 0; c < NumCores; c++) mdl_full[c] = m.full_discharges[c];
+    mdl_anomalies  = m.contradictions;
+    mdl_share      = m.discharge_share();
+  endfunction
+
+  // Printed and checked after the departure comparison
+  function automatic void dis_model_report(bit must_match);
+    $display(
+        "  discharge: %s, model %0d orders, %0d discharge slots at core 0, %0d late, same-shift check %0d slots, %0d fabric discharge slots",
+        mdl_built ? "compared with the arbiter on" : "rows and decisions zero, compared as static",
+        mdl_arb_orders, mdl_dis_slots[0], mdl_dis_late[0], shift_slots, shift_fe_dis_slots);
+    if (!mdl_built) return;
+    $display("  discharge: %0d core-slots compared, %0d rows, %0d routes, %0d decision fields differ",
+             cmp_slots, cmp_row_bad, cmp_route_bad, cmp_dec_bad);
+    if (must_match) begin
+      check_eq(cmp_row_bad, 0, "rows sent against the model (interface 12.1)");
+      check_eq(cmp_route_bad, 0, "discharge slots against the model (interface 12.4)");
+      check_eq(cmp_dec_bad, 0, "arbiter decision fields against the model (interface 12.3)");
+      check_eq(mdl_anomalies, 0, "model: staged cells without their discharge slot");
+    end
+  endfunction
+
+endpackage

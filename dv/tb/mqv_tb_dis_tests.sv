@@ -1,0 +1,481 @@
+// ============================================================================
+// mqv_tb_dis_tests.sv : discharge-slot tests, included in mqv_tb_test
+// ============================================================================
+
+// verilog_format: off
+localparam int DisCiWarm     = 500;
+localparam int DisMeasWarm   = 15_000;
+localparam int DisQuietSlack = 8;
+// verilog_format: on
+
+longint ctr_dis_slots [NumCores];
+longint ctr_dis_late  [NumCores];
+longint ctr_arb_orders[NumCores];
+longint ctr_idle_fill [NumCores][NumLinks];
+
+// ============================================================================
+// Helpers
+// ============================================================================
+
+task automatic read_ctr48(int core, logic [11:0] addr, output longint value);
+  logic [31:0] lo;
+  logic [31:0] hi;
+  apb_read(core, addr, lo);
+  apb_read(core, addr + 12'h4, hi);
+  value = {hi[15:0], lo};
+endtask
+
+task automatic dis_read_counters();
+  for (int c = 0; c < cores_n; c++) begin
+    read_ctr48(c, RegDisSlots, ctr_dis_slots[c]);
+    read_ctr48(c, RegDisLate, ctr_dis_late[c]);
+    read_ctr48(c, RegArbOrders, ctr_arb_orders[c]);
+    for (int l = 0; l < ports_n; l++)
+      read_ctr48(c, RegIdleFill + 12'(8 * l), ctr_idle_fill[c][l]);
+  end
+endtask
+
+// Counters of interface section 12.7 against the model, exactly
+task automatic dis_check_counters();
+  dis_read_counters();
+  for (int c = 0; c < cores_n; c++) begin
+    check_eq(ctr_dis_slots[c], mdl_dis_slots[c], $sformatf("core %0d: DIS_SLOTS", c));
+    check_eq(ctr_dis_late[c], mdl_dis_late[c], $sformatf("core %0d: DIS_LATE", c));
+    check_eq(ctr_arb_orders[c], (c == arb_core) ? mdl_arb_orders : 0, $sformatf(
+             "core %0d: ARB_ORDERS", c));
+    for (int l = 0; l < ports_n; l++)
+      check_eq(ctr_idle_fill[c][l], mdl_idle_fill[c][l], $sformatf(
+               "core %0d link %0d: LNK_IDLE_FILL", c, l));
+  end
+endtask
+
+// The engine orders nothing for L + 4 slots after reset, so traffic starts
+// once that has passed and the model need not know how it is counted.
+task automatic dis_prepare();
+  expect_built = 1;
+  while (slot_i < release_slot[arb_core] + cfg_lead + 4 + DisQuietSlack) next_slot();
+  set_sinks(100, 100);
+endtask
+
+// Fabric latencies may change only while the chassis is in reset
+task automatic dis_refabric();
+  chassis_reset(16);
+  model_valid = 1;
+  wait_synced();
+endtask
+
+// Every core applies its shadows in the slot returned
+task automatic dis_commit_all(output int applied);
+  applied = slot_i + 1 + 24;
+  commit_all();
+endtask
+
+task automatic dis_finish(bit faults, bit must_match = 1);
+  finish_checks(faults, 7'h40, 7'h00, must_match);
+  run_final_checks();
+  final_run = 0;
+  check(rtl_built, "no core sent a row or a decision field: load monitor and arbiter not built");
+  if (model_valid) dis_check_counters();
+endtask
+
+// First-stage cells out over cells offered, both in the window
+function automatic real dis_throughput();
+  longint offered;
+  longint departed;
+  offered  = 0;
+  departed = 0;
+  foreach (arrival_list[k]) begin
+    if (arrival_list[k].pkt.arrival_slot >= win_first && arrival_list[k].pkt.arrival_slot < win_end)
+      offered += cells_of(arrival_list[k].pkt.bytes);
+  end
+  for (int c = 0; c < NumCores; c++)
+  for (int l = 0; l < NumLinks; l++)
+  foreach (obs_q[c][l][k]) if (obs_q[c][l][k].slot >= win_first && obs_q[c][l][k].slot < win_end)
+    departed++;
+  return (offered == 0) ? 1.0 : real'(departed) / real'(offered);
+endfunction
+
+// Each core x sends packets to OM (x + shift) mod 8 on channel 0, started
+// so that their rows reach the arbiter in the same slot.
+task automatic dis_diagonal_burst(int shift, int packets, int bytes, int port, int cls);
+  int lag [NumCores];
+  int most;
+  most = 0;
+  for (int x = 0; x < NumCores; x++) begin
+    int link;
+    link   = (arb_core - x + NumCores) % NumCores;
+    lag[x] = (x == arb_core) ? 0 :
+        2 + (fe_first_hop_slots * CyclesPerSlot + fe_second_hop[link][arb_core] + 3) / CyclesPerSlot;
+    if (lag[x] > most) most = lag[x];
+  end
+  for (int k = 0; k <= most; k++) begin
+    for (int x = 0; x < NumCores; x++) begin
+      if (most - lag[x] == k)
+        for (int n = 0; n < packets; n++)
+          void'(sb_offer(x, 0, (x + shift) % NumCores, port, cls, bytes));
+    end
+    next_slot();
+  end
+endtask
+
+function automatic int fe_discharges_in(int from, int to);
+  int n;
+  n = 0;
+  foreach (fe_dis_list[k]) if (fe_dis_list[k] >= from && fe_dis_list[k] < to) n++;
+  return n;
+endfunction
+
+// ============================================================================
+// Trans-diagonal throughput and delay
+// ============================================================================
+
+task automatic test_dis_transdiag(real load, int warm);
+  real share;
+  dis_prepare();
+  commit_all();
+  traffic_setup(PatTransDiag, load, 64, 1500);
+  first_slot = slot_i;
+  win_first  = slot_i + warm;
+  win_end    = slot_i + run_slots;
+  traffic_run(run_slots);
+  drain(40_000, 3_000);
+  dis_finish(0);
+  measure_report();
+  share = dis_throughput();
+  $display("  first stage: %0.3f%% of the cells offered in the window left in it, model discharge share %0.4f",
+           100.0 * share, mdl_share);
+  check(share >= 0.99, $sformatf("target: %0.3f%% of offered cells left in the window, need 99%%",
+                                 100.0 * share));
+  if (load >= 0.6)
+    check(mdl_dis_slots[0] > 0, $sformatf("model orders no discharge at trans-diagonal %0.2f", load));
+endtask
+
+// ============================================================================
+// Directed discharges
+// ============================================================================
+
+// Three 40-cell packets of one VOQ per core on every shift in turn, so most
+// discharge slots take eight consecutive cells of one packet (finding R7)
+task automatic test_dis_one_voq();
+  dis_prepare();
+  commit_all();
+  first_slot = slot_i;
+  for (int s = 0; s < NumCores; s++) begin
+    dis_diagonal_burst(s, 3, MaxPktBytes, s, s % NumCls);
+    wait_slots(220);
+  end
+  drain(4_000, 1_000);
+  dis_finish(0);
+  for (int s = 0; s < NumCores; s++)
+    check(shift_fe_dis_by[s] > 0, $sformatf("no discharge slot with shift %0d", s));
+  for (int c = 0; c < NumCores; c++)
+    check(mdl_full[c] >= NumCores, $sformatf(
+          "model: core %0d has %0d discharge slots with eight staged cells", c, mdl_full[c]));
+endtask
+
+// 16-cell bursts drain statically before their discharge slot, which then
+// goes out as IDLE fill on every link
+task automatic test_dis_drain();
+  longint fill;
+  dis_prepare();
+  commit_all();
+  first_slot = slot_i;
+  for (int s = 0; s < NumCores; s++) begin
+    dis_diagonal_burst((s * 3) % NumCores, 1, 16 * PayloadBytes, 7 - s, 0);
+    wait_slots(200);
+  end
+  drain(4_000, 1_000);
+  dis_finish(0);
+  fill = 0;
+  for (int c = 0; c < NumCores; c++) for (int l = 0; l < NumLinks; l++) fill += mdl_idle_fill[c][l];
+  check(fill > 0 && mdl_arb_orders > 0, $sformatf(
+        "model: %0d orders and %0d IDLE fill cells, the case needs both", mdl_arb_orders, fill));
+endtask
+
+// ============================================================================
+// Link drop during a discharge slot
+// ============================================================================
+
+// Cells of one core on two links are lost in a discharge slot. The core is
+// neither the arbiter nor sending to it, so no row or decision is lost and
+// the model stays exact.
+task automatic test_dis_link_drop();
+  int     target;
+  int     shift;
+  int     victim;
+  int     drops;
+  longint hit;
+  dis_prepare();
+  apb_write_all(RegReasmTimeout, 32'd300);
+  commit_all();
+  traffic_setup(PatTransDiag, 0.6, 64, 1500);
+  first_slot = slot_i;
+  traffic_run(400);
+  drops = 0;
+  for (int n = 0; n < 1500 && drops < 3; n++) begin
+    target = fe_next_discharge(slot_i + 8, slot_i, shift);
+    victim = -1;
+    if (target > 0) begin
+      for (int k = 0; k < NumCores; k++) begin
+        int x;
+        x = (NumCores - 1 - drops - k + 2 * NumCores) % NumCores;
+        if (x != arb_core && (x + shift) % NumCores != arb_core && victim < 0) victim = x;
+      end
+    end
+    if (victim >= 0) begin
+      for (int r = 2; r < NumLinks; r += 3) begin
+        fe_txdrop_from[r][victim] = target;
+        fe_txdrop_to[r][victim]   = target + 1;
+      end
+      $display("  dropping links 2 and 5 of core %0d in discharge slot %0d (shift %0d)", victim,
+               target, shift);
+      while (slot_i <= target) traffic_run(1);
+      drops++;
+    end else begin
+      traffic_run(1);
+    end
+  end
+  check_eq(drops, 3, "discharge slots found for the link drop");
+  traffic_run(600);
+  drain(10_000, 2_000);
+  dis_finish(1);
+  hit = 0;
+  for (int s = 0; s < NumCores; s++) for (int d = 0; d < NumCores; d++) hit += fe_src_hit[s][d];
+  check(hit > 0, "the dropped discharge slots carried no DATA cell");
+endtask
+
+// ============================================================================
+// Arbiter core reset under traffic
+// ============================================================================
+
+// The reset falls just after a sync pulse, so the arbiter core stays
+// unsynchronised past every target it announced before the reset.
+task automatic test_dis_reset_arbiter();
+  int          reset_slot;
+  int          released;
+  int          resume;
+  logic [31:0] value;
+  dis_prepare();
+  apb_write_all(RegReasmTimeout, 32'd300);
+  commit_all();
+  traffic_setup(PatTransDiag, 0.6, 64, 1500);
+  first_slot = slot_i;
+  traffic_run(600);
+
+  while ((slot_i + 1) % SyncSlots != 2) traffic_run(1);
+  reset_slot = slot_i + 1;
+  @(negedge clk_i);
+  core_rst_no[arb_core] = 1'b0;
+  sb_core_reset(arb_core);
+  fabric_tally_clear(arb_core);
+  apb_cmd_q[arb_core].delete();
+  traffic_run(3);
+  release_at_safe_cycle(8'(1 << arb_core));
+  released = slot_i;
+  traffic_run(1600);
+  drain(10_000, 2_000);
+  check(rtl_built, "no core sent a row or a decision field: load monitor and arbiter not built");
+
+  // Only the targets announced before the reset may discharge until the
+  // restarted engine's first orders
+  resume = released + 2 * cfg_lead + 4;
+  check_eq(fe_discharges_in(reset_slot + cfg_lead, resume), 0,
+           "fabric discharge slots between the reset and the end of the quiet period");
+  check(fe_discharges_in(resume, slot_i) > 0, "discharge did not resume after the quiet period");
+  check(fe_discharges_in(first_slot, reset_slot) > 0, "no discharge before the reset");
+  $display("  discharge slots: %0d before the reset, %0d after slot %0d", fe_discharges_in(
+           first_slot, reset_slot), fe_discharges_in(resume, slot_i), resume);
+
+  // Only integrity is promised after a lone reset in this release
+  check_eq(n_dup, 0, "duplicated deliveries");
+  check_eq(n_corrupt, 0, "corrupt or unknown deliveries");
+  check_eq(n_order, 0, "out-of-order deliveries");
+  sb_final_accounting(1, 1);
+  apb_read(arb_core, RegId, value);
+  check_eq(value, IdValue, "ID of the arbiter core after the run");
+endtask
+
+// ============================================================================
+// Lead change, refused commits and late copies (finding R8)
+// ============================================================================
+
+// A three-slot fabric allows L = 16 with D = 3
+task automatic dis_short_fabric();
+  fe_first_hop_slots = 1;
+  fabric_skew(0, 2);
+  dis_refabric();
+endtask
+
+task automatic test_dis_lead_change();
+  int applied;
+  dis_short_fabric();
+  dis_prepare();
+  apb_write_all(RegArbMaxLat, 32'd3);
+  commit_all();
+  traffic_setup(PatTransDiag, 0.6, 64, 1500);
+  first_slot = slot_i;
+  traffic_run(600);
+  apb_write_all(RegArbLead, 32'd16);
+  dis_commit_all(applied);
+  cfg_lead_changes.push_back('{slot: applied, lead: 16});
+  traffic_run(1200);
+  drain(10_000, 2_000);
+  dis_finish(0);
+  check(fe_discharges_in(first_slot, applied) > 0, "no discharge slot with L = 64");
+  check(fe_discharges_in(applied + 68 + 16, slot_i) > 0, "no discharge slot with L = 16");
+endtask
+
+task automatic dis_commit_now(int core, bit refused, string what);
+  logic [31:0] value;
+  apb_write(core, RegCommit, 32'h0);
+  wait_slots(3);
+  apb_read(core, RegCommit, value);
+  check(value[30] == refused && !value[31], $sformatf(
+        "%s: COMMIT reads %08h, bit 30 should be %0d", what, value, refused));
+  apb_read(core, RegIrqStatus, value);
+  check(value[7] == refused, $sformatf("%s: IRQ_STATUS bit 7 is %0d", what, value[7]));
+  apb_write(core, RegIrqStatus, 32'hC0);
+endtask
+
+// The target field of the arbiter's cells shows the active lead
+task automatic dis_expect_lead(int lead, string what);
+  int slot;
+  wait_slots(4);
+  slot = slot_i - 1;
+  check(obs_dec.exists(slot) && int'(obs_dec[slot][7:1]) == (slot + lead - 2) % 128, $sformatf(
+        "%s: arbiter target field %0d in slot %0d, lead %0d gives %0d", what,
+        obs_dec.exists(slot) ? int'(obs_dec[slot][7:1]) : -1, slot, lead, (slot + lead - 2) % 128));
+endtask
+
+task automatic test_dis_lead_refused();
+  logic [31:0] value;
+  int          a;
+  a = arb_core;
+  set_sinks(100, 100);
+  first_slot = slot_i;
+  dis_expect_lead(64, "reset value");
+
+  // Below D + 13 with the reset D = 40, and a TX_ENABLE change with it
+  apb_write(a, RegTxEnable, 32'h7F);
+  apb_write(a, RegArbLead, 32'd52);
+  dis_commit_now(a, 1, "L = 52, D = 40");
+  dis_expect_lead(64, "after a refused commit");
+  wait_slots(8);
+  apb_write(a, RegTxEnable, 32'hFF);
+
+  // The bound itself and the ends of the range
+  apb_write(a, RegArbMaxLat, 32'd39);
+  dis_commit_now(a, 0, "L = 52, D = 39");
+  dis_expect_lead(52, "L = 52 accepted");
+  apb_write(a, RegArbMaxLat, 32'd0);
+  apb_write(a, RegArbLead, 32'd15);
+  dis_commit_now(a, 1, "L = 15, D = 0");
+  apb_write(a, RegArbLead, 32'd65);
+  dis_commit_now(a, 1, "L = 65, D = 0");
+  dis_expect_lead(52, "after refused range ends");
+  apb_write(a, RegArbLead, 32'd16);
+  dis_commit_now(a, 0, "L = 16, D = 0");
+  dis_expect_lead(16, "L = 16 accepted");
+  apb_write(a, RegArbMaxLat, 32'd40);
+  apb_write(a, RegArbLead, 32'd53);
+  dis_commit_now(a, 0, "L = 53, D = 40");
+  dis_expect_lead(53, "L = 53 accepted");
+  apb_read(a, RegArbLead, value);
+  check_eq(value[6:0], 53, "ARB_LEAD shadow read back");
+  finish_checks(0, 7'h40, 7'h00, 0);
+endtask
+
+// The arbiter's copies reach core 5 nine slots after they leave, after the
+// staging slot for L = 16, and reach core 0 in discharge slots on links 33
+// slots long, after their target. ARB_MAX_LAT is set to 3 so the commit is
+// taken. Core 5 must fill its discharge slots with IDLE cells, and core 0
+// must drop the copies that arrive after their target rather than read them
+// as targets 128 slots on.
+task automatic test_dis_late_copy();
+  logic [31:0] value;
+  int          applied;
+  fe_first_hop_slots = 1;
+  for (int r = 0; r < NumLinks; r++)
+  for (int j = 0; j < NumCores; j++) fe_second_hop[r][j] = $urandom_range(8, 0);
+  for (int j = 0; j < NumCores; j++) fe_second_hop[j][j] = 0;
+  fe_second_hop[5][5] = 8 * CyclesPerSlot;
+  for (int r = 1; r < NumLinks; r++) fe_second_hop[r][0] = MaxSkew * CyclesPerSlot;
+  dis_refabric();
+  dis_prepare();
+  apb_write_all(RegArbMaxLat, 32'd3);
+  apb_write_all(RegArbLead, 32'd16);
+  dis_commit_all(applied);
+  cfg_lead_changes.push_back('{slot: applied, lead: 16});
+  wait_slots(80);
+  traffic_setup(PatTransDiag, 0.6, 64, 1500);
+  first_slot = slot_i;
+  traffic_run(1500);
+  drain(10_000, 2_000);
+  dis_finish(0);
+  check(mdl_dis_late[5] > 0, "model: no late discharge at core 5");
+  apb_read(5, RegIrqStatus, value);
+  check(value[8] == (mdl_dis_late[5] > 0), "core 5: IRQ_STATUS bit 8 after late discharges");
+  apb_read(4, RegIrqStatus, value);
+  check(value[8] == (mdl_dis_late[4] > 0), "core 4: IRQ_STATUS bit 8");
+endtask
+
+// ============================================================================
+// Bursts, skew (findings R1 and R9)
+// ============================================================================
+
+// Bursty traffic with diagonal bursts on top. All links are awake in this
+// release, so R1 reduces to the same-shift check with full diagonals.
+task automatic test_dis_bursty();
+  dis_prepare();
+  commit_all();
+  traffic_setup(PatBursty, 0.5, 64, 1500);
+  first_slot = slot_i;
+  for (int n = 0; n < 6; n++) begin
+    traffic_run(200);
+    for (int x = 0; x < NumCores; x++)
+      for (int k = 0; k < 2; k++)
+        void'(sb_offer(x, 7, (x + 3) % NumCores, 1 + k, 2, MaxPktBytes));
+  end
+  traffic_run(200);
+  drain(10_000, 2_000);
+  dis_finish(0);
+  check(shift_fe_dis_by[3] > 0, "no discharge slot with shift 3");
+endtask
+
+// Static cells take link 0, four slots to every output; every other link
+// takes 36. Staged cells then trail later static cells of their pair by
+// about 32 slots plus staging, which LOSS_TIMEOUT must cover.
+task automatic test_dis_skew();
+  fe_first_hop_slots = 4;
+  for (int j = 0; j < NumCores; j++) begin
+    fe_second_hop[0][j] = 4 * CyclesPerSlot;
+    for (int r = 1; r < NumLinks; r++) fe_second_hop[r][j] = (4 + MaxSkew) * CyclesPerSlot;
+  end
+  dis_refabric();
+  test_dis_transdiag(0.9, DisCiWarm);
+endtask
+
+// ============================================================================
+// Selection
+// ============================================================================
+
+task automatic dis_select(string name);
+  case (name)
+    "dis_transdiag_30":    test_dis_transdiag(0.3, DisCiWarm);
+    "dis_transdiag_60":    test_dis_transdiag(0.6, DisCiWarm);
+    "dis_transdiag_90":    test_dis_transdiag(0.9, DisCiWarm);
+    "dis_measure_30":      test_dis_transdiag(0.3, DisMeasWarm);
+    "dis_measure_60":      test_dis_transdiag(0.6, DisMeasWarm);
+    "dis_measure_90":      test_dis_transdiag(0.9, DisMeasWarm);
+    "dis_one_voq":         test_dis_one_voq();
+    "dis_drain":           test_dis_drain();
+    "dis_link_drop":       test_dis_link_drop();
+    "dis_reset_arbiter":   test_dis_reset_arbiter();
+    "dis_lead_change":     test_dis_lead_change();
+    "dis_lead_refused":    test_dis_lead_refused();
+    "dis_late_copy":       test_dis_late_copy();
+    "dis_bursty":          test_dis_bursty();
+    "dis_skew":            test_dis_skew();
+    default:               fail($sformatf("no test named %s", name));
+  endcase
+endtask
