@@ -41,6 +41,16 @@ The checks below run in every chassis test.
      - each cell's departure slot against the model (interface section 6)
    * - counters
      - ingress drop counters equal the drops the sources injected
+   * - same shift
+     - in every slot all eight fabric-element models route alike, and every
+       cell of core i on link r has dst (i + r) mod 8 in a static slot and
+       (i + s) mod 8 in a discharge slot with shift s (interface 5.4, 12.5)
+   * - discharge fields
+     - once any core sends a row or a decision field, the row of every
+       core, the route of every core and the arbiter's decision fields in
+       every slot against the model (interface 12.1 to 12.4)
+   * - misrouted cells
+     - ``LNK_MISROUTE`` is zero on every link
    * - watchdog
      - no test runs past its cycle budget
 
@@ -108,15 +118,13 @@ unit lands.
      - Expected
    * - arbiter links asleep when a full diagonal forms (bursty, low load)
      - every core and fabric element applies the same shift in the same
-       slot; zero misrouted cells
+       slot; zero misrouted cells (``chassis_dis_bursty`` runs the case with
+       every link awake)
    * - discharge slots with maximum skew on the non-static links
      - credits conserved at every OM; no cell leaves without a credit
    * - hot reset of one core under traffic at maximum latency, ten times
      - no stale cell delivered; free plus reserved egress space returns to
        the full buffer at every other core
-   * - lead 16 with a short fabric, lead 64 with the 40-slot fabric, a
-       refused commit, a lead change from 64 to 16 under discharge
-     - same-shift assertion holds; the refused commit is flagged
    * - one-way traffic at low load with the return link asleep, and a
        corrupted grant followed by sleep
      - the blocked VOQ drains; no hang
@@ -128,9 +136,99 @@ unit lands.
      - delivered rate reaches the line rate where the links can carry it
    * - the buffer fills with credits outstanding
      - no admitted packet is lost
-   * - a late cell after its timeout skip, a link drop in a discharge slot,
-       the arbiter core reset while the others run
+   * - a late cell after its timeout skip
      - every cell delivered once or counted lost
    * - an RX outage that loses more than 256 cells of one pair
      - the per-peer restart runs on link up; every lost cell is counted and
        its reservation released
+
+5 Discharge slots
+=================
+
+The model class ``mqv_dis_model`` (``dv/model/mqv_dis_model_pkg.sv``) runs
+the whole chassis slot by slot: joins and picks of section 6, the overload
+row, the arbiter engine with its row matrix, the decision copies and their
+flight over the testbench's fabric latencies, every core's decision table,
+staging and the TX queues. It predicts the slot and link of every cell, the
+row and route of every core in every slot, the arbiter's decision fields and
+the counters ``DIS_SLOTS``, ``DIS_LATE``, ``ARB_ORDERS`` and
+``LNK_IDLE_FILL``. With no arbiter it gives the same departures as the
+dispatch model, which ``model_selftest`` checks on bursty traffic, beside
+hand-worked discharge cases (in time, late, a copy after its target, disabled
+links, round robin with spacing and three in a row, quiet periods).
+
+The fabric-element model takes the four entries of each cell that the
+arbiter core sends into it, by the table rules of interface section 12.4,
+and routes the cells sent in a slot by the shift it holds for that slot. A
+test can drop the cells that one core sends on chosen links in chosen TX
+slots.
+
+Until a core sends a non-zero row or decision field, the scoreboard runs the
+model without an arbiter, as interface section 12 prescribes for a core
+without the load monitor and arbiter. The discharge tests require both.
+
+.. list-table:: Discharge tests
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Test
+     - Stimulus
+     - Expected
+   * - ``chassis_dis_td30``, ``chassis_dis_td60``, ``chassis_dis_td90``
+     - trans-diagonal at 0.3, 0.6 and 0.9, 64 to 1500-byte packets, 500
+       slots of warm-up and 1500 measured
+     - every cell in the model's slot and link; at least 99% of the cells
+       offered in the window leave in it; mean first-stage delay within 10%
+       of the model; the counters of 12.7 equal the model's
+   * - ``chassis_dis_one_voq``
+     - three 40-cell packets of one VOQ per core on one channel, timed so
+       that the rows meet at the arbiter, for each of the eight shifts
+     - every shift discharged; discharge slots with eight consecutive cells
+       of one VOQ leave whole (finding R7, as far as the host side can
+       arrange it)
+   * - ``chassis_dis_drain``
+     - one 16-cell packet per core, rows aligned, for each shift
+     - the VOQs drain before their discharge slots, which go out as IDLE
+       fill; ``LNK_IDLE_FILL`` equals the model's; no cell lost
+   * - ``chassis_dis_link_drop``
+     - trans-diagonal at 0.6; the cells of one core on links 2 and 5 are
+       dropped in three discharge slots
+     - the lost cells are counted in ``RSQ_LOST`` by their receivers, their
+       packets in ``EBM_DROP_GAP``; the scoreboard identity holds
+   * - ``chassis_dis_reset_arb``
+     - trans-diagonal at 0.6; the arbiter core is reset just after a sync
+       pulse and released while the others run
+     - no fabric discharge slot between the last target announced before
+       the reset and the end of the quiet period; discharge resumes after
+       it; no misrouted cell; integrity of every delivery
+   * - ``chassis_dis_lead``
+     - three-slot fabric, ``ARB_MAX_LAT`` 3; lead changed from 64 to 16
+       under trans-diagonal traffic at 0.6
+     - discharge slots with both leads; same shift throughout; the model
+       exact, including the quiet period of the change (finding R8)
+   * - ``chassis_dis_lead_refused``
+     - commits with L = 52 and D = 40 (with a ``TX_ENABLE`` change), L = 15,
+       L = 65; accepted L = 52 with D = 39, L = 16 with D = 0, L = 53 with
+       D = 40
+     - refused commits set ``COMMIT`` bit 30 and status bit 7 and apply
+       nothing; the arbiter's target field follows the accepted leads
+   * - ``chassis_dis_late_copy``
+     - L = 16 with ``ARB_MAX_LAT`` 3 on a fabric where the arbiter's path to
+       core 5 takes nine slots and its other links to core 0 take 33
+     - core 5 fills its discharge slots with IDLE cells and counts them in
+       ``DIS_LATE`` and status bit 8; copies that arrive after their target
+       are dropped, so no core discharges 128 slots later (finding R8)
+   * - ``chassis_dis_bursty``
+     - bursty traffic at 0.5 with diagonal bursts toward shift 3
+     - full diagonals form with every arbiter link awake; same shift and no
+       misrouted cell (the part of finding R1 that applies without sleep)
+   * - ``chassis_dis_skew``
+     - trans-diagonal at 0.9; link 0 takes 8 slots, every other link 40
+     - staged cells trail later static cells by up to the skew plus
+       staging; zero ``RSQ_LOST`` and ``RSQ_LATE`` (finding R9)
+
+The measurement runs use the documents' 15,000 warm-up and 35,000 measured
+slots and are not part of ``make test``. Each is one run of the chassis
+simulation, for example ``build/chassis/sim +test=dis_measure_90
++slots=50000``, with ``dis_measure_30`` and ``dis_measure_60`` for the other
+loads, and checks the same targets as the short versions.

@@ -40,9 +40,11 @@ package mqv_dis_model_pkg;
     int     due;
   } cell_t;
 
-  // One header's decision entries on its way to a core, taken in slot take
+  // One header's decision entries on their way to a core over RX link link,
+  // or the arbiter core's own decision with link -1
   typedef struct {
     int        core;
+    int        link;
     int        first_target;
     bit [15:0] entries;
   } copy_t;
@@ -118,6 +120,9 @@ package mqv_dis_model_pkg;
     int                   staged_tag         [         MaxCores] [HistSlots];
     int                   depart_shift       [         MaxCores];
     int                   next_shift         [         MaxCores];
+    int                   lead_hist          [        HistSlots];
+    int                   copy_first;
+    bit             [15:0] copy_entries;
 
     // Arbiter engine
     int                   arb_shift          [        HistSlots];
@@ -177,6 +182,9 @@ package mqv_dis_model_pkg;
       arb_orders      = 0;
       contradictions  = 0;
       sent_slot       = -1;
+      copy_first      = 0;
+      copy_entries    = '0;
+      for (int k = 0; k < HistSlots; k++) lead_hist[k] = DefaultLead;
       for (int c = 0; c < MaxCores; c++) begin
         tx_enable[c] = 8'hFF;
         for (int l = 0; l < MaxCores; l++) arrive_after[l][c] = 1;
@@ -229,6 +237,7 @@ package mqv_dis_model_pkg;
 
     function void set_lead(int slots);
       lead = slots;
+      for (int k = 0; k < HistSlots; k++) lead_hist[k] = slots;
     endfunction
 
     // ARB_LEAD applied by a commit in slot, with its quiet period
@@ -256,7 +265,8 @@ package mqv_dis_model_pkg;
       tx_enable[core] = mask;
     endfunction
 
-    // Engine quiet before this slot, from its reset (section 12.6)
+    // Engine quiet before this slot: the arbiter core's first sync slot
+    // plus L + 4 (section 12.6)
     function void set_quiet_until(int slot);
       quiet_until = slot;
     endfunction
@@ -431,17 +441,18 @@ package mqv_dis_model_pkg;
       return (table_target[core][index] == target) ? table_shift[core][index] : StaticShift;
     endfunction
 
-    // Window rule of section 12.4, in seven-bit slot numbers
+    // Window rule of section 12.4, in seven-bit slot numbers. A static entry
+    // writes nothing and the first discharge taken for a target stays.
     function void table_write(int core, int slot, int target, int shift);
       int index;
       int ahead;
       ahead = mod_of(target - slot, TableSlots);
-      if (ahead < 1 || ahead > WindowSlots) return;
+      if (shift < 0 || ahead < 1 || ahead > WindowSlots) return;
       index = mod_of(target, TableSlots);
-      if (table_shift[core][index] >= 0) table_held[core]--;
+      if (table_shift[core][index] >= 0) return;
       table_shift[core][index]  = shift;
       table_target[core][index] = slot + ahead;
-      if (shift >= 0) table_held[core]++;
+      table_held[core]++;
     endfunction
 
     function void table_clear(int core, int target);
@@ -454,9 +465,10 @@ package mqv_dis_model_pkg;
       end
     endfunction
 
-    function void send_copy(int core, int take, int first_target, bit [15:0] entries);
+    function void send_copy(int core, int link, int take, int first_target, bit [15:0] entries);
       copy_t copy;
       copy.core         = core;
+      copy.link         = link;
       copy.first_target = first_target;
       copy.entries      = entries;
       copy_ring[mod_of(take, TableSlots)].push_back(copy);
@@ -472,15 +484,20 @@ package mqv_dis_model_pkg;
     // Slot start: tables, lead, joins, rows, picks
     // ------------------------------------------------------------------------
 
+    // The arbiter's own decision first, then copies by RX link number
     function void take_copies(int slot);
       copy_t copy;
       int    index;
       index = mod_of(slot, TableSlots);
-      while (copy_ring[index].size() > 0) begin
-        copy = copy_ring[index].pop_front();
-        for (int e = 0; e < CopyEntries; e++)
-          table_write(copy.core, slot, copy.first_target + e, shift_of(copy.entries[4*e+:4]));
+      for (int link = -1; link < cores; link++) begin
+        foreach (copy_ring[index][k]) begin
+          copy = copy_ring[index][k];
+          if (copy.link != link) continue;
+          for (int e = 0; e < CopyEntries; e++)
+            table_write(copy.core, slot, copy.first_target + e, shift_of(copy.entries[4*e+:4]));
+        end
       end
+      copy_ring[index].delete();
     endfunction
 
     function void apply_lead(int slot);
@@ -648,20 +665,23 @@ package mqv_dis_model_pkg;
       end
     endfunction
 
-    // Decision fields of every cell the arbiter core sends (section 12.3)
+    // Decision fields of the cells the arbiter core sends in slot + 1: the
+    // lead of slot - 4 and its table at the start of this slot (section 12.3)
+    function void arbiter_snapshot(int slot);
+      copy_first = slot + 1 + lead_hist[mod_of(slot - 4, HistSlots)] - 5;
+      for (int e = 0; e < CopyEntries; e++)
+        copy_entries[4*e+:4] = entry_of(held_shift(arb_core, copy_first + e));
+    endfunction
+
     function void arbiter_copies(int slot);
-      int        first;
-      bit [15:0] entries;
-      int        dst;
-      first = slot + lead - 5;
-      for (int e = 0; e < CopyEntries; e++) entries[4*e+:4] = entry_of(arb_decision(first + e));
-      sent_target  = 7'(mod_of(slot + lead - 2, TableSlots));
-      sent_entries = entries;
+      int dst;
+      sent_target  = 7'(mod_of(copy_first + 3, TableSlots));
+      sent_entries = copy_entries;
       for (int l = 0; l < cores; l++) begin
         if (!tx_enable[arb_core][l]) continue;
         dst = (sent_shift[arb_core] >= 0) ? (arb_core + sent_shift[arb_core]) % cores :
             (arb_core + l) % cores;
-        send_copy(dst, slot + arrive_after[l][dst] + TakeLag, first, entries);
+        send_copy(dst, l, slot + arrive_after[l][dst] + TakeLag, copy_first, copy_entries);
       end
     endfunction
 
@@ -726,8 +746,8 @@ package mqv_dis_model_pkg;
         arb_orders++;
       end
 
-      // Own table, written in slot + 1
-      send_copy(arb_core, slot + 1, target, {12'h0, entry_of(chosen)});
+      // Own table, written at the start of slot + 1
+      if (chosen >= 0) send_copy(arb_core, -1, slot + 1, target, {12'h0, entry_of(chosen)});
     endfunction
 
     // ------------------------------------------------------------------------
@@ -738,6 +758,8 @@ package mqv_dis_model_pkg;
       for (int c = 0; c < cores; c++) table_clear(c, slot - 1);
       take_copies(slot);
       apply_lead(slot);
+      lead_hist[mod_of(slot, HistSlots)] = lead;
+      if (sent_slot < 0 && arb_core >= 0) arbiter_snapshot(slot - 1);
 
       while (waiting.size() > 0 && waiting[0].arrival_slot + JoinLag <= slot) begin
         join_packet(waiting.pop_front());
@@ -747,6 +769,7 @@ package mqv_dis_model_pkg;
       for (int c = 0; c < cores; c++) core_transmit(c, slot);
       if (arb_core >= 0) begin
         arbiter_copies(slot);
+        arbiter_snapshot(slot);
         engine(slot);
       end else begin
         sent_target  = '0;

@@ -81,6 +81,7 @@ package mqv_tb_dis_pkg;
   int               obs_route         [NumCores][int];
   logic      [23:0] obs_dec           [int];
   int               release_slot      [NumCores];
+  int               sync_slot         [NumCores];
   bit               rtl_built;
 
   longint           shift_slots;
@@ -137,6 +138,7 @@ package mqv_tb_dis_pkg;
     end
     for (int s = 0; s < NumCores; s++) begin
       release_slot[s]       = 0;
+      sync_slot[s]          = 0;
       shift_fe_dis_by[s]    = 0;
       for (int d = 0; d < NumCores; d++) begin
         fe_src_hit[s][d]   = 0;
@@ -182,7 +184,7 @@ package mqv_tb_dis_pkg;
     m.set_spacing(cfg_spacing);
     m.set_row_age(cfg_row_age);
     m.set_load(cfg_load_on, cfg_load_off);
-    m.set_quiet_until(release_slot[arb_core] + cfg_lead + 4);
+    m.set_quiet_until(sync_slot[arb_core] + cfg_lead + 4);
     foreach (cfg_lead_changes[k]) m.change_lead(cfg_lead_changes[k].slot, cfg_lead_changes[k].lead);
   endfunction
 

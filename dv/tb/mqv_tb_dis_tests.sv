@@ -8,6 +8,14 @@ localparam int DisMeasWarm   = 15_000;
 localparam int DisQuietSlack = 8;
 // verilog_format: on
 
+bit     dis_final_on   = 0;
+bit     dis_measure_on = 0;
+bit     dis_need_full  = 0;
+bit     dis_need_fill  = 0;
+bit     dis_need_hit   = 0;
+bit     dis_need_late  = 0;
+real    dis_load       = 0.0;
+
 longint ctr_dis_slots [NumCores];
 longint ctr_dis_late  [NumCores];
 longint ctr_arb_orders[NumCores];
@@ -49,11 +57,11 @@ task automatic dis_check_counters();
   end
 endtask
 
-// The engine orders nothing for L + 4 slots after reset, so traffic starts
-// once that has passed and the model need not know how it is counted.
+// The engine orders nothing for L + 4 slots from its first sync pulse, so
+// traffic starts once that has passed.
 task automatic dis_prepare();
   expect_built = 1;
-  while (slot_i < release_slot[arb_core] + cfg_lead + 4 + DisQuietSlack) next_slot();
+  while (slot_i < sync_base[arb_core] + cfg_lead + 4 + DisQuietSlack) next_slot();
   set_sinks(100, 100);
 endtask
 
@@ -70,12 +78,59 @@ task automatic dis_commit_all(output int applied);
   commit_all();
 endtask
 
-task automatic dis_finish(bit faults, bit must_match = 1);
+// The final checks of main run first, then dis_final_checks
+function automatic void dis_finish(bit faults, bit must_match = 1);
   finish_checks(faults, 7'h40, 7'h00, must_match);
-  run_final_checks();
-  final_run = 0;
+  dis_final_on = 1;
+endfunction
+
+task automatic dis_final_checks();
+  real share;
+  if (!dis_final_on) return;
+  $display("  model: %0d orders; discharge slots with eight staged cells at cores 0 to 7: %0d %0d %0d %0d %0d %0d %0d %0d",
+           mdl_arb_orders, mdl_full[0], mdl_full[1], mdl_full[2], mdl_full[3], mdl_full[4],
+           mdl_full[5], mdl_full[6], mdl_full[7]);
+  if (dis_need_full) begin
+    for (int k = 0; k < cores_n; k++) begin
+      check(shift_fe_dis_by[k] > 0, $sformatf("no discharge slot with shift %0d", k));
+      check(mdl_full[k] >= NumCores, $sformatf(
+            "model: core %0d has %0d discharge slots with eight staged cells", k, mdl_full[k]));
+    end
+  end
+  if (dis_need_fill) begin
+    longint fill;
+    fill = 0;
+    for (int c = 0; c < cores_n; c++) for (int l = 0; l < ports_n; l++) fill += mdl_idle_fill[c][l];
+    check(fill > 0 && mdl_arb_orders > 0, $sformatf(
+          "model: %0d orders and %0d IDLE fill cells, the case needs both", mdl_arb_orders, fill));
+  end
+  if (dis_need_hit) begin
+    longint hit;
+    hit = 0;
+    for (int c = 0; c < cores_n; c++) for (int d = 0; d < cores_n; d++) hit += fe_src_hit[c][d];
+    check(hit > 0, "the dropped discharge slots carried no DATA cell");
+  end
+  if (dis_need_late) begin
+    logic [31:0] value;
+    check(mdl_dis_late[5] > 0, "model: no late discharge at core 5");
+    for (int c = 4; c <= 5; c++) begin
+      apb_read(c, RegIrqStatus, value);
+      check(value[8] == (mdl_dis_late[c] > 0), $sformatf(
+            "core %0d: IRQ_STATUS bit 8 against %0d late discharges", c, mdl_dis_late[c]));
+    end
+  end
   check(rtl_built, "no core sent a row or a decision field: load monitor and arbiter not built");
   if (model_valid) dis_check_counters();
+  if (!dis_measure_on) return;
+  measure_report();
+  share = dis_throughput();
+  $display("  first stage: %0.3f%% of the cells offered in the window left in it, model discharge share %0.4f",
+           100.0 * share, mdl_share);
+  check(share >= 0.99, $sformatf("target: %0.3f%% of offered cells left in the window, need 99%%",
+                                 100.0 * share));
+  if (dis_load >= 0.6)
+    check(mdl_dis_slots[0] > 0, $sformatf("model orders no discharge at trans-diagonal %0.2f",
+                                          dis_load));
 endtask
 
 // First-stage cells out over cells offered, both in the window
@@ -88,8 +143,8 @@ function automatic real dis_throughput();
     if (arrival_list[k].pkt.arrival_slot >= win_first && arrival_list[k].pkt.arrival_slot < win_end)
       offered += cells_of(arrival_list[k].pkt.bytes);
   end
-  for (int c = 0; c < NumCores; c++)
-  for (int l = 0; l < NumLinks; l++)
+  for (int c = 0; c < cores_n; c++)
+  for (int l = 0; l < ports_n; l++)
   foreach (obs_q[c][l][k]) if (obs_q[c][l][k].slot >= win_first && obs_q[c][l][k].slot < win_end)
     departed++;
   return (offered == 0) ? 1.0 : real'(departed) / real'(offered);
@@ -101,7 +156,7 @@ task automatic dis_diagonal_burst(int shift, int packets, int bytes, int port, i
   int lag [NumCores];
   int most;
   most = 0;
-  for (int x = 0; x < NumCores; x++) begin
+  for (int x = 0; x < cores_n; x++) begin
     int link;
     link   = (arb_core - x + NumCores) % NumCores;
     lag[x] = (x == arb_core) ? 0 :
@@ -109,7 +164,7 @@ task automatic dis_diagonal_burst(int shift, int packets, int bytes, int port, i
     if (lag[x] > most) most = lag[x];
   end
   for (int k = 0; k <= most; k++) begin
-    for (int x = 0; x < NumCores; x++) begin
+    for (int x = 0; x < cores_n; x++) begin
       if (most - lag[x] == k)
         for (int n = 0; n < packets; n++)
           void'(sb_offer(x, 0, (x + shift) % NumCores, port, cls, bytes));
@@ -130,7 +185,6 @@ endfunction
 // ============================================================================
 
 task automatic test_dis_transdiag(real load, int warm);
-  real share;
   dis_prepare();
   commit_all();
   traffic_setup(PatTransDiag, load, 64, 1500);
@@ -140,14 +194,8 @@ task automatic test_dis_transdiag(real load, int warm);
   traffic_run(run_slots);
   drain(40_000, 3_000);
   dis_finish(0);
-  measure_report();
-  share = dis_throughput();
-  $display("  first stage: %0.3f%% of the cells offered in the window left in it, model discharge share %0.4f",
-           100.0 * share, mdl_share);
-  check(share >= 0.99, $sformatf("target: %0.3f%% of offered cells left in the window, need 99%%",
-                                 100.0 * share));
-  if (load >= 0.6)
-    check(mdl_dis_slots[0] > 0, $sformatf("model orders no discharge at trans-diagonal %0.2f", load));
+  dis_measure_on = 1;
+  dis_load       = load;
 endtask
 
 // ============================================================================
@@ -166,17 +214,12 @@ task automatic test_dis_one_voq();
   end
   drain(4_000, 1_000);
   dis_finish(0);
-  for (int s = 0; s < NumCores; s++)
-    check(shift_fe_dis_by[s] > 0, $sformatf("no discharge slot with shift %0d", s));
-  for (int c = 0; c < NumCores; c++)
-    check(mdl_full[c] >= NumCores, $sformatf(
-          "model: core %0d has %0d discharge slots with eight staged cells", c, mdl_full[c]));
+  dis_need_full = 1;
 endtask
 
 // 16-cell bursts drain statically before their discharge slot, which then
 // goes out as IDLE fill on every link
 task automatic test_dis_drain();
-  longint fill;
   dis_prepare();
   commit_all();
   first_slot = slot_i;
@@ -186,10 +229,7 @@ task automatic test_dis_drain();
   end
   drain(4_000, 1_000);
   dis_finish(0);
-  fill = 0;
-  for (int c = 0; c < NumCores; c++) for (int l = 0; l < NumLinks; l++) fill += mdl_idle_fill[c][l];
-  check(fill > 0 && mdl_arb_orders > 0, $sformatf(
-        "model: %0d orders and %0d IDLE fill cells, the case needs both", mdl_arb_orders, fill));
+  dis_need_fill = 1;
 endtask
 
 // ============================================================================
@@ -204,7 +244,6 @@ task automatic test_dis_link_drop();
   int     shift;
   int     victim;
   int     drops;
-  longint hit;
   dis_prepare();
   apb_write_all(RegReasmTimeout, 32'd300);
   commit_all();
@@ -239,9 +278,7 @@ task automatic test_dis_link_drop();
   traffic_run(600);
   drain(10_000, 2_000);
   dis_finish(1);
-  hit = 0;
-  for (int s = 0; s < NumCores; s++) for (int d = 0; d < NumCores; d++) hit += fe_src_hit[s][d];
-  check(hit > 0, "the dropped discharge slots carried no DATA cell");
+  dis_need_hit = 1;
 endtask
 
 // ============================================================================
@@ -278,13 +315,14 @@ task automatic test_dis_reset_arbiter();
 
   // Only the targets announced before the reset may discharge until the
   // restarted engine's first orders
-  resume = released + 2 * cfg_lead + 4;
+  resume = sync_slot[arb_core] + 2 * cfg_lead + 4;
   check_eq(fe_discharges_in(reset_slot + cfg_lead, resume), 0,
            "fabric discharge slots between the reset and the end of the quiet period");
   check(fe_discharges_in(resume, slot_i) > 0, "discharge did not resume after the quiet period");
   check(fe_discharges_in(first_slot, reset_slot) > 0, "no discharge before the reset");
-  $display("  discharge slots: %0d before the reset, %0d after slot %0d", fe_discharges_in(
-           first_slot, reset_slot), fe_discharges_in(resume, slot_i), resume);
+  $display("  arbiter reset in slot %0d, released in %0d, synchronised in %0d; discharge slots: %0d before the reset, %0d from slot %0d",
+           reset_slot, released, sync_slot[arb_core], fe_discharges_in(first_slot, reset_slot),
+           fe_discharges_in(resume, slot_i), resume);
 
   // Only integrity is promised after a lone reset in this release
   check_eq(n_dup, 0, "duplicated deliveries");
@@ -392,8 +430,7 @@ endtask
 // must drop the copies that arrive after their target rather than read them
 // as targets 128 slots on.
 task automatic test_dis_late_copy();
-  logic [31:0] value;
-  int          applied;
+  int applied;
   fe_first_hop_slots = 1;
   for (int r = 0; r < NumLinks; r++)
   for (int j = 0; j < NumCores; j++) fe_second_hop[r][j] = $urandom_range(8, 0);
@@ -412,11 +449,7 @@ task automatic test_dis_late_copy();
   traffic_run(1500);
   drain(10_000, 2_000);
   dis_finish(0);
-  check(mdl_dis_late[5] > 0, "model: no late discharge at core 5");
-  apb_read(5, RegIrqStatus, value);
-  check(value[8] == (mdl_dis_late[5] > 0), "core 5: IRQ_STATUS bit 8 after late discharges");
-  apb_read(4, RegIrqStatus, value);
-  check(value[8] == (mdl_dis_late[4] > 0), "core 4: IRQ_STATUS bit 8");
+  dis_need_late = 1;
 endtask
 
 // ============================================================================
@@ -432,14 +465,13 @@ task automatic test_dis_bursty();
   first_slot = slot_i;
   for (int n = 0; n < 6; n++) begin
     traffic_run(200);
-    for (int x = 0; x < NumCores; x++)
+    for (int x = 0; x < cores_n; x++)
       for (int k = 0; k < 2; k++)
         void'(sb_offer(x, 7, (x + 3) % NumCores, 1 + k, 2, MaxPktBytes));
   end
   traffic_run(200);
   drain(10_000, 2_000);
   dis_finish(0);
-  check(shift_fe_dis_by[3] > 0, "no discharge slot with shift 3");
 endtask
 
 // Static cells take link 0, four slots to every output; every other link

@@ -61,7 +61,8 @@ module mqv_tb_fabric
   // ==========================================================================
 
   // The element keeps its own seven-bit slot number from the sync pulse and
-  // takes the decision fields of the arbiter core's cells entering it.
+  // takes the decision fields of the arbiter core's cells entering it, by
+  // the table rules of section 12.4.
   bit    fe_synced;
   int    slot7;
 
@@ -90,9 +91,9 @@ module mqv_tb_fabric
         for (int e = 0; e < 4; e++) begin
           target = (int'(hdr.dec_target) - 3 + e + FeTableSlots) % FeTableSlots;
           ahead  = (target - slot7 + FeTableSlots) % FeTableSlots;
-          if (ahead >= 1 && ahead <= FeWindowSlots)
-            fe_table[link_i][target] = hdr.dec_entry[e].discharge ?
-                int'(hdr.dec_entry[e].shift) : StaticRoute;
+          if (ahead >= 1 && ahead <= FeWindowSlots && hdr.dec_entry[e].discharge &&
+              fe_table[link_i][target] == StaticRoute)
+            fe_table[link_i][target] = int'(hdr.dec_entry[e].shift);
         end
       end
     end

@@ -10,6 +10,7 @@ module mqv_tb_shift_check
     input logic                                      clk_i,
     input int                                        slot_i,
     input int                                        phase_i,
+    input logic                                      slot_sync_i,
     input logic [NumCores-1:0]                       core_rst_ni,
     input logic [NumCores-1:0][NumLinks-1:0][511:0] tx_data_i,
     input logic [NumCores-1:0][NumLinks-1:0]         tx_sof_i,
@@ -21,11 +22,13 @@ module mqv_tb_shift_check
   mqv_hdr_t            hdr     [NumCores][NumLinks];
   bit                  have    [NumCores][NumLinks];
   logic [NumCores-1:0] rst_prev;
+  logic [NumCores-1:0] wait_sync;
   int                  shown;
 
   initial begin
-    rst_prev = '0;
-    shown    = 0;
+    rst_prev  = '0;
+    wait_sync = '0;
+    shown     = 0;
   end
 
   // Every fabric element must route the slot alike, and every cell must
@@ -116,8 +119,17 @@ module mqv_tb_shift_check
   endfunction
 
   always @(posedge clk_i) begin
+    // Release and first sync pulse of each core
     for (int c = 0; c < NumCores; c++) begin
-      if (core_rst_ni[c] && !rst_prev[c]) release_slot[c] = slot_i;
+      if (core_rst_ni[c] && !rst_prev[c]) begin
+        release_slot[c] = slot_i;
+        wait_sync[c]    = 1'b1;
+      end
+      if (!core_rst_ni[c]) wait_sync[c] = 1'b0;
+      if (core_rst_ni[c] && wait_sync[c] && slot_sync_i) begin
+        sync_slot[c] = slot_i;
+        wait_sync[c] = 1'b0;
+      end
     end
     rst_prev = core_rst_ni;
 

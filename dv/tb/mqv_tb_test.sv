@@ -494,6 +494,7 @@ module mqv_tb_test
     $display(
         "  packets offered %0d, accepted at ingress %0d, delivered %0d, excluded %0d (%0d of them delivered)",
         n_offered, n_arrived, n_delivered, acc_excluded, n_excluded_delivered);
+    dis_final_checks();
   endtask
 
   task automatic finish_test();

@@ -186,6 +186,7 @@ module tb_mqv_chassis;
       .clk_i      (clk),
       .slot_i     (slot),
       .phase_i    (phase),
+      .slot_sync_i(slot_sync),
       .core_rst_ni(core_rst_n),
       .tx_data_i  (tx_data),
       .tx_sof_i   (tx_sof),
