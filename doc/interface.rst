@@ -970,19 +970,383 @@ is lost (section 7.1).
 
 They will follow the rules below, each settled from a review of the plan.
 
-* A grant that has waited ``CTRL_WAIT`` slots wakes its return link, and a
-  repeated request from a blocked VOQ makes the OM send its current grant
-  again, so one-way traffic at low load cannot stall on a sleeping link.
 * When an RX link comes back up, both ends of its static pair run the
   per-peer RESTART procedure. Reservations for the lost cells are released
   and counted, balances are voided and pair_seq restarts, so an outage longer
   than the window cannot leak egress space.
-* One maximum-size packet of egress space per port is withheld from ordinary
-  grants and lent to one open packet at a time when free space runs out, so
-  partial packets cannot fill the egress buffer.
-* The reserved plus stored cells of each port are limited, and every port is
-  guaranteed a share of the egress buffer that other ports cannot reserve, so
-  a stalled host port cannot block the others.
-* Egress pacing counts bytes. A grant is charged a full payload and the
-  unused bytes are refunded when the cell arrives, and a port may issue two
-  grants per slot, so short packets can reach line rate.
+
+14 Credits
+==========
+
+Credits keep the egress buffer from overflowing. The input module of core i
+sends a cell of a VOQ only against a credit that the VOQ's output module has
+granted, and an output module grants a cell only against egress space that it
+reserves for it, at a rate paced per host port. Requests and grants travel as
+cumulative counts mod 128 in the request and grant fields of the header
+(section 5.1). Credit accounting holds the input side, and the egress credit
+scheduler the output side.
+
+14.1 Input module counts
+------------------------
+
+For each VOQ v credit accounting keeps three cumulative counts, all 0 after
+reset: E, the cells appended to v (counted when the IBM appends a packet), S,
+the cells picked from v, and G, the newest credit count granted to v by its
+OM. The waiting cells are E - S and the balance is G - S. The counts never
+wrap in the reference model. The hardware keeps E - S and G - S in 14 bits and
+G mod 128, which suffices because the ingress buffer holds 8192 cells and the
+balance never exceeds E - S + 63.
+
+A pick consumes one credit of its VOQ in the cycle of its dequeue handshake,
+and S counts it from that cycle. A VOQ may be picked only while its balance
+exceeds its picks in flight (section 14.8). A pick without credit is a design
+error and is caught by an assertion.
+
+The request count of v is Q = min(E, G + W) mod 128, where W is
+``CRD_WINDOW``. While W is constant Q never decreases. It advances as grants
+arrive, so a VOQ of any depth keeps its request within reach of the OM's
+count.
+
+14.2 Output module counts
+-------------------------
+
+For each flow f = (x, p, c) of source x, port p and class c the egress credit
+scheduler keeps R_f, the newest request count heard, and G_f, the credits
+granted, both mod 128 and 0 after reset. The flow has room for k grants while
+
+    D_f = (R_f + A(c) - G_f) mod 128
+
+is at least k and at most 63, where A(c) is ``CRD_ALLOW[c]``, the standing
+allowance of class c. A value of D_f from 64 to 127 gives no room (it follows
+a decrease of A). With A(c) above 0 the OM grants A(c) cells to an idle flow
+without a request, so a flow can restart without a round trip. Each grant adds
+1 to G_f.
+
+W + A(c) must lie in 1 to 63 for every class, and every core of a chassis
+must hold the same W and A. The OM's grant count then leads the IM's by at
+most W + A(c), and the IM's request leads the OM's R_f by at most the same,
+so every count that a receiver should apply is 1 to 63 ahead. A commit whose
+shadow values break the bound is refused as in section 12.6.
+
+14.3 Message intake
+-------------------
+
+A core takes request and grant fields only from the headers that link RX
+forwards (good CRC, dst equal to ``core_id_i``, link up, any cell type) on the
+pair's static path, which is RX link r, 1 to 7, with src = (i - r) mod 8.
+Fields of cells on other links, such as copies sent in discharge slots, and
+all fields on RX link 0 are ignored. The pair from core i to itself is
+internal. Its fields pass inside the core (section 14.8) and follow the same
+rules.
+
+A grant field {port, class} names VOQ {src, port, class} of the receiving IM,
+and a request field {port, class} names flow {src, port, class} of the
+receiving OM. A field with its valid bit set is compared with the held count
+H (G of the VOQ, or R_f) as d = (count - H) mod 128, and applied as the
+table below shows.
+
+.. list-table:: Applying a cumulative count
+   :header-rows: 1
+
+   * - d
+     - Grant field at the IM
+     - Request field at the OM
+   * - 0
+     - no change
+     - repeat: the flow's grant entry is marked (section 14.4)
+   * - 1 to 63
+     - G becomes G + d
+     - R_f becomes the count
+   * - 64 to 127
+     - stale, ignored, counted in ``CRD_STALE_RX`` of the OM
+     - stale, ignored, counted in ``ECS_STALE_RX`` of the source
+
+A repeated request therefore makes the OM send its current grant again, so a
+VOQ whose grant message was lost is healed by its next request.
+
+14.4 Message selection
+----------------------
+
+The request field of a cell to OM j names one of the 32 VOQs of OM j, and the
+grant field of a cell to core x names one of the 32 flows of source x, each by
+entry index 4 x port + class. For each pair and direction the sender keeps a
+pointer P and, for each entry, the count last sent and a mark, all 0 after
+reset. An entry is pending when its count (Q, or G_f) differs from the count
+last sent, or when it is marked. The entry chosen is the first pending one in
+the order P, P + 1, ..., P + 31 (mod 32), or P itself when none is pending,
+and the field carries valid 1, that index and the entry's count. A changed
+value therefore goes first, and otherwise the 32 entries are refreshed in
+turn, so a lost message heals without a timer.
+
+The field carried by every cell that core i sends to core j in slot d is
+chosen in slot d - 2, from the counts after the events of slots up to d - 3
+(section 14.8). The message is sent when the pair's static link sends a cell
+of any type to j in slot d. Link TX reports this in phase 0 of slot d - 1,
+and only then does the sender record the count as sent, clear the mark and
+set P to the index plus 1, before it chooses for slot d + 1. In a discharge
+slot with another shift, or while the static link is disabled or the core is
+unsynchronised, the message is not sent and the state is kept. The internal
+pair sends in every slot. A field is all zero until the first choice after
+reset.
+
+14.5 Grant decision
+-------------------
+
+Each port p decides once per slot and grants at most two cells in it. The
+decision of slot q uses the state after the events of slots up to q - 1 and
+the grants of slots up to q - 1 (section 14.8). It runs these steps:
+
+1. The candidates are the 32 flows of port p with room for a grant.
+2. The first grant needs a pacing level B_p above 0, and the second B_p
+   above 3840.
+3. The grants must fit as ordinary grants, or else as a loan (section 14.6).
+4. Ordinary grants are chosen by class weight, then by source weight. The
+   second grant is chosen like the first, from the weight state that the first
+   left, and the flow of the first stays a candidate only if it had room for
+   two.
+
+Class choice uses a pointer PC and a count NC per port, both 0 after reset.
+Let K be the classes that hold a candidate. If PC is in K and NC is below the
+weight of class PC, class PC is chosen and NC increases by 1. Otherwise the
+first class of K in the order PC + 1, PC + 2, PC + 3, PC + 4 (mod 4) is
+chosen, PC becomes that class and NC becomes 1. The source within the chosen
+class c is chosen the same way over the eight sources, with a pointer PS and
+a count NS per port and class and the source weights. The weights are
+``EGR_CLASS_WEIGHT`` and ``EGR_SRC_WEIGHT``, and a weight of 0 acts as 1.
+
+Pacing counts bytes. B_p is held in sixteenths of a byte and is 7680 (two
+payloads) after reset. With the grants of slot q it becomes
+
+    B_p = min(B_p + RATE_p + F_p - 3840 n_p, 7680)
+
+where RATE_p is ``EGR_RATE[p]``, n_p is the number of grants of port p in
+slot q and F_p is the refund 16 x (240 - length) summed over the cells of
+port p accepted by the resequencer in slot q. A grant is therefore charged a
+full payload and its unused bytes come back when the cell arrives, so short
+packets reach line rate. Lost cells are not refunded. The reset rate of 2083
+is 99.98 Gb/s of payload.
+
+14.6 Egress space
+-----------------
+
+Every grant reserves one egress cell until the cell is accepted or declared
+lost. For each source x the scheduler keeps the reservations in flight
+
+    F_x = grants to flows of x - cells of x accepted - cells of x declared lost
+
+where a cell is accepted when the resequencer takes it into its window
+(section 7.1), with or without a free egress cell, and declared lost when the
+resequencer skips it (``RSQ_LOST``). F_x is exact, and for every source the
+grants equal the accepted cells plus the declared losses plus F_x at all
+times.
+
+For each port p the scheduler counts the cells charged to the port, U_p, 0
+after reset. U_p increases by 1 for each grant of a flow of p. It decreases
+by 1 for each stored cell of p freed (sent to the host or dropped by
+reassembly), by 1 for each cell of p accepted without an egress cell
+(``RSQ_NO_BUFFER``), and by g when the resequencer releases a cell or loss
+notice of flow f of port p whose flow_seq is g (mod 64) beyond the flow's
+expected value. The expected value is 0 after reset and the released flow_seq
+plus 1 after each release of the flow, so g counts the cells of the flow
+skipped before it. Cells lost at the tail of a flow, or 64 or more at once,
+stay counted until the flow's next release or a RESTART. U_p is therefore
+never below the port's stored cells plus its cells in flight.
+
+U_p is split into a lent part L_p, 0 after reset, and an ordinary part
+O_p = U_p - L_p. Every decrease of U_p is taken from L_p first, down to 0, and
+the rest from O_p. The buffer of N cells (4096) is divided into a share of
+M cells (``EGR_PORT_MIN``) and a held-back packet of 40 cells for each port,
+and a pool of N - 8 (M + 40) cells shared by all ports. The pool use is the
+sum over the ports of max(0, O_p - M).
+
+Ordinary grant k (1 or 2) of port p in a slot fits when all of the following
+hold:
+
+* U_p + k is at most C (``EGR_PORT_CAP``);
+* O_p + k is at most M, or the pool use plus 16 is at most N - 8 (M + 40);
+* the egress buffer's count of free cells less the sum of F_x over the
+  sources is at least 16.
+
+No grant of any kind is made while the last condition fails. Eight ports grant
+at most 16 cells in a slot, so the margins of 16 keep one slot's grants
+within the pool and the free cells. The sum of O_p stays at most N - 320, and
+with the loans the sum of U_p stays at most N. ``EGR_PORT_MIN`` must be
+changed only while the egress side holds no cells and no reservations,
+because the bound rests on the pool size staying fixed.
+
+When port p has a candidate and B_p above 0 but the first ordinary grant does
+not fit, the port lends its held-back packet. A loan goes only to the port's
+owner flow, and lent grant k fits while L_p + k is at most 40 and the free
+cell condition above holds. The owner is kept while it is open and a
+candidate. Otherwise the new owner is the first flow that is open and a
+candidate in the order of index 4 x source + class from the port's lend
+pointer LP (0 after reset), and LP becomes that index plus 1. If no flow
+qualifies, the port grants nothing. A second lent grant goes to the owner if
+it has room for two. Lent grants add to L_p as well as to U_p and leave the
+weight state unchanged. An open packet of up to 40 cells can therefore
+complete once the port's earlier loans have drained to the host, so partial
+packets cannot fill the buffer.
+
+A flow is open from the release of a cell with sop and without eop. After
+each release of the flow it is open only if the entry is a cell, not a loss
+notice, and either the cell has sop and no eop, or the flow was open, the
+cell is in sequence (g = 0) and it has no eop.
+
+14.7 Control wake
+-----------------
+
+Messages ride cells that are sent anyway. So that a pair cannot stall on a
+sleeping link, both sides raise a wake request toward a partner core (not
+for the internal pair) as follows. A wake request is held until a message to
+that core is reported sent, and each one is counted.
+
+* IM side, toward OM j. In each slot a count K_j is updated once, in phase 1.
+  If some VOQ of OM j is blocked (waiting cells and a balance of 0) and no
+  grant from j was applied in the previous slot, K_j increases by 1, and
+  otherwise it becomes 0. When it reaches ``CTRL_WAIT`` every blocked VOQ of
+  OM j is marked, from the choice made in the same slot, so its request is
+  sent as a repeat. The wake request is raised and K_j becomes 0.
+* OM side, toward core x. In each slot a count K_x is updated once, in phase
+  1. If some grant entry of x is pending and no message to x was reported
+  sent in phase 0 of that slot, K_x increases by 1, and otherwise it becomes
+  0. When it reaches ``CTRL_WAIT`` the wake request is raised and K_x becomes
+  0.
+
+A ``CTRL_WAIT`` of 0 disables both. Together with the repeat rule of section
+14.3, a blocked VOQ whose grant was lost gets it back even when both links of
+the pair sleep. Until link sleep is built the
+wake requests have no effect at the links.
+
+14.8 Timing inside the core
+---------------------------
+
+Credit accounting and the egress credit scheduler count an event presented
+to them in cycle c from cycle c + 2. An event presented in slot q (phases 0
+to 3) therefore counts for the choices and decisions made in slot q + 1 and
+later. The events and the cycle in which each is presented are given in the
+table below.
+
+.. list-table:: Credit events
+   :header-rows: 1
+
+   * - Event
+     - Presented in
+   * - packet append (E increases by its cells)
+     - the cycle of the IBM's enqueue event
+   * - pick (S increases by 1)
+     - the cycle of the dequeue handshake
+   * - request or grant field of a forwarded header
+     - the cycle link RX forwards the header
+   * - field of the internal pair
+     - phase 0 of slot d - 1, for the field of slot d
+   * - cell accepted, with or without an egress cell
+     - the cycle the resequencer classifies it
+   * - cells declared lost
+     - the cycle of the skip
+   * - release of a cell or loss notice to reassembly
+     - the cycle of the release handshake
+   * - stored cell freed
+     - the cycle the cell returns to the free list
+   * - egress buffer free count
+     - the value in phase 1 of the deciding slot
+
+Within slot q both units take their counts in phase 1, choose the message
+entries and the first grant of each port in phase 2, load the fields and
+choose the second grants in phase 3, and in phase 0 of slot q + 1 present the
+fields, take the sent reports and apply the grants of slot q. The grants are
+applied after the events presented up to phase 3 of slot q, so L_p and B_p
+see those events first.
+
+The balance that credit accounting presents to the dispatcher and the load
+monitor in cycle c counts the events presented up to cycle c - 2. A VOQ is
+eligible for a pick handshaken in cycle c only while that balance exceeds the
+number of its picks handshaken in cycle c - 1.
+
+14.9 Registers, counters and interrupts
+---------------------------------------
+
+The credit registers are listed in the table below. Configuration registers
+are shadowed as in section 9.
+
+.. list-table:: Credit registers
+   :header-rows: 1
+   :widths: 12 20 12 56
+
+   * - Offset
+     - Name
+     - Access
+     - Function
+   * - 0x01C
+     - ``CRD_FREE``
+     - RO
+     - bits 12:0, free cells less the reservations in flight at the last
+       decision, 0 when negative
+   * - 0x0A4
+     - ``CRD_WINDOW``
+     - RW, shadow
+     - bits 5:0, request window W in cells, reset 32
+   * - 0x0A8
+     - ``CRD_ALLOW``
+     - RW, shadow
+     - bits 8c + 5:8c, standing allowance A(c) of class c in cells, reset 4
+   * - 0x0AC
+     - ``CTRL_WAIT``
+     - RW, shadow
+     - bits 7:0, slots before a control wake, reset 16, 0 disables
+   * - 0x0B0
+     - ``EGR_CLASS_WEIGHT``
+     - RW, shadow
+     - bits 4c + 3:4c, grant weight of class c, reset 1
+   * - 0x0B4
+     - ``EGR_SRC_WEIGHT``
+     - RW, shadow
+     - bits 4x + 3:4x, grant weight of source x, reset 1
+   * - 0x0B8
+     - ``EGR_PORT_MIN``
+     - RW, shadow
+     - bits 12:0, share M of each port in cells, reset 64
+   * - 0x0BC
+     - ``EGR_PORT_CAP``
+     - RW, shadow
+     - bits 12:0, cap C on the cells charged to a port, reset 1024
+   * - 0x0C0 + 4p
+     - ``EGR_RATE[p]``
+     - RW, shadow
+     - bits 15:0, pacing rate of port p in sixteenths of a byte per slot,
+       reset 2083
+   * - 0x300 + 0x20j
+     - ``CRD_GRANT_RX``, ``CRD_STALE_RX``, ``CRD_WAKE``
+     - RO
+     - OM j, at +0x00, +0x08, +0x10: grant fields applied, stale grant
+       fields, IM-side control wakes
+   * - 0x900 + 0x20p
+     - ``ECS_GRANTS``, ``ECS_LENT``, ``ECS_NO_SPACE``
+     - RO
+     - port p, at +0x00, +0x08, +0x10: cells granted, of them lent, slots
+       with a candidate and B_p above 0 but no grant
+   * - 0xA00 + 0x10x
+     - ``ECS_STALE_RX``, ``ECS_WAKE``
+     - RO
+     - source x, at +0x00, +0x08: stale request fields, OM-side control
+       wakes
+
+A commit is also refused, as in section 12.6, when W + A(c) is outside 1 to
+63 for a class or 8 (M + 40) exceeds 4096. Interrupt status bit 9 is set by
+every stale request or grant field.
+
+14.10 RESTART
+-------------
+
+RESTART is not built. When it is, a core that first hears RESTART from core
+x will void its credits toward x and release x's reservations, as follows.
+
+* IM side: for every VOQ of OM x, S and G become 0 and E becomes the waiting
+  count, so the balance is 0 and no cell leaves on an old credit. The
+  request entries of the pair are marked.
+* OM side: R_f, G_f, the sent counts, the marks, the expected flow_seq and
+  the open state of x's flows become 0, F_x is released and counted, each
+  port's U_p loses the cells of x still charged to it (kept per source and
+  port for this), and a loan owned by a flow of x ends.
+* Either side ignores the pair's request and grant fields during its own or
+  the peer's quiet period, and the OM grants nothing to x in it. Drops in the
+  quiet period release nothing.
