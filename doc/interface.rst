@@ -1082,8 +1082,9 @@ The field carried by every cell that core i sends to core j in slot d is
 chosen in slot d - 2, from the counts after the events of slots up to d - 3
 (section 14.8). The message is sent when the pair's static link sends a cell
 of any type to j in slot d. Link TX reports this in phase 0 of slot d - 1,
-and only then does the sender record the count as sent, clear the mark and
-set P to the index plus 1, before it chooses for slot d + 1. In a discharge
+and only then does the sender record the count as sent, clear the entry's
+mark if it was set when the entry was chosen, and set P to the index plus 1,
+before it chooses for slot d + 1. A mark set after the choice is kept. In a discharge
 slot with another shift, or while the static link is disabled or the core is
 unsynchronised, the message is not sent and the state is kept. The internal
 pair sends in every slot. A field is all zero until the first choice after

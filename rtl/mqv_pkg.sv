@@ -358,4 +358,93 @@ package mqv_pkg;
     return {voq.om, voq.port, voq.cls};
   endfunction
 
+  // ==========================================================================
+  // Credits
+  // ==========================================================================
+
+  // Counts ride the header mod 128 and are applied when ahead by 1 to 63
+  localparam int unsigned CreditCountBits = 7;
+  localparam int unsigned PairEntries     = 32;
+  localparam int unsigned EntryBits       = 5;
+  localparam int unsigned PaceBits        = 14;
+  localparam int unsigned PaceCharge      = 16 * PayloadBytes;
+  localparam int unsigned PaceCap         = 2 * PaceCharge;
+  localparam int unsigned GrantMargin     = 16;
+  localparam int unsigned LendCells       = 40;
+
+  // Request field (bits 58:46) or grant field (bits 71:59) of a header
+  typedef struct packed {
+    logic [CreditCountBits-1:0] count;
+    logic [EntryBits-1:0]       entry;
+    logic                       valid;
+  } mqv_credit_msg_t;
+
+  // Credit registers, active copy
+  typedef struct packed {
+    logic [5:0]       window;
+    logic [3:0][5:0]  allow;
+    logic [7:0]       ctrl_wait;
+    logic [3:0][3:0]  class_weight;
+    logic [7:0][3:0]  src_weight;
+    logic [12:0]      port_min;
+    logic [12:0]      port_cap;
+    logic [7:0][15:0] rate;
+  } mqv_credit_cfg_t;
+
+  localparam mqv_credit_cfg_t MqvCreditCfgReset = '{
+      window:       6'd32,
+      allow:        {4{6'd4}},
+      ctrl_wait:    8'd16,
+      class_weight: {4{4'd1}},
+      src_weight:   {8{4'd1}},
+      port_min:     13'd64,
+      port_cap:     13'd1024,
+      rate:         {8{16'd2083}}
+  };
+
+  // Resequencer to egress scheduler, a cell taken into the window
+  typedef struct packed {
+    mqv_flow_t flow;
+    cell_len_t len;
+    logic      stored;
+  } mqv_acc_ev_t;
+
+  // Egress scheduler, one grant applied
+  typedef struct packed {
+    logic     valid;
+    core_id_t src;
+    cls_t     cls;
+    logic     lent;
+  } mqv_grant_t;
+
+  typedef struct packed {
+    logic [7:0] grant_rx;
+    logic [7:0] stale_rx;
+    logic [7:0] wake;
+  } mqv_credit_ev_t;
+
+  typedef struct packed {
+    logic [7:0] grants;
+    logic [7:0] lent;
+    logic [7:0] no_space;
+    logic [7:0] stale_rx;
+    logic [7:0] wake;
+  } mqv_ecs_ev_t;
+
+  // First set bit of vec in the order start, start + 1, ... (mod 32), with
+  // a found flag in the top bit
+  function automatic logic [EntryBits:0] first_from(logic [PairEntries-1:0] vec,
+                                                    logic [EntryBits-1:0] start);
+    logic [PairEntries-1:0] turned;
+    logic [EntryBits:0] result;
+    turned = (vec >> start) | (vec << (EntryBits + 1)'(PairEntries - int'(start)));
+    result = '0;
+    for (int k = PairEntries - 1; k >= 0; k--) begin
+      if (turned[k]) begin
+        result = {1'b1, start + EntryBits'(k)};
+      end
+    end
+    return result;
+  endfunction
+
 endpackage

@@ -1,0 +1,654 @@
+// ============================================================================
+// mqv_ecs.sv : egress credit scheduler, flow counts and grant messages
+// ============================================================================
+
+module mqv_ecs
+  import mqv_pkg::*;
+#(
+    parameter mqv_cfg_t Cfg = MqvDefaultCfg,
+    localparam int unsigned NumCores = Cfg.NumCores,
+    localparam int unsigned NumLinks = Cfg.NumLinks,
+    localparam int unsigned NumPorts = Cfg.NumPorts,
+    localparam int unsigned RelLanes = 2,
+    localparam int unsigned DropLanes = 2,
+    localparam int unsigned LostBits = $clog2(Cfg.WindowCells) + 1,
+    localparam int unsigned CellCountBits = $clog2(Cfg.EbufCells + 1),
+    localparam int unsigned LentBits = $clog2(LendCells + 1)
+) (
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
+    input  mqv_credit_cfg_t                                        ccfg_i,
+    input  core_id_t                                               core_id_i,
+    input  logic                                                   slot_start_i,
+    // Request intake
+    input  logic            [     NumLinks-1:0]                    rx_hdr_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only src and the request field of a header are read
+    input  mqv_hdr_t        [     NumLinks-1:0]                    rx_hdr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  mqv_credit_msg_t                                        int_req_i,
+    // Grant fields, one per source
+    output mqv_credit_msg_t [     NumCores-1:0]                    gnt_o,
+    input  logic            [     NumCores-1:0]                    tx_sent_i,
+    output logic            [     NumCores-1:0]                    wake_o,
+    // Resequencer
+    input  logic            [     NumLinks-1:0]                    acc_valid_i,
+    input  mqv_acc_ev_t     [     NumLinks-1:0]                    acc_i,
+    input  logic            [     NumCores-1:0]                    lost_valid_i,
+    input  logic            [     NumCores-1:0][     LostBits-1:0] lost_cells_i,
+    input  logic            [     RelLanes-1:0]                    rel_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Payload address, length and skip count of a release are not needed
+    input  mqv_rel_cell_t   [     RelLanes-1:0]                    rel_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Egress buffer
+    input  logic            [     NumPorts-1:0]                    out_free_i,
+    input  logic            [    DropLanes-1:0]                    drop_free_i,
+    input  port_id_t        [    DropLanes-1:0]                    drop_port_i,
+    input  logic            [CellCountBits-1:0]                    ebuf_free_i,
+    // Grants and space
+    output mqv_grant_t      [     NumPorts-1:0][              1:0] grant_o,
+    output logic            [     NumCores-1:0][CellCountBits-1:0] inflight_o,
+    output logic            [     NumPorts-1:0][CellCountBits-1:0] port_used_o,
+    output logic            [     NumPorts-1:0][     LentBits-1:0] port_lent_o,
+    output logic            [CellCountBits-1:0]                    free_o,
+    output mqv_ecs_ev_t                                            ev_o
+);
+
+  localparam int unsigned NumFlows = NumVoqs;
+  localparam int unsigned FlowBits = $clog2(NumFlows);
+  localparam int unsigned TotalBits = CellCountBits + 2;
+
+  typedef logic [CreditCountBits-1:0] msg_count_t;
+  typedef logic [EntryBits-1:0] entry_t;
+  typedef logic [FlowBits-1:0] flow_idx_t;
+  typedef logic [CellCountBits-1:0] cells_t;
+
+  // ==========================================================================
+  // Flow table, index {source, port, class}
+  // ==========================================================================
+
+  msg_count_t [NumFlows-1:0] heard_q;
+  msg_count_t [NumFlows-1:0] granted_q;
+  msg_count_t [NumFlows-1:0] sent_q;
+  logic       [NumFlows-1:0] mark_old_q;
+  logic       [NumFlows-1:0] mark_new_q;
+  flow_seq_t  [NumFlows-1:0] expect_q;
+  logic       [NumFlows-1:0] open_q;
+
+  // ==========================================================================
+  // Slot phases
+  // ==========================================================================
+
+  logic                      take_q;
+  logic                      choose_q;
+  logic                      second_q;
+  logic                      apply_q;
+  logic                      loaded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_q   <= 1'b0;
+      choose_q <= 1'b0;
+      second_q <= 1'b0;
+      apply_q  <= 1'b0;
+      loaded_q <= 1'b0;
+    end else begin
+      take_q   <= slot_start_i;
+      choose_q <= take_q;
+      second_q <= choose_q;
+      apply_q  <= second_q;
+      if (second_q) begin
+        loaded_q <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Request intake
+  // ==========================================================================
+
+  // Source x is heard on its static path, RX link (i - x) mod 8, or
+  // internally when x is this core. One source gives at most one request in
+  // four cycles, so the held count already includes the previous one.
+  logic       [NumCores-1:0] req_valid_d;
+  entry_t     [NumCores-1:0] req_entry_d;
+  msg_count_t [NumCores-1:0] req_count_d;
+  msg_count_t [NumCores-1:0] req_delta_d;
+  logic       [NumCores-1:0] req_take_q;
+  logic       [NumCores-1:0] req_repeat_q;
+  logic       [NumCores-1:0] req_stale_q;
+  entry_t     [NumCores-1:0] req_entry_q;
+  msg_count_t [NumCores-1:0] req_count_q;
+
+  always_comb begin
+    for (int unsigned x = 0; x < NumCores; x++) begin
+      link_id_t link;
+      link = link_id_t'(core_id_i - core_id_t'(x));
+      if (core_id_t'(x) == core_id_i) begin
+        req_valid_d[x] = slot_start_i && int_req_i.valid;
+        req_entry_d[x] = int_req_i.entry;
+        req_count_d[x] = int_req_i.count;
+      end else begin
+        req_valid_d[x] = rx_hdr_valid_i[link] && rx_hdr_i[link].req_valid
+            && (rx_hdr_i[link].src == core_id_t'(x));
+        req_entry_d[x] = rx_hdr_i[link].req_voq;
+        req_count_d[x] = rx_hdr_i[link].req_count;
+      end
+      req_delta_d[x] = req_count_d[x] - heard_q[{core_id_t'(x), req_entry_d[x]}];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_take_q   <= '0;
+      req_repeat_q <= '0;
+      req_stale_q  <= '0;
+      req_entry_q  <= '0;
+      req_count_q  <= '0;
+    end else begin
+      for (int unsigned x = 0; x < NumCores; x++) begin
+        req_take_q[x]   <= req_valid_d[x] && (req_delta_d[x] != '0) && !req_delta_d[x][6];
+        req_repeat_q[x] <= req_valid_d[x] && (req_delta_d[x] == '0);
+        req_stale_q[x]  <= req_valid_d[x] && req_delta_d[x][6];
+        req_entry_q[x]  <= req_entry_d[x];
+        req_count_q[x]  <= req_count_d[x];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Accepts, losses and frees
+  // ==========================================================================
+
+  logic [ NumPorts-1:0][         3:0] nobuf_q;
+  logic [ NumPorts-1:0][        14:0] refund_q;
+  logic [ NumPorts-1:0][         1:0] freed_q;
+  logic [ NumCores-1:0][         3:0] acc_src_q;
+  logic [ NumCores-1:0][LostBits-1:0] lost_q;
+  logic [TotalBits-1:0]               resolved_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nobuf_q    <= '0;
+      refund_q   <= '0;
+      freed_q    <= '0;
+      acc_src_q  <= '0;
+      lost_q     <= '0;
+      resolved_q <= '0;
+    end else begin
+      logic [TotalBits-1:0] resolved;
+      resolved = '0;
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        logic [ 3:0] nobuf;
+        logic [14:0] refund;
+        logic [ 1:0] freed;
+        nobuf  = '0;
+        refund = '0;
+        freed  = 2'(out_free_i[p]);
+        for (int unsigned l = 0; l < NumLinks; l++) begin
+          if (acc_valid_i[l] && acc_i[l].flow.port == port_id_t'(p)) begin
+            nobuf  = nobuf + 4'(!acc_i[l].stored);
+            refund = refund + 15'({8'(PayloadBytes) - acc_i[l].len, 4'b0000});
+          end
+        end
+        for (int unsigned l = 0; l < DropLanes; l++) begin
+          freed = freed + 2'(drop_free_i[l] && drop_port_i[l] == port_id_t'(p));
+        end
+        nobuf_q[p]  <= nobuf;
+        refund_q[p] <= refund;
+        freed_q[p]  <= freed;
+      end
+      for (int unsigned x = 0; x < NumCores; x++) begin
+        logic [3:0] accepted;
+        accepted = '0;
+        for (int unsigned l = 0; l < NumLinks; l++) begin
+          accepted = accepted + 4'(acc_valid_i[l] && acc_i[l].flow.src == core_id_t'(x));
+        end
+        acc_src_q[x] <= accepted;
+        lost_q[x]    <= lost_valid_i[x] ? lost_cells_i[x] : '0;
+        resolved = resolved + TotalBits'(accepted) + (lost_valid_i[x] ? TotalBits'(lost_cells_i[x]) : '0);
+      end
+      resolved_q <= resolved;
+    end
+  end
+
+  // ==========================================================================
+  // Releases: expected flow_seq, open packets and skipped cells
+  // ==========================================================================
+
+  // Lane results are formed from the table with the writes of the lanes one
+  // stage ahead forwarded, and a second lane of the same flow follows the
+  // first. The later lane wins the table write.
+  logic      [RelLanes-1:0] rel_valid_q;
+  flow_idx_t [RelLanes-1:0] rel_flow_q;
+  flow_seq_t [RelLanes-1:0] rel_gap_q;
+  flow_seq_t [RelLanes-1:0] rel_expect_q;
+  logic      [RelLanes-1:0] rel_open_q;
+
+  flow_idx_t [RelLanes-1:0] rel_flow_d;
+  flow_seq_t [RelLanes-1:0] rel_gap_d;
+  flow_seq_t [RelLanes-1:0] rel_expect_d;
+  logic      [RelLanes-1:0] rel_open_d;
+  flow_seq_t [RelLanes-1:0] expect_before;
+  logic      [RelLanes-1:0] open_before;
+
+  // Open after a release: a loss notice closes, a sop opens unless it is also
+  // eop, and any other cell keeps the packet only when in sequence
+  function automatic logic open_after(logic lost, logic sop, logic eop, logic open, flow_seq_t gap);
+    if (lost) begin
+      return 1'b0;
+    end
+    if (sop) begin
+      return !eop;
+    end
+    return open && (gap == '0) && !eop;
+  endfunction
+
+  always_comb begin
+    for (int unsigned l = 0; l < RelLanes; l++) begin
+      rel_flow_d[l]    = rel_i[l].flow;
+      expect_before[l] = expect_q[rel_flow_d[l]];
+      open_before[l]   = open_q[rel_flow_d[l]];
+      for (int unsigned k = 0; k < RelLanes; k++) begin
+        if (rel_valid_q[k] && rel_flow_q[k] == rel_flow_d[l]) begin
+          expect_before[l] = rel_expect_q[k];
+          open_before[l]   = rel_open_q[k];
+        end
+      end
+    end
+    rel_gap_d[0] = rel_i[0].flow_seq - expect_before[0];
+    rel_expect_d[0] = rel_i[0].flow_seq + flow_seq_t'(1);
+    rel_open_d[0] =
+        open_after(rel_i[0].lost, rel_i[0].sop, rel_i[0].eop, open_before[0], rel_gap_d[0]);
+    if (rel_valid_i[0] && rel_flow_d[0] == rel_flow_d[1]) begin
+      rel_gap_d[1] = rel_i[1].flow_seq - rel_expect_d[0];
+      rel_open_d[1] =
+          open_after(rel_i[1].lost, rel_i[1].sop, rel_i[1].eop, rel_open_d[0], rel_gap_d[1]);
+    end else begin
+      rel_gap_d[1] = rel_i[1].flow_seq - expect_before[1];
+      rel_open_d[1] =
+          open_after(rel_i[1].lost, rel_i[1].sop, rel_i[1].eop, open_before[1], rel_gap_d[1]);
+    end
+    rel_expect_d[1] = rel_i[1].flow_seq + flow_seq_t'(1);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_valid_q  <= '0;
+      rel_flow_q   <= '0;
+      rel_gap_q    <= '0;
+      rel_expect_q <= '0;
+      rel_open_q   <= '0;
+    end else begin
+      rel_valid_q  <= rel_valid_i;
+      rel_flow_q   <= rel_flow_d;
+      rel_gap_q    <= rel_gap_d;
+      rel_expect_q <= rel_expect_d;
+      rel_open_q   <= rel_open_d;
+    end
+  end
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+
+  logic       [ NumFlows-1:0]      cand;
+  logic       [ NumFlows-1:0]      cand2;
+  logic       [ NumPorts-1:0][7:0] release_d;
+  mqv_grant_t [ NumPorts-1:0][1:0] grant;
+  cells_t     [ NumPorts-1:0]      excess;
+  logic       [ NumPorts-1:0]      no_space;
+  logic                            pool_ok;
+  logic                            free_ok;
+  logic       [TotalBits-1:0]      inflight_total_q;
+
+  // Room for one and for two grants, D = (R + A - G) mod 128 in 1..63
+  always_comb begin
+    for (int unsigned f = 0; f < NumFlows; f++) begin
+      msg_count_t room;
+      room     = heard_q[f] + msg_count_t'(ccfg_i.allow[f%4]) - granted_q[f];
+      cand[f]  = (room != '0) && !room[6];
+      cand2[f] = (room > 7'd1) && !room[6];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      release_d[p] = 8'(nobuf_q[p]) + 8'(freed_q[p]);
+      for (int unsigned l = 0; l < RelLanes; l++) begin
+        if (rel_valid_q[l] && rel_flow_q[l][4:2] == port_id_t'(p)) begin
+          release_d[p] = release_d[p] + 8'(rel_gap_q[l]);
+        end
+      end
+    end
+  end
+
+  // Pool use is the sum of the ports' excess over their share, taken from
+  // the snapshot one cycle after it.
+  always_comb begin
+    logic signed [TotalBits+1:0] pool_size;
+    logic        [TotalBits-1:0] pool_used;
+    logic signed [TotalBits+1:0] free_left;
+    pool_size =
+        $signed((TotalBits + 2)'(Cfg.EbufCells)) - $signed((TotalBits + 2)'(NumPorts * LendCells)) -
+        $signed((TotalBits + 2)'(NumPorts) * (TotalBits + 2)'(ccfg_i.port_min));
+    pool_used = '0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      pool_used = pool_used + TotalBits'(excess[p]);
+    end
+    pool_ok   = $signed({2'b00, pool_used}) + (TotalBits + 2)'(GrantMargin) <= pool_size;
+    free_left = $signed({2'b00, TotalBits'(ebuf_free_i)}) - $signed({2'b00, inflight_total_q});
+    free_ok   = free_left >= (TotalBits + 2)'(GrantMargin);
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    logic [PairEntries-1:0] port_cand;
+    logic [PairEntries-1:0] port_cand2;
+    logic [PairEntries-1:0] port_open;
+
+    for (genvar x = 0; x < NumCores; x++) begin : g_src
+      for (genvar c = 0; c < 4; c++) begin : g_cls
+        assign port_cand[x*4+c]  = cand[x*32+p*4+c];
+        assign port_cand2[x*4+c] = cand2[x*32+p*4+c];
+        assign port_open[x*4+c]  = open_q[x*32+p*4+c];
+      end
+    end
+
+    mqv_ecs_port #(
+        .Cfg(Cfg)
+    ) u_port (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .ccfg_i    (ccfg_i),
+        .rate_i    (ccfg_i.rate[p]),
+        .take_i    (take_q),
+        .choose_i  (choose_q),
+        .second_i  (second_q),
+        .apply_i   (apply_q),
+        .cand_i    (port_cand),
+        .cand2_i   (port_cand2),
+        .open_i    (port_open),
+        .free_ok_i (free_ok),
+        .pool_ok_i (pool_ok),
+        .release_i (release_d[p]),
+        .refund_i  (refund_q[p]),
+        .grant_o   (grant[p]),
+        .excess_o  (excess[p]),
+        .used_o    (port_used_o[p]),
+        .lent_o    (port_lent_o[p]),
+        .no_space_o(no_space[p])
+    );
+  end
+
+  assign grant_o = grant;
+
+  // ==========================================================================
+  // Reservations in flight per source
+  // ==========================================================================
+
+  cells_t [     NumCores-1:0]      inflight_q;
+  logic   [     NumCores-1:0][4:0] granted_src;
+  logic   [              4:0]      granted_total;
+  logic   [CellCountBits-1:0]      free_q;
+
+  always_comb begin
+    granted_total = '0;
+    for (int unsigned x = 0; x < NumCores; x++) begin
+      granted_src[x] = '0;
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        for (int unsigned k = 0; k < 2; k++) begin
+          granted_src[x] = granted_src[x] + 5'(grant[p][k].valid && grant[p][k].src == core_id_t'(x));
+        end
+      end
+      granted_total = granted_total + granted_src[x];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q       <= '0;
+      inflight_total_q <= '0;
+      free_q           <= '0;
+    end else begin
+      for (int unsigned x = 0; x < NumCores; x++) begin
+        inflight_q[x] <= inflight_q[x] + cells_t'(granted_src[x]) - cells_t'(acc_src_q[x])
+            - cells_t'(lost_q[x]);
+      end
+      inflight_total_q <= inflight_total_q + TotalBits'(granted_total) - resolved_q;
+      if (take_q) begin
+        free_q <= (ebuf_free_i > CellCountBits'(inflight_total_q)) ?
+            ebuf_free_i - CellCountBits'(inflight_total_q) : '0;
+      end
+    end
+  end
+
+  assign inflight_o = inflight_q;
+  assign free_o     = free_q;
+
+  // ==========================================================================
+  // Message pending state and control wake, phase 1
+  // ==========================================================================
+
+  logic [NumFlows-1:0] pending;
+  logic [NumFlows-1:0] pending_q;
+  logic [NumCores-1:0] fire;
+  logic [NumCores-1:0] sent_seen_q;
+  logic [NumCores-1:0] wake_q;
+  logic [NumCores-1:0][7:0] wait_q;
+  logic [NumCores-1:0] sent;
+
+  always_comb begin
+    for (int unsigned f = 0; f < NumFlows; f++) begin
+      pending[f] = mark_old_q[f] || mark_new_q[f] || (granted_q[f] != sent_q[f]);
+    end
+    for (int unsigned x = 0; x < NumCores; x++) begin
+      fire[x] = take_q && (core_id_t'(x) != core_id_i) && (ccfg_i.ctrl_wait != '0)
+          && (|pending[x*PairEntries+:PairEntries]) && !sent_seen_q[x]
+          && (wait_q[x] + 8'd1 == ccfg_i.ctrl_wait);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q   <= '0;
+      sent_seen_q <= '0;
+      wait_q      <= '0;
+    end else begin
+      if (slot_start_i) begin
+        sent_seen_q <= sent;
+      end
+      if (take_q) begin
+        pending_q <= pending;
+        for (int unsigned x = 0; x < NumCores; x++) begin
+          if (core_id_t'(x) == core_id_i || ccfg_i.ctrl_wait == '0 || fire[x]
+              || !(|pending[x*PairEntries+:PairEntries]) || sent_seen_q[x]) begin
+            wait_q[x] <= '0;
+          end else begin
+            wait_q[x] <= wait_q[x] + 8'd1;
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Message choice, phases 2 and 3
+  // ==========================================================================
+
+  entry_t          [NumCores-1:0] pointer_q;
+  entry_t          [NumCores-1:0] chosen_d;
+  entry_t          [NumCores-1:0] chosen_q;
+  mqv_credit_msg_t [NumCores-1:0] gnt_q;
+
+  always_comb begin
+    for (int unsigned x = 0; x < NumCores; x++) begin
+      logic [EntryBits:0] first;
+      first       = first_from(pending_q[x*PairEntries+:PairEntries], pointer_q[x]);
+      chosen_d[x] = first[EntryBits] ? first[EntryBits-1:0] : pointer_q[x];
+    end
+  end
+
+  // Grant counts change only when grants are applied in phase 0, so the
+  // count read in phase 3 is the one of the phase 1 snapshot.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chosen_q <= '0;
+      gnt_q    <= '0;
+    end else begin
+      if (choose_q) begin
+        chosen_q <= chosen_d;
+      end
+      if (second_q) begin
+        for (int unsigned x = 0; x < NumCores; x++) begin
+          gnt_q[x].valid <= 1'b1;
+          gnt_q[x].entry <= chosen_q[x];
+          gnt_q[x].count <= granted_q[{core_id_t'(x), chosen_q[x]}];
+        end
+      end
+    end
+  end
+
+  assign gnt_o = gnt_q;
+
+  always_comb begin
+    for (int unsigned x = 0; x < NumCores; x++) begin
+      sent[x] = slot_start_i && loaded_q && ((core_id_t'(x) == core_id_i) || tx_sent_i[x]);
+    end
+  end
+
+  // ==========================================================================
+  // Flow table update
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      heard_q   <= '0;
+      granted_q <= '0;
+      sent_q    <= '0;
+      mark_old_q <= '0;
+      mark_new_q <= '0;
+      expect_q  <= '0;
+      open_q    <= '0;
+      pointer_q <= '0;
+      wake_q    <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NumFlows; f++) begin
+        int unsigned x;
+        int unsigned p;
+        entry_t      e;
+        logic        clear;
+        logic        repeat_hit;
+        msg_count_t  added;
+        x          = f / PairEntries;
+        p          = (f / 4) % NumPorts;
+        e          = entry_t'(f % PairEntries);
+        clear      = sent[x] && (gnt_q[x].entry == e);
+        repeat_hit = req_repeat_q[x] && (req_entry_q[x] == e);
+        if (req_take_q[x] && req_entry_q[x] == e) begin
+          heard_q[f] <= req_count_q[x];
+        end
+        // A mark set after the choice is kept apart, so that sending clears
+        // only the marks that the message answered.
+        if (take_q) begin
+          mark_old_q[f] <= mark_old_q[f] || mark_new_q[f];
+          mark_new_q[f] <= repeat_hit;
+        end else begin
+          mark_old_q[f] <= mark_old_q[f] && !clear;
+          mark_new_q[f] <= mark_new_q[f] || repeat_hit;
+        end
+        if (sent[x] && gnt_q[x].entry == e) begin
+          sent_q[f] <= gnt_q[x].count;
+        end
+        added = '0;
+        for (int unsigned k = 0; k < 2; k++) begin
+          if (grant[p][k].valid && {grant[p][k].src, grant[p][k].cls} == {core_id_t'(x), cls_t'(f % 4)})
+          begin
+            added = added + msg_count_t'(1);
+          end
+        end
+        granted_q[f] <= granted_q[f] + added;
+      end
+      for (int unsigned l = 0; l < RelLanes; l++) begin
+        if (rel_valid_q[l]) begin
+          expect_q[rel_flow_q[l]] <= rel_expect_q[l];
+          open_q[rel_flow_q[l]]   <= rel_open_q[l];
+        end
+      end
+      for (int unsigned x = 0; x < NumCores; x++) begin
+        if (sent[x]) begin
+          pointer_q[x] <= gnt_q[x].entry + entry_t'(1);
+        end
+        if (fire[x]) begin
+          wake_q[x] <= 1'b1;
+        end else if (sent[x]) begin
+          wake_q[x] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign wake_o = wake_q;
+
+  // ==========================================================================
+  // Counter events
+  // ==========================================================================
+
+  logic [NumPorts-1:0] second_grant_q;
+  logic [NumPorts-1:0] second_lent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_grant_q <= '0;
+      second_lent_q  <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        second_grant_q[p] <= grant[p][1].valid;
+        second_lent_q[p]  <= grant[p][1].valid && grant[p][1].lent;
+      end
+    end
+  end
+
+  // A second grant of a slot is counted one cycle after the first
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      ev_o.grants[p] = grant[p][0].valid || second_grant_q[p];
+      ev_o.lent[p]   = (grant[p][0].valid && grant[p][0].lent) || second_lent_q[p];
+    end
+    ev_o.no_space = no_space;
+    ev_o.stale_rx = req_stale_q;
+    ev_o.wake     = fire;
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (NumFlows == NumCores * NumPorts * 4 && NumLinks == NumCores && RelLanes == 2)
+    else $fatal(1, "the flow table is sized for 8 sources, 8 ports and 4 classes");
+  end
+
+  for (genvar x = 0; x < NumCores; x++) begin : g_check
+    a_request_rate :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_d[x] |=> !req_valid_d[x]);
+
+    // Accepts and losses never run ahead of grants
+    a_inflight_floor :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        {1'b0, inflight_q[x]} + (CellCountBits + 1)'(granted_src[x])
+        >= (CellCountBits + 1)'(acc_src_q[x]) + (CellCountBits + 1)'(lost_q[x]));
+  end
+
+  // Grants sit in the cycle after phase 3
+  logic [NumPorts-1:0] grant_any;
+  for (genvar p = 0; p < NumPorts; p++) begin : g_any
+    assign grant_any[p] = grant[p][0].valid || grant[p][1].valid;
+  end
+
+  a_grant_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_any != '0 |-> apply_q);
+`endif
+
+endmodule

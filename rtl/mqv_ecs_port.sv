@@ -1,0 +1,408 @@
+// ============================================================================
+// mqv_ecs_port.sv : grant decision, pacing and space of one port
+// ============================================================================
+
+module mqv_ecs_port
+  import mqv_pkg::*;
+#(
+    parameter mqv_cfg_t Cfg = MqvDefaultCfg,
+    localparam int unsigned CellCountBits = $clog2(Cfg.EbufCells + 1),
+    localparam int unsigned LentBits = $clog2(LendCells + 1)
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Weights, share and cap are read here, the rest elsewhere
+    input  mqv_credit_cfg_t                     ccfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic            [             15:0] rate_i,
+    // Slot phases
+    input  logic                                take_i,
+    input  logic                                choose_i,
+    input  logic                                second_i,
+    input  logic                                apply_i,
+    // Flows of the port by index 4 x source + class, valid with take_i
+    input  logic            [  PairEntries-1:0] cand_i,
+    input  logic            [  PairEntries-1:0] cand2_i,
+    input  logic            [  PairEntries-1:0] open_i,
+    input  logic                                free_ok_i,
+    // Pool state, valid with choose_i
+    input  logic                                pool_ok_i,
+    // Cells taken off the port and refunds, every cycle
+    input  logic            [              7:0] release_i,
+    input  logic            [             14:0] refund_i,
+    // Grants of the slot, valid with apply_i
+    output mqv_grant_t      [              1:0] grant_o,
+    output logic            [CellCountBits-1:0] excess_o,
+    output logic            [CellCountBits-1:0] used_o,
+    output logic            [     LentBits-1:0] lent_o,
+    output logic                                no_space_o
+);
+
+  typedef logic [CellCountBits-1:0] cells_t;
+  typedef logic [LentBits-1:0] lent_t;
+  typedef logic signed [PaceBits-1:0] pace_t;
+  typedef logic signed [PaceBits+6:0] pace_sum_t;
+  typedef logic [EntryBits-1:0] entry_t;
+
+  // Class and source round robin with weights
+  typedef struct packed {
+    cls_t            pc;
+    logic [3:0]      nc;
+    core_id_t [3:0]  ps;
+    logic [3:0][3:0] ns;
+  } wrr_t;
+
+  typedef struct packed {
+    logic   valid;
+    entry_t entry;
+    wrr_t   next;
+  } pick_t;
+
+  // ==========================================================================
+  // Weighted choice
+  // ==========================================================================
+
+  function automatic logic [3:0] weight_of(logic [3:0] weight);
+    return (weight == '0) ? 4'd1 : weight;
+  endfunction
+
+  // First set bit of vec in the order from, from + 1, ... (wraps)
+  function automatic cls_t first_class(logic [3:0] vec, cls_t from);
+    cls_t result;
+    result = from;
+    for (int k = 3; k >= 0; k--) begin
+      if (vec[from+cls_t'(k)]) begin
+        result = from + cls_t'(k);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic core_id_t first_source(logic [7:0] vec, core_id_t from);
+    core_id_t result;
+    result = from;
+    for (int k = 7; k >= 0; k--) begin
+      if (vec[from+core_id_t'(k)]) begin
+        result = from + core_id_t'(k);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic pick_t weighted_pick(logic [PairEntries-1:0] cand, wrr_t state,
+                                          logic [3:0][3:0] class_weight,
+                                          logic [7:0][3:0] src_weight);
+    pick_t          pick;
+    logic     [3:0] classes;
+    logic     [7:0] sources;
+    cls_t           cls;
+    core_id_t       src;
+    classes = '0;
+    for (int unsigned x = 0; x < 8; x++) begin
+      for (int unsigned c = 0; c < 4; c++) begin
+        classes[c] = classes[c] | cand[x*4+c];
+      end
+    end
+    pick.valid = |classes;
+    pick.next  = state;
+
+    // Class
+    if (classes[state.pc] && state.nc < weight_of(class_weight[state.pc])) begin
+      cls          = state.pc;
+      pick.next.nc = state.nc + 4'd1;
+    end else begin
+      cls          = first_class(classes, state.pc + cls_t'(1));
+      pick.next.pc = cls;
+      pick.next.nc = 4'd1;
+    end
+
+    // Source within the class
+    for (int unsigned x = 0; x < 8; x++) begin
+      sources[x] = cand[x*4+int'(cls)];
+    end
+    if (sources[state.ps[cls]] && state.ns[cls] < weight_of(src_weight[state.ps[cls]])) begin
+      src               = state.ps[cls];
+      pick.next.ns[cls] = state.ns[cls] + 4'd1;
+    end else begin
+      src               = first_source(sources, state.ps[cls] + core_id_t'(1));
+      pick.next.ps[cls] = src;
+      pick.next.ns[cls] = 4'd1;
+    end
+    pick.entry = {src, cls};
+    if (!pick.valid) begin
+      pick.next = state;
+    end
+    return pick;
+  endfunction
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  cells_t                   ord_q;
+  lent_t                    lent_q;
+  pace_t                    pace_q;
+  logic   [           14:0] refund_acc_q;
+  wrr_t                     wrr_q;
+  logic                     owner_valid_q;
+  entry_t                   owner_q;
+  entry_t                   lend_ptr_q;
+
+  // ==========================================================================
+  // Snapshot, phase 1
+  // ==========================================================================
+
+  logic   [PairEntries-1:0] cand_q;
+  logic   [PairEntries-1:0] cand2_q;
+  logic   [PairEntries-1:0] open_q;
+  logic                     own1_q;
+  logic                     own2_q;
+  logic                     cap1_q;
+  logic                     cap2_q;
+  logic                     lend1_q;
+  logic                     lend2_q;
+  logic                     pace1_q;
+  logic                     pace2_q;
+  logic                     free_ok_q;
+  cells_t                   excess_q;
+
+  cells_t                   used;
+  assign used = ord_q + cells_t'(lent_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_q    <= '0;
+      cand2_q   <= '0;
+      open_q    <= '0;
+      own1_q    <= 1'b0;
+      own2_q    <= 1'b0;
+      cap1_q    <= 1'b0;
+      cap2_q    <= 1'b0;
+      lend1_q   <= 1'b0;
+      lend2_q   <= 1'b0;
+      pace1_q   <= 1'b0;
+      pace2_q   <= 1'b0;
+      free_ok_q <= 1'b0;
+      excess_q  <= '0;
+    end else begin
+      excess_q <= (ord_q > ccfg_i.port_min) ? ord_q - ccfg_i.port_min : '0;
+      if (take_i) begin
+        cand_q    <= cand_i;
+        cand2_q   <= cand2_i;
+        open_q    <= open_i;
+        own1_q    <= {1'b0, ord_q} + 1 <= {1'b0, ccfg_i.port_min};
+        own2_q    <= {1'b0, ord_q} + 2 <= {1'b0, ccfg_i.port_min};
+        cap1_q    <= {1'b0, used} + 1 <= {1'b0, ccfg_i.port_cap};
+        cap2_q    <= {1'b0, used} + 2 <= {1'b0, ccfg_i.port_cap};
+        lend1_q   <= int'(lent_q) + 1 <= LendCells;
+        lend2_q   <= int'(lent_q) + 2 <= LendCells;
+        pace1_q   <= pace_q > 0;
+        pace2_q   <= pace_q > pace_t'(PaceCharge);
+        free_ok_q <= free_ok_i;
+      end
+    end
+  end
+
+  assign excess_o = excess_q;
+
+  // ==========================================================================
+  // First grant, phase 2
+  // ==========================================================================
+
+  logic                 any;
+  logic                 ord1;
+  logic                 lending;
+  logic                 keep_owner;
+  logic   [EntryBits:0] new_owner;
+  pick_t                pick1;
+  logic                 grant1_valid_q;
+  logic                 grant1_lent_q;
+  entry_t               grant1_entry_q;
+  wrr_t                 wrr1_q;
+  logic                 owner_valid1_q;
+  entry_t               owner1_q;
+  entry_t               lend_ptr1_q;
+  logic                 ord2_q;
+  logic                 no_space_q;
+
+  assign any        = |cand_q;
+  assign ord1       = cap1_q && (own1_q || pool_ok_i) && free_ok_q;
+  assign lending    = any && pace1_q && !ord1;
+  assign keep_owner = owner_valid_q && open_q[owner_q] && cand_q[owner_q];
+  assign new_owner  = first_from(open_q & cand_q, lend_ptr_q);
+  assign pick1      = weighted_pick(cand_q, wrr_q, ccfg_i.class_weight, ccfg_i.src_weight);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant1_valid_q <= 1'b0;
+      grant1_lent_q  <= 1'b0;
+      grant1_entry_q <= '0;
+      wrr1_q         <= '0;
+      owner_valid1_q <= 1'b0;
+      owner1_q       <= '0;
+      lend_ptr1_q    <= '0;
+      ord2_q         <= 1'b0;
+      no_space_q     <= 1'b0;
+    end else begin
+      no_space_q <= 1'b0;
+      if (choose_i) begin
+        ord2_q         <= cap2_q && (own2_q || pool_ok_i);
+        wrr1_q         <= wrr_q;
+        owner_valid1_q <= owner_valid_q;
+        owner1_q       <= owner_q;
+        lend_ptr1_q    <= lend_ptr_q;
+        grant1_valid_q <= 1'b0;
+        grant1_lent_q  <= lending;
+        grant1_entry_q <= pick1.entry;
+        if (pick1.valid && pace1_q && ord1) begin
+          grant1_valid_q <= 1'b1;
+          wrr1_q         <= pick1.next;
+        end else if (lending) begin
+          if (keep_owner) begin
+            grant1_valid_q <= lend1_q && free_ok_q;
+            grant1_entry_q <= owner_q;
+          end else begin
+            owner_valid1_q <= new_owner[EntryBits];
+            owner1_q       <= new_owner[EntryBits-1:0];
+            grant1_entry_q <= new_owner[EntryBits-1:0];
+            grant1_valid_q <= new_owner[EntryBits] && lend1_q && free_ok_q;
+            if (new_owner[EntryBits]) begin
+              lend_ptr1_q <= new_owner[EntryBits-1:0] + entry_t'(1);
+            end
+          end
+        end
+        no_space_q <= any && pace1_q && !(ord1 || (lending && lend1_q && free_ok_q
+            && (keep_owner || new_owner[EntryBits])));
+      end
+    end
+  end
+
+  assign no_space_o = no_space_q;
+
+  // ==========================================================================
+  // Second grant, phase 3
+  // ==========================================================================
+
+  logic   [PairEntries-1:0] cand_left;
+  pick_t                    pick2;
+  logic                     grant2_valid_q;
+  logic                     grant2_lent_q;
+  entry_t                   grant2_entry_q;
+  wrr_t                     wrr2_q;
+
+  always_comb begin
+    cand_left                 = cand_q;
+    cand_left[grant1_entry_q] = cand2_q[grant1_entry_q];
+  end
+
+  assign pick2 = weighted_pick(cand_left, wrr1_q, ccfg_i.class_weight, ccfg_i.src_weight);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant2_valid_q <= 1'b0;
+      grant2_lent_q  <= 1'b0;
+      grant2_entry_q <= '0;
+      wrr2_q         <= '0;
+    end else if (second_i) begin
+      wrr2_q         <= wrr1_q;
+      grant2_lent_q  <= grant1_lent_q;
+      grant2_entry_q <= grant1_entry_q;
+      grant2_valid_q <= 1'b0;
+      if (grant1_valid_q && grant1_lent_q) begin
+        grant2_valid_q <= lend2_q && pace2_q && cand2_q[grant1_entry_q];
+      end else if (grant1_valid_q && ord2_q && pace2_q && pick2.valid) begin
+        grant2_valid_q <= 1'b1;
+        grant2_entry_q <= pick2.entry;
+        wrr2_q         <= pick2.next;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Apply, phase 0 of the next slot
+  // ==========================================================================
+
+  logic      [ 1:0] ord_grants;
+  logic      [ 1:0] lent_grants;
+  lent_t            lent_taken;
+  pace_sum_t        pace_sum;
+  logic      [15:0] refund_sum;
+
+  always_comb begin
+    ord_grants  = '0;
+    lent_grants = '0;
+    if (apply_i) begin
+      ord_grants  = 2'(grant1_valid_q && !grant1_lent_q) + 2'(grant2_valid_q && !grant2_lent_q);
+      lent_grants = 2'(grant1_valid_q && grant1_lent_q) + 2'(grant2_valid_q && grant2_lent_q);
+    end
+    lent_taken = ({1'b0, release_i} > 9'(lent_q)) ? lent_q : lent_t'(release_i);
+    refund_sum = {1'b0, refund_acc_q} + {1'b0, refund_i};
+    pace_sum = pace_sum_t'(pace_q) + pace_sum_t'({1'b0, rate_i}) + pace_sum_t'({1'b0, refund_sum})
+        - pace_sum_t'(PaceCharge) * pace_sum_t'(2'(ord_grants + lent_grants));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ord_q         <= '0;
+      lent_q        <= '0;
+      pace_q        <= pace_t'(PaceCap);
+      refund_acc_q  <= '0;
+      wrr_q         <= '0;
+      owner_valid_q <= 1'b0;
+      owner_q       <= '0;
+      lend_ptr_q    <= '0;
+    end else begin
+      ord_q  <= ord_q - (cells_t'(release_i) - cells_t'(lent_taken)) + cells_t'(ord_grants);
+      lent_q <= lent_q - lent_taken + lent_t'(lent_grants);
+      if (apply_i) begin
+        pace_q        <= (pace_sum > pace_sum_t'(PaceCap)) ? pace_t'(PaceCap) : pace_t'(pace_sum);
+        refund_acc_q  <= '0;
+        wrr_q         <= wrr2_q;
+        owner_valid_q <= owner_valid1_q;
+        owner_q       <= owner1_q;
+        lend_ptr_q    <= lend_ptr1_q;
+      end else begin
+        // Saturated well above what can still lift the level past the cap
+        refund_acc_q <= refund_sum[15] ? '1 : refund_sum[14:0];
+      end
+    end
+  end
+
+  always_comb begin
+    grant_o[0].valid = apply_i && grant1_valid_q;
+    grant_o[0].src   = grant1_entry_q[4:2];
+    grant_o[0].cls   = grant1_entry_q[1:0];
+    grant_o[0].lent  = grant1_lent_q;
+    grant_o[1].valid = apply_i && grant2_valid_q;
+    grant_o[1].src   = grant2_entry_q[4:2];
+    grant_o[1].cls   = grant2_entry_q[1:0];
+    grant_o[1].lent  = grant2_lent_q;
+  end
+
+  assign used_o = used;
+  assign lent_o = lent_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_release_covered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cells_t'(release_i) - cells_t'(lent_taken) <= ord_q);
+
+  a_lent_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(lent_q) <= LendCells);
+
+  a_pace_floor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pace_q > -pace_t'(PaceCharge));
+
+  a_phases :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({take_i, choose_i, second_i}));
+
+  a_second_after_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_o[1].valid |-> grant_o[0].valid);
+`endif
+
+endmodule
