@@ -1115,16 +1115,19 @@ class c is chosen the same way over the eight sources, with a pointer PS and
 a count NS per port and class and the source weights. The weights are
 ``EGR_CLASS_WEIGHT`` and ``EGR_SRC_WEIGHT``, and a weight of 0 acts as 1.
 
-Pacing counts bytes. B_p is held in sixteenths of a byte and is 7680 (two
+Pacing counts bytes. B_p is held in sixteenths of a byte and is 61440 (16
 payloads) after reset. With the grants of slot q it becomes
 
-    B_p = min(B_p + RATE_p + F_p - 3840 n_p, 7680)
+    B_p = B_p + min(RATE_p, max(0, 61440 - B_p)) + F_p - 3840 n_p
 
-where RATE_p is ``EGR_RATE[p]``, n_p is the number of grants of port p in
-slot q and F_p is the refund 16 x (240 - length) summed over the cells of
-port p accepted by the resequencer in slot q. A grant is therefore charged a
-full payload and its unused bytes come back when the cell arrives, so short
-packets reach line rate. Lost cells are not refunded. The reset rate of 2083
+held at most 524287, where RATE_p is ``EGR_RATE[p]``, n_p is the number of
+grants of port p in slot q and F_p is the refund 16 x (240 - length) summed
+over the cells of port p accepted by the resequencer in slot q. A grant is
+therefore charged a full payload and its unused bytes come back when the cell
+arrives. The refill stops at 16 payloads, but refunds are kept in full,
+because they return in bursts a round trip later. The headroom and the full
+refunds keep B_p above one payload through those bursts, which short packets
+need to get two grants in every slot. Lost cells are not refunded. The reset rate of 2083
 is 99.98 Gb/s of payload.
 
 14.6 Egress space
@@ -1182,7 +1185,7 @@ cell condition above holds. The owner is kept while it is open and a
 candidate. Otherwise the new owner is the first flow that is open and a
 candidate in the order of index 4 x source + class from the port's lend
 pointer LP (0 after reset), and LP becomes that index plus 1. If no flow
-qualifies, the port grants nothing. A second lent grant goes to the owner if
+qualifies, the port has no owner and grants nothing. A second lent grant goes to the owner if
 it has room for two. Lent grants add to L_p as well as to U_p and leave the
 weight state unchanged. An open packet of up to 40 cells can therefore
 complete once the port's earlier loans have drained to the host, so partial

@@ -42,8 +42,10 @@ module mqv_ecs_port
   typedef logic [CellCountBits-1:0] cells_t;
   typedef logic [LentBits-1:0] lent_t;
   typedef logic signed [PaceBits-1:0] pace_t;
-  typedef logic signed [PaceBits+6:0] pace_sum_t;
+  typedef logic signed [PaceBits+1:0] pace_sum_t;
   typedef logic [EntryBits-1:0] entry_t;
+
+  localparam int PaceMax = 2 ** (PaceBits - 1) - 1;
 
   // Class and source round robin with weights
   typedef struct packed {
@@ -143,7 +145,7 @@ module mqv_ecs_port
   cells_t                   ord_q;
   lent_t                    lent_q;
   pace_t                    pace_q;
-  logic   [           14:0] refund_acc_q;
+  logic   [           17:0] refund_acc_q;
   wrr_t                     wrr_q;
   logic                     owner_valid_q;
   entry_t                   owner_q;
@@ -326,8 +328,9 @@ module mqv_ecs_port
   logic      [ 1:0] ord_grants;
   logic      [ 1:0] lent_grants;
   lent_t            lent_taken;
+  pace_sum_t        refill;
   pace_sum_t        pace_sum;
-  logic      [15:0] refund_sum;
+  logic      [18:0] refund_sum;
 
   always_comb begin
     ord_grants  = '0;
@@ -337,8 +340,15 @@ module mqv_ecs_port
       lent_grants = 2'(grant1_valid_q && grant1_lent_q) + 2'(grant2_valid_q && grant2_lent_q);
     end
     lent_taken = ({1'b0, release_i} > 9'(lent_q)) ? lent_q : lent_t'(release_i);
-    refund_sum = {1'b0, refund_acc_q} + {1'b0, refund_i};
-    pace_sum = pace_sum_t'(pace_q) + pace_sum_t'({1'b0, rate_i}) + pace_sum_t'({1'b0, refund_sum})
+    refund_sum = {1'b0, refund_acc_q} + 19'(refund_i);
+    // The refill stops at the cap, refunds count in full
+    refill = pace_sum_t'(PaceCap) - pace_sum_t'(pace_q);
+    if (refill < 0) begin
+      refill = '0;
+    end else if (refill > pace_sum_t'({1'b0, rate_i})) begin
+      refill = pace_sum_t'({1'b0, rate_i});
+    end
+    pace_sum = pace_sum_t'(pace_q) + refill + pace_sum_t'({1'b0, refund_sum})
         - pace_sum_t'(PaceCharge) * pace_sum_t'(2'(ord_grants + lent_grants));
   end
 
@@ -356,15 +366,15 @@ module mqv_ecs_port
       ord_q  <= ord_q - (cells_t'(release_i) - cells_t'(lent_taken)) + cells_t'(ord_grants);
       lent_q <= lent_q - lent_taken + lent_t'(lent_grants);
       if (apply_i) begin
-        pace_q        <= (pace_sum > pace_sum_t'(PaceCap)) ? pace_t'(PaceCap) : pace_t'(pace_sum);
+        pace_q        <= (pace_sum > pace_sum_t'(PaceMax)) ? pace_t'(PaceMax) : pace_t'(pace_sum);
         refund_acc_q  <= '0;
         wrr_q         <= wrr2_q;
         owner_valid_q <= owner_valid1_q;
         owner_q       <= owner1_q;
         lend_ptr_q    <= lend_ptr1_q;
       end else begin
-        // Saturated well above what can still lift the level past the cap
-        refund_acc_q <= refund_sum[15] ? '1 : refund_sum[14:0];
+        // Refunds of one slot fit; only a core that runs no slots saturates
+        refund_acc_q <= refund_sum[18] ? '1 : refund_sum[17:0];
       end
     end
   end

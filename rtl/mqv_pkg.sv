@@ -366,9 +366,9 @@ package mqv_pkg;
   localparam int unsigned CreditCountBits = 7;
   localparam int unsigned PairEntries     = 32;
   localparam int unsigned EntryBits       = 5;
-  localparam int unsigned PaceBits        = 14;
+  localparam int unsigned PaceBits        = 20;
   localparam int unsigned PaceCharge      = 16 * PayloadBytes;
-  localparam int unsigned PaceCap         = 2 * PaceCharge;
+  localparam int unsigned PaceCap         = 16 * PaceCharge;
   localparam int unsigned GrantMargin     = 16;
   localparam int unsigned LendCells       = 40;
 

@@ -127,6 +127,9 @@ module tb_mqv_credit;
   int     dut_stale   [NumGroups];
   int     dut_wake    [NumGroups];
 
+  int     grant_hist  [4][NumGroups];
+  int     stale_hist  [4][NumGroups];
+
   // Balance and waiting as the DUT shows them, by cycle mod 4
   longint bal_hist    [4][NumV];
   longint wait_hist   [4][NumV];
@@ -163,6 +166,10 @@ module tb_mqv_credit;
       seen[g]       = 0;
       field_now[g]  = '0;
       field_next[g] = '0;
+    end
+    foreach (grant_hist[k, g]) begin
+      grant_hist[k][g] = 0;
+      stale_hist[k][g] = 0;
     end
     foreach (bal_hist[k, v]) begin
       bal_hist[k][v]  = 0;
@@ -489,6 +496,10 @@ module tb_mqv_credit;
     drive_picks();
     drive_headers();
     now = int'(cycle % 4);
+    for (int g = 0; g < NumGroups; g++) begin
+      grant_hist[now][g] = cnt_grant[g];
+      stale_hist[now][g] = cnt_stale[g];
+    end
     for (int v = 0; v < NumV; v++) begin
       bal_hist[now][v]  = G[v] - S[v];
       wait_hist[now][v] = E[v] - S[v];
@@ -541,12 +552,16 @@ module tb_mqv_credit;
     end
   endtask
 
+  // Compared in phase 3; a grant field shows its event one cycle after it is
+  // presented, so the model's counts of the cycle before are used
   task automatic check_counters(input string when);
+    while (phase != 2'd3) run_cycles(1);
     for (int g = 0; g < NumGroups; g++) begin
-      check(dut_grant[g] == cnt_grant[g] && dut_stale[g] == cnt_stale[g]
-            && dut_wake[g] == cnt_wake[g], $sformatf(
-            "%s: counter events of %0d: %0d/%0d/%0d, model %0d/%0d/%0d", when, g, dut_grant[g],
-            dut_stale[g], dut_wake[g], cnt_grant[g], cnt_stale[g], cnt_wake[g]));
+      check(dut_grant[g] == grant_hist[(cycle+3)%4][g]
+            && dut_stale[g] == stale_hist[(cycle+3)%4][g] && dut_wake[g] == cnt_wake[g],
+            $sformatf("%s: counter events of %0d: %0d/%0d/%0d, model %0d/%0d/%0d", when, g,
+                      dut_grant[g], dut_stale[g], dut_wake[g], grant_hist[(cycle+3)%4][g],
+                      stale_hist[(cycle+3)%4][g], cnt_wake[g]));
     end
   endtask
 

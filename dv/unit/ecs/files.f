@@ -1,0 +1,3 @@
+rtl/mqv_pkg.sv
+rtl/mqv_ecs_port.sv
+rtl/mqv_ecs.sv

@@ -1,0 +1,1482 @@
+// ============================================================================
+// tb_mqv_ecs.sv : egress credit scheduler unit test against a grant model
+// ============================================================================
+
+module tb_mqv_ecs;
+  import mqv_pkg::*;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+
+  localparam int NumCores = 8;
+  localparam int NumPorts = 8;
+  localparam int Entries = 32;
+  localparam int NumF = 256;
+  localparam int BufCells = 4096;
+  localparam int HalfPeriod = 5;
+  localparam int WatchdogCycles = 1200000;
+  localparam int LossDelay = 40;
+  localparam core_id_t CoreId = 3'd2;
+
+  // Signed copies of the package constants for the model's arithmetic
+  localparam longint Charge = PaceCharge;
+  localparam longint Cap = PaceCap;
+  localparam longint Margin = GrantMargin;
+  localparam longint Lend = LendCells;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+
+  logic                                   clk;
+  logic                                   rst_n;
+  mqv_credit_cfg_t                        ccfg;
+  logic            [              1:0]    phase;
+  logic                                   synced;
+  logic                                   slot_start;
+  logic            [     NumCores-1:0]    rx_hdr_valid;
+  mqv_hdr_t        [     NumCores-1:0]    rx_hdr;
+  mqv_credit_msg_t                        int_req;
+  mqv_credit_msg_t [     NumCores-1:0]    gnt;
+  logic            [     NumCores-1:0]    tx_sent;
+  logic            [     NumCores-1:0]    wake;
+  logic            [     NumCores-1:0]    acc_valid;
+  mqv_acc_ev_t     [     NumCores-1:0]    acc;
+  logic            [     NumCores-1:0]    lost_valid;
+  logic            [     NumCores-1:0][8:0] lost_cells;
+  logic            [              1:0]    rel_valid;
+  mqv_rel_cell_t   [              1:0]    rel;
+  logic            [     NumPorts-1:0]    out_free;
+  logic            [              1:0]    drop_free;
+  port_id_t        [              1:0]    drop_port;
+  logic            [             12:0]    ebuf_free;
+  mqv_grant_t      [     NumPorts-1:0][1:0] grant;
+  logic            [     NumCores-1:0][12:0] inflight;
+  logic            [     NumPorts-1:0][12:0] port_used;
+  logic            [     NumPorts-1:0][5:0] port_lent;
+  logic            [             12:0]    free_count;
+  mqv_ecs_ev_t                            ev;
+
+  mqv_ecs #(
+      .Cfg(MqvDefaultCfg)
+  ) dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .ccfg_i        (ccfg),
+      .core_id_i     (CoreId),
+      .slot_start_i  (slot_start),
+      .rx_hdr_valid_i(rx_hdr_valid),
+      .rx_hdr_i      (rx_hdr),
+      .int_req_i     (int_req),
+      .gnt_o         (gnt),
+      .tx_sent_i     (tx_sent),
+      .wake_o        (wake),
+      .acc_valid_i   (acc_valid),
+      .acc_i         (acc),
+      .lost_valid_i  (lost_valid),
+      .lost_cells_i  (lost_cells),
+      .rel_valid_i   (rel_valid),
+      .rel_i         (rel),
+      .out_free_i    (out_free),
+      .drop_free_i   (drop_free),
+      .drop_port_i   (drop_port),
+      .ebuf_free_i   (ebuf_free),
+      .grant_o       (grant),
+      .inflight_o    (inflight),
+      .port_used_o   (port_used),
+      .port_lent_o   (port_lent),
+      .free_o        (free_count),
+      .ev_o          (ev)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #HalfPeriod clk = ~clk;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase <= '0;
+    end else begin
+      phase <= phase + 2'd1;
+    end
+  end
+
+  assign slot_start = synced && (phase == 2'd0);
+
+  // ==========================================================================
+  // Checking
+  // ==========================================================================
+
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  int unsigned cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("watchdog expired");
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 30) begin
+        $display("FAIL @%0d: %s", cycle, what);
+      end
+    end
+  endtask
+
+  function automatic int mod128(longint value);
+    return int'(((value % 128) + 128) % 128);
+  endfunction
+
+  function automatic int mod64(longint value);
+    return int'(((value % 64) + 64) % 64);
+  endfunction
+
+  // Flow index {source, port, class}, message entry {port, class}, port
+  // index {source, class}
+  function automatic int fidx(int x, int p, int c);
+    return x * 32 + p * 4 + c;
+  endfunction
+
+  // ==========================================================================
+  // Reference model of section 14 (output module side)
+  // ==========================================================================
+
+  int     m_R          [NumF];
+  longint m_G          [NumF];
+  int     m_sent       [NumF];
+  bit     m_mark_old   [NumF];
+  bit     m_mark_new   [NumF];
+  int     m_expect     [NumF];
+  bit     m_open       [NumF];
+  int     m_pointer    [NumCores];
+  int     m_wait       [NumCores];
+  bit     m_wake       [NumCores];
+  bit     m_sent_seen  [NumCores];
+  longint m_F          [NumCores];
+  longint m_U          [NumPorts];
+  longint m_L          [NumPorts];
+  longint m_B          [NumPorts];
+  longint m_refund     [NumPorts];
+  int     m_pc         [NumPorts];
+  int     m_nc         [NumPorts];
+  int     m_ps         [NumPorts][4];
+  int     m_ns         [NumPorts][4];
+  bit     m_owner_ok   [NumPorts];
+  int     m_owner      [NumPorts];
+  int     m_lend_ptr   [NumPorts];
+  longint m_free;
+  bit     m_started;
+  mqv_credit_msg_t m_field_now  [NumCores];
+  mqv_credit_msg_t m_field_next [NumCores];
+  mqv_grant_t      m_grant_now  [NumPorts][2];
+  mqv_grant_t      m_grant_next [NumPorts][2];
+  longint m_U_shown    [NumPorts];
+  longint m_L_shown    [NumPorts];
+  longint m_F_shown    [NumCores];
+  int     m_cnt_grants [NumPorts];
+  int     m_cnt_lent   [NumPorts];
+  int     m_cnt_nospace[NumPorts];
+  int     m_cnt_stale  [NumCores];
+  int     m_cnt_wake   [NumCores];
+
+  function automatic void model_reset();
+    foreach (m_R[f]) begin
+      m_R[f] = 0;
+      m_G[f] = 0;
+      m_sent[f] = 0;
+      m_mark_old[f] = 0;
+      m_mark_new[f] = 0;
+      m_expect[f] = 0;
+      m_open[f] = 0;
+    end
+    foreach (m_pointer[x]) begin
+      m_pointer[x] = 0;
+      m_wait[x] = 0;
+      m_wake[x] = 0;
+      m_sent_seen[x] = 0;
+      m_F[x] = 0;
+      m_F_shown[x] = 0;
+      m_field_now[x] = '0;
+      m_field_next[x] = '0;
+      m_cnt_stale[x] = 0;
+      m_cnt_wake[x] = 0;
+    end
+    foreach (m_U[p]) begin
+      m_U[p] = 0;
+      m_L[p] = 0;
+      m_B[p] = Cap;
+      m_refund[p] = 0;
+      m_pc[p] = 0;
+      m_nc[p] = 0;
+      for (int c = 0; c < 4; c++) begin
+        m_ps[p][c] = 0;
+        m_ns[p][c] = 0;
+      end
+      m_owner_ok[p] = 0;
+      m_owner[p] = 0;
+      m_lend_ptr[p] = 0;
+      m_U_shown[p] = 0;
+      m_L_shown[p] = 0;
+      m_cnt_grants[p] = 0;
+      m_cnt_lent[p] = 0;
+      m_cnt_nospace[p] = 0;
+      m_grant_now[p][0] = '0;
+      m_grant_now[p][1] = '0;
+      m_grant_next[p][0] = '0;
+      m_grant_next[p][1] = '0;
+    end
+    m_free = 0;
+    m_started = 0;
+  endfunction
+
+  // A decrease of the port's count comes off the lent part first
+  function automatic void model_release(int p, longint cells);
+    m_U[p] -= cells;
+    m_L[p] = (m_L[p] > cells) ? m_L[p] - cells : 0;
+    if (m_U[p] < 0) $display("model: port %0d count below zero", p);
+  endfunction
+
+  function automatic void model_request(int x, int e, int count);
+    int f;
+    int d;
+    f = x * 32 + e;
+    d = (count - m_R[f] + 128) % 128;
+    if (d >= 1 && d <= 63) m_R[f] = count;
+    else if (d == 0) m_mark_new[f] = 1;
+    else m_cnt_stale[x]++;
+  endfunction
+
+  function automatic void model_accept(mqv_acc_ev_t a);
+    int x;
+    int p;
+    x = int'(a.flow.src);
+    p = int'(a.flow.port);
+    m_F[x]--;
+    if (!a.stored) model_release(p, 1);
+    m_refund[p] += 16 * (240 - int'(a.len));
+  endfunction
+
+  function automatic void model_lost(int x, int cells);
+    m_F[x] -= cells;
+  endfunction
+
+  function automatic void model_free(int p);
+    model_release(p, 1);
+  endfunction
+
+  function automatic void model_release_cell(mqv_rel_cell_t r);
+    int f;
+    int gap;
+    f = int'({r.flow.src, r.flow.port, r.flow.cls});
+    gap = mod64(int'(r.flow_seq) - m_expect[f]);
+    if (gap != 0) model_release(int'(r.flow.port), gap);
+    if (r.lost) m_open[f] = 0;
+    else if (r.sop) m_open[f] = !r.eop;
+    else m_open[f] = m_open[f] && gap == 0 && !r.eop;
+    m_expect[f] = mod64(int'(r.flow_seq) + 1);
+  endfunction
+
+  function automatic int room_of(int f);
+    return (m_R[f] + int'(ccfg.allow[f%4]) - mod128(m_G[f]) + 256) % 128;
+  endfunction
+
+  function automatic int weight(int w);
+    return (w == 0) ? 1 : w;
+  endfunction
+
+  // Weighted choice of section 14.5 over candidates cand[x][c]; returns
+  // x * 4 + c or -1, and moves the pointers
+  function automatic int weighted(int p, bit cand[8][4]);
+    bit   classes[4];
+    bit   any;
+    int   c;
+    int   x;
+    any = 0;
+    for (int k = 0; k < 4; k++) begin
+      classes[k] = 0;
+      for (int s = 0; s < 8; s++) classes[k] |= cand[s][k];
+      any |= classes[k];
+    end
+    if (!any) return -1;
+    if (classes[m_pc[p]] && m_nc[p] < weight(int'(ccfg.class_weight[m_pc[p]]))) begin
+      c = m_pc[p];
+      m_nc[p]++;
+    end else begin
+      c = -1;
+      for (int k = 1; k <= 4 && c < 0; k++) if (classes[(m_pc[p] + k) % 4]) c = (m_pc[p] + k) % 4;
+      m_pc[p] = c;
+      m_nc[p] = 1;
+    end
+    if (cand[m_ps[p][c]][c] && m_ns[p][c] < weight(int'(ccfg.src_weight[m_ps[p][c]]))) begin
+      x = m_ps[p][c];
+      m_ns[p][c]++;
+    end else begin
+      x = -1;
+      for (int k = 1; k <= 8 && x < 0; k++) begin
+        if (cand[(m_ps[p][c] + k) % 8][c]) x = (m_ps[p][c] + k) % 8;
+      end
+      m_ps[p][c] = x;
+      m_ns[p][c] = 1;
+    end
+    return x * 4 + c;
+  endfunction
+
+  // Grants of the slot just decided, applied after that slot's events
+  function automatic void model_apply();
+    for (int p = 0; p < NumPorts; p++) begin
+      int n;
+      n = 0;
+      for (int k = 0; k < 2; k++) begin
+        mqv_grant_t g;
+        g = m_grant_next[p][k];
+        m_grant_now[p][k] = g;
+        if (!g.valid) continue;
+        n++;
+        m_G[fidx(int'(g.src), p, int'(g.cls))]++;
+        m_F[int'(g.src)]++;
+        m_U[p]++;
+        if (g.lent) m_L[p]++;
+        m_cnt_grants[p]++;
+        if (g.lent) m_cnt_lent[p]++;
+      end
+      begin
+        longint refill;
+        refill = Cap - m_B[p];
+        if (refill < 0) refill = 0;
+        if (refill > longint'(ccfg.rate[p])) refill = longint'(ccfg.rate[p]);
+        m_B[p] = m_B[p] + refill + m_refund[p] - Charge * n;
+        if (m_B[p] > 524287) m_B[p] = 524287;
+      end
+      m_refund[p] = 0;
+    end
+  endfunction
+
+  function automatic void model_sent(int x, bit sent);
+    int f;
+    m_sent_seen[x] = 0;
+    if (!m_field_now[x].valid || !sent) return;
+    f = x * 32 + int'(m_field_now[x].entry);
+    m_sent[f] = int'(m_field_now[x].count);
+    m_mark_old[f] = 0;
+    m_pointer[x] = (int'(m_field_now[x].entry) + 1) % Entries;
+    m_wake[x] = 0;
+    m_sent_seen[x] = 1;
+  endfunction
+
+  function automatic void model_decide(longint free_in);
+    bit  pending [NumF];
+    longint pool_used;
+    longint pool_size;
+    bit  pool_ok;
+    bit  free_ok;
+    longint f_total;
+
+    // Message choice and control wake
+    for (int f = 0; f < NumF; f++) begin
+      pending[f] = m_mark_old[f] || m_mark_new[f] || mod128(m_G[f]) != m_sent[f];
+      m_mark_old[f] = m_mark_old[f] || m_mark_new[f];
+      m_mark_new[f] = 0;
+    end
+    for (int x = 0; x < NumCores; x++) begin
+      bit any;
+      int chosen;
+      any = 0;
+      chosen = m_pointer[x];
+      for (int k = Entries - 1; k >= 0; k--) begin
+        if (pending[x*32+(m_pointer[x]+k)%Entries]) begin
+          chosen = (m_pointer[x] + k) % Entries;
+          any = 1;
+        end
+      end
+      if (x == int'(CoreId) || ccfg.ctrl_wait == 0 || !any || m_sent_seen[x]) begin
+        m_wait[x] = 0;
+      end else if (m_wait[x] + 1 == int'(ccfg.ctrl_wait)) begin
+        m_wait[x] = 0;
+        m_wake[x] = 1;
+        m_cnt_wake[x]++;
+      end else begin
+        m_wait[x]++;
+      end
+      m_field_next[x].valid = 1'b1;
+      m_field_next[x].entry = 5'(chosen);
+      m_field_next[x].count = 7'(mod128(m_G[x*32+chosen]));
+    end
+
+    // Space shared by every port
+    pool_used = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (m_U[p] - m_L[p] > ccfg.port_min) pool_used += m_U[p] - m_L[p] - ccfg.port_min;
+    end
+    pool_size = BufCells - NumPorts * (longint'(ccfg.port_min) + Lend);
+    pool_ok = pool_used + Margin <= pool_size;
+    f_total = 0;
+    for (int x = 0; x < NumCores; x++) f_total += m_F[x];
+    free_ok = free_in - f_total >= Margin;
+    m_free = (free_in > f_total) ? free_in - f_total : 0;
+
+    // Grant decision of every port
+    for (int p = 0; p < NumPorts; p++) begin
+      bit cand  [8][4];
+      bit cand2 [8][4];
+      bit any;
+      bit ord1;
+      bit ord2;
+      longint O;
+      int first;
+      m_grant_next[p][0] = '0;
+      m_grant_next[p][1] = '0;
+      any = 0;
+      for (int x = 0; x < 8; x++) begin
+        for (int c = 0; c < 4; c++) begin
+          int room;
+          room = room_of(fidx(x, p, c));
+          cand[x][c]  = room >= 1 && room <= 63;
+          cand2[x][c] = room >= 2 && room <= 63;
+          any |= cand[x][c];
+        end
+      end
+      O = m_U[p] - m_L[p];
+      ord1 = (m_U[p] + 1 <= ccfg.port_cap) && (O + 1 <= ccfg.port_min || pool_ok) && free_ok;
+      ord2 = (m_U[p] + 2 <= ccfg.port_cap) && (O + 2 <= ccfg.port_min || pool_ok) && free_ok;
+      if (!any || m_B[p] <= 0) continue;
+      if (ord1) begin
+        first = weighted(p, cand);
+        m_grant_next[p][0] = '{valid: 1'b1, src: 3'(first / 4), cls: 2'(first % 4), lent: 1'b0};
+        cand[first/4][first%4] = cand2[first/4][first%4];
+        if (ord2 && m_B[p] > Charge) begin
+          int second;
+          second = weighted(p, cand);
+          if (second >= 0) begin
+            m_grant_next[p][1] = '{valid: 1'b1, src: 3'(second / 4), cls: 2'(second % 4),
+                                   lent: 1'b0};
+          end
+        end
+      end else begin
+        int owner;
+        owner = -1;
+        if (m_owner_ok[p] && m_open[fidx(m_owner[p]/4, p, m_owner[p]%4)]
+            && cand[m_owner[p]/4][m_owner[p]%4]) begin
+          owner = m_owner[p];
+        end else begin
+          for (int k = 0; k < 32 && owner < 0; k++) begin
+            int i;
+            i = (m_lend_ptr[p] + k) % 32;
+            if (m_open[fidx(i/4, p, i%4)] && cand[i/4][i%4]) owner = i;
+          end
+          m_owner_ok[p] = owner >= 0;
+          if (owner >= 0) begin
+            m_owner[p] = owner;
+            m_lend_ptr[p] = (owner + 1) % 32;
+          end
+        end
+        if (owner >= 0 && m_L[p] + 1 <= Lend && free_ok) begin
+          m_grant_next[p][0] = '{valid: 1'b1, src: 3'(owner / 4), cls: 2'(owner % 4), lent: 1'b1};
+          if (m_L[p] + 2 <= Lend && m_B[p] > Charge && cand2[owner/4][owner%4]) begin
+            m_grant_next[p][1] = m_grant_next[p][0];
+          end
+        end
+      end
+      if (!m_grant_next[p][0].valid) m_cnt_nospace[p]++;
+      if (debug && p == 5 && cycle > 31000 && cycle < 31400) begin
+        int n;
+        n = 0;
+        for (int x = 0; x < 8; x++) for (int c = 0; c < 4; c++) n += cand[x][c];
+        $display("@%0d p5 B %0d U %0d L %0d cand %0d pool %0d free %0d grants %0d%0d", cycle,
+                 m_B[p], m_U[p], m_L[p], n, pool_ok, free_ok, m_grant_next[p][0].valid,
+                 m_grant_next[p][1].valid);
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Environment: input modules, fabric, resequencer and egress buffer
+  // ==========================================================================
+
+  typedef struct {
+    int     x;
+    int     p;
+    int     c;
+    int     seq;
+    int     len;
+    bit     sop;
+    bit     eop;
+    bit     lose;
+    bit     nobuf;
+    longint due;
+  } cell_t;
+
+  typedef struct {
+    cell_t  fcell;
+    bit     missing;
+    longint declare;
+  } entry_t;
+
+  // Input modules: a VOQ per flow holding packets as fcell lengths
+  int     im_cells    [NumF][$];
+  bit     im_sop      [NumF][$];
+  bit     im_eop      [NumF][$];
+  longint im_E        [NumF];
+  longint im_S        [NumF];
+  longint im_G        [NumF];
+  int     im_sent     [NumF];
+  int     im_pointer  [NumCores];
+  int     im_rr       [NumCores];
+  int     im_rate;
+  int     im_latency  [NumCores];
+  longint im_last_due [NumCores];
+  bit     im_deaf     [NumCores];
+  int     im_repeat_at[NumCores];
+
+  cell_t  fabric      [NumCores][$];
+  entry_t window      [NumCores][$];
+  mqv_rel_cell_t rel_q [$];
+  int     drop_q      [$];
+  int     port_pkts   [NumPorts][$];
+  int     open_cells  [NumF];
+  bit     open_pkt    [NumF];
+  int     eb_expect   [NumF];
+  bit     eb_seen     [NumF];
+  longint allocated;
+  bit     host_stall  [NumPorts];
+  int     host_period;
+
+  // Counts for the conservation check
+  longint issued      [NumCores];
+  longint accepted_n  [NumCores];
+  longint lost_n      [NumCores];
+  longint issued_hist [4][NumCores];
+  longint resolved_hist[4][NumCores];
+  longint port_bytes  [NumPorts];
+  longint pkts_out    [NumPorts];
+  longint lent_seen;
+  longint overflow_n;
+
+  int     req_drop_percent;
+  int     req_stale_percent;
+  int     foreign_percent;
+  int     sent_percent;
+  int     lose_percent;
+  int     nobuf_percent;
+  int     pkt_min;
+  int     pkt_max;
+  int     short_len;
+  int     traffic_percent;
+  bit     traffic_on;
+  bit     port_only;
+  int     only_port;
+  int     link_offset [NumCores];
+  mqv_hdr_t link_hdr  [NumCores];
+  bit     link_due    [NumCores];
+  mqv_hdr_t inject_hdr;
+  int     inject_link;
+  bit     inject_due;
+
+  function automatic void world_reset();
+    foreach (im_E[f]) begin
+      im_cells[f].delete();
+      im_sop[f].delete();
+      im_eop[f].delete();
+      im_E[f] = 0;
+      im_S[f] = 0;
+      im_G[f] = 0;
+      im_sent[f] = 0;
+      open_cells[f] = 0;
+      open_pkt[f] = 0;
+      eb_expect[f] = 0;
+      eb_seen[f] = 0;
+    end
+    foreach (im_pointer[x]) begin
+      im_pointer[x] = 0;
+      im_rr[x] = 0;
+      im_last_due[x] = 0;
+      fabric[x].delete();
+      window[x].delete();
+      issued[x] = 0;
+      accepted_n[x] = 0;
+      lost_n[x] = 0;
+      link_due[x] = 0;
+      im_deaf[x] = 0;
+      for (int k = 0; k < 4; k++) begin
+        issued_hist[k][x] = 0;
+        resolved_hist[k][x] = 0;
+      end
+    end
+    foreach (port_pkts[p]) begin
+      port_pkts[p].delete();
+      port_bytes[p] = 0;
+      pkts_out[p] = 0;
+    end
+    rel_q.delete();
+    drop_q.delete();
+    allocated = 0;
+  endfunction
+
+  function automatic int im_request(int f);
+    longint q;
+    q = im_E[f];
+    if (im_G[f] + ccfg.window < q) q = im_G[f] + ccfg.window;
+    return mod128(q);
+  endfunction
+
+  function automatic void im_add_packet(int f, int cells, int last_len);
+    for (int k = 0; k < cells; k++) begin
+      im_cells[f].push_back((k == cells - 1) ? last_len : 240);
+      im_sop[f].push_back(k == 0);
+      im_eop[f].push_back(k == cells - 1);
+    end
+    im_E[f] += cells;
+  endfunction
+
+  function automatic void im_hear_grant(int x, mqv_credit_msg_t field);
+    int f;
+    int d;
+    if (im_deaf[x]) return;
+    f = x * 32 + int'(field.entry);
+    d = (int'(field.count) - mod128(im_G[f]) + 128) % 128;
+    if (d >= 1 && d <= 63) im_G[f] += d;
+  endfunction
+
+  // One request message of source x for this slot
+  function automatic mqv_credit_msg_t im_message(int x);
+    mqv_credit_msg_t msg;
+    int chosen;
+    chosen = im_pointer[x];
+    for (int k = Entries - 1; k >= 0; k--) begin
+      int f;
+      f = x * 32 + (im_pointer[x] + k) % Entries;
+      if (im_request(f) != im_sent[f]) chosen = (im_pointer[x] + k) % Entries;
+    end
+    // A blocked source repeats one of its requests now and then
+    if (im_repeat_at[x] > 0 && cycle % im_repeat_at[x] < 4) chosen = $urandom_range(Entries - 1);
+    im_sent[x*32+chosen] = im_request(x * 32 + chosen);
+    im_pointer[x] = (chosen + 1) % Entries;
+    msg.valid = 1'b1;
+    msg.entry = 5'(chosen);
+    msg.count = 7'(im_request(x * 32 + chosen));
+    return msg;
+  endfunction
+
+  // Picks of source x in this slot toward this OM
+  function automatic void im_pick(int x);
+    for (int n = 0; n < im_rate; n++) begin
+      for (int t = 0; t < Entries; t++) begin
+        int f;
+        f = x * 32 + (im_rr[x] + t) % Entries;
+        if (im_G[f] - im_S[f] > 0 && im_cells[f].size() > 0) begin
+          cell_t fcell;
+          fcell.x     = x;
+          fcell.p     = (f % 32) / 4;
+          fcell.c     = f % 4;
+          fcell.seq   = mod64(im_S[f]);
+          fcell.len   = im_cells[f].pop_front();
+          fcell.sop   = im_sop[f].pop_front();
+          fcell.eop   = im_eop[f].pop_front();
+          fcell.lose  = $urandom_range(999) < lose_percent;
+          fcell.nobuf = !fcell.lose && $urandom_range(999) < nobuf_percent;
+          fcell.due   = cycle + im_latency[x];
+          if (fcell.due <= im_last_due[x]) fcell.due = im_last_due[x] + 1;
+          im_last_due[x] = fcell.due;
+          im_S[f]++;
+          fabric[x].push_back(fcell);
+          im_rr[x] = (im_rr[x] + t + 1) % Entries;
+          break;
+        end
+      end
+    end
+  endfunction
+
+  task automatic new_traffic();
+    if (!traffic_on) return;
+    for (int x = 0; x < NumCores; x++) begin
+      for (int e = 0; e < Entries; e++) begin
+        int f;
+        int cells;
+        int bytes;
+        f = x * 32 + e;
+        if (port_only && e / 4 != only_port) continue;
+        if (im_E[f] - im_S[f] > 60 || $urandom_range(999) >= traffic_percent) continue;
+        bytes = $urandom_range(pkt_max, pkt_min);
+        cells = (bytes + 239) / 240;
+        im_add_packet(f, cells, bytes - 240 * (cells - 1));
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Stimulus per cycle
+  // ==========================================================================
+
+  task automatic slot_boundary();
+    mqv_credit_msg_t msg;
+
+    // Grants decided last slot show now and count after that slot's events
+    if (m_started) model_apply();
+    m_started = 1;
+    for (int p = 0; p < NumPorts; p++) begin
+      m_U_shown[p] = m_U[p];
+      m_L_shown[p] = m_L[p];
+    end
+    for (int x = 0; x < NumCores; x++) m_F_shown[x] = m_F[x];
+
+    // Grant fields shown now, their sent reports and the input modules
+    for (int x = 0; x < NumCores; x++) begin
+      bit sent;
+      m_field_now[x] = m_field_next[x];
+      sent = (x == int'(CoreId)) || ($urandom_range(99) < sent_percent);
+      tx_sent[x] = sent;
+      model_sent(x, sent);
+      if (sent && m_field_now[x].valid) im_hear_grant(x, m_field_now[x]);
+    end
+
+    ebuf_free = 13'(BufCells - allocated);
+    model_decide(BufCells - allocated);
+
+    new_traffic();
+    for (int x = 0; x < NumCores; x++) im_pick(x);
+
+    // Request messages of this slot
+    for (int x = 0; x < NumCores; x++) begin
+      int link;
+      msg  = im_message(x);
+      link = (int'(CoreId) - x + NumCores) % NumCores;
+      if ($urandom_range(99) < req_stale_percent) begin
+        msg.count = 7'(mod128(m_R[x*32+int'(msg.entry)] - $urandom_range(64, 1)));
+      end
+      if (x == int'(CoreId)) begin
+        int_req = msg;
+        model_request(x, int'(msg.entry), int'(msg.count));
+      end else if ($urandom_range(99) < req_drop_percent) begin
+        if ($urandom_range(99) < foreign_percent) begin
+          link_hdr[link]           = '0;
+          link_hdr[link].src       = core_id_t'((x + 1 + $urandom_range(6)) % NumCores);
+          link_hdr[link].dst       = CoreId;
+          link_hdr[link].req_valid = 1'b1;
+          link_hdr[link].req_voq   = 5'($urandom);
+          link_hdr[link].req_count = 7'($urandom);
+          link_due[link]           = 1;
+        end
+      end else begin
+        link_hdr[link]           = '0;
+        link_hdr[link].ctype     = ($urandom_range(1) == 0) ? CellIdle : CellData;
+        link_hdr[link].src       = core_id_t'(x);
+        link_hdr[link].dst       = CoreId;
+        link_hdr[link].req_valid = 1'b1;
+        link_hdr[link].req_voq   = msg.entry;
+        link_hdr[link].req_count = msg.count;
+        link_due[link]           = 1;
+      end
+    end
+
+    // RX link 0 carries the internal pair through the fabric and is ignored
+    if ($urandom_range(99) < foreign_percent / 2) begin
+      link_hdr[0]           = '0;
+      link_hdr[0].src       = CoreId;
+      link_hdr[0].dst       = CoreId;
+      link_hdr[0].req_valid = 1'b1;
+      link_hdr[0].req_voq   = 5'($urandom);
+      link_hdr[0].req_count = 7'($urandom);
+      link_due[0]           = 1;
+    end
+
+    // A directed header takes the link's place in this slot
+    if (inject_due) begin
+      link_hdr[inject_link] = inject_hdr;
+      link_due[inject_link] = 1;
+      inject_due            = 0;
+    end
+  endtask
+
+  task automatic drive_headers();
+    for (int r = 0; r < NumCores; r++) begin
+      if (link_due[r] && int'(phase) == link_offset[r]) begin
+        rx_hdr_valid[r] = 1'b1;
+        rx_hdr[r]       = link_hdr[r];
+        link_due[r]     = 0;
+        if (r != 0 && int'(link_hdr[r].src) == (int'(CoreId) - r + NumCores) % NumCores
+            && link_hdr[r].req_valid) begin
+          model_request(int'(link_hdr[r].src), int'(link_hdr[r].req_voq),
+                        int'(link_hdr[r].req_count));
+        end
+      end
+    end
+  endtask
+
+  // Arrivals in pair order, up to eight accepts a cycle
+  task automatic drive_arrivals();
+    int lane;
+    lane = 0;
+    for (int x = 0; x < NumCores; x++) begin
+      while (lane < NumCores && fabric[x].size() > 0 && fabric[x][0].due <= cycle) begin
+        cell_t  fcell;
+        entry_t entry;
+        fcell          = fabric[x].pop_front();
+        entry.fcell    = fcell;
+        entry.missing = fcell.lose;
+        entry.declare = cycle + LossDelay;
+        window[x].push_back(entry);
+        if (fcell.lose) continue;
+        acc_valid[lane]       = 1'b1;
+        acc[lane].flow.src    = core_id_t'(x);
+        acc[lane].flow.port   = port_id_t'(fcell.p);
+        acc[lane].flow.cls    = cls_t'(fcell.c);
+        acc[lane].len         = 8'(fcell.len);
+        acc[lane].stored      = !fcell.nobuf;
+        model_accept(acc[lane]);
+        accepted_n[x]++;
+        port_bytes[fcell.p] += fcell.len;
+        if (!fcell.nobuf) begin
+          allocated++;
+          if (allocated > BufCells) overflow_n++;
+        end
+        lane++;
+      end
+    end
+  endtask
+
+  // In-order releases, loss declarations, reassembly, host and drops
+  task automatic drive_egress();
+    int taken;
+    for (int x = 0; x < NumCores; x++) begin
+      int run;
+      run = 0;
+      while (window[x].size() > 0) begin
+        if (window[x][0].missing && window[x][0].declare <= cycle && run < 255) begin
+          void'(window[x].pop_front());
+          run++;
+        end else if (window[x][0].missing || run > 0) begin
+          break;
+        end else begin
+          entry_t        entry;
+          mqv_rel_cell_t r;
+          entry      = window[x].pop_front();
+          r          = '0;
+          r.flow.src = core_id_t'(x);
+          r.flow.port = port_id_t'(entry.fcell.p);
+          r.flow.cls = cls_t'(entry.fcell.c);
+          r.flow_seq = flow_seq_t'(entry.fcell.seq);
+          r.sop      = entry.fcell.sop;
+          r.eop      = entry.fcell.eop;
+          r.len      = 8'(entry.fcell.len);
+          r.lost     = entry.fcell.nobuf;
+          rel_q.push_back(r);
+        end
+      end
+      if (run > 0) begin
+        lost_valid[x] = 1'b1;
+        lost_cells[x] = 9'(run);
+        model_lost(x, run);
+        lost_n[x] += run;
+      end
+    end
+
+    taken = 0;
+    while (taken < 2 && rel_q.size() > 0) begin
+      mqv_rel_cell_t r;
+      int f;
+      int p;
+      bit gap;
+      r = rel_q.pop_front();
+      rel_valid[taken] = 1'b1;
+      rel[taken] = r;
+      taken++;
+      model_release_cell(r);
+      f = int'({r.flow.src, r.flow.port, r.flow.cls});
+      p = int'(r.flow.port);
+      gap = eb_seen[f] && int'(r.flow_seq) != eb_expect[f];
+      eb_seen[f] = 1;
+      eb_expect[f] = mod64(int'(r.flow_seq) + 1);
+      if (r.lost || gap || r.sop) begin
+        for (int k = 0; k < open_cells[f]; k++) drop_q.push_back(p);
+        open_cells[f] = 0;
+        open_pkt[f] = 0;
+      end
+      if (r.lost) continue;
+      if (r.sop || (open_pkt[f] && !gap)) begin
+        open_pkt[f] = 1;
+        open_cells[f]++;
+        if (r.eop) begin
+          port_pkts[p].push_back(open_cells[f]);
+          open_cells[f] = 0;
+          open_pkt[f] = 0;
+        end
+      end else begin
+        drop_q.push_back(p);
+      end
+    end
+
+    for (int p = 0; p < NumPorts; p++) begin
+      if (host_stall[p] || port_pkts[p].size() == 0 || (cycle + p) % host_period != 0) continue;
+      out_free[p] = 1'b1;
+      model_free(p);
+      allocated--;
+      port_pkts[p][0]--;
+      if (port_pkts[p][0] == 0) begin
+        void'(port_pkts[p].pop_front());
+        pkts_out[p]++;
+      end
+    end
+
+    for (int k = 0; k < 2 && drop_q.size() > 0; k++) begin
+      drop_free[k] = 1'b1;
+      drop_port[k] = port_id_t'(drop_q.pop_front());
+      model_free(int'(drop_port[k]));
+      allocated--;
+    end
+  endtask
+
+  // ==========================================================================
+  // Cycle loop
+  // ==========================================================================
+
+  int dut_grants   [NumPorts];
+  int dut_lent     [NumPorts];
+  int dut_nospace  [NumPorts];
+  int dut_stale    [NumCores];
+  int dut_wake     [NumCores];
+
+  // One process drives every cycle and one checks it, so that the cycle body
+  // is built once; the sequence below only moves knobs between cycles
+  bit driving;
+  bit debug = $test$plusargs("debug");
+
+  int     m_stale_hist [4][NumCores];
+
+  task automatic drive_cycle();
+    int now;
+    rx_hdr_valid = '0;
+    tx_sent      = '0;
+    acc_valid    = '0;
+    lost_valid   = '0;
+    lost_cells   = '0;
+    rel_valid    = '0;
+    out_free     = '0;
+    drop_free    = '0;
+    if (slot_start) slot_boundary();
+    drive_headers();
+    drive_arrivals();
+    drive_egress();
+    now = int'(cycle % 4);
+    for (int x = 0; x < NumCores; x++) begin
+      resolved_hist[now][x] = accepted_n[x] + lost_n[x];
+      m_stale_hist[now][x]  = m_cnt_stale[x];
+    end
+  endtask
+
+  always @(posedge clk) begin
+    #1;
+    if (driving) drive_cycle();
+  end
+
+  always @(negedge clk) begin
+    if (driving) check_outputs();
+  end
+
+  task automatic run_cycles(input int cycles);
+    repeat (cycles) @(negedge clk);
+    #1;
+  endtask
+
+  task automatic check_outputs();
+    int shown;
+    int earlier;
+    if (!rst_n) return;
+    for (int p = 0; p < NumPorts; p++) begin
+      dut_grants[p]  += int'(ev.grants[p]);
+      dut_lent[p]    += int'(ev.lent[p]);
+      dut_nospace[p] += int'(ev.no_space[p]);
+    end
+    for (int x = 0; x < NumCores; x++) begin
+      dut_stale[x] += int'(ev.stale_rx[x]);
+      dut_wake[x]  += int'(ev.wake[x]);
+    end
+
+    // Grants issued this cycle, and conservation: in flight equals grants
+    // less accepts less losses, with the DUT's two-cycle view of events
+    earlier = int'((cycle + 3) % 4);
+    shown  = int'((cycle + 2) % 4);
+    for (int x = 0; x < NumCores; x++) issued_hist[cycle%4][x] = issued[x];
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int k = 0; k < 2; k++) begin
+        if (grant[p][k].valid) begin
+          issued[int'(grant[p][k].src)]++;
+          if (grant[p][k].lent) lent_seen++;
+        end
+      end
+    end
+    for (int x = 0; x < NumCores; x++) begin
+      longint world;
+      check(longint'(inflight[x]) == issued_hist[cycle%4][x] - resolved_hist[shown][x], $sformatf(
+            "source %0d in flight %0d, issued %0d less resolved %0d", x, inflight[x],
+            issued_hist[cycle%4][x], resolved_hist[shown][x]));
+      // The same identity from the input module and fabric side
+      world = 0;
+      for (int e = 0; e < Entries; e++) world += im_G[x*32+e] - im_S[x*32+e];
+      world += fabric[x].size();
+      foreach (window[x][k]) if (window[x][k].missing) world++;
+      check(world <= issued[x] - accepted_n[x] - lost_n[x], $sformatf(
+            "source %0d: credits held and cells in flight %0d exceed reservations %0d", x, world,
+            issued[x] - accepted_n[x] - lost_n[x]));
+    end
+    check(overflow_n == 0, "egress buffer overflow");
+
+    if (slot_start && debug && cycle < 200) begin
+      $display("@%0d port0 dut %0d/%0d%0d %0d/%0d%0d model %0d/%0d%0d %0d/%0d%0d B %0d U %0d pace %0d",
+               cycle, grant[0][0].valid, grant[0][0].src, grant[0][0].cls, grant[0][1].valid,
+               grant[0][1].src, grant[0][1].cls, m_grant_now[0][0].valid, m_grant_now[0][0].src,
+               m_grant_now[0][0].cls, m_grant_now[0][1].valid, m_grant_now[0][1].src,
+               m_grant_now[0][1].cls, m_B[0], m_U[0], dut.g_port[0].u_port.pace_q);
+    end
+    if (slot_start) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int k = 0; k < 2; k++) begin
+          check(grant[p][k].valid == m_grant_now[p][k].valid && (!grant[p][k].valid
+                || grant[p][k] == m_grant_now[p][k]), $sformatf(
+                "port %0d grant %0d: %0d src %0d cls %0d lent %0d, model %0d src %0d cls %0d lent %0d",
+                p, k, grant[p][k].valid, grant[p][k].src, grant[p][k].cls, grant[p][k].lent,
+                m_grant_now[p][k].valid, m_grant_now[p][k].src, m_grant_now[p][k].cls,
+                m_grant_now[p][k].lent));
+        end
+      end
+      for (int x = 0; x < NumCores; x++) begin
+        check(gnt[x] == m_field_now[x], $sformatf(
+              "grant field to %0d: %0d/%0d/%0d, model %0d/%0d/%0d", x, gnt[x].valid, gnt[x].entry,
+              gnt[x].count, m_field_now[x].valid, m_field_now[x].entry, m_field_now[x].count));
+      end
+    end
+    if (synced && phase == 2'd1) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        check(longint'(port_used[p]) == m_U_shown[p] && longint'(port_lent[p]) == m_L_shown[p],
+              $sformatf("port %0d used %0d lent %0d, model %0d %0d", p, port_used[p],
+                        port_lent[p], m_U_shown[p], m_L_shown[p]));
+      end
+    end
+    if (synced && phase == 2'd2) begin
+      check(longint'(free_count) == m_free, $sformatf("free %0d, model %0d", free_count, m_free));
+      for (int x = 0; x < NumCores; x++) begin
+        check(wake[x] == m_wake[x], $sformatf("wake toward %0d", x));
+      end
+    end
+  endtask
+
+  // Compared in phase 3, when the pulses of the slot's decision are in; a
+  // stale request shows one cycle after it is presented
+  task automatic check_counters(input string when);
+    while (phase != 2'd3) run_cycles(1);
+    for (int p = 0; p < NumPorts; p++) begin
+      check(dut_grants[p] == m_cnt_grants[p] && dut_lent[p] == m_cnt_lent[p]
+            && dut_nospace[p] == m_cnt_nospace[p], $sformatf(
+            "%s: port %0d events %0d/%0d/%0d, model %0d/%0d/%0d", when, p, dut_grants[p],
+            dut_lent[p], dut_nospace[p], m_cnt_grants[p], m_cnt_lent[p], m_cnt_nospace[p]));
+    end
+    for (int x = 0; x < NumCores; x++) begin
+      check(dut_stale[x] == m_stale_hist[(cycle+3)%4][x] && dut_wake[x] == m_cnt_wake[x],
+            $sformatf("%s: source %0d events %0d/%0d, model %0d/%0d", when, x, dut_stale[x],
+                      dut_wake[x], m_stale_hist[(cycle+3)%4][x], m_cnt_wake[x]));
+    end
+  endtask
+
+  function automatic longint backlog();
+    longint total;
+    total = rel_q.size() + drop_q.size();
+    foreach (im_E[f]) total += im_E[f] - im_S[f];
+    foreach (fabric[x]) total += fabric[x].size() + window[x].size();
+    foreach (port_pkts[p]) total += port_pkts[p].size();
+    return total;
+  endfunction
+
+  task automatic drain(input string when);
+    $display("@%0d drain after %s", cycle, when);
+    traffic_on = 0;
+    foreach (host_stall[p]) host_stall[p] = 0;
+    foreach (im_deaf[x]) begin
+      im_deaf[x] = 0;
+      im_repeat_at[x] = 0;
+    end
+    for (int k = 0; k < 400 && backlog() > 0; k++) run_cycles(4 * 25);
+    check(backlog() == 0, $sformatf("%s: %0d cells or packets left", when, backlog()));
+    run_cycles(4 * 20);
+    check_counters(when);
+  endtask
+
+  function automatic void reset_counts();
+    foreach (m_stale_hist[k, x]) m_stale_hist[k][x] = 0;
+    foreach (dut_grants[p]) begin
+      dut_grants[p] = 0;
+      dut_lent[p] = 0;
+      dut_nospace[p] = 0;
+    end
+    foreach (dut_stale[x]) begin
+      dut_stale[x] = 0;
+      dut_wake[x] = 0;
+    end
+  endfunction
+
+  task automatic measure(input int slots, output longint bytes[NumPorts],
+                         output longint grants[NumPorts]);
+    longint b0[NumPorts];
+    int g0[NumPorts];
+    for (int p = 0; p < NumPorts; p++) begin
+      b0[p] = port_bytes[p];
+      g0[p] = m_cnt_grants[p];
+    end
+    run_cycles(4 * slots);
+    for (int p = 0; p < NumPorts; p++) begin
+      bytes[p]  = port_bytes[p] - b0[p];
+      grants[p] = m_cnt_grants[p] - g0[p];
+    end
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  longint bytes  [NumPorts];
+  longint grants [NumPorts];
+  longint class_grants[4];
+
+  initial begin
+    void'($urandom(32'd23));
+    rst_n             = 1'b0;
+    synced            = 1'b0;
+    ccfg              = MqvCreditCfgReset;
+    ccfg.allow        = '0;
+    rx_hdr_valid      = '0;
+    rx_hdr            = '0;
+    int_req           = '0;
+    tx_sent           = '0;
+    acc_valid         = '0;
+    acc               = '0;
+    lost_valid        = '0;
+    lost_cells        = '0;
+    rel_valid         = '0;
+    rel               = '0;
+    out_free          = '0;
+    drop_free         = '0;
+    drop_port         = '0;
+    ebuf_free         = 13'(BufCells);
+    traffic_on        = 0;
+    driving           = 0;
+    inject_due        = 0;
+    port_only         = 0;
+    only_port         = 0;
+    traffic_percent   = 20;
+    pkt_min           = 64;
+    pkt_max           = 1500;
+    im_rate           = 2;
+    req_drop_percent  = 0;
+    req_stale_percent = 0;
+    foreign_percent   = 0;
+    sent_percent      = 100;
+    lose_percent      = 0;
+    nobuf_percent     = 0;
+    host_period       = 7;
+    lent_seen         = 0;
+    overflow_n        = 0;
+    foreach (link_offset[r]) link_offset[r] = (r * 3) % 4;
+    foreach (im_latency[x]) im_latency[x] = 40 + 17 * x;
+    foreach (host_stall[p]) host_stall[p] = 0;
+    foreach (im_repeat_at[x]) im_repeat_at[x] = 0;
+    model_reset();
+    world_reset();
+    reset_counts();
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+
+    // A request in the first cycle after reset counts
+    rx_hdr_valid[1]     = 1'b1;
+    rx_hdr[1]           = '0;
+    rx_hdr[1].src       = 3'd1;
+    rx_hdr[1].dst       = CoreId;
+    rx_hdr[1].req_valid = 1'b1;
+    rx_hdr[1].req_voq   = 5'd13;
+    rx_hdr[1].req_count = 7'd3;
+    model_request(1, 13, 3);
+    im_add_packet(fidx(1, 3, 1), 3, 100);
+    im_sent[fidx(1, 3, 1)] = 3;
+    @(negedge clk);
+    #1;
+    driving = 1;
+    run_cycles(3);
+    synced = 1'b1;
+    run_cycles(4 * 60);
+    check(im_G[fidx(1, 3, 1)] == 3, $sformatf("request of the first cycle after reset granted: %0d",
+                                              im_G[fidx(1, 3, 1)]));
+    ccfg.allow = MqvCreditCfgReset.allow;
+
+    // Mixed traffic on every flow, lossless
+    traffic_on = 1;
+    run_cycles(4 * 1500);
+    check(lent_seen == 0, "no loans while space is plentiful");
+
+    // Lost, stale and foreign requests, unsent grant fields, lost cells,
+    // cells without a buffer and the drops they cause
+    req_drop_percent  = 10;
+    req_stale_percent = 3;
+    foreign_percent   = 50;
+    sent_percent      = 85;
+    lose_percent      = 10;
+    nobuf_percent     = 5;
+    run_cycles(4 * 2000);
+    lose_percent  = 0;
+    nobuf_percent = 0;
+    drain("faults");
+
+    // Short packets reach line rate in bytes (S6): single 64-byte cells,
+    // then 300-byte packets of two cells
+    req_drop_percent  = 0;
+    req_stale_percent = 0;
+    sent_percent      = 100;
+    port_only         = 1;
+    only_port         = 5;
+    traffic_percent   = 600;
+    im_rate           = 4;
+    host_period       = 1;
+    pkt_min           = 64;
+    pkt_max           = 64;
+    traffic_on        = 1;
+    run_cycles(4 * 300);
+    measure(600, bytes, grants);
+    $display("64-byte packets: %0d bytes and %0d grants in 600 slots", bytes[5], grants[5]);
+    // Two grants per slot bound 64-byte cells at 128 bytes per slot
+    check(bytes[5] >= 600 * 128 * 95 / 100, $sformatf(
+          "64-byte packets at %0d bytes per 600 slots", bytes[5]));
+    check(grants[5] >= 1150, "two grants per slot for short packets");
+    drain("64-byte packets");
+    traffic_on = 1;
+    pkt_min = 300;
+    pkt_max = 300;
+    run_cycles(4 * 200);
+    measure(600, bytes, grants);
+    $display("300-byte packets: %0d bytes and %0d grants in 600 slots", bytes[5], grants[5]);
+    check(bytes[5] >= 600 * 2083 / 16 * 95 / 100 && bytes[5] <= 600 * 2083 / 16 * 102 / 100,
+          $sformatf("300-byte packets at %0d bytes per 600 slots", bytes[5]));
+    drain("short packets");
+
+    // Class weights 3:1:1:1 and source weights on one backlogged port
+    ccfg.class_weight = {4'd1, 4'd1, 4'd1, 4'd3};
+    ccfg.src_weight   = {4'd1, 4'd1, 4'd1, 4'd1, 4'd1, 4'd1, 4'd0, 4'd4};
+    pkt_min           = 1000;
+    pkt_max           = 3000;
+    host_period       = 2;
+    traffic_on        = 1;
+    run_cycles(4 * 300);
+    for (int c = 0; c < 4; c++) class_grants[c] = 0;
+    for (int k = 0; k < 400; k++) begin
+      run_cycles(4);
+      for (int j = 0; j < 2; j++) begin
+        if (m_grant_now[5][j].valid) class_grants[int'(m_grant_now[5][j].cls)]++;
+      end
+    end
+    $display("class grants %0d %0d %0d %0d", class_grants[0], class_grants[1], class_grants[2],
+             class_grants[3]);
+    check(class_grants[0] > 2 * class_grants[1] && class_grants[1] > 0,
+          "class 0 weighted above class 1");
+    drain("weights");
+    ccfg.class_weight = MqvCreditCfgReset.class_weight;
+    ccfg.src_weight   = MqvCreditCfgReset.src_weight;
+
+    // A stalled host port stays within its cap while the others flow (S5)
+    port_only       = 0;
+    traffic_percent = 60;
+    pkt_min         = 64;
+    pkt_max         = 4000;
+    host_period     = 7;
+    ccfg.port_cap   = 13'd300;
+    host_stall[3]   = 1;
+    traffic_on      = 1;
+    run_cycles(4 * 500);
+    measure(500, bytes, grants);
+    check(m_U[3] <= 300 + Lend, $sformatf("stalled port holds %0d cells", m_U[3]));
+    for (int p = 0; p < NumPorts; p++) begin
+      if (p != 3) check(grants[p] > 100, $sformatf("port %0d granted %0d while port 3 stalls", p,
+                                                   grants[p]));
+    end
+    host_stall[3] = 0;
+    drain("stalled port");
+    ccfg.port_cap = MqvCreditCfgReset.port_cap;
+
+    // Seven stalled ports fill the pool; the eighth keeps its share (S5)
+    ccfg.port_min   = 13'd400;
+    traffic_percent = 60;
+    pkt_min         = 64;
+    pkt_max         = 4000;
+    for (int p = 0; p < 7; p++) host_stall[p] = 1;
+    traffic_on = 1;
+    run_cycles(4 * 1500);
+    begin
+      longint used;
+      used = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (m_U[p] - m_L[p] > 400) used += m_U[p] - m_L[p] - 400;
+      end
+      $display("pool use %0d of %0d with seven ports stalled", used, BufCells - 8 * 440);
+      check(used + Margin > BufCells - 8 * 440, "pool exhausted by stalled ports");
+    end
+    measure(500, bytes, grants);
+    check(grants[7] > 200, $sformatf("port 7 granted %0d with the pool exhausted", grants[7]));
+    drain("pool exhausted");
+    ccfg.port_min = MqvCreditCfgReset.port_min;
+
+    // Partial packets of every flow fill the buffer; loans complete them (S4)
+    ccfg.port_min   = 13'd0;
+    pkt_min         = 9600;
+    pkt_max         = 9600;
+    traffic_percent = 1000;
+    host_period     = 3;
+    traffic_on      = 1;
+    run_cycles(4 * 1500);
+    begin
+      longint before_pkts;
+      before_pkts = 0;
+      foreach (pkts_out[p]) before_pkts += pkts_out[p];
+      run_cycles(4 * 1500);
+      foreach (pkts_out[p]) before_pkts -= pkts_out[p];
+      $display("loans %0d, packets delivered in 1500 slots %0d", lent_seen, -before_pkts);
+      check(lent_seen > 0, "loans made");
+      check(-before_pkts > 50, "packets keep completing with the buffer full");
+    end
+    drain("partial packets");
+    ccfg.port_min = MqvCreditCfgReset.port_min;
+
+    // A source that loses its grant fields repeats its requests and gets the
+    // current grant back; unsent fields wake the return link (S1)
+    ccfg.ctrl_wait  = 8'd4;
+    pkt_min         = 64;
+    pkt_max         = 1500;
+    traffic_percent = 20;
+    traffic_on      = 1;
+    run_cycles(4 * 200);
+    im_deaf[6]      = 1;
+    sent_percent    = 30;
+    run_cycles(4 * 300);
+    im_deaf[6]      = 0;
+    im_repeat_at[6] = 24;
+    sent_percent    = 100;
+    run_cycles(4 * 300);
+    check(m_cnt_wake[1] > 0 && m_cnt_wake[6] > 0, "control wakes");
+    drain("control wake");
+    ccfg.ctrl_wait = MqvCreditCfgReset.ctrl_wait;
+
+    // Every reservation comes back once traffic stops: what is left is the
+    // credit that the input modules hold unused
+    traffic_on = 1;
+    lose_percent = 10;
+    nobuf_percent = 5;
+    run_cycles(4 * 300);
+    lose_percent = 0;
+    nobuf_percent = 0;
+    traffic_on = 1;
+    run_cycles(4 * 300);
+    drain("release");
+    run_cycles(4 * 50);
+    for (int x = 0; x < NumCores; x++) begin
+      longint unused;
+      unused = 0;
+      for (int e = 0; e < Entries; e++) unused += m_G[x*32+e] - im_S[x*32+e];
+      check(longint'(inflight[x]) == unused, $sformatf(
+            "source %0d reservations %0d, unused credit %0d", x, inflight[x], unused));
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      longint unused;
+      unused = 0;
+      for (int x = 0; x < NumCores; x++) begin
+        for (int c = 0; c < 4; c++) unused += m_G[fidx(x, p, c)] - im_S[fidx(x, p, c)];
+      end
+      check(longint'(port_used[p]) == unused && port_lent[p] == '0, $sformatf(
+            "port %0d charged %0d, unused credit %0d", p, port_used[p], unused));
+    end
+
+    // Counts taken only when 1 to 63 ahead on the static path (R4): 64 ahead
+    // is stale, 63 ahead is taken, and a copy from another core on the same
+    // link is ignored
+    begin
+      int f;
+      int held;
+      f    = fidx(4, 7, 3);
+      held = m_R[f];
+      for (int step = 0; step < 3; step++) begin
+        inject_hdr           = '0;
+        inject_hdr.src       = (step == 2) ? 3'd5 : 3'd4;
+        inject_hdr.dst       = CoreId;
+        inject_hdr.req_valid = 1'b1;
+        inject_hdr.req_voq   = 5'(7 * 4 + 3);
+        inject_hdr.req_count = 7'(mod128(m_R[f] + ((step == 0) ? 64 : 63)));
+        inject_link          = (int'(CoreId) - 4 + NumCores) % NumCores;
+        inject_due           = 1;
+        run_cycles(4 * 3);
+      end
+      check(m_R[f] == mod128(held + 63), $sformatf("held request %0d from %0d", m_R[f], held));
+      run_cycles(4 * 250);
+      check(room_of(f) == 0, $sformatf("window granted up to R + A, room %0d", room_of(f)));
+    end
+
+    // Reset in mid-traffic, then a request in the first cycle after it
+    traffic_on = 1;
+    run_cycles(4 * 300 + 2);
+    rst_n  = 1'b0;
+    synced = 1'b0;
+    #1;
+    check(gnt == '0 && wake == '0 && inflight == '0 && port_used == '0, "outputs clear in reset");
+    traffic_on = 0;
+    driving    = 0;
+    run_cycles(3);
+    model_reset();
+    world_reset();
+    reset_counts();
+    rx_hdr_valid = '0;
+    tx_sent      = '0;
+    acc_valid    = '0;
+    lost_valid   = '0;
+    rel_valid    = '0;
+    out_free     = '0;
+    drop_free    = '0;
+    int_req      = '0;
+    ebuf_free    = 13'(BufCells);
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    #1;
+    rx_hdr_valid        = '0;
+    rx_hdr_valid[6]     = 1'b1;
+    rx_hdr[6]           = '0;
+    rx_hdr[6].src       = 3'd4;
+    rx_hdr[6].dst       = CoreId;
+    rx_hdr[6].req_valid = 1'b1;
+    rx_hdr[6].req_voq   = 5'd2;
+    rx_hdr[6].req_count = 7'd5;
+    model_request(4, 2, 5);
+    im_add_packet(fidx(4, 0, 2), 5, 240);
+    im_sent[fidx(4, 0, 2)] = 5;
+    @(negedge clk);
+    check_outputs();
+    #1;
+    driving    = 1;
+    traffic_on = 1;
+    run_cycles(6);
+    synced = 1'b1;
+    run_cycles(4 * 800);
+    drain("after reset");
+    check(im_G[fidx(4, 0, 2)] >= 5, "request of the first cycle after reset granted");
+
+    $display("grants by port %0d %0d %0d %0d %0d %0d %0d %0d, loans %0d", m_cnt_grants[0],
+             m_cnt_grants[1], m_cnt_grants[2], m_cnt_grants[3], m_cnt_grants[4], m_cnt_grants[5],
+             m_cnt_grants[6], m_cnt_grants[7], lent_seen);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "egress scheduler test failed");
+    end
+    $finish;
+  end
+
+endmodule
