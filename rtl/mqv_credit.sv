@@ -48,7 +48,7 @@ module mqv_credit
 
   typedef logic [CountBits-1:0] count_t;
   typedef logic [CreditCountBits-1:0] msg_count_t;
-  typedef logic [EntryBits-1:0] entry_t;
+  typedef logic [CreditEntryBits-1:0] entry_t;
 
   // ==========================================================================
   // Tables
@@ -289,9 +289,9 @@ module mqv_credit
 
   always_comb begin
     for (int unsigned g = 0; g < NumCores; g++) begin
-      logic [EntryBits:0] first;
+      logic [CreditEntryBits:0] first;
       first       = first_from(pending_q[g*PairEntries+:PairEntries], pointer_q[g]);
-      chosen_d[g] = first[EntryBits] ? first[EntryBits-1:0] : pointer_q[g];
+      chosen_d[g] = first[CreditEntryBits] ? first[CreditEntryBits-1:0] : pointer_q[g];
     end
   end
 

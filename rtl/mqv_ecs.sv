@@ -60,7 +60,7 @@ module mqv_ecs
   localparam int unsigned TotalBits = CellCountBits + 2;
 
   typedef logic [CreditCountBits-1:0] msg_count_t;
-  typedef logic [EntryBits-1:0] entry_t;
+  typedef logic [CreditEntryBits-1:0] entry_t;
   typedef logic [FlowBits-1:0] flow_idx_t;
   typedef logic [CellCountBits-1:0] cells_t;
 
@@ -483,9 +483,9 @@ module mqv_ecs
 
   always_comb begin
     for (int unsigned x = 0; x < NumCores; x++) begin
-      logic [EntryBits:0] first;
+      logic [CreditEntryBits:0] first;
       first       = first_from(pending_q[x*PairEntries+:PairEntries], pointer_q[x]);
-      chosen_d[x] = first[EntryBits] ? first[EntryBits-1:0] : pointer_q[x];
+      chosen_d[x] = first[CreditEntryBits] ? first[CreditEntryBits-1:0] : pointer_q[x];
     end
   end
 

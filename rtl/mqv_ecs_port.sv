@@ -43,7 +43,7 @@ module mqv_ecs_port
   typedef logic [LentBits-1:0] lent_t;
   typedef logic signed [PaceBits-1:0] pace_t;
   typedef logic signed [PaceBits+1:0] pace_sum_t;
-  typedef logic [EntryBits-1:0] entry_t;
+  typedef logic [CreditEntryBits-1:0] entry_t;
 
   localparam int PaceMax = 2 ** (PaceBits - 1) - 1;
 
@@ -212,21 +212,21 @@ module mqv_ecs_port
   // First grant, phase 2
   // ==========================================================================
 
-  logic                 any;
-  logic                 ord1;
-  logic                 lending;
-  logic                 keep_owner;
-  logic   [EntryBits:0] new_owner;
-  pick_t                pick1;
-  logic                 grant1_valid_q;
-  logic                 grant1_lent_q;
-  entry_t               grant1_entry_q;
-  wrr_t                 wrr1_q;
-  logic                 owner_valid1_q;
-  entry_t               owner1_q;
-  entry_t               lend_ptr1_q;
-  logic                 ord2_q;
-  logic                 no_space_q;
+  logic                       any;
+  logic                       ord1;
+  logic                       lending;
+  logic                       keep_owner;
+  logic   [CreditEntryBits:0] new_owner;
+  pick_t                      pick1;
+  logic                       grant1_valid_q;
+  logic                       grant1_lent_q;
+  entry_t                     grant1_entry_q;
+  wrr_t                       wrr1_q;
+  logic                       owner_valid1_q;
+  entry_t                     owner1_q;
+  entry_t                     lend_ptr1_q;
+  logic                       ord2_q;
+  logic                       no_space_q;
 
   assign any        = |cand_q;
   assign ord1       = cap1_q && (own1_q || pool_ok_i) && free_ok_q;
@@ -265,17 +265,17 @@ module mqv_ecs_port
             grant1_valid_q <= lend1_q && free_ok_q;
             grant1_entry_q <= owner_q;
           end else begin
-            owner_valid1_q <= new_owner[EntryBits];
-            owner1_q       <= new_owner[EntryBits-1:0];
-            grant1_entry_q <= new_owner[EntryBits-1:0];
-            grant1_valid_q <= new_owner[EntryBits] && lend1_q && free_ok_q;
-            if (new_owner[EntryBits]) begin
-              lend_ptr1_q <= new_owner[EntryBits-1:0] + entry_t'(1);
+            owner_valid1_q <= new_owner[CreditEntryBits];
+            owner1_q       <= new_owner[CreditEntryBits-1:0];
+            grant1_entry_q <= new_owner[CreditEntryBits-1:0];
+            grant1_valid_q <= new_owner[CreditEntryBits] && lend1_q && free_ok_q;
+            if (new_owner[CreditEntryBits]) begin
+              lend_ptr1_q <= new_owner[CreditEntryBits-1:0] + entry_t'(1);
             end
           end
         end
         no_space_q <= any && pace1_q && !(ord1 || (lending && lend1_q && free_ok_q
-            && (keep_owner || new_owner[EntryBits])));
+            && (keep_owner || new_owner[CreditEntryBits])));
       end
     end
   end

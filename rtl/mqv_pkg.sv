@@ -365,7 +365,7 @@ package mqv_pkg;
   // Counts ride the header mod 128 and are applied when ahead by 1 to 63
   localparam int unsigned CreditCountBits = 7;
   localparam int unsigned PairEntries     = 32;
-  localparam int unsigned EntryBits       = 5;
+  localparam int unsigned CreditEntryBits = 5;
   localparam int unsigned PaceBits        = 20;
   localparam int unsigned PaceCharge      = 16 * PayloadBytes;
   localparam int unsigned PaceCap         = 16 * PaceCharge;
@@ -375,7 +375,7 @@ package mqv_pkg;
   // Request field (bits 58:46) or grant field (bits 71:59) of a header
   typedef struct packed {
     logic [CreditCountBits-1:0] count;
-    logic [EntryBits-1:0]       entry;
+    logic [CreditEntryBits-1:0] entry;
     logic                       valid;
   } mqv_credit_msg_t;
 
@@ -433,15 +433,15 @@ package mqv_pkg;
 
   // First set bit of vec in the order start, start + 1, ... (mod 32), with
   // a found flag in the top bit
-  function automatic logic [EntryBits:0] first_from(logic [PairEntries-1:0] vec,
-                                                    logic [EntryBits-1:0] start);
+  function automatic logic [CreditEntryBits:0] first_from(logic [PairEntries-1:0] vec,
+                                                    logic [CreditEntryBits-1:0] start);
     logic [PairEntries-1:0] turned;
-    logic [EntryBits:0] result;
-    turned = (vec >> start) | (vec << (EntryBits + 1)'(PairEntries - int'(start)));
+    logic [CreditEntryBits:0] result;
+    turned = (vec >> start) | (vec << (CreditEntryBits + 1)'(PairEntries - int'(start)));
     result = '0;
     for (int k = PairEntries - 1; k >= 0; k--) begin
       if (turned[k]) begin
-        result = {1'b1, start + EntryBits'(k)};
+        result = {1'b1, start + CreditEntryBits'(k)};
       end
     end
     return result;
