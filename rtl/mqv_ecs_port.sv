@@ -329,6 +329,7 @@ module mqv_ecs_port
   logic      [ 1:0] lent_grants;
   lent_t            lent_taken;
   pace_sum_t        refill;
+  pace_sum_t        refill_q;
   pace_sum_t        pace_sum;
   logic      [18:0] refund_sum;
 
@@ -348,7 +349,7 @@ module mqv_ecs_port
     end else if (refill > pace_sum_t'({1'b0, rate_i})) begin
       refill = pace_sum_t'({1'b0, rate_i});
     end
-    pace_sum = pace_sum_t'(pace_q) + refill + pace_sum_t'({1'b0, refund_sum})
+    pace_sum = pace_sum_t'(pace_q) + refill_q + pace_sum_t'({1'b0, refund_sum})
         - pace_sum_t'(PaceCharge) * pace_sum_t'(2'(ord_grants + lent_grants));
   end
 
@@ -362,8 +363,11 @@ module mqv_ecs_port
       owner_valid_q <= 1'b0;
       owner_q       <= '0;
       lend_ptr_q    <= '0;
+      refill_q      <= '0;
     end else begin
-      ord_q  <= ord_q - (cells_t'(release_i) - cells_t'(lent_taken)) + cells_t'(ord_grants);
+      // The level moves only on apply, so the refill is ready a cycle ahead
+      refill_q <= refill;
+      ord_q <= ord_q - (cells_t'(release_i) - cells_t'(lent_taken)) + cells_t'(ord_grants);
       lent_q <= lent_q - lent_taken + lent_t'(lent_grants);
       if (apply_i) begin
         pace_q        <= (pace_sum > pace_sum_t'(PaceMax)) ? pace_t'(PaceMax) : pace_t'(pace_sum);
