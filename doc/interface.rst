@@ -1081,10 +1081,10 @@ turn, so a lost message heals without a timer.
 The field carried by every cell that core i sends to core j in slot d is
 chosen in slot d - 2, from the counts after the events of slots up to d - 3
 (section 14.8). The message is sent when the pair's static link sends a cell
-of any type to j in slot d. Link TX reports this in phase 0 of slot d - 1,
-and only then does the sender record the count as sent, clear the entry's
-mark if it was set when the entry was chosen, and set P to the index plus 1,
-before it chooses for slot d + 1. A mark set after the choice is kept. In a discharge
+of any type to j in slot d. Link TX reports this in phase 0 of slot d - 1, and
+only then does the sender record the count as sent, clear the entry's mark if
+it was set when the entry was chosen, and set P to the index plus 1, before it
+chooses for slot d + 1. A mark set after the choice is kept. In a discharge
 slot with another shift, or while the static link is disabled or the core is
 unsynchronised, the message is not sent and the state is kept. The internal
 pair sends in every slot. A field is all zero until the first choice after
@@ -1126,8 +1126,8 @@ over the cells of port p accepted by the resequencer in slot q. A grant is
 therefore charged a full payload and its unused bytes come back when the cell
 arrives. The refill stops at 16 payloads, but refunds are kept in full,
 because they return in bursts a round trip later. The headroom and the full
-refunds keep B_p above one payload through those bursts, which short packets
-need to get two grants in every slot. Lost cells are not refunded. The reset rate of 2083
+refunds let B_p ride out those bursts, so that short packets get two grants
+in nearly every slot. Lost cells are not refunded. The reset rate of 2083
 is 99.98 Gb/s of payload.
 
 14.6 Egress space
@@ -1174,9 +1174,10 @@ hold:
 No grant of any kind is made while the last condition fails. Eight ports grant
 at most 16 cells in a slot, so the margins of 16 keep one slot's grants
 within the pool and the free cells. The sum of O_p stays at most N - 320, and
-with the loans the sum of U_p stays at most N. ``EGR_PORT_MIN`` must be
-changed only while the egress side holds no cells and no reservations,
-because the bound rests on the pool size staying fixed.
+with the loans the sum of U_p stays at most N. The bound assumes a constant M.
+A commit that changes M while a port holds more than M ordinary cells can
+overbook the pool until that excess drains, and only the free cell condition
+then keeps the buffer from overflowing.
 
 When port p has a candidate and B_p above 0 but the first ordinary grant does
 not fit, the port lends its held-back packet. A loan goes only to the port's
@@ -1185,11 +1186,11 @@ cell condition above holds. The owner is kept while it is open and a
 candidate. Otherwise the new owner is the first flow that is open and a
 candidate in the order of index 4 x source + class from the port's lend
 pointer LP (0 after reset), and LP becomes that index plus 1. If no flow
-qualifies, the port has no owner and grants nothing. A second lent grant goes to the owner if
-it has room for two. Lent grants add to L_p as well as to U_p and leave the
-weight state unchanged. An open packet of up to 40 cells can therefore
-complete once the port's earlier loans have drained to the host, so partial
-packets cannot fill the buffer.
+qualifies, the port has no owner and grants nothing. A second lent grant goes
+to the owner if it has room for two. Lent grants add to L_p as well as to U_p
+and leave the weight state unchanged. An open packet of up to 40 cells can
+therefore complete once the port's earlier loans have drained to the host, so
+partial packets cannot fill the buffer.
 
 A flow is open from the release of a cell with sop and without eop. After
 each release of the flow it is open only if the entry is a cell, not a loss
