@@ -487,14 +487,6 @@ module tb_mqv_ecs;
         end
       end
       if (!m_grant_next[p][0].valid) m_cnt_nospace[p]++;
-      if (debug && p == 5 && cycle > 31000 && cycle < 31400) begin
-        int n;
-        n = 0;
-        for (int x = 0; x < 8; x++) for (int c = 0; c < 4; c++) n += cand[x][c];
-        $display("@%0d p5 B %0d U %0d L %0d cand %0d pool %0d free %0d grants %0d%0d", cycle,
-                 m_B[p], m_U[p], m_L[p], n, pool_ok, free_ok, m_grant_next[p][0].valid,
-                 m_grant_next[p][1].valid);
-      end
     end
   endfunction
 
@@ -947,7 +939,6 @@ module tb_mqv_ecs;
   // One process drives every cycle and one checks it, so that the cycle body
   // is built once; the sequence below only moves knobs between cycles
   bit driving;
-  bit debug = $test$plusargs("debug");
 
   int     m_stale_hist [4][NumCores];
 
@@ -1029,13 +1020,6 @@ module tb_mqv_ecs;
     end
     check(overflow_n == 0, "egress buffer overflow");
 
-    if (slot_start && debug && cycle < 200) begin
-      $display("@%0d port0 dut %0d/%0d%0d %0d/%0d%0d model %0d/%0d%0d %0d/%0d%0d B %0d U %0d pace %0d",
-               cycle, grant[0][0].valid, grant[0][0].src, grant[0][0].cls, grant[0][1].valid,
-               grant[0][1].src, grant[0][1].cls, m_grant_now[0][0].valid, m_grant_now[0][0].src,
-               m_grant_now[0][0].cls, m_grant_now[0][1].valid, m_grant_now[0][1].src,
-               m_grant_now[0][1].cls, m_B[0], m_U[0], dut.g_port[0].u_port.pace_q);
-    end
     if (slot_start) begin
       for (int p = 0; p < NumPorts; p++) begin
         for (int k = 0; k < 2; k++) begin
