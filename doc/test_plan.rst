@@ -177,9 +177,9 @@ without the load monitor and arbiter. The discharge tests require both.
    * - ``chassis_dis_td30``, ``chassis_dis_td60``, ``chassis_dis_td90``
      - trans-diagonal at 0.3, 0.6 and 0.9, 64 to 1500-byte packets, 500
        slots of warm-up and 1500 measured
-     - every cell in the model's slot and link; at least 99% of the cells
-       offered in the window leave in it; mean first-stage delay within 10%
-       of the model; the counters of 12.7 equal the model's
+     - every cell in the model's slot and link; every packet offered in
+       the window delivered; mean first-stage delay within 10% of the model;
+       the counters of 12.7 equal the model's
    * - ``chassis_dis_one_voq``
      - three 40-cell packets of one VOQ per core on one channel, timed so
        that the rows meet at the arbiter, for each of the eight shifts
@@ -231,4 +231,8 @@ The measurement runs use the documents' 15,000 warm-up and 35,000 measured
 slots and are not part of ``make test``. Each is one run of the chassis
 simulation, for example ``build/chassis/sim +test=dis_measure_90
 +slots=50000``, with ``dis_measure_30`` and ``dis_measure_60`` for the other
-loads, and checks the same targets as the short versions.
+loads. Beside the checks of the short versions they require at least 99% of
+the cells offered in the measured slots to leave in them. Every trans-diagonal
+run sets ``REASM_TIMEOUT`` to 4095 slots, because strict priority keeps class
+3 cells waiting for up to about 4,300 slots at loads 0.6 and 0.9 in the model,
+past the 1024-slot reset value.

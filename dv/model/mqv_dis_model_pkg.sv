@@ -114,8 +114,9 @@ package mqv_dis_model_pkg;
     // Decision tables, indexed by target mod 128, shift or StaticShift
     int                   table_shift        [         MaxCores] [TableSlots];
     int                   table_target       [         MaxCores] [TableSlots];
-    int                   table_held         [         MaxCores];
-    copy_t                copy_ring          [       TableSlots] [       $];
+    bit                   table_counted      [         MaxCores] [TableSlots];
+    int                   held_toward        [         MaxCores] [MaxCores];
+    copy_t                copy_ring          [       TableSlots] [MaxCores + 1] [$];
     int                   staged_shift       [         MaxCores] [HistSlots];
     int                   staged_tag         [         MaxCores] [HistSlots];
     int                   depart_shift       [         MaxCores];
@@ -308,7 +309,7 @@ package mqv_dis_model_pkg;
       end
       busy_groups[core] = '0;
       row_reg[core]     = '0;
-      table_held[core]  = 0;
+      for (int om = 0; om < MaxCores; om++) held_toward[core][om] = 0;
       depart_shift[core] = StaticShift;
       next_shift[core]   = StaticShift;
       sent_shift[core]   = StaticShift;
@@ -326,8 +327,9 @@ package mqv_dis_model_pkg;
         staged_tag[core][k]   = -1;
       end
       for (int k = 0; k < TableSlots; k++) begin
-        table_shift[core][k]  = StaticShift;
-        table_target[core][k] = -1;
+        table_shift[core][k]   = StaticShift;
+        table_target[core][k]  = -1;
+        table_counted[core][k] = 0;
       end
     endfunction
 
@@ -442,7 +444,8 @@ package mqv_dis_model_pkg;
     endfunction
 
     // Window rule of section 12.4, in seven-bit slot numbers. A static entry
-    // writes nothing and the first discharge taken for a target stays.
+    // writes nothing and the first discharge taken for a target stays. An
+    // entry taken before its staging slot counts in H until that slot.
     function void table_write(int core, int slot, int target, int shift);
       int index;
       int ahead;
@@ -450,16 +453,16 @@ package mqv_dis_model_pkg;
       if (shift < 0 || ahead < 1 || ahead > WindowSlots) return;
       index = mod_of(target, TableSlots);
       if (table_shift[core][index] >= 0) return;
-      table_shift[core][index]  = shift;
-      table_target[core][index] = slot + ahead;
-      table_held[core]++;
+      table_shift[core][index]   = shift;
+      table_target[core][index]  = slot + ahead;
+      table_counted[core][index] = ahead >= StageLead;
+      if (ahead >= StageLead) held_toward[core][(core+shift)%cores]++;
     endfunction
 
     function void table_clear(int core, int target);
       int index;
       index = mod_of(target, TableSlots);
       if (table_target[core][index] == target) begin
-        if (table_shift[core][index] >= 0) table_held[core]--;
         table_shift[core][index]  = StaticShift;
         table_target[core][index] = -1;
       end
@@ -471,7 +474,7 @@ package mqv_dis_model_pkg;
       copy.link         = link;
       copy.first_target = first_target;
       copy.entries      = entries;
-      copy_ring[mod_of(take, TableSlots)].push_back(copy);
+      copy_ring[mod_of(take, TableSlots)][link+1].push_back(copy);
     endfunction
 
     function int arb_decision(int target);
@@ -489,15 +492,13 @@ package mqv_dis_model_pkg;
       copy_t copy;
       int    index;
       index = mod_of(slot, TableSlots);
-      for (int link = -1; link < cores; link++) begin
-        foreach (copy_ring[index][k]) begin
-          copy = copy_ring[index][k];
-          if (copy.link != link) continue;
+      for (int link = 0; link <= cores; link++) begin
+        while (copy_ring[index][link].size() > 0) begin
+          copy = copy_ring[index][link].pop_front();
           for (int e = 0; e < CopyEntries; e++)
             table_write(copy.core, slot, copy.first_target + e, shift_of(copy.entries[4*e+:4]));
         end
       end
-      copy_ring[index].delete();
     endfunction
 
     function void apply_lead(int slot);
@@ -512,23 +513,18 @@ package mqv_dis_model_pkg;
       end
     endfunction
 
-    // Net count N = W - 8H with hysteresis, before the picks of the slot
+    // Net count N = W - 8H with hysteresis, before the picks of the slot.
+    // The discharge of slot + 5 staged in the slot before and leaves H now.
     function void update_row(int core, int slot);
-      int held[MaxCores];
       int net;
       int index;
-      int target;
-      for (int om = 0; om < MaxCores; om++) held[om] = 0;
-      if (table_held[core] > 0) begin
-        for (int ahead = StageLead; ahead <= WindowSlots; ahead++) begin
-          target = slot + ahead;
-          index  = mod_of(target, TableSlots);
-          if (table_target[core][index] == target && table_shift[core][index] >= 0)
-            held[(core+table_shift[core][index])%cores]++;
-        end
+      index = mod_of(slot + StageLead - 1, TableSlots);
+      if (table_counted[core][index] && table_target[core][index] == slot + StageLead - 1) begin
+        held_toward[core][(core+table_shift[core][index])%cores]--;
+        table_counted[core][index] = 0;
       end
       for (int om = 0; om < cores; om++) begin
-        net = waiting_cells[core][om] - DischargeCells * held[om];
+        net = waiting_cells[core][om] - DischargeCells * held_toward[core][om];
         if (net >= load_on) row_reg[core][om] = 1'b1;
         else if (net < load_off) row_reg[core][om] = 1'b0;
       end

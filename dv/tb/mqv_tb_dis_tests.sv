@@ -14,6 +14,7 @@ bit     dis_need_full  = 0;
 bit     dis_need_fill  = 0;
 bit     dis_need_hit   = 0;
 bit     dis_need_late  = 0;
+bit     dis_full_window = 0;
 real    dis_load       = 0.0;
 
 longint ctr_dis_slots [NumCores];
@@ -126,8 +127,9 @@ task automatic dis_final_checks();
   share = dis_throughput();
   $display("  first stage: %0.3f%% of the cells offered in the window left in it, model discharge share %0.4f",
            100.0 * share, mdl_share);
-  check(share >= 0.99, $sformatf("target: %0.3f%% of offered cells left in the window, need 99%%",
-                                 100.0 * share));
+  if (dis_full_window)
+    check(share >= 0.99, $sformatf(
+          "target: %0.3f%% of offered cells left in the window, need 99%%", 100.0 * share));
   if (dis_load >= 0.6)
     check(mdl_dis_slots[0] > 0, $sformatf("model orders no discharge at trans-diagonal %0.2f",
                                           dis_load));
@@ -184,8 +186,11 @@ endfunction
 // Trans-diagonal throughput and delay
 // ============================================================================
 
+// Class 3 can wait thousands of slots at 0.6 and 0.9 under strict priority,
+// so the reassembly timeout is set to its largest value.
 task automatic test_dis_transdiag(real load, int warm);
   dis_prepare();
+  apb_write_all(RegReasmTimeout, 32'd4095);
   commit_all();
   traffic_setup(PatTransDiag, load, 64, 1500);
   first_slot = slot_i;
@@ -194,8 +199,9 @@ task automatic test_dis_transdiag(real load, int warm);
   traffic_run(run_slots);
   drain(40_000, 3_000);
   dis_finish(0);
-  dis_measure_on = 1;
-  dis_load       = load;
+  dis_measure_on  = 1;
+  dis_full_window = warm >= DisMeasWarm;
+  dis_load        = load;
 endtask
 
 // ============================================================================
@@ -245,7 +251,7 @@ task automatic test_dis_link_drop();
   int     victim;
   int     drops;
   dis_prepare();
-  apb_write_all(RegReasmTimeout, 32'd300);
+  apb_write_all(RegReasmTimeout, 32'd4095);
   commit_all();
   traffic_setup(PatTransDiag, 0.6, 64, 1500);
   first_slot = slot_i;
@@ -293,7 +299,7 @@ task automatic test_dis_reset_arbiter();
   int          resume;
   logic [31:0] value;
   dis_prepare();
-  apb_write_all(RegReasmTimeout, 32'd300);
+  apb_write_all(RegReasmTimeout, 32'd4095);
   commit_all();
   traffic_setup(PatTransDiag, 0.6, 64, 1500);
   first_slot = slot_i;
@@ -348,6 +354,7 @@ task automatic test_dis_lead_change();
   int applied;
   dis_short_fabric();
   dis_prepare();
+  apb_write_all(RegReasmTimeout, 32'd4095);
   apb_write_all(RegArbMaxLat, 32'd3);
   commit_all();
   traffic_setup(PatTransDiag, 0.6, 64, 1500);
@@ -439,6 +446,7 @@ task automatic test_dis_late_copy();
   for (int r = 1; r < NumLinks; r++) fe_second_hop[r][0] = MaxSkew * CyclesPerSlot;
   dis_refabric();
   dis_prepare();
+  apb_write_all(RegReasmTimeout, 32'd4095);
   apb_write_all(RegArbMaxLat, 32'd3);
   apb_write_all(RegArbLead, 32'd16);
   dis_commit_all(applied);
