@@ -214,8 +214,8 @@ module mqv_dispatch_group
   // ==========================================================================
 
   // The link sends a static cell only when its pick is released, at the slot
-  // start PickLeadSlots - 1 slots after the pick slot. The cell then departs
-  // exactly PickLeadSlots slots after its pick, however long the bank read took.
+  // start PickLeadSlots - 1 slots after the pick slot, so the cell departs
+  // exactly PickLeadSlots slots after its pick. The bank read has until then.
   logic                 picked_q;
   logic [DueStages-1:0] due_q;
 
