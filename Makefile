@@ -62,9 +62,9 @@ chassis: $(BUILD)/chassis/sim
 test: unit chassis
 	dv/scripts/run_tests.sh $(BUILD)
 
-# Each mutant of dv/mutants/table.tsv on a copy of the tree, against its test
-mutants:
-	python3 dv/scripts/mutants.py run --build $(BUILD) --jobs 4
+# Each row of dv/mutants/table.tsv on a copy of the tree, against its unit test
+mutants: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/sim)
+	python3 dv/scripts/mutants.py --build $(BUILD) run --jobs $(JOBS)
 
 # ============================================================================
 # Outside CI

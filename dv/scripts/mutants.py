@@ -2,34 +2,35 @@
 # ============================================================================
 # mutants.py : draw one-line RTL faults and run them on copies
 # ============================================================================
-"""draw: append rows to dv/mutants/table.tsv (existing rows are kept).
-run:  apply each row to a copy of the tree and run its test there.
-
-These are deliberate test bugs. They are applied to copies under build/,
-never to the RTL in rtl/.
-"""
 import argparse
 import concurrent.futures
 import hashlib
 import os
 import re
+import shlex
 import shutil
+import signal
 import subprocess
 import sys
+import time
 
 TABLE = "dv/mutants/table.tsv"
 WAIVERS = "dv/mutants/waivers.tsv"
+PROOFS = "dv/mutants/equivalent.tsv"
+DRAWS = "dv/mutants/draws.tsv"
+TESTS = "dv/tests/tests.txt"
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+MAX_WAIVERS = 2
 
-# Unit of each RTL file, by name prefix, and its share of the 30 faults
+# Unit of an RTL file by name prefix, for draws that do not name one
 UNITS = {
-    "ingress":  (("mqv_host_ingress", "mqv_segmenter", "mqv_ing_"), 4),
-    "ibm":      (("mqv_ibm",), 5),
-    "dispatch": (("mqv_dispatch",), 4),
-    "link":     (("mqv_link", "mqv_pair_seq", "mqv_crc32"), 5),
-    "reseq":    (("mqv_reseq",), 4),
-    "ebm":      (("mqv_ebm",), 5),
-    "regs":     (("mqv_regs",), 3),
+    "ingress":  ("mqv_host_ingress", "mqv_segmenter", "mqv_ing_"),
+    "ibm":      ("mqv_ibm",),
+    "dispatch": ("mqv_dispatch",),
+    "link":     ("mqv_link", "mqv_pair_seq", "mqv_crc32"),
+    "reseq":    ("mqv_reseq",),
+    "ebm":      ("mqv_ebm",),
+    "regs":     ("mqv_regs",),
 }
 
 # Fixed operator list: (pattern, replacement, kind)
@@ -50,10 +51,86 @@ OPERATORS = [
     (r"\s\^\s", " & ", "data"),
 ]
 
+# Outcomes that pass the run; every other one fails it
+PASSING = ("killed", "equivalent", "waived", "line gone")
+
+# A simulator killed by one of these crashed; it did not fail a check
+CRASHES = (signal.SIGSEGV, signal.SIGBUS, signal.SIGILL, signal.SIGFPE, signal.SIGKILL)
+
+SIM_TIMEOUT_FACTOR = 10
+# Units whose test runs faster than this are compiled without optimisation:
+# the C++ build is then about three times quicker, which outweighs the slower run.
+FAST_SIM_SECONDS = 20
+SIM_TIMEOUT_MARGIN = 120
+BUILD_TIMEOUT = 3600
+PROOF_TIMEOUT = 3600
+
+
+# ============================================================================
+# Table and lists
+# ============================================================================
+
+def read_tsv(path):
+    if not os.path.exists(path):
+        return []
+    with open(path) as f:
+        return [t.rstrip("\n").split("\t") for t in f if t.strip() and not t.startswith("#")]
+
+
+def read_table():
+    return [dict(zip(COLUMNS, fields)) for fields in read_tsv(TABLE) if fields[0] != "id"]
+
+
+def read_tests():
+    tests = {}
+    for fields in read_tsv(TESTS):
+        parts = " ".join(fields).split()
+        tests[parts[0]] = {"kind": parts[1], "target": parts[2], "args": parts[3:]}
+    return tests
+
+
+def read_waivers(ids):
+    waived = {}
+    for fields in read_tsv(WAIVERS):
+        if len(fields) != 2 or not fields[1].strip():
+            sys.exit("%s: every waiver needs an id and a reason" % WAIVERS)
+        waived[fields[0]] = fields[1]
+    if len(waived) > MAX_WAIVERS:
+        sys.exit("%s: %d waivers, at most %d are allowed" % (WAIVERS, len(waived), MAX_WAIVERS))
+    for ident in waived:
+        if ident not in ids:
+            sys.exit("%s: %s is not in the table" % (WAIVERS, ident))
+    return waived
+
+
+def read_proofs(ids):
+    proofs = {}
+    for fields in read_tsv(PROOFS):
+        if len(fields) != 3 or not fields[2].strip():
+            sys.exit("%s: every proof needs an id, a top module and a reason" % PROOFS)
+        if fields[0] not in ids:
+            sys.exit("%s: %s is not in the table" % (PROOFS, fields[0]))
+        proofs[fields[0]] = fields[1]
+    return proofs
+
+
+def table_committed():
+    inside = subprocess.run(["git", "rev-parse", "--is-inside-work-tree"],
+                            capture_output=True, text=True)
+    if inside.returncode != 0:
+        return True
+    tracked = subprocess.run(["git", "ls-files", "--error-unmatch", TABLE], capture_output=True)
+    clean = subprocess.run(["git", "diff", "--quiet", "HEAD", "--", TABLE])
+    return tracked.returncode == 0 and clean.returncode == 0
+
+
+# ============================================================================
+# Draw
+# ============================================================================
 
 def unit_of(path):
     base = os.path.basename(path)
-    for unit, (prefixes, _) in UNITS.items():
+    for unit, prefixes in UNITS.items():
         if base.startswith(prefixes):
             return unit
     return None
@@ -86,49 +163,10 @@ def candidate_lines(path):
     return out
 
 
-def draw(args):
-    rows = read_table()
-    taken = {(r["file"], r["line"]) for r in rows}
-    next_id = max([int(r["id"][1:]) for r in rows] or [0]) + 1
-    files = sorted(os.path.join("rtl", f) for f in os.listdir("rtl") if f.endswith(".sv"))
-    for unit, (_, share) in UNITS.items():
-        have = sum(1 for r in rows if r["unit"] == unit)
-        if have >= share:
-            continue
-        pool = {"control": [], "data": []}
-        for path in files:
-            if unit_of(path) != unit:
-                continue
-            for number, text, pattern, repl, kind in candidate_lines(path):
-                if (path, str(number)) not in taken:
-                    pool[kind].append((path, number, text, pattern, repl, kind))
-        picks = []
-        for kind in ("control", "data"):
-            want = (share - have + (1 if kind == "control" else 0)) // 2
-            keyed = ["%s:%d" % (p[0], p[1]) for p in pool[kind]]
-            if not keyed or want <= 0:
-                continue
-            # Lines are drawn by shuf with a fixed random source
-            drawn = subprocess.run(
-                ["shuf", "-n", str(want), "--random-source=" + random_source(unit + kind)],
-                input="\n".join(keyed), capture_output=True, text=True, check=True).stdout.split()
-            picks += [p for p in pool[kind] if "%s:%d" % (p[0], p[1]) in drawn]
-        for path, number, text, pattern, repl, kind in picks:
-            probe = text.split("//")[0].replace("<=", "\0\0")
-            new = re.sub(pattern, repl, probe, count=1).replace("\0\0", "<=")
-            new += text[len(text.split("//")[0]):]
-            rows.append({"id": "M%02d" % next_id, "unit": unit, "file": path, "line": str(number),
-                         "kind": kind, "old": text.strip(), "new": new.strip(),
-                         "test": default_test(path)})
-            next_id += 1
-    write_table(rows)
-    print("%d rows in %s" % (len(rows), TABLE))
-
-
-def random_source(seed):
-    """A fixed byte stream for shuf, so the draw can be repeated."""
-    path = os.path.join("build", "mutants", "random-%s.bin" % seed)
-    os.makedirs(os.path.dirname(path), exist_ok=True)
+def random_source(seed, folder):
+    """A fixed byte stream for shuf, so that a draw can be repeated."""
+    path = os.path.join(folder, "random-%s.bin" % hashlib.sha256(seed.encode()).hexdigest()[:16])
+    os.makedirs(folder, exist_ok=True)
     block = hashlib.sha256(("mqv-" + seed).encode()).digest()
     with open(path, "wb") as f:
         for _ in range(4096):
@@ -137,112 +175,501 @@ def random_source(seed):
     return path
 
 
-def default_test(path):
-    base = os.path.basename(path)
-    if base.startswith("mqv_segmenter"):
+def default_test(path, unit):
+    if os.path.basename(path).startswith("mqv_segmenter"):
         return "unit_segmenter"
-    return "unit_" + {"ingress": "ingress", "ibm": "ibm", "dispatch": "dispatch", "link": "link",
-                      "reseq": "reseq", "ebm": "ebm", "regs": "regs"}[unit_of(path)]
+    return "unit_" + unit
 
 
-def read_table():
-    if not os.path.exists(TABLE):
-        return []
-    rows = []
-    with open(TABLE) as f:
-        for text in f:
-            if text.startswith("#") or not text.strip():
-                continue
-            fields = text.rstrip("\n").split("\t")
-            if fields[0] == "id":
-                continue
-            rows.append(dict(zip(COLUMNS, fields)))
-    return rows
+def draw(args):
+    """Append args.count rows drawn from args.files; earlier rows are kept as they are."""
+    if not table_committed():
+        sys.exit("%s has uncommitted changes: commit it before a new draw" % TABLE)
+    rows = read_table()
+    tests = read_tests()
+    files = sorted(set(os.path.normpath(f) for f in args.files))
+    for path in files:
+        if not (path.startswith("rtl" + os.sep) and path.endswith(".sv") and os.path.isfile(path)):
+            sys.exit("%s: not an RTL source under rtl/" % path)
+    units = {args.unit or unit_of(path) for path in files}
+    if None in units or len(units) != 1:
+        sys.exit("the files belong to no unit or to several: give --unit")
+    unit = units.pop()
 
+    taken = {(r["file"], r["line"]) for r in rows}
+    pool = {"control": [], "data": []}
+    for path in files:
+        for number, text, pattern, repl, kind in candidate_lines(path):
+            if (path, str(number)) not in taken:
+                pool[kind].append((path, number, text, pattern, repl, kind))
 
-def write_table(rows):
-    with open(TABLE, "w") as f:
-        f.write("# Deliberate test bugs: each row is applied to a copy of the tree, never to rtl/.\n")
-        f.write("\t".join(COLUMNS) + "\n")
-        for r in rows:
+    # Half the faults in control logic, the rest in data; a short pool lends to the other
+    want = {"control": (args.count + 1) // 2, "data": args.count // 2}
+    for kind, other in (("control", "data"), ("data", "control")):
+        short = want[kind] - len(pool[kind])
+        if short > 0:
+            want[kind] -= short
+            want[other] += short
+    if want["control"] > len(pool["control"]) or want["data"] > len(pool["data"]):
+        sys.exit("only %d candidate lines in these files" % (len(pool["control"]) + len(pool["data"])))
+
+    picks = []
+    for kind in ("control", "data"):
+        if want[kind] == 0:
+            continue
+        keyed = ["%s:%d" % (p[0], p[1]) for p in pool[kind]]
+        source = random_source(args.seed + kind, os.path.join(args.build, "mutants"))
+        drawn = subprocess.run(["shuf", "-n", str(want[kind]), "--random-source=" + source],
+                               input="\n".join(keyed), capture_output=True, text=True,
+                               check=True).stdout.split()
+        picks += [p for p in pool[kind] if "%s:%d" % (p[0], p[1]) in drawn]
+
+    next_id = max([int(r["id"][1:]) for r in rows] or [0]) + 1
+    first = next_id
+    added = []
+    for path, number, text, pattern, repl, kind in picks:
+        code = text.split("//")[0]
+        new = re.sub(pattern, repl, code.replace("<=", "\0\0"), count=1).replace("\0\0", "<=")
+        new += text[len(code):]
+        test = args.test or default_test(path, unit)
+        if tests.get(test, {}).get("kind") != "unit":
+            sys.exit("%s is not a unit test of %s" % (test, TESTS))
+        added.append({"id": "M%02d" % next_id, "unit": unit, "file": path, "line": str(number),
+                      "kind": kind, "old": text.strip(), "new": new.strip(), "test": test})
+        next_id += 1
+
+    with open(TABLE, "a") as f:
+        for r in added:
             f.write("\t".join(r[c] for c in COLUMNS) + "\n")
+    with open(DRAWS, "a") as f:
+        f.write("\t".join(["M%02d-M%02d" % (first, next_id - 1), unit, str(args.count),
+                           args.seed, " ".join(files)]) + "\n")
+    for r in added:
+        print("%s %-8s %-7s %s:%s" % (r["id"], unit, r["kind"], r["file"], r["line"]))
+    print("%d rows added to %s; commit it before the first run" % (len(added), TABLE))
 
 
-def run_one(row, root):
-    work = os.path.join(root, row["id"])
-    shutil.rmtree(work, ignore_errors=True)
-    os.makedirs(work)
-    for part in ("rtl", "dv", "Makefile", "syn"):
-        src = part
-        if os.path.isdir(src):
-            shutil.copytree(src, os.path.join(work, part))
-        else:
-            shutil.copy(src, work)
-    target = os.path.join(work, row["file"])
-    with open(target) as f:
-        lines = f.readlines()
+# ============================================================================
+# Make jobserver shared by every build
+# ============================================================================
+
+class Jobserver:
+    """Each running row holds one token, and its make takes more from the same fifo."""
+
+    def __init__(self, folder, jobs):
+        self.path = os.path.join(folder, "jobserver.fifo")
+        if os.path.exists(self.path):
+            os.unlink(self.path)
+        os.mkfifo(self.path)
+        self.fd = os.open(self.path, os.O_RDWR)
+        os.write(self.fd, b"+" * jobs)
+        self.makeflags = "-j%d --jobserver-auth=fifo:%s" % (jobs, self.path)
+
+    def acquire(self):
+        return os.read(self.fd, 1)
+
+    def release(self, token):
+        os.write(self.fd, token)
+
+
+# ============================================================================
+# Run
+# ============================================================================
+
+def locate(row, root):
+    """Line number of the row's old text: its own line, else the nearest copy of it."""
+    path = os.path.join(root, row["file"])
+    if not os.path.isfile(path):
+        return None
+    with open(path) as f:
+        lines = [t.strip() for t in f]
     number = int(row["line"])
-    if lines[number - 1].strip() != row["old"]:
-        return "gone"
-    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-    lines[number - 1] = indent + row["new"] + "\n"
-    with open(target, "w") as f:
-        f.writelines(lines)
-    test = row["test"]
-    make_target = "build/unit/%s/sim" % test[len("unit_"):] if test.startswith("unit_") else "chassis"
-    build = subprocess.run(["make", "-C", work, "BUILD=build", "JOBS=2", make_target],
-                           capture_output=True, text=True)
-    if build.returncode != 0:
-        return "no-build"
-    result = subprocess.run(["dv/scripts/run_tests.sh", "build", test], cwd=work,
-                            capture_output=True, text=True)
-    return "killed" if result.returncode != 0 else "SURVIVED"
+    if number <= len(lines) and lines[number - 1] == row["old"]:
+        return number
+    found = [i + 1 for i, t in enumerate(lines) if t == row["old"]]
+    return min(found, key=lambda n: abs(n - number)) if found else None
+
+
+def verilator_args(mdir):
+    """The arguments that built a unit testbench, from Verilator's own record."""
+    records = [f for f in os.listdir(mdir) if f.endswith("__verFiles.dat")]
+    if len(records) != 1:
+        return None
+    with open(os.path.join(mdir, records[0])) as f:
+        for text in f:
+            if text.startswith("C "):
+                return shlex.split(text[2:])[0].split()
+    return None
+
+
+def digest(path):
+    with open(path, "rb") as f:
+        return hashlib.sha256(f.read()).digest()
+
+
+def call(command, cwd, log, timeout, env=None):
+    """Exit code (None on time-out) and CPU seconds of a command and its children."""
+    with open(log, "a") as out:
+        out.write("$ %s\n" % " ".join(command))
+        out.flush()
+        child = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, env=env,
+                                 start_new_session=True)
+    deadline = time.time() + timeout
+    while True:
+        pid, status, usage = os.wait4(child.pid, os.WNOHANG)
+        if pid:
+            child.returncode = os.waitstatus_to_exitcode(status)
+            return child.returncode, usage.ru_utime + usage.ru_stime
+        if time.time() > deadline:
+            os.killpg(child.pid, signal.SIGKILL)
+            _, _, usage = os.wait4(child.pid, 0)
+            child.returncode = -signal.SIGKILL
+            return None, usage.ru_utime + usage.ru_stime
+        time.sleep(0.2)
+
+
+def closing_line(log):
+    """The test's last tally line, else its first error."""
+    last = ""
+    first_error = ""
+    pattern = re.compile(r"^[A-Za-z_0-9]*:? ?[0-9]+ passed, [0-9]+ failed")
+    with open(log, errors="replace") as f:
+        for text in f:
+            if pattern.match(text):
+                last = text.strip()
+            elif not first_error and re.search(r"%Error|FAIL", text):
+                first_error = text.strip()[:160]
+    return last or first_error
+
+
+class Runner:
+    """Builds each unit testbench once unmutated, then every row on a copy of it."""
+
+    def __init__(self, args, tests, proofs):
+        self.args = args
+        self.tests = tests
+        self.proofs = proofs
+        self.repo = os.getcwd()
+        self.root = os.path.abspath(os.path.join(args.build, "mutants"))
+        self.skip = {os.path.abspath(args.build), os.path.abspath("build")}
+        self.jobserver = Jobserver(self.root, args.jobs)
+        self.bases = {}
+        self.base_cpu = 0.0
+
+    # Tree copies
+    def copy_tree(self, work, row=None, number=0):
+        shutil.rmtree(work, ignore_errors=True)
+        os.makedirs(work)
+        for part in os.listdir(self.repo):
+            source = os.path.join(self.repo, part)
+            if part.startswith(".") or os.path.abspath(source) in self.skip:
+                continue
+            if os.path.isdir(source):
+                shutil.copytree(source, os.path.join(work, part), symlinks=True)
+            else:
+                shutil.copy2(source, work)
+        if row is None:
+            return
+        target = os.path.join(work, row["file"])
+        with open(target) as f:
+            lines = f.readlines()
+        text = lines[number - 1]
+        lines[number - 1] = text[:len(text) - len(text.lstrip())] + row["new"] + "\n"
+        with open(target, "w") as f:
+            f.writelines(lines)
+
+    # Build on a copy
+    def build(self, work, source_mdir, args, log, make_vars):
+        """Verilate the copy into a copy of source_mdir and recompile what changed.
+
+        A generated file that comes out unchanged gets back its old time stamp, so
+        make recompiles only what the mutant changed. Grouped .cpp files are turned
+        off because a group would recompile whole for a change in any member.
+        """
+        mdir = os.path.join(work, args[args.index("--Mdir") + 1])
+        shutil.copytree(source_mdir, mdir, symlinks=True)
+        before = {}
+        for name in os.listdir(mdir):
+            path = os.path.join(mdir, name)
+            if os.path.isfile(path) and not name.endswith((".o", ".a", ".gch")):
+                before[name] = (digest(path), os.stat(path).st_mtime_ns)
+        rc, cpu = call(["verilator"] + args, work, log, BUILD_TIMEOUT)
+        if rc != 0:
+            return None, cpu, "Verilator " + ("timed out" if rc is None else "failed")
+        for name, (old, mtime) in before.items():
+            path = os.path.join(mdir, name)
+            if os.path.isfile(path) and digest(path) == old:
+                os.utime(path, ns=(mtime, mtime))
+        makefile = [f for f in os.listdir(mdir) if re.fullmatch(r"V\w+\.mk", f)
+                    and not f.endswith("_classes.mk")][0]
+        env = dict(os.environ, MAKEFLAGS=self.jobserver.makeflags)
+        rc, more = call(["make", "-C", mdir, "-f", makefile] + make_vars, work, log, BUILD_TIMEOUT,
+                        env)
+        if rc != 0:
+            return None, cpu + more, "C++ build " + ("timed out" if rc is None else "failed")
+        return mdir, cpu + more, ""
+
+    def test(self, mdir, work, entry, log, timeout):
+        binary = os.path.join(mdir, "sim")
+        command = [binary, "+verilator+rand+reset+2", "+verilator+seed+1"] + entry["args"]
+        rc, cpu = call(command, work, log, timeout)
+        last = closing_line(log)
+        if rc is None:
+            return "time-out", last, cpu
+        if rc < 0 and -rc in CRASHES:
+            return "crash", last, cpu
+        if rc == 0 and re.search(r"\b0 failed\b", last):
+            return "pass", last, cpu
+        return "fail", last, cpu
+
+    # Unmutated unit builds
+    def start_base(self, target):
+        if target not in self.bases:
+            self.bases[target] = concurrent.futures.Future()
+        return self.bases[target]
+
+    def run_base(self, target, test):
+        """Rebuild one unit testbench unmutated and run its test; a failure stops its rows."""
+        future = self.bases[target]
+        entry = self.tests[test]
+        token = self.jobserver.acquire()
+        start = time.time()
+        try:
+            source = os.path.join(self.args.build, "unit", target)
+            args = verilator_args(source) if os.path.isdir(source) else None
+            if args is None or "--Mdir" not in args or "--binary" not in args:
+                future.set_result((None, None, "no unit testbench in %s (run make unit)" % source,
+                                   None))
+                return
+            log = os.path.join(self.root, "base_%s.log" % target)
+            open(log, "w").close()
+
+            # The unit's own build must pass its test; the run time picks the C++ level
+            begin = time.time()
+            result, last, cpu = self.test(os.path.abspath(source), self.repo, entry,
+                                          log + ".sim", BUILD_TIMEOUT)
+            seconds = time.time() - begin
+            if result != "pass":
+                future.set_result((None, None, "unmutated %s: %s %s" % (test, result, last),
+                                   None))
+                return
+            make_vars = ["OPT_FAST=-O0"] if seconds < FAST_SIM_SECONDS else []
+
+            at = args.index("--Mdir") + 1
+            args[at] = os.path.join("build", "unit", target)
+            at = args.index("--binary")
+            args[at:at + 1] = ["--cc", "--exe", "--main", "--timing"]
+            args += ["--verilate-jobs", "1", "--output-groups", "0"]
+            work = os.path.join(self.root, "base", target)
+            self.copy_tree(work)
+            mdir, more, problem = self.build(work, source, args, log, make_vars)
+            cpu += more
+            if mdir is None:
+                future.set_result((None, None, "unmutated build: %s, see %s" % (problem, log),
+                                   None))
+                return
+            if make_vars:
+                begin = time.time()
+                result, last, more = self.test(mdir, work, entry, log + ".sim", BUILD_TIMEOUT)
+                seconds = time.time() - begin
+                cpu += more
+                if result != "pass":
+                    future.set_result((None, None, "unmutated %s rebuilt: %s %s" % (
+                        test, result, last), None))
+                    return
+            limit = seconds * SIM_TIMEOUT_FACTOR + SIM_TIMEOUT_MARGIN
+            print("base %-10s ready in %4.0f s (%5.0f s CPU), test %3.0f s, C++ %s" % (
+                target, time.time() - start, cpu, seconds, " ".join(make_vars) or "as built"),
+                flush=True)
+            self.base_cpu += cpu
+            future.set_result((mdir, args, limit, make_vars))
+        except Exception as error:
+            future.set_result((None, None, "unmutated build: %r" % error, None))
+        finally:
+            self.jobserver.release(token)
+
+    # One row
+    def run_row(self, row):
+        start = time.time()
+        try:
+            outcome, note, cpu = self.mutate_and_test(row)
+        except Exception as error:  # a row that cannot finish fails the run
+            outcome, note, cpu = "error", repr(error), 0.0
+        print("%s done: %s" % (row["id"], outcome), flush=True)
+        return outcome, note, time.time() - start, cpu
+
+    def mutate_and_test(self, row):
+        number = locate(row, self.repo)
+        if number is None:
+            return "line gone", "", 0.0
+        note = "" if number == int(row["line"]) else "found at line %d" % number
+        entry = self.tests.get(row["test"])
+        if entry is None or entry["kind"] != "unit":
+            return "error", "%s is not a unit test of %s" % (row["test"], TESTS), 0.0
+
+        if row["id"] in self.proofs:
+            token = self.jobserver.acquire()
+            try:
+                work = os.path.join(self.root, row["id"])
+                self.copy_tree(work, row, number)
+                outcome, detail, cpu = self.prove(row, entry, work)
+            finally:
+                self.jobserver.release(token)
+        else:
+            base_mdir, args, limit, make_vars = self.bases[entry["target"]].result()
+            if base_mdir is None:
+                return "error", limit, 0.0
+            token = self.jobserver.acquire()
+            try:
+                work = os.path.join(self.root, row["id"])
+                log = os.path.join(self.root, row["id"] + ".log")
+                open(log, "w").close()
+                self.copy_tree(work, row, number)
+                mdir, cpu, problem = self.build(work, base_mdir, args, log, make_vars)
+                if mdir is None:
+                    outcome, detail = "no build", "%s, see %s" % (problem, log)
+                else:
+                    result, last, more = self.test(mdir, work, entry, log + ".sim", limit)
+                    cpu += more
+                    outcome, detail = {
+                        "fail": ("killed", last or "no closing line"),
+                        "pass": ("SURVIVED", last),
+                        "time-out": ("time-out", "past %.0f s, see %s.sim" % (limit, log)),
+                        "crash": ("crash", "see %s.sim" % log),
+                    }[result]
+            finally:
+                self.jobserver.release(token)
+        if outcome in PASSING and not self.args.keep:
+            shutil.rmtree(work, ignore_errors=True)
+        return outcome, "; ".join(n for n in (note, detail) if n), cpu
+
+    # Equivalence proof
+    def prove(self, row, entry, work):
+        """eqy on the module that holds the line, every other module a black box.
+
+        Both designs instantiate the same submodules and RAM models, so the mutant is
+        equivalent when the logic of its own module is.
+        """
+        top = self.proofs[row["id"]]
+        with open(os.path.join(self.repo, "dv", "unit", entry["target"], "files.f")) as f:
+            sources = [t.strip() for t in f if t.strip() and not t.startswith("#")]
+        if os.path.basename(row["file"]) != top + ".sv" or row["file"] not in sources:
+            return "error", "%s is not the module of %s" % (top, row["file"]), 0.0
+        boxes = []
+        for source in sources:
+            name = os.path.basename(source)[:-3]
+            if name != top and not name.endswith("_pkg"):
+                boxes += ["--blackboxed-module", name]
+        script = []
+        for side, root in (("gold", self.repo), ("gate", work)):
+            script += ["[%s]" % side,
+                       "read_slang -D SYNTHESIS %s %s --top %s" % (
+                           " ".join(boxes), " ".join(os.path.join(root, s) for s in sources), top),
+                       "prep -top %s" % top, ""]
+        script += ["[strategy sat]", "use sat", "depth 1", ""]
+        config = os.path.join(work, "equivalence.eqy")
+        with open(config, "w") as f:
+            f.write("\n".join(script))
+        log = os.path.join(self.root, row["id"] + ".eqy.log")
+        open(log, "w").close()
+        rc, cpu = call(["eqy", "-f", "-j", "1", "-d", os.path.join(work, "eqy"), config], work,
+                       log, PROOF_TIMEOUT)
+        if rc is None:
+            return "time-out", "eqy ran past %d s" % PROOF_TIMEOUT, cpu
+        with open(log, errors="replace") as f:
+            proved = "DONE (PASS" in f.read()
+        if rc == 0 and proved:
+            return "equivalent", "eqy proved %s unchanged" % top, cpu
+        return "not proved", "see %s" % log, cpu
+
+    def run(self, rows):
+        # Longest builds first: a unit's generated code size stands for its build time
+        def weight(target):
+            mdir = os.path.join(self.args.build, "unit", target)
+            if not os.path.isdir(mdir):
+                return 0
+            return sum(os.path.getsize(os.path.join(mdir, f)) for f in os.listdir(mdir)
+                       if f.endswith(".cpp"))
+
+        def target(row):
+            return self.tests.get(row["test"], {}).get("target", "")
+
+        order = sorted(rows, key=lambda r: weight(target(r)), reverse=True)
+        needed = {}
+        for row in order:
+            if row["id"] not in self.proofs and target(row) and locate(row, self.repo):
+                needed.setdefault(target(row), row["test"])
+        for name in needed:
+            self.start_base(name)
+        workers = max(self.args.jobs, len(needed) + 1)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+            for name, test in needed.items():
+                pool.submit(self.run_base, name, test)
+            futures = {row["id"]: pool.submit(self.run_row, row) for row in order}
+            results = {row["id"]: futures[row["id"]].result() for row in rows}
+        os.close(self.jobserver.fd)
+        os.unlink(self.jobserver.path)
+        return results
 
 
 def run(args):
+    if not table_committed():
+        sys.exit("%s has uncommitted changes: the table is committed before any run" % TABLE)
     rows = read_table()
+    ids = {r["id"] for r in rows}
+    waived = read_waivers(ids)
+    proofs = read_proofs(ids)
+    if args.ids:
+        rows = [r for r in rows if r["id"] in args.ids.split(",")]
     if args.units:
         rows = [r for r in rows if r["unit"] in args.units.split(",")]
-    root = os.path.abspath(os.path.join(args.build, "mutants"))
-    os.makedirs(root, exist_ok=True)
-    survived = 0
-    counted = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_one(row, root), rows))
-    waived = read_waivers()
-    for row, outcome in zip(rows, outcomes):
+    os.makedirs(os.path.join(args.build, "mutants"), exist_ok=True)
+
+    start = time.time()
+    runner = Runner(args, read_tests(), proofs)
+    results = runner.run(rows)
+    tally = {}
+    failed = 0
+    total_cpu = 0.0
+    for row in rows:
+        outcome, note, seconds, cpu = results[row["id"]]
+        total_cpu += cpu
         if outcome == "SURVIVED" and row["id"] in waived:
-            outcome = "waived: " + waived[row["id"]]
-        print("%s %-8s %-10s %s:%s" % (row["id"], row["unit"], outcome, row["file"], row["line"]))
-        if outcome in ("gone", "no-build") or outcome.startswith("waived"):
-            continue
-        counted += 1
-        survived += outcome == "SURVIVED"
-    print("mutants: %d passed, %d failed" % (counted - survived, survived))
-    return 1 if survived or counted == 0 else 0
+            outcome, note = "waived", waived[row["id"]]
+        tally[outcome] = tally.get(outcome, 0) + 1
+        failed += outcome not in PASSING
+        print("%s %-8s %-10s %5.0f s %6.0f s CPU  %s:%s  %s  %s" % (
+            row["id"], row["unit"], outcome, seconds, cpu, row["file"], row["line"], row["test"],
+            note))
+        if outcome == "no build":
+            print("    a row that does not build may leave the table, with its reason")
+    caught = tally.get("killed", 0) + tally.get("equivalent", 0) + tally.get("waived", 0)
+    print("mutants: %s in %.0f s, %.0f s CPU (%.0f s of it for the unmutated units)" % (
+        ", ".join("%d %s" % (n, k) for k, n in sorted(tally.items())), time.time() - start,
+        total_cpu + runner.base_cpu, runner.base_cpu))
+    print("mutants: %d passed, %d failed" % (caught, failed))
+    return 1 if failed or caught == 0 else 0
 
 
-def read_waivers():
-    """At most two survivors may be waived, each with its reason."""
-    waived = {}
-    with open(WAIVERS) as f:
-        for text in f:
-            if text.strip() and not text.startswith("#"):
-                ident, reason = text.rstrip("\n").split("\t", 1)
-                waived[ident] = reason
-    if len(waived) > 2:
-        sys.exit("more than two mutant waivers")
-    return waived
-
+# ============================================================================
+# Command line
+# ============================================================================
 
 def main():
-    parser = argparse.ArgumentParser()
+    parser = argparse.ArgumentParser(description="Deliberate one-line RTL faults, run on copies")
+    parser.add_argument("--build", default="build")
     sub = parser.add_subparsers(dest="cmd", required=True)
-    d = sub.add_parser("draw")
-    r = sub.add_parser("run")
+    d = sub.add_parser("draw", help="append rows drawn from the given files")
+    d.add_argument("--files", nargs="+", required=True)
+    d.add_argument("--count", type=int, required=True)
+    d.add_argument("--seed", required=True)
+    d.add_argument("--unit", default="")
+    d.add_argument("--test", default="")
+    r = sub.add_parser("run", help="apply each row to a copy and run its test")
+    r.add_argument("--jobs", type=int, default=os.cpu_count())
+    r.add_argument("--ids", default="")
     r.add_argument("--units", default="")
-    r.add_argument("--build", default="build")
-    r.add_argument("--jobs", type=int, default=4)
+    r.add_argument("--keep", action="store_true", help="keep the copies of passing rows")
     args = parser.parse_args()
     return draw(args) if args.cmd == "draw" else run(args)
 
