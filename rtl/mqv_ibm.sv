@@ -95,6 +95,7 @@ module mqv_ibm
   link_id_t [ NumBanks-1:0]                out_lane;
   mqv_voq_t [ NumBanks-1:0]                out_voq;
   logic     [ NumBanks-1:0]                out_dis;
+  target_t  [ NumBanks-1:0]                out_target;
 
   // Bank writes and drain
   logic     [ NumBanks-1:0]                bank_ok;
@@ -156,26 +157,27 @@ module mqv_ibm
   mqv_ibm_deq #(
       .Cfg(Cfg)
   ) u_deq (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .run_i      (run_q),
-      .deq_valid_i(deq_valid_i),
-      .deq_ready_o(deq_ready_o),
-      .deq_i      (deq_i),
-      .head_i     (voq_head),
-      .link_i     (link_fwd),
-      .rd_v_o     (rd_v),
-      .rd_idx_o   (rd_idx),
-      .rd_want_o  (rd_want),
-      .issue_v_o  (issue_v),
-      .issue_voq_o(issue_voq),
-      .ret_v_o    (ret_v),
-      .ret_voq_o  (ret_voq),
-      .ret_next_o (ret_next),
-      .out_v_o    (out_v),
-      .out_lane_o (out_lane),
-      .out_voq_o  (out_voq),
-      .out_dis_o  (out_dis)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .run_i       (run_q),
+      .deq_valid_i (deq_valid_i),
+      .deq_ready_o (deq_ready_o),
+      .deq_i       (deq_i),
+      .head_i      (voq_head),
+      .link_i      (link_fwd),
+      .rd_v_o      (rd_v),
+      .rd_idx_o    (rd_idx),
+      .rd_want_o   (rd_want),
+      .issue_v_o   (issue_v),
+      .issue_voq_o (issue_voq),
+      .ret_v_o     (ret_v),
+      .ret_voq_o   (ret_voq),
+      .ret_next_o  (ret_next),
+      .out_v_o     (out_v),
+      .out_lane_o  (out_lane),
+      .out_voq_o   (out_voq),
+      .out_dis_o   (out_dis),
+      .out_target_o(out_target)
   );
 
   // Writes are steered away from every bank that a dequeue wants in this
@@ -385,6 +387,7 @@ module mqv_ibm
           tx_o[l].sop       = tx_o[l].sop | desc_rdata[b][1];
           tx_o[l].eop       = tx_o[l].eop | desc_rdata[b][0];
           tx_o[l].discharge = tx_o[l].discharge | out_dis[b];
+          tx_o[l].target    = tx_o[l].target | out_target[b];
         end
       end
     end

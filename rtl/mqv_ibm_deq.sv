@@ -37,7 +37,8 @@ module mqv_ibm_deq
     output logic         [ NumBanks-1:0]                out_v_o,
     output link_id_t     [ NumBanks-1:0]                out_lane_o,
     output mqv_voq_t     [ NumBanks-1:0]                out_voq_o,
-    output logic         [ NumBanks-1:0]                out_dis_o
+    output logic         [ NumBanks-1:0]                out_dis_o,
+    output target_t      [ NumBanks-1:0]                out_target_o
 );
 
   // ==========================================================================
@@ -53,6 +54,7 @@ module mqv_ibm_deq
     mqv_voq_t             voq;
     link_id_t             link;
     logic                 discharge;
+    target_t              target;
     logic [StampBits-1:0] stamp;
   } entry_t;
 
@@ -83,6 +85,7 @@ module mqv_ibm_deq
         req[g].voq       = deq_i[g].voq;
         req[g].link      = deq_i[g].link;
         req[g].discharge = deq_i[g].discharge;
+        req[g].target    = deq_i[g].target;
         req[g].stamp     = stamp_q;
       end
     end
@@ -184,21 +187,23 @@ module mqv_ibm_deq
   link_id_t [NumBanks-1:0] out_lane_q;
   mqv_voq_t [NumBanks-1:0] out_voq_q;
   logic     [NumBanks-1:0] out_dis_q;
+  target_t  [NumBanks-1:0] out_target_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fifo_q     <= '0;
-      rd_ptr_q   <= '0;
-      wr_ptr_q   <= '0;
-      count_q    <= '0;
-      stamp_q    <= '0;
-      ret_v_q    <= '0;
-      ret_voq_q  <= '0;
-      ret_bank_q <= '0;
-      out_v_q    <= '0;
-      out_lane_q <= '0;
-      out_voq_q  <= '0;
-      out_dis_q  <= '0;
+      fifo_q       <= '0;
+      rd_ptr_q     <= '0;
+      wr_ptr_q     <= '0;
+      count_q      <= '0;
+      stamp_q      <= '0;
+      ret_v_q      <= '0;
+      ret_voq_q    <= '0;
+      ret_bank_q   <= '0;
+      out_v_q      <= '0;
+      out_lane_q   <= '0;
+      out_voq_q    <= '0;
+      out_dis_q    <= '0;
+      out_target_q <= '0;
     end else begin
       stamp_q <= stamp_q + StampBits'(1'b1);
       for (int unsigned g = 0; g < NumGroups; g++) begin
@@ -206,6 +211,7 @@ module mqv_ibm_deq
           fifo_q[g][wr_ptr_q[g]].voq       <= deq_i[g].voq;
           fifo_q[g][wr_ptr_q[g]].link      <= deq_i[g].link;
           fifo_q[g][wr_ptr_q[g]].discharge <= deq_i[g].discharge;
+          fifo_q[g][wr_ptr_q[g]].target    <= deq_i[g].target;
           fifo_q[g][wr_ptr_q[g]].stamp     <= stamp_q;
           wr_ptr_q[g]                      <= wr_ptr_q[g] + PtrBits'(1'b1);
         end
@@ -225,6 +231,7 @@ module mqv_ibm_deq
           out_lane_q[req_bank[g]] <= req[g].link;
           out_voq_q[req_bank[g]]  <= req[g].voq;
           out_dis_q[req_bank[g]]  <= req[g].discharge;
+          out_target_q[req_bank[g]] <= req[g].target;
         end
       end
     end
@@ -234,6 +241,7 @@ module mqv_ibm_deq
   assign out_lane_o = out_lane_q;
   assign out_voq_o  = out_voq_q;
   assign out_dis_o  = out_dis_q;
+  assign out_target_o = out_target_q;
 
   // ==========================================================================
   // Assertions

@@ -130,6 +130,7 @@ module tb_mqv_ibm;
     mqv_voq_t voq;
     link_id_t link;
     bit       discharge;
+    target_t  target;
     longint   acc_cyc;
     bit       timed;
   } req_t;
@@ -418,7 +419,7 @@ module tb_mqv_ibm;
             v   = voq_index(req.voq);
             check(
                 tx_cell[l].voq == req.voq && int'(req.link) == l &&
-                      tx_cell[l].discharge == req.discharge,
+                      tx_cell[l].discharge == req.discharge && tx_cell[l].target == req.target,
                 $sformatf(
                 "lane %0d voq %h, request order gives voq %h link %0d",
                 l,
@@ -507,6 +508,7 @@ module tb_mqv_ibm;
                 voq: voq,
                 link: link_id_t'(g),
                 discharge: 0,
+                target: target_t'($urandom),
                 acc_cyc: 0,
                 timed: timed
             };
@@ -519,6 +521,7 @@ module tb_mqv_ibm;
               voq: voq,
               link: link_id_t'(burst_link[g]),
               discharge: 1,
+              target: target_t'($urandom),
               acc_cyc: 0,
               timed: timed
           };
@@ -555,7 +558,12 @@ module tb_mqv_ibm;
     for (int g = 0; g < NumGroups; g++) begin
       deq_valid[g] <= dq_valid[g];
       if (dq_valid[g]) begin
-        deq[g] <= '{voq: dq_req[g].voq, link: dq_req[g].link, discharge: dq_req[g].discharge};
+        deq[g] <= '{
+            voq: dq_req[g].voq,
+            link: dq_req[g].link,
+            discharge: dq_req[g].discharge,
+            target: dq_req[g].target
+        };
       end else begin
         deq[g] <= '0;
       end
