@@ -11,7 +11,7 @@ case that breaks the plan as written. The plan was corrected before the RTL
 was written, and each finding maps to the test or run that covers it. A
 second review of the plan added the findings S1 to S6. Findings whose unit is
 not built yet say so, and their rule is already written into the
-specification (``doc/interface.rst``, section 12).
+specification (``doc/interface.rst``, sections 12 to 14).
 
 2 Findings
 ==========
@@ -35,7 +35,10 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
      - critical
      - A shift is a candidate only while every arbiter TX link is awake. A
        full diagonal wakes them first.
-     - not built yet (arbiter, link sleep)
+     - ``unit_arbiter`` (orders only on a full diagonal, never four
+       discharge slots in a row); ``chassis_dis_bursty`` checks the same
+       shift with every link awake and fails until discharge staging is
+       built; link sleep is not built
    * - R2
      - With sleep allowed at any load, row changes and announcements meet
        sleeping links and become hundreds of dedicated control cells above 30%
@@ -90,7 +93,11 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
      - A commit with a lead below the latency bound is refused. Followers
        take only targets within 64 slots. The quiet period after a lead
        change covers the longer lead.
-     - not built yet (arbiter)
+     - ``unit_arbiter`` (window rule, late copy ignored, quiet period after
+       a lead change); ``unit_regs`` (refused commit);
+       ``chassis_dis_lead``, ``chassis_dis_lead_refused`` and
+       ``chassis_dis_late_copy``, which fail until discharge staging is
+       built
    * - R9
      - Static cells overtake staged discharge cells by more than the loss
        timeout, which then skips fault-free cells.
@@ -98,7 +105,8 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
      - Discharge picks are made at exactly T - S_prep. The loss timeout
        exceeds S_prep plus the skew plus the pipeline.
      - ``unit_reseq`` (timeout one slot under and one over); Murphi staging
-       model; discharge not built yet
+       model; ``chassis_dis_skew``, which fails until discharge staging is
+       built
    * - S1
      - A grant waits for a cell that is going anyway, so an OM with no
        traffic of its own never returns it on a sleeping link, and a blocked
@@ -106,7 +114,9 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
      - critical
      - A waiting grant wakes its link after CTRL_WAIT slots, and a repeated
        request makes the OM send its current grant again.
-     - not built yet (credits, link sleep); rule in the specification
+     - ``unit_credit`` and ``unit_ecs`` (repeat request resends the grant,
+       control wake after ``CTRL_WAIT``); not wired into the core, and link
+       sleep is not built
    * - S2
      - An outage that loses more than 256 cells of one pair leaves the
        resequencer head behind the window. Later cells are dropped as late or
@@ -132,18 +142,18 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
      - critical
      - One maximum-size packet of space per port is withheld from ordinary
        grants and lent to one open packet at a time.
-     - not built yet (egress credit scheduler); rule in the specification
+     - ``unit_ecs``; the scheduler is not wired into the core yet
    * - S5
      - A host port that holds tready low gathers every egress cell and
        blocks the other seven ports.
      - major
      - Reserved plus stored cells per port are limited, and each port has a
        guaranteed share.
-     - not built yet (egress credit scheduler); rule in the specification
+     - ``unit_ecs``; the scheduler is not wired into the core yet
    * - S6
      - Pacing grants in cells holds two-cell 300-byte packets to 67% of line
        rate, and 64-byte packets need more than one grant per slot.
      - major
      - Pacing counts bytes with a refund on arrival, and a port may grant
        twice per slot.
-     - not built yet (egress credit scheduler); rule in the specification
+     - ``unit_ecs``; the scheduler is not wired into the core yet

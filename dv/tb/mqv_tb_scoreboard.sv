@@ -794,7 +794,10 @@ package mqv_tb_sb_pkg;
           end else begin
             if (obs_q[c][l][o].id == pred_q[c][l][p].id && obs_q[c][l][o].index == pred_q[c][l][p].index)
               cmp_strict++;
-            else if (obs_q[c][l][o].id != pred_q[c][l][p].id && obs_q[c][l][o].voq == pred_q[c][l][p].voq &&
+            // Packets of one VOQ with one arrival slot join in an order the
+            // core chooses, so a cell of the same join group, of another
+            // packet or of the same packet shifted by that order, is a tie
+            else if (obs_q[c][l][o].voq == pred_q[c][l][p].voq &&
                      obs_q[c][l][o].arrival == pred_q[c][l][p].arrival)
               cmp_tie++;
             else

@@ -11,7 +11,8 @@ AXI4-Stream masters. One clock of 384 MHz drives the whole core.
 ```
  AXI-S in x8 -> host ingress -> ingress buffer (8 banks x 1024 cells) -> link TX x8 -> fabric
                   segment,        VOQ lists, free lists       ^  dispatcher: one pick per group
-                  admit                                       |  per slot, strict priority + DRR
+                  admit              |                        |  per slot, strict priority + DRR
+                                load monitor -> row in headers -> arbiter (one core) -> decisions
  fabric -> link RX x8 -> resequencer (8 x 256 window) -> egress buffer (8 x 512) -> AXI-S out x8
                           order, loss timeout              reassembly, class queues
  APB4 -> registers: shadow configuration applied at a slot boundary, 48-bit counters, interrupts
@@ -26,22 +27,33 @@ AXI4-Stream masters. One clock of 384 MHz drives the whole core.
   pending lists and per-VOQ linked lists with full-width counts.
 - Static dispatch: link r of core i carries only cells for OM (i + r) mod 8,
   picked by strict priority over four classes and deficit round robin over
-  ports, with an exactly specified first-stage latency of seven slots.
+  ports. Each static cell is released to its link exactly four slots after
+  its pick, for a specified first-stage latency of seven slots.
+- Load monitor with the overload row and its hysteresis, carried in every
+  cell header, and the central arbiter: row matrix from static-path headers,
+  diagonal detection over all eight shifts, spacing, the three-in-a-row
+  rule, round robin, a programmable lead checked against the chassis latency
+  at COMMIT, quiet periods, and a 128-entry decision table in every core.
 - Fabric link layer with per-pair sequence numbers, per-VOQ flow sequence
   numbers, CRC-32 per cell, idle cells, link down and up detection and
   per-link counters.
-- Resequencer with a 256-cell window per source, late, duplicate and
-  out-of-window checks before any buffer write, and a loss timeout.
+- Resequencer with a 256-cell window per source, a registered arrival check
+  (late, duplicate and out-of-window before any buffer write), a loss
+  timeout, and counters that count every event of a cycle.
 - Egress buffer with reassembly per source, port and class, drops of packets
   hit by a loss (including a loss of a multiple of 64 cells of one flow), a
   reassembly timeout, and strict-priority output per port.
 - APB4 registers with shadow configuration committed on a slot boundary,
-  161 counters of 48 bits, sticky interrupts, and the C header
-  `sw/mqv_regs.h`.
+  48-bit counters, sticky interrupts, and the C header `sw/mqv_regs.h`.
+- Credit accounting (`mqv_credit`) and the egress credit scheduler
+  (`mqv_ecs`) as units with their own tests: cumulative request and grant
+  counts, byte pacing with refunds, class and source weights, egress
+  reservations with a per-port share, cap and one lent packet. They are not
+  yet instantiated in the core.
 
-Credit accounting, the load monitor, the central arbiter with discharge
-slots, the egress credit scheduler, link and bank sleep and RESTART are not
-built yet. `doc/known_issues.rst` lists them with every open problem.
+Discharge staging in the dispatcher and TX links, the wiring of credits,
+link and bank sleep and RESTART are not built yet, so no core executes a
+discharge slot. `doc/known_issues.rst` lists them with every open problem.
 
 ## Layout
 
