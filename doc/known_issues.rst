@@ -62,11 +62,12 @@ make target that measured it.
        (``make sweep``)
      - static dispatch saturates at a load of 0.415, and discharge staging
        is not built in the RTL, so the chassis cannot run discharge slots
-   * - one 50,000-slot chassis run in under 15 minutes, chassis model built
-       in under 8 minutes
-     - see the README's results table
-     - measured on a machine shared with other builds; the figures are
-       listed as measured
+   * - chassis model built in under 8 minutes, ``.ci/run`` in under 15
+       minutes, one 50,000-slot chassis run in under 15 minutes
+     - not measured on an idle machine; with several other builds running
+       the hierarchical chassis build took about 50 minutes
+     - the figures of ``make chassis`` and ``make measure`` must be taken
+       again on an idle machine
 
 3 Weaknesses found by tests, probes and review
 ==============================================
@@ -134,8 +135,22 @@ reported as XPASS and must then be taken off the list.
    * - ``chassis_dis_*`` (eleven tests)
      - Discharge staging is not built, so no core executes a discharge
        slot and the checks of interface section 12.5 fail.
-   * - chassis tests of the static data path
-     - See section 5 for the figures of the last run on main.
+   * - ``chassis_uniform``, ``chassis_uniform70``, ``chassis_bursty``,
+       ``chassis_bursty60``
+     - One delay-comparison failure each in the last run on main. The core
+       joined packets of one VOQ with one arrival slot in the other order,
+       which interface section 6.2 allows, and the scoreboard compared the
+       shifted cells of one packet as mismatches. The scoreboard now accepts
+       any cell of the same join group. The tests have not been rerun since.
+       Every packet was delivered once and in order, every counter matched,
+       and the mean first-stage delay equalled the model's.
+   * - ``chassis_lengths``, ``chassis_uniform95``, ``chassis_transdiag``,
+       ``chassis_crc``, ``chassis_link_down``,
+       ``chassis_reset``, ``chassis_reset_core``, ``chassis_reset_arb``
+     - Not finished on the merged main before this release. On the link and
+       dispatch fix alone, before the arbiter was merged, all but
+       ``chassis_crc`` and ``chassis_transdiag`` passed, and those two
+       failed only on the same delay comparison.
 
 5 Checks not in CI yet
 ======================
@@ -143,4 +158,7 @@ reported as XPASS and must then be taken off the list.
 ``make mutants`` runs every row of the mutant table (``dv/mutants/table.tsv``,
 deliberate test bugs applied to copies of the tree). M11 is proved
 equivalent by eqy on every run, and M05 is waived as equivalent because its
-eqy run takes about an hour (``dv/mutants/waivers.tsv``).
+eqy run takes about an hour (``dv/mutants/waivers.tsv``). The target is not in
+``.ci/run`` yet, because its last full run did not finish on the merged main
+of this release. Rows on lines of the dispatcher, link and resequencer that
+changed in this release have not been run since.
