@@ -144,13 +144,18 @@ reported as XPASS and must then be taken off the list.
        any cell of the same join group. The tests have not been rerun since.
        Every packet was delivered once and in order, every counter matched,
        and the mean first-stage delay equalled the model's.
-   * - ``chassis_lengths``, ``chassis_uniform95``, ``chassis_transdiag``,
-       ``chassis_crc``, ``chassis_link_down``,
-       ``chassis_reset``, ``chassis_reset_core``, ``chassis_reset_arb``
+   * - ``chassis_uniform95``, ``chassis_transdiag``
+     - At these loads full diagonals form, the arbiter orders discharge
+       slots and the fabric model applies them, but the cores still send
+       static cells (section 1). The same-shift check fails and the cells of
+       those slots are misrouted and never delivered. Before the arbiter was
+       merged, ``chassis_uniform95`` passed and ``chassis_transdiag`` failed
+       only on the delay comparison above.
+   * - ``chassis_crc``, ``chassis_reset_arb``
      - Not finished on the merged main before this release. On the link and
-       dispatch fix alone, before the arbiter was merged, all but
-       ``chassis_crc`` and ``chassis_transdiag`` passed, and those two
-       failed only on the same delay comparison.
+       dispatch fix alone, before the arbiter was merged,
+       ``chassis_reset_arb`` passed and ``chassis_crc`` failed only on the
+       delay comparison above.
 
 5 Checks not in CI yet
 ======================
