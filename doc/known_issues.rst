@@ -151,11 +151,10 @@ reported as XPASS and must then be taken off the list.
        those slots are misrouted and never delivered. Before the arbiter was
        merged, ``chassis_uniform95`` passed and ``chassis_transdiag`` failed
        only on the delay comparison above.
-   * - ``chassis_crc``, ``chassis_reset_arb``
-     - Not finished on the merged main before this release. On the link and
-       dispatch fix alone, before the arbiter was merged,
-       ``chassis_reset_arb`` passed and ``chassis_crc`` failed only on the
-       delay comparison above.
+   * - ``chassis_crc``
+     - One delay-comparison failure from the join order of packets of one
+       VOQ with one arrival slot, as above (fixed in the scoreboard, not
+       rerun). Every lost cell was counted.
 
 5 Checks not in CI yet
 ======================

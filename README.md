@@ -97,7 +97,7 @@ The figures below were measured on main, each by the make target named.
 |---|---|---|
 | lint: Verilator `-Wall` and slang on `mqv_core` | clean | `make lint` |
 | unit tests: registers, dispatcher, ingress, IBM, egress buffer, arbiter | all pass | `make test` |
-| chassis `chassis_latency`, `chassis_lengths`, `chassis_registers`, `chassis_drops`, `chassis_link_down`, `chassis_reset` and `chassis_reset_core` | pass | `make test` |
+| chassis `chassis_latency`, `chassis_lengths`, `chassis_registers`, `chassis_drops`, `chassis_link_down`, `chassis_reset`, `chassis_reset_core` and `chassis_reset_arb` | pass | `make test` |
 | chassis uniform at 0.3 and 0.7, bursty at 0.3 and 0.6 | every packet delivered once and in order, every counter matched, mean first-stage delay equal to the model's; one delay-comparison failure each from the join order of packets of one VOQ with one arrival slot, which the scoreboard now accepts (not rerun) | `make test` |
 | Murphi fabric message model | 2,508,280 states, no error, 75 s | `make model` |
 | Murphi discharge staging model | 684,531 states, no error, 19 s | `make model` |
