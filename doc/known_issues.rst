@@ -110,6 +110,14 @@ design. None of them fails a test on main.
        order through the table update to the 128-to-1 view reads, and the
        egress scheduler's pool sum before its first grant, are the paths
        most likely to need another stage at 384 MHz.
+   * - resequencer
+     - An estimate outside the project flow (Yosys and OpenROAD placement,
+       slow corner) gives the release selection about -2.3 ns and the
+       loss-skip finder about -3.1 ns of slack, both single-cycle, and the
+       path from an accept to the window update about -0.8 ns. A non-head
+       cell inside a range marked for skipping that arrives before phase 2
+       cancels the skip, which then lands one slot later with the shorter
+       range; the specification gives that outcome only for a head cell.
    * - egress credit scheduler
      - Repeated requests keep grant entries pending, so a changed grant can
        wait a few slots behind repeats.
