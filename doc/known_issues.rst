@@ -118,6 +118,18 @@ design. None of them fails a test on main.
        cell inside a range marked for skipping that arrives before phase 2
        cancels the skip, which then lands one slot later with the shorter
        range; the specification gives that outcome only for a head cell.
+   * - arbiter, specification
+     - An arbiter core reset after the first copy of a decision has left
+       can leave the fabric elements holding a discharge that some cores
+       never heard, and a core reset within L slots of an announced
+       discharge loses its table, so both send static cells into a shifted
+       slot. No rule stops the engine ordering while one of its TX links is
+       disabled in ``TX_ENABLE``.
+   * - reassembly, class 3
+     - Under strict priority class 3 waits up to about 4,300 slots at
+       trans-diagonal 0.6 and 0.9 in the reference model, past the reset
+       ``REASM_TIMEOUT`` of 1024 slots, so the loaded discharge tests set it
+       to 4095.
    * - egress credit scheduler
      - Repeated requests keep grant entries pending, so a changed grant can
        wait a few slots behind repeats.
