@@ -12,19 +12,22 @@ RTL_F     := rtl/mqv_core.f
 TOP       := mqv_core
 UNITS     := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 
-# Generated C++ at -O2 rather than Verilator's -Os, split into small functions
-# because gcc's time grows faster than linearly with function size
-OPT_FAST     ?= -O2
-OPT_GLOBAL   ?= -O2
-SPLIT_CFUNCS ?= 2000
-SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
-             -Wno-fatal -Wno-lint -Wno-style -Irtl -j $(JOBS) \
-             --output-split-cfuncs $(SPLIT_CFUNCS) \
-             -MAKEFLAGS OPT_FAST=$(OPT_FAST) -MAKEFLAGS OPT_GLOBAL=$(OPT_GLOBAL)
+# Generated C++ is built at -O2 for the RTL, where the time goes, and -O1 for
+# the testbench, whose test sequences become very large coroutines that gcc
+# builds slowly at -O2 (Verilator's default is -Os). Functions are split small
+# because gcc's time grows faster than linearly with function size.
+RTL_OPT   ?= -O2
+TB_OPT    ?= -O1
+VL_FLAGS  := --timing --assert --x-assign unique --x-initial unique \
+             -Wno-fatal -Wno-lint -Wno-style -Irtl --output-split-cfuncs 2000
+SIM_FLAGS := --binary $(VL_FLAGS) -j $(JOBS) \
+             -MAKEFLAGS OPT_FAST=$(TB_OPT) -MAKEFLAGS OPT_GLOBAL=$(RTL_OPT)
 
 # The chassis verilates one core once, through a parameterless wrapper, and
-# shares it among the eight instances
-CHASSIS_FLAGS := --hierarchical dv/tb/mqv_tb_core_wrap.vlt
+# shares it among the eight instances. The core and the testbench are then
+# built apart, each at its own optimisation level.
+CHASSIS_FLAGS := --cc --exe --main --hierarchical dv/tb/mqv_tb_core_wrap.vlt
+CORE_WRAP     := Vmqv_tb_core_wrap
 
 .PHONY: all lint elab test unit chassis model sweep measure mutants synth pnr clean
 
@@ -57,8 +60,12 @@ $(BUILD)/unit/%/sim: dv/unit/%/files.f $$(wildcard dv/unit/$$*/*.sv) $(wildcard 
 
 $(BUILD)/chassis/sim: $(wildcard rtl/*.sv rtl/*.f dv/tb/* dv/model/*)
 	@mkdir -p $(BUILD)
-	$(VERILATOR) $(SIM_FLAGS) $(CHASSIS_FLAGS) --top-module tb_mqv_chassis -f $(RTL_F) -f dv/tb/tb.f \
-	  --Mdir $(BUILD)/chassis -o sim >$(BUILD)/chassis.build.log 2>&1 \
+	{ $(VERILATOR) $(VL_FLAGS) $(CHASSIS_FLAGS) --top-module tb_mqv_chassis -f $(RTL_F) -f dv/tb/tb.f \
+	    --Mdir $(BUILD)/chassis -o sim \
+	  && $(MAKE) -C $(BUILD)/chassis/$(CORE_WRAP) -f $(CORE_WRAP).mk -j $(JOBS) \
+	       VM_PREFIX=$(CORE_WRAP) OPT_FAST=$(RTL_OPT) OPT_GLOBAL=$(RTL_OPT) \
+	  && $(MAKE) -C $(BUILD)/chassis -f Vtb_mqv_chassis.mk -j $(JOBS) \
+	       OPT_FAST=$(TB_OPT) OPT_GLOBAL=$(RTL_OPT); } >$(BUILD)/chassis.build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/chassis.build.log; exit 1; }
 
 $(BUILD)/model/sim: $(wildcard dv/model/*)

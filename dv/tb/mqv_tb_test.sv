@@ -243,7 +243,7 @@ module mqv_tb_test
     core_rst_no = '0;
     fe_rst_no   = 1'b0;
     sb_chassis_reset();
-    for (int c = 0; c < NumCores; c++) begin
+    for (int c = 0; c < cores_n; c++) begin
       fabric_tally_clear(c);
       apb_cmd_q[c].delete();
     end
@@ -550,6 +550,36 @@ module mqv_tb_test
   // Tests
   // ==========================================================================
 
+  // Traffic, load and packet lengths of the short CI traffic tests
+  function automatic void traffic_params(string name, output pattern_e pat, output real load,
+                                         output int min_bytes, output int max_bytes);
+    pat       = PatUniform;
+    min_bytes = 64;
+    max_bytes = 1500;
+    case (name)
+      "ci_uniform_30": load = 0.3;
+      "ci_uniform_70": load = 0.7;
+      "ci_uniform_95": begin
+        load      = 0.95;
+        max_bytes = 9600;
+      end
+      "ci_bursty_30": begin
+        pat  = PatBursty;
+        load = 0.3;
+      end
+      "ci_bursty_60": begin
+        pat       = PatBursty;
+        load      = 0.6;
+        min_bytes = 40;
+        max_bytes = 4000;
+      end
+      default: begin
+        pat  = PatTransDiag;
+        load = 0.3;
+      end
+    endcase
+  endfunction
+
   task automatic test_traffic(pattern_e pat, real load, int min_bytes, int max_bytes);
     set_sinks(60, 100);
     set_quanta_random(64, 1200);
@@ -592,8 +622,8 @@ module mqv_tb_test
 
   task automatic test_latency();
     set_sinks(100, 100);
-    for (int s = 0; s < NumCores; s++) begin
-      for (int k = 0; k < NumCores; k++)
+    for (int s = 0; s < cores_n; s++) begin
+      for (int k = 0; k < cores_n; k++)
       lone_packet(s, (s + k) % NumChans, (s + k) % NumCores, k, k % NumCls, 64 + 37 * k);
     end
     // Multi-cell packets leave in consecutive slots
@@ -607,13 +637,15 @@ module mqv_tb_test
   task automatic test_lengths();
     int lengths[$];
     int n;
-    lengths = {1, 2, 3, 4, 5, 6};
+    int max_cells;
+    max_cells = MaxPktCellsOf();
+    lengths   = {1, 2, 3, 4, 5, 6};
     for (int b = 1; b <= beats_of(MaxPktBytes); b++) begin
       lengths.push_back(b * BeatBytes - 1);
       lengths.push_back(b * BeatBytes);
       if (b * BeatBytes + 1 <= MaxPktBytes) lengths.push_back(b * BeatBytes + 1);
     end
-    for (int c = 1; c <= MaxPktCellsOf(); c++) begin
+    for (int c = 1; c <= max_cells; c++) begin
       lengths.push_back(c * PayloadBytes - 1);
       lengths.push_back(c * PayloadBytes);
       if (c * PayloadBytes + 1 <= MaxPktBytes) lengths.push_back(c * PayloadBytes + 1);
@@ -640,7 +672,7 @@ module mqv_tb_test
       if (k % 16 == 15) wait_slots(60);
     end
     // Cell boundaries back to back on one channel to one VOQ
-    for (int c = 1; c <= MaxPktCellsOf(); c++) begin
+    for (int c = 1; c <= max_cells; c++) begin
       void'(sb_offer(5, 2, 3, 6, 1, c * PayloadBytes - 1));
       void'(sb_offer(5, 2, 3, 6, 1, c * PayloadBytes));
       if (c * PayloadBytes + 1 <= MaxPktBytes) void'(sb_offer(5, 2, 3, 6, 1, c * PayloadBytes + 1));
@@ -664,7 +696,7 @@ module mqv_tb_test
     foreach (src_stall_cycles[c, ch]) stall_before[c][ch] = src_stall_cycles[c][ch];
 
     // tkeep and length faults between good packets, on every core
-    for (int c = 0; c < NumCores; c++) begin
+    for (int c = 0; c < cores_n; c++) begin
       chan = (c * 3) % NumChans;
       void'(sb_offer(c, chan, (c + 1) % NumCores, 1, 0, 300));
       void'(sb_offer(c, chan, (c + 1) % NumCores, 1, 0, 500, ErrKeepMid, 2));
@@ -681,7 +713,7 @@ module mqv_tb_test
       void'(sb_offer(c, chan, (c + 4) % NumCores, 4, 3, 77));
     end
     drain(2_000, 500);
-    for (int c = 0; c < NumCores; c++) begin
+    for (int c = 0; c < cores_n; c++) begin
       chan = (c * 3) % NumChans;
       check_eq(src_stall_cycles[c][chan] - stall_before[c][chan], 0, $sformatf(
                "core %0d channel %0d: cycles with tready low around dropped packets", c, chan));
@@ -704,7 +736,7 @@ module mqv_tb_test
       check_eq(acc_no_tx[6][ch], 1, $sformatf("admission drops on core 6 channel %0d", ch));
     check_eq(acc_no_tx[6][0], 0, "admission drops on core 6 channel 0");
     finish_checks(0, 7'h40, 7'h00);
-    for (int c = 0; c < NumCores; c++) begin
+    for (int c = 0; c < cores_n; c++) begin
       apb_read(c, RegIrqStatus, irq_status);
       check(irq_status[5], $sformatf("core %0d: IRQ_STATUS bit 5 not set by ingress drops", c));
     end
@@ -786,13 +818,13 @@ module mqv_tb_test
     core_rst_no = '0;
     fe_rst_no   = 1'b0;
     sb_chassis_reset();
-    for (int c = 0; c < NumCores; c++) begin
+    for (int c = 0; c < cores_n; c++) begin
       fabric_tally_clear(c);
       apb_cmd_q[c].delete();
-      for (int p = 0; p < NumChans; p++) quantum[c][p] = 240;
+      for (int p = 0; p < ports_n; p++) quantum[c][p] = 240;
     end
     traffic_run(10);
-    for (int c = 0; c < NumCores; c++) begin
+    for (int c = 0; c < cores_n; c++) begin
       apb_cmd_t cmd;
       cmd.write = 0;
       cmd.addr  = RegId;
@@ -800,7 +832,7 @@ module mqv_tb_test
       apb_cmd_q[c].push_back(cmd);
     end
     release_at_safe_cycle('1);
-    for (int c = 0; c < NumCores; c++) begin
+    for (int c = 0; c < cores_n; c++) begin
       apb_res_t res;
       apb_wait(c, res);
       check_eq(res.rdata, IdValue, $sformatf("core %0d: ID read held through reset", c));
@@ -862,7 +894,7 @@ module mqv_tb_test
   task automatic test_registers();
     logic [31:0] value;
     // Identity, status and an address outside the map
-    for (int c = 0; c < NumCores; c++) begin
+    for (int c = 0; c < cores_n; c++) begin
       apb_read(c, RegId, value);
       check_eq(value, IdValue, $sformatf("core %0d: ID", c));
       apb_write(c, RegId, 32'h1234_5678);
@@ -906,15 +938,15 @@ module mqv_tb_test
     sync_extra_o <= 1'b1;
     @(posedge clk_i);
     sync_extra_o <= 1'b0;
-    for (int c = 0; c < NumCores; c++) sync_errors[c] += 2;
+    for (int c = 0; c < cores_n; c++) sync_errors[c] += 2;
     wait_slots(SyncSlots + 4);
-    for (int c = 0; c < NumCores; c++) begin
+    for (int c = 0; c < cores_n; c++) begin
       apb_read(c, RegIrqStatus, value);
       check(value[0], $sformatf("core %0d: IRQ_STATUS bit 0 after an off-schedule pulse", c));
       apb_write(c, RegIrqStatus, 32'h01);
     end
     // The realigned cores no longer match the chassis slot count
-    for (int c = 0; c < NumCores; c++) sync_base[c] = 0;
+    for (int c = 0; c < cores_n; c++) sync_base[c] = 0;
 
     // Traffic still flows after the realignment
     first_slot = slot_i;
@@ -929,8 +961,12 @@ module mqv_tb_test
   // ==========================================================================
 
   initial begin
-    string pattern;
-    real   load;
+    string    pattern;
+    real      load;
+    pattern_e traffic_pat;
+    real      traffic_load;
+    int       traffic_min;
+    int       traffic_max;
 
     tally_reset();
     sb_init();
@@ -979,13 +1015,14 @@ module mqv_tb_test
     release_at_safe_cycle('1);
     wait_synced();
 
+    // Each test task is called from one place only, because every call site
+    // gets its own inlined copy in the generated model
     case (test_name)
-      "ci_uniform_30":     test_traffic(PatUniform, 0.3, 64, 1500);
-      "ci_uniform_70":     test_traffic(PatUniform, 0.7, 64, 1500);
-      "ci_uniform_95":     test_traffic(PatUniform, 0.95, 64, 9600);
-      "ci_bursty_30":      test_traffic(PatBursty, 0.3, 64, 1500);
-      "ci_bursty_60":      test_traffic(PatBursty, 0.6, 40, 4000);
-      "ci_transdiag_30":   test_traffic(PatTransDiag, 0.3, 64, 1500);
+      "ci_uniform_30", "ci_uniform_70", "ci_uniform_95", "ci_bursty_30", "ci_bursty_60",
+          "ci_transdiag_30": begin
+        traffic_params(test_name, traffic_pat, traffic_load, traffic_min, traffic_max);
+        test_traffic(traffic_pat, traffic_load, traffic_min, traffic_max);
+      end
       "measure": begin
         if (!$value$plusargs("pattern=%s", pattern)) pattern = "uniform";
         if (!$value$plusargs("load=%f", load)) load = 0.5;
@@ -995,16 +1032,15 @@ module mqv_tb_test
             pattern == "bursty" ? PatBursty : (pattern == "transdiag" ? PatTransDiag : PatUniform),
             load);
       end
-      "dir_latency":       test_latency();
-      "dir_lengths":       test_lengths();
-      "dir_ingress_drops": test_ingress_drops();
-      "dir_crc":           test_crc();
-      "dir_link_down":     test_link_down();
-      "dir_registers":     test_registers();
-      "reset_chassis":     test_reset_chassis();
-      "reset_core":        test_reset_core(3);
-      "reset_arbiter":     test_reset_core(0);
-      default:             fail($sformatf("no test named %s", test_name));
+      "dir_latency":                 test_latency();
+      "dir_lengths":                 test_lengths();
+      "dir_ingress_drops":           test_ingress_drops();
+      "dir_crc":                     test_crc();
+      "dir_link_down":               test_link_down();
+      "dir_registers":               test_registers();
+      "reset_chassis":               test_reset_chassis();
+      "reset_core", "reset_arbiter": test_reset_core((test_name == "reset_core") ? 3 : 0);
+      default:                       fail($sformatf("no test named %s", test_name));
     endcase
     if (final_run) run_final_checks();
     if (test_name == "measure") measure_report();
