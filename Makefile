@@ -12,10 +12,10 @@ RTL_F     := rtl/mqv_core.f
 TOP       := mqv_core
 UNITS     := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 
-# Generated C++ is built at -O2 for the RTL, where the time goes, and -O1 for
-# the testbench, whose test sequences become very large coroutines that gcc
-# builds slowly at -O2 (Verilator's default is -Os). Functions are split small
-# because gcc's time grows faster than linearly with function size.
+# Generated C++ is built at -O2 for the chassis core, where the run time goes,
+# and at -O1 elsewhere, because test sequences become very large coroutines
+# that gcc builds slowly at -O2 (Verilator's default is -Os). Functions are
+# split small because gcc's time grows faster than linearly with their size.
 RTL_OPT   ?= -O2
 TB_OPT    ?= -O1
 VL_FLAGS  := --timing --assert --x-assign unique --x-initial unique \

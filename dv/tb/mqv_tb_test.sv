@@ -227,6 +227,9 @@ module mqv_tb_test
            (cycle_i % (SyncSlots * CyclesPerSlot)) > SyncSlots * CyclesPerSlot - 16)
       @(posedge clk_i);
     @(posedge clk_i);
+    // A constant bound keeps this loop unrolled. Verilator 5.052 keeps only the
+    // last of several non-blocking writes to bits of one vector when a timed
+    // process makes them in a loop with a run-time bound.
     for (int c = 0; c < NumCores; c++) begin
       if (cores[c]) begin
         core_rst_no[c] <= 1'b1;
