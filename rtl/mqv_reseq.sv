@@ -446,9 +446,42 @@ module mqv_reseq
     if (skip_apply) moved[skip_src_q] = 1'b1;
   end
 
+  // Accepts set entries through a row per lane and source and a column per
+  // lane and index, so an accept drives eight gates rather than the window.
+  logic [  NumSrc-1:0][Window-1:0] present_clear;
+  logic [  NumSrc-1:0][Window-1:0] present_set;
+  logic [NumLanes-1:0][NumSrc-1:0] set_row;
+  logic [NumLanes-1:0][Window-1:0] set_col;
+
+  always_comb begin
+    present_clear = '0;
+    for (int r = 0; r < 2; r++) begin
+      if (rd_valid[r]) present_clear[rd_src[r]][rd_idx[r]] = 1'b1;
+    end
+    for (int l = 0; l < NumLanes; l++) begin
+      for (int s = 0; s < NumSrc; s++) set_row[l][s] = accept[l] && rx_src[l] == src_t'(s);
+      for (int i = 0; i < Window; i++) set_col[l][i] = rx_idx[l] == idx_t'(i);
+    end
+    for (int s = 0; s < NumSrc; s++) begin
+      for (int i = 0; i < Window; i++) begin
+        present_set[s][i] = 1'b0;
+        for (int l = 0; l < NumLanes; l++) begin
+          present_set[s][i] = present_set[s][i] || (set_row[l][s] && set_col[l][i]);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      present_q    <= '0;
+      present_q <= '0;
+    end else begin
+      present_q <= (present_q & ~present_clear) | present_set;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       head_q       <= '0;
       skip_total_q <= '0;
       timer_q      <= '0;
@@ -456,16 +489,9 @@ module mqv_reseq
     end else begin
       // releases
       if (sel_a_valid) begin
-        present_q[sel_a][head_q[sel_a][IdxBits-1:0]] <= 1'b0;
-        if (sel_two) begin
-          present_q[sel_a][rd_idx[1]] <= 1'b0;
-          head_q[sel_a] <= head_q[sel_a] + seq_t'(2);
-        end else begin
-          head_q[sel_a] <= head_q[sel_a] + seq_t'(1);
-        end
+        head_q[sel_a] <= head_q[sel_a] + (sel_two ? seq_t'(2) : seq_t'(1));
       end
       if (sel_b_valid) begin
-        present_q[sel_b][head_q[sel_b][IdxBits-1:0]] <= 1'b0;
         head_q[sel_b] <= head_q[sel_b] + seq_t'(1);
       end
 
@@ -473,13 +499,6 @@ module mqv_reseq
       if (skip_apply) begin
         head_q[skip_src_q]       <= skip_head_q;
         skip_total_q[skip_src_q] <= skip_total_q[skip_src_q] + SkipBits'(skip_dist_q);
-      end
-
-      // accepted entries
-      for (int l = 0; l < NumLanes; l++) begin
-        if (accept[l]) begin
-          present_q[rx_src[l]][rx_idx[l]] <= 1'b1;
-        end
       end
 
       // loss timers count slot starts while a hole stays open
@@ -501,9 +520,14 @@ module mqv_reseq
 
   // lane group of each entry, read only while the entry is present
   always_ff @(posedge clk_i) begin
-    for (int l = 0; l < NumLanes; l++) begin
-      if (accept[l]) begin
-        group_q[rx_src[l]][rx_idx[l]] <= 1'(l % 2);
+    for (int s = 0; s < NumSrc; s++) begin
+      for (int i = 0; i < Window; i++) begin
+        if (present_set[s][i]) begin
+          group_q[s][i] <= 1'b0;
+          for (int l = 1; l < NumLanes; l += 2) begin
+            if (set_row[l][s] && set_col[l][i]) group_q[s][i] <= 1'b1;
+          end
+        end
       end
     end
   end

@@ -83,10 +83,18 @@ module mqv_reseq_check
       look_hdr[l].eop      = rx_i[l].hdr.eop;
       look_hdr[l].len      = rx_i[l].hdr.len;
 
-      look_taken[l]        = present_i[s][i];
+      // one-hot index and source keep the select fanout low
+      look_taken[l]        = 1'b0;
+      for (int r = 0; r < NumSrc; r++) begin
+        for (int c = 0; c < Window; c++) begin
+          if (s == src_t'(r) && i == idx_t'(c) && present_i[r][c]) begin
+            look_taken[l] = 1'b1;
+          end
+        end
+      end
 
       // a copy on a lower lane in the same cycle
-      look_twin[l]         = 1'b0;
+      look_twin[l] = 1'b0;
       for (int m = 0; m < l; m++) begin
         if (rx_valid_i[m] && rx_i[m].hdr.src == rx_i[l].hdr.src &&
             rx_i[m].hdr.pair_seq == rx_i[l].hdr.pair_seq) begin
