@@ -450,6 +450,7 @@ module mqv_reseq
   // lane and index, so an accept drives eight gates rather than the window.
   logic [  NumSrc-1:0][Window-1:0] present_clear;
   logic [  NumSrc-1:0][Window-1:0] present_set;
+  logic [  NumSrc-1:0][Window-1:0] odd_set;
   logic [NumLanes-1:0][NumSrc-1:0] set_row;
   logic [NumLanes-1:0][Window-1:0] set_col;
 
@@ -458,15 +459,15 @@ module mqv_reseq
     for (int r = 0; r < 2; r++) begin
       if (rd_valid[r]) present_clear[rd_src[r]][rd_idx[r]] = 1'b1;
     end
+    present_set = '0;
+    odd_set     = '0;
     for (int l = 0; l < NumLanes; l++) begin
-      for (int s = 0; s < NumSrc; s++) set_row[l][s] = accept[l] && rx_src[l] == src_t'(s);
-      for (int i = 0; i < Window; i++) set_col[l][i] = rx_idx[l] == idx_t'(i);
-    end
-    for (int s = 0; s < NumSrc; s++) begin
-      for (int i = 0; i < Window; i++) begin
-        present_set[s][i] = 1'b0;
-        for (int l = 0; l < NumLanes; l++) begin
-          present_set[s][i] = present_set[s][i] || (set_row[l][s] && set_col[l][i]);
+      set_col[l] = Window'(1) << rx_idx[l];
+      for (int s = 0; s < NumSrc; s++) begin
+        set_row[l][s] = accept[l] && rx_src[l] == src_t'(s);
+        if (set_row[l][s]) begin
+          present_set[s] = present_set[s] | set_col[l];
+          if (l % 2 == 1) odd_set[s] = odd_set[s] | set_col[l];
         end
       end
     end
@@ -521,14 +522,7 @@ module mqv_reseq
   // lane group of each entry, read only while the entry is present
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < NumSrc; s++) begin
-      for (int i = 0; i < Window; i++) begin
-        if (present_set[s][i]) begin
-          group_q[s][i] <= 1'b0;
-          for (int l = 1; l < NumLanes; l += 2) begin
-            if (set_row[l][s] && set_col[l][i]) group_q[s][i] <= 1'b1;
-          end
-        end
-      end
+      group_q[s] <= (group_q[s] & ~present_set[s]) | odd_set[s];
     end
   end
 

@@ -72,6 +72,7 @@ module mqv_reseq_check
     for (int l = 0; l < NumLanes; l++) begin
       automatic src_t s = rx_i[l].hdr.src[SrcBits-1:0];
       automatic idx_t i = rx_i[l].hdr.pair_seq[IdxBits-1:0];
+      automatic logic [Window-1:0] idx_hot;
 
       look_hdr[l]          = '0;
       look_hdr[l].src      = rx_i[l].hdr.src;
@@ -84,13 +85,10 @@ module mqv_reseq_check
       look_hdr[l].len      = rx_i[l].hdr.len;
 
       // one-hot index and source keep the select fanout low
+      idx_hot              = Window'(1) << i;
       look_taken[l]        = 1'b0;
       for (int r = 0; r < NumSrc; r++) begin
-        for (int c = 0; c < Window; c++) begin
-          if (s == src_t'(r) && i == idx_t'(c) && present_i[r][c]) begin
-            look_taken[l] = 1'b1;
-          end
-        end
+        if (s == src_t'(r) && |(present_i[r] & idx_hot)) look_taken[l] = 1'b1;
       end
 
       // a copy on a lower lane in the same cycle
