@@ -480,8 +480,8 @@ resequencer also keeps a 12-bit count of the cells it has skipped for each
 source, wrapping.
 
 Every ``RSQ_*`` event is counted, up to eight of one kind for one source in
-one cycle. A counter shows a cell's event from the seventh cycle after the
-cell's last beat on its RX link, and a skip from the fourth cycle after the
+one cycle. A counter shows a cell's event from the eighth cycle after the
+cell's last beat on its RX link, and a skip from the fifth cycle after the
 cycle in which it takes effect.
 
 Two cells of one source that take different links can arrive up to the skew

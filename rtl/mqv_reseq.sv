@@ -530,23 +530,55 @@ module mqv_reseq
   // Counter events
   // ==========================================================================
 
-  mqv_reseq_ev_t ev_d;
-  mqv_reseq_ev_t ev_q;
+  // Lane outcomes are registered before they are counted per source, so the
+  // count adders stay off the accept path.
+  logic          [  NumLanes-1:0] late_q;
+  logic          [  NumLanes-1:0] dup_q;
+  logic          [  NumLanes-1:0] oow_q;
+  logic          [  NumLanes-1:0] nobuf_q;
+  src_t          [  NumLanes-1:0] ev_src_q;
+  logic                           lost_valid_q;
+  src_t                           lost_src_q;
+  logic          [EvLostBits-1:0] lost_q;
+  mqv_reseq_ev_t                  ev_d;
+  mqv_reseq_ev_t                  ev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_q       <= '0;
+      dup_q        <= '0;
+      oow_q        <= '0;
+      nobuf_q      <= '0;
+      lost_valid_q <= 1'b0;
+    end else begin
+      late_q       <= is_late;
+      dup_q        <= is_dup;
+      oow_q        <= is_oow;
+      nobuf_q      <= accept & ~alloc_valid_i;
+      lost_valid_q <= skip_apply;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ev_src_q   <= rx_src;
+    lost_src_q <= skip_src_q;
+    lost_q     <= EvLostBits'(skip_dist_q);
+  end
 
   always_comb begin
     ev_d = '0;
     for (int s = 0; s < NumSrc; s++) begin
       for (int l = 0; l < NumLanes; l++) begin
-        if (rx_src[l] == src_t'(s)) begin
-          ev_d.late[s]          = ev_d.late[s] + ev_count_t'(is_late[l]);
-          ev_d.dup[s]           = ev_d.dup[s] + ev_count_t'(is_dup[l]);
-          ev_d.out_of_window[s] = ev_d.out_of_window[s] + ev_count_t'(is_oow[l]);
-          ev_d.no_buffer[s]     = ev_d.no_buffer[s] + ev_count_t'(accept[l] && !alloc_valid_i[l]);
+        if (ev_src_q[l] == src_t'(s)) begin
+          ev_d.late[s]          = ev_d.late[s] + ev_count_t'(late_q[l]);
+          ev_d.dup[s]           = ev_d.dup[s] + ev_count_t'(dup_q[l]);
+          ev_d.out_of_window[s] = ev_d.out_of_window[s] + ev_count_t'(oow_q[l]);
+          ev_d.no_buffer[s]     = ev_d.no_buffer[s] + ev_count_t'(nobuf_q[l]);
         end
       end
     end
-    if (skip_apply) begin
-      ev_d.lost[skip_src_q] = EvLostBits'(skip_dist_q);
+    if (lost_valid_q) begin
+      ev_d.lost[lost_src_q] = lost_q;
     end
   end
 
