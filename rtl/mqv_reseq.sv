@@ -446,9 +446,43 @@ module mqv_reseq
     if (skip_apply) moved[skip_src_q] = 1'b1;
   end
 
+  // Accepts set entries through a row per lane and source and a column per
+  // lane and index, so an accept drives eight gates rather than the window.
+  logic [  NumSrc-1:0][Window-1:0] present_clear;
+  logic [  NumSrc-1:0][Window-1:0] present_set;
+  logic [  NumSrc-1:0][Window-1:0] odd_set;
+  logic [NumLanes-1:0][NumSrc-1:0] set_row;
+  logic [NumLanes-1:0][Window-1:0] set_col;
+
+  always_comb begin
+    present_clear = '0;
+    for (int r = 0; r < 2; r++) begin
+      if (rd_valid[r]) present_clear[rd_src[r]][rd_idx[r]] = 1'b1;
+    end
+    present_set = '0;
+    odd_set     = '0;
+    for (int l = 0; l < NumLanes; l++) begin
+      set_col[l] = Window'(1) << rx_idx[l];
+      for (int s = 0; s < NumSrc; s++) begin
+        set_row[l][s] = accept[l] && rx_src[l] == src_t'(s);
+        if (set_row[l][s]) begin
+          present_set[s] = present_set[s] | set_col[l];
+          if (l % 2 == 1) odd_set[s] = odd_set[s] | set_col[l];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      present_q    <= '0;
+      present_q <= '0;
+    end else begin
+      present_q <= (present_q & ~present_clear) | present_set;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       head_q       <= '0;
       skip_total_q <= '0;
       timer_q      <= '0;
@@ -456,16 +490,9 @@ module mqv_reseq
     end else begin
       // releases
       if (sel_a_valid) begin
-        present_q[sel_a][head_q[sel_a][IdxBits-1:0]] <= 1'b0;
-        if (sel_two) begin
-          present_q[sel_a][rd_idx[1]] <= 1'b0;
-          head_q[sel_a] <= head_q[sel_a] + seq_t'(2);
-        end else begin
-          head_q[sel_a] <= head_q[sel_a] + seq_t'(1);
-        end
+        head_q[sel_a] <= head_q[sel_a] + (sel_two ? seq_t'(2) : seq_t'(1));
       end
       if (sel_b_valid) begin
-        present_q[sel_b][head_q[sel_b][IdxBits-1:0]] <= 1'b0;
         head_q[sel_b] <= head_q[sel_b] + seq_t'(1);
       end
 
@@ -473,13 +500,6 @@ module mqv_reseq
       if (skip_apply) begin
         head_q[skip_src_q]       <= skip_head_q;
         skip_total_q[skip_src_q] <= skip_total_q[skip_src_q] + SkipBits'(skip_dist_q);
-      end
-
-      // accepted entries
-      for (int l = 0; l < NumLanes; l++) begin
-        if (accept[l]) begin
-          present_q[rx_src[l]][rx_idx[l]] <= 1'b1;
-        end
       end
 
       // loss timers count slot starts while a hole stays open
@@ -501,10 +521,8 @@ module mqv_reseq
 
   // lane group of each entry, read only while the entry is present
   always_ff @(posedge clk_i) begin
-    for (int l = 0; l < NumLanes; l++) begin
-      if (accept[l]) begin
-        group_q[rx_src[l]][rx_idx[l]] <= 1'(l % 2);
-      end
+    for (int s = 0; s < NumSrc; s++) begin
+      group_q[s] <= (group_q[s] & ~present_set[s]) | odd_set[s];
     end
   end
 
@@ -512,23 +530,55 @@ module mqv_reseq
   // Counter events
   // ==========================================================================
 
-  mqv_reseq_ev_t ev_d;
-  mqv_reseq_ev_t ev_q;
+  // Lane outcomes are registered before they are counted per source, so the
+  // count adders stay off the accept path.
+  logic          [  NumLanes-1:0] late_q;
+  logic          [  NumLanes-1:0] dup_q;
+  logic          [  NumLanes-1:0] oow_q;
+  logic          [  NumLanes-1:0] nobuf_q;
+  src_t          [  NumLanes-1:0] ev_src_q;
+  logic                           lost_valid_q;
+  src_t                           lost_src_q;
+  logic          [EvLostBits-1:0] lost_q;
+  mqv_reseq_ev_t                  ev_d;
+  mqv_reseq_ev_t                  ev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_q       <= '0;
+      dup_q        <= '0;
+      oow_q        <= '0;
+      nobuf_q      <= '0;
+      lost_valid_q <= 1'b0;
+    end else begin
+      late_q       <= is_late;
+      dup_q        <= is_dup;
+      oow_q        <= is_oow;
+      nobuf_q      <= accept & ~alloc_valid_i;
+      lost_valid_q <= skip_apply;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ev_src_q   <= rx_src;
+    lost_src_q <= skip_src_q;
+    lost_q     <= EvLostBits'(skip_dist_q);
+  end
 
   always_comb begin
     ev_d = '0;
     for (int s = 0; s < NumSrc; s++) begin
       for (int l = 0; l < NumLanes; l++) begin
-        if (rx_src[l] == src_t'(s)) begin
-          ev_d.late[s]          = ev_d.late[s] + ev_count_t'(is_late[l]);
-          ev_d.dup[s]           = ev_d.dup[s] + ev_count_t'(is_dup[l]);
-          ev_d.out_of_window[s] = ev_d.out_of_window[s] + ev_count_t'(is_oow[l]);
-          ev_d.no_buffer[s]     = ev_d.no_buffer[s] + ev_count_t'(accept[l] && !alloc_valid_i[l]);
+        if (ev_src_q[l] == src_t'(s)) begin
+          ev_d.late[s]          = ev_d.late[s] + ev_count_t'(late_q[l]);
+          ev_d.dup[s]           = ev_d.dup[s] + ev_count_t'(dup_q[l]);
+          ev_d.out_of_window[s] = ev_d.out_of_window[s] + ev_count_t'(oow_q[l]);
+          ev_d.no_buffer[s]     = ev_d.no_buffer[s] + ev_count_t'(nobuf_q[l]);
         end
       end
     end
-    if (skip_apply) begin
-      ev_d.lost[skip_src_q] = EvLostBits'(skip_dist_q);
+    if (lost_valid_q) begin
+      ev_d.lost[lost_src_q] = lost_q;
     end
   end
 
