@@ -236,3 +236,75 @@ the cells offered in the measured slots to leave in them. Every trans-diagonal
 run sets ``REASM_TIMEOUT`` to 4095 slots, because strict priority keeps class
 3 cells waiting for up to about 4,300 slots at loads 0.6 and 0.9 in the model,
 past the 1024-slot reset value.
+
+6 Model sweep
+=============
+
+``make sweep`` runs the model over the documents' experiment: C(8,8,8),
+uniform, bursty (bursts of ten packets) and trans-diagonal traffic of
+240-byte packets with a random class, loads 0.05 to 1 in steps of 0.05, 15,000
+warm-up and 35,000 measured slots. It prints three tables: the core's
+normalisation with discharge, and the documents' normalisation (one cell per
+slot per port, no speedup) with static dispatch only and with discharge.
+Discharge runs use the reset values of the discharge registers over a fabric
+with 40 slots on every link. The full run takes about 16 minutes of processor
+time.
+
+The table below sets the figures of Kleban and Weclewski, *Planowanie
+przeplywu pakietow w polach Closa typu MSM z wykorzystaniem stalych schematow
+polaczen*, section 4, beside the model's, in the documents' normalisation.
+
+.. list-table:: Model beside the documents
+   :header-rows: 1
+   :widths: 34 22 28 16
+
+   * - Figure
+     - Documents
+     - Model
+     - Verdict
+   * - uniform throughput, SD and SD-BLM (fig. 4)
+     - 100%
+     - SD 99.8% at 1.0; discharge 93.8% at 0.95 and 1.0
+     - disagrees
+   * - uniform, SD-BLM works as SD below 0.9 (text)
+     - rare discharge
+     - no discharge slot and the SD delay at 17 of 17 loads
+     - agrees
+   * - bursty delay above uniform (fig. 7)
+     - every load
+     - 40 of 40 points
+     - agrees
+   * - trans-diagonal SD delay at 0.25 (fig. 10)
+     - above 1000 slots
+     - saturated, 1127 slots
+     - agrees
+   * - trans-diagonal SD throughput (fig. 10)
+     - below 100%
+     - saturated from 0.25
+     - agrees
+   * - trans-diagonal SD-BLM above 0.3 (fig. 10)
+     - near 50 slots
+     - 56 to 93 slots up to 0.6, saturated from 0.65
+     - disagrees
+   * - trans-diagonal SD-BLM throughput (text)
+     - 100%
+     - 77.8% at 1.0
+     - disagrees
+
+The disagreements follow from the specified design and not from the model.
+
+* Trans-diagonal traffic above 0.6 in the documents' normalisation needs
+  shift 0 in more than a third of the slots, and ``ARB_SPACING`` (at least 2)
+  allows one shift at most one slot in three, so the model saturates with a
+  discharge share of 0.333 at every load from 0.65.
+* Uniform traffic at 0.95 and 1.0 in the documents' normalisation keeps every
+  shift full, so the engine orders three slots in four (share 0.75). Rows
+  seen across a 40-slot fabric and orders 64 slots ahead leave part of each
+  discharge slot as IDLE fill, which costs 6% of the throughput. In the
+  core's normalisation the links' speedup keeps the rows off and no
+  discharge slot is ordered at any uniform load.
+
+The chassis targets are met in the model: trans-diagonal traffic of 64 to
+1500-byte packets in the core's normalisation delivers 100.0%, 99.7% and
+100.0% of the offered load at 0.3, 0.6 and 0.9, with mean first-stage delays
+of 13.4, 63.3 and 124.0 slots and discharge shares of 0.004, 0.135 and 0.298.

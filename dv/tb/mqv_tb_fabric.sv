@@ -129,9 +129,15 @@ module mqv_tb_fabric
     bit       crc_ok;
     bit       forward;
     bit       maybe;
+    bit       misrouted;
+    int       dest;
 
     hdr       = mqv_hdr_t'(beat0[8*HdrBytes-1:0]);
     is_data   = (hdr.ctype == CellData);
+
+    // A cell routed to the wrong core is lost to its own destination
+    misrouted = int'(hdr.dst) != j;
+    dest      = int'(hdr.dst);
 
     // Link state changes only between cells
     up_now[j] = !in_window(slot_i, fe_down_from[link_i][j], fe_down_to[link_i][j]);
@@ -190,23 +196,23 @@ module mqv_tb_fabric
             maybe        = 1;
           end
         end else begin
-          forward = 1;
+          forward = !misrouted;
         end
       end
-      if (crc_ok && is_data) fe_data_out[link_i][j]++;
-      if (crc_ok && !is_data && hdr.ctype == CellIdle) fe_idle_out[link_i][j]++;
+      if (crc_ok && !misrouted && is_data) fe_data_out[link_i][j]++;
+      if (crc_ok && !misrouted && !is_data && hdr.ctype == CellIdle) fe_idle_out[link_i][j]++;
     end
 
     if (is_data) begin
       if (forward) fe_data_fwd[link_i][j]++;
-      else if (maybe) begin
+      else if (maybe && !misrouted) begin
         fe_cells_maybe[link_i][j]++;
-        fe_src_maybe[src][j]++;
-        sb_cell_hit(src, j, int'(hdr.pair_seq), 1);
+        fe_src_maybe[src][dest]++;
+        sb_cell_hit(src, dest, int'(hdr.pair_seq), 1);
       end else begin
         fe_cells_hit[link_i][j]++;
-        fe_src_hit[src][j]++;
-        sb_cell_hit(src, j, int'(hdr.pair_seq), 0);
+        fe_src_hit[src][dest]++;
+        sb_cell_hit(src, dest, int'(hdr.pair_seq), 0);
       end
     end
   endfunction
