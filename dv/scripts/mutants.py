@@ -379,7 +379,7 @@ class Runner:
             f.writelines(lines)
 
     # Build on a copy
-    def build(self, work, source_mdir, args, log, make_vars):
+    def build(self, work, source_mdir, args, log, make_vars, fresh=False):
         """Verilate the copy into a copy of source_mdir and recompile what changed.
 
         A generated file that comes out unchanged gets back its old time stamp, so
@@ -388,6 +388,13 @@ class Runner:
         """
         mdir = os.path.join(work, args[args.index("--Mdir") + 1])
         shutil.copytree(source_mdir, mdir, symlinks=True)
+
+        # A precompiled header is only valid at the level it was built with
+        if fresh:
+            for name in os.listdir(mdir):
+                if name.endswith((".gch", ".a")) or name == "sim" or (
+                        name.startswith("V") and name.endswith(".o")):
+                    os.unlink(os.path.join(mdir, name))
         before = {}
         for name in os.listdir(mdir):
             path = os.path.join(mdir, name)
@@ -462,7 +469,8 @@ class Runner:
             args += ["--verilate-jobs", "1", "--output-groups", "0"]
             work = os.path.join(self.root, "base", target)
             self.copy_tree(work)
-            mdir, more, problem = self.build(work, source, args, log, make_vars)
+            mdir, more, problem = self.build(work, source, args, log, make_vars,
+                                             fresh=bool(make_vars))
             cpu += more
             if mdir is None:
                 future.set_result((None, None, "unmutated build: %s, see %s" % (problem, log),
