@@ -78,5 +78,22 @@ sweep:
 	  --Mdir $(BUILD)/sweep -o sweep >$(BUILD)/sweep.build.log 2>&1 || { tail -n 30 $(BUILD)/sweep.build.log; exit 1; }
 	$(BUILD)/sweep/sweep
 
+# OpenROAD flow synthesis and netlist timing of each design in SYN_DESIGNS.
+# The units are run one by one at full size. SYN_DESIGNS=mqv_core runs the
+# whole core, which takes hours and over 6 GB in Yosys.
+SYN_DESIGNS ?= mqv_host_ingress mqv_ibm mqv_dispatch mqv_pair_seq mqv_link_tx mqv_link_rx \
+               mqv_reseq mqv_ebm mqv_regs
+SYN_WORK    := $(abspath $(BUILD))/syn
+SYN_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+               DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) NUM_CORES=$(JOBS)
+
+synth: $(foreach d,$(SYN_DESIGNS),$(SYN_WORK)/$(d).rpt)
+
+$(SYN_WORK)/%.rpt: $(wildcard rtl/*.sv) $(RTL_F) syn/config.mk syn/constraints.sdc syn/timing.tcl
+	$(SYN_FLOW) DESIGN_NAME=$* synth
+	$(SYN_FLOW) DESIGN_NAME=$* run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing
+	cp $(SYN_WORK)/reports/asap7/$*/base/timing.rpt $@
+	@cat $@
+
 clean:
 	rm -rf $(BUILD)

@@ -188,8 +188,10 @@ module mqv_ebm_reasm
   // S0 holds the accepted releases, S1 their flow states, S2 computes the
   // update and S3 holds its results. A timeout scan rides beside the lanes,
   // one flow per cycle, so every flow is looked at once in 64 slots.
+  // The data half has no reset. It is packed, so that synthesis keeps the
+  // table in flops instead of taking it for a RAM.
   flow_ctl_t                    ctl_q           [Flows];
-  flow_data_t                   data_q          [Flows];
+  flow_data_t    [   Flows-1:0] data_q;
 
   logic          [         1:0] s0_valid_q;
   mqv_rel_cell_t [         1:0] s0_cell_q;

@@ -16,6 +16,86 @@ module mqv_ram_1r1w #(
     output logic [   Width-1:0] rdata_o
 );
 
+`ifdef MQV_FAKERAM
+  // ==========================================================================
+  // ASAP7 fakeregfile tiling, 128 words of 64 bits per macro
+  // ==========================================================================
+
+  // Arrays of up to 4,096 bits, and shallow queues of any width, stay in
+  // flops. A macro is at least 128 words deep, so a shallow queue would waste
+  // nearly all of it.
+  localparam int unsigned MacroDepth = 128;
+  localparam int unsigned MacroWidth = 64;
+  localparam int unsigned MacroAddrBits = $clog2(MacroDepth);
+  localparam int unsigned FlopBitsMax = 4096;
+  localparam bit UseMacro = (Depth >= MacroDepth) && (Depth * Width > FlopBitsMax);
+
+  if (UseMacro) begin : g_macro
+    localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
+    localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned RowBits = (Rows > 1) ? $clog2(Rows) : 1;
+
+    logic [           Rows-1:0][Cols*MacroWidth-1:0] row_rdata;
+    logic [        RowBits-1:0]                      row_sel_q;
+    logic [Cols*MacroWidth-1:0]                      wdata_wide;
+
+    assign wdata_wide = (Cols * MacroWidth)'(wdata_i);
+
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      logic row_we;
+      logic row_re;
+      if (Rows > 1) begin : g_sel
+        assign row_we = we_i && (waddr_i[AddrBits-1:MacroAddrBits] == RowBits'(r));
+        assign row_re = re_i && (raddr_i[AddrBits-1:MacroAddrBits] == RowBits'(r));
+      end else begin : g_one
+        assign row_we = we_i;
+        assign row_re = re_i;
+      end
+      for (genvar c = 0; c < Cols; c++) begin : g_col
+        fakeregfile_128x64 u_macro (
+            .wclk     (clk_i),
+            .wen_in   (row_we),
+            .waddr_in (waddr_i[MacroAddrBits-1:0]),
+            .wdata_in (wdata_wide[c*MacroWidth+:MacroWidth]),
+            .wmask_in ({MacroWidth{1'b1}}),
+            .rclk     (clk_i),
+            .ren_in   (row_re),
+            .raddr_in (raddr_i[MacroAddrBits-1:0]),
+            .rdata_out(row_rdata[r][c*MacroWidth+:MacroWidth])
+        );
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        row_sel_q <= (Rows > 1) ? RowBits'(raddr_i >> MacroAddrBits) : '0;
+      end
+    end
+
+    assign rdata_o = row_rdata[row_sel_q][Width-1:0];
+
+  end else begin : g_flops
+    // Packed, so that synthesis builds flops rather than inferring a memory
+    logic [Depth-1:0][Width-1:0] mem_q;
+
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        mem_q[waddr_i] <= wdata_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        rdata_o <= mem_q[raddr_i];
+      end
+    end
+  end
+
+`else
+  // ==========================================================================
+  // Behavioural model
+  // ==========================================================================
+
   // A read of the address written in the same cycle returns the old data,
   // which is what a register file macro gives.
   logic [Width-1:0] mem[Depth];
@@ -31,5 +111,6 @@ module mqv_ram_1r1w #(
       rdata_o <= mem[raddr_i];
     end
   end
+`endif
 
 endmodule

@@ -26,9 +26,9 @@ module mqv_ram_sp #(
   localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
   localparam int unsigned RowBits = (Rows > 1) ? $clog2(Rows) : 1;
 
-  logic [Rows-1:0][Cols*MacroWidth-1:0] row_rdata;
-  logic [ RowBits-1:0]                  row_sel_q;
-  logic [Cols*MacroWidth-1:0]           wdata_wide;
+  logic [           Rows-1:0][Cols*MacroWidth-1:0] row_rdata;
+  logic [        RowBits-1:0]                      row_sel_q;
+  logic [Cols*MacroWidth-1:0]                      wdata_wide;
 
   assign wdata_wide = (Cols * MacroWidth)'(wdata_i);
 

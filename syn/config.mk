@@ -1,0 +1,45 @@
+# ============================================================================
+# config.mk : OpenROAD flow settings for ASAP7 synthesis
+# ============================================================================
+
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+TOP_DIR := $(abspath $(SYN_DIR)/..)
+
+# DESIGN_NAME picks the top, the whole core or one unit (mqv_ibm, ...)
+export PLATFORM    = asap7
+export DESIGN_NAME ?= mqv_core
+
+export VERILOG_FILES   = $(addprefix $(TOP_DIR)/,$(shell grep -v '^\#' $(TOP_DIR)/rtl/mqv_core.f))
+export VERILOG_DEFINES = -D MQV_FAKERAM
+export SDC_FILE        = $(SYN_DIR)/constraints.sdc
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# Modules are mapped one at a time, which keeps ABC's run time and memory
+# within reach for the whole core and keeps unit names on every cell
+export SYNTH_HIERARCHICAL = 1
+
+# The RAM wrappers place cell banks on fakeram7_256x256 and deep 1R1W arrays
+# on fakeregfile_128x64
+RAM_MACROS = fakeram7_256x256 fakeregfile_128x64
+
+export ADDITIONAL_LEFS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# ============================================================================
+# Corners, slow for setup and fast for hold
+# ============================================================================
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export MACRO_PLACE_HALO = 2 2

@@ -1,0 +1,40 @@
+# ============================================================================
+# constraints.sdc : 384 MHz clock and port budgets
+# ============================================================================
+
+# ASAP7 libraries give times in ps and capacitance in fF
+set clk_period 2604
+set clk_port   clk_i
+
+create_clock -name core_clk -period $clk_period [get_ports $clk_port]
+
+# ============================================================================
+# Port delays
+# ============================================================================
+
+# A path between two units starts at a flop in one and ends at a flop in the
+# other. Each side may spend 30% of the cycle, which covers clock to output,
+# a wire across the core with its repeaters and the first decode, and leaves
+# 40% for a combinational path from an input to an output.
+set io_max [expr {0.30 * $clk_period}]
+
+# An input can change one clock to output after the edge (33 ps for
+# DFFHQNx1), so 30 ps is assumed. An output must hold for the receiver's hold
+# time (under 10 ps) plus 10 ps of skew between units.
+set in_min  30
+set out_min -20
+
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay  -max $io_max  -clock core_clk $data_inputs
+set_input_delay  -min $in_min  -clock core_clk $data_inputs
+set_output_delay -max $io_max  -clock core_clk [all_outputs]
+set_output_delay -min $out_min -clock core_clk [all_outputs]
+
+# ============================================================================
+# Drive and load
+# ============================================================================
+
+# Inputs are driven by a small buffer and outputs load four buffer inputs
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
