@@ -772,9 +772,7 @@ below.
 
 This section adds discharge slots to the static dispatch of section 6. The
 row, the decision fields, the decision table and the counters follow this
-section. Until discharge staging is built in the dispatcher and the TX links,
-picks and TX links treat every slot as static and ``LNK_IDLE_FILL`` stays at
-zero.
+section.
 
 12.1 Overload row
 -----------------
@@ -889,7 +887,8 @@ Group g = (i + s) mod 8 stages the cells of an in-time discharge. In the four
 cycles of slot T - 6 and the four of slot T - 5 it makes one pick per cycle,
 up to eight picks in all, by the class and port rules of section 6.2 applied
 to each pick in turn. The picks see the cells that joined by the start of slot
-T - 6, and they stop when the group has no eligible VOQ. Pick k goes to the
+T - 6, also in step 4 of the port rule, and they stop when the group has no
+eligible VOQ. Pick k goes to the
 k-th link that is enabled in ``TX_ENABLE`` at the start of slot T - 6, counted
 from link 0. The group makes no static pick in slots T - 6 and T - 5. No group
 makes a static pick in slot p when slot p + 4 is a discharge slot that the

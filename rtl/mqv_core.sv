@@ -259,9 +259,6 @@ module mqv_core
       .order_o       (dis_ev.arb_order)
   );
 
-  // Idle fill is counted by the TX links once they run discharge slots
-  assign dis_ev.idle_fill = '0;
-
   // ==========================================================================
   // Fabric links
   // ==========================================================================
@@ -297,7 +294,8 @@ module mqv_core
       .rx_hdr_valid_o    (rx_hdr_valid),
       .rx_hdr_o          (rx_hdr),
       .rx_up_o           (rx_up),
-      .ev_o              (link_ev)
+      .ev_o              (link_ev),
+      .idle_fill_o       (dis_ev.idle_fill)
   );
 
   // ==========================================================================

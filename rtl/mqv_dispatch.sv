@@ -27,10 +27,9 @@ module mqv_dispatch
     input  logic          [NumGroups-1:0]                deq_ready_i,
     output mqv_deq_req_t  [NumGroups-1:0]                deq_o,
     input  logic          [ NumLinks-1:0]                tx_static_depart_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Discharge queues are not fed in this release
     input  logic          [ NumLinks-1:0]                tx_dis_depart_i,
-    // Discharge staging reads the decision view in a later release
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The depart view belongs to the TX links
     input  mqv_dec_view_t                                dec_view_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic          [  NumVoqs-1:0][CountBits-1:0] voq_waiting_o
@@ -107,6 +106,22 @@ module mqv_dispatch
   end
 
   // ==========================================================================
+  // Discharge slots
+  // ==========================================================================
+
+  // The staging group of slot p + 6 starts at the snapshot, and no group
+  // makes a static pick for a departure slot that is a discharge slot.
+  core_id_t stage_group;
+  target_t  stage_target;
+  logic     stage_start;
+  logic     pick_blocked;
+
+  assign stage_group  = core_id_i + core_id_t'(dec_view_i.stage.shift);
+  assign stage_target = slot_i[TargetBits-1:0] + target_t'(StageLeadSlots);
+  assign stage_start  = snapshot_q && dec_view_i.stage.discharge;
+  assign pick_blocked = dec_view_i.pick.discharge;
+
+  // ==========================================================================
   // Group schedulers
   // ==========================================================================
 
@@ -115,6 +130,9 @@ module mqv_dispatch
     link_id_t                link;
     port_id_t                port;
     cls_t                    cls;
+    logic                    dis;
+    link_id_t                dis_link;
+    target_t                 target;
 
     for (genvar l = 0; l < EnqLanes; l++) begin : g_lane
       assign lane_hit[l] = enq_valid_q[l] && (enq_q[l].voq.om == core_id_t'(g));
@@ -126,29 +144,36 @@ module mqv_dispatch
     mqv_dispatch_group #(
         .Cfg(Cfg)
     ) u_group (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .quantum_i   (cfg_i.drr_quantum),
-        .join_shift_i(slot_start_i),
-        .snapshot_i  (snapshot_q),
-        .select_i    (select_q && cfg_i.tx_enable[link]),
-        .lane_valid_i(lane_hit),
-        .lane_voq_i  (lane_voq),
-        .lane_cells_i(lane_cells),
-        .lane_age_i  (lane_age),
-        .depart_i    (tx_static_depart_i[link]),
-        .deq_valid_o (deq_valid_o[g]),
-        .deq_ready_i (deq_ready_i[g]),
-        .deq_port_o  (port),
-        .deq_cls_o   (cls),
-        .waiting_o   (voq_waiting_o[g*32+:32])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .quantum_i     (cfg_i.drr_quantum),
+        .join_shift_i  (slot_start_i),
+        .snapshot_i    (snapshot_q),
+        .select_i      (select_q && cfg_i.tx_enable[link] && !pick_blocked),
+        .stage_i       (stage_start && stage_group == core_id_t'(g)),
+        .stage_target_i(stage_target),
+        .stage_links_i (cfg_i.tx_enable),
+        .lane_valid_i  (lane_hit),
+        .lane_voq_i    (lane_voq),
+        .lane_cells_i  (lane_cells),
+        .lane_age_i    (lane_age),
+        .depart_i      (tx_static_depart_i[link]),
+        .deq_valid_o   (deq_valid_o[g]),
+        .deq_ready_i   (deq_ready_i[g]),
+        .deq_port_o    (port),
+        .deq_cls_o     (cls),
+        .deq_dis_o     (dis),
+        .deq_link_o    (dis_link),
+        .deq_target_o  (target),
+        .waiting_o     (voq_waiting_o[g*32+:32])
     );
 
     assign deq_o[g].voq.om    = core_id_t'(g);
     assign deq_o[g].voq.port  = port;
     assign deq_o[g].voq.cls   = cls;
-    assign deq_o[g].link      = link;
-    assign deq_o[g].discharge = 1'b0;
+    assign deq_o[g].link      = dis ? dis_link : link;
+    assign deq_o[g].discharge = dis;
+    assign deq_o[g].target    = target;
   end
 
   // ==========================================================================
@@ -168,6 +193,44 @@ module mqv_dispatch
         deq_valid_o[g] && !deq_ready_i[g] |=> $stable(
         deq_o[g]
     ));
+  end
+
+  // No static pick for a departure in a discharge slot held at the pick
+  for (genvar g = 0; g < NumGroups; g++) begin : g_check_dis
+    a_no_pick_reserved :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_group[g].u_group.can_pick |-> !dec_view_i.pick.discharge);
+  end
+
+  // Staged requests not yet gone from their link stay within the discharge
+  // queue, counted from the request so that a lost cell shows too
+  localparam int unsigned HeldBits = $clog2(Cfg.TxDischargeDepth + NumGroups + 1) + 1;
+  logic [NumLinks-1:0][HeldBits-1:0] dis_held_q;
+  logic [NumLinks-1:0][HeldBits-1:0] dis_add;
+
+  always_comb begin
+    dis_add = '0;
+    for (int g = 0; g < NumGroups; g++) begin
+      if (deq_valid_o[g] && deq_ready_i[g] && deq_o[g].discharge) begin
+        dis_add[deq_o[g].link] = dis_add[deq_o[g].link] + HeldBits'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dis_held_q <= '0;
+    end else begin
+      for (int l = 0; l < NumLinks; l++) begin
+        dis_held_q[l] <= dis_held_q[l] + dis_add[l] - HeldBits'(tx_dis_depart_i[l]);
+      end
+    end
+  end
+
+  for (genvar l = 0; l < NumLinks; l++) begin : g_check_held
+    a_dis_queue_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        dis_held_q[l] <= HeldBits'(Cfg.TxDischargeDepth));
   end
 
   a_pick_phases :

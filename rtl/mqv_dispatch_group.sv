@@ -19,6 +19,9 @@ module mqv_dispatch_group
     input  logic                                       join_shift_i,
     input  logic                                       snapshot_i,
     input  logic                                       select_i,
+    input  logic                                       stage_i,
+    input  target_t                                    stage_target_i,
+    input  logic     [Cfg.NumLinks-1:0]                stage_links_i,
     input  logic     [    EnqLanes-1:0]                lane_valid_i,
     input  logic     [    EnqLanes-1:0][  VoqBits-1:0] lane_voq_i,
     input  logic     [    EnqLanes-1:0][CellsBits-1:0] lane_cells_i,
@@ -28,6 +31,9 @@ module mqv_dispatch_group
     input  logic                                       deq_ready_i,
     output port_id_t                                   deq_port_o,
     output cls_t                                       deq_cls_o,
+    output logic                                       deq_dis_o,
+    output link_id_t                                   deq_link_o,
+    output target_t                                    deq_target_o,
     output logic     [   GroupVoqs-1:0][CountBits-1:0] waiting_o
 );
 
@@ -43,6 +49,10 @@ module mqv_dispatch_group
   localparam int signed DeficitMin = -16384;
   localparam int signed CellCost = PayloadBytes;
   localparam int unsigned OutBits = $clog2(Cfg.TxStaticDepth + 1);
+  localparam int unsigned NumLinks = Cfg.NumLinks;
+  localparam int unsigned StageCells = DischargeCells;
+  localparam int unsigned RemBits = $clog2(StageCells + 1);
+  localparam int unsigned RankBits = $clog2(NumLinks + 1);
 
   typedef logic signed [DeficitBits-1:0] deficit_t;
   typedef logic signed [WideBits-1:0] wide_t;
@@ -67,6 +77,12 @@ module mqv_dispatch_group
   logic                     pick_last_q;
   logic     [GroupVoqs-1:0] nonzero;
   logic     [GroupVoqs-1:0] single;
+  logic                     stage_pick;
+  port_id_t                 stage_port;
+  cls_t                     stage_cls;
+  logic                     staging;
+  logic                     stage_keep;
+  deficit_t                 stage_deficit;
 
   mqv_dispatch_join #(
       .Cfg(Cfg)
@@ -78,8 +94,8 @@ module mqv_dispatch_group
       .lane_voq_i  (lane_voq_i),
       .lane_cells_i(lane_cells_i),
       .lane_age_i  (lane_age_i),
-      .dec_valid_i (pick_valid_q),
-      .dec_voq_i   ({pick_port_q, pick_cls_q}),
+      .dec_valid_i (pick_valid_q || stage_pick),
+      .dec_voq_i   (stage_pick ? {stage_port, stage_cls} : {pick_port_q, pick_cls_q}),
       .nonzero_o   (nonzero),
       .single_o    (single),
       .count_o     (waiting_o)
@@ -157,7 +173,7 @@ module mqv_dispatch_group
   end
 
   assign room     = (outstanding_q < OutBits'(Cfg.TxStaticDepth));
-  assign can_pick = select_i && (|class_any) && room && !deq_valid_q;
+  assign can_pick = select_i && !staging && (|class_any) && room && !deq_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,25 +197,46 @@ module mqv_dispatch_group
   // Dequeue request
   // ==========================================================================
 
-  // The discharge picks of a later release will share this register, one
-  // request per cycle, with the link taken from the staging plan.
+  logic     deq_dis_q;
+  link_id_t deq_link_q;
+  target_t  deq_target_q;
+  link_id_t stage_link;
+  target_t  stage_target_q;
+
+  // Static and staging picks share the request register, one per cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      deq_valid_q <= 1'b0;
-      deq_port_q  <= '0;
-      deq_cls_q   <= '0;
+      deq_valid_q  <= 1'b0;
+      deq_port_q   <= '0;
+      deq_cls_q    <= '0;
+      deq_dis_q    <= 1'b0;
+      deq_link_q   <= '0;
+      deq_target_q <= '0;
     end else if (can_pick) begin
-      deq_valid_q <= 1'b1;
-      deq_port_q  <= sel_port;
-      deq_cls_q   <= sel_cls;
+      deq_valid_q  <= 1'b1;
+      deq_port_q   <= sel_port;
+      deq_cls_q    <= sel_cls;
+      deq_dis_q    <= 1'b0;
+      deq_link_q   <= '0;
+      deq_target_q <= '0;
+    end else if (stage_pick) begin
+      deq_valid_q  <= 1'b1;
+      deq_port_q   <= stage_port;
+      deq_cls_q    <= stage_cls;
+      deq_dis_q    <= 1'b1;
+      deq_link_q   <= stage_link;
+      deq_target_q <= stage_target_q;
     end else if (deq_ready_i) begin
       deq_valid_q <= 1'b0;
     end
   end
 
-  assign deq_valid_o = deq_valid_q;
-  assign deq_port_o  = deq_port_q;
-  assign deq_cls_o   = deq_cls_q;
+  assign deq_valid_o  = deq_valid_q;
+  assign deq_port_o   = deq_port_q;
+  assign deq_cls_o    = deq_cls_q;
+  assign deq_dis_o    = deq_dis_q;
+  assign deq_link_o   = deq_link_q;
+  assign deq_target_o = deq_target_q;
 
   // Cells picked for the static link and not yet taken by it
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -236,10 +273,146 @@ module mqv_dispatch_group
           deficit_q[c][p] <= '0;
         end
       end
+    end else if (stage_pick) begin
+      deficit_q[stage_cls][stage_port] <= stage_deficit;
+      if (!stage_keep) begin
+        ptr_q[stage_cls] <= stage_port;
+      end
     end else if (pick_valid_q) begin
       deficit_q[pick_cls_q][pick_port_q] <= deficit_next;
       if (pick_renew_q) begin
         ptr_q[pick_cls_q] <= pick_port_q;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Discharge staging
+  // ==========================================================================
+
+  // The snapshot cycle (phase 1 of the staging slot) loads the cells joined
+  // by the slot start and the enabled links in order. A count saturates at
+  // nine, so that eight picks of one VOQ never read as its last cell.
+  // The next eight cycles make one pick each. A pick only touches the
+  // deficit of the chosen class, so the eight credited values of that class
+  // are formed beside the port search and the loop closes in one cycle.
+  logic     [GroupVoqs-1:0][RemBits-1:0] rem_q;
+  logic     [GroupVoqs-1:0]              avail_q;
+  link_id_t [ NumLinks-1:0]              rank_link_q;
+  logic     [ RankBits-1:0]              links_q;
+  logic     [ RankBits-1:0]              picks_q;
+  logic     [  RemBits-1:0]              cycles_q;
+
+  link_id_t [ NumLinks-1:0]              rank_link;
+  logic     [ RankBits-1:0]              rank_count;
+
+  always_comb begin
+    rank_link  = '0;
+    rank_count = '0;
+    for (int l = 0; l < NumLinks; l++) begin
+      if (stage_links_i[l]) begin
+        rank_link[rank_count[$clog2(NumLinks)-1:0]] = link_id_t'(l);
+        rank_count = rank_count + RankBits'(1);
+      end
+    end
+  end
+
+  assign staging = (cycles_q != '0);
+
+  // Class and port search over the staging counts
+  logic     [NumClasses-1:0][NumPorts-1:0] stage_ports;
+  logic     [NumClasses-1:0]               stage_any;
+  logic     [  NumPorts-1:0]               stage_mask;
+  port_id_t                                stage_ptr;
+  port_id_t                                stage_next;
+  logic                                    stage_found;
+
+  logic                                    stage_last;
+  wide_t    [  NumPorts-1:0]               stage_sum;
+  deficit_t [  NumPorts-1:0]               stage_renewed;
+  deficit_t                                stage_kept;
+
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        stage_ports[c][p] = avail_q[p*NumClasses+c];
+      end
+      stage_any[c] = |stage_ports[c];
+    end
+
+    stage_cls = '0;
+    for (int c = NumClasses - 1; c >= 0; c--) begin
+      if (stage_any[c]) begin
+        stage_cls = cls_t'(c);
+      end
+    end
+    stage_mask  = stage_ports[stage_cls];
+
+    stage_ptr   = ptr_q[stage_cls];
+    stage_keep  = stage_mask[stage_ptr] && (deficit_q[stage_cls][stage_ptr] > deficit_t'(0));
+    stage_next  = stage_ptr;
+    stage_found = 1'b0;
+    for (int k = 1; k <= NumPorts; k++) begin
+      if (!stage_found && stage_mask[stage_ptr+port_id_t'(k)]) begin
+        stage_found = 1'b1;
+        stage_next  = stage_ptr + port_id_t'(k);
+      end
+    end
+    stage_port = stage_keep ? stage_ptr : stage_next;
+    stage_last = (rem_q[{stage_port, stage_cls}] == RemBits'(1));
+
+    // Deficit after the pick for every port of the class, chosen at the end.
+    // The credit saturates before the charge, as in the static pick, which
+    // one bound of DeficitMax - CellCost on the sum gives in one adder.
+    for (int p = 0; p < NumPorts; p++) begin
+      stage_sum[p] = wide_t'(deficit_q[stage_cls][p]) + wide_t'(quantum_i[p]) - wide_t'(CellCost);
+      if (stage_sum[p] > wide_t'(DeficitMax - CellCost)) begin
+        stage_renewed[p] = deficit_t'(DeficitMax - CellCost);
+      end else begin
+        stage_renewed[p] = clamp(stage_sum[p]);
+      end
+    end
+    stage_kept = clamp(wide_t'(deficit_q[stage_cls][stage_ptr]) - wide_t'(CellCost));
+    if (stage_last) begin
+      stage_deficit = '0;
+    end else if (stage_keep) begin
+      stage_deficit = stage_kept;
+    end else begin
+      stage_deficit = stage_renewed[stage_port];
+    end
+  end
+
+  assign stage_link = rank_link_q[picks_q[$clog2(NumLinks)-1:0]];
+  assign stage_pick = staging && (|stage_any) && (picks_q < links_q) &&
+      (!deq_valid_q || deq_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rem_q          <= '0;
+      avail_q        <= '0;
+      rank_link_q    <= '0;
+      links_q        <= '0;
+      picks_q        <= '0;
+      cycles_q       <= '0;
+      stage_target_q <= '0;
+    end else if (stage_i) begin
+      for (int v = 0; v < GroupVoqs; v++) begin
+        rem_q[v]   <= (waiting_o[v] > CountBits'(StageCells)) ? RemBits'(StageCells + 1) :
+            RemBits'(waiting_o[v]);
+        avail_q[v] <= nonzero[v];
+      end
+      rank_link_q    <= rank_link;
+      links_q        <= (rank_count > RankBits'(StageCells)) ? RankBits'(StageCells) : rank_count;
+      picks_q        <= '0;
+      cycles_q       <= RemBits'(StageCells);
+      stage_target_q <= stage_target_i;
+    end else if (staging) begin
+      cycles_q <= cycles_q - RemBits'(1);
+      if (stage_pick) begin
+        rem_q[{stage_port, stage_cls}]   <= rem_q[{stage_port, stage_cls}] - RemBits'(1);
+        avail_q[{stage_port, stage_cls}] <= !stage_last;
+        picks_q                          <= picks_q + RankBits'(1);
       end
     end
   end
@@ -271,6 +444,25 @@ module mqv_dispatch_group
 
   a_one_pick :
   assert property (@(posedge clk_i) disable iff (!rst_ni) can_pick |=> !can_pick);
+
+  // Staging never overlaps a static pick, another staging or a held request
+  a_stage_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) staging |-> !can_pick && !pick_valid_q);
+
+  a_stage_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_i |-> !staging);
+
+  a_stage_no_stall :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      staging && (|stage_any) && (picks_q < links_q) |-> !deq_valid_q || deq_ready_i);
+
+  a_stage_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      picks_q <= links_q && links_q <= RankBits'(StageCells));
+
+  a_stage_in_snapshot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_pick |-> rem_q[{stage_port, stage_cls}] != '0 && nonzero[{stage_port, stage_cls}]);
 `endif
 
 endmodule

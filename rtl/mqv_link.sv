@@ -2,7 +2,7 @@
 // mqv_link.sv : fabric link layer, eight TX and RX links
 // ============================================================================
 
-// The slot number input waits for the discharge slots of the TX links
+// Only the link fields of the configuration and the depart view are read
 // verilog_format: off
 `pragma diagnostic push
 `pragma diagnostic ignore="-Wunused-port"
@@ -26,7 +26,7 @@ module mqv_link
     input  logic          [Cfg.NumCores-1:0] row_i,
     input  mqv_hdr_dec_t                     hdr_dec_i,
     // verilator lint_off UNUSEDSIGNAL
-    // Discharge slots in the TX links read the decision view in a later release
+    // Only the depart view is read here
     input  mqv_dec_view_t                    dec_view_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic          [Cfg.NumLinks-1:0] tx_valid_i,
@@ -47,7 +47,8 @@ module mqv_link
     output logic          [Cfg.NumLinks-1:0] rx_hdr_valid_o,
     output mqv_hdr_t      [Cfg.NumLinks-1:0] rx_hdr_o,
     output logic          [Cfg.NumLinks-1:0] rx_up_o,
-    output mqv_link_ev_t                     ev_o
+    output mqv_link_ev_t                     ev_o,
+    output logic          [Cfg.NumLinks-1:0] idle_fill_o
 );
 
   localparam int unsigned NumLinks = Cfg.NumLinks;
@@ -57,6 +58,10 @@ module mqv_link
   pair_seq_t [NumLinks-1:0] pair_seq;
   flow_seq_t [NumLinks-1:0] flow_seq;
   mqv_hdr_t                 slot_hdr;
+  target_t                  depart_slot;
+
+  // A link takes at phase 0 the cell for the next slot
+  assign depart_slot = slot_i[TargetBits-1:0] + target_t'(1);
 
   // ==========================================================================
   // Piggyback fields of the slot
@@ -108,8 +113,9 @@ module mqv_link
         .enable_i       (cfg_i.tx_enable[l]),
         .synced_i       (synced_i),
         .phase_i        (phase_i),
-        // No discharge slots in this release
-        .dis_slot_i     (1'b0),
+        .dis_slot_i     (dec_view_i.depart.discharge),
+        .dis_shift_i    (dec_view_i.depart.shift),
+        .depart_slot_i  (depart_slot),
         .slot_hdr_i     (slot_hdr),
         .tx_valid_i     (tx_valid_i[l]),
         .tx_ready_o     (tx_ready_o[l]),
@@ -124,6 +130,7 @@ module mqv_link
         .lnk_sleep_o    (lnk_tx_sleep_o[l]),
         .cells_tx_o     (ev_o.cells_tx[l]),
         .idle_tx_o      (ev_o.idle_tx[l]),
+        .idle_fill_o    (idle_fill_o[l]),
         .stage_drop_o   (ev_o.stage_drop[l])
     );
 

@@ -15,6 +15,8 @@ module mqv_link_tx
     input  logic               synced_i,
     input  logic         [1:0] phase_i,
     input  logic               dis_slot_i,
+    input  logic         [2:0] dis_shift_i,
+    input  target_t            depart_slot_i,
     input  mqv_hdr_t           slot_hdr_i,
     input  logic               tx_valid_i,
     output logic               tx_ready_o,
@@ -29,6 +31,7 @@ module mqv_link_tx
     output logic               lnk_sleep_o,
     output logic               cells_tx_o,
     output logic               idle_tx_o,
+    output logic               idle_fill_o,
     output logic               stage_drop_o
 );
 
@@ -47,7 +50,7 @@ module mqv_link_tx
   localparam int unsigned HdrBits = HdrBytes * 8;
   localparam int unsigned BodyBits = HdrBits + PayloadBits;
   localparam int unsigned TailBits = BodyBits - (SlotBeats - 1) * BeatBits;
-  localparam int unsigned DropCntW = 2;
+  localparam int unsigned DropCntW = 3;
   localparam int unsigned DropMax = 2 ** DropCntW - 1;
 
   typedef enum logic [2:0] {
@@ -129,10 +132,23 @@ module mqv_link_tx
   entry_t                   wentry;
   payload_t                 keep_mask;
 
+  target_t   [DisDepth-1:0] dis_target_q;
+  logic                     dis_due;
+  logic                     dis_stale;
+  logic                     drop_dis;
+  logic                     fill;
+  core_id_t                 slot_dst;
+  core_id_t                 slot_dst_q;
+  logic                     fill_q;
+  logic                     build_fill_q;
+  logic                     tail_fill_q;
+  logic                     fill_out_q;
+
   logic                     sending;
   logic                     take_st;
   logic                     take_dis;
   logic                     take_data;
+  logic                     pop_dis;
   addr_t                    raddr;
   entry_t                   rentry;
   logic                     take_q;
@@ -287,14 +303,23 @@ module mqv_link_tx
       if (push_dis) begin
         dis_wr_q <= (dis_wr_q == dis_ptr_t'(DisDepth - 1)) ? '0 : dis_wr_q + dis_ptr_t'(1);
       end
-      if (take_dis) begin
+      if (pop_dis) begin
         dis_rd_q <= (dis_rd_q == dis_ptr_t'(DisDepth - 1)) ? '0 : dis_rd_q + dis_ptr_t'(1);
       end
-      if (push_dis && !take_dis) begin
+      if (push_dis && !pop_dis) begin
         dis_cnt_q <= dis_cnt_q + dis_cnt_t'(1);
-      end else if (take_dis && !push_dis) begin
+      end else if (pop_dis && !push_dis) begin
         dis_cnt_q <= dis_cnt_q - dis_cnt_t'(1);
       end
+    end
+  end
+
+  // Discharge slot of each staged cell, kept beside the RAM for the head test
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dis_target_q <= '0;
+    end else if (push_dis) begin
+      dis_target_q[dis_wr_q] <= tx_i.target;
     end
   end
 
@@ -302,25 +327,40 @@ module mqv_link_tx
   // Take at phase 0
   // ==========================================================================
 
-  assign sending         = slot_edge && (state_d == TxAwake);
-  assign take_dis        = sending && dis_slot_i && (dis_cnt_q != '0);
-  assign take_st         = sending && !dis_slot_i && (st_cnt_q != '0);
-  assign take_data       = take_st || take_dis;
-  assign raddr           = take_dis ? addr_t'(StDepth) + addr_t'(dis_rd_q) : addr_t'(st_rd_q);
+  // A staged cell goes only in its own discharge slot. One that finds the
+  // link disabled there, or whose slot has passed without a slot edge (sync
+  // lost), is dropped at the next slot edge, one per slot.
+  assign dis_due = (dis_cnt_q != '0) && (dis_target_q[dis_rd_q] == depart_slot_i);
+  assign dis_stale = (dis_cnt_q != '0) &&
+      (target_t'(depart_slot_i - dis_target_q[dis_rd_q]) < target_t'(1 << (TargetBits - 1))) &&
+      !dis_due;
+  assign sending = slot_edge && (state_d == TxAwake);
+  assign take_dis = sending && dis_slot_i && dis_due;
+  assign take_st = sending && !dis_slot_i && (st_cnt_q != '0);
+  assign take_data = take_st || take_dis;
+  assign drop_dis = slot_edge && (dis_due || dis_stale) && !take_dis;
+  assign pop_dis = take_dis || drop_dis;
+  assign fill = dis_slot_i && !take_dis;
+  assign slot_dst = dis_slot_i ? core_id_i + core_id_t'(dis_shift_i) : static_dst;
+  assign raddr = take_dis ? addr_t'(StDepth) + addr_t'(dis_rd_q) : addr_t'(st_rd_q);
 
   assign static_depart_o = take_st;
-  assign dis_depart_o    = take_dis;
+  assign dis_depart_o = pop_dis;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       take_q      <= 1'b0;
       take_data_q <= 1'b0;
       piggy_q     <= '0;
+      fill_q      <= 1'b0;
+      slot_dst_q  <= '0;
     end else begin
       take_q      <= sending;
       take_data_q <= take_data;
+      fill_q      <= sending && fill;
       if (slot_edge) begin
-        piggy_q <= slot_hdr_i & PiggyMask;
+        piggy_q    <= slot_hdr_i & PiggyMask;
+        slot_dst_q <= slot_dst;
       end
     end
   end
@@ -332,7 +372,7 @@ module mqv_link_tx
   always_comb begin
     build_hdr       = piggy_q;
     build_hdr.src   = core_id_i;
-    build_hdr.dst   = static_dst;
+    build_hdr.dst   = slot_dst_q;
     build_hdr.ctype = CellIdle;
     build_pay       = '0;
     if (take_data_q) begin
@@ -355,6 +395,7 @@ module mqv_link_tx
       build_pay_q   <= '0;
       build_valid_q <= 1'b0;
       build_data_q  <= 1'b0;
+      build_fill_q  <= 1'b0;
       crc_start_q   <= 1'b0;
     end else begin
       crc_start_q <= 1'b0;
@@ -363,6 +404,7 @@ module mqv_link_tx
       end else if (phase_i == 2'd1) begin
         build_valid_q <= take_q;
         build_data_q  <= take_data_q;
+        build_fill_q  <= fill_q;
         crc_start_q   <= take_q;
         if (take_q) begin
           build_hdr_q <= build_hdr;
@@ -422,6 +464,8 @@ module mqv_link_tx
       tail_q       <= '0;
       tail_valid_q <= 1'b0;
       tail_data_q  <= 1'b0;
+      tail_fill_q  <= 1'b0;
+      fill_out_q   <= 1'b0;
       beat_q       <= '0;
       valid_q      <= 1'b0;
       sof_q        <= 1'b0;
@@ -434,12 +478,14 @@ module mqv_link_tx
         tail_q       <= body[(SlotBeats-1)*BeatBits+:TailBits];
         tail_valid_q <= build_valid_q;
         tail_data_q  <= build_data_q;
+        tail_fill_q  <= build_fill_q;
       end
-      beat_q  <= beat_d;
+      beat_q <= beat_d;
       valid_q <= valid_d && !kill;
-      sof_q   <= sof_d && !kill;
+      sof_q <= sof_d && !kill;
       cells_q <= (phase_i == 2'd2) && tail_valid_q && tail_data_q && !kill;
-      idle_q  <= (phase_i == 2'd2) && tail_valid_q && !tail_data_q && !kill;
+      idle_q <= (phase_i == 2'd2) && tail_valid_q && !tail_data_q && !kill;
+      fill_out_q <= (phase_i == 2'd2) && tail_valid_q && !tail_data_q && tail_fill_q && !kill;
     end
   end
 
@@ -461,6 +507,7 @@ module mqv_link_tx
       killed = DropCntW'(take_q && take_data_q) + DropCntW'(build_valid_q && build_data_q) +
           DropCntW'(tail_valid_q && tail_data_q);
     end
+    killed = killed + DropCntW'(drop_dis);
     drop_pend_d = drop_pend_q + killed - DropCntW'(drop_pend_q != '0);
   end
 
@@ -474,6 +521,7 @@ module mqv_link_tx
 
   assign cells_tx_o   = cells_q && !kill;
   assign idle_tx_o    = idle_q && !kill;
+  assign idle_fill_o  = fill_out_q && !kill;
   assign stage_drop_o = (drop_pend_q != '0);
 
   // ==========================================================================
@@ -511,6 +559,25 @@ module mqv_link_tx
 
   a_dis_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dis_cnt_q <= dis_cnt_t'(DisDepth));
+
+  a_static_not_in_discharge :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_st |-> !dis_slot_i);
+
+  // A staged cell leaves in its own slot or is dropped there and counted
+  a_staged_in_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take_dis |-> dis_slot_i && dis_target_q[dis_rd_q] == depart_slot_i);
+
+  a_staged_slot_is_discharge :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sending && dis_due |-> dis_slot_i);
+
+  a_dis_drop_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_dis |=> drop_pend_q != '0);
+
+  // A staged cell reaches its queue before the slot edge that sends it
+  a_dis_push_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !synced_i)
+      push_dis |-> target_t'(tx_i.target - depart_slot_i) inside {[1 : StageLeadSlots]});
 
   a_static_dst :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_st |-> tx_i.voq.om == static_dst);

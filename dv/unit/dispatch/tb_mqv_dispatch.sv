@@ -25,19 +25,21 @@ module tb_mqv_dispatch;
   // DUT
   // ==========================================================================
 
-  logic                         clk;
-  logic                         rst_n;
-  mqv_rt_cfg_t                  cfg;
-  logic                         synced;
-  slot_t                        slot;
-  logic         [          1:0] phase;
-  logic                         slot_start;
-  logic         [          1:0] enq_valid;
-  mqv_enq_ev_t  [          1:0] enq;
-  logic         [NumGroups-1:0] deq_valid;
-  logic         [NumGroups-1:0] deq_ready;
-  mqv_deq_req_t [NumGroups-1:0] deq;
-  logic         [NumGroups-1:0] static_depart;
+  logic                          clk;
+  logic                          rst_n;
+  mqv_rt_cfg_t                   cfg;
+  logic                          synced;
+  slot_t                         slot;
+  logic          [          1:0] phase;
+  logic                          slot_start;
+  logic          [          1:0] enq_valid;
+  mqv_enq_ev_t   [          1:0] enq;
+  logic          [NumGroups-1:0] deq_valid;
+  logic          [NumGroups-1:0] deq_ready;
+  mqv_deq_req_t  [NumGroups-1:0] deq;
+  logic          [NumGroups-1:0] static_depart;
+  logic          [NumGroups-1:0] dis_depart;
+  mqv_dec_view_t                 dec_view;
 
   mqv_dispatch #(
       .Cfg(MqvDefaultCfg)
@@ -55,7 +57,8 @@ module tb_mqv_dispatch;
       .deq_ready_i       (deq_ready),
       .deq_o             (deq),
       .tx_static_depart_i(static_depart),
-      .tx_dis_depart_i   ('0)
+      .tx_dis_depart_i   (dis_depart),
+      .dec_view_i        (dec_view)
   );
 
   initial begin
@@ -118,7 +121,24 @@ module tb_mqv_dispatch;
     int cells;
   } pending_t;
 
+  typedef struct {
+    int port;
+    int cls;
+    int link;
+    int target;
+  } staged_t;
+
   pending_t pending       [        $];
+  int       dis_shift     [int];
+  int       dis_from      [int];
+  staged_t  stage_exp     [NumGroups] [         $];
+  int       stage_busy    [NumGroups];
+  int       link_staged   [NumGroups] [         $];
+  int       stage_bursts;
+  int       stage_short;
+  int       stage_full;
+  int       stage_masked;
+  int       stage_seen;
   int       waiting       [NumGroups] [  NumPorts] [NumClasses];
   int       pointer       [NumGroups] [NumClasses];
   int       deficit       [NumGroups] [NumClasses] [  NumPorts];
@@ -146,7 +166,12 @@ module tb_mqv_dispatch;
     foreach (waiting[g, p, c]) waiting[g][p][c] = 0;
     foreach (pointer[g, c]) pointer[g][c] = 0;
     foreach (deficit[g, c, p]) deficit[g][c][p] = 0;
+    dis_shift.delete();
+    dis_from.delete();
     foreach (outstanding[g]) begin
+      stage_exp[g].delete();
+      stage_busy[g] = -1;
+      link_staged[g].delete();
       outstanding[g] = 0;
       tx_queue[g].delete();
       expect_valid[g] = 0;
@@ -155,31 +180,37 @@ module tb_mqv_dispatch;
     cells_out = 0;
   endfunction
 
+  // A discharge slot t that the table holds at the start of slot abs_slot
+  function automatic bit dis_known(int t);
+    return dis_shift.exists(t) && dis_from[t] <= abs_slot;
+  endfunction
+
+  function automatic mqv_dec_entry_t dis_entry(int t);
+    if (!dis_known(t)) return '0;
+    return '{discharge: 1'b1, shift: 3'(dis_shift[t])};
+  endfunction
+
   function automatic bit eligible(int g, int p, int c);
     return waiting[g][p][c] > 0;
   endfunction
 
-  // Picks of one group in slot abs_slot, on the state at the slot start
-  function automatic void model_pick(int g);
-    int c;
+  // One pick of group g by class priority and DRR; the VOQ must be eligible
+  function automatic bit model_choose(int g, output int q, output int c);
     int p;
-    int q;
     bit any;
-    expect_valid[g] = 0;
-    if (outstanding[g] >= Depth) return;
     c = -1;
+    q = -1;
     for (int k = NumClasses - 1; k >= 0; k--) begin
       any = 0;
       for (int port = 0; port < NumPorts; port++) any |= eligible(g, port, k);
       if (any) c = k;
     end
-    if (c < 0) return;
+    if (c < 0) return 0;
     p = pointer[g][c];
     if (eligible(g, p, c) && deficit[g][c][p] > 0) begin
       q = p;
       picks_kept++;
     end else begin
-      q = -1;
       for (int k = 1; k <= NumPorts && q < 0; k++) begin
         if (eligible(g, (p + k) % NumPorts, c)) q = (p + k) % NumPorts;
       end
@@ -190,12 +221,51 @@ module tb_mqv_dispatch;
     waiting[g][q][c]--;
     deficit[g][c][q] = clamp(deficit[g][c][q] - CellCost);
     if (!eligible(g, q, c)) deficit[g][c][q] = 0;
+    cells_out++;
+    return 1;
+  endfunction
+
+  // Static pick of one group in slot abs_slot, on the state at the slot start
+  function automatic void model_pick(int g);
+    int q;
+    int c;
+    expect_valid[g] = 0;
+    if (outstanding[g] >= Depth) return;
+    if (!cfg.tx_enable[(g-int'(CoreId)+NumGroups)%NumGroups]) return;
+    if (dis_known(abs_slot + 4)) return;
+    if (stage_busy[g] >= abs_slot) return;
+    if (!model_choose(g, q, c)) return;
     expect_valid[g] = 1;
     expect_port[g]  = q;
     expect_cls[g]   = c;
     outstanding[g]++;
     tx_queue[g].push_back(abs_slot);
-    cells_out++;
+  endfunction
+
+  // Staging of the in-time discharge slot t = abs_slot + 6: up to eight
+  // picks on the cells joined by now, pick k to the k-th enabled link
+  function automatic void model_stage(int t);
+    int g;
+    int links[$];
+    int q;
+    int c;
+    int n;
+    g = (int'(CoreId) + dis_shift[t]) % NumGroups;
+    for (int l = 0; l < NumGroups; l++) begin
+      if (cfg.tx_enable[l]) links.push_back(l);
+    end
+    n = 0;
+    while (n < 8 && n < links.size() && model_choose(
+        g, q, c
+    )) begin
+      stage_exp[g].push_back('{q, c, links[n], t});
+      n++;
+    end
+    stage_busy[g] = abs_slot + 1;
+    stage_bursts++;
+    if (n > 0 && n < 8 && n < links.size()) stage_short++;
+    if (n == 8) stage_full++;
+    if (links.size() < 8 && n > 0) stage_masked++;
   endfunction
 
   // Slot start: departures at phase 0 of pick slot + 3, joins, then picks
@@ -216,7 +286,40 @@ module tb_mqv_dispatch;
         pending.delete(i);
       end
     end
+    for (int l = 0; l < NumGroups; l++) begin
+      dis_depart[l] = 1'b0;
+      if (link_staged[l].size() > 0 && link_staged[l][0] == abs_slot + 1) begin
+        void'(link_staged[l].pop_front());
+        dis_depart[l] = 1'b1;
+      end
+    end
+    dec_view.depart      = dis_entry(abs_slot + 1);
+    dec_view.depart_late = dis_known(abs_slot + 1) && dis_from[abs_slot+1] > abs_slot - 5;
+    dec_view.pick        = dis_entry(abs_slot + 4);
+    dec_view.stage       = dis_entry(abs_slot + 6);
+    if (dis_known(abs_slot + 6)) model_stage(abs_slot + 6);
     for (int g = 0; g < NumGroups; g++) model_pick(g);
+  endtask
+
+  // A random discharge slot as the arbiter could order it: no shift twice
+  // within three slots and no four discharge slots in a row. Late ones are
+  // heard one to five slots before their slot.
+  task automatic add_discharge(input bit late);
+    int t;
+    int s;
+    int run;
+    t = late ? abs_slot + $urandom_range(2, 5) : abs_slot + 7 + $urandom_range(6);
+    s = $urandom_range(NumGroups - 1);
+    if (dis_shift.exists(t)) return;
+    for (int d = -2; d <= 2; d++) begin
+      if (dis_shift.exists(t + d) && dis_shift[t+d] == s) return;
+    end
+    run = 1;
+    for (int d = 1; d <= 3 && dis_shift.exists(t - d); d++) run++;
+    for (int d = 1; d <= 3 && dis_shift.exists(t + d); d++) run++;
+    if (run > 3) return;
+    dis_shift[t] = s;
+    dis_from[t]  = abs_slot + 1;
   endtask
 
   // ==========================================================================
@@ -287,6 +390,8 @@ module tb_mqv_dispatch;
   // Cycle loop
   // ==========================================================================
 
+  int                          dis_percent;
+  int                          late_dis_percent;
   bit                          traffic_on;
   bit                          ready_random;
   bit                          quanta_pending;
@@ -304,6 +409,7 @@ module tb_mqv_dispatch;
       #1;
       abs_slot      = int'(slot);
       static_depart = '0;
+      dis_depart    = '0;
       // A commit lands at the end of phase 0 and counts for that slot's pick
       if (cfg_due) begin
         cfg     = cfg_next;
@@ -315,6 +421,8 @@ module tb_mqv_dispatch;
           quanta_pending = 0;
           cfg_due        = 1;
         end
+        if (dis_percent > 0 && $urandom_range(99) < dis_percent) add_discharge(0);
+        if (late_dis_percent > 0 && $urandom_range(99) < late_dis_percent) add_discharge(1);
         model_slot_start();
       end
       for (int lane = 0; lane < 2; lane++) begin
@@ -329,12 +437,52 @@ module tb_mqv_dispatch;
       end
       @(negedge clk);
       if (phase == 2'd2) begin
-        valid_phase2 = deq_valid;
+        for (int g = 0; g < NumGroups; g++) valid_phase2[g] = deq_valid[g] && !deq[g].discharge;
+      end
+      for (int g = 0; g < NumGroups; g++) begin
+        if (deq_valid[g] && deq_ready[g] && deq[g].discharge) begin
+          stage_seen++;
+          if (stage_exp[g].size() == 0) begin
+            check(0, $sformatf("group %0d staging pick not expected", g));
+          end else begin
+            staged_t e;
+            e = stage_exp[g].pop_front();
+            check(
+                deq[g].voq.om == core_id_t'(g) && deq[g].voq.port == port_id_t'(e.port) &&
+                  deq[g].voq.cls == cls_t'(e.cls) && deq[g].link == link_id_t'(e.link) &&
+                  deq[g].target == target_t'(e.target),
+                $sformatf(
+                "group %0d staging pick port %0d class %0d link %0d target %0d, expected %0d %0d %0d %0d",
+                g,
+                deq[g].voq.port,
+                deq[g].voq.cls,
+                deq[g].link,
+                deq[g].target,
+                e.port,
+                e.cls,
+                e.link,
+                e.target % 128
+                ));
+            check(abs_slot >= e.target - 6 && abs_slot <= e.target - 4, $sformatf(
+                  "group %0d staging pick for slot %0d made in slot %0d", g, e.target, abs_slot));
+            link_staged[e.link].push_back(e.target);
+          end
+        end
+      end
+      if (phase == 2'd3) begin
+        for (int g = 0; g < NumGroups; g++) begin
+          if (stage_exp[g].size() > 0 && stage_exp[g][0].target <= abs_slot + 4) begin
+            check(0, $sformatf(
+                  "group %0d staging pick for slot %0d missing", g, stage_exp[g][0].target));
+            stage_exp[g].delete();
+          end
+        end
       end
       if (phase == 2'd3 && synced) begin
         for (int g = 0; g < NumGroups; g++) begin
           if (expect_valid[g]) begin
-            check(deq_valid[g] && !valid_phase2[g], $sformatf("group %0d request in phase 3", g));
+            check(deq_valid[g] && !deq[g].discharge && !valid_phase2[g], $sformatf(
+                  "group %0d request in phase 3", g));
             check(
                 deq[g].voq.om == core_id_t'(g) && deq[g].voq.port == port_id_t'(expect_port[g])
                   && deq[g].voq.cls == cls_t'(expect_cls[g]),
@@ -349,11 +497,18 @@ module tb_mqv_dispatch;
             check(deq[g].link == link_id_t'(g - int'(CoreId)) && !deq[g].discharge, $sformatf(
                   "group %0d static link", g));
           end else begin
-            check(!deq_valid[g], $sformatf("group %0d no pick", g));
+            check(!(deq_valid[g] && !deq[g].discharge), $sformatf("group %0d no pick", g));
           end
         end
       end
     end
+  endtask
+
+  // TX_ENABLE changes between slots, so it holds for the whole next slot
+  task automatic set_enable(input logic [7:0] mask);
+    while (phase != 2'd3) run_cycles(1);
+    cfg.tx_enable      = mask;
+    cfg_next.tx_enable = mask;
   endtask
 
   function automatic longint model_waiting();
@@ -369,24 +524,33 @@ module tb_mqv_dispatch;
 
   initial begin
     void'($urandom(32'd11));
-    rst_n          = 1'b0;
-    synced         = 1'b0;
-    enq_valid      = '0;
-    enq            = '0;
-    deq_ready      = '1;
-    static_depart  = '0;
-    cfg            = MqvRtCfgReset;
-    cfg_next       = MqvRtCfgReset;
-    cfg_due        = 0;
-    valid_phase2   = '0;
-    abs_slot       = 0;
-    traffic_on     = 0;
-    narrow         = 0;
-    late_percent   = 0;
-    ready_random   = 0;
-    quanta_pending = 0;
-    picks_renewed  = 0;
-    picks_kept     = 0;
+    rst_n            = 1'b0;
+    synced           = 1'b0;
+    enq_valid        = '0;
+    enq              = '0;
+    deq_ready        = '1;
+    static_depart    = '0;
+    dis_depart       = '0;
+    dec_view         = '0;
+    dis_percent      = 0;
+    late_dis_percent = 0;
+    stage_bursts     = 0;
+    stage_short      = 0;
+    stage_full       = 0;
+    stage_masked     = 0;
+    stage_seen       = 0;
+    cfg              = MqvRtCfgReset;
+    cfg_next         = MqvRtCfgReset;
+    cfg_due          = 0;
+    valid_phase2     = '0;
+    abs_slot         = 0;
+    traffic_on       = 0;
+    narrow           = 0;
+    late_percent     = 0;
+    ready_random     = 0;
+    quanta_pending   = 0;
+    picks_renewed    = 0;
+    picks_kept       = 0;
     foreach (hold_link[g]) hold_link[g] = 0;
     model_reset();
     set_quanta(0);
@@ -440,12 +604,51 @@ module tb_mqv_dispatch;
     // Late appends (stamp three or more slots back)
     late_percent = 20;
     run_cycles(4 * 150);
-    late_percent = 0;
+    late_percent     = 0;
+
+    // Discharge slots in time and late, on the request path without stalls
+    ready_random     = 0;
+    dis_percent      = 15;
+    late_dis_percent = 5;
+    run_cycles(4 * 400);
+
+    // Light load, so that stagings find fewer than eight cells
+    enq_percent = 6;
+    run_cycles(4 * 300);
+
+    // Disabled links take no staged cells, and their groups make no static picks
+    enq_percent = 35;
+    set_enable(8'b1011_0110);
+    run_cycles(4 * 300);
+    set_enable(8'hff);
+    run_cycles(4 * 100);
+    dis_percent      = 0;
+    late_dis_percent = 0;
+    run_cycles(4 * 20);
+    $display("stagings %0d, full %0d, short %0d, with disabled links %0d, picks %0d", stage_bursts,
+             stage_full, stage_short, stage_masked, stage_seen);
+    check(stage_bursts > 50 && stage_full > 5 && stage_short > 5 && stage_masked > 5,
+          "discharge staging cases seen");
+
+    // The hot groups carry a backlog here, so it drains before the next phase
+    traffic_on = 0;
+    run_cycles(4 * 2000);
+    traffic_on = 1;
 
     // Drain
-    traffic_on   = 0;
+    traffic_on = 0;
     run_cycles(4 * 3000);
     check(model_waiting() == 0, $sformatf("model drained, %0d cells left", model_waiting()));
+    if (model_waiting() != 0) begin
+      foreach (waiting[g, p, c]) begin
+        if (waiting[g][p][c] != 0) begin
+          $display("group %0d port %0d class %0d waiting %0d, outstanding %0d, busy %0d, enable %b",
+                   g, p, c, waiting[g][p][c], outstanding[g], stage_busy[g], cfg.tx_enable);
+        end
+      end
+      foreach (pending[i])
+      $display("pending join %0d cells %0d", pending[i].join_slot, pending[i].cells);
+    end
 
     // Quantum 0 on one deep VOQ drives its deficit to the floor, then a
     // second port of the class competes

@@ -37,9 +37,10 @@ module tb_mqv_link;
     EvIdleRx    = 4,
     EvCrcErr    = 5,
     EvMisroute  = 6,
-    EvDown      = 7
+    EvDown      = 7,
+    EvIdleFill  = 8
   } ev_kind_e;
-  localparam int NumKinds = 8;
+  localparam int NumKinds = 9;
 
   typedef enum int {
     FaultNone    = 0,
@@ -60,6 +61,7 @@ module tb_mqv_link;
   typedef struct packed {
     logic [63:0] start;
     logic        data;
+    logic        fill;
     image_t      image;
   } send_t;
 
@@ -149,30 +151,32 @@ module tb_mqv_link;
   // Devices under test
   // ==========================================================================
 
-  logic                        rst_n       [NumCores];
-  mqv_rt_cfg_t                 cfg         [NumCores];
-  logic                        synced      [NumCores];
-  slot_t                       slot        [NumCores];
-  logic         [         1:0] phase       [NumCores];
-  logic         [NumLinks-1:0] tx_valid    [NumCores];
-  logic         [NumLinks-1:0] tx_ready    [NumCores];
-  mqv_tx_cell_t [NumLinks-1:0] tx_cell     [NumCores];
-  logic         [NumLinks-1:0] st_depart   [NumCores];
-  logic         [NumLinks-1:0] dis_depart  [NumCores];
-  beat_t        [NumLinks-1:0] tx_data     [NumCores];
-  logic         [NumLinks-1:0] tx_sof      [NumCores];
-  logic         [NumLinks-1:0] tx_lvalid   [NumCores];
-  logic         [NumLinks-1:0] tx_sleep    [NumCores];
-  beat_t        [NumLinks-1:0] rx_data     [NumCores];
-  logic         [NumLinks-1:0] rx_sof      [NumCores];
-  logic         [NumLinks-1:0] rx_lvalid   [NumCores];
-  logic         [NumLinks-1:0] rx_up_in    [NumCores];
-  logic         [NumLinks-1:0] rx_valid    [NumCores];
-  mqv_rx_cell_t [NumLinks-1:0] rx_cell     [NumCores];
-  logic         [NumLinks-1:0] rx_hdr_valid[NumCores];
-  mqv_hdr_t     [NumLinks-1:0] rx_hdr      [NumCores];
-  logic         [NumLinks-1:0] rx_up       [NumCores];
-  mqv_link_ev_t                ev          [NumCores];
+  logic                         rst_n       [NumCores];
+  mqv_rt_cfg_t                  cfg         [NumCores];
+  logic                         synced      [NumCores];
+  slot_t                        slot        [NumCores];
+  logic          [         1:0] phase       [NumCores];
+  logic          [NumLinks-1:0] tx_valid    [NumCores];
+  logic          [NumLinks-1:0] tx_ready    [NumCores];
+  mqv_tx_cell_t  [NumLinks-1:0] tx_cell     [NumCores];
+  logic          [NumLinks-1:0] st_depart   [NumCores];
+  logic          [NumLinks-1:0] dis_depart  [NumCores];
+  beat_t         [NumLinks-1:0] tx_data     [NumCores];
+  logic          [NumLinks-1:0] tx_sof      [NumCores];
+  logic          [NumLinks-1:0] tx_lvalid   [NumCores];
+  logic          [NumLinks-1:0] tx_sleep    [NumCores];
+  beat_t         [NumLinks-1:0] rx_data     [NumCores];
+  logic          [NumLinks-1:0] rx_sof      [NumCores];
+  logic          [NumLinks-1:0] rx_lvalid   [NumCores];
+  logic          [NumLinks-1:0] rx_up_in    [NumCores];
+  logic          [NumLinks-1:0] rx_valid    [NumCores];
+  mqv_rx_cell_t  [NumLinks-1:0] rx_cell     [NumCores];
+  logic          [NumLinks-1:0] rx_hdr_valid[NumCores];
+  mqv_hdr_t      [NumLinks-1:0] rx_hdr      [NumCores];
+  logic          [NumLinks-1:0] rx_up       [NumCores];
+  mqv_link_ev_t                 ev          [NumCores];
+  logic          [NumLinks-1:0] idle_fill   [NumCores];
+  mqv_dec_view_t                dec_view    [NumCores];
 
   for (genvar c = 0; c < NumCores; c++) begin : g_core
     mqv_link #(
@@ -187,7 +191,7 @@ module tb_mqv_link;
         .phase_i           (phase[c]),
         .row_i             ('0),
         .hdr_dec_i         ('0),
-        .dec_view_i        ('0),
+        .dec_view_i        (dec_view[c]),
         .tx_valid_i        (tx_valid[c]),
         .tx_ready_o        (tx_ready[c]),
         .tx_i              (tx_cell[c]),
@@ -206,7 +210,8 @@ module tb_mqv_link;
         .rx_hdr_valid_o    (rx_hdr_valid[c]),
         .rx_hdr_o          (rx_hdr[c]),
         .rx_up_o           (rx_up[c]),
-        .ev_o              (ev[c])
+        .ev_o              (ev[c]),
+        .idle_fill_o       (idle_fill[c])
     );
   end
 
@@ -246,7 +251,8 @@ module tb_mqv_link;
   // ==========================================================================
 
   int                 load_pct       [NumCores];
-  int                 dis_todo       [NumCores] [NumLinks];
+  int                 dis_todo       [NumCores] [NumLinks] [        $];
+  int                 dis_tab        [NumCores] [int];
   logic               rst_req        [NumCores];
   logic               rel_on_sof     [NumCores];
   logic               slip_req       [NumCores];
@@ -312,6 +318,8 @@ module tb_mqv_link;
   int unsigned        frame_errors;
   int unsigned        first_sof_seen;
   int unsigned        dis_refused;
+  int unsigned        held_static;
+  int unsigned        dis_discarded;
 
   // ==========================================================================
   // Model helpers
@@ -345,6 +353,7 @@ module tb_mqv_link;
     for (int l = 0; l < NumLinks; l++) begin
       st_q[c][l].delete();
       dis_q[c][l].delete();
+      dis_todo[c][l].delete();
       sends[c][l].delete();
       exp_rx[c][l].delete();
       exp_hdr[c][l].delete();
@@ -357,6 +366,7 @@ module tb_mqv_link;
       rxm_changed[c][l]  = cyc;
       rxm_last_cyc[c][l] = -10;
     end
+    dis_tab[c].delete();
     for (int d = 0; d < NumCores; d++) pair_cnt[c][d] = '0;
     for (int v = 0; v < NumVoqs; v++) flow_cnt[c][v] = '0;
     alive[c]       = 1'b0;
@@ -430,6 +440,8 @@ module tb_mqv_link;
         for (int l = 0; l < NumLinks; l++) begin
           logic  exp_ready;
           logic  take_data;
+          logic  take_dis;
+          logic  drop_dis;
           send_t send;
 
           // Ready from the queue the offered cell would enter
@@ -448,23 +460,58 @@ module tb_mqv_link;
             sends[c][l].delete();
           end
 
-          // Take at phase 0 for the next slot
+          // Take at phase 0 for the next slot. In a discharge slot a link
+          // sends the cell staged for that slot or an IDLE cell to the
+          // discharge OM, and static cells wait. A staged cell that is not
+          // sent in its slot, or whose slot has passed, is dropped.
           take_data = 1'b0;
-          if (synced[c] && phase[c] == 2'd0 && cfg[c].tx_enable[l]) begin
-            send.start = 64'(cyc + SlotBeats);
-            if (st_q[c][l].size() != 0) begin
-              send.data  = 1'b1;
-              send.image = data_image(c, st_q[c][l].pop_front());
-              take_data  = 1'b1;
-            end else begin
-              send.data  = 1'b0;
-              send.image = idle_image[c][l];
+          take_dis  = 1'b0;
+          drop_dis  = 1'b0;
+          if (synced[c] && phase[c] == 2'd0) begin
+            int   depart;
+            logic due;
+            logic stale;
+            depart = int'(slot[c] + 1) % 128;
+            due = dis_q[c][l].size() != 0 && int'(dis_q[c][l][0].tx.target) == depart;
+            stale = dis_q[c][l].size() != 0 && !due &&
+                ((depart - int'(dis_q[c][l][0].tx.target) + 128) % 128) < 64;
+            if (cfg[c].tx_enable[l]) begin
+              send.start = 64'(cyc + SlotBeats);
+              send.fill  = 1'b0;
+              if (dis_tab[c].exists(depart)) begin
+                if (due) begin
+                  send.data  = 1'b1;
+                  send.image = data_image(c, dis_q[c][l].pop_front());
+                  take_dis   = 1'b1;
+                end else begin
+                  mqv_hdr_t hdr = '0;
+                  hdr.ctype  = CellIdle;
+                  hdr.src    = core_id_t'(c);
+                  hdr.dst    = core_id_t'(c + dis_tab[c][depart]);
+                  send.data  = 1'b0;
+                  send.fill  = 1'b1;
+                  send.image = make_image(hdr, '0);
+                end
+                if (st_q[c][l].size() != 0) held_static++;
+              end else if (st_q[c][l].size() != 0) begin
+                send.data  = 1'b1;
+                send.image = data_image(c, st_q[c][l].pop_front());
+                take_data  = 1'b1;
+              end else begin
+                send.data  = 1'b0;
+                send.image = idle_image[c][l];
+              end
+              sends[c][l].push_back(send);
             end
-            sends[c][l].push_back(send);
+            if ((due || stale) && !take_dis) begin
+              void'(dis_q[c][l].pop_front());
+              push_ev(c, l, EvStageDrop);
+              drop_dis = 1'b1;
+            end
           end
-          `CHECK(st_depart[c][l] == take_data && !dis_depart[c][l],
-                 ("core %0d link %0d depart %0b/%0b, expected %0b", c, l, st_depart[c][l],
-                  dis_depart[c][l], take_data))
+          `CHECK(st_depart[c][l] == take_data && dis_depart[c][l] == (take_dis || drop_dis),
+                 ("core %0d link %0d depart %0b/%0b, expected %0b/%0b", c, l, st_depart[c][l],
+                  dis_depart[c][l], take_data, take_dis || drop_dis))
 
           // Handshake, stamped in the model
           if (tx_valid[c][l] && tx_ready[c][l]) begin
@@ -474,8 +521,14 @@ module tb_mqv_link;
             q.flow_seq = flow_cnt[c][voq_index(tx_cell[c][l].voq)];
             pair_cnt[c][tx_cell[c][l].voq.om]++;
             flow_cnt[c][voq_index(tx_cell[c][l].voq)]++;
-            if (q.tx.discharge) dis_q[c][l].push_back(q);
-            else st_q[c][l].push_back(q);
+            if (q.tx.discharge) begin
+              int lead;
+              lead = (int'(q.tx.target) - int'(slot[c] + 1) + 128) % 128;
+              `CHECK(
+                  lead >= 1 && lead <= StageLeadSlots,
+                  ("core %0d link %0d staged cell for slot %0d taken in slot %0d phase %0d", c, l, q.tx.target, slot[c] % 128, phase[c]))
+              dis_q[c][l].push_back(q);
+            end else st_q[c][l].push_back(q);
             drv_valid[c][l] = 1'b0;
           end
 
@@ -488,6 +541,7 @@ module tb_mqv_link;
                 ("core %0d link %0d beat %0d wrong (valid %0b sof %0b)", c, l, b, tx_lvalid[c][l], tx_sof[c][l]))
             if (b == SlotBeats - 1) begin
               push_ev(c, l, sends[c][l][0].data ? EvCellsTx : EvIdleTx);
+              if (sends[c][l][0].fill) push_ev(c, l, EvIdleFill);
               void'(sends[c][l].pop_front());
             end
           end else begin
@@ -496,6 +550,7 @@ module tb_mqv_link;
           end
           `CHECK(!tx_sleep[c][l], ("core %0d link %0d sleep raised", c, l))
         end
+        if (synced[c] && phase[c] == 2'd0) dis_tab[c].delete(int'(slot[c] + 1) % 128);
       end
     end
 
@@ -606,6 +661,7 @@ module tb_mqv_link;
       for (int l = 0; l < NumLinks; l++) begin
         logic [NumKinds-1:0] pulse;
         pulse = {
+          idle_fill[c][l],
           ev[c].down[l],
           ev[c].misroute[l],
           ev[c].crc_err[l],
@@ -700,12 +756,27 @@ module tb_mqv_link;
         end
       end
       synced[c] = core_synced[c];
-      phase[c]  = core_phase[c];
-      slot[c]   = core_slot[c];
+      phase[c] = core_phase[c];
+      slot[c] = core_slot[c];
+      dec_view[c] = '0;
+      if (dis_tab[c].exists(int'(core_slot[c] + 1) % 128)) begin
+        dec_view[c].depart.discharge = 1'b1;
+        dec_view[c].depart.shift = 3'(dis_tab[c][int'(core_slot[c]+1)%128]);
+      end
 
       // Host side of the TX lanes
       for (int l = 0; l < NumLinks; l++) begin
-        if (!drv_valid[c][l] && (dis_todo[c][l] != 0 || $urandom_range(99) < load_pct[c])) begin
+        // A staged cell that can no longer reach its slot is not offered, as
+        // the buffer manager never delivers one that late
+        while (dis_todo[c][l].size() != 0 && !drv_valid[c][l] &&
+               ((dis_todo[c][l][0] - int'(core_slot[c] + 1) + 128) % 128 < 1 ||
+                (dis_todo[c][l][0] - int'(core_slot[c] + 1) + 128) % 128 > StageLeadSlots)) begin
+          void'(dis_todo[c][l].pop_front());
+          dis_discarded++;
+        end
+        if (!drv_valid[c][l] && (dis_todo[c][l].size() != 0 || $urandom_range(
+                99
+            ) < load_pct[c])) begin
           mqv_tx_cell_t fresh;
           fresh.data = random_payload();
           fresh.voq.om = core_id_t'((c + l) % NumCores);
@@ -715,8 +786,9 @@ module tb_mqv_link;
               cell_len_t'(PayloadBytes);
           fresh.sop = 1'($urandom);
           fresh.eop = 1'($urandom);
-          fresh.discharge = (dis_todo[c][l] != 0);
-          if (dis_todo[c][l] != 0) dis_todo[c][l]--;
+          fresh.discharge = (dis_todo[c][l].size() != 0);
+          fresh.target = '0;
+          if (dis_todo[c][l].size() != 0) fresh.target = target_t'(dis_todo[c][l].pop_front());
           drv_cell[c][l]  = fresh;
           drv_valid[c][l] = 1'b1;
         end
@@ -907,7 +979,6 @@ module tb_mqv_link;
         mqv_hdr_t hdr = '0;
         drv_valid[c][l]  = 1'b0;
         drv_cell[c][l]   = '0;
-        dis_todo[c][l]   = 0;
         up_req[c][l]     = 1'b1;
         in_index[c][l]   = '0;
         hdr.ctype        = CellIdle;
@@ -937,6 +1008,8 @@ module tb_mqv_link;
     frame_errors   = 0;
     first_sof_seen = 0;
     dis_refused    = 0;
+    held_static    = 0;
+    dis_discarded  = 0;
 
     // Link thresholds differ per core, including the zero settings
     cfg_req[2].down_crc = 4'd2;
@@ -1026,10 +1099,99 @@ module tb_mqv_link;
     cfg_req[1].tx_enable = '1;
     wait_slots(60);
 
-    // Discharge queues fill and are never served in this release
-    $display("[%0d] phase: discharge queue", cyc);
-    for (int l = 0; l < NumLinks; l++) dis_todo[6][l] = DisDepth;
-    wait_slots(80);
+    // Discharge slots on core 2: five links staged, three fill with IDLE,
+    // and link 1 is disabled at the slot so its staged cell is dropped
+    $display("[%0d] phase: discharge slots", cyc);
+    set_load(40);
+    begin
+      int t;
+      int mark_fill;
+      int mark_drop;
+      int mark_held;
+      mark_fill = tally[EvIdleFill];
+      mark_drop = tally[EvStageDrop];
+      while (phase[2] != 2'd1) @(posedge clk);
+      t = (int'(slot[2]) + 6) % 128;
+      dis_tab[2][t] = 3;
+      for (int l = 0; l < 5; l++) dis_todo[2][l].push_back(t);
+      wait_slots(3);
+      cfg_req[2].tx_enable[1] = 1'b0;
+      wait_slots(4);
+      cfg_req[2].tx_enable[1] = 1'b1;
+      `CHECK(tally[EvIdleFill] - mark_fill == 3,
+             ("core 2 idle fill %0d, expected 3", tally[EvIdleFill] - mark_fill))
+      `CHECK(tally[EvStageDrop] - mark_drop == 1,
+             ("core 2 stage drops %0d, expected 1", tally[EvStageDrop] - mark_drop))
+
+      // Late discharge on core 4 under heavy static load: every link sends
+      // IDLE and the static cells wait for the next static slot
+      set_load(90);
+      wait_slots(10);
+      mark_fill = tally[EvIdleFill];
+      mark_held = held_static;
+      while (phase[4] != 2'd1) @(posedge clk);
+      t = (int'(slot[4]) + 2) % 128;
+      dis_tab[4][t] = 5;
+      wait_slots(4);
+      `CHECK(tally[EvIdleFill] - mark_fill == NumLinks,
+             ("core 4 idle fill %0d, expected %0d", tally[EvIdleFill] - mark_fill, NumLinks))
+      `CHECK(held_static > mark_held, ("no static cell held by the late discharge"))
+
+      // Five discharge slots staged at once fill the discharge queues of
+      // core 6 (three in a row, a static slot, two more)
+      set_load(0);
+      wait_slots(8);
+      while (phase[6] != 2'd1) @(posedge clk);
+      for (int k = 0; k < 6; k++) begin
+        if (k == 3) continue;
+        t = (int'(slot[6]) + 3 + k) % 128;
+        dis_tab[6][t] = k;
+        for (int l = 0; l < NumLinks; l++) dis_todo[6][l].push_back(t);
+      end
+      wait_slots(10);
+
+      // Random discharge slots, staged cells on some links, late ones and
+      // links disabled now and then
+      set_load(40);
+      for (int n = 0; n < 150; n++) begin
+        int c;
+        c = $urandom_range(NumCores - 1);
+        if (phase[c] == 2'd1 || phase[c] == 2'd2) begin
+          int lead;
+          lead = $urandom_range(2, 6);
+          t = (int'(slot[c]) + lead) % 128;
+          if (!dis_tab[c].exists(
+                  t
+              ) && !dis_tab[c].exists(
+                  (t + 1) % 128
+              ) && !dis_tab[c].exists(
+                  (t + 127) % 128
+              )) begin
+            dis_tab[c][t] = $urandom_range(NumCores - 1);
+            if (lead >= 2 && $urandom_range(3) != 0) begin
+              for (int l = 0; l < NumLinks; l++) begin
+                if ($urandom_range(
+                        2
+                    ) != 0 && dis_todo[c][l].size() == 0 &&
+                        (dis_q[c][l].size() == 0 || int'(dis_q[c][l][$].tx.target) != t)) begin
+                  dis_todo[c][l].push_back(t);
+                end
+              end
+            end
+          end
+        end
+        if ($urandom_range(9) == 0) begin
+          cfg_req[c].tx_enable[$urandom_range(NumLinks-1)] = 1'b0;
+        end else if ($urandom_range(3) == 0) begin
+          cfg_req[c].tx_enable = '1;
+        end
+        wait_cycles($urandom_range(1, 8));
+      end
+      for (int c = 0; c < NumCores; c++) cfg_req[c].tx_enable = '1;
+      wait_slots(12);
+      $display("[%0d] discharge: idle fill %0d, stage drops %0d, static cells held %0d, late %0d",
+               cyc, tally[EvIdleFill], tally[EvStageDrop], held_static, dis_discarded);
+    end
 
     // Slot timer realign under traffic
     $display("[%0d] phase: realign", cyc);
@@ -1077,7 +1239,7 @@ module tb_mqv_link;
       for (int l = 0; l < NumLinks; l++) begin
         `CHECK(!drv_valid[c][l] && st_q[c][l].size() == 0 && exp_rx[c][l].size() == 0,
                ("core %0d link %0d not drained", c, l))
-        `CHECK(dis_q[c][l].size() == ((c == 6) ? DisDepth : 0),
+        `CHECK(dis_q[c][l].size() == 0,
                ("core %0d link %0d holds %0d discharge cells", c, l, dis_q[c][l].size()))
         `CHECK(rx_up[c][l], ("core %0d link %0d down at the end", c, l))
       end
