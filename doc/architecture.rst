@@ -10,7 +10,9 @@ fabric. Host packets enter on eight AXI4-Stream slaves, are segmented into
 240-byte cells and wait in 256 VOQs in an 8192-cell ingress buffer. Each of
 the eight groups of VOQs (one per destination OM) feeds its static fabric
 link, and a link layer frames, sequences and protects every cell with a
-CRC-32. On the egress side a resequencer restores the order of each source's
+CRC-32. A load monitor reports the overloaded OMs in every header, and a
+central arbiter in one core orders discharge slots, in which one group sends
+on all eight links. On the egress side a resequencer restores the order of each source's
 cells, and the egress buffer reassembles packets and sends them on eight
 AXI4-Stream masters. Every unit runs on the one 384 MHz clock, and a slot is
 four cycles.
@@ -23,6 +25,9 @@ The units are connected as shown below.
                       |  ^            ^  |  enqueue                   ^
                       |  |  dequeue   |  v                            | depart
                       |  +--------- dispatcher (8 groups, SP + DRR) ---+
+                      |                  ^ counts      ^ views    | row, decisions
+                      |             load monitor ---> arbiter -----+
+                      |                                  ^ rows, decisions
    fabric --> link RX x8 --> resequencer (8 x 256 window) --> EBM (8 banks x 512) --> AXI-S out x8
                                                              registers (APB4, counters, commit)
 
@@ -113,15 +118,69 @@ depth of four, and a group does not pick while its link is disabled. Each pick
 is released to its static link at the slot start three slots after the pick
 slot.
 
-2.5 Fabric link layer
+When the decision view names a discharge for slot p + 6, the staging group
+loads, in the snapshot cycle, each VOQ's count saturated at nine and the
+ranks of the enabled links. It then makes one pick per cycle for eight cycles,
+from phase 2 of slot p to phase 1 of slot p + 2. A staging pick touches only
+the deficits of its class, so the credited value of every port of that class
+is formed beside the port search and the loop closes in one cycle. The picks
+share the dequeue request register with the static picks and carry the link
+and target slot. Static picks stop while a group stages and in every group
+when slot p + 4 is a discharge slot. The group also reports the staging picks
+still to come, which the load monitor takes off its sample.
+
+2.5 Load monitor
+----------------
+
+The load monitor sums min(waiting, balance) over the 32 VOQs of each OM in
+three registered stages, four VOQs per adder in phase 1, then halves and the
+total in phases 2 and 3. The comparison limits are ``LOAD_ON`` and
+``LOAD_OFF`` plus eight times the held discharges plus the staging picks still
+to come, so N = W - 8H is never formed. The row is updated in phase 0 and
+copied for the headers at the end of that slot. The balance input is all ones
+until credit accounting is wired.
+
+2.6 Central arbiter
+-------------------
+
+Every core has the follower part. A header from the arbiter core is screened
+by the window rule as it arrives and held per RX link until the slot end,
+when the 128-entry decision table in flops takes the own decision first and
+then the lowest link. Each entry also holds whether it was in time, and the
+entry of the ending slot is cleared. At the same edge three views are
+registered for the next slot: the discharge of the next departure slot, of
+the pick slot p + 4 and of the staging slot p + 6. The held count per OM is
+summed over groups of sixteen entries in phase 0 and over the groups in
+phase 1.
+
+The engine, active in the strapped core, keeps the newest row of each core's
+static path with its age. It forms the matrix in phase 1, screens the eight
+shifts in phase 2 (full diagonal, spacing, three discharges in a row, quiet
+period, all TX links enabled) and orders by round robin in phase 3, so one
+decision leaves the engine every slot. A three-deep history and a lead history
+give the header's target field across a lead change. The property that a
+shift is ordered only on a full diagonal is an assertion of one clocked
+expression in ``mqv_arb_engine``, so the formal run can reuse it.
+
+A core that receives a cell before its first sync pulse has restarted in a
+running chassis. The arbiter unit then holds the static picks for 60 slots
+after the pulse, until its table is complete.
+
+2.7 Fabric link layer
 ---------------------
 
 The pair sequencer stamps pair_seq per destination and flow_seq per VOQ at the
-TX handshake. The whole cell (1953 bits) is written into an 8-entry
+TX handshake. The whole cell (1953 bits) is written into a 9-entry
 ``mqv_ram_1r1w`` per link, whose entries 0 to 3 are the static queue and 4 to
-7 the discharge queue. At phase 0 of slot q an enabled, synchronised link
-takes the static queue head when a release is owed, or builds an IDLE cell
-otherwise. A cell picked in slot p is thus taken at phase 0 of slot p + 3 and
+8 the discharge queue. The target slot of each staged cell is kept in flops
+beside the RAM. At phase 0 of slot q an enabled, synchronised link takes the
+static queue head when a release is owed, or builds an IDLE cell otherwise.
+When slot q + 1 is a discharge slot it takes the discharge queue head if that
+cell's target is q + 1, or else builds an IDLE fill cell for the discharge OM,
+and a static release stays owed. A staged cell whose slot passes unsent is
+dropped at a slot edge, one per slot, and counted. On the arbiter core each
+link enable is held for three slot edges after ``TX_ENABLE`` clears it, so the
+decision copies already announced still leave. A cell picked in slot p is thus taken at phase 0 of slot p + 3 and
 departs in slot p + 4, and its bank read may issue up to seven cycles after
 the dequeue request. Releases that find the link disabled are counted and paid
 in order once it is enabled again. The link reads the queue in phase 0, loads
@@ -138,7 +197,7 @@ and type. Forwarded cells and headers appear three cycles after the last beat.
 The TX state machine has the states DOWN, RESTART, AWAKE, SLEEP and WAKE, of
 which only DOWN and AWAKE are reached in this release.
 
-2.6 Resequencer
+2.8 Resequencer
 ---------------
 
 The resequencer holds a 256-entry window for each of the eight sources, with
@@ -153,7 +212,7 @@ later entry is present, every missing entry before the first present one is
 skipped in one step, added to the source's 12-bit skip count and reported as
 lost.
 
-2.7 Egress buffer and reassembly
+2.9 Egress buffer and reassembly
 --------------------------------
 
 The egress buffer holds 4096 cells of 240 bytes in eight single-port banks
@@ -173,8 +232,8 @@ masters keeps three cells in flight and shifts them in 16-byte steps onto
 free lists by two walkers, and a read of a cell is held while a write of its
 link entry is still queued.
 
-2.8 Registers
--------------
+2.10 Registers
+--------------
 
 The register block is an APB4 slave with no wait states, whose ``pready``
 follows the synchronised reset. Shadow configuration is copied to the active

@@ -322,7 +322,8 @@ of the slot, with ``lnk_tx_valid_o`` high for the four beats and
 cell. A link disabled in ``TX_ENABLE``, or a core not yet synchronised, drives
 ``lnk_tx_valid_o`` low for the whole slot. ``TX_ENABLE`` and the sync state
 are read at phase 0 of the slot before, so the slot of the first sync pulse is
-silent and the first cell goes out in the next slot. A disabled link keeps the
+silent and the first cell goes out in the next slot. The arbiter core applies
+a cleared bit three slots later (section 12.8). A disabled link keeps the
 cells already queued and sends them in order once enabled again. A DATA cell
 cut short by a realigning sync pulse is counted in ``LNK_STAGE_DROP``.
 
@@ -387,8 +388,8 @@ Its departure slot for a cell is the slot in which the cell's beat 0 is driven
 on a TX link. The first-stage delay of a cell is its departure slot less its
 packet's arrival slot.
 
-Group g is the set of the 32 VOQs of OM g. In this release group g sends only
-on its static link (g - i) mod 8.
+Group g is the set of the 32 VOQs of OM g. It sends on its static link
+(g - i) mod 8, and on every link in the discharge slots of section 12.5.
 
 6.2 Visibility and picks
 ------------------------
@@ -787,7 +788,10 @@ where W(p, j) is the number of cells in the 32 VOQs of OM j that have joined
 the picks of slot p, and H(p, j) is the number of discharge slots toward OM j
 (section 12.4) that the core has in its decision table at the start of slot p
 and whose staging slot T - 6 is p or later, that is with (T - p) mod 128 from
-6 to 64. The OM of a discharge with shift s is (i + s) mod 8 for core i. Once
+6 to 64. The OM of a discharge with shift s is (i + s) mod 8 for core i. The
+picks that stage a discharge (section 12.5) count as picks of its staging slot
+T - 6, although some of them are made in slot T - 5, so W(T - 5, j) already
+excludes all of them. Once
 credit accounting is built, W counts min(waiting, balance) per VOQ instead.
 Row bit j is updated once per slot. It becomes 1 when N(p, j) is at least
 ``LOAD_ON``, becomes 0 when N(p, j) is below ``LOAD_OFF``, and keeps its value
@@ -821,6 +825,8 @@ candidate unless one of the following holds:
 * shift s was ordered for any of the targets T - ``ARB_SPACING`` to T - 1
   (a spacing below 2 acts as 2);
 * targets T - 3, T - 2 and T - 1 are all discharge slots;
+* a TX link of the arbiter core is disabled in ``TX_ENABLE`` in slot t
+  (section 12.8);
 * the engine is quiet (section 12.6).
 
 The engine keeps a round-robin pointer P, 0 after reset. If there are
@@ -880,22 +886,29 @@ OM (i + s) mod 8, so the fabric elements connect input i to output
 else an IDLE cell with dst (i + s) mod 8, counted in ``LNK_IDLE_FILL`` of the
 link. Static cells never leave in a discharge slot. A static cell whose
 departure slot becomes a discharge slot through a late discharge leaves in the
-next static slot, after the cells queued before it. Every discharge slot is
+next static slot, after the cells queued before it. Each link holds four static
+cells, so a group makes no static pick in slot p while four of its earlier
+static picks are still to depart in slot p + 2 or later. Without late
+discharges there are at most two such cells (the picks of slots p - 1 and
+p - 2) and the rule never acts, but after two late discharges toward a busy
+link it skips picks until the link has caught up. Every discharge slot is
 counted in ``DIS_SLOTS``.
 
-Group g = (i + s) mod 8 stages the cells of an in-time discharge. In the four
-cycles of slot T - 6 and the four of slot T - 5 it makes one pick per cycle,
-up to eight picks in all, by the class and port rules of section 6.2 applied
+Group g = (i + s) mod 8 stages the cells of an in-time discharge. In eight
+cycles from phase 2 of slot T - 6 it makes one pick per cycle, up to eight
+picks in all, by the class and port rules of section 6.2 applied
 to each pick in turn. The picks see the cells that joined by the start of slot
 T - 6, also in step 4 of the port rule, and they stop when the group has no
 eligible VOQ. Pick k goes to the
-k-th link that is enabled in ``TX_ENABLE`` at the start of slot T - 6, counted
-from link 0. The group makes no static pick in slots T - 6 and T - 5. No group
+k-th link that is enabled in the ``TX_ENABLE`` in force in slot T - 6 (section
+9.1), counted from link 0, whether or not the group's own static link is
+enabled. The group makes no static pick in slots T - 6 and T - 5. No group
 makes a static pick in slot p when slot p + 4 is a discharge slot that the
 table holds at the start of slot p. Staged cells take their pair_seq in pick
-order with the static picks, as in section 5.1. A staged cell whose link is
-disabled in ``TX_ENABLE`` at slot T is dropped and counted in
-``LNK_STAGE_DROP``. A late discharge stages nothing, so every link sends IDLE
+order with the static picks, as in section 5.1. A staged cell whose link sends
+nothing in slot T, by the ``TX_ENABLE`` that section 5.2 reads for that slot,
+is dropped and counted in ``LNK_STAGE_DROP``. A link that is enabled in slot T
+but got no pick sends IDLE fill, also when it was disabled in slot T - 6. A late discharge stages nothing, so every link sends IDLE
 cells in T.
 
 The first-stage delay of a staged cell is T less its packet's arrival slot.
@@ -995,6 +1008,44 @@ counter leaves it unchanged, and the other way round.
 
 Interrupt status bit 7 is set by a refused commit and bit 8 by a late
 discharge.
+
+12.8 Disabled links and resets
+------------------------------
+
+The engine orders nothing while a TX link of the arbiter core is disabled,
+because the fabric element behind that link would never hear the decision.
+The copies of an order leave up to five slots after it is made, so the
+arbiter core applies a cleared ``TX_ENABLE`` bit three slots later than
+section 5.2 states. On the arbiter core a link disabled by a commit applied in
+slot c sends its last cell in slot c + 4 instead of c + 1, either a cell
+already queued for it or an IDLE cell. Static picks and staging use
+``TX_ENABLE`` as it is in force, on every core.
+
+A core that receives a cell with a good CRC and dst equal to ``core_id_i`` on
+an RX link that is up, after its reset and before its first sync pulse, has
+restarted in a running chassis. Its decision table lacks the discharges
+announced before the reset, and their targets lie before slot S + 64, where S
+is the slot of its first sync pulse. Such a core makes no static pick in slots
+S to S + 59, so no static cell departs before slot S + 64. In those slots its
+links send IDLE cells unless its table holds a discharge for the slot, which
+it stages and sends as usual. An IDLE cell sent in a slot that the fabric
+elements shift reaches another core, which drops it and counts it in
+``LNK_MISROUTE``. A core that receives no such cell before its first sync pulse
+is not held. This is the case when the whole chassis leaves reset together,
+because no core sends before the sync pulse.
+
+A reset of the arbiter core loses its engine history. The engine is then quiet
+for L + 4 slots after the first sync pulse (section 12.6), so no later order
+contradicts one announced before the reset, and the core is held as above.
+Every copy sent in a static slot reaches all eight cores and all eight fabric
+elements, so a decision is known everywhere once one such copy has left. A
+reset within five slots of an order, while every copy of it that has left went
+in discharge slots, leaves the decision with the fabric elements and with the
+OM of those discharge slots only. In the target slot the fabric elements then
+shift while the other cores send static or IDLE cells. Those cells reach the
+wrong cores and are dropped there and counted in ``LNK_MISROUTE``, and the
+DATA cells among them are counted lost by the resequencer of their
+destination (``RSQ_LOST``).
 
 13 Parts not built yet
 ======================

@@ -14,16 +14,6 @@ complete in this release. The table gives the effect of each.
 
    * - Feature
      - Effect in this release
-   * - discharge staging in the dispatcher and the TX links (interface
-       section 12.5)
-     - The load monitor, the arbiter engine and every core's decision table
-       are built and wired, and the arbiter core sends its decisions, but the
-       dispatcher and the TX links still treat every slot as static.
-       ``LNK_IDLE_FILL`` reads 0. The IBM already carries each staged cell's
-       target slot. A fabric that applies an announced shift therefore
-       misroutes the cells of that slot, which the chassis testbench's
-       fabric model does, so every chassis test that forms a full diagonal
-       fails (section 4).
    * - credit accounting and the egress credit scheduler (interface section
        14)
      - ``mqv_credit``, ``mqv_ecs`` and ``mqv_ecs_port`` are built and pass
@@ -60,8 +50,9 @@ make target that measured it.
    * - trans-diagonal at 0.6 and 0.9: delivered at least 99% of offered
      - 82.9% and 70.0% with static dispatch in the reference model
        (``make sweep``)
-     - static dispatch saturates at a load of 0.415, and discharge staging
-       is not built in the RTL, so the chassis cannot run discharge slots
+     - static dispatch saturates at a load of 0.415. Discharge slots now run
+       on the chassis, but ``make measure`` has not been run with them, so
+       the target figures on the RTL are not measured yet
    * - chassis model built in under 8 minutes, ``.ci/run`` in under 15
        minutes, one 50,000-slot chassis run in under 15 minutes
      - not measured on an idle machine; with several other builds running
@@ -103,8 +94,9 @@ design. None of them fails a test on main.
        old slot numbering.
    * - load monitor
      - It samples the dispatcher's VOQ counts in phase 1 of each slot, the
-       first cycle that holds the joins of the slot start. A change to the
-       dispatcher's join or pick timing must move this sample.
+       first cycle that holds the joins of the slot start, and adds the
+       staging picks still to come to its limits. A change to the
+       dispatcher's join, pick or staging timing must move this sample.
    * - arbiter, credit units
      - Not synthesized yet. The follower's phase-3 path from the engine's
        order through the table update to the 128-to-1 view reads, and the
@@ -119,12 +111,14 @@ design. None of them fails a test on main.
        cancels the skip, which then lands one slot later with the shorter
        range; the specification gives that outcome only for a head cell.
    * - arbiter, specification
-     - An arbiter core reset after the first copy of a decision has left
-       can leave the fabric elements holding a discharge that some cores
-       never heard, and a core reset within L slots of an announced
-       discharge loses its table, so both send static cells into a shifted
-       slot. No rule stops the engine ordering while one of its TX links is
-       disabled in ``TX_ENABLE``.
+     - A reset of the arbiter core within five slots of an order whose
+       copies so far all left in discharge slots leaves the decision with
+       the fabric elements and one core only. Interface section 12.8 gives
+       the outcome (the other cores' cells of that slot are misrouted,
+       dropped and counted), and the same-shift check of the chassis
+       testbench fails in that slot. No test reaches this case. The header
+       has no spare bit to mark copies sent in discharge slots, which would
+       close it.
    * - reassembly, class 3
      - Under strict priority class 3 waits up to about 4,300 slots at
        trans-diagonal 0.6 and 0.9 in the reference model, past the reset
@@ -152,9 +146,21 @@ reported as XPASS and must then be taken off the list.
 
    * - Test
      - Failure
-   * - ``chassis_dis_*`` (eleven tests)
-     - Discharge staging is not built, so no core executes a discharge
-       slot and the checks of interface section 12.5 fail.
+   * - ``chassis_dis_td90``, ``chassis_dis_skew``
+     - Every discharge check passes, but 12 cells of each run leave in
+       another slot than the model's. In both, packets of one VOQ whose
+       arrival slots differ by one joined in the wrong order (for example
+       arrival 1935 ahead of 1934), which interface section 6.2 does not
+       allow. The cause is thought to lie in the host ingress end arbiter,
+       which grants waiting packet ends by round robin. Not fixed in this
+       release.
+   * - ``chassis_dis_late_copy``
+     - The reference model starts after the test's lead change with the old
+       lead in its history, so five decision fields differ, and it keeps
+       picking into an unbounded static queue after late discharges, while
+       interface section 12.5 stops the picks of a group when four of its
+       cells wait. The cells of core 5, where every discharge is late, then
+       leave in other slots than the model's. The model is to follow.
    * - ``chassis_uniform``, ``chassis_uniform70``, ``chassis_bursty``,
        ``chassis_bursty60``
      - One delay-comparison failure each in the last run on main. The core
@@ -164,13 +170,6 @@ reported as XPASS and must then be taken off the list.
        any cell of the same join group. The tests have not been rerun since.
        Every packet was delivered once and in order, every counter matched,
        and the mean first-stage delay equalled the model's.
-   * - ``chassis_uniform95``, ``chassis_transdiag``
-     - At these loads full diagonals form, the arbiter orders discharge
-       slots and the fabric model applies them, but the cores still send
-       static cells (section 1). The same-shift check fails and the cells of
-       those slots are misrouted and never delivered. Before the arbiter was
-       merged, ``chassis_uniform95`` passed and ``chassis_transdiag`` failed
-       only on the delay comparison above.
    * - ``chassis_crc``
      - One delay-comparison failure from the join order of packets of one
        VOQ with one arrival slot, as above (fixed in the scoreboard, not

@@ -31,7 +31,8 @@ module mqv_arbiter
     output logic          [Cfg.NumCores-1:0][HeldBits-1:0] held_o,
     output logic                                           dis_slot_o,
     output logic                                           dis_late_o,
-    output logic                                           order_o
+    output logic                                           order_o,
+    output logic                                           pick_hold_o
 );
 
   localparam int unsigned NumLinks = Cfg.NumLinks;
@@ -104,6 +105,7 @@ module mqv_arbiter
       .hdr_row_i    (hdr_row),
       .rx_up_i      (rx_up_i),
       .row_i        (row_i),
+      .tx_enable_i  (cfg_i.tx_enable),
       .own_valid_o  (own_valid),
       .own_target_o (own_target),
       .own_entry_o  (own_entry),
@@ -136,6 +138,39 @@ module mqv_arbiter
       .dis_late_o  (dis_late_o)
   );
 
+  // ==========================================================================
+  // Restart hold
+  // ==========================================================================
+
+  // A core that hears a peer before its first sync pulse has restarted in a
+  // running chassis, and its table lacks the discharges announced earlier.
+  // Those targets lie less than WindowSlots slots past the pulse, so no static
+  // pick departs before then and the links send IDLE cells in those slots.
+  // Headers still in the pipeline at the pulse count as heard before it.
+  localparam int unsigned WindowSlots = 64;
+  localparam int unsigned HoldSlots = WindowSlots - Cfg.PickLeadSlots;
+  localparam int unsigned SinceBits = $clog2(WindowSlots + 1);
+
+  logic                 rejoin_q;
+  logic                 rejoin;
+  logic [SinceBits-1:0] since_q;
+
+  assign rejoin = rejoin_q || ((|rx_hdr_valid_i) && !hdr_ok);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rejoin_q <= 1'b0;
+      since_q  <= '0;
+    end else begin
+      rejoin_q <= rejoin;
+      if (synced_i && phase_i == 2'd3 && since_q != SinceBits'(WindowSlots)) begin
+        since_q <= since_q + SinceBits'(1);
+      end
+    end
+  end
+
+  assign pick_hold_o = rejoin && synced_i && (since_q < SinceBits'(HoldSlots));
+
   // Only the strapped core sends decision fields
   always_comb begin
     hdr_dec_o = '0;
@@ -155,6 +190,9 @@ module mqv_arbiter
   assert property (@(posedge clk_i) disable iff (!rst_ni) $bits(
       mqv_hdr_dec_t
   ) == 24 && hdr_dec[0] == rx_hdr_i[0][95:72]);
+
+  a_no_rejoin_late :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(rejoin_q) |-> since_q == '0);
 
   a_no_decisions_from_others :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !arbiter_en_i |-> hdr_dec_o == '0);

@@ -134,6 +134,8 @@ module mqv_core
   logic          [Cfg.IbufBanks-1:0]                bank_en;
   logic          [      NumVoqs-1:0][CountBits-1:0] voq_waiting;
   mqv_dec_view_t                                    dec_view;
+  logic          [     NumCores-1:0][          3:0] stage_owed;
+  logic                                             pick_hold;
 
   assign deq_fire = deq_valid & deq_ready;
 
@@ -203,7 +205,9 @@ module mqv_core
       .tx_static_due_o   (tx_static_due),
       .tx_dis_depart_i   (tx_dis_depart),
       .dec_view_i        (dec_view),
-      .voq_waiting_o     (voq_waiting)
+      .pick_hold_i       (pick_hold),
+      .voq_waiting_o     (voq_waiting),
+      .stage_owed_o      (stage_owed)
   );
 
   // ==========================================================================
@@ -234,6 +238,7 @@ module mqv_core
       .voq_waiting_i(voq_waiting),
       .voq_balance_i('1),
       .held_i       (held),
+      .stage_owed_i (stage_owed),
       .row_o        (load_row)
   );
 
@@ -258,7 +263,8 @@ module mqv_core
       .held_o        (held),
       .dis_slot_o    (dis_ev.dis_slot),
       .dis_late_o    (dis_ev.dis_late),
-      .order_o       (dis_ev.arb_order)
+      .order_o       (dis_ev.arb_order),
+      .pick_hold_o   (pick_hold)
   );
 
   // ==========================================================================

@@ -9,7 +9,8 @@ module mqv_dispatch
     localparam int unsigned EnqLanes = 2,
     localparam int unsigned NumGroups = Cfg.NumCores,
     localparam int unsigned NumLinks = Cfg.NumLinks,
-    localparam int unsigned CountBits = $clog2(Cfg.IbufCells + 1)
+    localparam int unsigned CountBits = $clog2(Cfg.IbufCells + 1),
+    localparam int unsigned OwedBits = $clog2(Cfg.NumLinks + 1)
 ) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
@@ -33,7 +34,9 @@ module mqv_dispatch
     // The depart view belongs to the TX links
     input  mqv_dec_view_t                                dec_view_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic          [  NumVoqs-1:0][CountBits-1:0] voq_waiting_o
+    input  logic                                         pick_hold_i,
+    output logic          [  NumVoqs-1:0][CountBits-1:0] voq_waiting_o,
+    output logic          [NumGroups-1:0][ OwedBits-1:0] stage_owed_o
 );
 
   // ==========================================================================
@@ -152,7 +155,7 @@ module mqv_dispatch
         .quantum_i     (cfg_i.drr_quantum),
         .join_shift_i  (slot_start_i),
         .snapshot_i    (snapshot_q),
-        .select_i      (select_q && cfg_i.tx_enable[link] && !pick_blocked),
+        .select_i      (select_q && cfg_i.tx_enable[link] && !pick_blocked && !pick_hold_i),
         .stage_i       (stage_start && stage_group == core_id_t'(g)),
         .stage_target_i(stage_target),
         .stage_links_i (cfg_i.tx_enable),
@@ -169,7 +172,8 @@ module mqv_dispatch
         .deq_dis_o     (dis),
         .deq_link_o    (dis_link),
         .deq_target_o  (target),
-        .waiting_o     (voq_waiting_o[g*32+:32])
+        .waiting_o     (voq_waiting_o[g*32+:32]),
+        .stage_owed_o  (stage_owed_o[g])
     );
 
     assign deq_o[g].voq.om    = core_id_t'(g);

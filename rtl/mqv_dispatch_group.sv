@@ -13,29 +13,30 @@ module mqv_dispatch_group
     localparam int unsigned CellsBits = $clog2(Cfg.MaxPktCells + 1),
     localparam int unsigned CountBits = $clog2(Cfg.IbufCells + 1)
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
-    input  logic     [Cfg.NumPorts-1:0][         13:0] quantum_i,
-    input  logic                                       join_shift_i,
-    input  logic                                       snapshot_i,
-    input  logic                                       select_i,
-    input  logic                                       stage_i,
-    input  target_t                                    stage_target_i,
-    input  logic     [Cfg.NumLinks-1:0]                stage_links_i,
-    input  logic     [    EnqLanes-1:0]                lane_valid_i,
-    input  logic     [    EnqLanes-1:0][  VoqBits-1:0] lane_voq_i,
-    input  logic     [    EnqLanes-1:0][CellsBits-1:0] lane_cells_i,
-    input  logic     [    EnqLanes-1:0][  AgeBits-1:0] lane_age_i,
-    input  logic                                       depart_i,
-    output logic                                       due_o,
-    output logic                                       deq_valid_o,
-    input  logic                                       deq_ready_i,
-    output port_id_t                                   deq_port_o,
-    output cls_t                                       deq_cls_o,
-    output logic                                       deq_dis_o,
-    output link_id_t                                   deq_link_o,
-    output target_t                                    deq_target_o,
-    output logic     [   GroupVoqs-1:0][CountBits-1:0] waiting_o
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  logic     [          Cfg.NumPorts-1:0][         13:0] quantum_i,
+    input  logic                                                 join_shift_i,
+    input  logic                                                 snapshot_i,
+    input  logic                                                 select_i,
+    input  logic                                                 stage_i,
+    input  target_t                                              stage_target_i,
+    input  logic     [          Cfg.NumLinks-1:0]                stage_links_i,
+    input  logic     [              EnqLanes-1:0]                lane_valid_i,
+    input  logic     [              EnqLanes-1:0][  VoqBits-1:0] lane_voq_i,
+    input  logic     [              EnqLanes-1:0][CellsBits-1:0] lane_cells_i,
+    input  logic     [              EnqLanes-1:0][  AgeBits-1:0] lane_age_i,
+    input  logic                                                 depart_i,
+    output logic                                                 due_o,
+    output logic                                                 deq_valid_o,
+    input  logic                                                 deq_ready_i,
+    output port_id_t                                             deq_port_o,
+    output cls_t                                                 deq_cls_o,
+    output logic                                                 deq_dis_o,
+    output link_id_t                                             deq_link_o,
+    output target_t                                              deq_target_o,
+    output logic     [             GroupVoqs-1:0][CountBits-1:0] waiting_o,
+    output logic     [$clog2(Cfg.NumLinks+1)-1:0]                stage_owed_o
 );
 
   // ==========================================================================
@@ -447,10 +448,49 @@ module mqv_dispatch_group
   end
 
   // ==========================================================================
+  // Staging picks still to come
+  // ==========================================================================
+
+  // The row counts every pick of a discharge in its staging slot, but the
+  // picks run into the next two slots. The number still to come is reported
+  // so that the load monitor can take it off its sample. Picks stop only at
+  // the link count or when the snapshot runs dry, so the total is known from
+  // the first staging cycle.
+  localparam int unsigned RemSumBits = $clog2(GroupVoqs * (StageCells + 1) + 1);
+
+  logic [RemSumBits-1:0] rem_sum;
+  logic [  RankBits-1:0] stage_total_q;
+
+  always_comb begin
+    rem_sum = '0;
+    for (int v = 0; v < GroupVoqs; v++) begin
+      rem_sum = rem_sum + RemSumBits'(rem_q[v]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_total_q <= '0;
+    end else if (stage_i) begin
+      stage_total_q <= '0;
+    end else if (staging && cycles_q == RemBits'(StageCells)) begin
+      stage_total_q <= (rem_sum < RemSumBits'(links_q)) ? RankBits'(rem_sum) : links_q;
+    end
+  end
+
+  assign stage_owed_o = stage_total_q - picks_q;
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  a_stage_total_reached :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !staging |-> picks_q == stage_total_q);
+
+  a_stage_owed_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) picks_q <= stage_total_q);
+
   a_deq_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       deq_valid_o && !deq_ready_i |=> deq_valid_o && $stable(

@@ -78,6 +78,34 @@ module mqv_link
   end
 
   // ==========================================================================
+  // Link enables
+  // ==========================================================================
+
+  // The arbiter core keeps a link sending for three slots after TX_ENABLE
+  // drops it, so that the copies of the decisions ordered before the commit
+  // still reach the fabric element and the core behind that link.
+  localparam int unsigned CopySlots = 3;
+
+  logic [NumLinks-1:0][CopySlots-1:0] enable_hist_q;
+  logic [NumLinks-1:0]                tx_enable;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_hist_q <= '0;
+    end else if (synced_i && phase_i == 2'd0) begin
+      for (int l = 0; l < NumLinks; l++) begin
+        enable_hist_q[l] <= {enable_hist_q[l][CopySlots-2:0], cfg_i.tx_enable[l]};
+      end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < NumLinks; l++) begin
+      tx_enable[l] = cfg_i.tx_enable[l] || (hdr_dec_i.arbiter && (|enable_hist_q[l]));
+    end
+  end
+
+  // ==========================================================================
   // Pair sequencer
   // ==========================================================================
 
@@ -111,7 +139,7 @@ module mqv_link
         .rst_ni         (rst_ni),
         .core_id_i      (core_id_i),
         .link_i         (link_id_t'(l)),
-        .enable_i       (cfg_i.tx_enable[l]),
+        .enable_i       (tx_enable[l]),
         .synced_i       (synced_i),
         .phase_i        (phase_i),
         .dis_slot_i     (dec_view_i.depart.discharge),

@@ -7,7 +7,8 @@ module mqv_load_mon
 #(
     parameter mqv_cfg_t Cfg = MqvDefaultCfg,
     parameter int unsigned CountBits = 14,
-    parameter int unsigned HeldBits = 7
+    parameter int unsigned HeldBits = 7,
+    localparam int unsigned OwedBits = $clog2(Cfg.NumLinks + 1)
 ) (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
@@ -18,6 +19,7 @@ module mqv_load_mon
     input  logic [     NumVoqs-1:0][CountBits-1:0] voq_waiting_i,
     input  logic [     NumVoqs-1:0][CountBits-1:0] voq_balance_i,
     input  logic [Cfg.NumCores-1:0][ HeldBits-1:0] held_i,
+    input  logic [Cfg.NumCores-1:0][ OwedBits-1:0] stage_owed_i,
     output logic [Cfg.NumCores-1:0]                row_o
 );
 
@@ -33,7 +35,7 @@ module mqv_load_mon
   localparam int unsigned HalfBits = QuadBits + 2;
   localparam int unsigned SumBits = HalfBits + 1;
   localparam int unsigned ThreshBits = 14;
-  localparam int unsigned LimitBits = ((ThreshBits > HeldBits + 3) ? ThreshBits : HeldBits + 3) + 1;
+  localparam int unsigned LimitBits = ((ThreshBits > HeldBits + 3) ? ThreshBits : HeldBits + 3) + 2;
 
   typedef logic [CountBits-1:0] count_t;
   typedef logic [QuadBits-1:0] quad_t;
@@ -62,6 +64,7 @@ module mqv_load_mon
   // The dispatcher's counts hold the joins of slot p and the picks up to slot
   // p - 1 from phase 1 on, so the sample is taken in phase 1.
   quad_t  [NumOms-1:0][QuadSums-1:0] quad_q;
+  logic   [NumOms-1:0][OwedBits-1:0] owed_q;
   half_t  [NumOms-1:0][HalfSums-1:0] half_q;
   sum_t   [NumOms-1:0]               waiting_q;
   limit_t [NumOms-1:0]               on_limit_q;
@@ -70,7 +73,9 @@ module mqv_load_mon
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       quad_q <= '0;
+      owed_q <= '0;
     end else if (phase_i == 2'd1) begin
+      owed_q <= stage_owed_i;
       for (int j = 0; j < NumOms; j++) begin
         for (int k = 0; k < QuadSums; k++) begin
           quad_q[j][k] <= quad_t'(counted[j*OmVoqs+4*k]) + quad_t'(counted[j*OmVoqs+4*k+1]) +
@@ -91,8 +96,8 @@ module mqv_load_mon
           half_q[j][h] <= half_t'(quad_q[j][4*h]) + half_t'(quad_q[j][4*h+1]) +
               half_t'(quad_q[j][4*h+2]) + half_t'(quad_q[j][4*h+3]);
         end
-        on_limit_q[j]  <= limit_t'(load_on_i) + (limit_t'(held_i[j]) << 3);
-        off_limit_q[j] <= limit_t'(load_off_i) + (limit_t'(held_i[j]) << 3);
+        on_limit_q[j]  <= limit_t'(load_on_i) + (limit_t'(held_i[j]) << 3) + limit_t'(owed_q[j]);
+        off_limit_q[j] <= limit_t'(load_off_i) + (limit_t'(held_i[j]) << 3) + limit_t'(owed_q[j]);
       end
     end
   end
@@ -111,9 +116,11 @@ module mqv_load_mon
   // Hysteresis and header copy
   // ==========================================================================
 
-  // N >= ON and N < OFF are compared as W >= ON + 8H and W < OFF + 8H. The
-  // row of slot p is formed in phase 0 of slot p + 1 and copied for the
-  // header at the end of that slot, so it stands for all of slot p + 2.
+  // N >= ON and N < OFF are compared as W >= ON + 8H and W < OFF + 8H.
+  // Staging picks that the sample missed are added to both limits, because
+  // the row counts them in their staging slot. The row of slot p is formed in
+  // phase 0 of slot p + 1 and copied for the header at the end of that slot,
+  // so it stands for all of slot p + 2.
   logic [NumOms-1:0] row_q;
   logic [NumOms-1:0] row_hdr_q;
   logic [NumOms-1:0] row_d;

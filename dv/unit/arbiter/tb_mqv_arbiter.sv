@@ -22,6 +22,7 @@ module tb_mqv_arbiter;
   localparam int MaxReports = 30;
   localparam int ResetLead = 64;
   localparam int ResetMaxLat = 40;
+  localparam int RestartHoldSlots = 60;
 
   // DUT 0 is the arbiter core, DUT 1 a follower on the arbiter's shift 3
   localparam int Arb = 0;
@@ -92,6 +93,8 @@ module tb_mqv_arbiter;
     int                  on_of[int];
     int                  off_of[int];
     bit                  en_of[int];
+    logic          [7:0] txen_of[int];
+    bit                  rejoin;
     logic          [7:0] up_of[int];
     longint              wsum_of[int];
     cell_t               arrived             [  $];
@@ -144,6 +147,8 @@ module tb_mqv_arbiter;
       on_of.delete();
       off_of.delete();
       en_of.delete();
+      txen_of.delete();
+      rejoin = 0;
       up_of.delete();
       wsum_of.delete();
       arrived.delete();
@@ -184,6 +189,7 @@ module tb_mqv_arbiter;
     function void add_cell(cell_t rec);
       if (!synced || rec.last < sync_cycle) begin
         bump("presync_ignored");
+        rejoin = 1;
         return;
       end
       arrived.push_back(rec);
@@ -245,6 +251,10 @@ module tb_mqv_arbiter;
       end
       if (quiet(t)) begin
         if (any_full) bump("quiet_suppressed");
+        return;
+      end
+      if (txen_of[t] != 8'hFF) begin
+        if (any_full) bump("link_disabled_blocked");
         return;
       end
       target = t + lead_of[t];
@@ -436,6 +446,7 @@ module tb_mqv_arbiter;
   logic                                        dis_slot    [NumDuts];
   logic                                        dis_late    [NumDuts];
   logic                                        order       [NumDuts];
+  logic                                        pick_hold   [NumDuts];
 
   for (genvar k = 0; k < NumDuts; k++) begin : g_dut
     logic slot_start;
@@ -466,6 +477,7 @@ module tb_mqv_arbiter;
         .voq_waiting_i(waiting[k]),
         .voq_balance_i(balance[k]),
         .held_i       (held[k]),
+        .stage_owed_i ('0),
         .row_o        (row[k])
     );
 
@@ -490,7 +502,8 @@ module tb_mqv_arbiter;
         .held_o        (held[k]),
         .dis_slot_o    (dis_slot[k]),
         .dis_late_o    (dis_late[k]),
-        .order_o       (order[k])
+        .order_o       (order[k]),
+        .pick_hold_o   (pick_hold[k])
     );
   end
 
@@ -654,6 +667,7 @@ module tb_mqv_arbiter;
           model[k].on_of[p]      = int'(cfg[k].load_on);
           model[k].off_of[p]     = int'(cfg[k].load_off);
           model[k].up_of[p]      = rx_up[k];
+          model[k].txen_of[p]    = cfg[k].tx_enable;
           for (int j = 0; j < NumCores; j++) model[k].wsum_of[p*8+j] = model_wsum(k, j);
         end
       end
@@ -753,6 +767,14 @@ module tb_mqv_arbiter;
       p = model[k].local_slot(c);
       check(synced[k] && phase[k] == 2'(ph) && slot[k] == slot_t'(p), $sformatf(
             "dut %0d slot timer matches the chassis", k));
+      check(pick_hold[k] == (model[k].rejoin && p < RestartHoldSlots), $sformatf(
+            "dut %0d restart hold in slot %0d: dut %0d model %0d",
+            k,
+            p,
+            pick_hold[k],
+            model[k].rejoin && p < RestartHoldSlots
+            ));
+      if (pick_hold[k] && ph == 0) model[k].bump("restart_hold");
       check(row[k] == model[k].row_at(p - 2), $sformatf(
             "dut %0d row in slot %0d: dut %02x model R(p-2) %02x",
             k,
@@ -974,6 +996,7 @@ module tb_mqv_arbiter;
       mqv_rt_cfg_t value = cfg[Arb];
       value.arb_spacing = 6'($urandom % 12);
       value.arb_row_age = 8'(3 + $urandom % 40);
+      value.tx_enable   = (($urandom % 5) == 0) ? ~(8'h01 << ($urandom % 8)) : 8'hFF;
       value.load_on     = 14'(4 + $urandom % 30);
       value.load_off    = 14'($urandom % (value.load_on + 6));
       commit(Arb, value);
@@ -1314,6 +1337,9 @@ module tb_mqv_arbiter;
     check(model[Arb].count("quiet_suppressed") > 100, "quiet periods suppressed full shifts");
     check(model[Arb].count("spacing_blocked") > 50, "spacing blocked shifts");
     check(model[Arb].count("three_blocked") > 50, "three in a row blocked");
+    check(model[Arb].count("link_disabled_blocked") > 10, "disabled TX links blocked orders");
+    check(model[Arb].count("restart_hold") >= 2 * (RestartHoldSlots - 1) && model[Fol].count(
+          "restart_hold") >= 2 * (RestartHoldSlots - 1), "static picks held after a restart");
     check(model[Arb].count("row_aged") > 10, "rows aged out");
     check(model[Arb].count("row_link_down") > 10, "rows read zero on a link down");
     check(model[Arb].count("row_other_source") > 10, "non-static copies left out of the matrix");

@@ -25,22 +25,23 @@ module tb_mqv_dispatch;
   // DUT
   // ==========================================================================
 
-  logic                          clk;
-  logic                          rst_n;
-  mqv_rt_cfg_t                   cfg;
-  logic                          synced;
-  slot_t                         slot;
-  logic          [          1:0] phase;
-  logic                          slot_start;
-  logic          [          1:0] enq_valid;
-  mqv_enq_ev_t   [          1:0] enq;
-  logic          [NumGroups-1:0] deq_valid;
-  logic          [NumGroups-1:0] deq_ready;
-  mqv_deq_req_t  [NumGroups-1:0] deq;
-  logic          [NumGroups-1:0] static_depart;
-  logic          [NumGroups-1:0] dis_depart;
-  mqv_dec_view_t                 dec_view;
-  logic          [NumGroups-1:0] static_due;
+  logic                               clk;
+  logic                               rst_n;
+  mqv_rt_cfg_t                        cfg;
+  logic                               synced;
+  slot_t                              slot;
+  logic          [          1:0]      phase;
+  logic                               slot_start;
+  logic          [          1:0]      enq_valid;
+  mqv_enq_ev_t   [          1:0]      enq;
+  logic          [NumGroups-1:0]      deq_valid;
+  logic          [NumGroups-1:0]      deq_ready;
+  mqv_deq_req_t  [NumGroups-1:0]      deq;
+  logic          [NumGroups-1:0]      static_depart;
+  logic          [NumGroups-1:0]      dis_depart;
+  mqv_dec_view_t                      dec_view;
+  logic          [NumGroups-1:0]      static_due;
+  logic          [NumGroups-1:0][3:0] stage_owed;
 
   mqv_dispatch #(
       .Cfg(MqvDefaultCfg)
@@ -60,7 +61,10 @@ module tb_mqv_dispatch;
       .tx_static_depart_i(static_depart),
       .tx_static_due_o   (static_due),
       .tx_dis_depart_i   (dis_depart),
-      .dec_view_i        (dec_view)
+      .dec_view_i        (dec_view),
+      .pick_hold_i       (1'b0),
+      .voq_waiting_o     (),
+      .stage_owed_o      (stage_owed)
   );
 
   initial begin

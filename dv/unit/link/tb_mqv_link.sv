@@ -23,6 +23,8 @@ module tb_mqv_link;
   localparam int MaxCycles = 60000;
   localparam int MaxVectors = 256;
   localparam int MaxReports = 40;
+  localparam int ArbCore = 7;
+  localparam mqv_hdr_dec_t ArbFlag = '{arbiter: 1'b1, target: '0, entry: '0};
 
   localparam string VectorFile = "dv/tests/cases/crc32_cells.hex";
 
@@ -191,7 +193,7 @@ module tb_mqv_link;
         .slot_i            (slot[c]),
         .phase_i           (phase[c]),
         .row_i             ('0),
-        .hdr_dec_i         ('0),
+        .hdr_dec_i         ((c == ArbCore) ? ArbFlag : '0),
         .dec_view_i        (dec_view[c]),
         .tx_valid_i        (tx_valid[c]),
         .tx_ready_o        (tx_ready[c]),
@@ -328,6 +330,8 @@ module tb_mqv_link;
   int unsigned        first_sof_seen;
   int unsigned        dis_refused;
   int unsigned        held_static;
+  int unsigned        deferred_sends;
+  logic         [2:0] en_hist        [NumCores] [NumLinks];
   int unsigned        dis_discarded;
 
   // ==========================================================================
@@ -336,16 +340,17 @@ module tb_mqv_link;
 
   function automatic image_t data_image(int c, qcell_t q);
     mqv_hdr_t hdr = '0;
-    hdr.ctype    = CellData;
-    hdr.src      = core_id_t'(c);
-    hdr.dst      = q.tx.voq.om;
-    hdr.port     = q.tx.voq.port;
-    hdr.cls      = q.tx.voq.cls;
-    hdr.pair_seq = q.pair_seq;
-    hdr.flow_seq = q.flow_seq;
-    hdr.sop      = q.tx.sop;
-    hdr.eop      = q.tx.eop;
-    hdr.len      = q.tx.len;
+    hdr.dec_arbiter = (c == ArbCore);
+    hdr.ctype       = CellData;
+    hdr.src         = core_id_t'(c);
+    hdr.dst         = q.tx.voq.om;
+    hdr.port        = q.tx.voq.port;
+    hdr.cls         = q.tx.voq.cls;
+    hdr.pair_seq    = q.pair_seq;
+    hdr.flow_seq    = q.flow_seq;
+    hdr.sop         = q.tx.sop;
+    hdr.eop         = q.tx.eop;
+    hdr.len         = q.tx.len;
     return make_image(hdr, mask_payload(q.tx.data, q.tx.len));
   endfunction
 
@@ -360,6 +365,7 @@ module tb_mqv_link;
 
   function automatic void reset_model(int c);
     for (int l = 0; l < NumLinks; l++) begin
+      en_hist[c][l] = '0;
       st_q[c][l].delete();
       dis_q[c][l].delete();
       dis_todo[c][l].delete();
@@ -486,11 +492,16 @@ module tb_mqv_link;
             int   depart;
             logic due;
             logic stale;
+            logic link_on;
             depart = int'(slot[c] + 1) % 128;
             due = dis_q[c][l].size() != 0 && int'(dis_q[c][l][0].tx.target) == depart;
             stale = dis_q[c][l].size() != 0 && !due &&
                 ((depart - int'(dis_q[c][l][0].tx.target) + 128) % 128) < 64;
-            if (cfg[c].tx_enable[l]) begin
+            // The arbiter core keeps a cleared link sending for three slots
+            link_on = cfg[c].tx_enable[l] || (c == ArbCore && en_hist[c][l] != '0);
+            if (link_on && !cfg[c].tx_enable[l]) deferred_sends++;
+            en_hist[c][l] = {en_hist[c][l][1:0], cfg[c].tx_enable[l]};
+            if (link_on) begin
               send.start = 64'(cyc + SlotBeats);
               send.fill  = 1'b0;
               if (dis_tab[c].exists(depart)) begin
@@ -500,6 +511,7 @@ module tb_mqv_link;
                   take_dis   = 1'b1;
                 end else begin
                   mqv_hdr_t hdr = '0;
+                  hdr.dec_arbiter = (c == ArbCore);
                   hdr.ctype  = CellIdle;
                   hdr.src    = core_id_t'(c);
                   hdr.dst    = core_id_t'(c + dis_tab[c][depart]);
@@ -1016,6 +1028,7 @@ module tb_mqv_link;
         drv_cell[c][l]   = '0;
         up_req[c][l]     = 1'b1;
         in_index[c][l]   = '0;
+        hdr.dec_arbiter  = (c == ArbCore);
         hdr.ctype        = CellIdle;
         hdr.src          = core_id_t'(c);
         hdr.dst          = core_id_t'((c + l) % NumCores);
@@ -1046,6 +1059,7 @@ module tb_mqv_link;
     first_sof_seen      = 0;
     dis_refused         = 0;
     held_static         = 0;
+    deferred_sends      = 0;
     dis_discarded       = 0;
 
     // Link thresholds differ per core, including the zero settings
@@ -1153,9 +1167,12 @@ module tb_mqv_link;
     set_load(40);
     cfg_req[1].tx_enable[2] = 1'b0;
     cfg_req[1].tx_enable[5] = 1'b0;
+    cfg_req[ArbCore].tx_enable[3] = 1'b0;
     wait_slots(40);
     cfg_req[1].tx_enable = '1;
+    cfg_req[ArbCore].tx_enable = '1;
     wait_slots(60);
+    `CHECK(deferred_sends >= 3, ("arbiter core sent %0d cells on a cleared link", deferred_sends))
 
     // Discharge slots on core 2: five links staged, three fill with IDLE,
     // and link 1 is disabled at the slot so its staged cell is dropped
