@@ -14,16 +14,6 @@ complete in this release. The table gives the effect of each.
 
    * - Feature
      - Effect in this release
-   * - discharge staging in the dispatcher and the TX links (interface
-       section 12.5)
-     - The load monitor, the arbiter engine and every core's decision table
-       are built and wired, and the arbiter core sends its decisions, but the
-       dispatcher and the TX links still treat every slot as static.
-       ``LNK_IDLE_FILL`` reads 0. The IBM already carries each staged cell's
-       target slot. A fabric that applies an announced shift therefore
-       misroutes the cells of that slot, which the chassis testbench's
-       fabric model does, so every chassis test that forms a full diagonal
-       fails (section 4).
    * - credit accounting and the egress credit scheduler (interface section
        14)
      - ``mqv_credit``, ``mqv_ecs`` and ``mqv_ecs_port`` are built and pass
@@ -60,8 +50,9 @@ make target that measured it.
    * - trans-diagonal at 0.6 and 0.9: delivered at least 99% of offered
      - 82.9% and 70.0% with static dispatch in the reference model
        (``make sweep``)
-     - static dispatch saturates at a load of 0.415, and discharge staging
-       is not built in the RTL, so the chassis cannot run discharge slots
+     - static dispatch saturates at a load of 0.415, and the discharge
+       tests do not pass on the chassis yet (section 4), so the target has
+       not been measured on the RTL
    * - chassis model built in under 8 minutes, ``.ci/run`` in under 15
        minutes, one 50,000-slot chassis run in under 15 minutes
      - not measured on an idle machine; with several other builds running
@@ -152,29 +143,16 @@ reported as XPASS and must then be taken off the list.
 
    * - Test
      - Failure
-   * - ``chassis_dis_*`` (eleven tests)
-     - Discharge staging is not built, so no core executes a discharge
-       slot and the checks of interface section 12.5 fail.
-   * - ``chassis_uniform``, ``chassis_uniform70``, ``chassis_bursty``,
-       ``chassis_bursty60``
-     - One delay-comparison failure each in the last run on main. The core
-       joined packets of one VOQ with one arrival slot in the other order,
-       which interface section 6.2 allows, and the scoreboard compared the
-       shifted cells of one packet as mismatches. The scoreboard now accepts
-       any cell of the same join group. The tests have not been rerun since.
-       Every packet was delivered once and in order, every counter matched,
-       and the mean first-stage delay equalled the model's.
+   * - ``chassis_dis_*`` (twelve tests)
+     - Discharge staging is merged but has not yet passed on the chassis.
+       The first failure of the loaded tests is the overload row, which
+       counted only the staging picks already made when it sampled, so rows
+       of slots T - 5 and T - 4 differ from the model's (interface section
+       12.1).
    * - ``chassis_uniform95``, ``chassis_transdiag``
-     - At these loads full diagonals form, the arbiter orders discharge
-       slots and the fabric model applies them, but the cores still send
-       static cells (section 1). The same-shift check fails and the cells of
-       those slots are misrouted and never delivered. Before the arbiter was
-       merged, ``chassis_uniform95`` passed and ``chassis_transdiag`` failed
-       only on the delay comparison above.
-   * - ``chassis_crc``
-     - One delay-comparison failure from the join order of packets of one
-       VOQ with one arrival slot, as above (fixed in the scoreboard, not
-       rerun). Every lost cell was counted.
+     - Every packet is delivered once and in order and every counter
+       matches, but the rows sent differ from the model's in 18 and 8
+       headers, for the reason above.
 
 5 Checks not in CI yet
 ======================
