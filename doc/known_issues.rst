@@ -143,7 +143,7 @@ reported as XPASS and must then be taken off the list.
 
    * - Test
      - Failure
-   * - ``chassis_dis_*`` (twelve tests)
+   * - ``chassis_dis_*`` (nine of the twelve; ``chassis_dis_drain``, ``chassis_dis_reset_arb`` and ``chassis_dis_lead_refused`` pass)
      - Discharge staging is merged but has not yet passed on the chassis.
        The first failure of the loaded tests is the overload row, which
        counted only the staging picks already made when it sampled, so rows
