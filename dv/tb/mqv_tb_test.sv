@@ -938,7 +938,7 @@ module mqv_tb_test
 
     // A pulse at phase 0 of slot 64 of the period is off schedule, and so is
     // the next regular pulse, which finds the low slot bits at 64.
-    while ((slot_i + 1) % SyncSlots != SyncSlots / 2) next_slot();
+    do @(posedge clk_i); while (phase_i != 2 || (slot_i + 1) % SyncSlots != SyncSlots / 2);
     sync_extra_o <= 1'b1;
     @(posedge clk_i);
     sync_extra_o <= 1'b0;

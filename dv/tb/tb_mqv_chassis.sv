@@ -22,8 +22,9 @@ module tb_mqv_chassis;
   logic   slot_sync;
 
   initial begin
-    clk   = 1'b0;
-    cycle = 0;
+    clk       = 1'b0;
+    cycle     = 0;
+    slot_sync = 1'b0;
     forever #(HalfPeriodPs) clk = ~clk;
   end
 
@@ -31,7 +32,13 @@ module tb_mqv_chassis;
 
   assign slot      = int'(cycle / CyclesPerSlot);
   assign phase     = int'(cycle % CyclesPerSlot);
-  assign slot_sync = (sync_en && phase == 0 && (slot % SyncSlots) == 0) || sync_extra;
+  // The pulse is registered, so every input of a core changes only on the
+  // clock edge and each verilated core is evaluated once per edge. A test
+  // raises sync_extra one cycle ahead of the pulse it wants.
+  always @(posedge clk) begin
+    slot_sync <= (sync_en && (cycle + 1) % CyclesPerSlot == 0 &&
+                  ((cycle + 1) / CyclesPerSlot) % SyncSlots == 0) || sync_extra;
+  end
 
   // ==========================================================================
   // Chassis wiring, indexed [core][channel or link]
