@@ -161,19 +161,6 @@ reported as XPASS and must then be taken off the list.
        interface section 12.5 stops the picks of a group when four of its
        cells wait. The cells of core 5, where every discharge is late, then
        leave in other slots than the model's. The model is to follow.
-   * - ``chassis_uniform``, ``chassis_uniform70``, ``chassis_bursty``,
-       ``chassis_bursty60``
-     - One delay-comparison failure each in the last run on main. The core
-       joined packets of one VOQ with one arrival slot in the other order,
-       which interface section 6.2 allows, and the scoreboard compared the
-       shifted cells of one packet as mismatches. The scoreboard now accepts
-       any cell of the same join group. The tests have not been rerun since.
-       Every packet was delivered once and in order, every counter matched,
-       and the mean first-stage delay equalled the model's.
-   * - ``chassis_crc``
-     - One delay-comparison failure from the join order of packets of one
-       VOQ with one arrival slot, as above (fixed in the scoreboard, not
-       rerun). Every lost cell was counted.
 
 5 Checks not in CI yet
 ======================
