@@ -203,6 +203,11 @@ module mqv_link
   a_rx_hdr_with_cell :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (rx_valid_o & ~rx_hdr_valid_o) == '0);
 
+  // Only the core that sends decision copies holds a cleared link
+  a_enable_follows_cfg :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !hdr_dec_i.arbiter |-> tx_enable == cfg_i.tx_enable);
+
   a_tx_silent_unsynced :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !synced_i |-> lnk_tx_valid_o == '0);
 `endif

@@ -163,6 +163,11 @@ module mqv_load_mon
     else $fatal(1, "the sum stages are sized for 8 OMs of 32 VOQs");
   end
 
+  for (genvar j = 0; j < NumOms; j++) begin : g_owed_check
+    a_owed_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(stage_owed_i[j]) <= Cfg.NumLinks);
+  end
+
   a_row_hdr_at_slot_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
       row_hdr_q
