@@ -896,20 +896,20 @@ counted in ``DIS_SLOTS``.
 
 Group g = (i + s) mod 8 stages the cells of an in-time discharge. In eight
 cycles from phase 2 of slot T - 6 it makes one pick per cycle, up to eight
-picks in all, by the class and port rules of section 6.2 applied
-to each pick in turn. The picks see the cells that joined by the start of slot
-T - 6, also in step 4 of the port rule, and they stop when the group has no
-eligible VOQ. Pick k goes to the
-k-th link that is enabled in the ``TX_ENABLE`` in force in slot T - 6 (section
-9.1), counted from link 0, whether or not the group's own static link is
-enabled. The group makes no static pick in slots T - 6 and T - 5. No group
-makes a static pick in slot p when slot p + 4 is a discharge slot that the
-table holds at the start of slot p. Staged cells take their pair_seq in pick
-order with the static picks, as in section 5.1. A staged cell whose link sends
-nothing in slot T, by the ``TX_ENABLE`` that section 5.2 reads for that slot,
-is dropped and counted in ``LNK_STAGE_DROP``. A link that is enabled in slot T
-but got no pick sends IDLE fill, also when it was disabled in slot T - 6. A late discharge stages nothing, so every link sends IDLE
-cells in T.
+picks in all, by the class and port rules of section 6.2 applied to each pick
+in turn. The picks see the cells that joined by the start of slot T - 6, also
+in step 4 of the port rule, and they stop when the group has no eligible VOQ.
+Pick k goes to the k-th link that is enabled in the ``TX_ENABLE`` in force in
+slot T - 6 (section 9.1), counted from link 0, whether or not the group's own
+static link is enabled. The group makes no static pick in slots T - 6 and
+T - 5. No group makes a static pick in slot p when slot p + 4 is a discharge
+slot that the table holds at the start of slot p. Staged cells take their
+pair_seq in pick order with the static picks, as in section 5.1. A staged cell
+whose link sends nothing in slot T, by the ``TX_ENABLE`` that section 5.2
+reads for that slot, is dropped and counted in ``LNK_STAGE_DROP``. A link that
+is enabled in slot T but got no pick sends IDLE fill, also when it was
+disabled in slot T - 6. A late discharge stages nothing, so every link sends
+IDLE cells in T.
 
 The first-stage delay of a staged cell is T less its packet's arrival slot.
 Its departure slot is the discharge slot, so it may leave after static cells
