@@ -124,18 +124,23 @@ sweep:
 # OpenROAD flow synthesis and netlist timing of each design in SYN_DESIGNS.
 # The units are run one by one at full size. SYN_DESIGNS=mqv_core runs the
 # whole core, which takes hours and over 6 GB in Yosys.
-SYN_DESIGNS ?= mqv_host_ingress mqv_ibm mqv_dispatch mqv_pair_seq mqv_link_tx mqv_link_rx \
-               mqv_reseq mqv_ebm mqv_regs
+SYN_DESIGNS ?= mqv_reseq mqv_link_rx mqv_ebm mqv_dispatch mqv_host_ingress mqv_ibm \
+               mqv_arbiter mqv_load_mon mqv_credit mqv_ecs mqv_link_tx mqv_pair_seq mqv_regs
 SYN_WORK    := $(abspath $(BUILD))/syn
 SYN_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) NUM_CORES=$(JOBS)
 
 synth: $(foreach d,$(SYN_DESIGNS),$(SYN_WORK)/$(d).rpt)
 
+# The synthesis time is kept only from a call that rebuilt the netlist
 $(SYN_WORK)/%.rpt: $(wildcard rtl/*.sv) $(RTL_F) syn/config.mk syn/constraints.sdc syn/timing.tcl
-	$(SYN_FLOW) DESIGN_NAME=$* synth
+	@mkdir -p $(SYN_WORK)
+	start=$$(date +%s); $(SYN_FLOW) DESIGN_NAME=$* synth \
+	  && odb=$(SYN_WORK)/results/asap7/$*/base/1_synth.odb \
+	  && if [ $$(stat -c %Y $$odb) -ge $$start ]; then \
+	       echo "synthesis s     $$(( $$(date +%s) - start ))" >$(SYN_WORK)/$*.time; fi
 	$(SYN_FLOW) DESIGN_NAME=$* run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing
-	cp $(SYN_WORK)/reports/asap7/$*/base/timing.rpt $@
+	cat $(SYN_WORK)/$*.time $(SYN_WORK)/reports/asap7/$*/base/timing.rpt >$@
 	@cat $@
 
 clean:

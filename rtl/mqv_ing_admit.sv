@@ -42,6 +42,21 @@ module mqv_ing_admit
   typedef logic [CountBits-1:0] count_t;
   typedef logic [GroupVoqBits-1:0] group_voq_t;
 
+  // cells of open packets and of commits in flight, at most one packet each
+  localparam int unsigned PendTerms = NumChannels + CommitLanes;
+  localparam int unsigned PendBits = CountBits + $clog2(PendTerms);
+
+  typedef logic [PendBits-1:0] pend_t;
+
+  function automatic pend_t tree_sum(input pend_t [PendTerms-1:0] terms);
+    for (int step = 1; step < PendTerms; step *= 2) begin
+      for (int i = 0; i + step < PendTerms; i += 2 * step) begin
+        terms[i] = terms[i] + terms[i+step];
+      end
+    end
+    return terms[0];
+  endfunction
+
   // ==========================================================================
   // Event stage
   // ==========================================================================
@@ -140,17 +155,19 @@ module mqv_ing_admit
 
   // Written cells of open packets and the commits still in the event stage
   // are added to the committed total, so nothing is missed between stages.
+  // The small terms are summed in a tree beside the count lookup.
   sum_t                  buffer_total;
   logic [NumClasses-1:0] shared_ok_q;
 
   always_comb begin
-    buffer_total = sum_t'(total_q);
+    automatic pend_t [PendTerms-1:0] terms;
     for (int c = 0; c < NumChannels; c++) begin
-      buffer_total = buffer_total + sum_t'(open_cells_i[c]);
+      terms[c] = pend_t'(open_cells_i[c]);
     end
     for (int l = 0; l < CommitLanes; l++) begin
-      buffer_total = buffer_total + (lane_valid_q[l] ? sum_t'(lane_cells_q[l]) : '0);
+      terms[NumChannels+l] = lane_valid_q[l] ? pend_t'(lane_cells_q[l]) : '0;
     end
+    buffer_total = sum_t'(total_q) + sum_t'(tree_sum(terms));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -171,17 +188,15 @@ module mqv_ing_admit
 
   always_comb begin
     for (int c = 0; c < NumChannels; c++) begin
-      voq_total[c] = sum_t'(count_q[voq_index(lookup_voq_i[c])]);
+      automatic pend_t [PendTerms-1:0] terms;
       for (int o = 0; o < NumChannels; o++) begin
-        if (open_voq_i[o] == lookup_voq_i[c]) begin
-          voq_total[c] = voq_total[c] + sum_t'(open_cells_i[o]);
-        end
+        terms[o] = (open_voq_i[o] == lookup_voq_i[c]) ? pend_t'(open_cells_i[o]) : '0;
       end
       for (int l = 0; l < CommitLanes; l++) begin
-        if (lane_valid_q[l] && (lane_voq_q[l] == lookup_voq_i[c])) begin
-          voq_total[c] = voq_total[c] + sum_t'(lane_cells_q[l]);
-        end
+        terms[NumChannels+l] = (lane_valid_q[l] && (lane_voq_q[l] == lookup_voq_i[c])) ?
+            pend_t'(lane_cells_q[l]) : '0;
       end
+      voq_total[c] = sum_t'(count_q[voq_index(lookup_voq_i[c])]) + sum_t'(tree_sum(terms));
       admit_o[c] = (voq_total[c] < sum_t'(cfg_i.voq_thresh[lookup_voq_i[c].cls]))
                    && shared_ok_q[lookup_voq_i[c].cls];
     end

@@ -74,6 +74,8 @@ module mqv_reseq
   logic     [  NumSrc-1:0][ SkipBits-1:0] skip_total_q;
   logic     [  NumSrc-1:0][TimerBits-1:0] timer_q;
   logic     [  NumSrc-1:0]                expired_q;
+  logic     [  NumSrc-1:0]                moved;
+  logic                                   slot_tick_q;
 
   // skip in flight: found in one cycle, applied in the next
   logic                                   skip_valid_q;
@@ -85,6 +87,7 @@ module mqv_reseq
   logic     [NumLanes-1:0]                acc_q;
   src_t     [NumLanes-1:0]                acc_src_q;
   seq_t     [NumLanes-1:0]                acc_off_q;
+  idx_t     [NumLanes-1:0]                acc_idx_q;
 
   // ==========================================================================
   // Arrival check
@@ -184,37 +187,73 @@ module mqv_reseq
   // Release selection
   // ==========================================================================
 
-  logic [    NumSrc-1:0]               head_ok;
-  logic [    NumSrc-1:0]               next_ok;
-  logic [    NumSrc-1:0]               head_seen;
-  logic [    NumSrc-1:0][BankBits-1:0] head_bank;
-  logic [   SrcBits-1:0]               rr_q;
-  logic [OutCntBits-1:0]               out_count;
-  logic [           1:0]               inflight_q;
-  logic                                issue_room;
-  logic                                sel_a_valid;
-  src_t                                sel_a;
-  logic                                sel_two;
-  logic                                sel_b_valid;
-  src_t                                sel_b;
+  localparam int unsigned Ahead = 4;
 
-  // An entry can be read once its holding register has written the RAM.
+  logic [    NumSrc-1:0][   Ahead-1:0]               ahead_ok;
+  logic [    NumSrc-1:0][   Ahead-1:0][BankBits-1:0] ahead_bank;
+  logic [    NumSrc-1:0][   Ahead-1:0]               ahead_ok_q;
+  logic [    NumSrc-1:0][   Ahead-1:0][BankBits-1:0] ahead_bank_q;
+  logic [    NumSrc-1:0][         1:0]               shift_q;
+  logic [    NumSrc-1:0]                             stale_q;
+  logic [    NumSrc-1:0]                             head_ok;
+  logic [    NumSrc-1:0]                             next_ok;
+  logic [    NumSrc-1:0]                             head_seen;
+  logic [    NumSrc-1:0][BankBits-1:0]               head_bank;
+  logic [    NumSrc-1:0][BankBits-1:0]               next_bank;
+  logic [    NumSrc-1:0][         1:0]               released;
+  logic [   SrcBits-1:0]                             rr_q;
+  logic [OutCntBits-1:0]                             out_count;
+  logic [           1:0]                             inflight_q;
+  logic                                              issue_room;
+  logic                                              sel_a_valid;
+  src_t                                              sel_a;
+  logic                                              sel_two;
+  logic                                              sel_b_valid;
+  src_t                                              sel_b;
+
+  // Lookahead of the first entries from each head, a cycle before the
+  // selection. An entry can be read once its holding register has written
+  // the RAM. A cell accepted in the lookahead cycle is seen a cycle later.
   always_comb begin
     for (int s = 0; s < NumSrc; s++) begin
       automatic idx_t h_idx = head_q[s][IdxBits-1:0];
-      automatic idx_t n_idx = h_idx + idx_t'(1);
-      automatic logic h_pend = 1'b0;
-      automatic logic n_pend = 1'b0;
-      for (int l = 0; l < NumLanes; l++) begin
-        if (hold_valid[l] && hold_src[l] == src_t'(s)) begin
-          if (hold_idx[l] == h_idx) h_pend = 1'b1;
-          if (hold_idx[l] == n_idx) n_pend = 1'b1;
-        end
-      end
       head_seen[s] = present_q[s][h_idx];
-      head_ok[s]   = head_seen[s] && !h_pend;
-      next_ok[s]   = head_ok[s] && present_q[s][n_idx] && !n_pend;
-      head_bank[s] = {group_q[s][h_idx], h_idx[0]};
+      for (int k = 0; k < Ahead; k++) begin
+        automatic idx_t a_idx = h_idx + idx_t'(k);
+        automatic logic pend = 1'b0;
+        for (int l = 0; l < NumLanes; l++) begin
+          if (hold_valid[l] && hold_src[l] == src_t'(s) && hold_idx[l] == a_idx) pend = 1'b1;
+        end
+        ahead_ok[s][k]   = present_q[s][a_idx] && !pend;
+        ahead_bank[s][k] = {group_q[s][a_idx], a_idx[0]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_ok_q <= '0;
+      shift_q    <= '0;
+      stale_q    <= '0;
+    end else begin
+      ahead_ok_q <= ahead_ok;
+      shift_q    <= released;
+      stale_q    <= moved;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ahead_bank_q <= ahead_bank;
+  end
+
+  // The lookahead was taken before the previous cycle's releases, so it is
+  // read past the entries released then. A skip makes it void for a cycle.
+  always_comb begin
+    for (int s = 0; s < NumSrc; s++) begin
+      head_ok[s]   = !stale_q[s] && ahead_ok_q[s][shift_q[s]];
+      next_ok[s]   = head_ok[s] && ahead_ok_q[s][shift_q[s]+2'd1];
+      head_bank[s] = ahead_bank_q[s][shift_q[s]];
+      next_bank[s] = ahead_bank_q[s][shift_q[s]+2'd1];
     end
   end
 
@@ -249,6 +288,12 @@ module mqv_reseq
   end
 
   always_comb begin
+    released = '0;
+    if (sel_a_valid) released[sel_a] = sel_two ? 2'd2 : 2'd1;
+    if (sel_b_valid) released[sel_b] = 2'd1;
+  end
+
+  always_comb begin
     rd_valid   = {sel_two || sel_b_valid, sel_a_valid};
     rd_src[0]  = sel_a;
     rd_idx[0]  = head_q[sel_a][IdxBits-1:0];
@@ -256,7 +301,7 @@ module mqv_reseq
     if (sel_two) begin
       rd_src[1]  = sel_a;
       rd_idx[1]  = head_q[sel_a][IdxBits-1:0] + idx_t'(1);
-      rd_bank[1] = {group_q[sel_a][rd_idx[1]], rd_idx[1][0]};
+      rd_bank[1] = next_bank[sel_a];
     end else begin
       rd_src[1]  = sel_b;
       rd_idx[1]  = head_q[sel_b][IdxBits-1:0];
@@ -350,8 +395,15 @@ module mqv_reseq
   endfunction
 
   logic [NumSrc-1:0] hole;
-  logic              find_valid;
-  src_t              find_src;
+  logic [NumSrc-1:0] busy;
+  logic [NumSrc-1:0] due;
+  logic              pick_valid;
+  src_t              pick_src;
+  logic              find_valid_q;
+  src_t              find_src_q;
+  seq_t              find_head_q;
+  logic [Window-1:0] find_vec_q;
+  logic [Window-1:0] find_vec;
   logic [ IdxBits:0] first_up;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ IdxBits:0] first_all;
@@ -366,26 +418,53 @@ module mqv_reseq
     end
   end
 
-  // one source per two cycles, lowest number first
+  // The search takes two cycles, so a source is picked in the slot-start
+  // cycle in which its timer expires, to land the skip where a one-cycle
+  // search from the expired flag would. One source per cycle, lowest first,
+  // none with a skip already in flight.
   always_comb begin
-    automatic logic [Window-1:0] vec;
-    automatic logic [Window-1:0] upper;
-    automatic idx_t              h_idx;
-    find_valid = 1'b0;
-    find_src   = '0;
+    pick_valid = 1'b0;
+    pick_src   = '0;
     for (int s = NumSrc - 1; s >= 0; s--) begin
-      if (expired_q[s] && hole[s]) begin
-        find_valid = !skip_valid_q;
-        find_src   = src_t'(s);
+      busy[s] = (find_valid_q && find_src_q == src_t'(s)) ||
+                (skip_valid_q && skip_src_q == src_t'(s));
+      due[s]  = expired_q[s] || (slot_tick_q && (timer_q[s] + TimerBits'(1) >= cfg_i.loss_timeout
+                                                 || timer_q[s] == '1));
+      if (due[s] && hole[s] && !busy[s]) begin
+        pick_valid = 1'b1;
+        pick_src   = src_t'(s);
       end
     end
-    vec   = present_q[find_src];
-    h_idx = head_q[find_src][IdxBits-1:0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      find_valid_q <= 1'b0;
+    end else begin
+      find_valid_q <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    find_src_q  <= pick_src;
+    find_head_q <= head_q[pick_src];
+    find_vec_q  <= present_q[pick_src];
+  end
+
+  // Cells accepted in the pick cycle are added to the copied entries
+  always_comb begin
+    automatic logic [Window-1:0] upper;
+    automatic idx_t              h_idx;
+    find_vec = find_vec_q;
+    for (int l = 0; l < NumLanes; l++) begin
+      if (acc_q[l] && acc_src_q[l] == find_src_q) find_vec[acc_idx_q[l]] = 1'b1;
+    end
+    h_idx = find_head_q[IdxBits-1:0];
     for (int i = 0; i < Window; i++) begin
-      upper[i] = vec[i] && idx_t'(i) >= h_idx;
+      upper[i] = find_vec[i] && idx_t'(i) >= h_idx;
     end
     first_up  = first_set(upper);
-    first_all = first_set(vec);
+    first_all = first_set(find_vec);
     // a hole has a present entry, so first_all always finds one
     find_pos  = first_up[IdxBits] ? first_up[IdxBits-1:0] : first_all[IdxBits-1:0];
     find_dist = seq_t'(idx_t'(find_pos - h_idx));
@@ -409,25 +488,24 @@ module mqv_reseq
       skip_valid_q <= 1'b0;
       acc_q        <= '0;
     end else begin
-      skip_valid_q <= find_valid && find_dist != '0;
+      skip_valid_q <= find_valid_q && find_dist != '0;
       acc_q        <= accept;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    skip_src_q  <= find_src;
+    skip_src_q  <= find_src_q;
     skip_dist_q <= find_dist;
-    skip_head_q <= head_q[find_src] + find_dist;
+    skip_head_q <= find_head_q + find_dist;
     acc_src_q   <= rx_src;
     acc_off_q   <= rx_off;
+    acc_idx_q   <= rx_idx;
   end
 
   // ==========================================================================
   // Heads, entries and timers
   // ==========================================================================
 
-  logic [NumSrc-1:0] moved;
-  logic              slot_tick_q;
 
   // Slot starts are taken one cycle late, as the cells are, so a cell keeps
   // its place before or after a slot start as seen at the RX output.

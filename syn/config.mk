@@ -9,7 +9,11 @@ TOP_DIR := $(abspath $(SYN_DIR)/..)
 export PLATFORM    = asap7
 export DESIGN_NAME ?= mqv_core
 
-export VERILOG_FILES   = $(addprefix $(TOP_DIR)/,$(shell grep -v '^\#' $(TOP_DIR)/rtl/mqv_core.f))
+# Units not yet instantiated in the core follow the core's file list
+CORE_FILES = $(addprefix $(TOP_DIR)/,$(shell grep -v '^\#' $(TOP_DIR)/rtl/mqv_core.f))
+UNIT_FILES = $(filter-out $(CORE_FILES),$(wildcard $(TOP_DIR)/rtl/mqv_*.sv))
+
+export VERILOG_FILES   = $(CORE_FILES) $(UNIT_FILES)
 export VERILOG_DEFINES = -D MQV_FAKERAM
 export SDC_FILE        = $(SYN_DIR)/constraints.sdc
 

@@ -12,7 +12,7 @@ set sta_recovery_removal_checks_enabled 0
 set design      $::env(DESIGN_NAME)
 set report_file $::env(REPORTS_DIR)/timing.rpt
 set paths_file  $::env(REPORTS_DIR)/timing_paths.rpt
-set group_count 15
+set group_count 10
 
 # ============================================================================
 # Helpers
@@ -87,8 +87,8 @@ set units [lsort $units]
 # ============================================================================
 
 # Path handles do not survive a later timing command, so each path is
-# reduced to text here: the worst of every unit, and the worst failing path
-# of every start and end register pair
+# reduced to text here: the worst of every unit, and the worst path of each
+# of its worst start and end register pairs, failing or not
 set ends 0
 foreach path [find_timing_paths -path_delay max -corner WC -sort_by_slack \
   -group_path_count 100000000 -endpoint_path_count 1] {
@@ -104,16 +104,17 @@ foreach path [find_timing_paths -path_delay max -corner WC -sort_by_slack \
   }
   if { $slack < 0 } {
     incr fails($unit)
-    set key "[bus_name $start] [bus_name $end]"
-    if { ![info exists pair_ends($unit,$key)] } {
-      set pair_ends($unit,$key) 0
-      if { [llength $pairs($unit)] < $group_count } {
-        lappend pairs($unit) $key
-        set pair_worst($unit,$key) [list $slack [path_levels $path] $start $end]
-      }
-    }
-    incr pair_ends($unit,$key)
   }
+  set key "[bus_name $start] [bus_name $end]"
+  if { ![info exists pair_ends($unit,$key)] } {
+    if { [llength $pairs($unit)] >= $group_count } {
+      continue
+    }
+    set pair_ends($unit,$key) 0
+    lappend pairs($unit) $key
+    set pair_worst($unit,$key) [list $slack [path_levels $path] $start $end]
+  }
+  incr pair_ends($unit,$key)
 }
 
 # ============================================================================
@@ -150,7 +151,7 @@ foreach unit $units {
   if { ![info exists pairs($unit)] || [llength $pairs($unit)] == 0 } {
     continue
   }
-  puts $out "\nFailing paths ending in $unit, worst per register pair"
+  puts $out "\nWorst paths ending in $unit, one per register pair"
   puts $out [format "%8s %4s %6s  %-60s  %s" slack lvl ends start end]
   foreach key $pairs($unit) {
     lassign $pair_worst($unit,$key) slack levels start end

@@ -787,8 +787,8 @@ module tb_mqv_reseq;
 
   // A cell of the next lap arrives in the cycle that its index is released:
   // one entry, two of one source, and one on each release lane. A lone cell
-  // is selected for release three cycles after it arrives.
-  localparam int ReleaseLag = 3;
+  // is selected for release four cycles after it arrives.
+  localparam int ReleaseLag = 4;
 
   task automatic t_next_lap();
     longint c = slot_cycle(1);
