@@ -132,14 +132,16 @@ SYN_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 synth: $(foreach d,$(SYN_DESIGNS),$(SYN_WORK)/$(d).rpt)
 
-# The synthesis time is kept only from a call that rebuilt the netlist
+# The synthesis time is kept only from a call that rebuilt the netlist. The
+# timer runs on one thread, because its thread pool spins and stalls for tens
+# of minutes on a loaded machine.
 $(SYN_WORK)/%.rpt: $(wildcard rtl/*.sv) $(RTL_F) syn/config.mk syn/constraints.sdc syn/timing.tcl
 	@mkdir -p $(SYN_WORK)
 	start=$$(date +%s); $(SYN_FLOW) DESIGN_NAME=$* synth \
 	  && odb=$(SYN_WORK)/results/asap7/$*/base/1_synth.odb \
 	  && if [ $$(stat -c %Y $$odb) -ge $$start ]; then \
 	       echo "synthesis s     $$(( $$(date +%s) - start ))" >$(SYN_WORK)/$*.time; fi
-	$(SYN_FLOW) DESIGN_NAME=$* run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing
+	$(SYN_FLOW) DESIGN_NAME=$* NUM_CORES=1 run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing
 	cat $(SYN_WORK)/$*.time $(SYN_WORK)/reports/asap7/$*/base/timing.rpt >$@
 	@cat $@
 

@@ -153,6 +153,15 @@ later entry is present, every missing entry before the first present one is
 skipped in one step, added to the source's 12-bit skip count and reported as
 lost.
 
+Release selection takes two cycles. The first registers, for every source,
+whether each of the four entries from its head is present and written to its
+bank. The second picks up to two entries from these flags, read past the
+entries released in the cycle before. The skip search also takes two cycles.
+A source is picked in the slot-start cycle in which its timer expires, and the
+first present entry is found in the next cycle, with the cells accepted in
+the pick cycle added. The skip therefore lands in the same cycle as with a
+one-cycle search. Skips of several sources land in consecutive cycles.
+
 2.7 Egress buffer and reassembly
 --------------------------------
 
@@ -229,3 +238,49 @@ The models settled the following rules.
 * Discharge picks take priority in the staging slot. Eight of them and a
   static pick do not fit in four cycles, so they spread over the slots
   T - S_prep and T - S_prep + 1.
+
+4 Synthesis and timing
+======================
+
+``make synth`` runs the synthesis of the stock OpenROAD flow on each unit
+named in ``SYN_DESIGNS``, at full size, on ASAP7. The RAM wrappers place cell
+banks on ``fakeram7_256x256`` and deep 1R1W arrays on ``fakeregfile_128x64``.
+Each netlist is timed at 384 MHz (2,604 ps), for setup at the slow corner (WC)
+and for hold at the fast corner (BC). Clocks are ideal and the netlist has no
+wire load, so the figures are a bound that layout can only worsen. Every unit
+port is given 30% of the period as input and output delay, which leaves 70%
+of the period to a path from a port to a flop. The report of a unit is
+written to ``BUILD/syn/<unit>.rpt`` and lists its size, its worst path and
+the worst path of each of its ten worst register pairs.
+
+The units measured so far are given in the table below.
+
+.. list-table:: Synthesis at 384 MHz, slow corner
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Worst setup slack (ps)
+     - Synthesis time
+   * - ``mqv_link_rx``
+     - 18,686
+     - 4,119
+     - 0
+     - +1,531
+     - 94 s
+   * - ``mqv_reseq``
+     - 120,482
+     - 6,493
+     - 32
+     - not timed
+     - 55 min
+
+The worst path of ``mqv_link_rx`` runs from the ``core_id_i`` port through
+the destination check into ``rx_valid_o``, and its CRC step has more slack
+than that. The resequencer netlist contains the two-cycle release selection
+and skip search of section 2.6. Its ports carry about 16,000 payload bits,
+and its timing run was still seeding their input delays after 20 minutes, so
+no slack is given for it. Section 2 of ``doc/known_issues.rst`` lists the
+units not yet timed.

@@ -62,6 +62,20 @@ make target that measured it.
        (``make sweep``)
      - static dispatch saturates at a load of 0.415, and discharge staging
        is not built in the RTL, so the chassis cannot run discharge slots
+   * - every unit synthesized and timed at 384 MHz with no negative setup
+       slack (``make synth``)
+     - ``mqv_link_rx`` meets timing with +1,531 ps. ``mqv_reseq`` is
+       synthesized (120,482 cells) but its timing run did not finish.
+       ``mqv_ebm`` and ``mqv_host_ingress`` were still in synthesis, and
+       ``mqv_dispatch``, ``mqv_ibm``, ``mqv_arbiter``, ``mqv_load_mon``,
+       ``mqv_credit``, ``mqv_ecs``, ``mqv_link_tx``, ``mqv_pair_seq`` and
+       ``mqv_regs`` were not run.
+     - On a shared machine the resequencer took 55 minutes of synthesis,
+       and the egress buffer was still in synthesis after two and a half
+       hours. The release selection and the
+       skip search of the resequencer, and the admission sums of host
+       ingress, were pipelined or restructured before any figure was taken
+       (``doc/architecture.rst`` section 4).
    * - chassis model built in under 8 minutes, ``.ci/run`` in under 15
        minutes, one 50,000-slot chassis run in under 15 minutes
      - not measured on an idle machine; with several other builds running
@@ -111,13 +125,17 @@ design. None of them fails a test on main.
        egress scheduler's pool sum before its first grant, are the paths
        most likely to need another stage at 384 MHz.
    * - resequencer
-     - An estimate outside the project flow (Yosys and OpenROAD placement,
-       slow corner) gives the release selection about -2.3 ns and the
-       loss-skip finder about -3.1 ns of slack, both single-cycle, and the
-       path from an accept to the window update about -0.8 ns. A non-head
-       cell inside a range marked for skipping that arrives before phase 2
-       cancels the skip, which then lands one slot later with the shorter
-       range; the specification gives that outcome only for a head cell.
+     - An estimate outside the project flow gave the single-cycle release
+       selection about -2.3 ns and the loss-skip finder about -3.1 ns of
+       slack, and the path from an accept to the window update about
+       -0.8 ns. Both the selection and the search now take two cycles, but
+       the accept path is unchanged and none of the three is timed yet. A
+       non-head cell inside the range to be skipped that is accepted in the
+       cycle before the skip lands cancels the skip, which then lands three
+       cycles later with the shorter range. The specification gives that
+       outcome only for a head cell. Skips of several sources whose timers
+       expire at one slot start land in consecutive cycles from phase 2,
+       where the specification puts each in phase 2.
    * - arbiter, specification
      - An arbiter core reset after the first copy of a decision has left
        can leave the fabric elements holding a discharge that some cores

@@ -29,6 +29,10 @@ export ADDER_MAP_FILE     =
 # within reach for the whole core and keeps unit names on every cell
 export SYNTH_HIERARCHICAL = 1
 
+# Every module is kept, because the platform's size estimate flattens modules
+# built of wide word-level cells, and ABC then runs for hours on one netlist
+export SYNTH_MINIMUM_KEEP_SIZE = 0
+
 # The RAM wrappers place cell banks on fakeram7_256x256 and deep 1R1W arrays
 # on fakeregfile_128x64
 RAM_MACROS = fakeram7_256x256 fakeregfile_128x64

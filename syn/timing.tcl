@@ -14,6 +14,10 @@ set report_file $::env(REPORTS_DIR)/timing.rpt
 set paths_file  $::env(REPORTS_DIR)/timing_paths.rpt
 set group_count 10
 
+# Only the worst endpoints are walked, to keep the report short on large
+# units. The failing endpoint total comes from the timer.
+set path_limit  5000
+
 # ============================================================================
 # Helpers
 # ============================================================================
@@ -58,6 +62,7 @@ proc bus_name { name } {
 set setup_wns [sta::worst_slack -max -corner WC]
 set setup_tns [sta::total_negative_slack -max -corner WC]
 set hold_wns  [sta::worst_slack -min -corner BC]
+set setup_fails [sta::endpoint_violation_count max]
 
 # ============================================================================
 # Size per unit
@@ -91,7 +96,7 @@ set units [lsort $units]
 # of its worst start and end register pairs, failing or not
 set ends 0
 foreach path [find_timing_paths -path_delay max -corner WC -sort_by_slack \
-  -group_path_count 100000000 -endpoint_path_count 1] {
+  -group_path_count $path_limit -endpoint_path_count 1] {
   incr ends
   set slack [get_property $path slack]
   set start [get_full_name [get_property $path startpoint]]
@@ -127,9 +132,9 @@ puts $out "clock period ps [format %.0f [get_property [get_clocks core_clk] peri
 puts $out "setup WNS ps    [format %.1f $setup_wns] (WC)"
 puts $out "setup TNS ps    [format %.1f $setup_tns] (WC)"
 puts $out "hold WNS ps     [format %.1f $hold_wns] (BC)"
-puts $out "endpoints       $ends"
+puts $out "failing ends    $setup_fails (WC)"
 
-puts $out "\nSize and worst setup path per unit (slack in ps at WC)"
+puts $out "\nSize and worst setup path per unit (slack in ps at WC, fails among the worst $ends ends)"
 puts $out [format "%-18s %8s %7s %6s %8s %6s %4s  %s" unit cells flops macros slack fails lvl \
   "start -> end"]
 foreach unit $units {

@@ -78,6 +78,7 @@ The tools are Verilator 5.052, Yosys with slang, slang, Python 3 and, for
 | `make model` | runs the Murphi models (outside CI) |
 | `make sweep` | runs the reference model's load sweep (outside CI) |
 | `make mutants` | runs the deliberate test bugs of `dv/mutants/table.tsv` on copies |
+| `make synth` | OpenROAD flow synthesis of each unit on ASAP7, timed at 384 MHz at the slow corner (outside CI) |
 
 `.ci/run` runs `make lint`, `make elab` and `make test`. `make mutants`
 applies each row of the mutant table to a copy of the tree and runs its test,
@@ -104,6 +105,11 @@ The figures below were measured on main, each by the make target named.
 | reference model, uniform traffic, core normalisation, loads 0.05 to 1 | 100% delivered, first-stage delay 7.0 to 7.5 slots | `make sweep` |
 | reference model, bursty traffic, core normalisation | 100% delivered, delay 7.2 to 16.8 slots | `make sweep` |
 | reference model, trans-diagonal, static dispatch only | saturates above a load of 0.415 | `make sweep` |
+| `mqv_link_rx` synthesized and timed at 384 MHz, slow corner | 18,686 cells, 4,119 flops, no macro, worst setup slack +1,531 ps, 94 s | `make synth` |
+| `mqv_reseq` synthesized | 120,482 cells, 6,493 flops, 32 `fakeregfile_128x64` macros, 55 min; timing not finished | `make synth` |
+
+The other units have not been synthesized yet, and `doc/architecture.rst`
+section 4 gives the synthesis settings.
 
 The build-time, run-time and measurement figures of the chassis
 (`make chassis`, `make measure`) were not taken on an idle machine in this
