@@ -280,7 +280,7 @@ The units measured so far are given in the table below.
 The worst path of ``mqv_link_rx`` runs from the ``core_id_i`` port through
 the destination check into ``rx_valid_o``, and its CRC step has more slack
 than that. The resequencer netlist contains the two-cycle release selection
-and skip search of section 2.6. Its ports carry about 16,000 payload bits,
-and its timing run was still seeding their input delays after 20 minutes, so
-no slack is given for it. Section 2 of ``doc/known_issues.rst`` lists the
+and skip search of section 2.6. Its ports carry the payloads of eight lanes
+in and out (about 31,000 bits), and its timing run was still seeding their
+input delays after 20 minutes, so no slack is given for it. Section 2 of ``doc/known_issues.rst`` lists the
 units not yet timed.
