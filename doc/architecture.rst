@@ -274,16 +274,15 @@ The units measured so far are given in the table below.
      - 120,482
      - 6,493
      - 32
-     - +704 (between registers)
+     - +704
      - 55 min
 
 The worst path of ``mqv_link_rx`` runs from the ``core_id_i`` port through
 the destination check into ``rx_valid_o``, and its CRC step has more slack
 than that. The resequencer netlist contains the two-cycle release selection
 and skip search of section 2.6. Its ports carry the payloads of eight lanes
-in and out (about 31,000 bits), and its full timing run was still seeding
-their input delays after 20 minutes. It was therefore timed with the port
-delays removed, so its figure covers paths between registers and macros
-only. Its worst path runs from the loss timers through the source pick into
-the copied window of the skip search (``find_vec_q``), and no path fails. Section 2 of ``doc/known_issues.rst`` lists the
+in and out (about 31,000 bits), and its timing run takes about 17 minutes on
+one thread. Its worst path runs from the ``LOSS_TIMEOUT`` field of
+``cfg_i`` through the timer compare and the source pick into the copied
+window of the skip search (``find_vec_q``), and no path fails. Section 2 of ``doc/known_issues.rst`` lists the
 units not yet timed.

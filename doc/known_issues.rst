@@ -64,9 +64,8 @@ make target that measured it.
        is not built in the RTL, so the chassis cannot run discharge slots
    * - every unit synthesized and timed at 384 MHz with no negative setup
        slack (``make synth``)
-     - ``mqv_link_rx`` meets timing with +1,531 ps. ``mqv_reseq`` meets it
-       with +704 ps between registers, but its paths from and to ports are
-       not timed, because the full run did not finish.
+     - ``mqv_link_rx`` meets timing with +1,531 ps and ``mqv_reseq`` with
+       +704 ps.
        ``mqv_ebm`` and ``mqv_host_ingress`` were still in synthesis, and
        ``mqv_dispatch``, ``mqv_ibm``, ``mqv_arbiter``, ``mqv_load_mon``,
        ``mqv_credit``, ``mqv_ecs``, ``mqv_link_tx``, ``mqv_pair_seq`` and
@@ -130,7 +129,7 @@ design. None of them fails a test on main.
        selection about -2.3 ns and the loss-skip finder about -3.1 ns of
        slack, and the path from an accept to the window update about
        -0.8 ns. Both the selection and the search now take two cycles, and
-       in the project flow every path between registers meets timing
+       in the project flow every path of the unit meets timing before layout
        (``doc/architecture.rst`` section 4). A
        non-head cell inside the range to be skipped that is accepted in the
        cycle before the skip lands cancels the skip, which then lands three

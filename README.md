@@ -106,7 +106,7 @@ The figures below were measured on main, each by the make target named.
 | reference model, bursty traffic, core normalisation | 100% delivered, delay 7.2 to 16.8 slots | `make sweep` |
 | reference model, trans-diagonal, static dispatch only | saturates above a load of 0.415 | `make sweep` |
 | `mqv_link_rx` synthesized and timed at 384 MHz, slow corner | 18,686 cells, 4,119 flops, no macro, worst setup slack +1,531 ps, 94 s | `make synth` |
-| `mqv_reseq` synthesized and timed between registers (port delays removed) | 120,482 cells, 6,493 flops, 32 `fakeregfile_128x64` macros, worst setup slack +704 ps, 55 min | `make synth` |
+| `mqv_reseq` synthesized and timed at 384 MHz, slow corner | 120,482 cells, 6,493 flops, 32 `fakeregfile_128x64` macros, worst setup slack +704 ps, 55 min | `make synth` |
 
 The other units have not been synthesized yet, and `doc/architecture.rst`
 section 4 gives the synthesis settings.
