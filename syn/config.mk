@@ -9,7 +9,11 @@ TOP_DIR := $(abspath $(SYN_DIR)/..)
 export PLATFORM    = asap7
 export DESIGN_NAME ?= mqv_core
 
-export VERILOG_FILES   = $(addprefix $(TOP_DIR)/,$(shell grep -v '^\#' $(TOP_DIR)/rtl/mqv_core.f))
+# Units not yet instantiated in the core follow the core's file list
+CORE_FILES = $(addprefix $(TOP_DIR)/,$(shell grep -v '^\#' $(TOP_DIR)/rtl/mqv_core.f))
+UNIT_FILES = $(filter-out $(CORE_FILES),$(wildcard $(TOP_DIR)/rtl/mqv_*.sv))
+
+export VERILOG_FILES   = $(CORE_FILES) $(UNIT_FILES)
 export VERILOG_DEFINES = -D MQV_FAKERAM
 export SDC_FILE        = $(SYN_DIR)/constraints.sdc
 
@@ -24,6 +28,10 @@ export ADDER_MAP_FILE     =
 # Modules are mapped one at a time, which keeps ABC's run time and memory
 # within reach for the whole core and keeps unit names on every cell
 export SYNTH_HIERARCHICAL = 1
+
+# Every module is kept, because the platform's size estimate flattens modules
+# built of wide word-level cells, and ABC then runs for hours on one netlist
+export SYNTH_MINIMUM_KEEP_SIZE = 0
 
 # The RAM wrappers place cell banks on fakeram7_256x256 and deep 1R1W arrays
 # on fakeregfile_128x64
