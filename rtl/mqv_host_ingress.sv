@@ -44,20 +44,23 @@ module mqv_host_ingress
   // Channels
   // ==========================================================================
 
-  mqv_voq_t [NumChannels-1:0] lookup_voq;
-  logic     [NumChannels-1:0] admit;
-  logic     [NumChannels-1:0] end_req;
-  logic     [NumChannels-1:0] end_hold;
-  logic     [NumChannels-1:0] end_grant;
-  mqv_voq_t [NumChannels-1:0] open_voq;
-  count_t   [NumChannels-1:0] open_cells;
-  logic     [NumChannels-1:0] commit_valid;
-  mqv_voq_t [NumChannels-1:0] commit_voq;
-  count_t   [NumChannels-1:0] commit_cells;
-  logic     [NumChannels-1:0] ev_pkt_in;
-  logic     [NumChannels-1:0] ev_drop_admit;
-  logic     [NumChannels-1:0] ev_drop_tkeep;
-  logic     [NumChannels-1:0] ev_drop_oversize;
+  mqv_voq_t     [NumChannels-1:0] lookup_voq;
+  logic         [NumChannels-1:0] admit;
+  logic         [NumChannels-1:0] end_req;
+  mqv_pkt_end_t [NumChannels-1:0] req_end;
+  logic         [NumChannels-1:0] end_hold;
+  logic         [NumChannels-1:0] head_valid;
+  target_t      [NumChannels-1:0] head_slot;
+  logic         [NumChannels-1:0] end_grant;
+  mqv_voq_t     [NumChannels-1:0] open_voq;
+  count_t       [NumChannels-1:0] open_cells;
+  logic         [NumChannels-1:0] commit_valid;
+  mqv_voq_t     [NumChannels-1:0] commit_voq;
+  count_t       [NumChannels-1:0] commit_cells;
+  logic         [NumChannels-1:0] ev_pkt_in;
+  logic         [NumChannels-1:0] ev_drop_admit;
+  logic         [NumChannels-1:0] ev_drop_tkeep;
+  logic         [NumChannels-1:0] ev_drop_oversize;
 
   for (genvar c = 0; c < NumChannels; c++) begin : gen_chan
     mqv_segmenter #(
@@ -76,7 +79,10 @@ module mqv_host_ingress
         .cell_ready_i      (cell_ready_i[c]),
         .cell_o            (cell_o[c]),
         .end_req_o         (end_req[c]),
+        .req_end_o         (req_end[c]),
         .end_hold_o        (end_hold[c]),
+        .head_valid_o      (head_valid[c]),
+        .head_slot_o       (head_slot[c]),
         .end_grant_i       (end_grant[c]),
         .end_valid_o       (end_valid_o[c]),
         .end_ready_i       (end_ready_i[c]),
@@ -118,12 +124,89 @@ module mqv_host_ingress
   // End arbiter
   // ==========================================================================
 
+  // Arrival order per VOQ
+  //
+  // An end waits while another channel holds an ungranted end of an older
+  // slot of any VOQ, because only the oldest ungranted end of a channel is
+  // visible here. It also waits for the append of an older granted end of its
+  // own VOQ, because the IBM takes the ends of different channels in any order.
+  function automatic logic slot_older(input target_t slot, input target_t than);
+    target_t diff;
+    diff = than - slot;
+    return diff != '0 && !diff[TargetBits-1];
+  endfunction
+
+  logic     [NumChannels-1:0] sent_q;
+  mqv_voq_t [NumChannels-1:0] sent_voq_q;
+  target_t  [NumChannels-1:0] sent_slot_q;
+  logic     [NumChannels-1:0] appended;
+  logic     [NumChannels-1:0] sent_live;
+  logic     [NumChannels-1:0] commit_xfer;
+  logic     [NumChannels-1:0] end_wait;
+
+  always_comb begin
+    for (int c = 0; c < NumChannels; c++) begin
+      appended[c] = 1'b0;
+      for (int l = 0; l < EndSlots; l++) begin
+        if (enq_valid_i[l] && enq_i[l].chan == port_id_t'(c)) begin
+          appended[c] = 1'b1;
+        end
+      end
+      sent_live[c]   = sent_q[c] && !appended[c];
+      commit_xfer[c] = end_valid_o[c] && end_ready_i[c] && end_o[c].commit;
+    end
+
+    for (int c = 0; c < NumChannels; c++) begin
+      end_wait[c] = 1'b0;
+      for (int d = 0; d < NumChannels; d++) begin
+        if (d != c) begin
+          if (head_valid[d] && slot_older(head_slot[d], req_end[c].slot)) begin
+            end_wait[c] = 1'b1;
+          end
+          if (end_valid_o[d] && end_o[d].commit && end_o[d].voq == req_end[c].voq && slot_older(
+                  end_o[d].slot, req_end[c].slot
+              )) begin
+            end_wait[c] = 1'b1;
+          end
+          if (sent_live[d] && sent_voq_q[d] == req_end[c].voq && slot_older(
+                  sent_slot_q[d], req_end[c].slot
+              )) begin
+            end_wait[c] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q      <= '0;
+      sent_voq_q  <= '0;
+      sent_slot_q <= '0;
+    end else begin
+      for (int c = 0; c < NumChannels; c++) begin
+        if (commit_xfer[c]) begin
+          sent_q[c]      <= 1'b1;
+          sent_voq_q[c]  <= end_o[c].voq;
+          sent_slot_q[c] <= end_o[c].slot;
+        end else if (appended[c]) begin
+          sent_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Grants
+  //
   // At most two channels offer an end at a time, which bounds the commits
   // that reach the VOQ counts in one cycle. Round robin among the rest.
-  chan_idx_t       rr_q;
-  chan_idx_t       rr_d;
-  logic      [1:0] free_slots;
-  logic      [1:0] granted;
+  chan_idx_t                   rr_q;
+  chan_idx_t                   rr_d;
+  logic      [            1:0] free_slots;
+  logic      [            1:0] granted;
+  logic      [NumChannels-1:0] end_go;
+
+  assign end_go = end_req & ~end_wait;
 
   always_comb begin
     case ($countones(
@@ -137,7 +220,7 @@ module mqv_host_ingress
     granted   = '0;
     rr_d      = rr_q;
     for (int i = 0; i < NumChannels; i++) begin
-      if (end_req[chan_idx_t'(rr_q+chan_idx_t'(i))] && (granted < free_slots)) begin
+      if (end_go[chan_idx_t'(rr_q+chan_idx_t'(i))] && (granted < free_slots)) begin
         end_grant[chan_idx_t'(rr_q+chan_idx_t'(i))] = 1'b1;
         granted = granted + 2'd1;
         rr_d = chan_idx_t'(rr_q + chan_idx_t'(i) + chan_idx_t'(1));
@@ -174,6 +257,13 @@ module mqv_host_ingress
   else $error("more than two ends offered");
 
   for (genvar c = 0; c < NumChannels; c++) begin : gen_chan_check
+    // The IBM holds one end per channel between transfer and append
+    assert property (@(posedge clk_i) disable iff (!rst_ni) commit_xfer[c] |-> !sent_live[c])
+    else $error("channel %0d transfers an end before the previous one is appended", c);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) appended[c] |-> sent_q[c])
+    else $error("append on channel %0d without a transferred end", c);
+
     // The IBM must take an offered end no later than the cell behind it
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         cell_valid_o[c] && cell_ready_i[c] && end_valid_o[c] |-> end_ready_i[c])

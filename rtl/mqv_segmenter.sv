@@ -23,7 +23,10 @@ module mqv_segmenter
     input  logic                         cell_ready_i,
     output mqv_icell_t                   cell_o,
     output logic                         end_req_o,
+    output mqv_pkt_end_t                 req_end_o,
     output logic                         end_hold_o,
+    output logic                         head_valid_o,
+    output target_t                      head_slot_o,
     input  logic                         end_grant_i,
     output logic                         end_valid_o,
     input  logic                         end_ready_i,
@@ -423,6 +426,22 @@ module mqv_segmenter
   end
 
   assign end_req_o = end_due_next && !end_hold_o;
+  assign req_end_o = end_xfer ? end_q[1].pkt_end : end_q[0].pkt_end;
+
+  // Oldest end not yet granted, including a last beat still waiting for room
+  always_comb begin
+    head_valid_o = 1'b1;
+    head_slot_o  = '0;
+    if (end_fill_q > EndFillBits'(end_valid_q)) begin
+      head_slot_o = end_valid_q ? end_q[1].pkt_end.slot : end_q[0].pkt_end.slot;
+    end else if (beat_valid_q && beat_q.last) begin
+      head_slot_o = beat_q.slot;
+    end else if (skid_valid_q && skid_q.last) begin
+      head_slot_o = skid_q.slot;
+    end else begin
+      head_valid_o = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

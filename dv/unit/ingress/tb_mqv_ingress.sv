@@ -246,6 +246,7 @@ module tb_mqv_ingress;
   int end_ready_percent = 100;
   bit auto_dequeue = 1'b0;
   logic [NumChannels-1:0] cell_ready_raw;
+  logic [NumChannels-1:0] cell_hold = '0;
 
   typedef struct {
     mqv_enq_ev_t ev;
@@ -257,15 +258,25 @@ module tb_mqv_ingress;
   int      written_bytes[NumChannels];
   int      deq_request  [        256];
 
+  // Like the IBM, a channel's next end waits until its last one is appended
+  function automatic bit append_waiting(input int c);
+    foreach (appends[i]) begin
+      if (int'(appends[i].ev.chan) == c) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   always @(negedge clk) begin
     for (int c = 0; c < NumChannels; c++) begin
       cell_ready_raw[c] <= int'($urandom % 100) < cell_ready_percent;
-      end_ready[c]      <= int'($urandom % 100) < end_ready_percent;
+      end_ready[c]      <= int'($urandom % 100) < end_ready_percent && !append_waiting(c);
     end
   end
 
   // Never takes a cell while the end ahead of it is refused
-  assign cell_ready = cell_ready_raw & ~(end_valid & ~end_ready);
+  assign cell_ready = cell_ready_raw & ~(end_valid & ~end_ready) & ~cell_hold;
 
   always @(posedge clk) begin
     if (!rst_ni) begin
@@ -359,6 +370,30 @@ module tb_mqv_ingress;
             deq[g].discharge <= 1'b0;
             break;
           end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Arrival order log
+  // ==========================================================================
+
+  // Arrival cycle of each channel's last beat, and channels in the order
+  // their committed ends of one VOQ are handed over
+  mqv_voq_t order_voq;
+  bit       order_on = 1'b0;
+  longint   arrival         [NumChannels];
+  int       handed_over     [          $];
+
+  always @(posedge clk) begin
+    if (rst_ni && order_on) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        if (axis_req[c].tvalid && axis_rsp[c].tready && axis_req[c].tlast) begin
+          arrival[c] = cycle;
+        end
+        if (end_valid[c] && end_ready[c] && pkt_end[c].commit && pkt_end[c].voq == order_voq) begin
+          handed_over.push_back(c);
         end
       end
     end
@@ -578,6 +613,29 @@ module tb_mqv_ingress;
     check(stalls == 0, $sformatf("all channels at full rate: tready fell %0d times", stalls));
     $display("all channels at full rate: %0d packets in, tready fell %0d times", sum_of(got_pkt_in
              ), stalls);
+
+    // An older packet whose cells are held back keeps its place in the VOQ
+    // ahead of a younger one from another channel
+    clear_counters();
+    order_voq = make_voq(5, 3, 1);
+    order_on  = 1'b1;
+    @(negedge clk) cell_hold = 8'b0000_0001;
+    send(0, 700, order_voq);
+    while (pkt_q[0].size() != 0) begin
+      @(posedge clk);
+    end
+    repeat (2) @(posedge clk);
+    send(1, 64, order_voq);
+    send(2, 64, make_voq(5, 4, 1));
+    repeat (30) @(posedge clk);
+    @(negedge clk) cell_hold = '0;
+    wait_idle("held older packet");
+    order_on = 1'b0;
+    check_counters("held older packet");
+    check(arrival[0] < arrival[1], "held older packet: channel 0 arrives first");
+    check(handed_over.size() == 2 && handed_over[0] == 0 && handed_over[1] == 1, $sformatf(
+          "held older packet: handed over in channel order %p, arrival order is 0, 1", handed_over
+          ));
 
     // Reset in mid-traffic, then an empty buffer admits again
     // Counts stay far below the thresholds here, because near a threshold the
