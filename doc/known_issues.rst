@@ -146,14 +146,6 @@ reported as XPASS and must then be taken off the list.
 
    * - Test
      - Failure
-   * - ``chassis_dis_td90``, ``chassis_dis_skew``
-     - Every discharge check passes, but 12 cells of each run leave in
-       another slot than the model's. In both, packets of one VOQ whose
-       arrival slots differ by one joined in the wrong order (for example
-       arrival 1935 ahead of 1934), which interface section 6.2 does not
-       allow. The cause is thought to lie in the host ingress end arbiter,
-       which grants waiting packet ends by round robin. Not fixed in this
-       release.
    * - ``chassis_dis_late_copy``
      - The reference model starts after the test's lead change with the old
        lead in its history, so five decision fields differ, and it keeps
