@@ -633,8 +633,7 @@ every event, also when several of its events fall in one cycle.
    * - 0x014
      - ``CLK_HOLD``
      - RW
-     - bits 7:0 hold the clock gates of the TX links open; kept for the
-       power work, no effect in this release
+     - bits 7:0 hold the clock gates of the TX links open (section 15.7)
    * - 0x040 + 4c
      - ``VOQ_THRESH[c]``
      - RW, shadow
@@ -1391,3 +1390,438 @@ x will void its credits toward x and release x's reservations, as follows.
 * Either side ignores the pair's request and grant fields during its own or
   the peer's quiet period, and the OM grants nothing to x in it. Drops in the
   quiet period release nothing.
+
+15 Power and recovery
+=====================
+
+A core saves power in three ways. A TX link with nothing to send stops and
+lets its PHY power down, an ingress bank outside the active set powers its
+cell RAM down, and clock gates stop the clock of idle units. RESTART puts the
+pair state of two cores back in step after a core reset or a link outage.
+Bank sleep and the ingress bank clock gates are built in this release. Link
+sleep, RESTART and the other clock gates follow the rules of this section
+but are not built yet (section 13).
+
+15.1 TX link states
+-------------------
+
+Each TX link is in one of the states given in the table below. The state
+for slot s is set at phase 0 of slot s and holds for the slot.
+
+.. list-table:: TX link states
+   :header-rows: 1
+   :widths: 14 46 20 20
+
+   * - State
+     - Held while
+     - Sends
+     - ``lnk_tx_sleep_o``
+   * - DOWN
+     - the core is unsynchronised or the link is disabled in ``TX_ENABLE``
+       (section 5.2)
+     - nothing
+     - 0
+   * - RESTART
+     - the link sends RESTART cells (section 15.4)
+     - RESTART
+     - 0
+   * - AWAKE
+     - none of the others holds
+     - DATA, IDLE or SLEEP
+     - 0
+   * - SLEEP
+     - from the slot after a SLEEP cell until a wake (section 15.2)
+     - nothing
+     - 1
+   * - WAKE
+     - the ``WAKE_SLOTS`` slots after a wake
+     - nothing
+     - 0
+
+DOWN and RESTART take precedence over the other three, in that order. A link
+that leaves DOWN or RESTART is AWAKE. ``lnk_tx_sleep_o`` is high in all four
+cycles of a slot in SLEEP and low in every other slot, so it falls exactly
+``WAKE_SLOTS`` slots before the next cell. With ``WAKE_SLOTS`` 0 a wake
+makes the link AWAKE in the slot of the wake.
+
+15.2 Sleep and wake
+-------------------
+
+Sleep is allowed in slot s when all of the following hold at phase 0 of
+slot s:
+
+* ``PWR_CTRL.link_sleep`` is 1 and the link's TX bit of ``CLK_HOLD`` is 0;
+* the core's measured load is below ``SLEEP_LEVEL`` (section 15.8);
+* the core is not the arbiter core, or its engine sees no full shift and
+  its decision window holds no discharge (below).
+
+A link in AWAKE sends a SLEEP cell in slot s, in place of an IDLE cell, when
+sleep is allowed in slot s, the link sent no DATA cell in the ``SLEEP_IDLE``
+slots before s, no wake cause held in any of them or holds at phase 0 of s,
+no cell picked before slot s waits to depart on the link, and neither slot s
+nor slots s + 1 to s + ``WAKE_SLOTS`` are discharge slots held in the
+core's table. It is in SLEEP from slot s + 1. A ``SLEEP_IDLE`` of 0 acts as 1.
+
+A link in SLEEP wakes, entering WAKE at phase 0 of the slot given in the
+table below. A link in WAKE whose cause goes away stays in WAKE and then
+becomes AWAKE. The wake causes are listed in the table below.
+
+.. list-table:: Wake causes
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Cause
+     - Slot of the wake
+   * - a cell picked for the link departs in slot d (section 6.3)
+     - d - ``WAKE_SLOTS``
+   * - an in-time discharge for slot T held in the table (section 12.4),
+       for every link
+     - T - ``WAKE_SLOTS``
+   * - a control wake request toward the link's static destination
+       (section 14.7)
+     - the slot after the request is raised
+   * - the core's row changes, or is not zero, for the static link toward
+       the arbiter core
+     - the slot after the change
+   * - arbiter core only: its engine sees a full shift, or its decision
+       window holds a discharge, for every link
+     - the slot after the cause is seen
+   * - sleep is no longer allowed because the measured load reached
+       ``SLEEP_LEVEL`` or a hold bit was set, for every link
+     - the slot after the change
+   * - a per-peer restart toward the link's static destination
+     - the slot after the restart starts
+
+A cell picked in slot p departs in slot p + 4. ``WAKE_SLOTS`` is at most 3
+(a two-bit field), so a sleeping link always wakes in time for it and the first-stage delay of
+section 6 holds with links asleep. An in-time discharge is held from slot
+T - 6, so every link of every core is awake in a discharge slot. A late
+discharge does not wake a link, and a link in SLEEP or WAKE sends nothing in
+it.
+
+The arbiter core is the core whose cells carry the arbiter flag. A core takes
+the src of the newest good cell with the flag set that arrived on its static
+path as the arbiter core. Its row reaches the arbiter only in cells of that
+link, so the link is kept awake while the row is not zero. A sleeping
+arbiter link would miss every copy of a decision (finding R1). The arbiter
+core therefore orders a shift only while all eight of its TX links are AWAKE
+in the deciding slot, and a full shift wakes them first. Its decision window
+is the four entries that its cells carry (section 12.3).
+
+A link that has been in SLEEP for 64 slots wakes as for a control cause,
+sends one SLEEP cell and is in SLEEP again from the next slot. This
+keep-alive lets the receiver tell a sleeping peer from a broken link
+(section 15.3).
+
+A link that wakes for a control cause, a row change, or a restart sends
+IDLE cells once AWAKE, and each carries the waiting message. Each IDLE or
+SLEEP cell that a link sends after such a wake and before its next DATA cell
+is a dedicated control cell, counted in ``LNK_CTRL_TX``. Above the sleep
+level no link sleeps, so no dedicated control cell is sent.
+
+15.3 Receiving a SLEEP cell
+---------------------------
+
+A SLEEP cell has type 2, src, dst, row, request, grant and decision fields
+as an IDLE cell has (section 5.1), every other field 0 and a zero payload. A
+RESTART cell has type 3, src and dst set and every other field 0.
+
+An RX link that receives a SLEEP cell with a good CRC and dst equal to
+``core_id_i`` is asleep until the next cell with a good CRC. While it is
+asleep, silence is not a fault and ``lnk_rx_up_i`` is ignored, so the PHY can
+power down without a link-down event. A cell with a bad CRC counts as in
+section 5.3. If ``lnk_rx_up_i`` is low when the sleep ends, the link goes
+down as usual. SLEEP cells are counted in ``LNK_SLEEP_RX``.
+
+An RX link that has been asleep for 80 slots without a cell with a good CRC
+goes down, as if ``lnk_rx_up_i`` had fallen, and counts in ``LNK_DOWN``. The
+keep-alive of section 15.2 arrives at most 68 slots apart. Without this rule
+an outage that starts while the receiver sleeps goes unseen, and a peer that
+resets during it sends its new pair_seq into the old window (a case found by
+the protocol model, section 15.9). The limit of 80 slots is below the quiet
+period, so an outage that hides every RESTART cell of a period takes the link
+down first.
+
+15.4 RESTART
+------------
+
+A core restarts the pair state toward a peer x in two cases:
+
+* core reset: every TX link sends RESTART cells for one quiet period
+  from the first sync pulse, and the core treats every peer as restarted;
+* link up: when RX link r goes from down to up (section 5.3), the core runs
+  the per-peer procedure below for x = (i - r) mod 8, and its static TX link
+  toward x, link (x - i) mod 8, sends RESTART cells in its static slots for
+  one quiet period. The peer hears them and runs the same procedure, so both
+  ends of the pair restart (finding S2).
+
+A core hears RESTART from core x when it receives a RESTART cell with a good
+CRC, dst equal to ``core_id_i`` and src x on x's static path, while the link
+is up. RESTART cells on other links are dropped. Each RESTART cell heard
+runs the per-peer procedure for x, which does the following at once:
+
+* the next DATA cell to x carries pair_seq 0, and every cell picked or
+  staged toward x that has not left is dropped and counted in
+  ``LNK_STAGE_DROP`` of its link;
+* the credit state toward x is voided and x's reservations released as
+  section 14.10 gives;
+* the resequencer window of x is flushed: the entries present are released in
+  order, the missing entries before the last present one are counted in
+  ``RSQ_LOST`` of x, and the head becomes 0;
+* the open packets of x's flows are dropped and counted in ``EBM_DROP_GAP``
+  of their ports, and the next cell of each flow of x is taken whatever its
+  flow_seq;
+* the quiet period toward x starts again.
+
+During the quiet period toward x, and during its own first quiet period
+after reset, a core accepts no DATA cell from x (counted in
+``RSQ_QUIET_DROP`` of x), ignores x's request and grant fields, grants
+nothing to x and picks no cell for OM x. The procedure is counted once per
+quiet period in ``RSQ_RESTART`` of x, and each RESTART cell heard in
+``LNK_RESTART_RX`` of x.
+
+The new pair state needs no handshake, because credits order it. A core sends
+a DATA cell to x only against a grant that x made after its own quiet period
+ended, so x then expects pair_seq 0 and every stale cell has arrived and been
+dropped. A cell sent just before a peer hears RESTART can arrive one latency
+later still, so the quiet period must exceed twice the maximum one-way
+latency plus the RX pipeline (finding R5). It must also exceed the RX sleep
+limit of section 15.3. The quiet period is therefore the largest of
+``QUIET``, 2 ``ARB_MAX_LAT`` + 4 and 81 slots, with the values in force when
+it starts. The reset value of 96 slots is the largest for the 40-slot
+fabric.
+
+A link that is down when its core leaves reset runs the link-up restart when
+it comes up. A run of RESTART cells that all fail their CRC takes the link
+down after ``DOWN_CRC`` of them, so the peer is restarted on link up.
+
+15.5 Losses on a restart
+------------------------
+
+When core x resets under traffic, every cell is delivered once or counted by
+the hardware or by the testbench, as the table below shows.
+
+.. list-table:: Losses on a core reset
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Cells
+     - Counted by
+   * - held inside core x (ingress buffer, TX queues, egress buffer,
+       resequencer windows, open packets)
+     - the testbench, because they and x's counters are lost with its state
+   * - arriving at x while it is in reset or before its first sync pulse
+     - the testbench
+   * - of x, cut short on a link by the reset
+     - ``LNK_CRC_ERR`` of the receiving link
+   * - of x, missing from a peer's window before its last present entry
+     - ``RSQ_LOST`` at the peer, and their packets ``EBM_DROP_GAP``
+   * - of x, missing after the last present entry, that arrive in the peer's
+       quiet period
+     - ``RSQ_QUIET_DROP`` at the peer
+   * - sent by a peer to x that arrive in x's first quiet period
+     - ``RSQ_QUIET_DROP`` at x
+   * - picked or staged at a peer toward x when it hears RESTART
+     - ``LNK_STAGE_DROP`` at the peer
+   * - waiting in a peer's VOQs for OM x
+     - not lost; they leave against new grants after the quiet periods
+   * - dropped by the fabric (a link held down by the testbench)
+     - the testbench's fabric model
+
+A link outage is accounted the same way, without the first two rows. The
+cells sent into a down link are dropped by the fabric, and the per-peer
+restart on link up releases their reservations.
+
+15.6 Bank sleep
+---------------
+
+With ``PWR_CTRL.bank_sleep`` 1, the ingress buffer writes only into an active
+set of the lowest A banks (banks 0 to A - 1) and lets the other banks sleep.
+A is from ``BANK_MIN`` to 8, and is 8 while ``PWR_CTRL.bank_sleep`` is 0. At
+phase 0 of every slot p the core takes H, the cells held in banks 0 to A - 1
+(written and not yet read or freed) in the last cycle of slot p - 1, and N,
+the bank reads and writes of all banks in slots p - 4 to p - 1, and changes A
+as follows:
+
+* A grows by one, to at most 8, when A is below ``BANK_MIN``, H is at least
+  A x ``BANK_FILL`` or N is above 8 A;
+* A shrinks by one, to at least ``BANK_MIN``, when H is below
+  (A - 1) x ``BANK_FILL`` - ``BANK_FILL`` / 2 and N is at most 4 (A - 1)
+  at ``BANK_HOLD`` consecutive slot starts without a change of A;
+* otherwise A is kept.
+
+A ``BANK_MIN`` of 0 acts as 1. The set grows at half the bank access budget
+of four per slot, so it grows before a bank runs out of write or read
+slots. Writes are placed as in section 11, within the active banks that are
+awake. Reads go to the bank that holds the cell, in or out of the set.
+
+Each bank is AWAKE, SLEEP or WAKING. A bank outside the active set that
+holds no cell and has had no access for two cycles enters SLEEP: its cell
+RAM is powered down and its clock gate is closed. A bank in SLEEP that
+enters the active set is WAKING for ``BANK_WAKE`` cycles and then AWAKE. A
+bank takes writes only while AWAKE and in the active set. A bank whose
+``CLK_HOLD_UNIT`` bit is set never sleeps. The descriptor and link RAMs of a bank
+stay powered, so its free list survives sleep. A bank-cycle is enabled when
+the bank is AWAKE or WAKING in it, and is counted in ``BANK_EN_CYCLES`` of
+the bank.
+
+Bank sleep changes no departure slot as long as no bank is asked for more
+than 4k + 4 reads in any k consecutive slots, which holds for a bank that
+holds at most 12 cells. The growth rule keeps the banks near that at the
+reset values but does not bound them, so a burst into a small active set can
+delay a cell past its slot (section 6.3).
+
+15.7 Clock gates
+----------------
+
+Clock gates close while their unit has no work. They change no port
+behaviour, register or counter. The gates are listed in the table below.
+
+.. list-table:: Clock gates
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Gate
+     - Closed in a cycle when
+     - Held open by
+   * - ingress bank b, cell RAM
+     - the cell RAM has no access in the cycle
+     - ``CLK_HOLD_UNIT`` bit 8 + b
+   * - TX link l
+     - the link is in DOWN or SLEEP
+     - ``CLK_HOLD`` bit l
+   * - RX link l
+     - the link is asleep (section 15.3) and no beat arrives
+     - ``CLK_HOLD_UNIT`` bit l
+   * - host channel c
+     - the ingress channel holds no beat or packet and the egress master
+       has no packet
+     - ``CLK_HOLD_UNIT`` bit 16 + c
+   * - arbiter engine
+     - ``arbiter_en_i`` is low
+     - ``CLK_HOLD_UNIT`` bit 24
+
+A hold bit of an ingress bank also keeps the bank out of SLEEP.
+
+15.8 Registers and counters
+---------------------------
+
+The power registers are listed in the table below. The configuration
+registers are shadowed as in section 9. ``CLK_HOLD`` (0x014, section 9.2)
+and ``CLK_HOLD_UNIT`` are not shadowed and act from the cycle after the
+write.
+
+.. list-table:: Power registers
+   :header-rows: 1
+   :widths: 12 20 12 56
+
+   * - Offset
+     - Name
+     - Access
+     - Function
+   * - 0x020
+     - ``PWR_STATUS``
+     - RO
+     - bits 7:0 TX links in SLEEP, bits 15:8 banks AWAKE or WAKING, bits
+       26:16 measured load, bits 30:28 active set size A - 1
+   * - 0x024
+     - ``CLK_HOLD_UNIT``
+     - RW
+     - hold bits: 7:0 RX links, 15:8 ingress banks, 23:16 host channels, 24
+       arbiter engine, reset 0
+   * - 0x0E0
+     - ``PWR_CTRL``
+     - RW, shadow
+     - bit 0 ``bank_sleep``, bit 1 ``link_sleep``, reset 0
+   * - 0x0E4
+     - ``LINK_SLEEP``
+     - RW, shadow
+     - bits 7:0 ``SLEEP_IDLE`` in slots, reset 8; bits 9:8 ``WAKE_SLOTS``,
+       reset 2; bits 26:16 ``SLEEP_LEVEL`` in cells per 256 slots, reset 222
+   * - 0x0E8
+     - ``QUIET``
+     - RW, shadow
+     - bits 7:0, quiet period in slots, reset 96
+   * - 0x0EC
+     - ``BANK_SLEEP``
+     - RW, shadow
+     - bits 5:0 ``BANK_WAKE`` in cycles, reset 16; bits 13:8
+       ``BANK_FILL`` in cells, reset 12; bits 19:16 ``BANK_MIN``, reset 1;
+       bits 31:24 ``BANK_HOLD`` in slots, reset 16
+   * - 0xB00 + 0x8b
+     - ``BANK_EN_CYCLES``
+     - RO
+     - bank b, enabled bank-cycles
+   * - 0xB40 + 0x20l
+     - ``LNK_SLEEP_SLOTS``, ``LNK_SLEEP_TX``, ``LNK_CTRL_TX``,
+       ``LNK_SLEEP_RX``
+     - RO
+     - link l, at +0x00, +0x08, +0x10, +0x18: slots in SLEEP, SLEEP cells
+       sent, dedicated control cells, SLEEP cells received
+   * - 0xC40 + 0x20s
+     - ``RSQ_QUIET_DROP``, ``RSQ_RESTART``, ``LNK_RESTART_RX``
+     - RO
+     - source s, at +0x00, +0x08, +0x10: DATA cells dropped in a quiet
+       period, restarts run, RESTART cells heard from s
+
+The measured load is the number of cells written into the ingress buffer in
+the last complete period of 256 slots, counted from the first sync pulse.
+The reset ``SLEEP_LEVEL`` of 222 cells is 0.2 of the host line rate
+(0.2 x 8 x 0.5425 x 256). A link-slot is asleep when the link is in SLEEP,
+so the fraction of link-slots asleep is the sum of ``LNK_SLEEP_SLOTS`` over
+the links divided by eight times the slots. The fraction of bank-cycles
+enabled is the sum of ``BANK_EN_CYCLES`` divided by eight times the cycles.
+
+Interrupt status bit 10 is set when a restart runs
+for any peer.
+
+The power counters keep their own HI capture, as the counters of section
+12.7 do.
+
+15.9 Protocol model
+-------------------
+
+The Murphi model ``dv/murphi/mqv_restart.m`` checks the rules of sections
+15.2 to 15.4 with two cores. Core A sends DATA to core B on a static link and
+a slower discharge link, and B returns grants on its static link. Both static
+TX links sleep and wake, with the keep-alive, the control wakes of section
+14.7, CRC losses on the static links, an outage of A's static link, and
+resets of either core at any time. It checks that no cell is accepted twice,
+out of order, from an earlier incarnation of A or without a reservation,
+that no cell is skipped while still in flight, that egress reservations
+never leak or overbook, that a receiver never sees a link go down without a
+fault, and that every state can drain (deadlock freedom). With the sizes of
+the file it explores about 3.4 million states in under two minutes.
+
+Each rule was removed in turn and the model produced the counterexample
+given in the table below. Each counterexample is a case of the test plan.
+
+.. list-table:: Model counterexamples
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rule removed
+     - Counterexample
+   * - control wakes (section 14.7)
+     - B grants while its link sleeps and A's link sleeps with a blocked
+       VOQ. Neither message is ever sent, so the VOQ never drains (case S1).
+   * - RX sleep (section 15.3)
+     - the PHY powers down after a SLEEP cell and the receiver takes the link
+       down in fault-free traffic
+   * - restart on link up (section 15.4)
+     - A resets during an outage of its static link, every RESTART cell is
+       lost, and B accepts A's new pair_seq 0 into its old window (case S2)
+   * - RX sleep limit and keep-alive (sections 15.2, 15.3)
+     - the same, with the outage starting while B's receiver sleeps, so B
+       never sees the link go down
+   * - ``QUIET`` above twice the latency (finding R5)
+     - with a quiet period of two slots B takes a stale DATA cell of A's
+       previous incarnation from the discharge link
+
+The model leaves out the following, which the chassis tests cover instead:
+more than one VOQ and flow per pair, data from B to A, the discharge link
+from B to A, cell duplicates (checked by the fabric message model), row and
+arbiter wakes and the load level (sleep is always allowed in the model),
+counts of ``DOWN_CRC`` and ``UP_GOOD`` above 1, the loss of every RESTART
+cell of a period without a link-down, ``WAKE_SLOTS`` and ``CTRL_WAIT``
+above 1, and a link-down of the B to A direction.
