@@ -93,7 +93,7 @@ model:
 	dv/murphi/run.sh $(BUILD)/murphi
 
 # Chassis runs of 15,000 warm-up and 35,000 measured slots, all at once
-MEASURE_RUNS ?= uniform:0.3 uniform:0.6 uniform:0.9 bursty:0.3 bursty:0.6 bursty:0.9
+MEASURE_RUNS ?= uniform:0.3 uniform:0.6 uniform:0.9 bursty:0.3 bursty:0.6 bursty:0.9 uniform:0.1
 
 measure: chassis
 	@mkdir -p $(BUILD)/measure

@@ -125,8 +125,10 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
      - critical
      - When an RX link comes back up, both ends of its static pair run the
        per-peer RESTART procedure.
-     - not built yet (RESTART); the case is planned in the test plan and
-       listed in the known issues
+     - Murphi restart model (``make model``), which also found that an
+       outage starting while the receiver sleeps needs the keep-alive and RX
+       sleep limit of interface section 15.3; RESTART is not built yet, and
+       the chassis cases are planned in the test plan
    * - S3
      - A loss of exactly 64 cells of one flow keeps flow_seq in step, so
        reassembly splices two packets into one that looks good.

@@ -998,8 +998,8 @@ discharge.
 13 Parts not built yet
 ======================
 
-Credit accounting, the egress credit scheduler, link sleep, RESTART and bank
-sleep are not built in this release. The header fields that they use are sent as zero. Until the
+Credit accounting, the egress credit scheduler, link sleep, RESTART and the
+clock gates outside the ingress banks are not built in this release. The header fields that they use are sent as zero. Until the
 egress credit scheduler reserves space, a cell that finds no free egress cell
 is lost (section 7.1).
 
@@ -1462,9 +1462,9 @@ no cell picked before slot s waits to depart on the link, and neither slot s
 nor slots s + 1 to s + ``WAKE_SLOTS`` are discharge slots held in the
 core's table. It is in SLEEP from slot s + 1. A ``SLEEP_IDLE`` of 0 acts as 1.
 
-A link in SLEEP wakes, entering WAKE at phase 0 of the slot given in the
-table below. A link in WAKE whose cause goes away stays in WAKE and then
-becomes AWAKE. The wake causes are listed in the table below.
+A link in SLEEP wakes for each cause in the table below, entering WAKE at
+phase 0 of the slot that the table gives. A link in WAKE whose cause goes
+away stays in WAKE and then becomes AWAKE.
 
 .. list-table:: Wake causes
    :header-rows: 1
@@ -1492,9 +1492,12 @@ becomes AWAKE. The wake causes are listed in the table below.
    * - a per-peer restart toward the link's static destination
      - the slot after the restart starts
 
-A cell picked in slot p departs in slot p + 4. ``WAKE_SLOTS`` is at most 3
-(a two-bit field), so a sleeping link always wakes in time for it and the first-stage delay of
-section 6 holds with links asleep. An in-time discharge is held from slot
+A cell picked in slot p departs in slot p + 4, and a TX link takes the cell
+of a slot at phase 0 of the slot before (section 5.2). The state of slot
+p + 2 is therefore the earliest that a pick can change, so ``WAKE_SLOTS`` is
+at most 2 and a value of 3 acts as 2. A sleeping link then always wakes in
+time for the cell, and the first-stage delay of section 6 holds with links
+asleep. An in-time discharge is held from slot
 T - 6, so every link of every core is awake in a discharge slot. A late
 discharge does not wake a link, and a link in SLEEP or WAKE sends nothing in
 it.
@@ -1508,10 +1511,12 @@ core therefore orders a shift only while all eight of its TX links are AWAKE
 in the deciding slot, and a full shift wakes them first. Its decision window
 is the four entries that its cells carry (section 12.3).
 
-A link that has been in SLEEP for 64 slots wakes as for a control cause,
-sends one SLEEP cell and is in SLEEP again from the next slot. This
+A link that has been in SLEEP for 64 slots wakes, sends one SLEEP cell as
+soon as it is AWAKE, and is in SLEEP again from the next slot. This
 keep-alive lets the receiver tell a sleeping peer from a broken link
-(section 15.3).
+(section 15.3), and its SLEEP cell is not a control cell. A change of
+``WAKE_SLOTS`` acts on wakes that start after it. A cell that departs
+earlier than the new wake time allows makes its link AWAKE in its slot.
 
 A link that wakes for a control cause, a row change, or a restart sends
 IDLE cells once AWAKE, and each carries the waiting message. Each IDLE or
@@ -1527,14 +1532,15 @@ as an IDLE cell has (section 5.1), every other field 0 and a zero payload. A
 RESTART cell has type 3, src and dst set and every other field 0.
 
 An RX link that receives a SLEEP cell with a good CRC and dst equal to
-``core_id_i`` is asleep until the next cell with a good CRC. While it is
+``core_id_i`` is asleep until the next such cell of any type. While it is
 asleep, silence is not a fault and ``lnk_rx_up_i`` is ignored, so the PHY can
 power down without a link-down event. A cell with a bad CRC counts as in
 section 5.3. If ``lnk_rx_up_i`` is low when the sleep ends, the link goes
 down as usual. SLEEP cells are counted in ``LNK_SLEEP_RX``.
 
-An RX link that has been asleep for 80 slots without a cell with a good CRC
-goes down, as if ``lnk_rx_up_i`` had fallen, and counts in ``LNK_DOWN``. The
+An RX link that is still asleep at the 80th slot start after its SLEEP cell
+goes down there, as if ``lnk_rx_up_i`` had fallen, and counts in
+``LNK_DOWN``. The
 keep-alive of section 15.2 arrives at most 68 slots apart. Without this rule
 an outage that starts while the receiver sleeps goes unseen, and a peer that
 resets during it sends its new pair_seq into the old window (a case found by
@@ -1630,7 +1636,9 @@ the hardware or by the testbench, as the table below shows.
 
 A link outage is accounted the same way, without the first two rows. The
 cells sent into a down link are dropped by the fabric, and the per-peer
-restart on link up releases their reservations.
+restart on link up releases their reservations. A cell counted lost at a
+flush that still arrives in the quiet period is counted again in
+``RSQ_QUIET_DROP``, so a cell can be counted twice but is never missed.
 
 15.6 Bank sleep
 ---------------
@@ -1660,16 +1668,19 @@ holds no cell and has had no access for two cycles enters SLEEP: its cell
 RAM is powered down and its clock gate is closed. A bank in SLEEP that
 enters the active set is WAKING for ``BANK_WAKE`` cycles and then AWAKE. A
 bank takes writes only while AWAKE and in the active set. A bank whose
-``CLK_HOLD_UNIT`` bit is set never sleeps. The descriptor and link RAMs of a bank
-stay powered, so its free list survives sleep. A bank-cycle is enabled when
+``CLK_HOLD_UNIT`` bit is set never sleeps. The descriptor and link RAMs of a
+bank stay powered, so its free list survives sleep. A bank-cycle is enabled when
 the bank is AWAKE or WAKING in it, and is counted in ``BANK_EN_CYCLES`` of
 the bank.
 
 Bank sleep changes no departure slot as long as no bank is asked for more
 than 4k + 4 reads in any k consecutive slots, which holds for a bank that
-holds at most 12 cells. The growth rule keeps the banks near that at the
-reset values but does not bound them, so a burst into a small active set can
-delay a cell past its slot (section 6.3).
+holds at most 12 cells, and as long as no cell write waits for a bank past
+the join of its packet (section 6.2). The growth rule keeps the banks near
+these limits at the reset values but does not bound them. A burst of writes
+into a small active set can therefore delay a cell past its slot (section
+6.3), and the departure slots of section 6 are exact only with
+``PWR_CTRL.bank_sleep`` 0.
 
 15.7 Clock gates
 ----------------

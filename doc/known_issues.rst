@@ -33,13 +33,34 @@ complete in this release. The table gives the effect of each.
        counted in ``RSQ_NO_BUFFER`` (findings R3, R4, R6, S1, S4, S5, S6 at
        chassis level). ``make lint`` reaches these modules only through
        their unit builds until they are instantiated.
-   * - RESTART and the per-peer restart on link up
+   * - RESTART and the per-peer restart on link up (interface section 15.4)
      - A core reset alone, or an RX outage of more than 256 cells of one
        pair, leaves the peers' resequencers out of step until pair_seq wraps,
-       and the cells lost in between are not counted (finding S2).
-   * - link sleep, bank sleep and clock-gate control
-     - Every link and bank is awake. The power targets and finding R1 with
-       sleeping links are not measured.
+       and the cells lost in between are not counted (finding S2). The rules
+       are specified and model-checked, and they rely on credits, so RESTART
+       waits for credit accounting in the core. ``QUIET`` has no effect,
+       ``RSQ_QUIET_DROP``, ``RSQ_RESTART`` and ``LNK_RESTART_RX`` read 0 and
+       interrupt status bit 10 is never set.
+   * - link sleep (interface sections 15.1 to 15.3)
+     - Every TX link is always awake and ``lnk_tx_sleep_o`` stays 0.
+       ``PWR_CTRL.link_sleep``, ``SLEEP_IDLE``, ``WAKE_SLOTS`` and
+       ``SLEEP_LEVEL`` have no effect, and ``LNK_SLEEP_SLOTS``,
+       ``LNK_SLEEP_TX``, ``LNK_CTRL_TX`` and ``LNK_SLEEP_RX`` read 0. The
+       measured load is built and reads in ``PWR_STATUS``. The sleep and
+       wake state machine of one link, with the keep-alive and the RX sleep
+       limit, is built in ``mqv_link_pm`` and passes ``unit_link_pm``, but is
+       not instantiated: it needs hooks in the TX link for a quiet slot and
+       the SLEEP cell type, and an input of the arbiter engine that holds
+       orders while an arbiter link sleeps (finding R1). Its slot is the slot
+       of its own phase 0, while the TX link takes a cell at phase 0 of the
+       slot before, so the wiring must feed it one slot early and limit
+       ``WAKE_SLOTS`` to 2. Finding R1 with
+       sleeping links and the control wakes at the links (case S1) are not
+       exercised in the chassis.
+   * - clock gates of the host channels, the TX and RX links and the arbiter
+       engine (interface section 15.7)
+     - Not placed. Their hold bits in ``CLK_HOLD`` and ``CLK_HOLD_UNIT`` have
+       no effect. The ingress bank gates and bank sleep are built.
    * - coverage, formal and layout (``make coverage``, ``make formal``,
        ``make pnr``)
      - not run in this release
@@ -62,6 +83,15 @@ make target that measured it.
        (``make sweep``)
      - static dispatch saturates at a load of 0.415, and discharge staging
        is not built in the RTL, so the chassis cannot run discharge slots
+   * - at 10% uniform load, links asleep in at least 50% of link-slots
+     - 0% by construction, not measured (``make measure``, run
+       ``uniform 0.1``)
+     - link sleep is not built (section 1)
+   * - at 10% uniform load, at most 25% of ingress bank-cycles enabled
+     - 19.7% in a 3,000-slot run with assertions off (``chassis_pwr_banks``
+       by hand); ``make measure`` at 0.1 gives no figure
+     - the measurement run stops on the departure assertion like the tests
+       of section 4, so the target is not measured on 35,000 slots
    * - chassis model built in under 8 minutes, ``.ci/run`` in under 15
        minutes, one 50,000-slot chassis run in under 15 minutes
      - not measured on an idle machine; with several other builds running
@@ -134,9 +164,19 @@ design. None of them fails a test on main.
      - Repeated requests keep grant entries pending, so a changed grant can
        wait a few slots behind repeats.
    * - Murphi models
-     - The fabric message model does not yet cover the control wake (S1)
-       and the lent packet (S4). It takes about 220 seconds of its five
-       minute limit, so S4 needs a model of its own.
+     - The fabric message model does not cover the lent packet (S4). It
+       takes about 220 seconds of its five minute limit, so S4 needs a model
+       of its own. The control wake (S1) is covered by the restart model,
+       within the limits listed in interface section 15.9.
+   * - ingress buffer manager, bank sleep
+     - The growth rule of the active set does not bound the cells that one
+       bank holds. A burst into a one-bank set can ask more than 4k + 4
+       reads of that bank in k slots and delay a cell past its slot. It was
+       not seen in ``unit_ibm`` or the chassis tests.
+   * - RAM wrapper
+     - The behavioural single-port model keeps one written bit per word so
+       that a word lost in power-down reads as X. Without ``MQV_FAKERAM`` a
+       synthesis of it keeps these bits as flops.
 
 4 Failing tests
 ===============
@@ -155,8 +195,7 @@ reported as XPASS and must then be taken off the list.
    * - ``chassis_dis_*`` (eleven tests)
      - Discharge staging is not built, so no core executes a discharge
        slot and the checks of interface section 12.5 fail.
-   * - ``chassis_uniform``, ``chassis_uniform70``, ``chassis_bursty``,
-       ``chassis_bursty60``
+   * - ``chassis_uniform70``, ``chassis_bursty``, ``chassis_bursty60``
      - One delay-comparison failure each in the last run on main. The core
        joined packets of one VOQ with one arrival slot in the other order,
        which interface section 6.2 allows, and the scoreboard compared the
@@ -164,6 +203,8 @@ reported as XPASS and must then be taken off the list.
        any cell of the same join group. The tests have not been rerun since.
        Every packet was delivered once and in order, every counter matched,
        and the mean first-stage delay equalled the model's.
+       ``chassis_uniform`` and ``chassis_crc`` passed with the fixed
+       scoreboard and are off the list.
    * - ``chassis_uniform95``, ``chassis_transdiag``
      - At these loads full diagonals form, the arbiter orders discharge
        slots and the fabric model applies them, but the cores still send
@@ -171,10 +212,18 @@ reported as XPASS and must then be taken off the list.
        those slots are misrouted and never delivered. Before the arbiter was
        merged, ``chassis_uniform95`` passed and ``chassis_transdiag`` failed
        only on the delay comparison above.
-   * - ``chassis_crc``
-     - One delay-comparison failure from the join order of packets of one
-       VOQ with one arrival slot, as above (fixed in the scoreboard, not
-       rerun). Every lost cell was counted.
+   * - ``chassis_pwr_banks``, ``chassis_pwr_regs``
+     - With bank sleep on, a burst of cell writes into a one-bank active set
+       waits for the bank, the packet joins late and a cell misses its
+       departure slot, which the TX link's assertion ``a_static_on_time``
+       stops (interface section 15.6). Both tests stop at the first burst
+       after the set has shrunk to one bank. A run of ``chassis_pwr_banks``
+       with assertions off, on the same design before the RAM model's
+       power-down clear was made asynchronous, delivered every packet, sent
+       232 cells in another slot than the model's and enabled 19.7% of the
+       bank-cycles. In that run ``PWR_STATUS`` read a measured load of 30 to
+       38 cells on three cores, below the 40 that the test expects for
+       uniform traffic at 0.1; the cause is not found.
 
 5 Checks not in CI yet
 ======================

@@ -237,7 +237,89 @@ run sets ``REASM_TIMEOUT`` to 4095 slots, because strict priority keeps class
 3 cells waiting for up to about 4,300 slots at loads 0.6 and 0.9 in the model,
 past the 1024-slot reset value.
 
-6 Model sweep
+6 Power and recovery
+====================
+
+The power tests run the bank sleep of interface section 15.6 and the power
+registers of section 15.8 at unit and chassis level, as the table below
+lists. Every chassis test keeps the standing checks of section 2, so every
+cell must still leave in the slot that the model predicts with banks asleep.
+
+.. list-table:: Power tests
+   :header-rows: 1
+   :widths: 22 42 36
+
+   * - Test
+     - Stimulus
+     - Expected
+   * - ``unit_ibm``
+     - bank sleep on: idle, a held bank, one 8-cell packet read back at one
+       request per cycle, light random traffic, heavy random traffic,
+       ``BANK_MIN`` 3 with a 3-cycle ``BANK_WAKE``, bank sleep off, and 256
+       slots of writes for the measured load
+     - the active set equals a cycle-by-cycle rewrite of the rule of 15.6;
+       writes only to awake banks of the set; a bank wakes in exactly
+       ``BANK_WAKE`` cycles and sleeps only empty; every cell by its
+       deadline; the eight cells of one bank out within eight cycles; the
+       set reaches 8 under heavy traffic and falls back to 1; the measured
+       load equals the writes of the period
+   * - ``unit_link_pm``
+     - the sleep and wake state machine of one link alone: idle sleep, a
+       pick on a sleeping link at each ``WAKE_SLOTS`` from 0 to 3, sleep not
+       allowed and held, a control wake, random picks and discharges at
+       rates from 5 to 200 per 1000 slots, and the RX sleep and silence limit
+     - the SLEEP cell after exactly ``SLEEP_IDLE`` idle slots;
+       ``lnk_tx_sleep_o`` falls exactly ``WAKE_SLOTS`` slots before a
+       departure; no departure or discharge slot meets a quiet link; a
+       keep-alive SLEEP cell every 67 slots; ``SLEEP_IDLE`` + 1 dedicated
+       control cells per control wake; one link-down at the 80th silent slot
+   * - ``chassis_pwr_banks``
+     - bank sleep on, uniform traffic at 0.1 for 3,000 slots
+     - one awake bank in every idle core before and after; at most 25% of
+       bank-cycles enabled; measured load between 40 and 221 cells
+   * - ``chassis_pwr_regs``
+     - reset values and fields of every power register, the bank-cycle
+       counter, a bank hold, bank sleep on and off around traffic
+     - values of interface 15.8; the counters of the unbuilt functions read 0
+   * - ``chassis_pwr_reset``
+     - bank sleep on in every core, uniform traffic at 0.15, core 5 reset in
+       mid-traffic with a ``PWR_CTRL`` write held through the reset
+     - the write completes in the first cycle after release; the reset core
+       has every bank awake until its next commit; no duplicated, corrupt or
+       out-of-order delivery
+   * - ``make measure``, uniform at 0.1
+     - bank and link sleep on, 15,000 warm-up and 35,000 measured slots
+     - links asleep in at least 50% of link-slots and at most 25% of
+       bank-cycles enabled; every measurement run prints both figures
+
+Each counterexample of the RESTART and sleep model (interface section 15.9)
+is a chassis case, given in the table below. They wait for link sleep and
+RESTART.
+
+.. list-table:: Cases from the protocol model
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Expected
+   * - one-way traffic at low load into a core with no traffic of its own,
+       with both links of the pair asleep when a grant is made
+     - the control wakes of both sides fire and the blocked VOQ drains
+       (case S1)
+   * - uniform traffic at 0.1 with link sleep on and no faults
+     - zero ``LNK_DOWN`` and zero ``RSQ_RESTART`` on every core
+   * - a core reset while the fabric holds its static link to one peer down
+       for longer than the quiet period
+     - the peer restarts on link up; no stale or misordered delivery; the
+       loss identity of interface 15.5 holds (case S2)
+   * - the same with the peer's RX link asleep when the outage starts
+     - the peer takes the link down after 80 slots of silence and restarts
+       on link up
+   * - hot reset of one core at the 40-slot latency with discharge copies on
+       the slow links, ``QUIET`` at its floor of 84 slots
+     - no stale cell is delivered and credits are conserved (finding R5)
+
+7 Model sweep
 =============
 
 ``make sweep`` runs the model over the documents' experiment: C(8,8,8),

@@ -8,12 +8,14 @@ rtl/mqv_clock_gate.sv
 rtl/mqv_slot_timer.sv
 rtl/mqv_regs_ctr.sv
 rtl/mqv_arb_ctr.sv
+rtl/mqv_regs_pwr.sv
 rtl/mqv_regs.sv
 rtl/mqv_segmenter.sv
 rtl/mqv_ing_admit.sv
 rtl/mqv_host_ingress.sv
 rtl/mqv_ibm_alloc.sv
 rtl/mqv_ibm_free.sv
+rtl/mqv_ibm_pwr.sv
 rtl/mqv_ibm_voq.sv
 rtl/mqv_ibm_wr.sv
 rtl/mqv_ibm_deq.sv

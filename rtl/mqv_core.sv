@@ -42,16 +42,22 @@ module mqv_core
   localparam int unsigned CountBits = $clog2(Cfg.IbufCells + 1);
   localparam int unsigned HeldBits = 7;
 
+  // Power configuration and status
+  mqv_pwr_cfg_t          pwr_cfg;
+  mqv_clk_hold_t         pwr_hold;
+  mqv_pwr_status_t       pwr_status;
+  mqv_pwr_ev_t           pwr_ev;
+
   // ==========================================================================
   // Reset and slot timing
   // ==========================================================================
 
-  logic        rst_n;
-  logic        synced;
-  slot_t       slot;
-  logic  [1:0] phase;
-  logic        slot_start;
-  logic        sync_err;
+  logic                  rst_n;
+  logic                  synced;
+  slot_t                 slot;
+  logic            [1:0] phase;
+  logic                  slot_start;
+  logic                  sync_err;
 
   mqv_reset_sync u_reset_sync (
       .clk_i (clk_i),
@@ -106,7 +112,11 @@ module mqv_core
       .dis_ev_i    (dis_ev),
       .load_row_i  (load_row),
       .clk_hold_o  (clk_hold),
-      .irq_o       (irq_o)
+      .irq_o       (irq_o),
+      .pwr_cfg_o   (pwr_cfg),
+      .pwr_hold_o  (pwr_hold),
+      .pwr_status_i(pwr_status),
+      .pwr_ev_i    (pwr_ev)
   );
 
   // ==========================================================================
@@ -167,6 +177,9 @@ module mqv_core
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
       .cfg_i       (rt_cfg),
+      .pwr_cfg_i   (pwr_cfg),
+      .slot_start_i(slot_start),
+      .bank_hold_i (pwr_hold.bank),
       .cell_valid_i(cell_valid),
       .cell_ready_o(cell_ready),
       .cell_i      (icell),
@@ -181,7 +194,9 @@ module mqv_core
       .tx_valid_o  (tx_valid),
       .tx_ready_i  (tx_ready),
       .tx_o        (tx_cell),
-      .bank_en_o   (bank_en)
+      .bank_en_o   (bank_en),
+      .load_o      (pwr_status.load),
+      .bank_set_o  (pwr_status.bank_set)
   );
 
   mqv_dispatch #(
@@ -357,8 +372,21 @@ module mqv_core
       .ev_o         (ebm_ev)
   );
 
-  // Kept for the credit and power units, which read them later
+  // ==========================================================================
+  // Power status and counters
+  // ==========================================================================
+
+  // Link sleep and RESTART are not built, so their events stay 0
+  always_comb begin
+    pwr_ev         = '0;
+    pwr_ev.bank_en = bank_en;
+  end
+
+  assign pwr_status.tx_sleep = lnk_tx_sleep_o;
+  assign pwr_status.bank_en  = bank_en;
+
+  // Kept for the link and host clock gates, which read them later
   logic unused_later;
-  assign unused_later = ^{bank_en, clk_hold};
+  assign unused_later = ^{clk_hold, pwr_hold.rx, pwr_hold.host, pwr_hold.arbiter};
 
 endmodule

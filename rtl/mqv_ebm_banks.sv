@@ -143,6 +143,7 @@ module mqv_ebm_banks
     ) u_cells (
         .clk_i  (clk_i),
         .en_i   (we_i[b] || bank_cell_read[b]),
+        .pd_i   (1'b0),
         .we_i   (we_i[b]),
         .addr_i (we_i[b] ? windex_i[b] : bank_rindex[b]),
         .wdata_i(wdata_i[b]),

@@ -10,6 +10,9 @@ module mqv_ibm
     input  logic                             clk_i,
     input  logic                             rst_ni,
     input  mqv_rt_cfg_t                      cfg_i,
+    input  mqv_pwr_cfg_t                     pwr_cfg_i,
+    input  logic                             slot_start_i,
+    input  logic         [Cfg.IbufBanks-1:0] bank_hold_i,
     // Cell writes and packet ends per host channel
     input  logic         [ Cfg.NumPorts-1:0] cell_valid_i,
     output logic         [ Cfg.NumPorts-1:0] cell_ready_o,
@@ -28,7 +31,9 @@ module mqv_ibm
     output logic         [ Cfg.NumLinks-1:0] tx_valid_o,
     input  logic         [ Cfg.NumLinks-1:0] tx_ready_i,
     output mqv_tx_cell_t [ Cfg.NumLinks-1:0] tx_o,
-    output logic         [Cfg.IbufBanks-1:0] bank_en_o
+    output logic         [Cfg.IbufBanks-1:0] bank_en_o,
+    output logic         [     LoadBits-1:0] load_o,
+    output logic         [              2:0] bank_set_o
 );
 
   // ==========================================================================
@@ -71,84 +76,85 @@ module mqv_ibm
     end
   end
 
-  // Every bank stays awake in this release. Bank sleep narrows this set, and
-  // the allocator then writes only into it.
-  logic [NumBanks-1:0] bank_active;
-
-  assign bank_active = '1;
-  assign bank_en_o   = bank_active;
+  // Writes go only into the awake banks of the active set
+  logic     [          NumBanks-1:0]                bank_active;
+  logic     [          NumBanks-1:0]                bank_pd;
+  logic     [          NumBanks-1:0][    IdxBits:0] bank_used;
+  logic     [          NumBanks-1:0]                cell_gate_en;
+  logic     [          NumBanks-1:0]                cell_clk;
+  logic     [$clog2(NumBanks+1)-1:0]                bank_set;
 
   // ==========================================================================
   // Unit wiring
   // ==========================================================================
 
   // Bank reads
-  logic     [ NumBanks-1:0]                rd_v;
-  logic     [ NumBanks-1:0][  IdxBits-1:0] rd_idx;
-  logic     [ NumBanks-1:0]                rd_want;
-  logic     [NumGroups-1:0]                issue_v;
-  logic     [NumGroups-1:0][LocalBits-1:0] issue_voq;
-  logic     [NumGroups-1:0]                ret_v;
-  logic     [NumGroups-1:0][LocalBits-1:0] ret_voq;
-  logic     [NumGroups-1:0][ AddrBits-1:0] ret_next;
-  logic     [ NumBanks-1:0]                out_v;
-  link_id_t [ NumBanks-1:0]                out_lane;
-  mqv_voq_t [ NumBanks-1:0]                out_voq;
-  logic     [ NumBanks-1:0]                out_dis;
-  target_t  [ NumBanks-1:0]                out_target;
+  logic     [          NumBanks-1:0]                rd_v;
+  logic     [          NumBanks-1:0][  IdxBits-1:0] rd_idx;
+  logic     [          NumBanks-1:0]                rd_want;
+  logic     [         NumGroups-1:0]                issue_v;
+  logic     [         NumGroups-1:0][LocalBits-1:0] issue_voq;
+  logic     [         NumGroups-1:0]                ret_v;
+  logic     [         NumGroups-1:0][LocalBits-1:0] ret_voq;
+  logic     [         NumGroups-1:0][ AddrBits-1:0] ret_next;
+  logic     [          NumBanks-1:0]                out_v;
+  link_id_t [          NumBanks-1:0]                out_lane;
+  mqv_voq_t [          NumBanks-1:0]                out_voq;
+  logic     [          NumBanks-1:0]                out_dis;
+  target_t  [          NumBanks-1:0]                out_target;
 
   // Bank writes and drain
-  logic     [ NumBanks-1:0]                bank_ok;
-  logic     [ NumBanks-1:0]                wr_v;
-  logic     [ NumBanks-1:0][ ChanBits-1:0] wr_chan;
-  logic     [ NumBanks-1:0]                chain_we;
-  logic     [ NumBanks-1:0][  IdxBits-1:0] chain_waddr;
-  logic     [ NumBanks-1:0][ AddrBits-1:0] chain_wdata;
-  logic     [ NumBanks-1:0]                drain_v;
-  logic     [ NumBanks-1:0][  IdxBits-1:0] drain_idx;
+  logic     [          NumBanks-1:0]                bank_ok;
+  logic     [          NumBanks-1:0]                wr_v;
+  logic     [          NumBanks-1:0][ ChanBits-1:0] wr_chan;
+  logic     [          NumBanks-1:0]                chain_we;
+  logic     [          NumBanks-1:0][  IdxBits-1:0] chain_waddr;
+  logic     [          NumBanks-1:0][ AddrBits-1:0] chain_wdata;
+  logic     [          NumBanks-1:0]                drain_v;
+  logic     [          NumBanks-1:0][  IdxBits-1:0] drain_idx;
 
   // Free lists
-  logic     [ NumBanks-1:0]                free_avail;
-  logic     [ NumBanks-1:0][  IdxBits-1:0] pop_idx;
-  logic     [ NumBanks-1:0]                pop_list;
-  logic     [ NumBanks-1:0][  IdxBits-1:0] free_head;
-  logic     [ NumBanks-1:0]                push;
-  logic     [ NumBanks-1:0][  IdxBits-1:0] push_idx;
-  logic     [ NumBanks-1:0][  IdxBits-1:0] free_next;
+  logic     [          NumBanks-1:0]                free_avail;
+  logic     [          NumBanks-1:0][  IdxBits-1:0] pop_idx;
+  logic     [          NumBanks-1:0]                pop_list;
+  logic     [          NumBanks-1:0][  IdxBits-1:0] free_head;
+  logic     [          NumBanks-1:0]                push;
+  logic     [          NumBanks-1:0][  IdxBits-1:0] push_idx;
+  logic     [          NumBanks-1:0][  IdxBits-1:0] free_next;
 
   // Packets and appends
-  logic     [ NumChans-1:0]                pkt_v;
-  logic     [ NumChans-1:0]                pkt_pop;
-  mqv_voq_t [ NumChans-1:0]                pkt_voq;
-  target_t  [ NumChans-1:0]                pkt_slot;
-  logic     [ NumChans-1:0][ AddrBits-1:0] pkt_head;
-  logic     [ NumChans-1:0][ AddrBits-1:0] pkt_tail;
-  logic     [ NumChans-1:0][  PktBits-1:0] pkt_cells;
-  logic     [  NumVoqs-1:0][ AddrBits-1:0] voq_head;
-  logic     [   NumEnq-1:0]                claim_v;
-  logic     [   NumEnq-1:0][ BankBits-1:0] claim_bank;
-  logic     [   NumEnq-1:0]                app_we;
-  logic     [   NumEnq-1:0][ AddrBits-1:0] app_waddr;
-  logic     [   NumEnq-1:0][ AddrBits-1:0] app_wdata;
+  logic     [          NumChans-1:0]                pkt_v;
+  logic     [          NumChans-1:0]                pkt_pop;
+  mqv_voq_t [          NumChans-1:0]                pkt_voq;
+  target_t  [          NumChans-1:0]                pkt_slot;
+  logic     [          NumChans-1:0][ AddrBits-1:0] pkt_head;
+  logic     [          NumChans-1:0][ AddrBits-1:0] pkt_tail;
+  logic     [          NumChans-1:0][  PktBits-1:0] pkt_cells;
+  logic     [           NumVoqs-1:0][ AddrBits-1:0] voq_head;
+  logic     [            NumEnq-1:0]                claim_v;
+  logic     [            NumEnq-1:0][ BankBits-1:0] claim_bank;
+  logic     [            NumEnq-1:0]                app_we;
+  logic     [            NumEnq-1:0][ AddrBits-1:0] app_waddr;
+  logic     [            NumEnq-1:0][ AddrBits-1:0] app_wdata;
 
   // RAM ports
-  logic     [ NumBanks-1:0]                cell_en;
-  logic     [ NumBanks-1:0][  IdxBits-1:0] cell_addr;
-  payload_t [ NumBanks-1:0]                cell_wdata;
-  payload_t [ NumBanks-1:0]                cell_rdata;
-  logic     [ NumBanks-1:0]                desc_re;
-  logic     [ NumBanks-1:0][  IdxBits-1:0] desc_raddr;
-  logic     [ NumBanks-1:0]                desc_we;
-  logic     [ NumBanks-1:0][  IdxBits-1:0] desc_waddr;
-  logic     [ NumBanks-1:0][ DescBits-1:0] desc_wdata;
-  logic     [ NumBanks-1:0][ DescBits-1:0] desc_rdata;
-  logic     [ NumBanks-1:0]                link_re;
-  logic     [ NumBanks-1:0][  IdxBits-1:0] link_raddr;
-  logic     [ NumBanks-1:0]                link_we;
-  logic     [ NumBanks-1:0][  IdxBits-1:0] link_waddr;
-  logic     [ NumBanks-1:0][ AddrBits-1:0] link_wdata;
-  logic     [ NumBanks-1:0][ AddrBits-1:0] link_rdata;
-  logic     [ NumBanks-1:0][ AddrBits-1:0] link_fwd;
+  logic     [          NumBanks-1:0]                cell_en;
+  logic     [          NumBanks-1:0][  IdxBits-1:0] cell_addr;
+  payload_t [          NumBanks-1:0]                cell_wdata;
+  payload_t [          NumBanks-1:0]                cell_rdata;
+  logic     [          NumBanks-1:0]                desc_re;
+  logic     [          NumBanks-1:0][  IdxBits-1:0] desc_raddr;
+  logic     [          NumBanks-1:0]                desc_we;
+  logic     [          NumBanks-1:0][  IdxBits-1:0] desc_waddr;
+  logic     [          NumBanks-1:0][ DescBits-1:0] desc_wdata;
+  logic     [          NumBanks-1:0][ DescBits-1:0] desc_rdata;
+  logic     [          NumBanks-1:0]                link_re;
+  logic     [          NumBanks-1:0][  IdxBits-1:0] link_raddr;
+  logic     [          NumBanks-1:0]                link_we;
+  logic     [          NumBanks-1:0][  IdxBits-1:0] link_waddr;
+  logic     [          NumBanks-1:0][ AddrBits-1:0] link_wdata;
+  logic     [          NumBanks-1:0][ AddrBits-1:0] link_rdata;
+  logic     [          NumBanks-1:0][ AddrBits-1:0] link_fwd;
 
   // ==========================================================================
   // Units
@@ -262,8 +268,30 @@ module mqv_ibm
       .avail_o   (free_avail),
       .pop_idx_o (pop_idx),
       .pop_list_o(pop_list),
-      .head_o    (free_head)
+      .head_o    (free_head),
+      .used_o    (bank_used)
   );
+
+  mqv_ibm_pwr #(
+      .Cfg(Cfg)
+  ) u_pwr (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (pwr_cfg_i),
+      .slot_start_i(slot_start_i),
+      .hold_i      (bank_hold_i),
+      .used_i      (bank_used),
+      .access_i    (cell_en),
+      .write_i     (wr_v),
+      .write_ok_o  (bank_active),
+      .ram_pd_o    (bank_pd),
+      .bank_en_o   (bank_en_o),
+      .set_size_o  (bank_set),
+      .load_o      (load_o)
+  );
+
+  // The set size reads as size less one, 0 to 7
+  assign bank_set_o = 3'(bank_set - 1'b1);
 
   // ==========================================================================
   // Bank ports
@@ -329,12 +357,23 @@ module mqv_ibm
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     assign link_fwd[b] = fwd_hit_q[b] ? fwd_data_q[b] : link_rdata[b];
 
+    // The cell RAM is clocked only in the cycles that access it
+    assign cell_gate_en[b] = cell_en[b] || bank_hold_i[b];
+
+    mqv_clock_gate u_cell_gate (
+        .clk_i    (clk_i),
+        .en_i     (cell_gate_en[b]),
+        .test_en_i(1'b0),
+        .clk_o    (cell_clk[b])
+    );
+
     mqv_ram_sp #(
         .Depth(BankCells),
         .Width(PayloadBits)
     ) u_cells (
-        .clk_i  (clk_i),
+        .clk_i  (cell_clk[b]),
         .en_i   (cell_en[b]),
+        .pd_i   (bank_pd[b]),
         .we_i   (wr_v[b]),
         .addr_i (cell_addr[b]),
         .wdata_i(cell_wdata[b]),

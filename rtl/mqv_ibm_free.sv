@@ -16,7 +16,8 @@ module mqv_ibm_free #(
     output logic [NumBanks-1:0]              avail_o,
     output logic [NumBanks-1:0][IdxBits-1:0] pop_idx_o,
     output logic [NumBanks-1:0]              pop_list_o,
-    output logic [NumBanks-1:0][IdxBits-1:0] head_o
+    output logic [NumBanks-1:0][IdxBits-1:0] head_o,
+    output logic [NumBanks-1:0][  IdxBits:0] used_o
 );
 
   // ==========================================================================
@@ -49,6 +50,7 @@ module mqv_ibm_free #(
     assign pop_list_o[b] = fill_done[b];
     assign pop_idx_o[b]  = fill_done[b] ? head_o[b] : fill_q[b][IdxBits-1:0];
     assign avail_o[b]    = !fill_done[b] || (list_cnt_q[b] != '0);
+    assign used_o[b]     = fill_q[b] - list_cnt_q[b];
   end
 
   // ==========================================================================

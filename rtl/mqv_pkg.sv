@@ -315,6 +315,69 @@ package mqv_pkg;
   };
 
   // ==========================================================================
+  // Power and recovery
+  // ==========================================================================
+
+  // Slots of a load measurement period and the bank count of the set size
+  localparam int unsigned LoadPeriodSlots = 256;
+  localparam int unsigned LoadBits        = 11;
+  localparam int unsigned QuietMin        = 81;
+  localparam int unsigned QuietLatMargin  = 4;
+
+  typedef struct packed {
+    logic                bank_sleep;
+    logic                link_sleep;
+    logic [7:0]          sleep_idle;
+    logic [1:0]          wake_slots;
+    logic [LoadBits-1:0] sleep_level;
+    logic [7:0]          quiet;
+    logic [5:0]          bank_wake;
+    logic [5:0]          bank_fill;
+    logic [3:0]          bank_min;
+    logic [7:0]          bank_hold;
+  } mqv_pwr_cfg_t;
+
+  localparam mqv_pwr_cfg_t MqvPwrCfgReset = '{
+      bank_sleep:  1'b0,
+      link_sleep:  1'b0,
+      sleep_idle:  8'd8,
+      wake_slots:  2'd2,
+      sleep_level: 11'd222,
+      quiet:       8'd96,
+      bank_wake:   6'd16,
+      bank_fill:   6'd12,
+      bank_min:    4'd1,
+      bank_hold:   8'd16
+  };
+
+  // Hold bits of CLK_HOLD_UNIT
+  typedef struct packed {
+    logic       arbiter;
+    logic [7:0] host;
+    logic [7:0] bank;
+    logic [7:0] rx;
+  } mqv_clk_hold_t;
+
+  // Field order follows the counter map, last field first
+  typedef struct packed {
+    logic [7:0] restart_rx;
+    logic [7:0] restart;
+    logic [7:0] quiet_drop;
+    logic [7:0] sleep_rx;
+    logic [7:0] ctrl_tx;
+    logic [7:0] sleep_tx;
+    logic [7:0] sleep_slot;
+    logic [7:0] bank_en;
+  } mqv_pwr_ev_t;
+
+  typedef struct packed {
+    logic [7:0]          tx_sleep;
+    logic [7:0]          bank_en;
+    logic [LoadBits-1:0] load;
+    logic [2:0]          bank_set;
+  } mqv_pwr_status_t;
+
+  // ==========================================================================
   // Counter events, one bit or one count per counter and cycle
   // ==========================================================================
 

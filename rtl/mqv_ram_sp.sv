@@ -9,6 +9,7 @@ module mqv_ram_sp #(
 ) (
     input  logic                clk_i,
     input  logic                en_i,
+    input  logic                pd_i,
     input  logic                we_i,
     input  logic [AddrBits-1:0] addr_i,
     input  logic [   Width-1:0] wdata_i,
@@ -32,12 +33,14 @@ module mqv_ram_sp #(
 
   assign wdata_wide = (Cols * MacroWidth)'(wdata_i);
 
+  // The fakeram macros have no power-down pin. Power-down only holds them
+  // disabled here, and the power switch belongs to the floorplan.
   for (genvar r = 0; r < Rows; r++) begin : g_row
     logic row_en;
     if (Rows > 1) begin : g_sel
-      assign row_en = en_i && (addr_i[AddrBits-1:8] == RowBits'(r));
+      assign row_en = en_i && !pd_i && (addr_i[AddrBits-1:8] == RowBits'(r));
     end else begin : g_one
-      assign row_en = en_i;
+      assign row_en = en_i && !pd_i;
     end
     for (genvar c = 0; c < Cols; c++) begin : g_col
       fakeram7_256x256 u_macro (
@@ -64,17 +67,29 @@ module mqv_ram_sp #(
   // Behavioural model
   // ==========================================================================
 
-  logic [Width-1:0] mem[Depth];
+  logic [Width-1:0] mem     [Depth];
+  logic [Depth-1:0] written;
+
+  // Power-down loses the contents, and a word not written since reads as X.
+  // The clear is asynchronous because a gated clock is stopped in power-down.
+  always_ff @(posedge clk_i or posedge pd_i) begin
+    if (pd_i) begin
+      written <= '0;
+    end else if (en_i && we_i) begin
+      written[addr_i] <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    if (en_i) begin
+    if (en_i && !pd_i) begin
       if (we_i) begin
         mem[addr_i] <= wdata_i;
       end else begin
-        rdata_o <= mem[addr_i];
+        rdata_o <= written[addr_i] ? mem[addr_i] : 'x;
       end
     end
   end
+
 `endif
 
 endmodule

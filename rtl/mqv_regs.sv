@@ -9,28 +9,33 @@ module mqv_regs
     parameter type apb_req_t = mqv_apb_req_t,
     parameter type apb_rsp_t = mqv_apb_rsp_t
 ) (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  core_id_t            core_id_i,
-    input  logic                arbiter_en_i,
-    input  logic                synced_i,
-    input  slot_t               slot_i,
-    input  logic                slot_start_i,
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  core_id_t              core_id_i,
+    input  logic                  arbiter_en_i,
+    input  logic                  synced_i,
+    input  slot_t                 slot_i,
+    input  logic                  slot_start_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // pstrb is all ones by rule and pprot is not checked
-    input  apb_req_t            apb_req_i,
+    input  apb_req_t              apb_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output apb_rsp_t            apb_rsp_o,
-    output mqv_rt_cfg_t         cfg_o,
-    input  logic                sync_err_i,
-    input  mqv_ing_ev_t         ing_ev_i,
-    input  mqv_link_ev_t        link_ev_i,
-    input  mqv_reseq_ev_t       reseq_ev_i,
-    input  mqv_ebm_ev_t         ebm_ev_i,
-    input  mqv_dis_ev_t         dis_ev_i,
-    input  logic          [7:0] load_row_i,
-    output logic          [7:0] clk_hold_o,
-    output logic                irq_o
+    output apb_rsp_t              apb_rsp_o,
+    output mqv_rt_cfg_t           cfg_o,
+    input  logic                  sync_err_i,
+    input  mqv_ing_ev_t           ing_ev_i,
+    input  mqv_link_ev_t          link_ev_i,
+    input  mqv_reseq_ev_t         reseq_ev_i,
+    input  mqv_ebm_ev_t           ebm_ev_i,
+    input  mqv_dis_ev_t           dis_ev_i,
+    input  logic            [7:0] load_row_i,
+    output logic            [7:0] clk_hold_o,
+    output logic                  irq_o,
+    // Power
+    output mqv_pwr_cfg_t          pwr_cfg_o,
+    output mqv_clk_hold_t         pwr_hold_o,
+    input  mqv_pwr_status_t       pwr_status_i,
+    input  mqv_pwr_ev_t           pwr_ev_i
 );
 
   // ==========================================================================
@@ -183,6 +188,8 @@ module mqv_regs
   logic                commit_refused;
   logic                commit_refused_q;
   logic [ IrqBits-1:0] irq_arb_set;
+  logic                pwr_hit;
+  logic [DataBits-1:0] pwr_rdata;
 
   assign sel_load_row = aligned && (addr == AddrLoadRow);
   assign sel_arb_lead = aligned && (addr == AddrArbLead);
@@ -412,6 +419,28 @@ module mqv_regs
   end
 
   // ==========================================================================
+  // Power registers and counters
+  // ==========================================================================
+
+  mqv_regs_pwr #(
+      .Cfg(Cfg)
+  ) u_pwr (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .addr_i  (addr),
+      .wdata_i (wdata),
+      .write_i (write_en),
+      .read_i  (read_en),
+      .apply_i (commit_apply && !commit_refused),
+      .cfg_o   (pwr_cfg_o),
+      .hold_o  (pwr_hold_o),
+      .status_i(pwr_status_i),
+      .ev_i    (pwr_ev_i),
+      .hit_o   (pwr_hit),
+      .rdata_o (pwr_rdata)
+  );
+
+  // ==========================================================================
   // Read data and response
   // ==========================================================================
 
@@ -471,8 +500,8 @@ module mqv_regs
   always_comb begin
     apb_rsp_o         = '0;
     apb_rsp_o.pready  = rst_ni;
-    apb_rsp_o.pslverr = access && !(reg_hit || ctr_hit || arb_hit);
-    apb_rsp_o.prdata  = read_en ? (reg_rdata | ctr_rdata | arb_rdata) : '0;
+    apb_rsp_o.pslverr = access && !(reg_hit || ctr_hit || arb_hit || pwr_hit);
+    apb_rsp_o.prdata  = read_en ? (reg_rdata | ctr_rdata | arb_rdata | pwr_rdata) : '0;
   end
 
   // ==========================================================================

@@ -224,4 +224,88 @@
 #define MQV_EBM_DROP_TIMEOUT            0x10u
 #define MQV_EBM_CTR(p, ctr)             (MQV_EBM_BASE + MQV_EBM_STRIDE * (p) + (ctr))
 
+/* ============================================================================
+ * Power and recovery
+ * ============================================================================ */
+
+#define MQV_PWR_STATUS_OFFSET           0x020u
+#define MQV_PWR_STATUS_TX_SLEEP_SHIFT   0u
+#define MQV_PWR_STATUS_TX_SLEEP_MASK    0xFFu
+#define MQV_PWR_STATUS_BANK_EN_SHIFT    8u
+#define MQV_PWR_STATUS_BANK_EN_MASK     0xFFu
+#define MQV_PWR_STATUS_LOAD_SHIFT       16u
+#define MQV_PWR_STATUS_LOAD_MASK        0x7FFu
+#define MQV_PWR_STATUS_BANK_SET_SHIFT   28u
+#define MQV_PWR_STATUS_BANK_SET_MASK    0x7u
+
+#define MQV_CLK_HOLD_UNIT_OFFSET        0x024u
+#define MQV_CLK_HOLD_UNIT_RESET         0x00000000u
+#define MQV_CLK_HOLD_UNIT_RX_SHIFT      0u
+#define MQV_CLK_HOLD_UNIT_RX_MASK       0xFFu
+#define MQV_CLK_HOLD_UNIT_BANK_SHIFT    8u
+#define MQV_CLK_HOLD_UNIT_BANK_MASK     0xFFu
+#define MQV_CLK_HOLD_UNIT_HOST_SHIFT    16u
+#define MQV_CLK_HOLD_UNIT_HOST_MASK     0xFFu
+#define MQV_CLK_HOLD_UNIT_ARB_SHIFT     24u
+#define MQV_CLK_HOLD_UNIT_ARB_MASK      0x1u
+
+#define MQV_PWR_CTRL_OFFSET             0x0E0u
+#define MQV_PWR_CTRL_RESET              0x00000000u
+#define MQV_PWR_CTRL_BANK_SLEEP_SHIFT   0u
+#define MQV_PWR_CTRL_BANK_SLEEP_MASK    0x1u
+#define MQV_PWR_CTRL_LINK_SLEEP_SHIFT   1u
+#define MQV_PWR_CTRL_LINK_SLEEP_MASK    0x1u
+
+#define MQV_LINK_SLEEP_OFFSET           0x0E4u
+#define MQV_LINK_SLEEP_RESET            0x00DE0208u
+#define MQV_LINK_SLEEP_IDLE_SHIFT       0u
+#define MQV_LINK_SLEEP_IDLE_MASK        0xFFu
+#define MQV_LINK_SLEEP_WAKE_SHIFT       8u
+#define MQV_LINK_SLEEP_WAKE_MASK        0x3u
+#define MQV_LINK_SLEEP_LEVEL_SHIFT      16u
+#define MQV_LINK_SLEEP_LEVEL_MASK       0x7FFu
+
+#define MQV_QUIET_OFFSET                0x0E8u
+#define MQV_QUIET_RESET                 96u
+#define MQV_QUIET_SLOTS_SHIFT           0u
+#define MQV_QUIET_SLOTS_MASK            0xFFu
+
+#define MQV_BANK_SLEEP_OFFSET           0x0ECu
+#define MQV_BANK_SLEEP_RESET            0x10010C10u
+#define MQV_BANK_SLEEP_WAKE_SHIFT       0u
+#define MQV_BANK_SLEEP_WAKE_MASK        0x3Fu
+#define MQV_BANK_SLEEP_FILL_SHIFT       8u
+#define MQV_BANK_SLEEP_FILL_MASK        0x3Fu
+#define MQV_BANK_SLEEP_MIN_SHIFT        16u
+#define MQV_BANK_SLEEP_MIN_MASK         0xFu
+#define MQV_BANK_SLEEP_HOLD_SHIFT       24u
+#define MQV_BANK_SLEEP_HOLD_MASK        0xFFu
+
+/* Power counters, with a HI capture of their own */
+
+/* Enabled cycles of ingress bank b */
+#define MQV_BANK_EN_CYCLES_BASE         0xB00u
+#define MQV_BANK_EN_CYCLES_STRIDE       0x8u
+#define MQV_BANK_EN_CYCLES_COUNT        8u
+#define MQV_BANK_EN_CYCLES_OFFSET(b)    (MQV_BANK_EN_CYCLES_BASE + MQV_BANK_EN_CYCLES_STRIDE * (b))
+
+/* Sleep of link l */
+#define MQV_LNK_PWR_BASE                0xB40u
+#define MQV_LNK_PWR_STRIDE              0x20u
+#define MQV_LNK_PWR_COUNT               8u
+#define MQV_LNK_SLEEP_SLOTS             0x00u
+#define MQV_LNK_SLEEP_TX                0x08u
+#define MQV_LNK_CTRL_TX                 0x10u
+#define MQV_LNK_SLEEP_RX                0x18u
+#define MQV_LNK_PWR_CTR(l, ctr)         (MQV_LNK_PWR_BASE + MQV_LNK_PWR_STRIDE * (l) + (ctr))
+
+/* Restarts of source core s */
+#define MQV_SRC_RST_BASE                0xC40u
+#define MQV_SRC_RST_STRIDE              0x20u
+#define MQV_SRC_RST_COUNT               8u
+#define MQV_RSQ_QUIET_DROP              0x00u
+#define MQV_RSQ_RESTART                 0x08u
+#define MQV_LNK_RESTART_RX              0x10u
+#define MQV_SRC_RST_CTR(s, ctr)         (MQV_SRC_RST_BASE + MQV_SRC_RST_STRIDE * (s) + (ctr))
+
 #endif /* MQV_REGS_H */

@@ -8,7 +8,7 @@ proc
 opt_clean
 
 # The design has no intended latch outside the clock-gate wrapper
-select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr %u %u %u mqv_clock_gate* %d
 
 # Undriven nets, multiple drivers and combinational loops fail the check
 check -assert

@@ -596,6 +596,7 @@ module mqv_tb_test
   endtask
 
   task automatic test_measure(pattern_e pat, real load);
+    pwr_measure_start(pat, load);
     set_sinks(100, 100);
     commit_all();
     traffic_setup(pat, load, 64, 1500);
@@ -622,6 +623,7 @@ module mqv_tb_test
           cmp_obs_mean,
           cmp_model_mean
           ));
+    pwr_measure_report();
   endfunction
 
   task automatic test_latency();
@@ -962,6 +964,7 @@ module mqv_tb_test
 
   // Discharge tests
   `include "dv/tb/mqv_tb_dis_tests.sv"
+  `include "dv/tb/mqv_tb_power_tests.sv"
 
   // ==========================================================================
   // Main
@@ -1048,6 +1051,7 @@ module mqv_tb_test
       "dir_registers":               test_registers();
       "reset_chassis":               test_reset_chassis();
       "reset_core", "reset_arbiter": test_reset_core((test_name == "reset_core") ? 3 : 0);
+      "pwr_banks", "pwr_regs", "pwr_reset": pwr_select(test_name);
       default:                       dis_select(test_name);
     endcase
     if (final_run) run_final_checks();

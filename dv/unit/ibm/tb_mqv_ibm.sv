@@ -44,6 +44,11 @@ module tb_mqv_ibm;
   logic         [ NumLanes-1:0] tx_ready;
   mqv_tx_cell_t [ NumLanes-1:0] tx_cell;
   logic         [ NumBanks-1:0] bank_en;
+  mqv_pwr_cfg_t                 pwr_cfg;
+  logic                         slot_start;
+  logic         [ NumBanks-1:0] bank_hold;
+  logic         [ LoadBits-1:0] load;
+  logic         [          2:0] bank_set;
 
   mqv_ibm #(
       .Cfg(Cfg)
@@ -51,6 +56,9 @@ module tb_mqv_ibm;
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .cfg_i       (MqvRtCfgReset),
+      .pwr_cfg_i   (pwr_cfg),
+      .slot_start_i(slot_start),
+      .bank_hold_i (bank_hold),
       .cell_valid_i(cell_valid),
       .cell_ready_o(cell_ready),
       .cell_i      (icell),
@@ -65,7 +73,9 @@ module tb_mqv_ibm;
       .tx_valid_o  (tx_valid),
       .tx_ready_i  (tx_ready),
       .tx_o        (tx_cell),
-      .bank_en_o   (bank_en)
+      .bank_en_o   (bank_en),
+      .load_o      (load),
+      .bank_set_o  (bank_set)
   );
 
   assign tx_ready = '1;
@@ -541,6 +551,7 @@ module tb_mqv_ibm;
 
   // Drive values change just after the edge
   task automatic drive();
+    slot_start <= (cyc % 4 == 0);
     for (int c = 0; c < NumChans; c++) begin
       cell_valid[c] <= ch_busy[c];
       icell[c]      <= ch_busy[c] ? make_cell(ch_cur[c], ch_idx[c]) : '0;
@@ -850,6 +861,241 @@ module tb_mqv_ibm;
   endtask
 
   // ==========================================================================
+  // Active set reference
+  // ==========================================================================
+
+  // The growth and shrink rule rewritten from the specification, fed with
+  // the bank occupancy and the cell RAM accesses of the DUT
+  int     ref_size;
+  int     ref_held;
+  int     ref_slot_acc;
+  int     ref_hist      [4];
+  int     ref_shrink;
+  int     ref_mismatch;
+  int     waking_cycles [NumBanks];
+  int     set_max;
+  int     set_min;
+  longint en_cycles;
+  longint en_total;
+  longint load_writes;
+
+  function automatic int size_floor();
+    if (pwr_cfg.bank_min == 0) return 1;
+    if (int'(pwr_cfg.bank_min) > NumBanks) return NumBanks;
+    return int'(pwr_cfg.bank_min);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ref_size     = NumBanks;
+      ref_held     = 0;
+      ref_slot_acc = 0;
+      ref_shrink   = 0;
+      foreach (ref_hist[k]) ref_hist[k] = 0;
+      foreach (waking_cycles[b]) waking_cycles[b] = 0;
+    end else begin
+      int held_now;
+      int acc_now;
+      int rate;
+      int fill;
+
+      if (int'(dut.u_pwr.size_q) != ref_size) begin
+        ref_mismatch++;
+        check(0, $sformatf("cycle %0d: active set %0d, reference %0d", cyc, dut.u_pwr.size_q,
+                           ref_size));
+      end
+
+      // Writes go only to awake banks of the set
+      for (int b = 0; b < NumBanks; b++) begin
+        if (dut.wr_v[b] && (b >= int'(dut.u_pwr.size_q) || dut.u_pwr.state_q[b] != 2'd0)) begin
+          check(0, $sformatf("write to bank %0d outside the awake set", b));
+        end
+      end
+
+      acc_now  = $countones(dut.cell_en);
+      held_now = 0;
+      for (int b = 0; b < ref_size; b++) held_now += int'(dut.bank_used[b]);
+      rate = 0;
+      foreach (ref_hist[k]) rate += ref_hist[k];
+      fill = int'(pwr_cfg.bank_fill);
+
+      if (!pwr_cfg.bank_sleep) begin
+        ref_size   = NumBanks;
+        ref_shrink = 0;
+      end else if (slot_start) begin
+        if (ref_size < NumBanks && (ref_size < size_floor() || ref_held >= ref_size * fill ||
+                                    rate > 8 * ref_size)) begin
+          ref_size++;
+          ref_shrink = 0;
+        end else if (ref_size > size_floor() && ref_held < (ref_size - 1) * fill - fill / 2 &&
+                     rate <= 4 * (ref_size - 1)) begin
+          ref_shrink++;
+          if (ref_shrink >= ((pwr_cfg.bank_hold == 0) ? 1 : int'(pwr_cfg.bank_hold))) begin
+            ref_size--;
+            ref_shrink = 0;
+          end
+        end else begin
+          ref_shrink = 0;
+        end
+      end
+
+      if (slot_start) begin
+        for (int k = 3; k > 0; k--) ref_hist[k] = ref_hist[k-1];
+        ref_hist[0]  = ref_slot_acc;
+        ref_slot_acc = acc_now;
+      end else begin
+        ref_slot_acc += acc_now;
+      end
+      ref_held = held_now;
+
+      // A bank wakes in exactly BANK_WAKE cycles and sleeps only empty
+      for (int b = 0; b < NumBanks; b++) begin
+        if (dut.u_pwr.state_q[b] == 2'd2) begin
+          waking_cycles[b]++;
+        end else if (waking_cycles[b] != 0) begin
+          check(waking_cycles[b] == int'(pwr_cfg.bank_wake), $sformatf(
+                "bank %0d woke in %0d cycles, BANK_WAKE %0d", b, waking_cycles[b],
+                pwr_cfg.bank_wake));
+          waking_cycles[b] = 0;
+        end
+        if (!bank_en[b] && dut.bank_used[b] != 0) begin
+          check(0, $sformatf("bank %0d asleep with cells", b));
+        end
+      end
+
+      if (int'(dut.u_pwr.size_q) > set_max) set_max = int'(dut.u_pwr.size_q);
+      if (int'(dut.u_pwr.size_q) < set_min) set_min = int'(dut.u_pwr.size_q);
+      en_cycles += $countones(bank_en);
+      en_total += NumBanks;
+      load_writes += $countones(dut.wr_v);
+    end
+  end
+
+  task automatic stats_clear();
+    set_max     = 0;
+    set_min     = NumBanks;
+    en_cycles   = 0;
+    en_total    = 0;
+    load_writes = 0;
+  endtask
+
+  // Bank sleep: an idle buffer falls to one bank, light traffic keeps a
+  // small set, heavy traffic wakes all banks, and every deadline holds
+  task automatic run_bank_sleep();
+    longint first;
+    int     one [];
+    int     cells;
+
+    idle_knobs();
+    @(negedge clk);
+    pwr_cfg            = MqvPwrCfgReset;
+    pwr_cfg.bank_sleep = 1'b1;
+    repeat (4 * (int'(pwr_cfg.bank_hold) + 2) * NumBanks) @(negedge clk);
+    check(dut.u_pwr.size_q == 1 && bank_en == 8'h01 && bank_set == 3'd0, $sformatf(
+          "idle buffer: set %0d, banks awake %b", dut.u_pwr.size_q, bank_en));
+
+    // A held bank stays awake out of the set
+    bank_hold = 8'h80;
+    repeat (int'(pwr_cfg.bank_wake) + 4) @(negedge clk);
+    check(bank_en == 8'h81, $sformatf("held bank 7: banks awake %b", bank_en));
+    bank_hold = '0;
+    repeat (4) @(negedge clk);
+    check(bank_en == 8'h01, $sformatf("bank 7 released: banks awake %b", bank_en));
+
+    // Eight cells of one VOQ land in the one active bank and still leave
+    // within eight cycles
+    one    = new[1];
+    one[0] = 5 * GroupVoqs + 9;
+    wr_voq_one   = voq_of(one[0]);
+    wr_voq_mode  = 2;
+    wr_abort_pct = 0;
+    check(new_packet(1, 8), "sleep: packet admitted");
+    while (!writers_idle()) @(negedge clk);
+    repeat (4) @(negedge clk);
+    check(int'(dut.u_voq.head_q[one[0]][IdxBits+:3]) == 0 && dut.u_pwr.size_q == 1,
+          "eight cells written into bank 0 alone");
+    while (cyc % 4 != 3) @(negedge clk);
+    rd_voq_one    = voq_of(one[0]);
+    rd_one_voq    = 1;
+    rd_groups     = '0;
+    rd_groups[5]  = 1;
+    rd_mode       = 2;
+    first_deq_cyc = cyc + 1;
+    first         = tx_cells;
+    repeat (12) @(negedge clk);
+    rd_mode = 0;
+    check(tx_cells - first == 8, $sformatf("one active bank: %0d cells out", tx_cells - first));
+    check(last_tx_cyc - first_deq_cyc <= 8, $sformatf(
+          "eight cells of the one active bank took %0d cycles", last_tx_cyc - first_deq_cyc));
+    idle_knobs();
+
+    // Light traffic
+    stats_clear();
+    @(negedge clk);
+    wr_gap_pct   = 98;
+    wr_max_cells = 8;
+    wr_on        = 1;
+    rd_mode      = 1;
+    repeat (20_000) @(negedge clk);
+    drain_all("light traffic with bank sleep");
+    $display("light traffic: set %0d to %0d, %0.1f%% of bank-cycles enabled, %0d writes",
+             set_min, set_max, 100.0 * real'(en_cycles) / real'(en_total), load_writes);
+    check(set_min == 1 && set_max > 1, "light traffic moves the set");
+    check(real'(en_cycles) < 0.5 * real'(en_total), "light traffic keeps most banks asleep");
+    idle_knobs();
+
+    // Heavy traffic wakes every bank and keeps eight dequeues per slot
+    stats_clear();
+    wr_abort_pct = 10;
+    run_random("heavy traffic with bank sleep", 12_000, 0, 0);
+    check(set_max == NumBanks, $sformatf("heavy traffic: set reached %0d", set_max));
+    idle_knobs();
+
+    // The drained buffer falls back to one bank
+    repeat (4 * (int'(pwr_cfg.bank_hold) + 2) * NumBanks) @(negedge clk);
+    check(dut.u_pwr.size_q == 1 && bank_en == 8'h01, $sformatf(
+          "after heavy traffic: set %0d, banks awake %b", dut.u_pwr.size_q, bank_en));
+
+    // A quick wake and BANK_MIN of 3
+    @(negedge clk);
+    pwr_cfg.bank_wake = 6'd3;
+    pwr_cfg.bank_min  = 4'd3;
+    repeat (16) @(negedge clk);
+    check(dut.u_pwr.size_q == 3 && bank_en == 8'h07, $sformatf(
+          "BANK_MIN 3: set %0d, banks awake %b", dut.u_pwr.size_q, bank_en));
+    run_random("bank sleep, three banks at least", 6_000, 1, 1);
+
+    // Turning bank sleep off wakes every bank
+    @(negedge clk);
+    pwr_cfg.bank_sleep = 1'b0;
+    repeat (int'(pwr_cfg.bank_wake) + 4) @(negedge clk);
+    check(dut.u_pwr.size_q == NumBanks && bank_en == '1, $sformatf(
+          "bank sleep off: set %0d, banks awake %b", dut.u_pwr.size_q, bank_en));
+    check(ref_mismatch == 0, $sformatf("%0d cycles with the active set off the reference",
+                                       ref_mismatch));
+    pwr_cfg = MqvPwrCfgReset;
+    cells   = 0;
+  endtask
+
+  // Load measured over 256 slots
+  task automatic run_load();
+    longint writes;
+    idle_knobs();
+    @(negedge clk);
+    while (dut.u_pwr.period_q != '1 || cyc % 4 != 3) @(negedge clk);
+    stats_clear();
+    wr_gap_pct = 80;
+    wr_on      = 1;
+    rd_mode    = 1;
+    repeat (4 * 256) @(negedge clk);
+    writes = load_writes;
+    repeat (8) @(negedge clk);
+    check(int'(load) == ((writes > 2047) ? 2047 : writes), $sformatf(
+          "load %0d, %0d cells written in the period", load, writes));
+    drain_all("load");
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -864,6 +1110,10 @@ module tb_mqv_ibm;
     end
     idle_knobs();
     model_clear();
+    pwr_cfg      = MqvPwrCfgReset;
+    bank_hold    = '0;
+    ref_mismatch = 0;
+    stats_clear();
     // A real falling edge, so the flops reset before the first clock edge
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
@@ -881,6 +1131,8 @@ module tb_mqv_ibm;
     run_one_bank();
     run_mixed();
     run_reset();
+    run_bank_sleep();
+    run_load();
 
     check(late_cells == 0, $sformatf("%0d cells missed their slot", late_cells));
     $display("%0d cells, %0d enqueue events, %0d aborts, %0d full dequeue slots", tx_cells,

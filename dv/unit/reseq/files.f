@@ -5,4 +5,5 @@ rtl/mqv_reseq_store.sv
 rtl/mqv_reseq_check.sv
 rtl/mqv_reseq.sv
 rtl/mqv_regs_ctr.sv
+rtl/mqv_regs_pwr.sv
 rtl/mqv_regs.sv

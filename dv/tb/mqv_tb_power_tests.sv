@@ -1,0 +1,315 @@
+// ============================================================================
+// mqv_tb_power_tests.sv : power tests, included in mqv_tb_test
+// ============================================================================
+
+// verilog_format: off
+localparam logic [11:0] RegPwrStatus   = 12'h020;
+localparam logic [11:0] RegClkHoldUnit = 12'h024;
+localparam logic [11:0] RegPwrCtrl     = 12'h0E0;
+localparam logic [11:0] RegLinkSleep   = 12'h0E4;
+localparam logic [11:0] RegQuiet       = 12'h0E8;
+localparam logic [11:0] RegBankSleep   = 12'h0EC;
+localparam logic [11:0] RegBankEn      = 12'hB00;
+localparam logic [11:0] RegLinkPwr     = 12'hB40;
+localparam logic [11:0] RegSrcPwr      = 12'hC40;
+localparam int          PwrBankTarget  = 25;
+localparam int          PwrLinkTarget  = 50;
+// verilog_format: on
+
+bit     pwr_measure_on = 0;
+bit     pwr_targets    = 0;
+longint pwr_bank_first [NumCores];
+longint pwr_bank_last  [NumCores];
+longint pwr_sleep_first[NumCores];
+longint pwr_sleep_last [NumCores];
+longint pwr_cycle_first;
+longint pwr_cycle_last;
+
+// ============================================================================
+// Helpers
+// ============================================================================
+
+// Enabled bank-cycles and asleep link-slots of one core, summed
+task automatic pwr_read_sums(int core, output longint bank_cycles, output longint sleep_slots);
+  longint value;
+  bank_cycles = 0;
+  sleep_slots = 0;
+  for (int b = 0; b < NumLinks; b++) begin
+    read_ctr48(core, RegBankEn + 12'(8 * b), value);
+    bank_cycles += value;
+  end
+  for (int l = 0; l < NumLinks; l++) begin
+    read_ctr48(core, RegLinkPwr + 12'(32 * l), value);
+    sleep_slots += value;
+  end
+endtask
+
+task automatic pwr_window_start();
+  for (int c = 0; c < cores_n; c++) pwr_read_sums(c, pwr_bank_first[c], pwr_sleep_first[c]);
+  pwr_cycle_first = cycle_i;
+endtask
+
+task automatic pwr_window_end();
+  for (int c = 0; c < cores_n; c++) pwr_read_sums(c, pwr_bank_last[c], pwr_sleep_last[c]);
+  pwr_cycle_last = cycle_i;
+endtask
+
+// Fractions of bank-cycles enabled and link-slots asleep over the window.
+// The reads of one core take a few cycles, which the margin of a long
+// window absorbs.
+function automatic void pwr_figures(output real bank_pct, output real sleep_pct);
+  longint banks;
+  longint sleeps;
+  longint cycles;
+  banks  = 0;
+  sleeps = 0;
+  for (int c = 0; c < cores_n; c++) begin
+    banks += pwr_bank_last[c] - pwr_bank_first[c];
+    sleeps += pwr_sleep_last[c] - pwr_sleep_first[c];
+  end
+  cycles    = pwr_cycle_last - pwr_cycle_first;
+  bank_pct  = 100.0 * real'(banks) / (real'(cycles) * NumLinks * cores_n);
+  sleep_pct = 100.0 * real'(sleeps) * CyclesPerSlot / (real'(cycles) * NumLinks * cores_n);
+endfunction
+
+task automatic pwr_check_idle_set(string when);
+  logic [31:0] status;
+  for (int c = 0; c < cores_n; c++) begin
+    apb_read(c, RegPwrStatus, status);
+    check(status[15:8] == 8'h01 && status[30:28] == 3'd0, $sformatf(
+          "core %0d %s: banks awake %02h, set size %0d", c, when, status[15:8],
+          status[30:28] + 1));
+  end
+endtask
+
+// ============================================================================
+// Measurement hook
+// ============================================================================
+
+// Every measurement run has bank and link sleep on. The power targets are
+// checked on uniform traffic at 0.1.
+task automatic pwr_measure_start(pattern_e pat, real load);
+  pwr_measure_on = 1;
+  pwr_targets    = (pat == PatUniform) && (load > 0.09) && (load < 0.11);
+  apb_write_all(RegPwrCtrl, 32'h3);
+  fork
+    begin
+      while (win_end == 32'h7fff_ffff) next_slot();
+      while (slot_i < win_first) next_slot();
+      pwr_window_start();
+      while (slot_i < win_end) next_slot();
+      pwr_window_end();
+    end
+  join_none
+endtask
+
+function automatic void pwr_measure_report();
+  real bank_pct;
+  real sleep_pct;
+  if (!pwr_measure_on) return;
+  if (pwr_cycle_last == 0) begin
+    check(0, "power: the measurement window did not end");
+    return;
+  end
+  pwr_figures(bank_pct, sleep_pct);
+  $display("  measured: links asleep in %0.2f%% of link-slots, %0.2f%% of bank-cycles enabled",
+           sleep_pct, bank_pct);
+  if (pwr_targets) begin
+    check(sleep_pct >= PwrLinkTarget, $sformatf(
+          "target: links asleep in %0.2f%% of link-slots, need %0d%%", sleep_pct, PwrLinkTarget));
+    check(bank_pct <= PwrBankTarget, $sformatf(
+          "target: %0.2f%% of bank-cycles enabled, need at most %0d%%", bank_pct, PwrBankTarget));
+  end
+endfunction
+
+// ============================================================================
+// Tests
+// ============================================================================
+
+// Uniform traffic at 0.1 with bank sleep: every cell in its slot, the
+// active set falls to one bank when idle, and the bank-cycle figure
+task automatic test_pwr_banks();
+  real    bank_pct;
+  real    sleep_pct;
+  logic   [31:0] status;
+  set_sinks(100, 100);
+  apb_write_all(RegPwrCtrl, 32'h1);
+  commit_all();
+  wait_slots(8 * (16 + 2));
+  pwr_check_idle_set("idle");
+
+  first_slot = slot_i;
+  traffic_setup(PatUniform, 0.1, 64, 1500);
+  pwr_window_start();
+  traffic_run(run_slots);
+  pwr_window_end();
+  for (int c = 0; c < cores_n; c++) begin
+    apb_read(c, RegPwrStatus, status);
+    check_range(status[26:16], 40, 221, $sformatf("core %0d: measured load", c));
+  end
+  drain(20_000, 3_000);
+  pwr_figures(bank_pct, sleep_pct);
+  $display("  bank sleep at uniform 0.1: %0.2f%% of bank-cycles enabled", bank_pct);
+  check(bank_pct <= PwrBankTarget, $sformatf(
+        "%0.2f%% of bank-cycles enabled, need at most %0d%%", bank_pct, PwrBankTarget));
+  wait_slots(8 * (16 + 2));
+  pwr_check_idle_set("after the drain");
+  finish_checks(0);
+endtask
+
+// Power registers: reset values, fields, holds and counters
+task automatic test_pwr_regs();
+  logic   [31:0] value;
+  longint        first;
+  longint        second;
+  longint        cycle_first;
+
+  // Reset values and fields
+  for (int c = 0; c < cores_n; c++) begin
+    apb_read(c, RegPwrCtrl, value);
+    check_eq(value, 32'h0, $sformatf("core %0d: PWR_CTRL reset", c));
+    apb_read(c, RegLinkSleep, value);
+    check_eq(value, 32'h00DE_0208, $sformatf("core %0d: LINK_SLEEP reset", c));
+    apb_read(c, RegQuiet, value);
+    check_eq(value, 32'd96, $sformatf("core %0d: QUIET reset", c));
+    apb_read(c, RegBankSleep, value);
+    check_eq(value, 32'h1001_0C10, $sformatf("core %0d: BANK_SLEEP reset", c));
+    apb_read(c, RegClkHoldUnit, value);
+    check_eq(value, 32'h0, $sformatf("core %0d: CLK_HOLD_UNIT reset", c));
+    apb_read(c, RegPwrStatus, value);
+    check_eq(value & 32'h7000_FFFF, 32'h7000_FF00, $sformatf(
+             "core %0d: PWR_STATUS with every bank awake", c));
+  end
+  apb_write(2, RegPwrCtrl, 32'hFFFF_FFFF);
+  apb_read(2, RegPwrCtrl, value);
+  check_eq(value, 32'h3, "PWR_CTRL fields");
+  apb_write(2, RegLinkSleep, 32'hFFFF_FFFF);
+  apb_read(2, RegLinkSleep, value);
+  check_eq(value, 32'h07FF_03FF, "LINK_SLEEP fields");
+  apb_write(2, RegBankSleep, 32'hFFFF_FFFF);
+  apb_read(2, RegBankSleep, value);
+  check_eq(value, 32'hFF0F_3F3F, "BANK_SLEEP fields");
+  apb_write(2, RegQuiet, 32'hFFFF_FFFF);
+  apb_read(2, RegQuiet, value);
+  check_eq(value, 32'hFF, "QUIET fields");
+  apb_write(2, RegClkHoldUnit, 32'hFFFF_FFFF);
+  apb_read(2, RegClkHoldUnit, value);
+  check_eq(value, 32'h01FF_FFFF, "CLK_HOLD_UNIT fields");
+  apb_write(2, RegClkHoldUnit, 32'h0);
+  apb_write(2, RegPwrCtrl, 32'h0);
+  apb_write(2, RegLinkSleep, 32'h00DE_0208);
+  apb_write(2, RegBankSleep, 32'h1001_0C10);
+  apb_write(2, RegQuiet, 32'd96);
+
+  // Every bank counts every cycle while awake, and the counters of the
+  // unbuilt link and restart functions stay 0
+  read_ctr48(4, RegBankEn + 12'h38, first);
+  cycle_first = cycle_i;
+  wait_slots(50);
+  read_ctr48(4, RegBankEn + 12'h38, second);
+  check_range(second - first, cycle_i - cycle_first - 8, cycle_i - cycle_first + 8,
+              "BANK_EN_CYCLES of bank 7 while awake");
+  for (int l = 0; l < NumLinks; l++) begin
+    for (int k = 0; k < 4; k++) begin
+      read_ctr48(4, RegLinkPwr + 12'(32 * l + 8 * k), first);
+      check_eq(first, 0, $sformatf("link %0d power counter %0d", l, k));
+    end
+    for (int k = 0; k < 3; k++) begin
+      read_ctr48(4, RegSrcPwr + 12'(32 * l + 8 * k), first);
+      check_eq(first, 0, $sformatf("source %0d restart counter %0d", l, k));
+    end
+  end
+
+  // Bank sleep on, idle banks sleep and stop counting
+  apb_write_all(RegPwrCtrl, 32'h1);
+  commit_all();
+  wait_slots(8 * (16 + 2));
+  pwr_check_idle_set("idle");
+  read_ctr48(4, RegBankEn + 12'h38, first);
+  wait_slots(20);
+  read_ctr48(4, RegBankEn + 12'h38, second);
+  check_eq(second - first, 0, "BANK_EN_CYCLES of a sleeping bank");
+
+  // A hold bit wakes a bank outside the set
+  apb_write(4, RegClkHoldUnit, 32'h0000_8000);
+  wait_cycles(24);
+  apb_read(4, RegPwrStatus, value);
+  check_eq(value[15:8], 8'h81, "held bank 7 awake");
+  apb_write(4, RegClkHoldUnit, 32'h0);
+  wait_cycles(8);
+  apb_read(4, RegPwrStatus, value);
+  check_eq(value[15:8], 8'h01, "bank 7 asleep after the hold");
+
+  // Traffic with a small set, then bank sleep off wakes every bank
+  first_slot = slot_i;
+  traffic_setup(PatUniform, 0.2, 64, 1500);
+  traffic_run(400);
+  drain(10_000, 2_000);
+  apb_write_all(RegPwrCtrl, 32'h0);
+  commit_all();
+  for (int c = 0; c < cores_n; c++) begin
+    apb_read(c, RegPwrStatus, value);
+    check_eq(value[15:8], 8'hFF, $sformatf("core %0d: every bank awake with bank sleep off", c));
+  end
+  finish_checks(0);
+endtask
+
+// Hot reset of one core under traffic while every core has bank sleep on
+task automatic test_pwr_reset(int victim);
+  logic [31:0] value;
+  set_sinks(70, 100);
+  apb_write_all(RegReasmTimeout, 32'd300);
+  apb_write_all(RegPwrCtrl, 32'h1);
+  commit_all();
+  traffic_setup(PatUniform, 0.15, 64, 2000);
+  traffic_run(600);
+
+  @(negedge clk_i);
+  core_rst_no[victim] = 1'b0;
+  sb_core_reset(victim);
+  fabric_tally_clear(victim);
+  apb_cmd_q[victim].delete();
+  traffic_run(5);
+
+  // A power register written in the first cycle after the reset ends
+  begin
+    apb_cmd_t cmd;
+    cmd.write = 1;
+    cmd.addr  = RegPwrCtrl;
+    cmd.data  = 32'h1;
+    apb_cmd_q[victim].push_back(cmd);
+  end
+  release_at_safe_cycle(8'(1 << victim));
+  begin
+    apb_res_t res;
+    apb_wait(victim, res);
+    check(!res.slverr, "PWR_CTRL write held through reset");
+  end
+  apb_read(victim, RegPwrCtrl, value);
+  check_eq(value, 32'h1, "PWR_CTRL shadow written in the first cycle after reset");
+  apb_read(victim, RegPwrStatus, value);
+  check_eq(value[15:8], 8'hFF, "reset core: every bank awake until the commit");
+  traffic_run(1000);
+  drain(10_000, 2_000);
+
+  // Only integrity is promised after a lone reset until RESTART is built
+  check_eq(n_dup, 0, "duplicated deliveries");
+  check_eq(n_corrupt, 0, "corrupt or unknown deliveries");
+  check_eq(n_order, 0, "out-of-order deliveries");
+  sb_final_accounting(1, 1);
+  $display("  packets offered %0d, delivered %0d, excluded %0d", n_offered, n_delivered,
+           acc_excluded);
+endtask
+
+// ============================================================================
+// Selection
+// ============================================================================
+
+task automatic pwr_select(string name);
+  case (name)
+    "pwr_banks": test_pwr_banks();
+    "pwr_regs":  test_pwr_regs();
+    "pwr_reset": test_pwr_reset(5);
+    default:     fail($sformatf("no test named %s", name));
+  endcase
+endtask

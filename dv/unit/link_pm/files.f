@@ -1,0 +1,2 @@
+rtl/mqv_pkg.sv
+rtl/mqv_link_pm.sv

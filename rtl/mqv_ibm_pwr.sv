@@ -1,0 +1,288 @@
+// ============================================================================
+// mqv_ibm_pwr.sv : ingress bank active set and sleep
+// ============================================================================
+
+module mqv_ibm_pwr
+  import mqv_pkg::*;
+#(
+    parameter mqv_cfg_t Cfg = MqvDefaultCfg,
+    localparam int unsigned NumBanks = Cfg.IbufBanks,
+    localparam int unsigned IdxBits = $clog2(Cfg.IbufCells / Cfg.IbufBanks),
+    localparam int unsigned SetBits = $clog2(NumBanks + 1)
+) (
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  mqv_pwr_cfg_t                           cfg_i,
+    input  logic                                   slot_start_i,
+    input  logic         [NumBanks-1:0]            hold_i,
+    input  logic         [NumBanks-1:0][IdxBits:0] used_i,
+    input  logic         [NumBanks-1:0]            access_i,
+    input  logic         [NumBanks-1:0]            write_i,
+    output logic         [NumBanks-1:0]            write_ok_o,
+    output logic         [NumBanks-1:0]            ram_pd_o,
+    output logic         [NumBanks-1:0]            bank_en_o,
+    output logic         [ SetBits-1:0]            set_size_o,
+    output logic         [LoadBits-1:0]            load_o
+);
+
+  // ==========================================================================
+  // Parameters and types
+  // ==========================================================================
+
+  localparam int unsigned HeldBits = IdxBits + 1 + $clog2(NumBanks);
+  localparam int unsigned SlotAccBits = $clog2(NumBanks * SlotBeats + 1);
+  localparam int unsigned HistSlots = 4;
+  localparam int unsigned RateBits = SlotAccBits + $clog2(HistSlots);
+  localparam int unsigned FillBits = 6;
+  localparam int unsigned BoundBits = FillBits + SetBits;
+  localparam int unsigned WakeBits = 6;
+  localparam int unsigned HoldCountBits = 8;
+  localparam int unsigned PeriodBits = $clog2(LoadPeriodSlots);
+  localparam int unsigned LoadAccBits = LoadBits + 1;
+  // A bank above half its access budget per slot over the history asks for
+  // another bank, and one below a quarter lets one go
+  localparam int unsigned GrowRate = 2 * HistSlots;
+  localparam int unsigned ShrinkRate = HistSlots;
+
+  typedef enum logic [1:0] {
+    BankAwake  = 2'd0,
+    BankSleep  = 2'd1,
+    BankWaking = 2'd2
+  } bank_state_e;
+
+  // The link fields of the configuration belong to the link layer
+  logic unused_link_cfg;
+  assign unused_link_cfg = ^{
+    cfg_i.link_sleep, cfg_i.sleep_idle, cfg_i.wake_slots, cfg_i.sleep_level, cfg_i.quiet
+  };
+
+  // ==========================================================================
+  // Occupancy and access rate
+  // ==========================================================================
+
+  logic [    SetBits-1:0]                  size_q;
+  logic [   HeldBits-1:0]                  held_q;
+  logic [   NumBanks-1:0]                  in_set;
+  logic [SlotAccBits-1:0]                  slot_acc_q;
+  logic [  HistSlots-1:0][SlotAccBits-1:0] hist_q;
+  logic [   RateBits-1:0]                  rate;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      in_set[b] = (SetBits'(b) < size_q);
+    end
+  end
+
+  // The sum is registered, so a slot start sees the banks as they were in
+  // the last cycle of the slot before
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      logic [HeldBits-1:0] sum;
+      sum = '0;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        sum = sum + (in_set[b] ? HeldBits'(used_i[b]) : '0);
+      end
+      held_q <= sum;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_acc_q <= '0;
+      hist_q     <= '0;
+    end else begin
+      logic [SlotAccBits-1:0] now;
+      now = '0;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        now = now + SlotAccBits'(access_i[b]);
+      end
+      if (slot_start_i) begin
+        hist_q     <= {hist_q[HistSlots-2:0], slot_acc_q};
+        slot_acc_q <= now;
+      end else begin
+        slot_acc_q <= slot_acc_q + now;
+      end
+    end
+  end
+
+  always_comb begin
+    rate = '0;
+    for (int unsigned k = 0; k < HistSlots; k++) begin
+      rate = rate + RateBits'(hist_q[k]);
+    end
+  end
+
+  // ==========================================================================
+  // Active set size
+  // ==========================================================================
+
+  logic [      SetBits-1:0] size_min;
+  logic [      SetBits-1:0] size_less;
+  logic [    BoundBits-1:0] grow_bound;
+  logic [    BoundBits-1:0] shrink_bound;
+  logic                     grow;
+  logic                     shrink_ok;
+  logic [HoldCountBits-1:0] shrink_count_q;
+  logic [HoldCountBits-1:0] shrink_need;
+
+  always_comb begin
+    if (cfg_i.bank_min == '0) begin
+      size_min = SetBits'(1);
+    end else if (32'(cfg_i.bank_min) > NumBanks) begin
+      size_min = SetBits'(NumBanks);
+    end else begin
+      size_min = SetBits'(cfg_i.bank_min);
+    end
+    size_less = size_q - SetBits'(1);
+    grow_bound = BoundBits'(size_q) * BoundBits'(cfg_i.bank_fill);
+    shrink_bound = BoundBits'(size_less) * BoundBits'(cfg_i.bank_fill);
+    shrink_need = (cfg_i.bank_hold == '0) ? HoldCountBits'(1) : cfg_i.bank_hold;
+
+    grow = (32'(size_q) < NumBanks) && ((size_q < size_min) ||
+        (32'(held_q) >= 32'(grow_bound)) || (32'(rate) > GrowRate * 32'(size_q)));
+
+    // Below the bound less half a bank of fill, so the set does not flap
+    shrink_ok = (size_q > size_min) &&
+        (32'(held_q) + 32'(cfg_i.bank_fill >> 1) < 32'(shrink_bound)) &&
+        (32'(rate) <= ShrinkRate * 32'(size_less));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      size_q         <= SetBits'(NumBanks);
+      shrink_count_q <= '0;
+    end else if (!cfg_i.bank_sleep) begin
+      size_q         <= SetBits'(NumBanks);
+      shrink_count_q <= '0;
+    end else if (slot_start_i) begin
+      if (grow) begin
+        size_q         <= size_q + SetBits'(1);
+        shrink_count_q <= '0;
+      end else if (shrink_ok && (shrink_count_q + HoldCountBits'(1) >= shrink_need)) begin
+        size_q         <= size_less;
+        shrink_count_q <= '0;
+      end else if (shrink_ok) begin
+        shrink_count_q <= shrink_count_q + HoldCountBits'(1);
+      end else begin
+        shrink_count_q <= '0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Bank states
+  // ==========================================================================
+
+  bank_state_e [NumBanks-1:0]               state_q;
+  logic        [NumBanks-1:0][WakeBits-1:0] wake_q;
+  logic        [NumBanks-1:0]               access_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= {NumBanks{BankAwake}};
+      wake_q   <= '0;
+      access_q <= '0;
+    end else begin
+      access_q <= access_i;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        unique case (state_q[b])
+          BankAwake: begin
+            // Empty, out of the set and untouched for two cycles
+            if (!in_set[b] && !hold_i[b] && used_i[b] == '0 && !access_i[b] && !access_q[b]) begin
+              state_q[b] <= BankSleep;
+            end
+          end
+          BankSleep: begin
+            if (in_set[b] || hold_i[b]) begin
+              state_q[b] <= (cfg_i.bank_wake == '0) ? BankAwake : BankWaking;
+              wake_q[b]  <= cfg_i.bank_wake;
+            end
+          end
+          BankWaking: begin
+            if (wake_q[b] <= WakeBits'(1)) begin
+              state_q[b] <= BankAwake;
+            end
+            wake_q[b] <= wake_q[b] - WakeBits'(1);
+          end
+          default: state_q[b] <= BankAwake;
+        endcase
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      write_ok_o[b] = in_set[b] && (state_q[b] == BankAwake);
+      ram_pd_o[b]   = (state_q[b] == BankSleep);
+      bank_en_o[b]  = (state_q[b] != BankSleep);
+    end
+  end
+
+  assign set_size_o = size_q;
+
+  // ==========================================================================
+  // Measured load
+  // ==========================================================================
+
+  logic [ PeriodBits-1:0] period_q;
+  logic [LoadAccBits-1:0] load_acc_q;
+  logic [   LoadBits-1:0] load_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      period_q   <= '0;
+      load_acc_q <= '0;
+      load_q     <= '0;
+    end else begin
+      logic [LoadAccBits-1:0] now;
+      logic [LoadAccBits-1:0] next;
+      now = '0;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        now = now + LoadAccBits'(write_i[b]);
+      end
+      next = load_acc_q + now;
+      if (next[LoadAccBits-1]) begin
+        next = {1'b0, {LoadBits{1'b1}}};
+      end
+      if (slot_start_i) begin
+        period_q <= period_q + PeriodBits'(1);
+      end
+      if (slot_start_i && period_q == '1) begin
+        load_q     <= load_acc_q[LoadBits-1:0];
+        load_acc_q <= now;
+      end else begin
+        load_acc_q <= next;
+      end
+    end
+  end
+
+  assign load_o = load_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_size_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      size_q >= SetBits'(1) && 32'(size_q) <= NumBanks);
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_sva
+    // A sleeping bank holds nothing, so it is never read
+    a_sleep_empty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        state_q[b] == BankSleep |-> used_i[b] == '0 && !access_i[b]);
+    a_write_awake :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) write_i[b] |-> write_ok_o[b]);
+    a_hold_awake :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i[b] && $past(
+        hold_i[b]
+    ) && $past(
+        hold_i[b], 2
+    ) |-> state_q[b] != BankSleep);
+  end
+`endif
+
+endmodule

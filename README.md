@@ -45,6 +45,10 @@ AXI4-Stream masters. One clock of 384 MHz drives the whole core.
   reassembly timeout, and strict-priority output per port.
 - APB4 registers with shadow configuration committed on a slot boundary,
   48-bit counters, sticky interrupts, and the C header `sw/mqv_regs.h`.
+- Bank sleep in the ingress buffer: writes fill an active set of the fewest
+  banks, which grows with occupancy and access rate, and the other banks
+  power down through the RAM wrapper behind a clock gate each. Bank-cycle
+  counters and a measured load are read over APB.
 - Credit accounting (`mqv_credit`) and the egress credit scheduler
   (`mqv_ecs`) as units with their own tests: cumulative request and grant
   counts, byte pacing with refunds, class and source weights, egress
@@ -52,7 +56,7 @@ AXI4-Stream masters. One clock of 384 MHz drives the whole core.
   yet instantiated in the core.
 
 Discharge staging in the dispatcher and TX links, the wiring of credits,
-link and bank sleep and RESTART are not built yet, so no core executes a
+link sleep and RESTART are not built yet, so no core executes a
 discharge slot. `doc/known_issues.rst` lists them with every open problem.
 
 ## Layout
@@ -101,6 +105,7 @@ The figures below were measured on main, each by the make target named.
 | chassis uniform at 0.3 and 0.7, bursty at 0.3 and 0.6 | every packet delivered once and in order, every counter matched, mean first-stage delay equal to the model's; one delay-comparison failure each from the join order of packets of one VOQ with one arrival slot, which the scoreboard now accepts (not rerun) | `make test` |
 | Murphi fabric message model | 2,508,280 states, no error, 75 s | `make model` |
 | Murphi discharge staging model | 684,531 states, no error, 19 s | `make model` |
+| Murphi restart and link sleep model | 3,402,466 states, no error, 114 s on a loaded machine | `make model` |
 | reference model, uniform traffic, core normalisation, loads 0.05 to 1 | 100% delivered, first-stage delay 7.0 to 7.5 slots | `make sweep` |
 | reference model, bursty traffic, core normalisation | 100% delivered, delay 7.2 to 16.8 slots | `make sweep` |
 | reference model, trans-diagonal, static dispatch only | saturates above a load of 0.415 | `make sweep` |
