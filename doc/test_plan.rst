@@ -290,7 +290,8 @@ cell must still leave in the slot that the model predicts with banks asleep.
    * - ``make measure``, uniform at 0.1
      - bank and link sleep on, 15,000 warm-up and 35,000 measured slots
      - links asleep in at least 50% of link-slots and at most 25% of
-       bank-cycles enabled; every measurement run prints both figures
+       bank-cycles enabled; every measurement run prints both figures, and
+       only this one turns sleep on
 
 Each counterexample of the RESTART and sleep model (interface section 15.9)
 is a chassis case, given in the table below. They wait for link sleep and

@@ -86,12 +86,12 @@ endtask
 // Measurement hook
 // ============================================================================
 
-// Every measurement run has bank and link sleep on. The power targets are
-// checked on uniform traffic at 0.1.
+// The power targets are checked on uniform traffic at 0.1, with bank and
+// link sleep on. Other runs keep them off and only print the figures.
 task automatic pwr_measure_start(pattern_e pat, real load);
   pwr_measure_on = 1;
   pwr_targets    = (pat == PatUniform) && (load > 0.09) && (load < 0.11);
-  apb_write_all(RegPwrCtrl, 32'h3);
+  if (pwr_targets) apb_write_all(RegPwrCtrl, 32'h3);
   fork
     begin
       while (win_end == 32'h7fff_ffff) next_slot();
