@@ -93,7 +93,8 @@ model:
 	dv/murphi/run.sh $(BUILD)/murphi
 
 # Chassis runs of 15,000 warm-up and 35,000 measured slots, all at once
-MEASURE_RUNS ?= uniform:0.3 uniform:0.6 uniform:0.9 bursty:0.3 bursty:0.6 bursty:0.9
+MEASURE_RUNS ?= uniform:0.3 uniform:0.6 uniform:0.9 bursty:0.3 bursty:0.6 bursty:0.9 \
+                transdiag:0.3 transdiag:0.6 transdiag:0.9
 
 measure: chassis
 	@mkdir -p $(BUILD)/measure

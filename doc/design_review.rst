@@ -36,9 +36,10 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
      - A shift is a candidate only while every arbiter TX link is awake. A
        full diagonal wakes them first.
      - ``unit_arbiter`` (orders only on a full diagonal, never four
-       discharge slots in a row); ``chassis_dis_bursty`` checks the same
-       shift with every link awake and fails until discharge staging is
-       built; link sleep is not built
+       discharge slots in a row); ``chassis_dis_bursty`` (full diagonals
+       from bursts, same shift in every core and fabric element, no
+       misrouted cell, with every link awake); the sleeping-link case waits
+       for link sleep
    * - R2
      - With sleep allowed at any load, row changes and announcements meet
        sleeping links and become hundreds of dedicated control cells above 30%
@@ -85,7 +86,8 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        made early enough for eight reads from one bank, and writes avoid
        banks with reads pending.
      - ``unit_ibm`` (eight cells of one VOQ in one bank read within two
-       slots)
+       slots); ``chassis_dis_one_voq`` (discharge slots of eight consecutive
+       cells of one VOQ on every shift leave whole)
    * - R8
      - A lead shorter than the latency makes a late decision look 108 slots
        ahead. A lead decrease lets the arbiter re-decide an announced slot.
@@ -95,9 +97,10 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        change covers the longer lead.
      - ``unit_arbiter`` (window rule, late copy ignored, quiet period after
        a lead change); ``unit_regs`` (refused commit);
-       ``chassis_dis_lead``, ``chassis_dis_lead_refused`` and
-       ``chassis_dis_late_copy``, which fail until discharge staging is
-       built
+       ``chassis_dis_lead`` (lead change from 64 to 16 under traffic),
+       ``chassis_dis_lead_refused`` (commits below the bound refused) and
+       ``chassis_dis_late_copy`` (copies after their staging slot or their
+       target)
    * - R9
      - Static cells overtake staged discharge cells by more than the loss
        timeout, which then skips fault-free cells.
@@ -105,8 +108,9 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
      - Discharge picks are made at exactly T - S_prep. The loss timeout
        exceeds S_prep plus the skew plus the pipeline.
      - ``unit_reseq`` (timeout one slot under and one over); Murphi staging
-       model; ``chassis_dis_skew``, which fails until discharge staging is
-       built
+       model; ``chassis_dis_skew`` (trans-diagonal at 0.9 with static cells
+       on an 8-slot link and staged cells on 40-slot links, zero
+       ``RSQ_LOST`` and ``RSQ_LATE``)
    * - S1
      - A grant waits for a cell that is going anyway, so an OM with no
        traffic of its own never returns it on a sleeping link, and a blocked

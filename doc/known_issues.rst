@@ -14,16 +14,6 @@ complete in this release. The table gives the effect of each.
 
    * - Feature
      - Effect in this release
-   * - discharge staging in the dispatcher and the TX links (interface
-       section 12.5)
-     - The load monitor, the arbiter engine and every core's decision table
-       are built and wired, and the arbiter core sends its decisions, but the
-       dispatcher and the TX links still treat every slot as static.
-       ``LNK_IDLE_FILL`` reads 0. The IBM already carries each staged cell's
-       target slot. A fabric that applies an announced shift therefore
-       misroutes the cells of that slot, which the chassis testbench's
-       fabric model does, so every chassis test that forms a full diagonal
-       fails (section 4).
    * - credit accounting and the egress credit scheduler (interface section
        14)
      - ``mqv_credit``, ``mqv_ecs`` and ``mqv_ecs_port`` are built and pass
@@ -152,9 +142,22 @@ reported as XPASS and must then be taken off the list.
 
    * - Test
      - Failure
-   * - ``chassis_dis_*`` (eleven tests)
-     - Discharge staging is not built, so no core executes a discharge
-       slot and the checks of interface section 12.5 fail.
+   * - ``chassis_dis_td30``, ``chassis_dis_td60``, ``chassis_dis_td90``,
+       ``chassis_dis_one_voq``, ``chassis_dis_link_drop``,
+       ``chassis_dis_stage_drop``, ``chassis_dis_reset_arb``,
+       ``chassis_dis_lead``, ``chassis_dis_lead_refused``,
+       ``chassis_dis_late_copy``, ``chassis_dis_bursty``,
+       ``chassis_dis_skew``
+     - Discharge slots run on the chassis, every core and fabric element
+       applies the same shift in every slot, and every packet is delivered
+       once and in order. The overload row of a core in slot T - 5 of its
+       own discharge still counts the four cells that staging picked in slot
+       T - 6 (interface 12.1 and 12.5), so a row bit is set for one to four
+       slots where the model keeps it clear. Where that completes a diagonal
+       the arbiter orders a discharge slot that the model does not, and the
+       departures differ from then on. The decision target field also takes
+       a new ``ARB_LEAD`` five slots early (interface 12.3,
+       ``chassis_dis_late_copy``). ``chassis_dis_drain`` passes.
    * - ``chassis_uniform``, ``chassis_uniform70``, ``chassis_bursty``,
        ``chassis_bursty60``
      - One delay-comparison failure each in the last run on main. The core
@@ -165,12 +168,10 @@ reported as XPASS and must then be taken off the list.
        Every packet was delivered once and in order, every counter matched,
        and the mean first-stage delay equalled the model's.
    * - ``chassis_uniform95``, ``chassis_transdiag``
-     - At these loads full diagonals form, the arbiter orders discharge
-       slots and the fabric model applies them, but the cores still send
-       static cells (section 1). The same-shift check fails and the cells of
-       those slots are misrouted and never delivered. Before the arbiter was
-       merged, ``chassis_uniform95`` passed and ``chassis_transdiag`` failed
-       only on the delay comparison above.
+     - Full diagonals form and the discharge slots go out correctly, with
+       every departure in the model's slot, but the overload rows differ
+       from the model in a few slots after a discharge, as for the
+       ``chassis_dis_*`` tests above.
    * - ``chassis_crc``
      - One delay-comparison failure from the join order of packets of one
        VOQ with one arrival slot, as above (fixed in the scoreboard, not

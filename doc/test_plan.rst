@@ -195,6 +195,14 @@ without the load monitor and arbiter. The discharge tests require both.
        dropped in three discharge slots
      - the lost cells are counted in ``RSQ_LOST`` by their receivers, their
        packets in ``EBM_DROP_GAP``; the scoreboard identity holds
+   * - ``chassis_dis_stage_drop``
+     - trans-diagonal at 0.6 with 1200-byte packets; one core at a time
+       stops sending on links 2 and 5 from two slots before a discharge slot
+       to four slots after it, by ``TX_ENABLE`` commits, three times
+     - the cells staged for those links are dropped and counted in
+       ``LNK_STAGE_DROP`` as the model predicts, the pair_seq holes at TX
+       match the count, the receivers count the cells in ``RSQ_LOST`` and
+       the scoreboard identity holds
    * - ``chassis_dis_reset_arb``
      - trans-diagonal at 0.6; the arbiter core is reset just after a sync
        pulse and released while the others run
@@ -228,11 +236,14 @@ without the load monitor and arbiter. The discharge tests require both.
        staging; zero ``RSQ_LOST`` and ``RSQ_LATE`` (finding R9)
 
 The measurement runs use the documents' 15,000 warm-up and 35,000 measured
-slots and are not part of ``make test``. Each is one run of the chassis
-simulation, for example ``build/chassis/sim +test=dis_measure_90
-+slots=50000``, with ``dis_measure_30`` and ``dis_measure_60`` for the other
-loads. Beside the checks of the short versions they require at least 99% of
-the cells offered in the measured slots to leave in them. Every trans-diagonal
+slots and are not part of ``make test``. ``make measure`` runs them as
+``transdiag:0.3``, ``transdiag:0.6`` and ``transdiag:0.9`` beside the uniform
+and bursty runs, and each prints the delivered fraction of the offered bytes,
+the mean first-stage delay beside the model's and the out-of-order and
+duplicate counts. Beside the checks of the short versions they require at
+least 99% of the offered bytes to be delivered, a mean first-stage delay
+within 10% of the model's, and at least 99% of the cells offered in the
+measured slots to leave in them. Every trans-diagonal
 run sets ``REASM_TIMEOUT`` to 4095 slots, because strict priority keeps class
 3 cells waiting for up to about 4,300 slots at loads 0.6 and 0.9 in the model,
 past the 1024-slot reset value.

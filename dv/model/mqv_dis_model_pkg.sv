@@ -24,6 +24,7 @@ package mqv_dis_model_pkg;
   localparam int TakeLag        = 2;
   localparam int CopyEntries    = 4;
   localparam int DischargeCells = 8;
+  localparam int PicksPerSlot   = 4;
   localparam int DefaultLead    = 64;
   localparam int DefaultSpacing = 2;
   localparam int DefaultRowAge  = 16;
@@ -59,6 +60,12 @@ package mqv_dis_model_pkg;
     int lead;
   } lead_change_t;
 
+  typedef struct {
+    int       core;
+    int       slot;
+    bit [7:0] mask;
+  } tx_change_t;
+
   // {discharge, shift} of one decision entry, as in the header
   function automatic bit [3:0] entry_of(int shift);
     return (shift < 0) ? 4'h0 : {1'b1, 3'(shift)};
@@ -88,6 +95,9 @@ package mqv_dis_model_pkg;
     int                   load_off;
     int                   quiet_until;
     bit             [7:0] tx_enable          [         MaxCores];
+    bit             [7:0] tx_hist            [         MaxCores] [HistSlots];
+    int                   tx_tag             [         MaxCores] [HistSlots];
+    tx_change_t           tx_changes         [                $];
     int                   arrive_after       [         MaxCores] [MaxCores];
     lead_change_t         lead_changes       [                $];
 
@@ -106,6 +116,7 @@ package mqv_dis_model_pkg;
     cell_t                static_q           [         MaxCores] [MaxCores] [$];
     cell_t                staged_q           [         MaxCores] [MaxCores] [$];
     int                   stage_busy_to      [         MaxCores] [MaxCores];
+    int                   stage_rest         [         MaxCores] [MaxCores];
 
     // Load monitor
     bit             [7:0] row_reg            [         MaxCores];
@@ -165,6 +176,12 @@ package mqv_dis_model_pkg;
     longint               full_discharges    [         MaxCores];
     longint               contradictions;
 
+    // Load monitor trace of one core and OM over [trace_from, trace_to]
+    int                   trace_core;
+    int                   trace_om;
+    int                   trace_from;
+    int                   trace_to;
+
     function new(int num_cores);
       cores           = (num_cores > MaxCores) ? MaxCores : num_cores;
       arb_core        = -1;
@@ -182,12 +199,14 @@ package mqv_dis_model_pkg;
       rr_ptr          = 0;
       arb_orders      = 0;
       contradictions  = 0;
+      trace_core      = -1;
       sent_slot       = -1;
       copy_first      = 0;
       copy_entries    = '0;
       for (int k = 0; k < HistSlots; k++) lead_hist[k] = DefaultLead;
       for (int c = 0; c < MaxCores; c++) begin
         tx_enable[c] = 8'hFF;
+        for (int k = 0; k < HistSlots; k++) tx_tag[c][k] = -1;
         for (int l = 0; l < MaxCores; l++) arrive_after[l][c] = 1;
       end
       for (int k = 0; k < HistSlots; k++) begin
@@ -266,6 +285,24 @@ package mqv_dis_model_pkg;
       tx_enable[core] = mask;
     endfunction
 
+    // TX_ENABLE applied by a commit in phase 0 of slot, acting from phase 1.
+    // Picks of that slot see the new mask, and a link reads it for its cell
+    // of slot + 2 (sections 5.2 and 9.1).
+    function void change_tx_enable(int core, int slot, bit [7:0] mask);
+      tx_change_t change;
+      change.core = core;
+      change.slot = slot;
+      change.mask = mask;
+      tx_changes.push_back(change);
+    endfunction
+
+    // Mask in force in phases 1 to 3 of slot
+    function bit [7:0] tx_mask(int core, int slot);
+      int index;
+      index = mod_of(slot, HistSlots);
+      return (tx_tag[core][index] == slot) ? tx_hist[core][index] : tx_enable[core];
+    endfunction
+
     // Engine quiet before this slot: the arbiter core's first sync slot
     // plus L + 4 (section 12.6)
     function void set_quiet_until(int slot);
@@ -293,6 +330,7 @@ package mqv_dis_model_pkg;
       for (int om = 0; om < MaxCores; om++) begin
         waiting_cells[core][om] = 0;
         stage_busy_to[core][om] = -1;
+        stage_rest[core][om]    = 0;
         static_q[core][om].delete();
         staged_q[core][om].delete();
         idle_fill[core][om]  = 0;
@@ -515,38 +553,49 @@ package mqv_dis_model_pkg;
 
     // Net count N = W - 8H with hysteresis, before the picks of the slot.
     // The discharge of slot + 5 staged in the slot before and leaves H now.
+    // Staging makes its picks after the fourth in this slot, but the model
+    // made them all in the slot before, so W counts them here once more.
     function void update_row(int core, int slot);
       int net;
       int index;
+      int rest;
       index = mod_of(slot + StageLead - 1, TableSlots);
       if (table_counted[core][index] && table_target[core][index] == slot + StageLead - 1) begin
         held_toward[core][(core+table_shift[core][index])%cores]--;
         table_counted[core][index] = 0;
       end
       for (int om = 0; om < cores; om++) begin
-        net = waiting_cells[core][om] - DischargeCells * held_toward[core][om];
+        rest = (stage_busy_to[core][om] == slot) ? stage_rest[core][om] : 0;
+        net  = waiting_cells[core][om] + rest - DischargeCells * held_toward[core][om];
         if (net >= load_on) row_reg[core][om] = 1'b1;
         else if (net < load_off) row_reg[core][om] = 1'b0;
+        if (core == trace_core && om == trace_om && slot >= trace_from && slot <= trace_to)
+          $display("  model trace slot %0d core %0d OM %0d: W %0d, H %0d, N %0d, row %02h", slot,
+                   core, om, waiting_cells[core][om], held_toward[core][om], net, row_reg[core]);
       end
       row_hist[core][mod_of(slot, HistSlots)] = row_reg[core];
     endfunction
 
     function void stage(int core, int slot, int target, int shift);
-      int    group;
-      int    link;
-      cell_t item;
+      int       group;
+      int       link;
+      bit [7:0] mask;
+      cell_t    item;
       group = (core + shift) % cores;
       staged_shift[core][mod_of(target, HistSlots)] = shift;
       staged_tag[core][mod_of(target, HistSlots)]   = target;
       stage_busy_to[core][group]                    = slot + 1;
+      stage_rest[core][group]                       = 0;
       link                                          = 0;
+      mask                                          = tx_mask(core, slot - 1);
       for (int k = 0; k < DischargeCells; k++) begin
-        while (link < cores && !tx_enable[core][link]) link++;
+        while (link < cores && !mask[link]) link++;
         if (link >= cores || !busy_groups[core][group]) break;
         item     = pick(core, group);
         item.due = target;
         staged_q[core][link].push_back(item);
         link++;
+        if (k >= PicksPerSlot) stage_rest[core][group]++;
       end
     endfunction
 
@@ -597,13 +646,15 @@ package mqv_dis_model_pkg;
     endfunction
 
     function void core_transmit(int core, int slot);
-      int    shift;
-      bit    in_time;
-      int    dst;
-      int    sent_count;
-      cell_t item;
+      int       shift;
+      bit       in_time;
+      int       dst;
+      int       sent_count;
+      bit [7:0] sends;
+      cell_t    item;
 
       shift            = depart_shift[core];
+      sends            = tx_mask(core, slot - 2);
       sent_shift[core] = shift;
       sent_row[core]   = row_hist[core][mod_of(slot - RowLag, HistSlots)];
 
@@ -627,21 +678,21 @@ package mqv_dis_model_pkg;
           sent = 0;
           if (staged_q[core][l].size() > 0 && staged_q[core][l][0].due == slot) begin
             item = staged_q[core][l].pop_front();
-            if (!tx_enable[core][l]) stage_drop[core][l]++;
+            if (!sends[l]) stage_drop[core][l]++;
             else if (in_time) begin
               depart(core, l, slot, item);
               sent = 1;
               sent_count++;
             end else contradictions++;
           end
-          if (!sent && tx_enable[core][l]) idle_fill[core][l]++;
+          if (!sent && sends[l]) idle_fill[core][l]++;
           if (static_q[core][l].size() > 0 && static_q[core][l][0].due <= slot)
             pushed_static[core]++;
         end
         if (sent_count == DischargeCells) full_discharges[core]++;
       end else begin
         for (int l = 0; l < cores; l++) begin
-          if (tx_enable[core][l] && static_q[core][l].size() > 0 &&
+          if (sends[l] && static_q[core][l].size() > 0 &&
               static_q[core][l][0].due <= slot)
             depart(core, l, slot, static_q[core][l].pop_front());
         end
@@ -652,7 +703,7 @@ package mqv_dis_model_pkg;
         int link;
         link = link_of(core, arb_core);
         dst  = (shift >= 0) ? (core + shift) % cores : arb_core;
-        if (tx_enable[core][link] && dst == arb_core) begin
+        if (sends[link] && dst == arb_core) begin
           row_arrival_t arrival;
           arrival.slot = slot + arrive_after[link][arb_core];
           arrival.row  = sent_row[core];
@@ -670,11 +721,13 @@ package mqv_dis_model_pkg;
     endfunction
 
     function void arbiter_copies(int slot);
-      int dst;
+      int       dst;
+      bit [7:0] sends;
       sent_target  = 7'(mod_of(copy_first + 3, TableSlots));
       sent_entries = copy_entries;
+      sends        = tx_mask(arb_core, slot - 2);
       for (int l = 0; l < cores; l++) begin
-        if (!tx_enable[arb_core][l]) continue;
+        if (!sends[l]) continue;
         dst = (sent_shift[arb_core] >= 0) ? (arb_core + sent_shift[arb_core]) % cores :
             (arb_core + l) % cores;
         send_copy(dst, l, slot + arrive_after[l][dst] + TakeLag, copy_first, copy_entries);
@@ -750,7 +803,22 @@ package mqv_dis_model_pkg;
     // One slot, called for every slot in order
     // ------------------------------------------------------------------------
 
+    function void apply_tx_enable(int slot);
+      for (int k = 0; k < tx_changes.size(); k++) begin
+        if (tx_changes[k].slot <= slot) begin
+          tx_enable[tx_changes[k].core] = tx_changes[k].mask;
+          tx_changes.delete(k);
+          k--;
+        end
+      end
+      for (int c = 0; c < cores; c++) begin
+        tx_hist[c][mod_of(slot, HistSlots)] = tx_enable[c];
+        tx_tag[c][mod_of(slot, HistSlots)]  = slot;
+      end
+    endfunction
+
     function void step(int slot);
+      apply_tx_enable(slot);
       for (int c = 0; c < cores; c++) table_clear(c, slot - 1);
       take_copies(slot);
       apply_lead(slot);

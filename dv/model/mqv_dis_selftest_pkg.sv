@@ -236,6 +236,41 @@ package mqv_dis_selftest_pkg;
       check("core 3 cells left behind the disabled link", m.cells_held(3) == 16);
     endfunction
 
+    // Links 2 and 5 of core 3 disabled by commits in slots 121 and 127, so
+    // the links stop sending from 123 to 128. Cells 18 and 21, staged for
+    // 125 on those links, are dropped. The picks of 122 and 125 see six
+    // links, and 128 takes the last four cells on links 0 to 3.
+    function void case_stage_drop();
+      mqv_dis_model m;
+      int           links[6];
+      m = chassis(16);
+      m.change_tx_enable(3, 121, 8'b1101_1011);
+      m.change_tx_enable(3, 127, 8'hFF);
+      dep_slot.delete();
+      dep_link.delete();
+      diagonal_burst(m, 0, 100);
+      run(m, 90, 260);
+      links = '{0, 1, 3, 4, 6, 7};
+      for (int k = 0; k < 6; k++) begin
+        expect_dep("core 3 staged for 125 on a sending link", 3000, (k < 2) ? 16 + k :
+                   (k < 4) ? 17 + k : 18 + k, 125, links[k]);
+        expect_dep("core 3 staged for 128 on six links", 3000, 24 + k, 128, links[k]);
+        expect_dep("core 3 staged for 131 on six links", 3000, 30 + k, 131, links[k]);
+      end
+      for (int k = 0; k < 4; k++) expect_dep("core 3 staged for 134", 3000, 36 + k, 134, k);
+      check("core 3 cells 18 and 21 never leave", !dep_slot.exists(key(3000, 18)) &&
+            !dep_slot.exists(key(3000, 21)));
+      check("core 3 stage drops on links 2 and 5 only", m.stage_drop[3][2] == 1 &&
+            m.stage_drop[3][5] == 1 && m.stage_drop[3][0] == 0 && m.stage_drop[3][7] == 0);
+      check("core 3 idle fill on links 2 and 5 in 131 and links 4 to 7 in 134",
+            m.idle_fill_total(3) == 6 && m.idle_fill[3][2] == 1 && m.idle_fill[3][5] == 2,
+            $sformatf("%0d %0d %0d %0d %0d %0d %0d %0d", m.idle_fill[3][0], m.idle_fill[3][1],
+                      m.idle_fill[3][2], m.idle_fill[3][3], m.idle_fill[3][4], m.idle_fill[3][5],
+                      m.idle_fill[3][6], m.idle_fill[3][7]));
+      check("core 3 nothing left, no anomaly", m.cells_held(3) == 0 && m.contradictions == 0);
+      check("core 4 untouched", m.idle_fill_total(4) == 8 && m.stage_drop[4][2] == 0);
+    endfunction
+
     // Three full shifts: round robin, spacing 2 and at most three in a row
     function void case_round_robin();
       mqv_dis_model m;
@@ -276,6 +311,7 @@ package mqv_dis_selftest_pkg;
       case_late();
       case_window();
       case_tx_enable();
+      case_stage_drop();
       case_round_robin();
       case_quiet();
     endfunction

@@ -6,6 +6,7 @@ module mqv_tb_core_monitor
   import mqv_pkg::*;
   import mqv_tb_pkg::*;
   import mqv_tb_sb_pkg::*;
+  import mqv_tb_dis_pkg::fe_src_hit;
 (
     input int                                  core_i,
     input logic                                clk_i,
@@ -91,6 +92,7 @@ module mqv_tb_core_monitor
     logic     [31:0] crc;
     bit              ok;
     int              voq;
+    int              gap;
 
     hdr = cell_hdr(bits);
     crc = cell_crc(bits);
@@ -127,7 +129,11 @@ module mqv_tb_core_monitor
       end
       CellData: begin
         voq = int'({hdr.dst, hdr.port, hdr.cls});
-        if (int'(hdr.pair_seq) != exp_pair[hdr.dst])
+        gap = (int'(hdr.pair_seq) - exp_pair[hdr.dst] + 512) % 512;
+        if (gap != 0 && tx_gaps_ok && gap < 64) begin
+          tx_gap_cells[core_i][hdr.dst] += gap;
+          fe_src_hit[core_i][hdr.dst] += gap;
+        end else if (gap != 0)
           shown[link] = fail_few(
               shown[link],
               $sformatf(
@@ -138,7 +144,7 @@ module mqv_tb_core_monitor
                   hdr.pair_seq,
                   exp_pair[hdr.dst])
           );
-        if (int'(hdr.flow_seq) != exp_flow[voq])
+        if (int'(hdr.flow_seq) != exp_flow[voq] && !tx_gaps_ok)
           shown[link] = fail_few(
               shown[link],
               $sformatf(
@@ -254,7 +260,8 @@ module mqv_tb_core_monitor
           shown[l] = fail_few(
             shown[l], $sformatf("%s: valid before the first sync pulse", beat_where(l))
           );
-        if (synced && slot_i >= synced_slot + TxGraceSlots && tx_enable_cfg[core_i][l] && !tx_valid_i[l])
+        if (synced && slot_i >= synced_slot + TxGraceSlots && !tx_valid_i[l] &&
+            tx_sending(core_i, slot_i)[l])
           shown[l] = fail_few(shown[l], $sformatf("%s: no beat on an enabled link", beat_where(l)));
         if (tx_valid_i[l]) begin
           if (tx_sof_i[l]) begin

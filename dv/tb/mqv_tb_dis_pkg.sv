@@ -168,8 +168,16 @@ package mqv_tb_dis_pkg;
   // row or a decision field; until then the fields are zero and every slot
   // is static (interface section 12), and the model runs without an arbiter.
   function automatic void dis_model_setup(mqv_dis_model m);
+    int trace_core;
+    int trace_om;
+    int trace_from;
+    int trace_to;
     mdl_built = rtl_built || expect_built;
-    for (int c = 0; c < NumCores; c++) m.set_tx_enable(c, tx_enable_cfg[c]);
+    for (int c = 0; c < NumCores; c++) begin
+      m.set_tx_enable(c, tx_enable_cfg[c]);
+      foreach (tx_enable_changes[c][k])
+      m.change_tx_enable(c, tx_enable_changes[c][k].slot, tx_enable_changes[c][k].mask);
+    end
     for (int r = 0; r < NumLinks; r++)
     for (int j = 0; j < NumCores; j++)
     m.set_latency(r, j, fe_first_hop_slots * CyclesPerSlot + fe_second_hop[r][j]);
@@ -179,6 +187,15 @@ package mqv_tb_dis_pkg;
     cmp_slots     = 0;
     cmp_shown     = 0;
     if (!mdl_built) return;
+    if ($value$plusargs("trace_core=%d", trace_core)) begin
+      if (!$value$plusargs("trace_om=%d", trace_om)) trace_om = 0;
+      if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
+      if (!$value$plusargs("trace_to=%d", trace_to)) trace_to = trace_from + 64;
+      m.trace_core = trace_core;
+      m.trace_om   = trace_om;
+      m.trace_from = trace_from;
+      m.trace_to   = trace_to;
+    end
     m.set_arbiter(arb_core);
     m.set_lead(cfg_lead);
     m.set_spacing(cfg_spacing);

@@ -14,6 +14,7 @@ bit     dis_need_full  = 0;
 bit     dis_need_fill  = 0;
 bit     dis_need_hit   = 0;
 bit     dis_need_late  = 0;
+bit     dis_need_stage = 0;
 bit     dis_full_window = 0;
 real    dis_load       = 0.0;
 
@@ -73,10 +74,46 @@ task automatic dis_refabric();
   wait_synced();
 endtask
 
-// Every core applies its shadows in the slot returned
+// Every core applies its shadows in the slot returned. The arbiter core's
+// COMMIT is polled, so the slot of the change is checked to the cycle
+// (interface 9.1) before the model is given it.
 task automatic dis_commit_all(output int applied);
+  apb_cmd_t    cmd;
+  apb_res_t    res;
+  logic [31:0] value;
+  longint      pending_last;
+  longint      clear_first;
   applied = slot_i + 1 + 24;
-  commit_all();
+  for (int c = 0; c < cores_n; c++) begin
+    cmd.write = 1;
+    cmd.addr  = RegCommit;
+    cmd.data  = 32'h0001_0000 | 32'((core_slot(c) + 24) & 16'hFFFF);
+    apb_cmd_q[c].push_back(cmd);
+  end
+  for (int c = 0; c < cores_n; c++) apb_wait(c, res);
+
+  pending_last = -1;
+  clear_first  = -1;
+  cmd.write    = 0;
+  cmd.addr     = RegCommit;
+  cmd.data     = '0;
+  while (clear_first < 0 && slot_i < applied + 8) begin
+    apb_cmd_q[arb_core].push_back(cmd);
+    apb_wait(arb_core, res);
+    if (res.rdata[31]) pending_last = res.cycle;
+    else clear_first = res.cycle;
+  end
+  check(pending_last < 4 * applied + 1 && clear_first >= 4 * applied + 1 &&
+          clear_first < 4 * applied + 12, $sformatf(
+        "COMMIT for slot %0d: pending last read in cycle %0d, clear first read in cycle %0d",
+        applied, pending_last, clear_first));
+
+  wait_slots(4);
+  for (int c = 0; c < cores_n; c++) begin
+    apb_read(c, RegStatus, value);
+    check(!value[8], $sformatf("core %0d: commit still pending after its slot", c));
+    apb_write(c, RegIrqStatus, 32'h40);
+  end
 endtask
 
 // The final checks of main run first, then dis_final_checks
@@ -120,6 +157,7 @@ task automatic dis_final_checks();
             "core %0d: IRQ_STATUS bit 8 against %0d late discharges", c, mdl_dis_late[c]));
     end
   end
+  if (dis_need_stage) dis_check_stage_drops();
   check(rtl_built, "no core sent a row or a decision field: load monitor and arbiter not built");
   if (model_valid) dis_check_counters();
   if (!dis_measure_on) return;
@@ -285,6 +323,105 @@ task automatic test_dis_link_drop();
   drain(10_000, 2_000);
   dis_finish(1);
   dis_need_hit = 1;
+endtask
+
+// ============================================================================
+// TX link disabled over a discharge slot
+// ============================================================================
+
+// Slot of the fabric's discharge at or after from, within the next 50 slots,
+// with no other discharge within eight slots of it, or -1
+function automatic int dis_lone_target(int from, output int shift);
+  int target;
+  target = fe_next_discharge(from, slot_i, shift);
+  if (target < 0 || target > slot_i + 50) return -1;
+  for (int k = 1; k <= 8; k++)
+    if (fe_table[0][(target-k)%FeTableSlots] != StaticRoute ||
+        fe_table[0][(target+k)%FeTableSlots] != StaticRoute)
+      return -1;
+  return target;
+endfunction
+
+// Commits TX_ENABLE of one core at a testbench slot
+task automatic dis_commit_tx(int core, int slot, bit [7:0] mask);
+  apb_write(core, RegTxEnable, 32'(mask));
+  apb_write(core, RegCommit, 32'h0001_0000 | 32'((slot - sync_base[core]) & 16'hFFFF));
+  tx_enable_changes[core].push_back('{slot: slot, mask: mask});
+endtask
+
+// Links 2 and 5 of one core stop sending from two slots before a discharge
+// slot T to four after it. The commits fall in T - 4 and T + 3, well clear
+// of the staging slot T - 6, so the cells staged for T on those links are
+// dropped at TX and lost at their receiver. Packets of five full cells keep
+// every packet visible at TX, so the scoreboard can name the missing cells.
+task automatic test_dis_stage_drop();
+  int target;
+  int shift;
+  int victim;
+  int drops;
+  dis_prepare();
+  apb_write_all(RegReasmTimeout, 32'd4095);
+  commit_all();
+  traffic_setup(PatTransDiag, 0.6, 5 * PayloadBytes, 5 * PayloadBytes);
+  tx_gaps_ok = 1;
+  first_slot = slot_i;
+  traffic_run(400);
+  drops = 0;
+  for (int n = 0; n < 2000 && drops < 3; n++) begin
+    target = dis_lone_target(slot_i + 30, shift);
+    victim = -1;
+    if (target > 0) begin
+      // Neither the arbiter nor a core whose row travels on link 2 or 5
+      for (int k = 0; k < NumCores && victim < 0; k++) begin
+        int x;
+        int row_link;
+        x        = (drops * 3 + 1 + k) % NumCores;
+        row_link = (arb_core - x + NumCores) % NumCores;
+        if (x != arb_core && row_link != 2 && row_link != 5) victim = x;
+      end
+    end
+    if (victim >= 0) begin
+      $display("  core %0d: links 2 and 5 stop sending around discharge slot %0d (shift %0d)", victim,
+               target, shift);
+      dis_commit_tx(victim, target - 4, 8'b1101_1011);
+      while (slot_i < target - 2) traffic_run(1);
+      dis_commit_tx(victim, target + 3, 8'hFF);
+      while (slot_i < target + 8) traffic_run(1);
+      drops++;
+    end else begin
+      traffic_run(1);
+    end
+  end
+  check_eq(drops, 3, "isolated discharge slots found for the TX_ENABLE change");
+  traffic_run(600);
+  drain(10_000, 2_000);
+  dis_finish(1);
+  dis_need_stage = 1;
+endtask
+
+// Staged cells dropped at TX, by the counters, the model and the pair_seq
+// holes that the monitor and scoreboard found
+task automatic dis_check_stage_drops();
+  longint counted;
+  longint modelled;
+  longint holes;
+  counted  = 0;
+  modelled = 0;
+  holes    = 0;
+  for (int c = 0; c < cores_n; c++) begin
+    for (int l = 0; l < ports_n; l++) begin
+      check_eq(ctr_lnk[c][l][LnkStageDrop], mdl_stage_drop[c][l], $sformatf(
+               "core %0d link %0d: LNK_STAGE_DROP", c, l));
+      counted += ctr_lnk[c][l][LnkStageDrop];
+      modelled += mdl_stage_drop[c][l];
+    end
+    for (int d = 0; d < cores_n; d++) holes += tx_gap_cells[c][d];
+  end
+  $display("  stage drops: %0d counted, %0d in the model, %0d pair_seq holes at TX, %0d cells named",
+           counted, modelled, holes, tx_drop_found);
+  check(modelled > 0, "model: no staged cell met a disabled link");
+  check_eq(holes, counted, "pair_seq holes at TX against LNK_STAGE_DROP");
+  check_eq(tx_drop_found, counted, "cells missing at TX against LNK_STAGE_DROP");
 endtask
 
 // ============================================================================
@@ -510,6 +647,7 @@ task automatic dis_select(string name);
     "dis_one_voq":         test_dis_one_voq();
     "dis_drain":           test_dis_drain();
     "dis_link_drop":       test_dis_link_drop();
+    "dis_stage_drop":      test_dis_stage_drop();
     "dis_reset_arbiter":   test_dis_reset_arbiter();
     "dis_lead_change":     test_dis_lead_change();
     "dis_lead_refused":    test_dis_lead_refused();

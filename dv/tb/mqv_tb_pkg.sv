@@ -371,6 +371,29 @@ package mqv_tb_pkg;
   longint tx_idle_cnt[NumCores][NumLinks];
   bit [7:0] tx_enable_cfg[NumCores];
 
+  // TX_ENABLE commits during a run, by the testbench slot of the commit
+  typedef struct {
+    int       slot;
+    bit [7:0] mask;
+  } tx_mask_at_t;
+
+  tx_mask_at_t tx_enable_changes[NumCores][$];
+
+  // Cells dropped at TX show as pair_seq holes, which the monitor then
+  // accepts and counts per (source, destination)
+  bit tx_gaps_ok;
+  longint tx_gap_cells[NumCores][NumCores];
+
+  // A link reads TX_ENABLE in phase 0 of the slot before its cell, so a
+  // commit in slot c first acts on the cells of slot c + 2
+  function automatic bit [7:0] tx_sending(int core, int slot);
+    bit [7:0] mask;
+    mask = tx_enable_cfg[core];
+    foreach (tx_enable_changes[core][k])
+    if (tx_enable_changes[core][k].slot + 2 <= slot) mask = tx_enable_changes[core][k].mask;
+    return mask;
+  endfunction
+
   function automatic void fabric_defaults();
     fe_first_hop_slots = 2;
     fe_corrupt_ppm     = 0;
@@ -403,6 +426,8 @@ package mqv_tb_pkg;
       tx_idle_cnt[core][r]    = 0;
     end
     tx_enable_cfg[core] = 8'hFF;
+    tx_enable_changes[core].delete();
+    for (int d = 0; d < NumCores; d++) tx_gap_cells[core][d] = 0;
     rx_down_crc[core]   = 4;
     rx_up_good[core]    = 4;
   endfunction

@@ -84,6 +84,9 @@ package mqv_tb_sb_pkg;
   int unsigned tx_open_id[NumCores][NumVoqs];
   int tx_open_next[NumCores][NumVoqs];
 
+  // Cells found missing at TX while tx_gaps_ok is set
+  longint tx_drop_found;
+
   // Cell sent per (src, dst, pair_seq)
   int unsigned pair_id[NumCores][NumCores][512];
   int pair_cell[NumCores][NumCores][512];
@@ -171,6 +174,7 @@ package mqv_tb_sb_pkg;
     n_delivered          = 0;
     n_excluded_delivered = 0;
     n_dup                = 0;
+    tx_drop_found        = 0;
     n_order              = 0;
     n_corrupt            = 0;
     model_valid          = 1;
@@ -355,8 +359,13 @@ package mqv_tb_sb_pkg;
     len = int'(hdr.len);
     for (int b = 0; b < 4; b++) first_bytes[8*b+:8] = cell_payload_byte(bits, b);
 
-    // Identify
-    if (hdr.sop) begin
+    // Identify. With holes allowed every cell of four or more bytes is named
+    // by its tag, and the cells it skips are taken as dropped at TX.
+    if (tx_gaps_ok && len >= TagBytes) begin
+      id    = first_bytes;
+      index = int'(cell_payload_byte(bits, TagBytes - 1));
+      sb_tx_skip(core, voq, id, index);
+    end else if (hdr.sop) begin
       if (tx_open_id[core][voq] != 0) begin
         where = tx_where(core, link, slot, voq);
         fail($sformatf(
@@ -462,6 +471,39 @@ package mqv_tb_sb_pkg;
     obs.voq                                = voq;
     obs.arrival                            = pkts[id].arrival_slot;
     if (model_valid) obs_q[core][link].push_back(obs);
+  endfunction
+
+  function automatic void tx_dropped(int unsigned id, int cells);
+    if (pkts[id].cells_tx == 0) begin
+      admitted[id]    = 1;
+      arr_slot_of[id] = pkts[id].arrival_slot;
+      voq_of[id]      = voq_flat(pkts[id].om, pkts[id].port, pkts[id].cls);
+    end
+    pkts[id].cells_tx += cells;
+    pkts[id].cells_hit += cells;
+    tx_drop_found += cells;
+  endfunction
+
+  // Closes the open packet of a VOQ that cell index of packet id skips
+  function automatic void sb_tx_skip(int core, int voq, int unsigned id, int index);
+    int unsigned open;
+    open = tx_open_id[core][voq];
+    if (open != 0 && open != id && pkts.exists(open)) begin
+      tx_dropped(open, pkts[open].cells - pkts[open].cells_tx);
+      tx_open_id[core][voq] = 0;
+    end
+    if (pkts.exists(id) && index > pkts[id].cells_tx) tx_dropped(id, index - pkts[id].cells_tx);
+  endfunction
+
+  // After the drain, a packet still open at TX lost its tail there
+  function automatic void sb_tx_tails();
+    for (int c = 0; c < NumCores; c++)
+    for (int v = 0; v < NumVoqs; v++) begin
+      int unsigned open;
+      open = tx_open_id[c][v];
+      if (open != 0 && pkts.exists(open)) tx_dropped(open, pkts[open].cells - pkts[open].cells_tx);
+      tx_open_id[c][v] = 0;
+    end
   endfunction
 
   // ==========================================================================
@@ -590,6 +632,7 @@ package mqv_tb_sb_pkg;
     stuck_ingress = 0;
     unexplained   = 0;
     acc_excluded  = 0;
+    if (tx_gaps_ok) sb_tx_tails();
     for (int c = 0; c < NumCores; c++)
     for (int p = 0; p < NumChans; p++) begin
       acc_no_tx[c][p]      = 0;

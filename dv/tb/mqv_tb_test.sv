@@ -376,7 +376,8 @@ module mqv_tb_test
         check_eq(ctr_lnk[i][l][LnkCrcErr], fe_crc_bad[l][i], {w, ": LNK_CRC_ERR"});
         check_eq(ctr_lnk[i][l][LnkMisroute], 0, {w, ": LNK_MISROUTE"});
         check_eq(ctr_lnk[i][l][LnkDown], fe_down_events[l][i], {w, ": LNK_DOWN"});
-        check_eq(ctr_lnk[i][l][LnkStageDrop], 0, {w, ": LNK_STAGE_DROP"});
+        // Stage drops of a run with TX_ENABLE changes are compared with the model
+        if (!tx_gaps_ok) check_eq(ctr_lnk[i][l][LnkStageDrop], 0, {w, ": LNK_STAGE_DROP"});
       end
       for (int s = 0; s < cores_n; s++) begin
         string w;
@@ -994,6 +995,7 @@ module mqv_tb_test
     ports_n      = NumChans;
     final_run    = 0;
     src_gap_pct  = 0;
+    tx_gaps_ok   = 0;
     sync_en_o    = 1'b1;
     sync_extra_o = 1'b0;
     fe_rst_no    = 1'b0;
@@ -1036,9 +1038,12 @@ module mqv_tb_test
         if (!$value$plusargs("load=%f", load)) load = 0.5;
         $display("measure: %s traffic at load %0.2f, %0d warm-up and %0d measured slots", pattern,
                  load, WarmSlots, MeasureSlots);
-        test_measure(
-            pattern == "bursty" ? PatBursty : (pattern == "transdiag" ? PatTransDiag : PatUniform),
-            load);
+        if (pattern == "transdiag") begin
+          run_slots = WarmSlots + MeasureSlots;
+          test_dis_transdiag(load, WarmSlots);
+        end else begin
+          test_measure(pattern == "bursty" ? PatBursty : PatUniform, load);
+        end
       end
       "dir_latency":                 test_latency();
       "dir_lengths":                 test_lengths();
@@ -1051,7 +1056,7 @@ module mqv_tb_test
       default:                       dis_select(test_name);
     endcase
     if (final_run) run_final_checks();
-    if (test_name == "measure") measure_report();
+    if (test_name == "measure" && !dis_measure_on) measure_report();
     finish_test();
   end
 
