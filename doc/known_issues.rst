@@ -50,8 +50,9 @@ make target that measured it.
    * - trans-diagonal at 0.6 and 0.9: delivered at least 99% of offered
      - 82.9% and 70.0% with static dispatch in the reference model
        (``make sweep``)
-     - static dispatch saturates at a load of 0.415, and discharge staging
-       is not built in the RTL, so the chassis cannot run discharge slots
+     - static dispatch saturates at a load of 0.415, and the discharge
+       tests do not pass on the chassis yet (section 4), so the target has
+       not been measured on the RTL
    * - chassis model built in under 8 minutes, ``.ci/run`` in under 15
        minutes, one 50,000-slot chassis run in under 15 minutes
      - not measured on an idle machine; with several other builds running
@@ -144,8 +145,7 @@ reported as XPASS and must then be taken off the list.
      - Failure
    * - ``chassis_dis_td30``, ``chassis_dis_td60``, ``chassis_dis_td90``,
        ``chassis_dis_one_voq``, ``chassis_dis_link_drop``,
-       ``chassis_dis_stage_drop``, ``chassis_dis_reset_arb``,
-       ``chassis_dis_lead``, ``chassis_dis_lead_refused``,
+       ``chassis_dis_stage_drop``, ``chassis_dis_lead``,
        ``chassis_dis_late_copy``, ``chassis_dis_bursty``,
        ``chassis_dis_skew``
      - Discharge slots run on the chassis, every core and fabric element
@@ -157,25 +157,12 @@ reported as XPASS and must then be taken off the list.
        the arbiter orders a discharge slot that the model does not, and the
        departures differ from then on. The decision target field also takes
        a new ``ARB_LEAD`` five slots early (interface 12.3,
-       ``chassis_dis_late_copy``). ``chassis_dis_drain`` passes.
-   * - ``chassis_uniform``, ``chassis_uniform70``, ``chassis_bursty``,
-       ``chassis_bursty60``
-     - One delay-comparison failure each in the last run on main. The core
-       joined packets of one VOQ with one arrival slot in the other order,
-       which interface section 6.2 allows, and the scoreboard compared the
-       shifted cells of one packet as mismatches. The scoreboard now accepts
-       any cell of the same join group. The tests have not been rerun since.
-       Every packet was delivered once and in order, every counter matched,
-       and the mean first-stage delay equalled the model's.
+       ``chassis_dis_late_copy``). ``chassis_dis_drain``,
+       ``chassis_dis_reset_arb`` and ``chassis_dis_lead_refused`` pass.
    * - ``chassis_uniform95``, ``chassis_transdiag``
-     - Full diagonals form and the discharge slots go out correctly, with
-       every departure in the model's slot, but the overload rows differ
-       from the model in a few slots after a discharge, as for the
-       ``chassis_dis_*`` tests above.
-   * - ``chassis_crc``
-     - One delay-comparison failure from the join order of packets of one
-       VOQ with one arrival slot, as above (fixed in the scoreboard, not
-       rerun). Every lost cell was counted.
+     - Every packet is delivered once and in order, every departure is in
+       the model's slot and every counter matches, but the rows sent differ
+       from the model's in 18 and 8 headers, for the reason above.
 
 5 Checks not in CI yet
 ======================
