@@ -151,17 +151,26 @@ row, the arbiter engine with its row matrix, the decision copies and their
 flight over the testbench's fabric latencies, every core's decision table,
 staging and the TX queues. It predicts the slot and link of every cell, the
 row and route of every core in every slot, the arbiter's decision fields and
-the counters ``DIS_SLOTS``, ``DIS_LATE``, ``ARB_ORDERS`` and
-``LNK_IDLE_FILL``. With no arbiter it gives the same departures as the
-dispatch model, which ``model_selftest`` checks on bursty traffic, beside
-hand-worked discharge cases (in time, late, a copy after its target, disabled
-links, round robin with spacing and three in a row, quiet periods).
+the counters ``DIS_SLOTS``, ``DIS_LATE``, ``ARB_ORDERS``, ``LNK_IDLE_FILL``
+and ``LNK_STAGE_DROP``. ``TX_ENABLE`` may change by commit during a run. A
+group's picks use the mask of their slot, staging uses the mask at the start
+of the staging slot, and a link's cell of slot d uses the mask in force in
+phase 0 of slot d - 1. With no arbiter the model gives the same departures
+as the dispatch model, which ``model_selftest`` checks on bursty traffic,
+beside hand-worked discharge cases (in time, late, a copy after its target,
+disabled links, links disabled over a discharge slot, round robin with
+spacing and three in a row, quiet periods).
 
 The fabric-element model takes the four entries of each cell that the
 arbiter core sends into it, by the table rules of interface section 12.4,
 and routes the cells sent in a slot by the shift it holds for that slot. A
 test can drop the cells that one core sends on chosen links in chosen TX
 slots.
+
+For a row that differs, the model prints the waiting count W, the held
+discharges H, the net count N and the row of one core and OM in every slot
+of a range, given ``+trace_core``, ``+trace_om``, ``+trace_from`` and
+``+trace_to``.
 
 Until a core sends a non-zero row or decision field, the scoreboard runs the
 model without an arbiter, as interface section 12 prescribes for a core

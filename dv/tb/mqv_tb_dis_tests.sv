@@ -330,15 +330,18 @@ endtask
 // ============================================================================
 
 // Slot of the fabric's discharge at or after from, within the next 50 slots,
-// with no other discharge within eight slots of it, or -1
+// or -1. The commits fall in T - 4 and T + 3, and no other discharge may
+// stage in a commit slot (T + 2, T + 9) or go out within two slots after one
+// (T - 4 to T + 5), where the specification leaves the mask of that slot
+// open.
 function automatic int dis_lone_target(int from, output int shift);
   int target;
   target = fe_next_discharge(from, slot_i, shift);
   if (target < 0 || target > slot_i + 50) return -1;
-  for (int k = 1; k <= 8; k++)
-    if (fe_table[0][(target-k)%FeTableSlots] != StaticRoute ||
-        fe_table[0][(target+k)%FeTableSlots] != StaticRoute)
-      return -1;
+  for (int k = -4; k <= 9; k++) begin
+    if (k == 0 || (k > 5 && k < 9)) continue;
+    if (fe_table[0][(target+k)%FeTableSlots] != StaticRoute) return -1;
+  end
   return target;
 endfunction
 
