@@ -24,7 +24,8 @@ package mqv_dis_model_pkg;
   localparam int TakeLag        = 2;
   localparam int CopyEntries    = 4;
   localparam int DischargeCells = 8;
-  localparam int PicksPerSlot   = 4;
+  localparam int StaticHeld     = 4;
+  localparam int ArbTxHold      = 3;
   localparam int DefaultLead    = 64;
   localparam int DefaultSpacing = 2;
   localparam int DefaultRowAge  = 16;
@@ -116,7 +117,6 @@ package mqv_dis_model_pkg;
     cell_t                static_q           [         MaxCores] [MaxCores] [$];
     cell_t                staged_q           [         MaxCores] [MaxCores] [$];
     int                   stage_busy_to      [         MaxCores] [MaxCores];
-    int                   stage_rest         [         MaxCores] [MaxCores];
 
     // Load monitor
     bit             [7:0] row_reg            [         MaxCores];
@@ -303,6 +303,16 @@ package mqv_dis_model_pkg;
       return (tx_tag[core][index] == slot) ? tx_hist[core][index] : tx_enable[core];
     endfunction
 
+    // Links that send a cell in slot. The arbiter core keeps a cleared link
+    // sending three slots longer, so its last copies still leave.
+    function bit [7:0] tx_sends(int core, int slot);
+      bit [7:0] mask;
+      mask = tx_mask(core, slot - 2);
+      if (core == arb_core)
+        for (int k = 1; k <= ArbTxHold; k++) mask |= tx_mask(core, slot - 2 - k);
+      return mask;
+    endfunction
+
     // Engine quiet before this slot: the arbiter core's first sync slot
     // plus L + 4 (section 12.6)
     function void set_quiet_until(int slot);
@@ -330,7 +340,6 @@ package mqv_dis_model_pkg;
       for (int om = 0; om < MaxCores; om++) begin
         waiting_cells[core][om] = 0;
         stage_busy_to[core][om] = -1;
-        stage_rest[core][om]    = 0;
         static_q[core][om].delete();
         staged_q[core][om].delete();
         idle_fill[core][om]  = 0;
@@ -539,34 +548,36 @@ package mqv_dis_model_pkg;
       end
     endfunction
 
+    // A change from a slot before the first step also enters the history
     function void apply_lead(int slot);
       int longer;
+      int from;
       while (lead_changes.size() > 0 && lead_changes[0].slot <= slot) begin
+        from = lead_changes[0].slot;
         if (lead_changes[0].lead != lead) begin
           longer      = (lead_changes[0].lead > lead) ? lead_changes[0].lead : lead;
-          quiet_until = (slot + longer + 4 > quiet_until) ? slot + longer + 4 : quiet_until;
+          quiet_until = (from + longer + 4 > quiet_until) ? from + longer + 4 : quiet_until;
           lead        = lead_changes[0].lead;
+          for (int s = (slot - from < HistSlots) ? from : slot - HistSlots + 1; s < slot; s++)
+            lead_hist[mod_of(s, HistSlots)] = lead;
         end
         void'(lead_changes.pop_front());
       end
     endfunction
 
     // Net count N = W - 8H with hysteresis, before the picks of the slot.
-    // The discharge of slot + 5 staged in the slot before and leaves H now.
-    // Staging makes its picks after the fourth in this slot, but the model
-    // made them all in the slot before, so W counts them here once more.
+    // The discharge of slot + 5 staged in the slot before and leaves H now,
+    // and every one of its picks counts as made in the staging slot.
     function void update_row(int core, int slot);
       int net;
       int index;
-      int rest;
       index = mod_of(slot + StageLead - 1, TableSlots);
       if (table_counted[core][index] && table_target[core][index] == slot + StageLead - 1) begin
         held_toward[core][(core+table_shift[core][index])%cores]--;
         table_counted[core][index] = 0;
       end
       for (int om = 0; om < cores; om++) begin
-        rest = (stage_busy_to[core][om] == slot) ? stage_rest[core][om] : 0;
-        net  = waiting_cells[core][om] + rest - DischargeCells * held_toward[core][om];
+        net = waiting_cells[core][om] - DischargeCells * held_toward[core][om];
         if (net >= load_on) row_reg[core][om] = 1'b1;
         else if (net < load_off) row_reg[core][om] = 1'b0;
         if (core == trace_core && om == trace_om && slot >= trace_from && slot <= trace_to)
@@ -585,9 +596,8 @@ package mqv_dis_model_pkg;
       staged_shift[core][mod_of(target, HistSlots)] = shift;
       staged_tag[core][mod_of(target, HistSlots)]   = target;
       stage_busy_to[core][group]                    = slot + 1;
-      stage_rest[core][group]                       = 0;
       link                                          = 0;
-      mask                                          = tx_mask(core, slot - 1);
+      mask                                          = tx_mask(core, slot);
       for (int k = 0; k < DischargeCells; k++) begin
         while (link < cores && !mask[link]) link++;
         if (link >= cores || !busy_groups[core][group]) break;
@@ -595,8 +605,19 @@ package mqv_dis_model_pkg;
         item.due = target;
         staged_q[core][link].push_back(item);
         link++;
-        if (k >= PicksPerSlot) stage_rest[core][group]++;
       end
+    endfunction
+
+    // Static cells of a link that will not have left by the end of slot + 1
+    function int static_behind(int core, int link, int slot);
+      int left;
+      left = 0;
+      for (int x = slot; x <= slot + 1; x++) begin
+        if (((x == slot) ? depart_shift[core] : next_shift[core]) < 0 && tx_sends(core, x)[link] &&
+            left < static_q[core][link].size() && static_q[core][link][left].due <= x)
+          left++;
+      end
+      return static_q[core][link].size() - left;
     endfunction
 
     function void core_slot_start(int core, int slot);
@@ -615,7 +636,8 @@ package mqv_dis_model_pkg;
       if (held_shift(core, slot + PickLead) >= 0 || busy_groups[core] == '0) return;
       for (int om = 0; om < cores; om++) begin
         if (busy_groups[core][om] && stage_busy_to[core][om] < slot &&
-            tx_enable[core][link_of(core, om)]) begin
+            tx_enable[core][link_of(core, om)] &&
+            static_behind(core, link_of(core, om), slot) < StaticHeld) begin
           cell_t item;
           item     = pick(core, om);
           item.due = slot + PickLead;
@@ -654,7 +676,7 @@ package mqv_dis_model_pkg;
       cell_t    item;
 
       shift            = depart_shift[core];
-      sends            = tx_mask(core, slot - 2);
+      sends            = tx_sends(core, slot);
       sent_shift[core] = shift;
       sent_row[core]   = row_hist[core][mod_of(slot - RowLag, HistSlots)];
 
@@ -725,7 +747,7 @@ package mqv_dis_model_pkg;
       bit [7:0] sends;
       sent_target  = 7'(mod_of(copy_first + 3, TableSlots));
       sent_entries = copy_entries;
-      sends        = tx_mask(arb_core, slot - 2);
+      sends        = tx_sends(arb_core, slot);
       for (int l = 0; l < cores; l++) begin
         if (!sends[l]) continue;
         dst = (sent_shift[arb_core] >= 0) ? (arb_core + sent_shift[arb_core]) % cores :
@@ -769,8 +791,10 @@ package mqv_dis_model_pkg;
       target = slot + lead;
       index  = mod_of(target, HistSlots);
 
-      // A quiet engine orders nothing and leaves earlier orders standing
+      // A quiet engine orders nothing and leaves earlier orders standing,
+      // and so does one with a TX link disabled
       if (slot < quiet_until) return;
+      for (int l = 0; l < cores; l++) if (!tx_mask(arb_core, slot)[l]) return;
 
       gap        = (spacing < 2) ? 2 : spacing;
       candidates = full;

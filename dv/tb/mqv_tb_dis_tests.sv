@@ -331,9 +331,8 @@ endtask
 
 // Slot of the fabric's discharge at or after from, within the next 50 slots,
 // or -1. The commits fall in T - 4 and T + 3, and no other discharge may
-// stage in a commit slot (T + 2, T + 9) or go out within two slots after one
-// (T - 4 to T + 5), where the specification leaves the mask of that slot
-// open.
+// stage in a commit slot (T + 2, T + 9) or go out from T - 4 to T + 5, so
+// the drops of each change come from one discharge slot only.
 function automatic int dis_lone_target(int from, output int shift);
   int target;
   target = fe_next_discharge(from, slot_i, shift);
