@@ -152,10 +152,10 @@ flight over the testbench's fabric latencies, every core's decision table,
 staging and the TX queues. It predicts the slot and link of every cell, the
 row and route of every core in every slot, the arbiter's decision fields and
 the counters ``DIS_SLOTS``, ``DIS_LATE``, ``ARB_ORDERS``, ``LNK_IDLE_FILL``
-and ``LNK_STAGE_DROP``. ``TX_ENABLE`` may change by commit during a run. A
-group's picks use the mask of their slot, staging uses the mask at the start
-of the staging slot, and a link's cell of slot d uses the mask in force in
-phase 0 of slot d - 1. With no arbiter the model gives the same departures
+and ``LNK_STAGE_DROP``. ``TX_ENABLE`` may change by commit during a run.
+Static picks and staging use the mask in force in their slot, and a link's
+cell of slot d uses the mask in force in phase 0 of slot d - 1, or on the
+arbiter core any of the masks of the three slots before that as well. With no arbiter the model gives the same departures
 as the dispatch model, which ``model_selftest`` checks on bursty traffic,
 beside hand-worked discharge cases (in time, late, a copy after its target,
 disabled links, links disabled over a discharge slot, round robin with
