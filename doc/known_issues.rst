@@ -47,12 +47,14 @@ make target that measured it.
    * - Target
      - Best figure
      - Reason
-   * - trans-diagonal at 0.6 and 0.9: delivered at least 99% of offered
-     - 82.9% and 70.0% with static dispatch in the reference model
-       (``make sweep``)
-     - static dispatch saturates at a load of 0.415. Discharge slots now run
-       on the chassis, but ``make measure`` has not been run with them, so
-       the target figures on the RTL are not measured yet
+   * - trans-diagonal at 0.3, 0.6 and 0.9: delivered at least 99% of
+       offered, mean first-stage delay within 10% of the model
+     - at 0.6, 100.000% delivered and 113.5 slots against the model's 115.0
+       (``make measure``, on the design before the row and four-cell rules
+       of interface 12.1 and 12.5 were settled); 0.3 and 0.9 not run
+     - the 50,000-slot run took 46 minutes on a loaded machine. The run at
+       0.6 failed its exact comparison with the model on the row rule that
+       has since been fixed, so it must be repeated on the current design
    * - chassis model built in under 8 minutes, ``.ci/run`` in under 15
        minutes, one 50,000-slot chassis run in under 15 minutes
      - not measured on an idle machine; with several other builds running
@@ -154,15 +156,6 @@ reported as XPASS and must then be taken off the list.
        allow. The cause is thought to lie in the host ingress end arbiter,
        which grants waiting packet ends by round robin. Not fixed in this
        release.
-   * - ``chassis_dis_late_copy``
-     - The reference model started after the test's lead change with the old
-       lead in its history, so five decision fields differed, and it kept
-       picking into an unbounded static queue after late discharges, while
-       interface section 12.5 stops the picks of a group when four of its
-       cells wait. The model now follows both rules and the test has not
-       been rerun with it.
-   * - ``chassis_dis_stage_drop``
-     - New test, not yet run on a build of the merged design.
 
 5 Checks not in CI yet
 ======================
