@@ -68,12 +68,14 @@ make target that measured it.
    * - Target
      - Best figure
      - Reason
-   * - trans-diagonal at 0.6 and 0.9: delivered at least 99% of offered
-     - 82.9% and 70.0% with static dispatch in the reference model
-       (``make sweep``)
-     - static dispatch saturates at a load of 0.415. Discharge slots now run
-       on the chassis, but ``make measure`` has not been run with them, so
-       the target figures on the RTL are not measured yet
+   * - trans-diagonal at 0.3, 0.6 and 0.9: delivered at least 99% of
+       offered, mean first-stage delay within 10% of the model
+     - at 0.6, 100.000% delivered and 113.5 slots against the model's 115.0
+       (``make measure``, on the design before the row and four-cell rules
+       of interface 12.1 and 12.5 were settled); 0.3 and 0.9 not run
+     - the 50,000-slot run took 46 minutes on a loaded machine. The run at
+       0.6 failed its exact comparison with the model on the row rule that
+       has since been fixed, so it must be repeated on the current design
    * - every unit synthesized and timed at 384 MHz with no negative setup
        slack (``make synth``)
      - ``mqv_link_rx`` meets timing with +1,531 ps and ``mqv_reseq`` with
@@ -205,13 +207,6 @@ reported as XPASS and must then be taken off the list.
 
    * - Test
      - Failure
-   * - ``chassis_dis_late_copy``
-     - The reference model starts after the test's lead change with the old
-       lead in its history, so five decision fields differ, and it keeps
-       picking into an unbounded static queue after late discharges, while
-       interface section 12.5 stops the picks of a group when four of its
-       cells wait. The cells of core 5, where every discharge is late, then
-       leave in other slots than the model's. The model is to follow.
    * - ``chassis_pwr_banks``, ``chassis_pwr_regs``
      - With bank sleep on, a burst of cell writes into a one-bank active set
        waits for the bank, the packet joins late and a cell misses its

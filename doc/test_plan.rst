@@ -151,17 +151,26 @@ row, the arbiter engine with its row matrix, the decision copies and their
 flight over the testbench's fabric latencies, every core's decision table,
 staging and the TX queues. It predicts the slot and link of every cell, the
 row and route of every core in every slot, the arbiter's decision fields and
-the counters ``DIS_SLOTS``, ``DIS_LATE``, ``ARB_ORDERS`` and
-``LNK_IDLE_FILL``. With no arbiter it gives the same departures as the
-dispatch model, which ``model_selftest`` checks on bursty traffic, beside
-hand-worked discharge cases (in time, late, a copy after its target, disabled
-links, round robin with spacing and three in a row, quiet periods).
+the counters ``DIS_SLOTS``, ``DIS_LATE``, ``ARB_ORDERS``, ``LNK_IDLE_FILL``
+and ``LNK_STAGE_DROP``. ``TX_ENABLE`` may change by commit during a run.
+Static picks and staging use the mask in force in their slot, and a link's
+cell of slot d uses the mask in force in phase 0 of slot d - 1, or on the
+arbiter core any of the masks of the three slots before that as well. With no arbiter the model gives the same departures
+as the dispatch model, which ``model_selftest`` checks on bursty traffic,
+beside hand-worked discharge cases (in time, late, a copy after its target,
+disabled links, links disabled over a discharge slot, round robin with
+spacing and three in a row, quiet periods).
 
 The fabric-element model takes the four entries of each cell that the
 arbiter core sends into it, by the table rules of interface section 12.4,
 and routes the cells sent in a slot by the shift it holds for that slot. A
 test can drop the cells that one core sends on chosen links in chosen TX
 slots.
+
+For a row that differs, the model prints the waiting count W, the held
+discharges H, the net count N and the row of one core and OM in every slot
+of a range, given ``+trace_core``, ``+trace_om``, ``+trace_from`` and
+``+trace_to``.
 
 Until a core sends a non-zero row or decision field, the scoreboard runs the
 model without an arbiter, as interface section 12 prescribes for a core
@@ -195,6 +204,14 @@ without the load monitor and arbiter. The discharge tests require both.
        dropped in three discharge slots
      - the lost cells are counted in ``RSQ_LOST`` by their receivers, their
        packets in ``EBM_DROP_GAP``; the scoreboard identity holds
+   * - ``chassis_dis_stage_drop``
+     - trans-diagonal at 0.6 with 1200-byte packets; one core at a time
+       stops sending on links 2 and 5 from two slots before a discharge slot
+       to four slots after it, by ``TX_ENABLE`` commits, three times
+     - the cells staged for those links are dropped and counted in
+       ``LNK_STAGE_DROP`` as the model predicts, the pair_seq holes at TX
+       match the count, the receivers count the cells in ``RSQ_LOST`` and
+       the scoreboard identity holds
    * - ``chassis_dis_reset_arb``
      - trans-diagonal at 0.6; the arbiter core is reset just after a sync
        pulse and released while the others run
@@ -228,11 +245,14 @@ without the load monitor and arbiter. The discharge tests require both.
        staging; zero ``RSQ_LOST`` and ``RSQ_LATE`` (finding R9)
 
 The measurement runs use the documents' 15,000 warm-up and 35,000 measured
-slots and are not part of ``make test``. Each is one run of the chassis
-simulation, for example ``build/chassis/sim +test=dis_measure_90
-+slots=50000``, with ``dis_measure_30`` and ``dis_measure_60`` for the other
-loads. Beside the checks of the short versions they require at least 99% of
-the cells offered in the measured slots to leave in them. Every trans-diagonal
+slots and are not part of ``make test``. ``make measure`` runs them as
+``transdiag:0.3``, ``transdiag:0.6`` and ``transdiag:0.9`` beside the uniform
+and bursty runs, and each prints the delivered fraction of the offered bytes,
+the mean first-stage delay beside the model's and the out-of-order and
+duplicate counts. Beside the checks of the short versions they require at
+least 99% of the offered bytes to be delivered, a mean first-stage delay
+within 10% of the model's, and at least 99% of the cells offered in the
+measured slots to leave in them. Every trans-diagonal
 run sets ``REASM_TIMEOUT`` to 4095 slots, because strict priority keeps class
 3 cells waiting for up to about 4,300 slots at loads 0.6 and 0.9 in the model,
 past the 1024-slot reset value.
