@@ -30,7 +30,10 @@ UNITS = {
     "link":     ("mqv_link", "mqv_pair_seq", "mqv_crc32"),
     "reseq":    ("mqv_reseq",),
     "ebm":      ("mqv_ebm",),
-    "regs":     ("mqv_regs",),
+    "regs":     ("mqv_regs", "mqv_arb_ctr"),
+    "arbiter":  ("mqv_arbiter", "mqv_arb_engine", "mqv_arb_follower", "mqv_load_mon"),
+    "credit":   ("mqv_credit",),
+    "ecs":      ("mqv_ecs",),
 }
 
 # Fixed operator list: (pattern, replacement, kind)
@@ -51,16 +54,14 @@ OPERATORS = [
     (r"\s\^\s", " & ", "data"),
 ]
 
-# Outcomes that pass the run; every other one fails it
-PASSING = ("killed", "equivalent", "waived", "line gone")
+# Outcomes that pass the run. Every other one fails it, including a row whose
+# line is gone or that does not build, until that row leaves the table.
+PASSING = ("killed", "equivalent", "waived")
 
 # A simulator killed by one of these crashed; it did not fail a check
 CRASHES = (signal.SIGSEGV, signal.SIGBUS, signal.SIGILL, signal.SIGFPE, signal.SIGKILL)
 
 SIM_TIMEOUT_FACTOR = 10
-# Units whose test runs faster than this are compiled without optimisation:
-# the C++ build is then about three times quicker, which outweighs the slower run.
-FAST_SIM_SECONDS = 20
 SIM_TIMEOUT_MARGIN = 120
 BUILD_TIMEOUT = 3600
 PROOF_TIMEOUT = 3600
@@ -136,9 +137,21 @@ def unit_of(path):
     return None
 
 
-def candidate_lines(path):
+def changed_lines(path, since):
+    """Numbers of the lines of path added or changed after commit since."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", path], capture_output=True,
+                          text=True, check=True).stdout
+    numbers = set()
+    for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        count = 1 if count == "" else int(count)
+        numbers.update(range(int(start), int(start) + count))
+    return numbers
+
+
+def candidate_lines(path, since=""):
     """Lines of logic: outside comments, declarations and the assertion block."""
     out = []
+    allowed = changed_lines(path, since) if since else None
     in_asserts = False
     with open(path) as f:
         for number, text in enumerate(f, 1):
@@ -149,6 +162,8 @@ def candidate_lines(path):
             if in_asserts:
                 if stripped.startswith("`endif"):
                     in_asserts = False
+                continue
+            if allowed is not None and number not in allowed:
                 continue
             if not stripped or stripped.startswith(("logic", "localparam", "parameter", "input",
                                                     "output", "typedef", "import", "module",
@@ -199,7 +214,7 @@ def draw(args):
     taken = {(r["file"], r["line"]) for r in rows}
     pool = {"control": [], "data": []}
     for path in files:
-        for number, text, pattern, repl, kind in candidate_lines(path):
+        for number, text, pattern, repl, kind in candidate_lines(path, args.since):
             if (path, str(number)) not in taken:
                 pool[kind].append((path, number, text, pattern, repl, kind))
 
@@ -224,7 +239,10 @@ def draw(args):
                                check=True).stdout.split()
         picks += [p for p in pool[kind] if "%s:%d" % (p[0], p[1]) in drawn]
 
-    next_id = max([int(r["id"][1:]) for r in rows] or [0]) + 1
+    # Ids of rows that left the table are never given again
+    drawn_ids = [int(n) for fields in read_tsv(DRAWS) if fields[0] != "rows"
+                 for n in re.findall(r"M(\d+)", fields[0])]
+    next_id = max([int(r["id"][1:]) for r in rows] + drawn_ids + [0]) + 1
     first = next_id
     added = []
     for path, number, text, pattern, repl, kind in picks:
@@ -243,7 +261,8 @@ def draw(args):
             f.write("\t".join(r[c] for c in COLUMNS) + "\n")
     with open(DRAWS, "a") as f:
         f.write("\t".join(["M%02d-M%02d" % (first, next_id - 1), unit, str(args.count),
-                           args.seed, " ".join(files)]) + "\n")
+                           args.seed, " ".join(files)] + ([args.since] if args.since else []))
+                + "\n")
     for r in added:
         print("%s %-8s %-7s %s:%s" % (r["id"], unit, r["kind"], r["file"], r["line"]))
     print("%d rows added to %s; commit it before the first run" % (len(added), TABLE))
@@ -379,27 +398,31 @@ class Runner:
             f.writelines(lines)
 
     # Build on a copy
-    def build(self, work, source_mdir, args, log, make_vars, fresh=False):
-        """Verilate the copy into a copy of source_mdir and recompile what changed.
+    def build(self, work, base_mdir, args, log, make_vars):
+        """Verilate the copy into a copy of the unit build and recompile what changed.
 
         A generated file that comes out unchanged gets back its old time stamp, so
-        make recompiles only what the mutant changed. Grouped .cpp files are turned
-        off because a group would recompile whole for a change in any member.
+        make recompiles only the files that the mutant changed.
         """
         mdir = os.path.join(work, args[args.index("--Mdir") + 1])
-        shutil.copytree(source_mdir, mdir, symlinks=True)
+        os.makedirs(mdir)
 
-        # A precompiled header is only valid at the level it was built with
-        if fresh:
-            for name in os.listdir(mdir):
-                if name.endswith((".gch", ".a")) or name == "sim" or (
-                        name.startswith("V") and name.endswith(".o")):
-                    os.unlink(os.path.join(mdir, name))
+        # Precompiled headers are linked rather than copied, because they are
+        # large. One that make will rebuild is unlinked first, since gcc
+        # rewrites its output in place and would corrupt the unit build.
         before = {}
-        for name in os.listdir(mdir):
+        for name in os.listdir(base_mdir):
+            source = os.path.join(base_mdir, name)
             path = os.path.join(mdir, name)
-            if os.path.isfile(path) and not name.endswith((".o", ".a", ".gch")):
-                before[name] = (digest(path), os.stat(path).st_mtime_ns)
+            if os.path.isdir(source):
+                shutil.copytree(source, path, symlinks=True)
+            elif name.endswith(".gch"):
+                os.link(source, path)
+            else:
+                shutil.copy2(source, path)
+                if not name.endswith((".o", ".a")) and name != "sim":
+                    before[name] = (digest(path), os.stat(path).st_mtime_ns)
+
         rc, cpu = call(["verilator"] + args, work, log, BUILD_TIMEOUT)
         if rc != 0:
             return None, cpu, "Verilator " + ("timed out" if rc is None else "failed")
@@ -407,11 +430,18 @@ class Runner:
             path = os.path.join(mdir, name)
             if os.path.isfile(path) and digest(path) == old:
                 os.utime(path, ns=(mtime, mtime))
+
         makefile = [f for f in os.listdir(mdir) if re.fullmatch(r"V\w+\.mk", f)
                     and not f.endswith("_classes.mk")][0]
+        command = ["make", "-C", mdir, "-f", makefile] + make_vars
+        plan = subprocess.run(command + ["-n"], capture_output=True, text=True).stdout
+        for name in set(re.findall(r"-o\s+(\S+\.gch)\b", plan)):
+            if os.path.exists(os.path.join(mdir, name)):
+                os.unlink(os.path.join(mdir, name))
         env = dict(os.environ, MAKEFLAGS=self.jobserver.makeflags)
-        rc, more = call(["make", "-C", mdir, "-f", makefile] + make_vars, work, log, BUILD_TIMEOUT,
-                        env)
+        if shutil.which("ccache"):
+            command.append("OBJCACHE=ccache")
+        rc, more = call(command, work, log, BUILD_TIMEOUT, env)
         if rc != 0:
             return None, cpu + more, "C++ build " + ("timed out" if rc is None else "failed")
         return mdir, cpu + more, ""
@@ -436,61 +466,44 @@ class Runner:
         return self.bases[target]
 
     def run_base(self, target, test):
-        """Rebuild one unit testbench unmutated and run its test; a failure stops its rows."""
+        """Run one unit testbench as make unit built it; a failure stops its rows."""
         future = self.bases[target]
         entry = self.tests[test]
         token = self.jobserver.acquire()
-        start = time.time()
         try:
-            source = os.path.join(self.args.build, "unit", target)
+            source = os.path.abspath(os.path.join(self.args.build, "unit", target))
             args = verilator_args(source) if os.path.isdir(source) else None
             if args is None or "--Mdir" not in args or "--binary" not in args:
                 future.set_result((None, None, "no unit testbench in %s (run make unit)" % source,
                                    None))
                 return
+            if "--output-groups" not in args or args[args.index("--output-groups") + 1] != "0":
+                future.set_result((None, None, "%s was built with grouped C++ files" % source,
+                                   None))
+                return
+
+            # The unit build must pass its own test, and its run time sets the rows' limit
             log = os.path.join(self.root, "base_%s.log" % target)
             open(log, "w").close()
-
-            # The unit's own build must pass its test; the run time picks the C++ level
             begin = time.time()
-            result, last, cpu = self.test(os.path.abspath(source), self.repo, entry,
-                                          log + ".sim", BUILD_TIMEOUT)
+            result, last, cpu = self.test(source, self.repo, entry, log, BUILD_TIMEOUT)
             seconds = time.time() - begin
             if result != "pass":
                 future.set_result((None, None, "unmutated %s: %s %s" % (test, result, last),
                                    None))
                 return
-            make_vars = ["OPT_FAST=-O0"] if seconds < FAST_SIM_SECONDS else []
 
-            at = args.index("--Mdir") + 1
-            args[at] = os.path.join("build", "unit", target)
+            # Rows verilate on one thread and run make themselves, at the unit's own levels
+            make_vars = [args[i + 1] for i, a in enumerate(args) if a == "-MAKEFLAGS"]
+            args[args.index("--Mdir") + 1] = os.path.join("build", "unit", target)
             at = args.index("--binary")
             args[at:at + 1] = ["--cc", "--exe", "--main", "--timing"]
-            args += ["--verilate-jobs", "1", "--output-groups", "0"]
-            work = os.path.join(self.root, "base", target)
-            self.copy_tree(work)
-            mdir, more, problem = self.build(work, source, args, log, make_vars,
-                                             fresh=bool(make_vars))
-            cpu += more
-            if mdir is None:
-                future.set_result((None, None, "unmutated build: %s, see %s" % (problem, log),
-                                   None))
-                return
-            if make_vars:
-                begin = time.time()
-                result, last, more = self.test(mdir, work, entry, log + ".sim", BUILD_TIMEOUT)
-                seconds = time.time() - begin
-                cpu += more
-                if result != "pass":
-                    future.set_result((None, None, "unmutated %s rebuilt: %s %s" % (
-                        test, result, last), None))
-                    return
+            args += ["--verilate-jobs", "1"]
             limit = seconds * SIM_TIMEOUT_FACTOR + SIM_TIMEOUT_MARGIN
-            print("base %-10s ready in %4.0f s (%5.0f s CPU), test %3.0f s, C++ %s" % (
-                target, time.time() - start, cpu, seconds, " ".join(make_vars) or "as built"),
-                flush=True)
+            print("base %-10s test %4.0f s (%4.0f s CPU), row limit %4.0f s" % (
+                target, seconds, cpu, limit), flush=True)
             self.base_cpu += cpu
-            future.set_result((mdir, args, limit, make_vars))
+            future.set_result((source, args, limit, make_vars))
         except Exception as error:
             future.set_result((None, None, "unmutated build: %r" % error, None))
         finally:
@@ -649,8 +662,8 @@ def run(args):
         print("%s %-8s %-10s %5.0f s %6.0f s CPU  %s:%s  %s  %s" % (
             row["id"], row["unit"], outcome, seconds, cpu, row["file"], row["line"], row["test"],
             note))
-        if outcome == "no build":
-            print("    a row that does not build may leave the table, with its reason")
+        if outcome in ("no build", "line gone"):
+            print("    the row leaves the table, with its reason in the table's notes")
     caught = tally.get("killed", 0) + tally.get("equivalent", 0) + tally.get("waived", 0)
     print("mutants: %s in %.0f s, %.0f s CPU (%.0f s of it for the unmutated units)" % (
         ", ".join("%d %s" % (n, k) for k, n in sorted(tally.items())), time.time() - start,
@@ -673,6 +686,7 @@ def main():
     d.add_argument("--seed", required=True)
     d.add_argument("--unit", default="")
     d.add_argument("--test", default="")
+    d.add_argument("--since", default="", help="only lines changed after this commit")
     r = sub.add_parser("run", help="apply each row to a copy and run its test")
     r.add_argument("--jobs", type=int, default=os.cpu_count())
     r.add_argument("--ids", default="")
