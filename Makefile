@@ -51,10 +51,12 @@ elab:
 # Simulation
 # ============================================================================
 
+# Unit builds keep one object per generated file, so that a mutant
+# recompiles only the files it changes.
 .SECONDEXPANSION:
 $(BUILD)/unit/%/sim: dv/unit/%/files.f $$(wildcard dv/unit/$$*/*.sv) $(wildcard rtl/*.sv)
 	@mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR) $(SIM_FLAGS) --top-module tb_mqv_$* -f dv/unit/$*/files.f \
+	$(VERILATOR) $(SIM_FLAGS) --output-groups 0 --top-module tb_mqv_$* -f dv/unit/$*/files.f \
 	  dv/unit/$*/tb_mqv_$*.sv --Mdir $(BUILD)/unit/$* -o sim >$(BUILD)/unit_$*.build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/unit_$*.build.log; exit 1; }
 

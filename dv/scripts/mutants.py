@@ -12,6 +12,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 TABLE = "dv/mutants/table.tsv"
@@ -65,6 +66,7 @@ SIM_TIMEOUT_FACTOR = 10
 SIM_TIMEOUT_MARGIN = 120
 BUILD_TIMEOUT = 3600
 PROOF_TIMEOUT = 3600
+PROOF_JOBS = 4
 
 
 # ============================================================================
@@ -107,11 +109,12 @@ def read_waivers(ids):
 def read_proofs(ids):
     proofs = {}
     for fields in read_tsv(PROOFS):
-        if len(fields) != 3 or not fields[2].strip():
-            sys.exit("%s: every proof needs an id, a top module and a reason" % PROOFS)
+        if len(fields) != 4 or not fields[3].strip():
+            sys.exit("%s: every proof needs an id, a module, its unmatched signals and a reason"
+                     % PROOFS)
         if fields[0] not in ids:
             sys.exit("%s: %s is not in the table" % (PROOFS, fields[0]))
-        proofs[fields[0]] = fields[1]
+        proofs[fields[0]] = (fields[1], [] if fields[2] == "-" else fields[2].split())
     return proofs
 
 
@@ -374,6 +377,7 @@ class Runner:
         self.jobserver = Jobserver(self.root, args.jobs)
         self.bases = {}
         self.base_cpu = 0.0
+        self.proof_lock = threading.Lock()
 
     # Tree copies
     def copy_tree(self, work, row=None, number=0):
@@ -441,6 +445,7 @@ class Runner:
         env = dict(os.environ, MAKEFLAGS=self.jobserver.makeflags)
         if shutil.which("ccache"):
             command.append("OBJCACHE=ccache")
+            env.setdefault("CCACHE_DIR", os.path.join(os.path.abspath(self.args.build), "ccache"))
         rc, more = call(command, work, log, BUILD_TIMEOUT, env)
         if rc != 0:
             return None, cpu + more, "C++ build " + ("timed out" if rc is None else "failed")
@@ -529,13 +534,16 @@ class Runner:
             return "error", "%s is not a unit test of %s" % (row["test"], TESTS), 0.0
 
         if row["id"] in self.proofs:
-            token = self.jobserver.acquire()
+            # A proof solves its partitions on several jobs, so it starts first
+            with self.proof_lock:
+                tokens = [self.jobserver.acquire() for _ in range(min(PROOF_JOBS, self.args.jobs))]
             try:
                 work = os.path.join(self.root, row["id"])
                 self.copy_tree(work, row, number)
-                outcome, detail, cpu = self.prove(row, entry, work)
+                outcome, detail, cpu = self.prove(row, entry, work, len(tokens))
             finally:
-                self.jobserver.release(token)
+                for token in tokens:
+                    self.jobserver.release(token)
         else:
             base_mdir, args, limit, make_vars = self.bases[entry["target"]].result()
             if base_mdir is None:
@@ -565,13 +573,15 @@ class Runner:
         return outcome, "; ".join(n for n in (note, detail) if n), cpu
 
     # Equivalence proof
-    def prove(self, row, entry, work):
+    def prove(self, row, entry, work, jobs):
         """eqy on the module that holds the line, every other module a black box.
 
         Both designs instantiate the same submodules and RAM models, so the mutant is
-        equivalent when the logic of its own module is.
+        equivalent when the logic of its own module is. Signals listed as unmatched
+        are not cut points. Their registers start from their reset values, and the
+        partitions that hold them are proved sequentially by PDR.
         """
-        top = self.proofs[row["id"]]
+        top, unmatched = self.proofs[row["id"]]
         with open(os.path.join(self.repo, "dv", "unit", entry["target"], "files.f")) as f:
             sources = [t.strip() for t in f if t.strip() and not t.startswith("#")]
         if os.path.basename(row["file"]) != top + ".sv" or row["file"] not in sources:
@@ -581,20 +591,28 @@ class Runner:
             name = os.path.basename(source)[:-3]
             if name != top and not name.endswith("_pkg"):
                 boxes += ["--blackboxed-module", name]
+        log = os.path.join(self.root, row["id"] + ".eqy.log")
+        open(log, "w").close()
+        cpu = 0.0
         script = []
         for side, root in (("gold", self.repo), ("gate", work)):
-            script += ["[%s]" % side,
-                       "read_slang -D SYNTHESIS %s %s --top %s" % (
-                           " ".join(boxes), " ".join(os.path.join(root, s) for s in sources), top),
-                       "prep -top %s" % top, ""]
-        script += ["[strategy sat]", "use sat", "depth 1", ""]
+            read = ["read_slang -D SYNTHESIS %s %s --top %s" % (
+                " ".join(boxes), " ".join(os.path.join(root, s) for s in sources), top),
+                    "prep -top %s" % top]
+            inits, more = self.reset_values(read, unmatched, work, side, log)
+            cpu += more
+            script += ["[%s]" % side] + read + [
+                "setattr -set init %s w:%s" % (value, name) for name, value in inits] + [""]
+        if unmatched:
+            script += ["[match *]"] + ["gold-nomatch %s" % name for name in unmatched] + [""]
+        script += ["[strategy sat]", "use sat", "depth 1", "",
+                   "[strategy pdr]", "use sby", "engine abc pdr", ""]
         config = os.path.join(work, "equivalence.eqy")
         with open(config, "w") as f:
             f.write("\n".join(script))
-        log = os.path.join(self.root, row["id"] + ".eqy.log")
-        open(log, "w").close()
-        rc, cpu = call(["eqy", "-f", "-j", "1", "-d", os.path.join(work, "eqy"), config], work,
-                       log, PROOF_TIMEOUT)
+        rc, more = call(["eqy", "-f", "-j", str(jobs), "-d", os.path.join(work, "eqy"), config],
+                        work, log, PROOF_TIMEOUT)
+        cpu += more
         if rc is None:
             return "time-out", "eqy ran past %d s" % PROOF_TIMEOUT, cpu
         with open(log, errors="replace") as f:
@@ -602,6 +620,25 @@ class Runner:
         if rc == 0 and proved:
             return "equivalent", "eqy proved %s unchanged" % top, cpu
         return "not proved", "see %s" % log, cpu
+
+    def reset_values(self, read, names, work, side, log):
+        """Reset value of each named register with an asynchronous reset."""
+        if not names:
+            return [], 0.0
+        dump = os.path.join(work, "resets_%s.txt" % side)
+        script = read + ["tee -q -o %s dump t:$adff t:$adffe" % dump]
+        rc, cpu = call(["yosys", "-q", "-p", "; ".join(script)], work, log, PROOF_TIMEOUT)
+        if rc != 0:
+            return [], cpu
+        with open(dump) as f:
+            text = f.read()
+        found = {}
+        for cell in text.split("\n  cell ")[1:]:
+            value = re.search(r"parameter \\ARST_VALUE (\S+)", cell)
+            output = re.search(r"connect \\Q \\(\S+)\s*$", cell, re.M)
+            if value and output:
+                found[output.group(1)] = value.group(1)
+        return [(name, found[name]) for name in names if name in found], cpu
 
     def run(self, rows):
         # Longest builds first: a unit's generated code size stands for its build time
@@ -615,7 +652,8 @@ class Runner:
         def target(row):
             return self.tests.get(row["test"], {}).get("target", "")
 
-        order = sorted(rows, key=lambda r: weight(target(r)), reverse=True)
+        order = sorted(rows, key=lambda r: (r["id"] in self.proofs, weight(target(r))),
+                       reverse=True)
         needed = {}
         for row in order:
             if row["id"] not in self.proofs and target(row) and locate(row, self.repo):
