@@ -12,7 +12,6 @@ import shutil
 import signal
 import subprocess
 import sys
-import threading
 import time
 
 TABLE = "dv/mutants/table.tsv"
@@ -284,11 +283,18 @@ class Jobserver:
             os.unlink(self.path)
         os.mkfifo(self.path)
         self.fd = os.open(self.path, os.O_RDWR)
+        self.poll_fd = os.open(self.path, os.O_RDWR | os.O_NONBLOCK)
         os.write(self.fd, b"+" * jobs)
         self.makeflags = "-j%d --jobserver-auth=fifo:%s" % (jobs, self.path)
 
     def acquire(self):
         return os.read(self.fd, 1)
+
+    def try_acquire(self):
+        try:
+            return os.read(self.poll_fd, 1)
+        except BlockingIOError:
+            return b""
 
     def release(self, token):
         os.write(self.fd, token)
@@ -377,7 +383,6 @@ class Runner:
         self.jobserver = Jobserver(self.root, args.jobs)
         self.bases = {}
         self.base_cpu = 0.0
-        self.proof_lock = threading.Lock()
 
     # Tree copies
     def copy_tree(self, work, row=None, number=0):
@@ -534,9 +539,13 @@ class Runner:
             return "error", "%s is not a unit test of %s" % (row["test"], TESTS), 0.0
 
         if row["id"] in self.proofs:
-            # A proof solves its partitions on several jobs, so it starts first
-            with self.proof_lock:
-                tokens = [self.jobserver.acquire() for _ in range(min(PROOF_JOBS, self.args.jobs))]
+            # A proof solves its partitions on up to four jobs, taking only free slots
+            tokens = [self.jobserver.acquire()]
+            while len(tokens) < PROOF_JOBS:
+                token = self.jobserver.try_acquire()
+                if not token:
+                    break
+                tokens.append(token)
             try:
                 work = os.path.join(self.root, row["id"])
                 self.copy_tree(work, row, number)
@@ -660,13 +669,17 @@ class Runner:
                 needed.setdefault(target(row), row["test"])
         for name in needed:
             self.start_base(name)
-        workers = max(self.args.jobs, len(needed) + 1)
+        proofs = [row for row in order if row["id"] in self.proofs]
+        workers = self.args.jobs + len(needed) + len(proofs)
         with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+            futures = {row["id"]: pool.submit(self.run_row, row) for row in proofs}
             for name, test in needed.items():
                 pool.submit(self.run_base, name, test)
-            futures = {row["id"]: pool.submit(self.run_row, row) for row in order}
+            futures.update({row["id"]: pool.submit(self.run_row, row) for row in order
+                            if row["id"] not in futures})
             results = {row["id"]: futures[row["id"]].result() for row in rows}
         os.close(self.jobserver.fd)
+        os.close(self.jobserver.poll_fd)
         os.unlink(self.jobserver.path)
         return results
 
