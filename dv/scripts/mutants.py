@@ -383,6 +383,7 @@ class Runner:
         self.jobserver = Jobserver(self.root, args.jobs)
         self.bases = {}
         self.base_cpu = 0.0
+        self.proof_slots = 0
 
     # Tree copies
     def copy_tree(self, work, row=None, number=0):
@@ -539,18 +540,21 @@ class Runner:
             return "error", "%s is not a unit test of %s" % (row["test"], TESTS), 0.0
 
         if row["id"] in self.proofs:
-            # A proof solves its partitions on up to four jobs, taking only free slots
+            # A proof solves its partitions on up to four jobs, taking only free
+            # slots, and proofs together leave at least half the slots to the rows
             tokens = [self.jobserver.acquire()]
-            while len(tokens) < PROOF_JOBS:
+            while len(tokens) < PROOF_JOBS and self.proof_slots < self.args.jobs // 2:
                 token = self.jobserver.try_acquire()
                 if not token:
                     break
                 tokens.append(token)
+                self.proof_slots += 1
             try:
                 work = os.path.join(self.root, row["id"])
                 self.copy_tree(work, row, number)
                 outcome, detail, cpu = self.prove(row, entry, work, len(tokens))
             finally:
+                self.proof_slots -= len(tokens) - 1
                 for token in tokens:
                     self.jobserver.release(token)
         else:
