@@ -154,13 +154,57 @@ reported as XPASS and must then be taken off the list.
        matches, but the rows sent differ from the model's in 18 and 8
        headers, for the reason above.
 
-5 Checks not in CI yet
-======================
+5 Waived mutants
+================
 
-``make mutants`` runs every row of the mutant table (``dv/mutants/table.tsv``,
-deliberate test bugs applied to copies of the tree). M11 is proved
-equivalent by eqy on every run, and M05 is waived as equivalent because its
-eqy run takes about an hour (``dv/mutants/waivers.tsv``). The target is not in
-``.ci/run`` yet, because its last full run did not finish on the merged main
-of this release. Rows on lines of the dispatcher, link and resequencer that
-changed in this release have not been run since.
+``make mutants`` runs in CI on every row of the mutant table
+(``dv/mutants/table.tsv``). Two rows survive their unit test and are waived
+as equivalent in ``dv/mutants/waivers.tsv``, which is the most that the run
+allows. They are listed below.
+
+.. list-table:: Waived mutants
+   :header-rows: 1
+   :widths: 10 35 55
+
+   * - Row
+     - Fault
+     - Reason
+   * - M05
+     - ``rtl/mqv_ibm.sv``, the bank loop of the cell RAM ports runs to
+       ``b <= NumBanks``
+     - The extra iteration reads and writes only entries past the last
+       bank, which SystemVerilog ignores. The eqy run on ``mqv_ibm`` forms
+       about 16,000 partitions and took about an hour, too long for CI.
+   * - M43
+     - ``rtl/mqv_dispatch_group.sv``, the staging renewal saturates at
+       ``DeficitMax + CellCost`` instead of ``DeficitMax - CellCost``
+     - Believed equivalent, not proved. A port is renewed only with a
+       deficit of 0 or less, because only the pointer port holds a positive
+       deficit and the last pick of a VOQ clears it. Deficit plus quantum
+       less 240 is then at most 16,143, so the bound is never passed. eqy
+       cannot show this without an invariant over every deficit register.
+
+The run time of ``make mutants`` is estimated at about six minutes at eight
+jobs with a cold compiler cache, above the three to four minutes that the CI
+time aim leaves for it. It was not measured at eight jobs or on a quiet
+machine. The costs below remain.
+
+.. list-table:: Mutant run costs
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rows
+     - Cost
+   * - link (M14, M15, M17, M18, M44, M45)
+     - About 40 of the 100 generated C++ files are recompiled, because each
+       of the 64 TX instances of the link testbench carries the changed
+       line. A row takes 70 to 220 s of processor time.
+   * - egress buffer (M24 to M26)
+     - Verilator's DFG pass adds or drops member temporaries, so a header
+       changes and the whole unit is recompiled. Verilating the unit with
+       ``-fno-dfg`` leaves the headers unchanged for M24 (5 files differ
+       instead of 45), but the unit builds do not use that option yet.
+   * - dispatcher and arbiter
+     - Verilator itself takes 20 to 35 s of processor time per row.
+   * - M11
+     - The eqy proof takes about 300 s of processor time, on up to four jobs.

@@ -308,3 +308,399 @@ The chassis targets are met in the model: trans-diagonal traffic of 64 to
 1500-byte packets in the core's normalisation delivers 100.0%, 99.7% and
 100.0% of the offered load at 0.3, 0.6 and 0.9, with mean first-stage delays
 of 13.4, 63.3 and 124.0 slots and discharge shares of 0.004, 0.135 and 0.298.
+
+7 Mutants
+=========
+
+A mutant is a one-line fault placed in a copy of the RTL. Each row of
+``dv/mutants/table.tsv`` holds the file, the line, the old and new text and
+the unit test that must fail on it. ``make mutants`` applies every row to its
+own copy of the tree, rebuilds the unit testbench and runs that test.
+
+7.1 Drawing rows
+----------------
+
+``dv/scripts/mutants.py draw`` takes the lines of logic in the given files,
+outside comments, declarations and assertion blocks, and sorts them by the
+first operator of the list below that they hold. Half of the rows are drawn
+from control lines and half from data lines, with ``shuf`` fed by a byte
+stream fixed by the seed, so a draw can be repeated. A draw with ``--since``
+takes only lines changed after the given commit. Every draw is recorded in
+``dv/mutants/draws.tsv``, and the rows are committed before their first run.
+
+The operators and their replacements are listed below. The first one found
+on the line is replaced once.
+
+.. list-table:: Mutation operators
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Operator
+     - Replaced by
+     - Kind
+   * - ``==``, ``!=``
+     - ``!=``, ``==``
+     - control
+   * - ``&&``, ``||``
+     - ``||``, ``&&``
+     - control
+   * - ``>=``, ``>``, ``<``
+     - ``>``, ``>=``, ``<=``
+     - control
+   * - ``1'b1``, ``1'b0``
+     - ``1'b0``, ``1'b1``
+     - control
+   * - ``+``, ``-``
+     - ``-``, ``+``
+     - data
+   * - ``&``, ``|``, ``^``
+     - ``|``, ``&``, ``&``
+     - data
+
+A row leaves the table only when its line is gone or it no longer builds,
+and the reason is kept in the table's notes. A later draw only adds rows and
+never reuses an id. Rows follow their old text when lines move.
+
+7.2 Outcomes
+------------
+
+Every row must end in one of the first three outcomes below, or the run
+fails. The unit tests stop themselves at their own cycle watchdog, and a
+mutant that trips it is killed. A row whose test runs past ten times the
+unmutated test time plus two minutes is stopped and counted as a time-out,
+which fails the run.
+
+.. list-table:: Row outcomes
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Outcome
+     - Run
+     - Meaning
+   * - killed
+     - passes
+     - the unit test reports a failed check, an assertion or its watchdog
+   * - equivalent
+     - passes
+     - eqy proves the mutated module equivalent on every run
+       (``dv/mutants/equivalent.tsv``)
+   * - waived
+     - passes
+     - the test passes and the row is waived with a reason
+       (``dv/mutants/waivers.tsv``, two rows at most)
+   * - SURVIVED
+     - fails
+     - the test passes on the mutant
+   * - time-out, crash
+     - fails
+     - the test neither passed nor failed
+   * - no build, line gone
+     - fails
+     - the row cannot run until it leaves the table
+   * - not proved, error
+     - fails
+     - eqy did not pass, or a tool or unit build was missing
+
+The eqy proof compares the module that holds the line, with every other
+module of the unit as the same black box in both designs. Signals named in
+``equivalent.tsv`` are not matched between the designs. Their registers
+start from their reset values, and the partitions that hold them are proved
+from there by PDR. Note that M31 needs this, because it changes only a reset
+value that no output can see before the first slot start reloads it.
+
+7.3 Run time
+------------
+
+Unit testbenches are built with one object file per generated C++ file. A
+row copies its unit build, with the precompiled headers linked rather than
+copied, verilates the mutated tree on one thread and gives every generated
+file that came out unchanged its old time stamp. Make then recompiles only
+the few files that the mutant changed, usually one to ten, and relinks. All
+rows share one make jobserver of ``JOBS`` slots. The eqy proofs start first
+and take up to four free slots each, but never more than half of them
+together, and the C++ compiler runs through ccache when it is installed. ``.ci/run`` runs ``make mutants`` after ``make test`` with one
+slot per core.
+
+The last runs of every row used about 2,300 s of processor time, on the
+shared eight-core build machine at a load average of 25 to 35 and three
+jobs. The egress buffer rows then found their objects in ccache from an
+earlier run. With a cold cache, as on a fresh clone, about 500 s more is
+expected, which is about six minutes at eight jobs. The costs behind this
+are listed in ``doc/known_issues.rst`` section 5.
+
+7.4 Results
+-----------
+
+The table below gives the outcome of every row, with the check that caught
+it. The rows were run in three parts on the same RTL, because the build
+machine was heavily loaded. 39 rows are killed, 2 are proved equivalent and
+2 are waived. M16, M20 and M30 left the table because their lines are gone.
+
+.. list-table:: Mutant results
+   :header-rows: 1
+   :widths: 8 11 33 10 12 26
+
+   * - Row
+     - Unit
+     - Line
+     - Kind
+     - Outcome
+     - Caught by
+   * - M01
+     - ingress
+     - ``mqv_host_ingress.sv:140``
+     - control
+     - killed
+     - ``unit_ingress``, assertion in ``u_segmenter``
+   * - M02
+     - ingress
+     - ``mqv_ing_admit.sv:70``
+     - control
+     - killed
+     - ``unit_ingress``, failed check
+   * - M03
+     - ingress
+     - ``mqv_segmenter.sv:187``
+     - data
+     - killed
+     - ``unit_segmenter``, failed check
+   * - M04
+     - ingress
+     - ``mqv_segmenter.sv:259``
+     - data
+     - killed
+     - ``unit_segmenter``, 1 failed check
+   * - M05
+     - ibm
+     - ``mqv_ibm.sv:277``
+     - control
+     - waived
+     - waived, see known issues
+   * - M06
+     - ibm
+     - ``mqv_ibm_deq.sv:228``
+     - control
+     - killed
+     - ``unit_ibm``, assertion ``a_tx_one_bank``
+   * - M07
+     - ibm
+     - ``mqv_ibm_free.sv:51``
+     - control
+     - killed
+     - ``unit_ibm``, 7 failed checks
+   * - M08
+     - ibm
+     - ``mqv_ibm.sv:385``
+     - data
+     - killed
+     - ``unit_ibm``, failed check
+   * - M09
+     - ibm
+     - ``mqv_ibm_deq.sv:184``
+     - data
+     - killed
+     - ``unit_ibm``, assertion ``a_issue_held``
+   * - M10
+     - dispatch
+     - ``mqv_dispatch.sv:95``
+     - control
+     - killed
+     - ``unit_dispatch``, assertion ``a_one_pick_per_slot``
+   * - M11
+     - dispatch
+     - ``mqv_dispatch_group.sv:299``
+     - control
+     - equivalent
+     - eqy proof
+   * - M12
+     - dispatch
+     - ``mqv_dispatch_group.sv:171``
+     - data
+     - killed
+     - ``unit_dispatch``, failed check
+   * - M13
+     - dispatch
+     - ``mqv_dispatch_group.sv:248``
+     - data
+     - killed
+     - ``unit_dispatch``, assertion ``a_outstanding_bound``
+   * - M14
+     - link
+     - ``mqv_crc32_gen.sv:92``
+     - control
+     - killed
+     - ``unit_link``, failed check
+   * - M15
+     - link
+     - ``mqv_link_rx.sv:257``
+     - control
+     - killed
+     - ``unit_link``, 72 failed checks
+   * - M17
+     - link
+     - ``mqv_crc32_step.sv:26``
+     - data
+     - killed
+     - ``unit_link``, 160,221 failed checks
+   * - M18
+     - link
+     - ``mqv_link_tx.sv:189``
+     - data
+     - killed
+     - ``unit_link``, assertion ``a_static_dst``
+   * - M19
+     - reseq
+     - ``mqv_reseq.sv:206``
+     - control
+     - killed
+     - ``unit_reseq``, 263 failed checks
+   * - M21
+     - reseq
+     - ``mqv_reseq.sv:205``
+     - data
+     - killed
+     - ``unit_reseq``, 37,493 failed checks
+   * - M22
+     - reseq
+     - ``mqv_reseq_store.sv:100``
+     - data
+     - killed
+     - ``unit_reseq``, assertion ``a_hold_free``
+   * - M23
+     - ebm
+     - ``mqv_ebm_free.sv:90``
+     - control
+     - killed
+     - ``unit_ebm``, assertion ``a_token_free``
+   * - M24
+     - ebm
+     - ``mqv_ebm_master.sv:219``
+     - control
+     - killed
+     - ``unit_ebm``, 21,368 failed checks
+   * - M25
+     - ebm
+     - ``mqv_ebm_pktq.sv:141``
+     - control
+     - killed
+     - ``unit_ebm``, assertion ``a_held_packets_counted``
+   * - M26
+     - ebm
+     - ``mqv_ebm_banks.sv:106``
+     - data
+     - killed
+     - ``unit_ebm``, assertion ``a_free_in_use``
+   * - M27
+     - ebm
+     - ``mqv_ebm_free.sv:119``
+     - data
+     - killed
+     - ``unit_ebm``, assertion ``a_conservation``
+   * - M28
+     - regs
+     - ``mqv_regs.sv:256``
+     - control
+     - killed
+     - ``unit_regs``, 5 failed checks
+   * - M29
+     - regs
+     - ``mqv_regs.sv:263``
+     - control
+     - killed
+     - ``unit_regs``, 69 failed checks
+   * - M31
+     - arbiter
+     - ``mqv_arb_engine.sv:165``
+     - control
+     - equivalent
+     - eqy proof
+   * - M32
+     - arbiter
+     - ``mqv_arbiter.sv:61``
+     - control
+     - killed
+     - ``unit_arbiter``, 96,238 failed checks
+   * - M33
+     - arbiter
+     - ``mqv_arb_follower.sv:80``
+     - data
+     - killed
+     - ``unit_arbiter``, 92,511 failed checks
+   * - M34
+     - arbiter
+     - ``mqv_arb_follower.sv:233``
+     - data
+     - killed
+     - ``unit_arbiter``, failed check
+   * - M35
+     - credit
+     - ``mqv_credit.sv:89``
+     - control
+     - killed
+     - ``unit_credit``, failed check
+   * - M36
+     - credit
+     - ``mqv_credit.sv:154``
+     - control
+     - killed
+     - ``unit_credit``, 29,579 failed checks
+   * - M37
+     - credit
+     - ``mqv_credit.sv:222``
+     - data
+     - killed
+     - ``unit_credit``, 30,033 failed checks
+   * - M38
+     - ecs
+     - ``mqv_ecs.sv:95``
+     - control
+     - killed
+     - ``unit_ecs``, 95 failed checks
+   * - M39
+     - ecs
+     - ``mqv_ecs_port.sv:250``
+     - control
+     - killed
+     - ``unit_ecs``, 80 failed checks
+   * - M40
+     - ecs
+     - ``mqv_ecs.sv:269``
+     - data
+     - killed
+     - ``unit_ecs``, failed check
+   * - M41
+     - ecs
+     - ``mqv_ecs_port.sv:353``
+     - data
+     - killed
+     - ``unit_ecs``, assertion ``a_pace_floor``
+   * - M42
+     - dispatch
+     - ``mqv_dispatch_group.sv:416``
+     - control
+     - killed
+     - ``unit_dispatch``, assertion ``a_dec_nonempty``
+   * - M43
+     - dispatch
+     - ``mqv_dispatch_group.sv:400``
+     - data
+     - waived
+     - waived, see known issues
+   * - M44
+     - link
+     - ``mqv_link_tx.sv:500``
+     - control
+     - killed
+     - ``unit_link``, failed check
+   * - M45
+     - link
+     - ``mqv_link_tx.sv:351``
+     - data
+     - killed
+     - ``unit_link``, 450 failed checks
+   * - M46
+     - regs
+     - ``mqv_arb_ctr.sv:35``
+     - control
+     - killed
+     - ``unit_regs``, 7 failed checks

@@ -527,7 +527,8 @@ class Runner:
             outcome, note, cpu = self.mutate_and_test(row)
         except Exception as error:  # a row that cannot finish fails the run
             outcome, note, cpu = "error", repr(error), 0.0
-        print("%s done: %s" % (row["id"], outcome), flush=True)
+        print("%s done: %s in %.0f s, %.0f s CPU  %s" % (row["id"], outcome, time.time() - start,
+                                                        cpu, note), flush=True)
         return outcome, note, time.time() - start, cpu
 
     def mutate_and_test(self, row):

@@ -79,10 +79,10 @@ The tools are Verilator 5.052, Yosys with slang, slang, Python 3 and, for
 | `make sweep` | runs the reference model's load sweep (outside CI) |
 | `make mutants` | runs the deliberate test bugs of `dv/mutants/table.tsv` on copies |
 
-`.ci/run` runs `make lint`, `make elab` and `make test`. `make mutants`
-applies each row of the mutant table to a copy of the tree and runs its test,
-and `make measure` runs the chassis at 15,000 warm-up and 35,000 measured
-slots for uniform and bursty traffic. Neither is in CI yet.
+`.ci/run` runs `make lint`, `make elab`, `make test` and `make mutants`.
+`make mutants` applies each row of the mutant table to a copy of the tree and
+runs its test. `make measure` runs the chassis at 15,000 warm-up and 35,000
+measured slots for uniform and bursty traffic, and is not in CI yet.
 
 The chassis model is built with Verilator's hierarchical flow: one core is
 verilated once through a parameterless wrapper (`dv/tb/mqv_tb_core_wrap.sv`)
