@@ -184,10 +184,11 @@ allows. They are listed below.
        less 240 is then at most 16,143, so the bound is never passed. eqy
        cannot show this without an invariant over every deficit register.
 
-The run time of ``make mutants`` is estimated at about six minutes at eight
-jobs with a cold compiler cache, above the three to four minutes that the CI
-time aim leaves for it. It was not measured at eight jobs or on a quiet
-machine. The costs below remain.
+The last full run of ``make mutants`` used 4,618 s of processor time with a
+cold compiler cache on the loaded build machine, about ten minutes at eight
+jobs. That is well above the three to four minutes that the CI time aim
+leaves for it. It was not measured at eight jobs or on a quiet machine. The
+costs below remain.
 
 .. list-table:: Mutant run costs
    :header-rows: 1
@@ -198,13 +199,15 @@ machine. The costs below remain.
    * - link (M14, M15, M17, M18, M44, M45)
      - About 40 of the 100 generated C++ files are recompiled, because each
        of the 64 TX instances of the link testbench carries the changed
-       line. A row takes 70 to 220 s of processor time.
+       line. A row takes 120 to 290 s of processor time, 1,200 s in all.
    * - egress buffer (M24 to M26)
      - Verilator's DFG pass adds or drops member temporaries, so a header
-       changes and the whole unit is recompiled. Verilating the unit with
-       ``-fno-dfg`` leaves the headers unchanged for M24 (5 files differ
-       instead of 45), but the unit builds do not use that option yet.
+       changes and the whole unit is recompiled, at about 620 s of
+       processor time per row and 1,860 s in all (40% of the run).
+       Verilating the unit with ``-fno-dfg`` leaves the headers unchanged
+       for M24 (5 files differ instead of 45), but the unit builds do not
+       use that option yet.
    * - dispatcher and arbiter
      - Verilator itself takes 20 to 35 s of processor time per row.
    * - M11
-     - The eqy proof takes about 300 s of processor time, on up to four jobs.
+     - The eqy proof takes about 230 s of processor time, on up to four jobs.

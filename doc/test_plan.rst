@@ -415,25 +415,24 @@ Unit testbenches are built with one object file per generated C++ file. A
 row copies its unit build, with the precompiled headers linked rather than
 copied, verilates the mutated tree on one thread and gives every generated
 file that came out unchanged its old time stamp. Make then recompiles only
-the few files that the mutant changed, usually one to ten, and relinks. All
-rows share one make jobserver of ``JOBS`` slots. The eqy proofs start first
-and take up to four free slots each, but never more than half of them
-together, and the C++ compiler runs through ccache when it is installed. ``.ci/run`` runs ``make mutants`` after ``make test`` with one
-slot per core.
+the files that the mutant changed, often one to ten, and relinks. All rows
+share one make jobserver of ``JOBS`` slots. The eqy proofs start first and
+take up to four free slots each, but never more than half of them together.
+The C++ compiler runs through ccache when it is installed, which helps a
+rerun but not a fresh clone. ``.ci/run`` runs ``make mutants`` after
+``make test`` with one slot per core.
 
-The last runs of every row used about 2,300 s of processor time, on the
-shared eight-core build machine at a load average of 25 to 35 and three
-jobs. The egress buffer rows then found their objects in ccache from an
-earlier run. With a cold cache, as on a fresh clone, about 500 s more is
-expected, which is about six minutes at eight jobs. The costs behind this
-are listed in ``doc/known_issues.rst`` section 5.
+The last full run took 2,022 s at three jobs and used 4,618 s of processor
+time with a cold compiler cache, on the shared eight-core build machine at a
+load average of 14 to 38. The same work spread over eight jobs would take
+about 10 minutes. The costs behind this are listed in
+``doc/known_issues.rst`` section 5.
 
 7.4 Results
 -----------
 
 The table below gives the outcome of every row, with the check that caught
-it. The rows were run in three parts on the same RTL, because the build
-machine was heavily loaded. 39 rows are killed, 2 are proved equivalent and
+it, from the last full run. 39 rows are killed, 2 are proved equivalent and
 2 are waived. M16, M20 and M30 left the table because their lines are gone.
 
 .. list-table:: Mutant results
