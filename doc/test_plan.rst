@@ -654,14 +654,14 @@ it, from the last full run. 39 rows are killed, 2 are proved equivalent and
      - reseq
      - ``mqv_reseq.sv:206``
      - control
-     - killed
-     - ``unit_reseq``, 263 failed checks
+     - line gone
+     - killed before the release selection was pipelined; the row left the table
    * - M21
      - reseq
      - ``mqv_reseq.sv:205``
      - data
-     - killed
-     - ``unit_reseq``, 37,493 failed checks
+     - line gone
+     - killed before the release selection was pipelined; the row left the table
    * - M22
      - reseq
      - ``mqv_reseq_store.sv:100``
