@@ -22,7 +22,14 @@ complete in this release. The table gives the effect of each.
        credits, and an egress buffer that runs out of space loses cells,
        counted in ``RSQ_NO_BUFFER`` (findings R3, R4, R6, S1, S4, S5, S6 at
        chassis level). ``make lint`` reaches these modules only through
-       their unit builds until they are instantiated.
+       their unit builds until they are instantiated. A wiring into the core
+       was built and run on the chassis but is not in this release. With
+       the reset credit registers, credits bound in fault-free traffic
+       (bursty traffic at 0.6 delivered every packet with a mean first-stage
+       delay of 87.2 slots against 44.8 without credits), and the
+       testbench's slot-level model has no credit rules yet, so five chassis
+       tests that pass without credits failed their delay and row
+       comparisons.
    * - RESTART and the per-peer restart on link up (interface section 15.4)
      - A core reset alone, or an RX outage of more than 256 cells of one
        pair, leaves the peers' resequencers out of step until pair_seq wraps,
@@ -131,7 +138,13 @@ design. None of them fails a test on main.
        bank, and a lane can go without a token for a short time when its
        bank is nearly empty. With credits, free cells that all sit in one
        bank can still give ``RSQ_NO_BUFFER`` when several cells arrive in
-       one cycle.
+       one cycle. Worse, when only one RX lane receives, that lane refills
+       its token only from the bank it last drew from, while the idle lanes
+       hold one token each in the other banks. With all eight host ports of
+       one core stalled for 1,200 slots, that bank filled and 548 cells were
+       lost as ``RSQ_NO_BUFFER`` with free cells in the other banks, in a
+       chassis run with credit accounting wired in. The allocator must let
+       a lane draw from any bank with free cells.
    * - dispatcher
      - About 15,000 flops in a generic synthesis, most of them in the per-VOQ
        join bins.
