@@ -69,7 +69,10 @@ depend on the append latency of the buffer manager. The 256 committed counts
 are updated in their own registered stage from at most two commits and one
 dequeue per VOQ per cycle. A round robin lets at most two channels offer a
 packet end at once, which matches the two appends per cycle of the buffer
-manager. With no backpressure the last cell of a packet is offered two cycles
+manager. An end is held back while another channel has an ungranted end with
+an older arrival slot, or a granted end of the same VOQ with an older slot that
+the buffer manager has not yet appended, so the ends of one VOQ reach its list
+in arrival-slot order. With no backpressure the last cell of a packet is offered two cycles
 after its last beat and the end three cycles after. Dropped packets are
 consumed at one beat per cycle.
 
