@@ -70,6 +70,9 @@ The cover points below must each be hit by at least one test of the list.
      - ``unit_segmenter``
    * - tkeep violation, oversize and admission drops on each channel
      - ``unit_ingress``, ``chassis_drops``
+   * - an older packet end held behind its cell writes while a younger end
+       of the same VOQ from another channel is ready (interface 6.2)
+     - ``unit_ingress``, ``chassis_dis_td90``, ``chassis_dis_skew``
    * - a VOQ past 128, 256 and 1000 cells, then drained
      - ``unit_ibm``
    * - eight dequeues of one VOQ from one bank within two slots
