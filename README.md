@@ -27,37 +27,38 @@ AXI4-Stream masters. One clock of 384 MHz drives the whole core.
   pending lists and per-VOQ linked lists with full-width counts.
 - Static dispatch: link r of core i carries only cells for OM (i + r) mod 8,
   picked by strict priority over four classes and deficit round robin over
-  ports. Each static cell is released to its link exactly four slots after
-  its pick, for a specified first-stage latency of seven slots.
-- Load monitor with the overload row and its hysteresis, carried in every
-  cell header, and the central arbiter: row matrix from static-path headers,
-  diagonal detection over all eight shifts, spacing, the three-in-a-row
-  rule, round robin, a programmable lead checked against the chassis latency
-  at COMMIT, quiet periods, and a 128-entry decision table in every core.
+  ports. Packet ends of one VOQ join in arrival-slot order, and each static
+  cell is released to its link exactly four slots after its pick, for a
+  specified first-stage latency of seven slots.
+- Discharge slots: a load monitor with the overload row and its hysteresis
+  in every cell header, and a central arbiter (row matrix from static-path
+  headers, diagonal detection over all eight shifts, spacing, the
+  three-in-a-row rule, round robin, a programmable lead checked against the
+  chassis latency at COMMIT, quiet periods) whose decisions fill a
+  128-entry table in every core. For each discharge slot the group of the
+  shifted OM stages up to eight picks onto the TX links' discharge queues,
+  links without a pick send counted idle fill, and a staged cell whose link
+  is disabled is dropped and counted.
 - Fabric link layer with per-pair sequence numbers, per-VOQ flow sequence
   numbers, CRC-32 per cell, idle cells, link down and up detection and
   per-link counters.
 - Resequencer with a 256-cell window per source, a registered arrival check
-  (late, duplicate and out-of-window before any buffer write), a loss
-  timeout, and counters that count every event of a cycle.
+  (late, duplicate and out-of-window before any buffer write), a pipelined
+  release selection and loss-skip search, a loss timeout, and counters that
+  count every event of a cycle.
 - Egress buffer with reassembly per source, port and class, drops of packets
   hit by a loss (including a loss of a multiple of 64 cells of one flow), a
   reassembly timeout, and strict-priority output per port.
 - APB4 registers with shadow configuration committed on a slot boundary,
   48-bit counters, sticky interrupts, and the C header `sw/mqv_regs.h`.
-- Bank sleep in the ingress buffer: writes fill an active set of the fewest
-  banks, which grows with occupancy and access rate, and the other banks
-  power down through the RAM wrapper behind a clock gate each. Bank-cycle
-  counters and a measured load are read over APB.
-- Credit accounting (`mqv_credit`) and the egress credit scheduler
-  (`mqv_ecs`) as units with their own tests: cumulative request and grant
-  counts, byte pacing with refunds, class and source weights, egress
-  reservations with a per-port share, cap and one lent packet. They are not
-  yet instantiated in the core.
 
-Discharge staging in the dispatcher and TX links, the wiring of credits,
-link sleep and RESTART are not built yet, so no core executes a
-discharge slot. `doc/known_issues.rst` lists them with every open problem.
+Built as units with their own tests but not yet working in the core: credit
+accounting (`mqv_credit`) and the egress credit scheduler (`mqv_ecs`), which
+are not instantiated; bank sleep in the ingress buffer, which is off after
+reset because with it on a cell can miss its departure slot; and the sleep
+state machine of one link (`mqv_link_pm`), which is not instantiated. RESTART
+is specified and model-checked but not built. `doc/known_issues.rst` lists
+these with every open problem.
 
 ## Layout
 
