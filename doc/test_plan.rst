@@ -538,8 +538,11 @@ about 10 minutes. The costs behind this are listed in
 -----------
 
 The table below gives the outcome of every row, with the check that caught
-it, from the last full run. 39 rows are killed, 2 are proved equivalent and
-2 are waived. M16, M20 and M30 left the table because their lines are gone.
+it. In the last full run (``.ci/run`` on a clean clone) 36 rows were killed,
+2 were proved equivalent and 2 were waived. M16, M20 and M30 left the table
+earlier because their lines are gone, and M19, M21 and M01 after that run for
+the same reason, when the resequencer's release selection was pipelined and
+the packet-end arbiter gained its arrival-order hold.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -555,8 +558,8 @@ it, from the last full run. 39 rows are killed, 2 are proved equivalent and
      - ingress
      - ``mqv_host_ingress.sv:140``
      - control
-     - killed
-     - ``unit_ingress``, assertion in ``u_segmenter``
+     - line gone
+     - killed before the end arbiter gained the arrival-order hold; the row left the table
    * - M02
      - ingress
      - ``mqv_ing_admit.sv:70``
