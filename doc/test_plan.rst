@@ -539,9 +539,9 @@ about 10 minutes. The costs behind this are listed in
 
 The table below gives the outcome of every row, with the check that caught
 it. In the last full run (``.ci/run`` on a clean clone) 36 rows were killed,
-2 were proved equivalent and 2 were waived. M16, M20 and M30 left the table
-earlier because their lines are gone, and M19, M21 and M01 after that run for
-the same reason, when the resequencer's release selection was pipelined and
+2 were proved equivalent and 2 were waived, and the line of M01 was reported
+gone. Rows whose lines are gone left the table: M16, M20 and M30 earlier, M19
+and M21 when the resequencer's release selection was pipelined, and M01 when
 the packet-end arbiter gained its arrival-order hold.
 
 .. list-table:: Mutant results
