@@ -606,6 +606,9 @@ module mqv_tb_test
     win_end    = slot_i + WarmSlots + MeasureSlots;
     traffic_run(WarmSlots + MeasureSlots);
     drain(40_000, 3_000);
+
+    // The power window's register reads must end before the counters are read
+    while (pwr_measure_on && pwr_cycle_last == 0) next_slot();
     finish_checks(0, 7'h40, 7'h00, 1);
   endtask
 

@@ -88,7 +88,8 @@ The tools are Verilator 5.052, Yosys with slang, slang, Python 3 and, for
 `.ci/run` runs `make lint`, `make elab`, `make test` and `make mutants`.
 `make mutants` applies each row of the mutant table to a copy of the tree and
 runs its test. `make measure` runs the chassis at 15,000 warm-up and 35,000
-measured slots for uniform and bursty traffic, and is not in CI yet.
+measured slots for uniform, bursty and trans-diagonal traffic at 0.3, 0.6 and
+0.9 and for uniform traffic at 0.1, all at once, and is not in CI.
 
 The chassis model is built with Verilator's hierarchical flow: one core is
 verilated once through a parameterless wrapper (`dv/tb/mqv_tb_core_wrap.sv`)
@@ -97,27 +98,33 @@ and shared by the eight instances, so the generated C++ shrinks from about
 
 ## Measured results
 
-The figures below were measured on main, each by the make target named.
+The figures below were measured on main, each by the make target named. The
+chassis figures come from one run of `.ci/run` on a clean clone, on an
+8-core machine with nothing else running except the `make measure` runs,
+which were started at the lowest priority while the mutants ran.
 
 | Measurement | Figure | Target |
 |---|---|---|
 | lint: Verilator `-Wall` and slang on `mqv_core` | clean | `make lint` |
-| unit tests: registers, dispatcher, ingress, IBM, egress buffer, arbiter | all pass | `make test` |
-| chassis `chassis_latency`, `chassis_lengths`, `chassis_registers`, `chassis_drops`, `chassis_link_down`, `chassis_reset`, `chassis_reset_core` and `chassis_reset_arb` | pass | `make test` |
-| chassis uniform at 0.3 and 0.7, bursty at 0.3 and 0.6 | every packet delivered once and in order, every counter matched, mean first-stage delay equal to the model's; one delay-comparison failure each from the join order of packets of one VOQ with one arrival slot, which the scoreboard now accepts (not rerun) | `make test` |
+| elaboration of the core in Yosys | clean, about 6 min (beside the builds) | `make elab` |
+| chassis model build (hierarchical, beside two unit builds) | 6 min 40 s | `make chassis` |
+| test list: 13 unit and model tests, 31 chassis tests | 42 pass, 2 listed as known failures (`chassis_pwr_banks`, `chassis_pwr_regs`); chassis tests 3 to 71 s each | `make test` |
+| mutants: 41 rows in that run | 36 killed, 2 proved equivalent by eqy, 2 waived, 1 line gone (the row has since left the table); 767 s, 4,663 s of processor time | `make mutants` |
+| whole CI run | 32 min 19 s | `.ci/run` |
+| trans-diagonal at 0.3, 0.6 and 0.9, 15,000 + 35,000 slots | 100.000% of offered delivered at each load, mean first-stage delay 13.79, 114.38 and 139.33 slots, equal to the reference model's; 0 out of order, 0 duplicated | `make measure` |
+| uniform at 0.3, 0.6 and 0.9 | 100.000% delivered, mean first-stage delay 9.24, 10.00 and 11.33 slots, equal to the model's; 0 out of order, 0 duplicated | `make measure` |
+| bursty at 0.3, 0.6 and 0.9 | 100.000% delivered, mean first-stage delay 18.19, 28.74 and 50.57 slots, equal to the model's; 0 out of order, 0 duplicated; one class-3 packet dropped by the reassembly timeout at 0.9 | `make measure` |
+| one 50,000-slot chassis run | about 13.5 min of processor time (31 min wall with ten runs sharing eight cores) | `make measure` |
 | Murphi fabric message model | 2,508,280 states, no error, 75 s | `make model` |
 | Murphi discharge staging model | 684,531 states, no error, 19 s | `make model` |
 | Murphi restart and link sleep model | 3,402,466 states, no error, 114 s on a loaded machine | `make model` |
 | reference model, uniform traffic, core normalisation, loads 0.05 to 1 | 100% delivered, first-stage delay 7.0 to 7.5 slots | `make sweep` |
 | reference model, bursty traffic, core normalisation | 100% delivered, delay 7.2 to 16.8 slots | `make sweep` |
 | reference model, trans-diagonal, static dispatch only | saturates above a load of 0.415 | `make sweep` |
-| `mqv_link_rx` synthesized and timed at 384 MHz, slow corner | 18,686 cells, 4,119 flops, no macro, worst setup slack +1,531 ps, 94 s | `make synth` |
-| `mqv_reseq` synthesized and timed at 384 MHz, slow corner | 120,482 cells, 6,493 flops, 32 `fakeregfile_128x64` macros, worst setup slack +704 ps, 55 min | `make synth` |
+| `mqv_link_rx` synthesized and timed at 384 MHz, slow corner | 18,686 cells, 4,119 flops, no macro, worst setup slack +1,531 ps | `make synth` |
+| `mqv_reseq` synthesized at 384 MHz, slow corner | 120,482 cells, 6,493 flops, 32 `fakeregfile_128x64` macros, worst setup slack +704 ps (timed by hand on the flow's netlist, because the timing step of `make synth` did not finish) | `make synth` |
 
 The other units have not been synthesized yet, and `doc/architecture.rst`
-section 4 gives the synthesis settings.
-
-The build-time, run-time and measurement figures of the chassis
-(`make chassis`, `make measure`) were not taken on an idle machine in this
-release, and the eight-core delay, throughput and power targets are not yet
-measured on the RTL (`doc/known_issues.rst`).
+section 4 gives the synthesis settings. Power targets are not met, because
+link sleep is not wired and bank sleep is off after reset
+(`doc/known_issues.rst`).
