@@ -93,11 +93,13 @@ make target that measured it.
      - 0% by construction, not measured (``make measure``, run
        ``uniform 0.1``)
      - link sleep is not built (section 1)
-   * - at 10% uniform load, at most 25% of ingress bank-cycles enabled
-     - 19.7% in a 3,000-slot run with assertions off (``chassis_pwr_banks``
-       by hand); ``make measure`` at 0.1 gives no figure
-     - the measurement run stops on the departure assertion like the tests
-       of section 4, so the target is not measured on 35,000 slots
+   * - at 10% uniform load, at most 25% of ingress bank-cycles enabled,
+       with the first-stage delay kept
+     - 19.36% of bank-cycles enabled with bank sleep on, but 277 cells left
+       in another slot than the model's and 49 rows differed
+       (``make measure``, run ``uniform 0.1``)
+     - bank sleep delays cells past their departure slot (section 4), so it
+       is off after reset
    * - ``.ci/run`` in under 15 minutes
      - 32 min 19 s on a clean clone on an 8-core machine, of which about
        16 minutes of builds, 3 minutes of tests and 13 minutes of
@@ -105,9 +107,7 @@ make target that measured it.
      - The chassis model builds in 6 min 40 s and every chassis test takes
        under 72 s, but the 14 unit and model builds run three at a time
        behind it, and the mutant rows of the egress buffer and the link
-       recompile much of their unit (section 5). A run of one
-       50,000-slot chassis simulation took about 13.5 minutes of processor
-       time; it was not timed alone.
+       recompile much of their unit (section 5).
 
 3 Weaknesses found by tests, probes and review
 ==============================================
