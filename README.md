@@ -127,11 +127,10 @@ which were started at the lowest priority while the mutants ran.
 
 In the first `make measure` run the final counter checks of the uniform runs
 and of bursty 0.3 and 0.9 failed, because the power window's register reads
-overlapped the final counter reads in the testbench. With that fixed, uniform
-0.3 and bursty 0.3 were run again and pass every check. Uniform 0.6 and 0.9
-were not run again, and their delivery and delay figures above are from the
-first run. Bursty 0.6 and the three trans-diagonal runs passed every check in
-the first run.
+overlapped the final counter reads in the testbench. With that fixed, the
+uniform runs at 0.3, 0.6 and 0.9 and bursty 0.3 were run again and pass every
+check, with the figures above. Bursty 0.6 and the three trans-diagonal runs
+passed every check in the first run. Bursty 0.9 was not run again.
 
 The other units have not been synthesized yet, and `doc/architecture.rst`
 section 4 gives the synthesis settings. The power targets are not met,
