@@ -1050,7 +1050,8 @@ destination (``RSQ_LOST``).
 ======================
 
 Credit accounting, the egress credit scheduler, link sleep, RESTART and the
-clock gates outside the ingress banks are not built in this release. The header fields that they use are sent as zero. Until the
+clock gates of the links and of the egress side of the host channels are not
+built in this release. The header fields that they use are sent as zero. Until the
 egress credit scheduler reserves space, a cell that finds no free egress cell
 is lost (section 7.1).
 
@@ -1449,9 +1450,11 @@ A core saves power in three ways. A TX link with nothing to send stops and
 lets its PHY power down, an ingress bank outside the active set powers its
 cell RAM down, and clock gates stop the clock of idle units. RESTART puts the
 pair state of two cores back in step after a core reset or a link outage.
-Bank sleep and the ingress bank clock gates are built in this release. Link
-sleep, RESTART and the other clock gates follow the rules of this section
-but are not built yet (section 13).
+Bank sleep and the clock gates of the ingress banks, the ingress side of the
+host channels and the arbiter engine are built in this release. Link sleep,
+RESTART and the gates of the links and of the egress side of the host
+channels follow the rules of this section but are not built yet
+(section 13).
 
 15.1 TX link states
 -------------------
@@ -1696,23 +1699,47 @@ flush that still arrives in the quiet period is counted again in
 
 With ``PWR_CTRL.bank_sleep`` 1, the ingress buffer writes only into an active
 set of the lowest A banks (banks 0 to A - 1) and lets the other banks sleep.
-A is from ``BANK_MIN`` to 8, and is 8 while ``PWR_CTRL.bank_sleep`` is 0. At
-phase 0 of every slot p the core takes H, the cells held in banks 0 to A - 1
-(written and not yet read or freed) in the last cycle of slot p - 1, and N,
-the bank reads and writes of all banks in slots p - 4 to p - 1, and changes A
-as follows:
+A is 8 while ``PWR_CTRL.bank_sleep`` is 0. Otherwise A is never below the
+floor F, which is the larger of ``BANK_MIN`` and 3. Three banks are the
+fewest that take the cells of all eight channels at once, because a channel
+at the full beat rate makes a cell every 3.75 cycles (eight channels make
+2.13 cells per cycle) and an awake bank writes one cell per cycle. At phase 0
+of every slot p the core takes the measures in the table below and changes A
+by the rules that follow it.
 
-* A grows by one, to at most 8, when A is below ``BANK_MIN``, H is at least
-  A x ``BANK_FILL`` or N is above 8 A;
-* A shrinks by one, to at least ``BANK_MIN``, when H is below
-  (A - 1) x ``BANK_FILL`` - ``BANK_FILL`` / 2 and N is at most 4 (A - 1)
-  at ``BANK_HOLD`` consecutive slot starts without a change of A;
-* otherwise A is kept.
+.. list-table:: Active set measures
+   :header-rows: 1
+   :widths: 10 90
 
-A ``BANK_MIN`` of 0 acts as 1. The set grows at half the bank access budget
-of four per slot, so it grows before a bank runs out of write or read
-slots. Writes are placed as in section 11, within the active banks that are
-awake. Reads go to the bank that holds the cell, in or out of the set.
+   * - Measure
+     - Value
+   * - H
+     - cells held in banks 0 to A - 1 (written and not yet read or freed) in
+       the last cycle of slot p - 1
+   * - D
+     - in the last cycle of slot p - 1, the host channels that offer a cell to
+       the buffer or have a packet open in it (cells written, packet end not
+       yet taken), plus the groups whose VOQs hold cells
+   * - N
+     - bank reads and writes of all banks in slots p - 4 to p - 1
+
+* A grows when the largest of F, the rounded-up half of D, and A + 1 where H
+  is at least A x ``BANK_FILL`` or N is above 8 A, is above A. A then takes
+  that value, limited to 8.
+* Otherwise A shrinks by one, to at least F, when H is below
+  (A - 1) x ``BANK_FILL`` - ``BANK_FILL`` / 2, N is at most 4 (A - 1) and D
+  is at most 2 (A - 1) at ``BANK_HOLD`` consecutive slot starts without a
+  change of A.
+* Otherwise A is kept.
+
+A channel at the full beat rate writes about one cell per slot, and a group
+picks at most one cell per slot, so D counts the bank accesses per slot that
+the traffic can ask for. The set is kept at no more than half of the budget
+of four accesses per bank and slot, so the awake banks can take a rise of the
+demand while the added banks wake. Demand takes the set to its size in one
+step, while fill and access rate add one bank per slot. Writes are placed as
+in section 11, within the active banks that are awake. Reads go to the bank
+that holds the cell, in or out of the set.
 
 Each bank is AWAKE, SLEEP or WAKING. A bank outside the active set that
 holds no cell and has had no access for two cycles enters SLEEP: its cell
@@ -1720,18 +1747,20 @@ RAM is powered down and its clock gate is closed. A bank in SLEEP that
 enters the active set is WAKING for ``BANK_WAKE`` cycles and then AWAKE. A
 bank takes writes only while AWAKE and in the active set. A bank whose
 ``CLK_HOLD_UNIT`` bit is set never sleeps. The descriptor and link RAMs of a
-bank stay powered, so its free list survives sleep. A bank-cycle is enabled when
-the bank is AWAKE or WAKING in it, and is counted in ``BANK_EN_CYCLES`` of
-the bank.
+bank stay powered, so its free list survives sleep. A bank-cycle is enabled
+when the bank is AWAKE or WAKING in it, and is counted in ``BANK_EN_CYCLES``
+of the bank.
 
-Bank sleep changes no departure slot as long as no bank is asked for more
-than 4k + 4 reads in any k consecutive slots, which holds for a bank that
-holds at most 12 cells, and as long as no cell write waits for a bank past
-the join of its packet (section 6.2). The growth rule keeps the banks near
-these limits at the reset values but does not bound them. A burst of writes
-into a small active set can therefore delay a cell past its slot (section
-6.3), and the departure slots of section 6 are exact only with
-``PWR_CTRL.bank_sleep`` 0.
+Bank sleep changes no departure slot as long as no cell write waits for a
+bank past the join of its packet (section 6.2) and no bank is asked for more
+than 4k + 4 reads in any k consecutive slots. While no bank of the set is
+read, the floor places every cell that a channel offers within two cycles,
+even when all eight channels start packets in one cycle. Reads take the bank
+first, and the demand rule keeps half of the access budget of the set free
+for them and for a rise of D while added banks wake. The rule does not bound
+the reads of one bank, so a rise of D by more than 2A within ``BANK_WAKE``
+cycles, with the cells of many groups held in one bank, can still delay a
+cell past its slot.
 
 15.7 Clock gates
 ----------------
@@ -1755,15 +1784,29 @@ behaviour, register or counter. The gates are listed in the table below.
    * - RX link l
      - the link is asleep (section 15.3) and no beat arrives
      - ``CLK_HOLD_UNIT`` bit l
-   * - host channel c
-     - the ingress channel holds no beat or packet and the egress master
-       has no packet
+   * - host channel c, ingress
+     - ``tvalid`` of the channel is low and its segmentation holds no beat,
+       no cell, no packet end and no counter event
+     - ``CLK_HOLD_UNIT`` bit 16 + c
+   * - host channel c, egress
+     - the egress master has no packet
      - ``CLK_HOLD_UNIT`` bit 16 + c
    * - arbiter engine
-     - ``arbiter_en_i`` is low
+     - the phase is 0 or 2 and ``arbiter_en_i`` has been low for the last 80
+       slots, in which ``ARB_LEAD`` did not change
      - ``CLK_HOLD_UNIT`` bit 24
 
-A hold bit of an ingress bank also keeps the bank out of SLEEP.
+A hold bit of an ingress bank also keeps the bank out of SLEEP. Every gate is
+open while the core is in reset.
+
+The arbiter engine keeps its phase 1 and phase 3 edges, which take the target
+slot, the header target and the lead history, and it runs for 80 slots after
+reset, a fall of ``arbiter_en_i`` or a lead change, which outlasts the longest
+quiet period of section 12.6. A core whose ``arbiter_en_i`` rises then starts
+a quiet period of at least L + 3 slots, in which every RX link that is up
+refreshes the row it holds, so its engine orders the same discharges as an
+ungated one. The 80 slots are counted at phase 3 while the core is
+synchronised.
 
 15.8 Registers and counters
 ---------------------------

@@ -10,6 +10,7 @@ module mqv_arbiter
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
+    input  logic                                           clk_hold_i,
     // verilator lint_off UNUSEDSIGNAL
     // Only the arbiter fields of the configuration are read
     input  mqv_rt_cfg_t                                    cfg_i,
@@ -77,6 +78,52 @@ module mqv_arbiter
   end
 
   // ==========================================================================
+  // Engine clock gate
+  // ==========================================================================
+
+  // The engine runs every cycle while strapped, and for SettleSlots after
+  // reset, a fall of arbiter_en_i or a lead change, which outlasts the
+  // longest quiet period. Otherwise it gets only the snapshot and slot end
+  // edges (phases 1 and 3), which keep the target, header target and lead
+  // history current. A rising strap then meets the state of an ungated
+  // engine except for the link rows, which the quiet period refreshes
+  // before any use.
+  localparam int unsigned SettleSlots = 80;
+  localparam int unsigned SettleBits = $clog2(SettleSlots + 1);
+
+  logic [SettleBits-1:0] settle_q;
+  logic [           6:0] lead_seen_q;
+  logic                  lead_moved;
+  logic                  engine_gate_en;
+  logic                  engine_clk;
+
+  assign lead_moved = (cfg_i.arb_lead != lead_seen_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q    <= SettleBits'(SettleSlots);
+      lead_seen_q <= MqvRtCfgReset.arb_lead;
+    end else begin
+      lead_seen_q <= cfg_i.arb_lead;
+      if (arbiter_en_i || lead_moved) begin
+        settle_q <= SettleBits'(SettleSlots);
+      end else if (synced_i && phase_i == 2'd3 && settle_q != '0) begin
+        settle_q <= settle_q - SettleBits'(1);
+      end
+    end
+  end
+
+  assign engine_gate_en = !rst_ni || clk_hold_i || arbiter_en_i || lead_moved ||
+      (settle_q != '0) || phase_i[0];
+
+  mqv_clock_gate u_engine_gate (
+      .clk_i    (clk_i),
+      .en_i     (engine_gate_en),
+      .test_en_i(1'b0),
+      .clk_o    (engine_clk)
+  );
+
+  // ==========================================================================
   // Engine and follower
   // ==========================================================================
 
@@ -90,7 +137,7 @@ module mqv_arbiter
   mqv_arb_engine #(
       .Cfg(Cfg)
   ) u_engine (
-      .clk_i        (clk_i),
+      .clk_i        (engine_clk),
       .rst_ni       (rst_ni),
       .core_id_i    (core_id_i),
       .arbiter_en_i (arbiter_en_i),

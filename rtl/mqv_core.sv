@@ -156,6 +156,7 @@ module mqv_core
   ) u_host_ingress (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
+      .clk_hold_i  (pwr_hold.host),
       .cfg_i       (rt_cfg),
       .slot_i      (slot),
       .axis_req_i  (axis_in_req_i),
@@ -263,6 +264,7 @@ module mqv_core
   ) u_arbiter (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
+      .clk_hold_i    (pwr_hold.arbiter),
       .cfg_i         (rt_cfg),
       .core_id_i     (core_id_i),
       .arbiter_en_i  (arbiter_en_i),
@@ -393,6 +395,6 @@ module mqv_core
 
   // Kept for the link and host clock gates, which read them later
   logic unused_later;
-  assign unused_later = ^{clk_hold, pwr_hold.rx, pwr_hold.host, pwr_hold.arbiter};
+  assign unused_later = ^{clk_hold, pwr_hold.rx};
 
 endmodule

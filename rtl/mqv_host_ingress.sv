@@ -11,6 +11,7 @@ module mqv_host_ingress
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
+    input  logic         [Cfg.NumPorts-1:0] clk_hold_i,
     input  mqv_rt_cfg_t                     cfg_i,
     input  slot_t                           slot_i,
     input  axis_req_t    [Cfg.NumPorts-1:0] axis_req_i,
@@ -61,14 +62,28 @@ module mqv_host_ingress
   logic         [NumChannels-1:0] ev_drop_admit;
   logic         [NumChannels-1:0] ev_drop_tkeep;
   logic         [NumChannels-1:0] ev_drop_oversize;
+  logic         [NumChannels-1:0] chan_idle;
+  logic         [NumChannels-1:0] chan_gate_en;
+  logic         [NumChannels-1:0] chan_clk;
 
   for (genvar c = 0; c < NumChannels; c++) begin : gen_chan
+    // Clocked while a beat is offered or anything is held inside, and
+    // through reset
+    assign chan_gate_en[c] = !rst_ni || clk_hold_i[c] || axis_req_i[c].tvalid || !chan_idle[c];
+
+    mqv_clock_gate u_chan_gate (
+        .clk_i    (clk_i),
+        .en_i     (chan_gate_en[c]),
+        .test_en_i(1'b0),
+        .clk_o    (chan_clk[c])
+    );
+
     mqv_segmenter #(
         .Cfg       (Cfg),
         .axis_req_t(axis_req_t),
         .axis_rsp_t(axis_rsp_t)
     ) u_segmenter (
-        .clk_i             (clk_i),
+        .clk_i             (chan_clk[c]),
         .rst_ni            (rst_ni),
         .slot_i            (slot_i),
         .axis_req_i        (axis_req_i[c]),
@@ -95,7 +110,8 @@ module mqv_host_ingress
         .ev_pkt_in_o       (ev_pkt_in[c]),
         .ev_drop_admit_o   (ev_drop_admit[c]),
         .ev_drop_tkeep_o   (ev_drop_tkeep[c]),
-        .ev_drop_oversize_o(ev_drop_oversize[c])
+        .ev_drop_oversize_o(ev_drop_oversize[c]),
+        .idle_o            (chan_idle[c])
     );
   end
 

@@ -83,6 +83,8 @@ module mqv_ibm
   logic     [          NumBanks-1:0]                cell_gate_en;
   logic     [          NumBanks-1:0]                cell_clk;
   logic     [$clog2(NumBanks+1)-1:0]                bank_set;
+  logic     [          NumChans-1:0]                chan_open;
+  logic     [         NumGroups-1:0]                group_held;
 
   // ==========================================================================
   // Unit wiring
@@ -221,7 +223,8 @@ module mqv_ibm
       .pkt_slot_o  (pkt_slot),
       .pkt_head_o  (pkt_head),
       .pkt_tail_o  (pkt_tail),
-      .pkt_cells_o (pkt_cells)
+      .pkt_cells_o (pkt_cells),
+      .open_o      (chan_open)
   );
 
   mqv_ibm_voq #(
@@ -248,7 +251,8 @@ module mqv_ibm
       .link_waddr_o(app_waddr),
       .link_wdata_o(app_wdata),
       .enq_valid_o (enq_valid_o),
-      .enq_o       (enq_o)
+      .enq_o       (enq_o),
+      .group_held_o(group_held)
   );
 
   // A read frees its cell at once. The payload is already in the RAM output
@@ -283,6 +287,8 @@ module mqv_ibm
       .used_i      (bank_used),
       .access_i    (cell_en),
       .write_i     (wr_v),
+      .chan_busy_i (chan_open | cell_valid_i),
+      .group_busy_i(group_held),
       .write_ok_o  (bank_active),
       .ram_pd_o    (bank_pd),
       .bank_en_o   (bank_en_o),

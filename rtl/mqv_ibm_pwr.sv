@@ -7,22 +7,26 @@ module mqv_ibm_pwr
 #(
     parameter mqv_cfg_t Cfg = MqvDefaultCfg,
     localparam int unsigned NumBanks = Cfg.IbufBanks,
+    localparam int unsigned NumChans = Cfg.NumPorts,
+    localparam int unsigned NumGroups = Cfg.NumCores,
     localparam int unsigned IdxBits = $clog2(Cfg.IbufCells / Cfg.IbufBanks),
     localparam int unsigned SetBits = $clog2(NumBanks + 1)
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  mqv_pwr_cfg_t                           cfg_i,
-    input  logic                                   slot_start_i,
-    input  logic         [NumBanks-1:0]            hold_i,
-    input  logic         [NumBanks-1:0][IdxBits:0] used_i,
-    input  logic         [NumBanks-1:0]            access_i,
-    input  logic         [NumBanks-1:0]            write_i,
-    output logic         [NumBanks-1:0]            write_ok_o,
-    output logic         [NumBanks-1:0]            ram_pd_o,
-    output logic         [NumBanks-1:0]            bank_en_o,
-    output logic         [ SetBits-1:0]            set_size_o,
-    output logic         [LoadBits-1:0]            load_o
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  mqv_pwr_cfg_t                            cfg_i,
+    input  logic                                    slot_start_i,
+    input  logic         [ NumBanks-1:0]            hold_i,
+    input  logic         [ NumBanks-1:0][IdxBits:0] used_i,
+    input  logic         [ NumBanks-1:0]            access_i,
+    input  logic         [ NumBanks-1:0]            write_i,
+    input  logic         [ NumChans-1:0]            chan_busy_i,
+    input  logic         [NumGroups-1:0]            group_busy_i,
+    output logic         [ NumBanks-1:0]            write_ok_o,
+    output logic         [ NumBanks-1:0]            ram_pd_o,
+    output logic         [ NumBanks-1:0]            bank_en_o,
+    output logic         [  SetBits-1:0]            set_size_o,
+    output logic         [ LoadBits-1:0]            load_o
 );
 
   // ==========================================================================
@@ -39,10 +43,18 @@ module mqv_ibm_pwr
   localparam int unsigned HoldCountBits = 8;
   localparam int unsigned PeriodBits = $clog2(LoadPeriodSlots);
   localparam int unsigned LoadAccBits = LoadBits + 1;
+  localparam int unsigned DemandBits = $clog2(NumChans + NumGroups + 1);
   // A bank above half its access budget per slot over the history asks for
   // another bank, and one below a quarter lets one go
   localparam int unsigned GrowRate = 2 * HistSlots;
   localparam int unsigned ShrinkRate = HistSlots;
+  // Each busy channel or group may take one access per slot, and a bank
+  // keeps half of its four for the wake time of the next one
+  localparam int unsigned DemandPerBank = SlotBeats / 2;
+  // A bank writes one cell per cycle, and every channel at the full beat rate
+  // makes one cell per PayloadBytes / BeatBytes cycles, so the set never
+  // falls below the banks that all channels can fill at once
+  localparam int unsigned WriteFloor = (NumChans * BeatBytes + PayloadBytes - 1) / PayloadBytes;
 
   typedef enum logic [1:0] {
     BankAwake  = 2'd0,
@@ -114,12 +126,33 @@ module mqv_ibm_pwr
     end
   end
 
+  // Channels writing and groups reading
+  logic [DemandBits-1:0] demand_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      demand_q <= '0;
+    end else begin
+      logic [DemandBits-1:0] sum;
+      sum = '0;
+      for (int unsigned c = 0; c < NumChans; c++) begin
+        sum = sum + DemandBits'(chan_busy_i[c]);
+      end
+      for (int unsigned g = 0; g < NumGroups; g++) begin
+        sum = sum + DemandBits'(group_busy_i[g]);
+      end
+      demand_q <= sum;
+    end
+  end
+
   // ==========================================================================
   // Active set size
   // ==========================================================================
 
   logic [      SetBits-1:0] size_min;
   logic [      SetBits-1:0] size_less;
+  logic [      SetBits-1:0] size_demand;
+  logic [      SetBits-1:0] size_grow;
   logic [    BoundBits-1:0] grow_bound;
   logic [    BoundBits-1:0] shrink_bound;
   logic                     grow;
@@ -128,25 +161,44 @@ module mqv_ibm_pwr
   logic [HoldCountBits-1:0] shrink_need;
 
   always_comb begin
-    if (cfg_i.bank_min == '0) begin
-      size_min = SetBits'(1);
-    end else if (32'(cfg_i.bank_min) > NumBanks) begin
+    if (32'(cfg_i.bank_min) > NumBanks) begin
       size_min = SetBits'(NumBanks);
-    end else begin
+    end else if (32'(cfg_i.bank_min) > WriteFloor) begin
       size_min = SetBits'(cfg_i.bank_min);
+    end else begin
+      size_min = SetBits'(WriteFloor);
     end
     size_less = size_q - SetBits'(1);
     grow_bound = BoundBits'(size_q) * BoundBits'(cfg_i.bank_fill);
     shrink_bound = BoundBits'(size_less) * BoundBits'(cfg_i.bank_fill);
     shrink_need = (cfg_i.bank_hold == '0) ? HoldCountBits'(1) : cfg_i.bank_hold;
 
-    grow = (32'(size_q) < NumBanks) && ((size_q < size_min) ||
-        (32'(held_q) >= 32'(grow_bound)) || (32'(rate) > GrowRate * 32'(size_q)));
+    // Demand takes the set straight to its size, fill and rate one bank a slot
+    if (32'(demand_q) > DemandPerBank * NumBanks) begin
+      size_demand = SetBits'(NumBanks);
+    end else begin
+      size_demand = SetBits'((demand_q + DemandBits'(1)) >> 1);
+    end
+    size_grow = size_q;
+    if ((32'(held_q) >= 32'(grow_bound)) || (32'(rate) > GrowRate * 32'(size_q))) begin
+      size_grow = size_q + SetBits'(1);
+    end
+    if (size_demand > size_grow) begin
+      size_grow = size_demand;
+    end
+    if (size_min > size_grow) begin
+      size_grow = size_min;
+    end
+    if (32'(size_grow) > NumBanks) begin
+      size_grow = SetBits'(NumBanks);
+    end
+    grow = (size_grow > size_q);
 
     // Below the bound less half a bank of fill, so the set does not flap
     shrink_ok = (size_q > size_min) &&
         (32'(held_q) + 32'(cfg_i.bank_fill >> 1) < 32'(shrink_bound)) &&
-        (32'(rate) <= ShrinkRate * 32'(size_less));
+        (32'(rate) <= ShrinkRate * 32'(size_less)) &&
+        (32'(demand_q) <= DemandPerBank * 32'(size_less));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -158,7 +210,7 @@ module mqv_ibm_pwr
       shrink_count_q <= '0;
     end else if (slot_start_i) begin
       if (grow) begin
-        size_q         <= size_q + SetBits'(1);
+        size_q         <= size_grow;
         shrink_count_q <= '0;
       end else if (shrink_ok && (shrink_count_q + HoldCountBits'(1) >= shrink_need)) begin
         size_q         <= size_less;

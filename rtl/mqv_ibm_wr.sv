@@ -46,7 +46,8 @@ module mqv_ibm_wr
     output target_t      [NumChans-1:0]               pkt_slot_o,
     output logic         [NumChans-1:0][AddrBits-1:0] pkt_head_o,
     output logic         [NumChans-1:0][AddrBits-1:0] pkt_tail_o,
-    output logic         [NumChans-1:0][ PktBits-1:0] pkt_cells_o
+    output logic         [NumChans-1:0][ PktBits-1:0] pkt_cells_o,
+    output logic         [NumChans-1:0]               open_o
 );
 
   // ==========================================================================
@@ -231,6 +232,10 @@ module mqv_ibm_wr
   assign pkt_head_o  = end_head_q;
   assign pkt_tail_o  = end_tail_q;
   assign pkt_cells_o = end_cells_q;
+
+  for (genvar c = 0; c < NumChans; c++) begin : g_open
+    assign open_o[c] = (chain_cells_q[c] != '0);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

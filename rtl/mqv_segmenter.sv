@@ -39,7 +39,8 @@ module mqv_segmenter
     output logic                         ev_pkt_in_o,
     output logic                         ev_drop_admit_o,
     output logic                         ev_drop_tkeep_o,
-    output logic                         ev_drop_oversize_o
+    output logic                         ev_drop_oversize_o,
+    output logic                         idle_o
 );
 
   // ==========================================================================
@@ -511,6 +512,14 @@ module mqv_segmenter
       ev_drop_oversize_o <= fire && admit_now && !keep_err && oversize;
     end
   end
+
+  // ==========================================================================
+  // Idle flag for the channel clock gate
+  // ==========================================================================
+
+  // A raised counter event still needs the edge that clears it
+  assign idle_o = !beat_valid_q && !skid_valid_q && (fill_q == '0) && (end_fill_q == '0) &&
+      !end_valid_q && !ev_pkt_in_o && !ev_drop_admit_o && !ev_drop_tkeep_o && !ev_drop_oversize_o;
 
   // ==========================================================================
   // Assertions

@@ -76,7 +76,7 @@ task automatic pwr_check_idle_set(string when);
   logic [31:0] status;
   for (int c = 0; c < cores_n; c++) begin
     apb_read(c, RegPwrStatus, status);
-    check(status[15:8] == 8'h01 && status[30:28] == 3'd0, $sformatf(
+    check(status[15:8] == 8'h07 && status[30:28] == 3'd2, $sformatf(
           "core %0d %s: banks awake %02h, set size %0d", c, when, status[15:8],
           status[30:28] + 1));
   end
@@ -127,7 +127,7 @@ endfunction
 // ============================================================================
 
 // Uniform traffic at 0.1 with bank sleep: every cell in its slot, the
-// active set falls to one bank when idle, and the bank-cycle figure
+// active set falls to the three idle banks, and the bank-cycle figure
 task automatic test_pwr_banks();
   real    bank_pct;
   real    sleep_pct;
@@ -234,11 +234,11 @@ task automatic test_pwr_regs();
   apb_write(4, RegClkHoldUnit, 32'h0000_8000);
   wait_cycles(24);
   apb_read(4, RegPwrStatus, value);
-  check_eq(value[15:8], 8'h81, "held bank 7 awake");
+  check_eq(value[15:8], 8'h87, "held bank 7 awake");
   apb_write(4, RegClkHoldUnit, 32'h0);
   wait_cycles(8);
   apb_read(4, RegPwrStatus, value);
-  check_eq(value[15:8], 8'h01, "bank 7 asleep after the hold");
+  check_eq(value[15:8], 8'h07, "bank 7 asleep after the hold");
 
   // Traffic with a small set, then bank sleep off wakes every bank
   first_slot = slot_i;

@@ -487,6 +487,7 @@ module tb_mqv_arbiter;
     ) u_arbiter (
         .clk_i         (clk),
         .rst_ni        (rst_n[k]),
+        .clk_hold_i    ('0),
         .cfg_i         (cfg[k]),
         .core_id_i     (core_id_t'((k == Arb) ? ArbCore : FolCore)),
         .arbiter_en_i  (arbiter_en[k]),

@@ -155,6 +155,8 @@ module tb_mqv_ibm;
   pkt_t ch_end_q[NumChans][$];
   bit ch_end_shown[NumChans];
   pkt_t ch_commit_q[NumChans][$];
+  longint ch_due[NumChans];
+  longint ch_take[NumChans][$];
 
   // VOQ model
   pkt_t voq_q[NumVoqs][$];
@@ -178,6 +180,7 @@ module tb_mqv_ibm;
   int wr_abort_pct;
   int wr_gap_pct;
   int wr_max_cells;
+  int wr_pace;  // cycles between cells of a packet, 0 back to back
   bit wr_overlap;
   int rd_mode;  // 0 none, 1 one per group per slot, 2 one per cycle
   int rd_pct;
@@ -195,6 +198,8 @@ module tb_mqv_ibm;
   int deq_slot_count;
   longint deq_slot_cur;
   int late_cells;
+  longint last_wait_max;
+  longint cell_wait_max;
   int tx_cells;
   int enq_events;
   int aborts;
@@ -284,6 +289,8 @@ module tb_mqv_ibm;
     ch_cur[c]  = pkt;
     ch_busy[c] = 1;
     ch_idx[c]  = 0;
+    ch_due[c]  = cyc + wr_pace;
+    ch_take[c].delete();
     return 1;
   endfunction
 
@@ -340,9 +347,19 @@ module tb_mqv_ibm;
       for (int c = 0; c < NumChans; c++) begin
         if (cell_valid[c] && cell_ready[c]) begin
           ch_idx[c]++;
+          ch_take[c].push_back(cyc);
+          if (cyc - ch_due[c] > cell_wait_max) cell_wait_max = cyc - ch_due[c];
           if (ch_idx[c] == ch_cur[c].cells) begin
             ch_end_q[c].push_back(ch_cur[c]);
             ch_busy[c] = 0;
+            if (cyc - ch_due[c] > last_wait_max) last_wait_max = cyc - ch_due[c];
+          end else begin
+            // A paced channel makes a cell every wr_pace cycles into a
+            // three-cell buffer, like the segmenter, and stalls when it is full
+            ch_due[c] = ch_due[c] + wr_pace;
+            if (wr_pace != 0 && ch_idx[c] >= 3 && ch_take[c][ch_idx[c]-3] + 1 > ch_due[c]) begin
+              ch_due[c] = ch_take[c][ch_idx[c]-3] + 1;
+            end
           end
         end
         if (end_valid[c] && end_ready[c]) begin
@@ -553,8 +570,8 @@ module tb_mqv_ibm;
   task automatic drive();
     slot_start <= (cyc % 4 == 0);
     for (int c = 0; c < NumChans; c++) begin
-      cell_valid[c] <= ch_busy[c];
-      icell[c]      <= ch_busy[c] ? make_cell(ch_cur[c], ch_idx[c]) : '0;
+      cell_valid[c] <= ch_busy[c] && cyc >= ch_due[c];
+      icell[c]      <= (ch_busy[c] && cyc >= ch_due[c]) ? make_cell(ch_cur[c], ch_idx[c]) : '0;
       end_valid[c]  <= ch_end_q[c].size() != 0 && ch_end_shown[c];
       if (ch_end_q[c].size() != 0) begin
         pkt_end[c] <= '{
@@ -591,6 +608,7 @@ module tb_mqv_ibm;
     wr_abort_pct = 10;
     wr_gap_pct   = 30;
     wr_max_cells = Cfg.MaxPktCells;
+    wr_pace      = 0;
     wr_overlap   = 1;
     rd_mode      = 0;
     rd_pct       = 100;
@@ -869,20 +887,24 @@ module tb_mqv_ibm;
   int     ref_size;
   int     ref_held;
   int     ref_slot_acc;
-  int     ref_hist      [4];
+  int     ref_hist     [       4];
   int     ref_shrink;
+  int     ref_demand;
   int     ref_mismatch;
-  int     waking_cycles [NumBanks];
+  int     waking_cycles[NumBanks];
   int     set_max;
   int     set_min;
   longint en_cycles;
   longint en_total;
   longint load_writes;
 
+  // Three banks take the cells of eight channels at the full beat rate
+  localparam int WriteFloor = 3;
+
   function automatic int size_floor();
-    if (pwr_cfg.bank_min == 0) return 1;
     if (int'(pwr_cfg.bank_min) > NumBanks) return NumBanks;
-    return int'(pwr_cfg.bank_min);
+    if (int'(pwr_cfg.bank_min) > WriteFloor) return int'(pwr_cfg.bank_min);
+    return WriteFloor;
   endfunction
 
   always @(posedge clk) begin
@@ -891,6 +913,7 @@ module tb_mqv_ibm;
       ref_held     = 0;
       ref_slot_acc = 0;
       ref_shrink   = 0;
+      ref_demand   = 0;
       foreach (ref_hist[k]) ref_hist[k] = 0;
       foreach (waking_cycles[b]) waking_cycles[b] = 0;
     end else begin
@@ -898,11 +921,13 @@ module tb_mqv_ibm;
       int acc_now;
       int rate;
       int fill;
+      int demand_now;
+      int grown;
 
       if (int'(dut.u_pwr.size_q) != ref_size) begin
         ref_mismatch++;
-        check(0, $sformatf("cycle %0d: active set %0d, reference %0d", cyc, dut.u_pwr.size_q,
-                           ref_size));
+        check(0, $sformatf(
+              "cycle %0d: active set %0d, reference %0d", cyc, dut.u_pwr.size_q, ref_size));
       end
 
       // Writes go only to awake banks of the set
@@ -919,16 +944,34 @@ module tb_mqv_ibm;
       foreach (ref_hist[k]) rate += ref_hist[k];
       fill = int'(pwr_cfg.bank_fill);
 
+      // Channels with a cell offered or a packet open, groups with cells
+      demand_now = 0;
+      for (int c = 0; c < NumChans; c++) begin
+        if (cell_valid[c] || dut.u_wr.chain_cells_q[c] != 0) demand_now++;
+      end
+      for (int g = 0; g < NumGroups; g++) begin
+        bit held;
+        held = 0;
+        for (int v = g * GroupVoqs; v < (g + 1) * GroupVoqs; v++) begin
+          if (dut.u_voq.count_q[v] != 0) held = 1;
+        end
+        if (held) demand_now++;
+      end
+
       if (!pwr_cfg.bank_sleep) begin
         ref_size   = NumBanks;
         ref_shrink = 0;
       end else if (slot_start) begin
-        if (ref_size < NumBanks && (ref_size < size_floor() || ref_held >= ref_size * fill ||
-                                    rate > 8 * ref_size)) begin
-          ref_size++;
+        grown = ref_size;
+        if (ref_held >= ref_size * fill || rate > 8 * ref_size) grown = ref_size + 1;
+        if ((ref_demand + 1) / 2 > grown) grown = (ref_demand + 1) / 2;
+        if (size_floor() > grown) grown = size_floor();
+        if (grown > NumBanks) grown = NumBanks;
+        if (grown > ref_size) begin
+          ref_size   = grown;
           ref_shrink = 0;
         end else if (ref_size > size_floor() && ref_held < (ref_size - 1) * fill - fill / 2 &&
-                     rate <= 4 * (ref_size - 1)) begin
+                     rate <= 4 * (ref_size - 1) && ref_demand <= 2 * (ref_size - 1)) begin
           ref_shrink++;
           if (ref_shrink >= ((pwr_cfg.bank_hold == 0) ? 1 : int'(pwr_cfg.bank_hold))) begin
             ref_size--;
@@ -946,7 +989,8 @@ module tb_mqv_ibm;
       end else begin
         ref_slot_acc += acc_now;
       end
-      ref_held = held_now;
+      ref_held   = held_now;
+      ref_demand = demand_now;
 
       // A bank wakes in exactly BANK_WAKE cycles and sleeps only empty
       for (int b = 0; b < NumBanks; b++) begin
@@ -954,8 +998,8 @@ module tb_mqv_ibm;
           waking_cycles[b]++;
         end else if (waking_cycles[b] != 0) begin
           check(waking_cycles[b] == int'(pwr_cfg.bank_wake), $sformatf(
-                "bank %0d woke in %0d cycles, BANK_WAKE %0d", b, waking_cycles[b],
-                pwr_cfg.bank_wake));
+                "bank %0d woke in %0d cycles, BANK_WAKE %0d", b, waking_cycles[b], pwr_cfg.bank_wake
+                ));
           waking_cycles[b] = 0;
         end
         if (!bank_en[b] && dut.bank_used[b] != 0) begin
@@ -983,7 +1027,7 @@ module tb_mqv_ibm;
   // small set, heavy traffic wakes all banks, and every deadline holds
   task automatic run_bank_sleep();
     longint first;
-    int     one [];
+    int     one   [];
     int     cells;
 
     idle_knobs();
@@ -991,29 +1035,22 @@ module tb_mqv_ibm;
     pwr_cfg            = MqvPwrCfgReset;
     pwr_cfg.bank_sleep = 1'b1;
     repeat (4 * (int'(pwr_cfg.bank_hold) + 2) * NumBanks) @(negedge clk);
-    check(dut.u_pwr.size_q == 1 && bank_en == 8'h01 && bank_set == 3'd0, $sformatf(
+    check(dut.u_pwr.size_q == 3 && bank_en == 8'h07 && bank_set == 3'd2, $sformatf(
           "idle buffer: set %0d, banks awake %b", dut.u_pwr.size_q, bank_en));
 
     // A held bank stays awake out of the set
     bank_hold = 8'h80;
     repeat (int'(pwr_cfg.bank_wake) + 4) @(negedge clk);
-    check(bank_en == 8'h81, $sformatf("held bank 7: banks awake %b", bank_en));
+    check(bank_en == 8'h87, $sformatf("held bank 7: banks awake %b", bank_en));
     bank_hold = '0;
     repeat (4) @(negedge clk);
-    check(bank_en == 8'h01, $sformatf("bank 7 released: banks awake %b", bank_en));
+    check(bank_en == 8'h07, $sformatf("bank 7 released: banks awake %b", bank_en));
 
-    // Eight cells of one VOQ land in the one active bank and still leave
-    // within eight cycles
+    // Eight cells of one VOQ held to bank 0 still leave within eight cycles
     one    = new[1];
     one[0] = 5 * GroupVoqs + 9;
-    wr_voq_one   = voq_of(one[0]);
-    wr_voq_mode  = 2;
-    wr_abort_pct = 0;
-    check(new_packet(1, 8), "sleep: packet admitted");
-    while (!writers_idle()) @(negedge clk);
-    repeat (4) @(negedge clk);
-    check(int'(dut.u_voq.head_q[one[0]][IdxBits+:3]) == 0 && dut.u_pwr.size_q == 1,
-          "eight cells written into bank 0 alone");
+    fill_one_bank(0, one, 8);
+    check(dut.u_pwr.size_q == 3, "eight cells in bank 0 keep the idle set");
     while (cyc % 4 != 3) @(negedge clk);
     rd_voq_one    = voq_of(one[0]);
     rd_one_voq    = 1;
@@ -1032,15 +1069,18 @@ module tb_mqv_ibm;
     // Light traffic
     stats_clear();
     @(negedge clk);
-    wr_gap_pct   = 98;
-    wr_max_cells = 8;
-    wr_on        = 1;
-    rd_mode      = 1;
+    wr_gap_pct    = 98;
+    wr_max_cells  = 8;
+    wr_pace       = 4;
+    wr_on         = 1;
+    rd_mode       = 1;
+    last_wait_max = 0;
     repeat (20_000) @(negedge clk);
     drain_all("light traffic with bank sleep");
-    $display("light traffic: set %0d to %0d, %0.1f%% of bank-cycles enabled, %0d writes",
-             set_min, set_max, 100.0 * real'(en_cycles) / real'(en_total), load_writes);
-    check(set_min == 1 && set_max > 1, "light traffic moves the set");
+    $display(
+        "light traffic: set %0d to %0d, %0.1f%% of bank-cycles enabled, %0d writes, last cell wait %0d",
+        set_min, set_max, 100.0 * real'(en_cycles) / real'(en_total), load_writes, last_wait_max);
+    check(set_min == 3, "light traffic keeps the idle set at times");
     check(real'(en_cycles) < 0.5 * real'(en_total), "light traffic keeps most banks asleep");
     idle_knobs();
 
@@ -1053,17 +1093,17 @@ module tb_mqv_ibm;
 
     // The drained buffer falls back to one bank
     repeat (4 * (int'(pwr_cfg.bank_hold) + 2) * NumBanks) @(negedge clk);
-    check(dut.u_pwr.size_q == 1 && bank_en == 8'h01, $sformatf(
+    check(dut.u_pwr.size_q == 3 && bank_en == 8'h07, $sformatf(
           "after heavy traffic: set %0d, banks awake %b", dut.u_pwr.size_q, bank_en));
 
     // A quick wake and BANK_MIN of 3
     @(negedge clk);
     pwr_cfg.bank_wake = 6'd3;
-    pwr_cfg.bank_min  = 4'd3;
+    pwr_cfg.bank_min  = 4'd5;
     repeat (16) @(negedge clk);
-    check(dut.u_pwr.size_q == 3 && bank_en == 8'h07, $sformatf(
-          "BANK_MIN 3: set %0d, banks awake %b", dut.u_pwr.size_q, bank_en));
-    run_random("bank sleep, three banks at least", 6_000, 1, 1);
+    check(dut.u_pwr.size_q == 5 && bank_en == 8'h1F, $sformatf(
+          "BANK_MIN 5: set %0d, banks awake %b", dut.u_pwr.size_q, bank_en));
+    run_random("bank sleep, five banks at least", 6_000, 1, 1);
 
     // Turning bank sleep off wakes every bank
     @(negedge clk);
@@ -1071,10 +1111,60 @@ module tb_mqv_ibm;
     repeat (int'(pwr_cfg.bank_wake) + 4) @(negedge clk);
     check(dut.u_pwr.size_q == NumBanks && bank_en == '1, $sformatf(
           "bank sleep off: set %0d, banks awake %b", dut.u_pwr.size_q, bank_en));
-    check(ref_mismatch == 0, $sformatf("%0d cycles with the active set off the reference",
-                                       ref_mismatch));
+    check(ref_mismatch == 0, $sformatf(
+          "%0d cycles with the active set off the reference", ref_mismatch));
     pwr_cfg = MqvPwrCfgReset;
     cells   = 0;
+  endtask
+
+  // Eight channels start packets of 1 to 12 cells in one cycle at the host
+  // rate into the idle set, the burst that a one-bank set could not take.
+  // The three idle banks place every cell within two cycles, and the set
+  // grows to the size the demand asks for at the next slot start.
+  task automatic run_burst_idle_set();
+    longint start;
+    longint grown_cyc;
+    int     sizes     [4] = '{1, 2, 5, 12};
+
+    idle_knobs();
+    @(negedge clk);
+    pwr_cfg            = MqvPwrCfgReset;
+    pwr_cfg.bank_sleep = 1'b1;
+    repeat (4 * (int'(pwr_cfg.bank_hold) + 2) * NumBanks) @(negedge clk);
+    check(dut.u_pwr.size_q == 3 && bank_en == 8'h07, $sformatf(
+          "burst: idle set %0d, banks awake %b", dut.u_pwr.size_q, bank_en));
+
+    stats_clear();
+    last_wait_max = 0;
+    cell_wait_max = 0;
+    wr_pace       = 4;
+    wr_abort_pct  = 0;
+    wr_voq_mode   = 2;
+    while (cyc % 4 != 2) @(negedge clk);
+    start = cyc;
+    for (int c = 0; c < NumChans; c++) begin
+      wr_voq_one = voq_of((c * GroupVoqs + 5 * c + 3) % NumVoqs);
+      check(new_packet(c, sizes[c%4]), "burst: packet admitted");
+    end
+    wr_voq_mode = 0;
+
+    grown_cyc   = 0;
+    while (!writers_idle() && cyc < start + 400) begin
+      @(negedge clk);
+      if (grown_cyc == 0 && dut.u_pwr.size_q > 3) grown_cyc = cyc;
+    end
+    check(writers_idle(), "burst: packets not written");
+    check(set_max >= 4, $sformatf("burst: set grew to %0d, eight channels ask for 4", set_max));
+    check(grown_cyc != 0 && grown_cyc - start <= 4 + int'(wr_pace) + 4, $sformatf(
+          "burst: set grew %0d cycles after the burst", grown_cyc - start));
+    check(cell_wait_max <= 2, $sformatf("burst: a cell waited %0d cycles for a bank", cell_wait_max
+          ));
+    $display("burst into the idle set: set grew in cycle %0d to %0d, cells waited %0d at most",
+             grown_cyc - start, set_max, cell_wait_max);
+
+    idle_knobs();
+    drain_all("burst into the idle set");
+    pwr_cfg = MqvPwrCfgReset;
   endtask
 
   // Load measured over 256 slots
@@ -1132,6 +1222,7 @@ module tb_mqv_ibm;
     run_mixed();
     run_reset();
     run_bank_sleep();
+    run_burst_idle_set();
     run_load();
 
     check(late_cells == 0, $sformatf("%0d cells missed their slot", late_cells));

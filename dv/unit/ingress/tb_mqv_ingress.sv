@@ -43,6 +43,7 @@ module tb_mqv_ingress;
   mqv_host_ingress u_dut (
       .clk_i       (clk),
       .rst_ni      (rst_ni),
+      .clk_hold_i  ('0),
       .cfg_i       (cfg),
       .slot_i      (slot_q),
       .axis_req_i  (axis_req),

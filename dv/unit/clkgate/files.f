@@ -1,0 +1,8 @@
+rtl/mqv_pkg.sv
+rtl/mqv_clock_gate.sv
+rtl/mqv_segmenter.sv
+rtl/mqv_ing_admit.sv
+rtl/mqv_host_ingress.sv
+rtl/mqv_arb_follower.sv
+rtl/mqv_arb_engine.sv
+rtl/mqv_arbiter.sv
