@@ -1796,8 +1796,8 @@ behaviour, register or counter. The gates are listed in the table below.
        slots, in which ``ARB_LEAD`` did not change
      - ``CLK_HOLD_UNIT`` bit 24
 
-A hold bit of an ingress bank also keeps the bank out of SLEEP. Every gate is
-open while the core is in reset.
+A hold bit of an ingress bank also keeps the bank out of SLEEP. The gates of
+the host channels and the arbiter engine are open while the core is in reset.
 
 The arbiter engine keeps its phase 1 and phase 3 edges, which take the target
 slot, the header target and the lead history, and it runs for 80 slots after

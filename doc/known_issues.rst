@@ -54,10 +54,14 @@ complete in this release. The table gives the effect of each.
        ``WAKE_SLOTS`` to 2. Finding R1 with
        sleeping links and the control wakes at the links (case S1) are not
        exercised in the chassis.
-   * - clock gates of the host channels, the TX and RX links and the arbiter
-       engine (interface section 15.7)
-     - Not placed. Their hold bits in ``CLK_HOLD`` and ``CLK_HOLD_UNIT`` have
-       no effect. The ingress bank gates and bank sleep are built.
+   * - clock gates of the TX and RX links and of the egress side of the
+       host channels (interface section 15.7)
+     - Not placed. ``CLK_HOLD`` and bits 7:0 of ``CLK_HOLD_UNIT`` have no
+       effect, and bits 23:16 hold only the ingress side of each host
+       channel. The gates of the ingress banks, the ingress side of the host
+       channels and the arbiter engine are built, and ``unit_clkgate``
+       compares gated and held copies of the host ingress and the arbiter
+       cycle by cycle.
    * - coverage, formal and layout (``make coverage``, ``make formal``,
        ``make pnr``)
      - not run in this release
@@ -197,10 +201,12 @@ design. None of them fails a test on main.
        of its own. The control wake (S1) is covered by the restart model,
        within the limits listed in interface section 15.9.
    * - ingress buffer manager, bank sleep
-     - The growth rule of the active set does not bound the cells that one
-       bank holds. A burst into a one-bank set can ask more than 4k + 4
-       reads of that bank in k slots and delay a cell past its slot. It was
-       not seen in ``unit_ibm`` or the chassis tests.
+     - The three-bank floor and the demand rule place every write in time,
+       but the rule does not bound the cells that one bank holds. A rise of
+       the demand by more than twice the set size within ``BANK_WAKE``
+       cycles, with the cells of many groups in one bank, can ask more than
+       4k + 4 reads of that bank in k slots and delay a cell past its slot.
+       It was not seen in ``unit_ibm`` or the chassis tests.
    * - RAM wrapper
      - The behavioural single-port model keeps one written bit per word so
        that a word lost in power-down reads as X. Without ``MQV_FAKERAM`` a
@@ -220,18 +226,13 @@ reported as XPASS and must then be taken off the list.
 
    * - Test
      - Failure
-   * - ``chassis_pwr_banks``, ``chassis_pwr_regs``
-     - With bank sleep on, a burst of cell writes into a one-bank active set
-       waits for the bank, the packet joins late and a cell misses its
-       departure slot, which the TX link's assertion ``a_static_on_time``
-       stops (interface section 15.6). Both tests stop at the first burst
-       after the set has shrunk to one bank. A run of ``chassis_pwr_banks``
-       with assertions off, on the same design before the RAM model's
-       power-down clear was made asynchronous, delivered every packet, sent
-       232 cells in another slot than the model's and enabled 19.7% of the
-       bank-cycles. In that run ``PWR_STATUS`` read a measured load of 30 to
-       38 cells on three cores, below the 40 that the test expects for
-       uniform traffic at 0.1; the cause is not found.
+   * - ``chassis_pwr_banks``
+     - Every cell leaves in the model's slot with bank sleep on, but the
+       test checks the bank-cycle target of section 2 and reads 37.62% of
+       bank-cycles enabled against at most 25%. The three-bank floor of the
+       active set, which a burst of all eight channels needs at the start of
+       traffic, holds 37.5% of the bank-cycles enabled whenever bank sleep
+       is on.
 
 5 Waived mutants
 ================

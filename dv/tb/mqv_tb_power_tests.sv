@@ -142,11 +142,14 @@ task automatic test_pwr_banks();
   traffic_setup(PatUniform, 0.1, 64, 1500);
   pwr_window_start();
   traffic_run(run_slots);
-  pwr_window_end();
+
+  // The load is read before the counter reads of the window end, which
+  // take about one load period while no traffic is offered
   for (int c = 0; c < cores_n; c++) begin
     apb_read(c, RegPwrStatus, status);
     check_range(status[26:16], 40, 221, $sformatf("core %0d: measured load", c));
   end
+  pwr_window_end();
   drain(20_000, 3_000);
   pwr_figures(bank_pct, sleep_pct);
   $display("  bank sleep at uniform 0.1: %0.2f%% of bank-cycles enabled", bank_pct);
