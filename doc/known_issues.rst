@@ -99,11 +99,14 @@ make target that measured it.
      - link sleep is not built (section 1)
    * - at 10% uniform load, at most 25% of ingress bank-cycles enabled,
        with the first-stage delay kept
-     - 19.36% of bank-cycles enabled with bank sleep on, but 277 cells left
-       in another slot than the model's and 49 rows differed
-       (``make measure``, run ``uniform 0.1``)
-     - bank sleep delays cells past their departure slot (section 4), so it
-       is off after reset
+     - 37.50% of bank-cycles enabled with bank sleep on, with all 200,477
+       cells in the model's slot and every packet delivered (``make
+       measure``, run ``uniform 0.1``)
+     - The active set never falls below three banks, the fewest that take
+       the cells of all eight channels when they start packets together.
+       With a one-bank idle set, the burst of every channel at the start of
+       ``chassis_pwr_banks`` put 148 cells off their slot. Bank sleep stays
+       off after reset
    * - ``.ci/run`` in under 15 minutes
      - 32 min 19 s on a clean clone on an 8-core machine, of which about
        16 minutes of builds, 3 minutes of tests and 13 minutes of
