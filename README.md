@@ -51,13 +51,18 @@ AXI4-Stream masters. One clock of 384 MHz drives the whole core.
   reassembly timeout, and strict-priority output per port.
 - APB4 registers with shadow configuration committed on a slot boundary,
   48-bit counters, sticky interrupts, and the C header `sw/mqv_regs.h`.
+- Bank sleep in the ingress buffer, off after reset: the allocator fills the
+  fewest awake banks, the active set grows with fill, access rate and the
+  channels and groups in use and never falls below three banks, and a bank
+  outside it powers its cell RAM down. Clock gates on the ingress banks, the
+  ingress side of each host channel and the arbiter engine, each held open
+  by a register bit.
 
 Built as units with their own tests but not yet working in the core: credit
 accounting (`mqv_credit`) and the egress credit scheduler (`mqv_ecs`), which
-are not instantiated; bank sleep in the ingress buffer, which is off after
-reset because with it on a cell can miss its departure slot; and the sleep
-state machine of one link (`mqv_link_pm`), which is not instantiated. RESTART
-is specified and model-checked but not built. `doc/known_issues.rst` lists
+are not instantiated, and the sleep state machine of one link
+(`mqv_link_pm`), which is not instantiated. RESTART is specified and
+model-checked but not built. `doc/known_issues.rst` lists
 these with every open problem.
 
 ## Layout
@@ -114,7 +119,7 @@ which were started at the lowest priority while the mutants ran.
 | trans-diagonal at 0.3, 0.6 and 0.9, 15,000 + 35,000 slots | 100.000% of offered delivered at each load, mean first-stage delay 13.79, 114.38 and 139.33 slots, equal to the reference model's; 0 out of order, 0 duplicated | `make measure` |
 | uniform at 0.3, 0.6 and 0.9 | 100.000% delivered, mean first-stage delay 9.24, 10.00 and 11.33 slots, equal to the model's; 0 out of order, 0 duplicated | `make measure` |
 | bursty at 0.3, 0.6 and 0.9 | 100.000% delivered, mean first-stage delay 18.19, 28.74 and 50.57 slots, equal to the model's; 0 out of order, 0 duplicated; one class-3 packet dropped by the reassembly timeout at 0.9 | `make measure` |
-| uniform at 0.1 with bank sleep on | 100.000% delivered, 19.36% of bank-cycles enabled, links asleep 0%; 277 cells left in another slot than the model's | `make measure` |
+| uniform at 0.1 with bank sleep on | 100.000% delivered, every cell in the model's slot, 37.50% of bank-cycles enabled (target at most 25%, missed), links asleep 0% (target at least 50%, link sleep not wired) | `make measure` |
 | one 50,000-slot chassis run | 12 min 20 s wall, three runs at once on an idle 8-core machine | `make measure` |
 | Murphi fabric message model | 2,508,280 states, no error, 75 s | `make model` |
 | Murphi discharge staging model | 684,531 states, no error, 19 s | `make model` |
@@ -134,5 +139,7 @@ passed every check in the first run. Bursty 0.9 was not run again.
 
 The other units have not been synthesized yet, and `doc/architecture.rst`
 section 4 gives the synthesis settings. The power targets are not met,
-because link sleep is not wired and bank sleep, off after reset, makes cells
-miss their departure slots (`doc/known_issues.rst`).
+because link sleep is not wired and the active set of bank sleep keeps at
+least three of the eight banks awake (`doc/known_issues.rst`). The uniform
+0.1 figure comes from a separate `make measure` run of that entry alone, on a
+loaded machine.
