@@ -133,15 +133,7 @@ module mqv_ibm_pwr
     if (!rst_ni) begin
       demand_q <= '0;
     end else begin
-      logic [DemandBits-1:0] sum;
-      sum = '0;
-      for (int unsigned c = 0; c < NumChans; c++) begin
-        sum = sum + DemandBits'(chan_busy_i[c]);
-      end
-      for (int unsigned g = 0; g < NumGroups; g++) begin
-        sum = sum + DemandBits'(group_busy_i[g]);
-      end
-      demand_q <= sum;
+      demand_q <= DemandBits'(unsigned'($countones({chan_busy_i, group_busy_i})));
     end
   end
 
