@@ -9,6 +9,7 @@ rtl/mqv_slot_timer.sv
 rtl/mqv_regs_ctr.sv
 rtl/mqv_arb_ctr.sv
 rtl/mqv_regs_pwr.sv
+rtl/mqv_regs_crd.sv
 rtl/mqv_regs.sv
 rtl/mqv_segmenter.sv
 rtl/mqv_ing_admit.sv

@@ -88,6 +88,10 @@ module mqv_core
   mqv_dis_ev_t   dis_ev;
   logic [7:0]    clk_hold;
   logic [7:0]    load_row;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The credit units are not instantiated yet
+  mqv_credit_cfg_t crd_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   mqv_regs #(
       .Cfg      (Cfg),
@@ -116,7 +120,11 @@ module mqv_core
       .pwr_cfg_o   (pwr_cfg),
       .pwr_hold_o  (pwr_hold),
       .pwr_status_i(pwr_status),
-      .pwr_ev_i    (pwr_ev)
+      .pwr_ev_i    (pwr_ev),
+      .crd_cfg_o   (crd_cfg),
+      .crd_ev_i    ('0),
+      .ecs_ev_i    ('0),
+      .crd_free_i  ('0)
   );
 
   // ==========================================================================

@@ -9,33 +9,38 @@ module mqv_regs
     parameter type apb_req_t = mqv_apb_req_t,
     parameter type apb_rsp_t = mqv_apb_rsp_t
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  core_id_t              core_id_i,
-    input  logic                  arbiter_en_i,
-    input  logic                  synced_i,
-    input  slot_t                 slot_i,
-    input  logic                  slot_start_i,
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  core_id_t               core_id_i,
+    input  logic                   arbiter_en_i,
+    input  logic                   synced_i,
+    input  slot_t                  slot_i,
+    input  logic                   slot_start_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // pstrb is all ones by rule and pprot is not checked
-    input  apb_req_t              apb_req_i,
+    input  apb_req_t               apb_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output apb_rsp_t              apb_rsp_o,
-    output mqv_rt_cfg_t           cfg_o,
-    input  logic                  sync_err_i,
-    input  mqv_ing_ev_t           ing_ev_i,
-    input  mqv_link_ev_t          link_ev_i,
-    input  mqv_reseq_ev_t         reseq_ev_i,
-    input  mqv_ebm_ev_t           ebm_ev_i,
-    input  mqv_dis_ev_t           dis_ev_i,
-    input  logic            [7:0] load_row_i,
-    output logic            [7:0] clk_hold_o,
-    output logic                  irq_o,
+    output apb_rsp_t               apb_rsp_o,
+    output mqv_rt_cfg_t            cfg_o,
+    input  logic                   sync_err_i,
+    input  mqv_ing_ev_t            ing_ev_i,
+    input  mqv_link_ev_t           link_ev_i,
+    input  mqv_reseq_ev_t          reseq_ev_i,
+    input  mqv_ebm_ev_t            ebm_ev_i,
+    input  mqv_dis_ev_t            dis_ev_i,
+    input  logic            [ 7:0] load_row_i,
+    output logic            [ 7:0] clk_hold_o,
+    output logic                   irq_o,
     // Power
-    output mqv_pwr_cfg_t          pwr_cfg_o,
-    output mqv_clk_hold_t         pwr_hold_o,
-    input  mqv_pwr_status_t       pwr_status_i,
-    input  mqv_pwr_ev_t           pwr_ev_i
+    output mqv_pwr_cfg_t           pwr_cfg_o,
+    output mqv_clk_hold_t          pwr_hold_o,
+    input  mqv_pwr_status_t        pwr_status_i,
+    input  mqv_pwr_ev_t            pwr_ev_i,
+    // Credits
+    output mqv_credit_cfg_t        crd_cfg_o,
+    input  mqv_credit_ev_t         crd_ev_i,
+    input  mqv_ecs_ev_t            ecs_ev_i,
+    input  logic            [12:0] crd_free_i
 );
 
   // ==========================================================================
@@ -98,7 +103,7 @@ module mqv_regs
   localparam int unsigned PortBits = $clog2(Cfg.NumPorts);
 
   // Interrupt status bits
-  localparam int unsigned IrqBits = 9;
+  localparam int unsigned IrqBits = 10;
   localparam int unsigned IrqSyncErr = 0;
   localparam int unsigned IrqLinkDown = 1;
   localparam int unsigned IrqCrcErr = 2;
@@ -108,6 +113,7 @@ module mqv_regs
   localparam int unsigned IrqCommit = 6;
   localparam int unsigned IrqCommitRefused = 7;
   localparam int unsigned IrqDisLate = 8;
+  localparam int unsigned IrqCrdStale = 9;
 
   // ==========================================================================
   // Access decode
@@ -190,6 +196,9 @@ module mqv_regs
   logic [ IrqBits-1:0] irq_arb_set;
   logic                pwr_hit;
   logic [DataBits-1:0] pwr_rdata;
+  logic                crd_hit;
+  logic [DataBits-1:0] crd_rdata;
+  logic                crd_refuse;
 
   assign sel_load_row = aligned && (addr == AddrLoadRow);
   assign sel_arb_lead = aligned && (addr == AddrArbLead);
@@ -290,11 +299,12 @@ module mqv_regs
   // Commit refusal
   // ==========================================================================
 
-  // A lead outside 16 to 64, or shorter than the latency bound, keeps every
-  // active register. The flag stays until software writes COMMIT again.
+  // A lead outside 16 to 64, or shorter than the latency bound, or a credit
+  // setting out of bound keeps every active register. The flag stays until
+  // software writes COMMIT again.
   assign commit_refused = (32'(shadow_q.arb_lead) < LeadMin) ||
       (32'(shadow_q.arb_lead) > LeadMax) ||
-      (32'(shadow_q.arb_lead) < 32'(shadow_q.arb_max_lat) + LeadMarginSlots);
+      (32'(shadow_q.arb_lead) < 32'(shadow_q.arb_max_lat) + LeadMarginSlots) || crd_refuse;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -331,6 +341,7 @@ module mqv_regs
     irq_set[IrqReasmDrop] = |{ebm_ev_i.drop_gap, ebm_ev_i.drop_timeout};
     irq_set[IrqIngDrop]   = |{ing_ev_i.drop_admit, ing_ev_i.drop_tkeep, ing_ev_i.drop_oversize};
     irq_set[IrqCommit]    = commit_apply && !commit_refused;
+    irq_set[IrqCrdStale]  = |{crd_ev_i.stale_rx, ecs_ev_i.stale_rx};
   end
 
   // A bit raised in the cycle that software clears it stays set
@@ -360,20 +371,171 @@ module mqv_regs
   // Counters
   // ==========================================================================
 
+  // Groups of counters that share one HI capture: SYNC_ERR, ingress channel,
+  // link, resequencer source, egress port, credit OM, egress scheduler port
+  // and source. Counter k of unit u sits at base + u * stride + 8k and takes
+  // the k-th field of the unit's events.
+  localparam int unsigned NumGroups = 8;
+  localparam int unsigned CtrStep = 8;
+  localparam int unsigned IncBits = EvLostBits;
+
+  localparam int unsigned GroupBase[NumGroups] = '{
+      'h100,
+      'h200,
+      'h400,
+      'h600,
+      'h800,
+      'h300,
+      'h900,
+      'hA00
+  };
+  localparam int unsigned GroupStride[NumGroups] = '{
+      'h000,
+      'h020,
+      'h040,
+      'h040,
+      'h020,
+      'h020,
+      'h020,
+      'h010
+  };
+  localparam int unsigned GroupUnits[NumGroups] = '{
+      1,
+      Cfg.NumPorts,
+      Cfg.NumLinks,
+      Cfg.NumCores,
+      Cfg.NumPorts,
+      Cfg.NumCores,
+      Cfg.NumPorts,
+      Cfg.NumCores
+  };
+  localparam int unsigned GroupFields[NumGroups] = '{1, 4, 8, 5, 3, 3, 3, 2};
+
+  function automatic int unsigned group_first(int unsigned group);
+    int unsigned first = 0;
+    for (int unsigned g = 0; g < group; g++) begin
+      first += GroupUnits[g] * GroupFields[g];
+    end
+    return first;
+  endfunction
+
+  localparam int unsigned NumCtrs = group_first(NumGroups);
+
+  function automatic logic [NumCtrs-1:0][AddrBits-1:0] ctr_table();
+    logic [NumCtrs-1:0][AddrBits-1:0] table_addr;
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      for (int unsigned k = 0; k < GroupUnits[g] * GroupFields[g]; k++) begin
+        table_addr[group_first(g)+k] = AddrBits'(
+            GroupBase[g] + (k / GroupFields[g]) * GroupStride[g] + (k % GroupFields[g]) * CtrStep);
+      end
+    end
+    return table_addr;
+  endfunction
+
+  if ($bits(
+          mqv_ing_ev_t
+      ) != Cfg.NumPorts * GroupFields[1] || $bits(
+          mqv_link_ev_t
+      ) != Cfg.NumLinks * GroupFields[2] || $bits(
+          mqv_reseq_ev_t
+      ) != Cfg.NumCores * (EvLostBits + 4 * EvCountBits) || $bits(
+          mqv_ebm_ev_t
+      ) != Cfg.NumPorts * 4 || $bits(
+          mqv_credit_ev_t
+      ) != Cfg.NumCores * GroupFields[5] || $bits(
+          mqv_ecs_ev_t
+      ) != Cfg.NumPorts * GroupFields[6] + Cfg.NumCores * GroupFields[7]) begin : g_table_error
+    $error("counter table does not cover the event structs");
+  end
+
+  // ==========================================================================
+  // Increments in table order
+  // ==========================================================================
+
+  // Groups of one-bit events are read from one flat vector. Each event struct
+  // holds one vector of units per field with the first field in the top
+  // bits, so field f of unit u is bit (fields - 1 - f) * units + u of it.
+  localparam int unsigned OneBits = $bits(
+      mqv_ing_ev_t
+  ) + $bits(
+      mqv_link_ev_t
+  ) + $bits(
+      mqv_credit_ev_t
+  ) + $bits(
+      mqv_ecs_ev_t
+  );
+  localparam int OneBase[NumGroups] = '{
+      -1,
+      0,
+      $bits(mqv_ing_ev_t),
+      -1,
+      -1,
+      $bits(mqv_ing_ev_t) + $bits(mqv_link_ev_t),
+      OneBits - Cfg.NumPorts * GroupFields[6],
+      OneBits - $bits(mqv_ecs_ev_t)
+  };
+
+  typedef int one_index_t[NumCtrs];
+
+  // Bit of the flat vector of each counter, -1 for a wider event
+  function automatic one_index_t one_table();
+    one_index_t index;
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      for (int unsigned u = 0; u < GroupUnits[g]; u++) begin
+        for (int unsigned f = 0; f < GroupFields[g]; f++) begin
+          index[group_first(g)+u*GroupFields[g]+f] = (OneBase[g] < 0) ? -1 :
+              OneBase[g] + int'((GroupFields[g] - 1 - f) * GroupUnits[g] + u);
+        end
+      end
+    end
+    return index;
+  endfunction
+
+  localparam one_index_t OneIndex = one_table();
+  localparam int unsigned ReseqFirst = group_first(3);
+  localparam int unsigned EbmFirst = group_first(4);
+
+  logic [OneBits-1:0]              one_ev;
+  logic [NumCtrs-1:0][IncBits-1:0] inc;
+
+  assign one_ev = {ecs_ev_i, crd_ev_i, link_ev_i, ing_ev_i};
+
+  always_comb begin
+    inc = '0;
+    for (int unsigned i = 0; i < NumCtrs; i++) begin
+      if (OneIndex[i] >= 0) begin
+        inc[i] = IncBits'(one_ev[OneIndex[i]]);
+      end
+    end
+    inc[0] = IncBits'(sync_err_i);
+
+    for (int unsigned u = 0; u < Cfg.NumCores; u++) begin
+      inc[ReseqFirst+u*GroupFields[3]+0] = IncBits'(reseq_ev_i.lost[u]);
+      inc[ReseqFirst+u*GroupFields[3]+1] = IncBits'(reseq_ev_i.late[u]);
+      inc[ReseqFirst+u*GroupFields[3]+2] = IncBits'(reseq_ev_i.dup[u]);
+      inc[ReseqFirst+u*GroupFields[3]+3] = IncBits'(reseq_ev_i.out_of_window[u]);
+      inc[ReseqFirst+u*GroupFields[3]+4] = IncBits'(reseq_ev_i.no_buffer[u]);
+    end
+
+    for (int unsigned u = 0; u < Cfg.NumPorts; u++) begin
+      inc[EbmFirst+u*GroupFields[4]+0] = IncBits'(ebm_ev_i.pkt_out[u]);
+      inc[EbmFirst+u*GroupFields[4]+1] = IncBits'(ebm_ev_i.drop_gap[u]);
+      inc[EbmFirst+u*GroupFields[4]+2] = IncBits'(ebm_ev_i.drop_timeout[u]);
+    end
+  end
+
   mqv_regs_ctr #(
-      .Cfg(Cfg)
+      .NumCtrs(NumCtrs),
+      .IncBits(IncBits),
+      .CtrAddr(ctr_table())
   ) u_counters (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .sync_err_i(sync_err_i),
-      .ing_ev_i  (ing_ev_i),
-      .link_ev_i (link_ev_i),
-      .reseq_ev_i(reseq_ev_i),
-      .ebm_ev_i  (ebm_ev_i),
-      .addr_i    (addr),
-      .read_i    (read_en),
-      .hit_o     (ctr_hit),
-      .rdata_o   (ctr_rdata)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .inc_i  (inc),
+      .addr_i (addr),
+      .read_i (read_en),
+      .hit_o  (ctr_hit),
+      .rdata_o(ctr_rdata)
   );
 
   // ==========================================================================
@@ -441,6 +603,26 @@ module mqv_regs
   );
 
   // ==========================================================================
+  // Credit registers
+  // ==========================================================================
+
+  mqv_regs_crd #(
+      .Cfg(Cfg)
+  ) u_crd (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .addr_i  (addr),
+      .wdata_i (wdata),
+      .write_i (write_en),
+      .apply_i (commit_apply && !commit_refused),
+      .cfg_o   (crd_cfg_o),
+      .refuse_o(crd_refuse),
+      .free_i  (crd_free_i),
+      .hit_o   (crd_hit),
+      .rdata_o (crd_rdata)
+  );
+
+  // ==========================================================================
   // Read data and response
   // ==========================================================================
 
@@ -500,8 +682,8 @@ module mqv_regs
   always_comb begin
     apb_rsp_o         = '0;
     apb_rsp_o.pready  = rst_ni;
-    apb_rsp_o.pslverr = access && !(reg_hit || ctr_hit || arb_hit || pwr_hit);
-    apb_rsp_o.prdata  = read_en ? (reg_rdata | ctr_rdata | arb_rdata | pwr_rdata) : '0;
+    apb_rsp_o.pslverr = access && !(reg_hit || ctr_hit || arb_hit || pwr_hit || crd_hit);
+    apb_rsp_o.prdata  = read_en ? (reg_rdata | ctr_rdata | arb_rdata | pwr_rdata | crd_rdata) : '0;
   end
 
   // ==========================================================================
@@ -541,6 +723,11 @@ module mqv_regs
         arb_ctr_hit,
         reg_hit || ctr_hit
       }
+  ));
+
+  a_blocks_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {reg_hit || ctr_hit, arb_hit, pwr_hit, crd_hit}
   ));
 
   a_refused_keeps_cfg :

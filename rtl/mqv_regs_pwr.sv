@@ -135,33 +135,30 @@ module mqv_regs_pwr
   localparam int unsigned NumLinkCtrs = NumLinkCtr * Cfg.NumLinks;
   localparam int unsigned NumSrcCtrs = NumSrcCtr * Cfg.NumCores;
   localparam int unsigned NumCtrs = NumBankCtrs + NumLinkCtrs + NumSrcCtrs;
-  localparam int unsigned HiBits = CtrBits - DataBits;
-  localparam int unsigned WordBits = AddrBits - 2;
   localparam int unsigned CtrStep = 8;
   localparam int unsigned GroupStep = 'h20;
   localparam int unsigned BankBase = 'hB00;
   localparam int unsigned LinkBase = 'hB40;
   localparam int unsigned SrcBase = 'hC40;
 
-  function automatic int unsigned ctr_addr(int unsigned index);
-    int unsigned k;
-    if (index < NumBankCtrs) begin
-      return BankBase + index * CtrStep;
+  function automatic logic [NumCtrs-1:0][AddrBits-1:0] ctr_table();
+    logic [NumCtrs-1:0][AddrBits-1:0] table_addr;
+    for (int unsigned b = 0; b < NumBankCtrs; b++) begin
+      table_addr[b] = AddrBits'(BankBase + b * CtrStep);
     end
-    if (index < NumBankCtrs + NumLinkCtrs) begin
-      k = index - NumBankCtrs;
-      return LinkBase + (k / NumLinkCtr) * GroupStep + (k % NumLinkCtr) * CtrStep;
+    for (int unsigned k = 0; k < NumLinkCtrs; k++) begin
+      table_addr[NumBankCtrs+k] =
+          AddrBits'(LinkBase + (k / NumLinkCtr) * GroupStep + (k % NumLinkCtr) * CtrStep);
     end
-    k = index - NumBankCtrs - NumLinkCtrs;
-    return SrcBase + (k / NumSrcCtr) * GroupStep + (k % NumSrcCtr) * CtrStep;
+    for (int unsigned k = 0; k < NumSrcCtrs; k++) begin
+      table_addr[NumBankCtrs+NumLinkCtrs+k] =
+          AddrBits'(SrcBase + (k / NumSrcCtr) * GroupStep + (k % NumSrcCtr) * CtrStep);
+    end
+    return table_addr;
   endfunction
 
-  logic [ NumCtrs-1:0]               events;
-  logic [WordBits-1:0]               word;
-  logic [ NumCtrs-1:0]               lo_hit;
-  logic [ NumCtrs-1:0]               hi_hit;
-  logic [ NumCtrs-1:0][DataBits-1:0] lo_data;
-  logic [ NumCtrs-1:0][  HiBits-1:0] hi_data;
+  logic [ NumCtrs-1:0] events;
+  logic [DataBits-1:0] ctr_rdata;
 
   always_comb begin
     events = '0;
@@ -181,73 +178,25 @@ module mqv_regs_pwr
     end
   end
 
-  assign word = addr_i[AddrBits-1:2];
-
-  for (genvar i = 0; i < NumCtrs; i++) begin : g_ctr
-    localparam int unsigned Addr = ctr_addr(i);
-
-    logic [CtrBits-1:0] count_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        count_q <= '0;
-      end else if (events[i]) begin
-        count_q <= count_q + CtrBits'(1);
-      end
-    end
-
-    assign lo_hit[i]  = aligned && (word == WordBits'(Addr / 4));
-    assign hi_hit[i]  = aligned && (word == WordBits'(Addr / 4 + 1));
-    assign lo_data[i] = count_q[DataBits-1:0];
-    assign hi_data[i] = count_q[CtrBits-1:DataBits];
-  end
+  mqv_regs_ctr #(
+      .NumCtrs(NumCtrs),
+      .CtrAddr(ctr_table())
+  ) u_bank (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .inc_i  (events),
+      .addr_i (addr_i),
+      .read_i (read_i),
+      .hit_o  (ctr_hit),
+      .rdata_o(ctr_rdata)
+  );
 
   // ==========================================================================
-  // Read data and HI capture
+  // Read data
   // ==========================================================================
 
-  logic                captured_valid_q;
-  logic [WordBits-1:0] captured_word_q;
-  logic [  HiBits-1:0] captured_q;
-  logic [DataBits-1:0] lo_read;
-  logic [  HiBits-1:0] lo_read_hi;
-  logic [  HiBits-1:0] hi_read;
-  logic                captured_match;
-
-  assign ctr_hit = |{lo_hit, hi_hit};
-
   always_comb begin
-    lo_read    = '0;
-    lo_read_hi = '0;
-    hi_read    = '0;
-    for (int i = 0; i < NumCtrs; i++) begin
-      lo_read |= lo_hit[i] ? lo_data[i] : '0;
-      lo_read_hi |= lo_hit[i] ? hi_data[i] : '0;
-      hi_read |= hi_hit[i] ? hi_data[i] : '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      captured_valid_q <= 1'b0;
-      captured_word_q  <= '0;
-      captured_q       <= '0;
-    end else if (read_i && |lo_hit) begin
-      captured_valid_q <= 1'b1;
-      captured_word_q  <= word + WordBits'(1);
-      captured_q       <= lo_read_hi;
-    end
-  end
-
-  assign captured_match = captured_valid_q && (captured_word_q == word);
-
-  always_comb begin
-    rdata_o = '0;
-    if (|lo_hit) begin
-      rdata_o = lo_read;
-    end else if (|hi_hit) begin
-      rdata_o = DataBits'(captured_match ? captured_q : hi_read);
-    end
+    rdata_o = ctr_rdata;
     if (sel_status) begin
       rdata_o[StatusTxLsb+:8]          = status_i.tx_sleep;
       rdata_o[StatusBankLsb+:8]        = status_i.bank_en;
@@ -286,9 +235,6 @@ module mqv_regs_pwr
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {sel_status, sel_hold, sel_ctrl, sel_link_sleep, sel_quiet, sel_bank_sleep, ctr_hit}
   ));
-
-  a_counter_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({lo_hit, hi_hit}));
 
   a_cfg_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(apply_i) |-> $stable(active_q));

@@ -54,7 +54,8 @@
 #define MQV_IRQ_COMMIT                  0x40u
 #define MQV_IRQ_COMMIT_REFUSED          0x80u
 #define MQV_IRQ_DIS_LATE                0x100u
-#define MQV_IRQ_ALL                     0x1FFu
+#define MQV_IRQ_CRD_STALE               0x200u
+#define MQV_IRQ_ALL                     0x3FFu
 
 #define MQV_CLK_HOLD_OFFSET             0x014u
 #define MQV_CLK_HOLD_RESET              0x00000000u
@@ -154,6 +155,68 @@
 #define MQV_LOAD_THRESH_OFF_SHIFT       16u
 #define MQV_LOAD_THRESH_OFF_MASK        0x3FFFu
 
+/* Credits and the egress credit scheduler. A commit is refused when
+ * CRD_WINDOW + CRD_ALLOW of a class is outside 1 to 63, or when
+ * 8 x (EGR_PORT_MIN + 40) exceeds the cells of the egress buffer (4096 in
+ * the full-size core). */
+#define MQV_CRD_FREE_OFFSET             0x01Cu
+#define MQV_CRD_FREE_CELLS_SHIFT        0u
+#define MQV_CRD_FREE_CELLS_MASK         0x1FFFu
+
+#define MQV_CRD_WINDOW_OFFSET           0x0A4u
+#define MQV_CRD_WINDOW_RESET            32u
+#define MQV_CRD_WINDOW_CELLS_SHIFT      0u
+#define MQV_CRD_WINDOW_CELLS_MASK       0x3Fu
+#define MQV_CRD_WINDOW_ALLOW_MIN        1u
+#define MQV_CRD_WINDOW_ALLOW_MAX        63u
+
+/* Standing allowance A(c) of class c in bits 8c + 5:8c */
+#define MQV_CRD_ALLOW_OFFSET            0x0A8u
+#define MQV_CRD_ALLOW_RESET             0x04040404u
+#define MQV_CRD_ALLOW_STEP              8u
+#define MQV_CRD_ALLOW_MASK              0x3Fu
+#define MQV_CRD_ALLOW_SHIFT(c)          (MQV_CRD_ALLOW_STEP * (c))
+
+#define MQV_CTRL_WAIT_OFFSET            0x0ACu
+#define MQV_CTRL_WAIT_RESET             16u
+#define MQV_CTRL_WAIT_SLOTS_SHIFT       0u
+#define MQV_CTRL_WAIT_SLOTS_MASK        0xFFu
+
+/* Grant weight of class c in bits 4c + 3:4c; 0 acts as 1 */
+#define MQV_EGR_CLASS_WEIGHT_OFFSET     0x0B0u
+#define MQV_EGR_CLASS_WEIGHT_RESET      0x00001111u
+#define MQV_EGR_CLASS_WEIGHT_STEP       4u
+#define MQV_EGR_CLASS_WEIGHT_MASK       0xFu
+#define MQV_EGR_CLASS_WEIGHT_SHIFT(c)   (MQV_EGR_CLASS_WEIGHT_STEP * (c))
+
+/* Grant weight of source x in bits 4x + 3:4x; 0 acts as 1 */
+#define MQV_EGR_SRC_WEIGHT_OFFSET       0x0B4u
+#define MQV_EGR_SRC_WEIGHT_RESET        0x11111111u
+#define MQV_EGR_SRC_WEIGHT_STEP         4u
+#define MQV_EGR_SRC_WEIGHT_MASK         0xFu
+#define MQV_EGR_SRC_WEIGHT_SHIFT(x)     (MQV_EGR_SRC_WEIGHT_STEP * (x))
+
+/* Share M of each port, in cells */
+#define MQV_EGR_PORT_MIN_OFFSET         0x0B8u
+#define MQV_EGR_PORT_MIN_RESET          64u
+#define MQV_EGR_PORT_MIN_CELLS_SHIFT    0u
+#define MQV_EGR_PORT_MIN_CELLS_MASK     0x1FFFu
+
+/* Cap C on the cells charged to a port */
+#define MQV_EGR_PORT_CAP_OFFSET         0x0BCu
+#define MQV_EGR_PORT_CAP_RESET          1024u
+#define MQV_EGR_PORT_CAP_CELLS_SHIFT    0u
+#define MQV_EGR_PORT_CAP_CELLS_MASK     0x1FFFu
+
+/* Pacing rate of port p, sixteenths of a byte per slot */
+#define MQV_EGR_RATE_BASE               0x0C0u
+#define MQV_EGR_RATE_STRIDE             0x4u
+#define MQV_EGR_RATE_COUNT              8u
+#define MQV_EGR_RATE_SHIFT              0u
+#define MQV_EGR_RATE_MASK               0xFFFFu
+#define MQV_EGR_RATE_RESET              2083u
+#define MQV_EGR_RATE_OFFSET(p)          (MQV_EGR_RATE_BASE + MQV_EGR_RATE_STRIDE * (p))
+
 /* ============================================================================
  * Counters
  * ============================================================================ */
@@ -223,6 +286,32 @@
 #define MQV_EBM_DROP_GAP                0x08u
 #define MQV_EBM_DROP_TIMEOUT            0x10u
 #define MQV_EBM_CTR(p, ctr)             (MQV_EBM_BASE + MQV_EBM_STRIDE * (p) + (ctr))
+
+/* Credit accounting toward OM j */
+#define MQV_CRD_BASE                    0x300u
+#define MQV_CRD_STRIDE                  0x20u
+#define MQV_CRD_COUNT                   8u
+#define MQV_CRD_GRANT_RX                0x00u
+#define MQV_CRD_STALE_RX                0x08u
+#define MQV_CRD_WAKE                    0x10u
+#define MQV_CRD_CTR(j, ctr)             (MQV_CRD_BASE + MQV_CRD_STRIDE * (j) + (ctr))
+
+/* Egress credit scheduler, port p */
+#define MQV_ECS_BASE                    0x900u
+#define MQV_ECS_STRIDE                  0x20u
+#define MQV_ECS_COUNT                   8u
+#define MQV_ECS_GRANTS                  0x00u
+#define MQV_ECS_LENT                    0x08u
+#define MQV_ECS_NO_SPACE                0x10u
+#define MQV_ECS_CTR(p, ctr)             (MQV_ECS_BASE + MQV_ECS_STRIDE * (p) + (ctr))
+
+/* Egress credit scheduler, source core x */
+#define MQV_ECS_SRC_BASE                0xA00u
+#define MQV_ECS_SRC_STRIDE              0x10u
+#define MQV_ECS_SRC_COUNT               8u
+#define MQV_ECS_STALE_RX                0x00u
+#define MQV_ECS_WAKE                    0x08u
+#define MQV_ECS_SRC_CTR(x, ctr)         (MQV_ECS_SRC_BASE + MQV_ECS_SRC_STRIDE * (x) + (ctr))
 
 /* ============================================================================
  * Power and recovery

@@ -1,4 +1,6 @@
 rtl/mqv_pkg.sv
 rtl/mqv_regs_ctr.sv
 rtl/mqv_regs_pwr.sv
+rtl/mqv_regs_crd.sv
+rtl/mqv_arb_ctr.sv
 rtl/mqv_regs.sv

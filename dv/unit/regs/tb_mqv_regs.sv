@@ -12,32 +12,40 @@ module tb_mqv_regs;
   localparam int unsigned WatchdogCycles = 100000;
   localparam int unsigned HalfPeriod = 5;
   localparam logic [31:0] SpecId = 32'h4D51_5601;
-  localparam int unsigned NumCtrGroups = 5;
+  localparam int unsigned NumCtrGroups = 8;
+  localparam int unsigned FirstCrdGroup = 5;
+  localparam int unsigned NumMainCtrs = 161;
+  localparam int unsigned NumCrdCtrs = 64;
+  localparam int unsigned NumAllCtrs = NumMainCtrs + NumCrdCtrs;
 
   // ==========================================================================
   // DUT and slot timing
   // ==========================================================================
 
-  logic                clk;
-  logic                rst_n;
-  core_id_t            core_id;
-  logic                arbiter_en;
-  logic                synced;
-  slot_t               slot;
-  logic          [1:0] phase;
-  logic                slot_start;
-  mqv_apb_req_t        apb_req;
-  mqv_apb_rsp_t        apb_rsp;
-  mqv_rt_cfg_t         cfg;
-  logic                sync_err;
-  mqv_ing_ev_t         ing_ev;
-  mqv_link_ev_t        link_ev;
-  mqv_reseq_ev_t       reseq_ev;
-  mqv_ebm_ev_t         ebm_ev;
-  mqv_dis_ev_t         dis_ev;
-  logic          [7:0] load_row;
-  logic          [7:0] clk_hold;
-  logic                irq;
+  logic                   clk;
+  logic                   rst_n;
+  core_id_t               core_id;
+  logic                   arbiter_en;
+  logic                   synced;
+  slot_t                  slot;
+  logic            [ 1:0] phase;
+  logic                   slot_start;
+  mqv_apb_req_t           apb_req;
+  mqv_apb_rsp_t           apb_rsp;
+  mqv_rt_cfg_t            cfg;
+  logic                   sync_err;
+  mqv_ing_ev_t            ing_ev;
+  mqv_link_ev_t           link_ev;
+  mqv_reseq_ev_t          reseq_ev;
+  mqv_ebm_ev_t            ebm_ev;
+  mqv_dis_ev_t            dis_ev;
+  logic            [ 7:0] load_row;
+  logic            [ 7:0] clk_hold;
+  logic                   irq;
+  mqv_credit_cfg_t        crd_cfg;
+  mqv_credit_ev_t         crd_ev;
+  mqv_ecs_ev_t            ecs_ev;
+  logic            [12:0] crd_free;
 
   mqv_regs #(
       .Cfg      (MqvDefaultCfg),
@@ -62,7 +70,45 @@ module tb_mqv_regs;
       .dis_ev_i    (dis_ev),
       .load_row_i  (load_row),
       .clk_hold_o  (clk_hold),
-      .irq_o       (irq)
+      .irq_o       (irq),
+      .pwr_ev_i    ('0),
+      .crd_cfg_o   (crd_cfg),
+      .crd_ev_i    (crd_ev),
+      .ecs_ev_i    (ecs_ev),
+      .crd_free_i  (crd_free)
+  );
+
+  // Credit registers of a core with a 512-cell egress buffer
+  function automatic mqv_cfg_t small_ebuf_cfg();
+    mqv_cfg_t value = MqvDefaultCfg;
+    value.EbufCells = 512;
+    return value;
+  endfunction
+
+  localparam mqv_cfg_t SmallCfg = small_ebuf_cfg();
+
+  logic            [11:0] small_addr;
+  logic            [31:0] small_wdata;
+  logic                   small_write;
+  logic                   small_refuse;
+  mqv_credit_cfg_t        small_cfg;
+  logic                   small_hit;
+  logic            [31:0] small_rdata;
+
+  mqv_regs_crd #(
+      .Cfg(SmallCfg)
+  ) small_crd (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .addr_i  (small_addr),
+      .wdata_i (small_wdata),
+      .write_i (small_write),
+      .apply_i (1'b0),
+      .cfg_o   (small_cfg),
+      .refuse_o(small_refuse),
+      .free_i  ('0),
+      .hit_o   (small_hit),
+      .rdata_o (small_rdata)
   );
 
   initial begin
@@ -200,6 +246,36 @@ module tb_mqv_regs;
     apb_req = '0;
   endtask
 
+  // Drives a write into its access phase and leaves it there, so that an
+  // event or a reset can meet it
+  task automatic start_write_access(input logic [31:0] addr, input logic [31:0] data);
+    apb_req.psel   = 1'b1;
+    apb_req.pwrite = 1'b1;
+    apb_req.paddr  = addr[11:0];
+    apb_req.pwdata = data;
+    apb_req.pstrb  = 4'hF;
+    step(1);
+    apb_req.penable = 1'b1;
+  endtask
+
+  // Asserts reset in the access phase of a write
+  task automatic reset_in_write(input logic [31:0] addr, input logic [31:0] data);
+    start_write_access(addr, data);
+    #2;
+    rst_n = 1'b0;
+    #1;
+  endtask
+
+  // Releases reset after three cycles; the held write completes at once
+  task automatic release_reset(input string what);
+    step(3);
+    rst_n = 1'b1;
+    @(negedge clk);
+    check(apb_rsp.pready && !apb_rsp.pslverr, what);
+    step(1);
+    apb_req = '0;
+  endtask
+
   task automatic wr(input logic [31:0] addr, input logic [31:0] data);
     logic [31:0] unused;
     logic        err;
@@ -316,14 +392,22 @@ module tb_mqv_regs;
   endfunction
 
   // Expects the active configuration to hold old_cfg up to and including
-  // phase 0 of slot target, and new_cfg from the next cycle on
+  // phase 0 of slot target, and new_cfg from the next cycle on. The credit
+  // configuration must stay as it is.
   task automatic expect_commit_at(input slot_t target, input mqv_rt_cfg_t old_cfg,
                                   input mqv_rt_cfg_t new_cfg, input string what);
+    expect_commit(target, {old_cfg, crd_cfg}, {new_cfg, crd_cfg}, what);
+  endtask
+
+  typedef logic [$bits(mqv_rt_cfg_t)+$bits(mqv_credit_cfg_t)-1:0] all_cfg_t;
+
+  task automatic expect_commit(input slot_t target, input all_cfg_t old_cfg,
+                               input all_cfg_t new_cfg, input string what);
     int unsigned guard = 0;
     bit          early = 0;
     forever begin
       @(negedge clk);
-      if (cfg != old_cfg) begin
+      if ({cfg, crd_cfg} != old_cfg) begin
         early = 1;
         break;
       end
@@ -337,7 +421,7 @@ module tb_mqv_regs;
     end
     check(!early && guard <= 4000, {what, ": configuration held until the commit slot"});
     @(negedge clk);
-    check(cfg == new_cfg, {what, ": configuration applied at phase 0"});
+    check({cfg, crd_cfg} == new_cfg, {what, ": configuration applied at phase 0"});
     @(posedge clk);
     #1;
   endtask
@@ -346,15 +430,38 @@ module tb_mqv_regs;
   // Counter events by name
   // ==========================================================================
 
-  string group_prefix[NumCtrGroups] = '{"MQV_SYNC_ERR", "MQV_ING", "MQV_LNK", "MQV_RSQ", "MQV_EBM"};
-  int unsigned group_units[NumCtrGroups] = '{1, 8, 8, 8, 8};
-  int unsigned group_fields[NumCtrGroups] = '{1, 4, 8, 5, 3};
+  // Groups that share the HI capture; the last three are the credit counters
+  string group_prefix[NumCtrGroups] = '{
+      "MQV_SYNC_ERR",
+      "MQV_ING",
+      "MQV_LNK",
+      "MQV_RSQ",
+      "MQV_EBM",
+      "MQV_CRD",
+      "MQV_ECS",
+      "MQV_ECS_SRC"
+  };
+  string field_prefix[NumCtrGroups] = '{
+      "",
+      "MQV_ING",
+      "MQV_LNK",
+      "MQV_RSQ",
+      "MQV_EBM",
+      "MQV_CRD",
+      "MQV_ECS",
+      "MQV_ECS"
+  };
+  int unsigned group_units[NumCtrGroups] = '{1, 8, 8, 8, 8, 8, 8, 8};
+  int unsigned group_fields[NumCtrGroups] = '{1, 4, 8, 5, 3, 3, 3, 2};
   string field_name[NumCtrGroups][8] = '{
       '{"", "", "", "", "", "", "", ""},
       '{"PKT_IN", "DROP_ADMIT", "DROP_TKEEP", "DROP_OVERSIZE", "", "", "", ""},
       '{"CELLS_TX", "IDLE_TX", "CELLS_RX", "IDLE_RX", "CRC_ERR", "MISROUTE", "DOWN", "STAGE_DROP"},
       '{"LOST", "LATE", "DUP", "OUT_OF_WINDOW", "NO_BUFFER", "", "", ""},
-      '{"PKT_OUT", "DROP_GAP", "DROP_TIMEOUT", "", "", "", "", ""}
+      '{"PKT_OUT", "DROP_GAP", "DROP_TIMEOUT", "", "", "", "", ""},
+      '{"GRANT_RX", "STALE_RX", "WAKE", "", "", "", "", ""},
+      '{"GRANTS", "LENT", "NO_SPACE", "", "", "", "", ""},
+      '{"STALE_RX", "WAKE", "", "", "", "", "", ""}
   };
 
   function automatic logic [31:0] ctr_addr(input int group, input int unit, input int field);
@@ -366,7 +473,7 @@ module tb_mqv_regs;
     ) + h(
         {group_prefix[group], "_STRIDE"}
     ) * unit + h(
-        {group_prefix[group], "_", field_name[group][field]}
+        {field_prefix[group], "_", field_name[group][field]}
     );
   endfunction
 
@@ -393,6 +500,23 @@ module tb_mqv_regs;
         6: link_ev.down[unit] = value;
         default: link_ev.stage_drop[unit] = value;
       endcase
+      5:
+      case (field)
+        0: crd_ev.grant_rx[unit] = value;
+        1: crd_ev.stale_rx[unit] = value;
+        default: crd_ev.wake[unit] = value;
+      endcase
+      6:
+      case (field)
+        0: ecs_ev.grants[unit] = value;
+        1: ecs_ev.lent[unit] = value;
+        default: ecs_ev.no_space[unit] = value;
+      endcase
+      7:
+      case (field)
+        0: ecs_ev.stale_rx[unit] = value;
+        default: ecs_ev.wake[unit] = value;
+      endcase
       3:
       case (field)
         0: reseq_ev.lost[unit] = EvLostBits'(value);
@@ -417,6 +541,8 @@ module tb_mqv_regs;
     reseq_ev = '0;
     ebm_ev   = '0;
     dis_ev   = '0;
+    crd_ev   = '0;
+    ecs_ev   = '0;
   endtask
 
   // ==========================================================================
@@ -713,13 +839,7 @@ module tb_mqv_regs;
     set_event(0, 0, 0, 1'b1);
     step(1);
     clear_events();
-    apb_req.psel   = 1'b1;
-    apb_req.pwrite = 1'b1;
-    apb_req.paddr  = h("MQV_IRQ_STATUS_OFFSET");
-    apb_req.pwdata = h("MQV_IRQ_SYNC_ERR");
-    apb_req.pstrb  = 4'hF;
-    step(1);
-    apb_req.penable = 1'b1;
+    start_write_access(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_SYNC_ERR"));
     set_event(0, 0, 0, 1'b1);
     step(1);
     clear_events();
@@ -731,57 +851,58 @@ module tb_mqv_regs;
     wr(h("MQV_IRQ_ENABLE_OFFSET"), 32'h0);
   endtask
 
-  // Counter n of the walk gets n + 1 events, so every increment is unique
-  task automatic test_counters();
-    int unsigned total = 0;
-    int unsigned index;
-    logic [31:0] data;
-    logic [31:0] base[161];
-    for (int g = 0; g < NumCtrGroups; g++) begin
-      total += group_units[g] * group_fields[g];
-    end
-    check(total == 161, "counter count");
-    index = 0;
-    for (int g = 0; g < NumCtrGroups; g++) begin
+  // Counters of groups first to last - 1, in map order
+  typedef struct {
+    int group;
+    int unit;
+    int field;
+  } ctr_ref_t;
+  typedef ctr_ref_t ctr_list_t[$];
+
+  function automatic ctr_list_t ctr_list(input int first, input int last);
+    ctr_list_t list;
+    for (int g = first; g < last; g++) begin
       for (int u = 0; u < group_units[g]; u++) begin
         for (int f = 0; f < group_fields[g]; f++) begin
-          rd(ctr_addr(g, u, f) + h("MQV_CTR_LO"), base[index]);
-          index++;
+          list.push_back('{g, u, f});
         end
       end
     end
-    for (int unsigned cyc = 0; cyc < total; cyc++) begin
-      index = 0;
-      for (int g = 0; g < NumCtrGroups; g++) begin
-        for (int u = 0; u < group_units[g]; u++) begin
-          for (int f = 0; f < group_fields[g]; f++) begin
-            set_event(g, u, f, index >= cyc);
-            index++;
-          end
-        end
-      end
+    return list;
+  endfunction
+
+  function automatic string ctr_name(input ctr_ref_t ctr);
+    return
+        $sformatf("%s %0d %s", group_prefix[ctr.group], ctr.unit, field_name[ctr.group][ctr.field]);
+  endfunction
+
+  // Counter n of the walk gets n + 1 events, so every increment is unique.
+  // Counter probe then takes a write, which it must ignore.
+  task automatic test_counters(input int first, input int last, input int total, input int probe);
+    ctr_list_t        list;
+    logic      [31:0] data;
+    logic      [31:0] base [NumAllCtrs];
+    list = ctr_list(first, last);
+    check(list.size() == total, "counter count");
+    foreach (list[n])
+      rd(ctr_addr(list[n].group, list[n].unit, list[n].field) + h("MQV_CTR_LO"), base[n]);
+    for (int unsigned cyc = 0; cyc < list.size(); cyc++) begin
+      foreach (list[n]) set_event(list[n].group, list[n].unit, list[n].field, n >= cyc);
       step(1);
     end
     clear_events();
     step(1);
-    index = 0;
-    for (int g = 0; g < NumCtrGroups; g++) begin
-      for (int u = 0; u < group_units[g]; u++) begin
-        for (int f = 0; f < group_fields[g]; f++) begin
-          logic [31:0] addr;
-          addr = ctr_addr(g, u, f);
-          rd_check(addr + h("MQV_CTR_LO"), base[index] + index + 1, $sformatf(
-                   "counter %s %0d %s LO", group_prefix[g], u, field_name[g][f]));
-          rd_check(addr + h("MQV_CTR_HI"), 32'h0, $sformatf(
-                   "counter %s %0d %s HI", group_prefix[g], u, field_name[g][f]));
-          index++;
-        end
-      end
+    foreach (list[n]) begin
+      logic [31:0] addr;
+      addr = ctr_addr(list[n].group, list[n].unit, list[n].field);
+      rd_check(addr + h("MQV_CTR_LO"), base[n] + n + 1, {"counter ", ctr_name(list[n]), " LO"});
+      rd_check(addr + h("MQV_CTR_HI"), 32'h0, {"counter ", ctr_name(list[n]), " HI"});
     end
 
     // Counters are read-only
-    wr(ctr_addr(2, 4, 4), 32'h0);
-    rd_check(ctr_addr(2, 4, 4), base[69] + 70, "counter ignores writes");
+    wr(ctr_addr(list[probe].group, list[probe].unit, list[probe].field), 32'h0);
+    rd_check(ctr_addr(list[probe].group, list[probe].unit, list[probe].field),
+             base[probe] + probe + 1, "counter ignores writes");
     wr(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_ALL"));
     rd(h("MQV_IRQ_STATUS_OFFSET"), data);
     check(data == 32'h0, "IRQ_STATUS clear after counters");
@@ -793,16 +914,10 @@ module tb_mqv_regs;
     return 1;
   endfunction
 
-  // Several events of one counter in one cycle are all counted: eight late
-  // cells a cycle for 200 cycles, then the largest increment on every
-  // counter, then random increments
-  task automatic test_bursts();
-    logic        [31:0] base      [161];
-    longint             added     [161];
-    logic        [31:0] late_base;
-    logic        [31:0] late_addr;
-    int unsigned        index;
-
+  // Eight late cells a cycle for 200 cycles are all counted
+  task automatic test_late_burst();
+    logic [31:0] late_base;
+    logic [31:0] late_addr;
     late_addr = ctr_addr(3, 5, 1) + h("MQV_CTR_LO");
     rd(late_addr, late_base);
     for (int cyc = 0; cyc < 200; cyc++) begin
@@ -812,47 +927,37 @@ module tb_mqv_regs;
     clear_events();
     step(1);
     rd_check(late_addr, late_base + 1600, "RSQ_LATE after eight late cells a cycle for 200 cycles");
+  endtask
 
-    index = 0;
-    for (int g = 0; g < NumCtrGroups; g++) begin
-      for (int u = 0; u < group_units[g]; u++) begin
-        for (int f = 0; f < group_fields[g]; f++) begin
-          rd(ctr_addr(g, u, f) + h("MQV_CTR_LO"), base[index]);
-          added[index] = 0;
-          index++;
-        end
-      end
+  // The largest increment on every counter of the groups, then random
+  // increments
+  task automatic test_bursts(input int first, input int last);
+    ctr_list_t        list;
+    logic      [31:0] base [NumAllCtrs];
+    longint           added[NumAllCtrs];
+    list = ctr_list(first, last);
+    foreach (list[n]) begin
+      rd(ctr_addr(list[n].group, list[n].unit, list[n].field) + h("MQV_CTR_LO"), base[n]);
+      added[n] = 0;
     end
     for (int cyc = 0; cyc < 500; cyc++) begin
-      index = 0;
-      for (int g = 0; g < NumCtrGroups; g++) begin
-        for (int u = 0; u < group_units[g]; u++) begin
-          for (int f = 0; f < group_fields[g]; f++) begin
-            int value;
-            value = cyc < 200 ? max_inc(g, f) : $urandom_range(max_inc(g, f));
-            set_event(g, u, f, value);
-            added[index] += value;
-            index++;
-          end
-        end
+      foreach (list[n]) begin
+        int value;
+        value = cyc < 200 ? max_inc(list[n].group, list[n].field) :
+            $urandom_range(max_inc(list[n].group, list[n].field));
+        set_event(list[n].group, list[n].unit, list[n].field, value);
+        added[n] += value;
       end
       step(1);
     end
     clear_events();
     step(1);
-    index = 0;
-    for (int g = 0; g < NumCtrGroups; g++) begin
-      for (int u = 0; u < group_units[g]; u++) begin
-        for (int f = 0; f < group_fields[g]; f++) begin
-          logic [31:0] addr;
-          addr = ctr_addr(g, u, f);
-          rd_check(addr + h("MQV_CTR_LO"), base[index] + 32'(added[index]), $sformatf(
-                   "burst %s %0d %s LO", group_prefix[g], u, field_name[g][f]));
-          rd_check(addr + h("MQV_CTR_HI"), 32'h0, $sformatf(
-                   "burst %s %0d %s HI", group_prefix[g], u, field_name[g][f]));
-          index++;
-        end
-      end
+    foreach (list[n]) begin
+      logic [31:0] addr;
+      addr = ctr_addr(list[n].group, list[n].unit, list[n].field);
+      rd_check(addr + h("MQV_CTR_LO"), base[n] + 32'(added[n]), {"burst ", ctr_name(list[n]), " LO"
+               });
+      rd_check(addr + h("MQV_CTR_HI"), 32'h0, {"burst ", ctr_name(list[n]), " HI"});
     end
     wr(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_ALL"));
   endtask
@@ -921,20 +1026,20 @@ module tb_mqv_regs;
   task automatic test_unmapped();
     logic [11:0] holes[16] = '{
         12'h002,
-        12'h01C,
+        12'h028,
         12'h03C,
-        12'h0A4,
+        12'h0F0,
         12'h0FC,
         12'h108,
         12'h138,
         12'h180,
         12'h1FC,
-        12'h300,
+        12'h318,
         12'h3FC,
         12'h628,
         12'h67C,
         12'h818,
-        12'h900,
+        12'h918,
         12'hFFC
     };
     logic [31:0] data;
@@ -966,26 +1071,12 @@ module tb_mqv_regs;
     check(irq, "irq_o before reset");
     check(cfg != spec_reset_cfg(), "configuration changed before reset");
 
-    apb_req.psel   = 1'b1;
-    apb_req.pwrite = 1'b1;
-    apb_req.paddr  = h("MQV_CLK_HOLD_OFFSET");
-    apb_req.pwdata = 32'h3C;
-    apb_req.pstrb  = 4'hF;
-    step(1);
-    apb_req.penable = 1'b1;
-    #2;
-    rst_n = 1'b0;
-    #1;
+    reset_in_write(h("MQV_CLK_HOLD_OFFSET"), 32'h3C);
     check(!apb_rsp.pready, "pready falls with reset");
     check(!irq, "irq_o falls with reset");
     check(cfg == spec_reset_cfg(), "configuration resets");
     check(clk_hold == 8'h00, "clk_hold resets");
-    step(3);
-    rst_n = 1'b1;
-    @(negedge clk);
-    check(apb_rsp.pready && !apb_rsp.pslverr, "write completes in the first cycle after reset");
-    step(1);
-    apb_req = '0;
+    release_reset("write completes in the first cycle after reset");
     check(clk_hold == 8'h3C, "write in the first cycle after reset applies");
     rd_check(h("MQV_COMMIT_OFFSET"), 32'h0, "commit cleared by reset");
     rd_check(h("MQV_IRQ_ENABLE_OFFSET"), 32'h0, "IRQ_ENABLE cleared by reset");
@@ -1089,7 +1180,7 @@ module tb_mqv_regs;
       check(data[h("MQV_COMMIT_REFUSED_SHIFT")], "bit 30 held until the next COMMIT write");
     end
     check(h("MQV_IRQ_COMMIT_REFUSED") == 32'h80 && h("MQV_IRQ_DIS_LATE") == 32'h100 && h(
-          "MQV_IRQ_ALL") == 32'h1FF, "header discharge IRQ bits");
+          "MQV_IRQ_ALL") == 32'h3FF, "header discharge IRQ bits");
 
     // The bound's edges are accepted, and the write clears bit 30 at once
     for (int n = 0; n < 3; n++) begin
@@ -1143,9 +1234,9 @@ module tb_mqv_regs;
     rd_check(addrs[2], base[2] + 3, "discharge counter ignores writes");
 
     // The group keeps its own HI capture
-    force dut.u_arb_counters.g_ctr[0].count_q = 48'h0000_FFFF_FFFE;
+    force dut.u_arb_counters.u_bank.g_ctr[0].count_q = 48'h0000_FFFF_FFFE;
     step(1);
-    release dut.u_arb_counters.g_ctr[0].count_q;
+    release dut.u_arb_counters.u_bank.g_ctr[0].count_q;
     rd_check(addrs[0], 32'hFFFF_FFFE, "DIS_SLOTS LO before carry");
     dis_ev.dis_slot = 1'b1;
     step(2);
@@ -1192,27 +1283,442 @@ module tb_mqv_regs;
     dis_ev.arb_order = 1'b1;
     step(3);
     clear_events();
-    apb_req.psel   = 1'b1;
-    apb_req.pwrite = 1'b1;
-    apb_req.paddr  = h("MQV_ARB_SPACING_OFFSET");
-    apb_req.pwdata = 32'd9;
-    apb_req.pstrb  = 4'hF;
-    step(1);
-    apb_req.penable = 1'b1;
-    #2;
-    rst_n = 1'b0;
-    #1;
+    reset_in_write(h("MQV_ARB_SPACING_OFFSET"), 32'd9);
     check(cfg == spec_reset_cfg(), "discharge configuration resets");
-    step(3);
-    rst_n = 1'b1;
-    @(negedge clk);
-    check(apb_rsp.pready && !apb_rsp.pslverr, "ARB_SPACING write in the first cycle after reset");
-    step(1);
-    apb_req = '0;
+    release_reset("ARB_SPACING write in the first cycle after reset");
     rd_check(h("MQV_ARB_SPACING_OFFSET"), 32'd9, "ARB_SPACING written in the first cycle");
     rd_check(h("MQV_ARB_LEAD_OFFSET"), 32'd64, "ARB_LEAD shadow reset");
     rd_check(h("MQV_COMMIT_OFFSET"), 32'h0, "refusal flag reset");
     rd_check(h("MQV_ARB_ORDERS_OFFSET"), 32'h0, "ARB_ORDERS reset");
+  endtask
+
+  // ==========================================================================
+  // Credit registers
+  // ==========================================================================
+
+  // Reset values of the credit register table
+  function automatic mqv_credit_cfg_t spec_crd_reset();
+    mqv_credit_cfg_t value;
+    value.window    = 6'd32;
+    value.ctrl_wait = 8'd16;
+    value.port_min  = 13'd64;
+    value.port_cap  = 13'd1024;
+    for (int c = 0; c < 4; c++) begin
+      value.allow[c]        = 6'd4;
+      value.class_weight[c] = 4'd1;
+    end
+    for (int x = 0; x < 8; x++) begin
+      value.src_weight[x] = 4'd1;
+      value.rate[x]       = 16'd2083;
+    end
+    return value;
+  endfunction
+
+  function automatic logic [31:0] crd_allow_word(input mqv_credit_cfg_t value);
+    logic [31:0] word = '0;
+    for (int c = 0; c < 4; c++) begin
+      word |= 32'(value.allow[c]) << (c * h("MQV_CRD_ALLOW_STEP"));
+    end
+    return word;
+  endfunction
+
+  // The weights pack like the fields of their registers, 4 bits each from
+  // bit 0
+  function automatic logic [31:0] class_weight_word(input mqv_credit_cfg_t value);
+    return 32'(value.class_weight);
+  endfunction
+
+  function automatic logic [31:0] src_weight_word(input mqv_credit_cfg_t value);
+    return 32'(value.src_weight);
+  endfunction
+
+  task automatic write_crd_shadows(input mqv_credit_cfg_t value);
+    wr(h("MQV_CRD_WINDOW_OFFSET"), 32'(value.window) << h("MQV_CRD_WINDOW_CELLS_SHIFT"));
+    wr(h("MQV_CRD_ALLOW_OFFSET"), crd_allow_word(value));
+    wr(h("MQV_CTRL_WAIT_OFFSET"), 32'(value.ctrl_wait) << h("MQV_CTRL_WAIT_SLOTS_SHIFT"));
+    wr(h("MQV_EGR_CLASS_WEIGHT_OFFSET"), class_weight_word(value));
+    wr(h("MQV_EGR_SRC_WEIGHT_OFFSET"), src_weight_word(value));
+    wr(h("MQV_EGR_PORT_MIN_OFFSET"), 32'(value.port_min) << h("MQV_EGR_PORT_MIN_CELLS_SHIFT"));
+    wr(h("MQV_EGR_PORT_CAP_OFFSET"), 32'(value.port_cap) << h("MQV_EGR_PORT_CAP_CELLS_SHIFT"));
+    for (int p = 0; p < 8; p++) begin
+      wr(h("MQV_EGR_RATE_BASE") + h("MQV_EGR_RATE_STRIDE") * p, 32'(value.rate[p]));
+    end
+  endtask
+
+  // Random values inside the commit bound: W + A(c) in 1 to 63 and
+  // 8 (M + 40) at most 4096
+  function automatic mqv_credit_cfg_t random_crd_cfg();
+    mqv_credit_cfg_t value;
+    value = {
+      $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+    };
+    value.window = 6'($urandom_range(62));
+    for (int c = 0; c < 4; c++) begin
+      value.allow[c] = 6'($urandom_range(63 - int'(value.window), value.window == 0 ? 1 : 0));
+    end
+    value.port_min = 13'($urandom_range(472));
+    return value;
+  endfunction
+
+  task automatic test_crd_reset_values();
+    mqv_credit_cfg_t reset_cfg = spec_crd_reset();
+    check(crd_cfg == reset_cfg, "active credit configuration at reset");
+    rd_check(h("MQV_CRD_WINDOW_OFFSET"), 32'd32, "CRD_WINDOW reset");
+    rd_check(h("MQV_CRD_ALLOW_OFFSET"), 32'h0404_0404, "CRD_ALLOW reset");
+    rd_check(h("MQV_CTRL_WAIT_OFFSET"), 32'd16, "CTRL_WAIT reset");
+    rd_check(h("MQV_EGR_CLASS_WEIGHT_OFFSET"), 32'h0000_1111, "EGR_CLASS_WEIGHT reset");
+    rd_check(h("MQV_EGR_SRC_WEIGHT_OFFSET"), 32'h1111_1111, "EGR_SRC_WEIGHT reset");
+    rd_check(h("MQV_EGR_PORT_MIN_OFFSET"), 32'd64, "EGR_PORT_MIN reset");
+    rd_check(h("MQV_EGR_PORT_CAP_OFFSET"), 32'd1024, "EGR_PORT_CAP reset");
+    for (int p = 0; p < 8; p++) begin
+      rd_check(h("MQV_EGR_RATE_BASE") + h("MQV_EGR_RATE_STRIDE") * p, 32'd2083, $sformatf(
+               "EGR_RATE[%0d] reset", p));
+    end
+    check(h("MQV_CRD_WINDOW_RESET") == 32 && h("MQV_CRD_ALLOW_RESET") == 32'h0404_0404 && h(
+          "MQV_CTRL_WAIT_RESET") == 16 && h("MQV_EGR_CLASS_WEIGHT_RESET") == 32'h1111 && h(
+          "MQV_EGR_SRC_WEIGHT_RESET") == 32'h1111_1111 && h("MQV_EGR_PORT_MIN_RESET") == 64 && h(
+          "MQV_EGR_PORT_CAP_RESET") == 1024 && h("MQV_EGR_RATE_RESET") == 2083 && h(
+          "MQV_EGR_RATE_COUNT") == 8, "header credit resets");
+    check(h("MQV_EGR_RATE_BASE") == 32'h0C0 && h("MQV_EGR_RATE_STRIDE") == 4 && h(
+          "MQV_CRD_FREE_OFFSET") == 32'h01C && h("MQV_CRD_WINDOW_OFFSET") == 32'h0A4 && h(
+          "MQV_EGR_PORT_CAP_OFFSET") == 32'h0BC, "header credit offsets");
+  endtask
+
+  // All ones leaves exactly the fields of the table; then distinct values
+  task automatic test_crd_registers();
+    mqv_credit_cfg_t saved = crd_cfg;
+    mqv_credit_cfg_t value;
+    string regs[7] = '{
+        "MQV_CRD_WINDOW",
+        "MQV_CRD_ALLOW",
+        "MQV_CTRL_WAIT",
+        "MQV_EGR_CLASS_WEIGHT",
+        "MQV_EGR_SRC_WEIGHT",
+        "MQV_EGR_PORT_MIN",
+        "MQV_EGR_PORT_CAP"
+    };
+    logic [31:0] layout[7] = '{
+        32'h0000_003F,
+        32'h3F3F_3F3F,
+        32'h0000_00FF,
+        32'h0000_FFFF,
+        32'hFFFF_FFFF,
+        32'h0000_1FFF,
+        32'h0000_1FFF
+    };
+    for (int r = 0; r < 7; r++) begin
+      wr(h({regs[r], "_OFFSET"}), 32'hFFFF_FFFF);
+      rd_check(h({regs[r], "_OFFSET"}), layout[r], {regs[r], " field layout"});
+      wr(h({regs[r], "_OFFSET"}), 32'h0);
+      rd_check(h({regs[r], "_OFFSET"}), 32'h0, {regs[r], " cleared"});
+    end
+    for (int p = 0; p < 8; p++) begin
+      logic [31:0] addr;
+      addr = h("MQV_EGR_RATE_BASE") + h("MQV_EGR_RATE_STRIDE") * p;
+      wr(addr, 32'hFFFF_FFFF);
+      rd_check(addr, 32'h0000_FFFF, $sformatf("EGR_RATE[%0d] field layout", p));
+    end
+    check(h("MQV_CRD_WINDOW_CELLS_MASK") == 32'h3F && h("MQV_CRD_ALLOW_MASK") == 32'h3F && h(
+          "MQV_CTRL_WAIT_SLOTS_MASK") == 32'hFF && h("MQV_EGR_PORT_MIN_CELLS_MASK"
+          ) == 32'h1FFF && h("MQV_EGR_PORT_CAP_CELLS_MASK") == 32'h1FFF && h("MQV_EGR_RATE_MASK"
+          ) == 32'hFFFF, "header credit masks");
+
+    value = random_crd_cfg();
+    write_crd_shadows(value);
+    rd_check(h("MQV_CRD_WINDOW_OFFSET"), 32'(value.window), "CRD_WINDOW value");
+    rd_check(h("MQV_CRD_ALLOW_OFFSET"), crd_allow_word(value), "CRD_ALLOW value");
+    rd_check(h("MQV_CTRL_WAIT_OFFSET"), 32'(value.ctrl_wait), "CTRL_WAIT value");
+    rd_check(h("MQV_EGR_CLASS_WEIGHT_OFFSET"), class_weight_word(value), "EGR_CLASS_WEIGHT value");
+    rd_check(h("MQV_EGR_SRC_WEIGHT_OFFSET"), src_weight_word(value), "EGR_SRC_WEIGHT value");
+    rd_check(h("MQV_EGR_PORT_MIN_OFFSET"), 32'(value.port_min), "EGR_PORT_MIN value");
+    rd_check(h("MQV_EGR_PORT_CAP_OFFSET"), 32'(value.port_cap), "EGR_PORT_CAP value");
+    for (int p = 0; p < 8; p++) begin
+      rd_check(h("MQV_EGR_RATE_BASE") + h("MQV_EGR_RATE_STRIDE") * p, 32'(value.rate[p]), $sformatf(
+               "EGR_RATE[%0d] value", p));
+    end
+    check(crd_cfg == saved, "credit shadows leave the active configuration");
+    write_crd_shadows(saved);
+
+    // CRD_FREE is read-only and shows the scheduler's count
+    crd_free = 13'h1ABC;
+    rd_check(h("MQV_CRD_FREE_OFFSET"), 32'h0000_1ABC, "CRD_FREE follows free cells");
+    wr(h("MQV_CRD_FREE_OFFSET"), 32'h0);
+    crd_free = 13'h0007;
+    rd_check(h("MQV_CRD_FREE_OFFSET"), 32'h0000_0007, "CRD_FREE ignores writes");
+    crd_free = '0;
+  endtask
+
+  // Credit shadows reach crd_cfg_o together with the others at phase 0
+  task automatic test_crd_commit();
+    mqv_rt_cfg_t            old_rt;
+    mqv_rt_cfg_t            new_rt;
+    mqv_credit_cfg_t        old_crd;
+    mqv_credit_cfg_t        new_crd;
+    slot_t                  target;
+    logic            [31:0] at_slot;
+    at_slot = 32'(1) << h("MQV_COMMIT_AT_SLOT_SHIFT");
+    for (int trial = 0; trial < 4; trial++) begin
+      old_rt  = cfg;
+      old_crd = crd_cfg;
+      new_rt  = (trial % 2 == 0) ? cfg : random_cfg();
+      new_crd = random_crd_cfg();
+      write_shadows(new_rt);
+      write_crd_shadows(new_crd);
+      check(crd_cfg == old_crd, "credit shadows do not reach crd_cfg_o");
+      wr(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_ALL"));
+      align_phase(2'(trial + 2));
+      if (trial == 3) begin
+        target = slot + slot_t'(7);
+        wr(h("MQV_COMMIT_OFFSET"), at_slot | 32'(target));
+      end else begin
+        wr(h("MQV_COMMIT_OFFSET"), 32'h0);
+        target = (phase == 2'd0) ? slot : slot + slot_t'(1);
+      end
+      expect_commit(target, {old_rt, old_crd}, {new_rt, new_crd}, $sformatf(
+                    "credit commit %0d", trial));
+      rd_check(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_COMMIT"), "credit commit raises bit 6");
+    end
+
+    // A credit write in the apply cycle reaches the shadow only
+    old_crd = crd_cfg;
+    new_crd = random_crd_cfg();
+    write_crd_shadows(new_crd);
+    target = slot + slot_t'(6);
+    wr(h("MQV_COMMIT_OFFSET"), at_slot | 32'(target));
+    while (!(phase == 2'd3 && slot == target - slot_t'(1))) begin
+      step(1);
+    end
+    wr(h("MQV_EGR_RATE_BASE") + 5 * h("MQV_EGR_RATE_STRIDE"), 32'(~new_crd.rate[5]));
+    check(crd_cfg == new_crd, "credit write in the apply cycle is not applied");
+    rd_check(h("MQV_EGR_RATE_BASE") + 5 * h("MQV_EGR_RATE_STRIDE"), 32'(16'(~new_crd.rate[5])),
+             "credit write in the apply cycle reaches the shadow");
+    old_crd = new_crd;
+    new_crd.rate[5] = ~new_crd.rate[5];
+    align_phase(2'd1);
+    wr(h("MQV_COMMIT_OFFSET"), 32'h0);
+    expect_commit(slot + slot_t'(1), {cfg, old_crd}, {cfg, new_crd}, "following credit commit");
+    wr(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_ALL"));
+  endtask
+
+  // W + A(c) outside 1 to 63 or 8 (M + 40) over 4096: nothing applied, COMMIT
+  // bit 30 and interrupt bit 7 alone
+  task automatic test_crd_refused();
+    mqv_rt_cfg_t            old_rt;
+    mqv_credit_cfg_t        old_crd;
+    mqv_credit_cfg_t        value;
+    mqv_rt_cfg_t            rt_value;
+    logic            [31:0] data;
+    slot_t                  target;
+    int                     windows  [6] = '{0, 32, 63, 2, 0, 20};
+    int                     allows   [6] = '{0, 32, 63, 62, 1, 4};
+    int                     mins     [6] = '{64, 64, 64, 64, 473, 8191};
+    int                     classes  [6] = '{2, 1, 3, 0, 0, 0};
+    int                     good_w   [4] = '{1, 0, 31, 0};
+    int                     good_a   [4] = '{0, 1, 32, 63};
+    int                     good_m   [4] = '{472, 0, 64, 472};
+    wr(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_ALL"));
+    for (int n = 0; n < 6; n++) begin
+      old_rt   = cfg;
+      old_crd  = crd_cfg;
+      rt_value = random_cfg();
+      value    = random_crd_cfg();
+      value.window = 6'(windows[n]);
+      for (int c = 0; c < 4; c++) begin
+        value.allow[c] = (c == classes[n] || n == 4) ? 6'(allows[n]) : 6'(1);
+      end
+      value.port_min = 13'(mins[n]);
+      write_shadows(rt_value);
+      write_crd_shadows(value);
+      align_phase(2'(n));
+      wr(h("MQV_COMMIT_OFFSET"), 32'h0);
+      step(32);
+      check(cfg == old_rt && crd_cfg == old_crd, $sformatf(
+            "refused credit commit %0d applies nothing", n));
+      rd(h("MQV_COMMIT_OFFSET"), data);
+      check(data[h("MQV_COMMIT_REFUSED_SHIFT")] && !data[h("MQV_COMMIT_PENDING_SHIFT")], $sformatf(
+            "refused credit commit %0d: COMMIT 0x%08x", n, data));
+      rd_check(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_COMMIT_REFUSED"), $sformatf(
+               "refused credit commit %0d raises bit 7 alone", n));
+      wr(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_ALL"));
+    end
+
+    // The edges of the bound are accepted
+    for (int n = 0; n < 4; n++) begin
+      old_rt = cfg;
+      old_crd = crd_cfg;
+      value = random_crd_cfg();
+      value.window = 6'(good_w[n]);
+      for (int c = 0; c < 4; c++) begin
+        value.allow[c] = 6'(good_a[n]);
+      end
+      value.port_min = 13'(good_m[n]);
+      write_shadows(old_rt);
+      write_crd_shadows(value);
+      align_phase(2'd1);
+      wr(h("MQV_COMMIT_OFFSET"), 32'h0);
+      target = (phase == 2'd0) ? slot : slot + slot_t'(1);
+      expect_commit(target, {old_rt, old_crd}, {old_rt, value}, $sformatf(
+                    "window %0d, allowance %0d, share %0d", good_w[n], good_a[n], good_m[n]));
+      rd(h("MQV_COMMIT_OFFSET"), data);
+      check(!data[h("MQV_COMMIT_REFUSED_SHIFT")], "accepted credit commit clears bit 30");
+      rd_check(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_COMMIT"), "accepted credit commit bit 6");
+      wr(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_ALL"));
+    end
+  endtask
+
+  // The credit counters take one event each per cycle and share the HI
+  // capture of the counters of section 9, not that of the discharge group
+  localparam int unsigned CrdWakeIndex = NumMainCtrs + 3 * 3 + 2;
+
+  task automatic test_crd_capture();
+    logic [31:0] crd_addr;
+    logic [31:0] ecs_addr;
+    logic [31:0] data;
+    crd_addr = ctr_addr(5, 3, 2);
+    ecs_addr = ctr_addr(7, 6, 0);
+    check(crd_addr == 32'h370 && ecs_addr == 32'hA60, "header credit counter offsets");
+    force dut.u_counters.g_ctr[CrdWakeIndex].count_q = 48'h0000_FFFF_FFFE;
+    step(1);
+    release dut.u_counters.g_ctr[CrdWakeIndex].count_q;
+    rd_check(crd_addr + h("MQV_CTR_LO"), 32'hFFFF_FFFE, "CRD_WAKE LO before carry");
+    set_event(5, 3, 2, 1'b1);
+    step(2);
+    clear_events();
+    step(1);
+    rd_check(crd_addr + h("MQV_CTR_HI"), 32'h0, "CRD_WAKE HI returns the capture");
+    rd_check(crd_addr + h("MQV_CTR_LO"), 32'h0, "CRD_WAKE LO after carry");
+    rd_check(crd_addr + h("MQV_CTR_HI"), 32'h1, "CRD_WAKE HI after its LO read");
+
+    // A LO read of the discharge group leaves the capture
+    force dut.u_counters.g_ctr[CrdWakeIndex].count_q = 48'h0001_FFFF_FFFF;
+    step(1);
+    release dut.u_counters.g_ctr[CrdWakeIndex].count_q;
+    rd_check(crd_addr + h("MQV_CTR_LO"), 32'hFFFF_FFFF, "CRD_WAKE LO before second carry");
+    set_event(5, 3, 2, 1'b1);
+    step(1);
+    clear_events();
+    step(1);
+    rd(h("MQV_DIS_SLOTS_OFFSET") + h("MQV_CTR_LO"), data);
+    rd_check(crd_addr + h("MQV_CTR_HI"), 32'h1, "CRD_WAKE HI kept over a discharge LO read");
+
+    // A LO read of another counter of the group ends it
+    rd(ecs_addr + h("MQV_CTR_LO"), data);
+    rd_check(crd_addr + h("MQV_CTR_HI"), 32'h2, "CRD_WAKE HI live after an ECS LO read");
+    wr(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_ALL"));
+  endtask
+
+  // Interrupt bit 9 on any stale request or grant field, and on nothing else
+  task automatic test_irq_crd();
+    logic [31:0] data;
+    wr(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_ALL"));
+    wr(h("MQV_IRQ_ENABLE_OFFSET"), 32'h0);
+    check(h("MQV_IRQ_CRD_STALE") == 32'h200, "header IRQ bit 9");
+    crd_ev.grant_rx = 8'hFF;
+    crd_ev.wake     = 8'hFF;
+    ecs_ev.grants   = 8'hFF;
+    ecs_ev.lent     = 8'hFF;
+    ecs_ev.no_space = 8'hFF;
+    ecs_ev.wake     = 8'hFF;
+    step(1);
+    clear_events();
+    step(2);
+    rd_check(h("MQV_IRQ_STATUS_OFFSET"), 32'h0, "other credit events raise no interrupt");
+    for (int n = 0; n < 16; n++) begin
+      if (n < 8) begin
+        crd_ev.stale_rx[n] = 1'b1;
+      end else begin
+        ecs_ev.stale_rx[n-8] = 1'b1;
+      end
+      step(1);
+      clear_events();
+      step(2);
+      rd_check(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_CRD_STALE"), $sformatf(
+               "stale %s field %0d raises bit 9", n < 8 ? "grant" : "request", n % 8));
+      check(!irq, "irq_o low while bit 9 is disabled");
+      wr(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_CRD_STALE"));
+      rd_check(h("MQV_IRQ_STATUS_OFFSET"), 32'h0, "bit 9 cleared");
+    end
+    ecs_ev.stale_rx[4] = 1'b1;
+    step(1);
+    clear_events();
+    step(2);
+    wr(h("MQV_IRQ_ENABLE_OFFSET"), h("MQV_IRQ_CRD_STALE"));
+    step(1);
+    check(irq, "irq_o for bit 9");
+    wr(h("MQV_IRQ_ENABLE_OFFSET"), ~h("MQV_IRQ_CRD_STALE"));
+    step(1);
+    check(!irq, "irq_o masked by other enables");
+    wr(h("MQV_IRQ_ENABLE_OFFSET"), h("MQV_IRQ_CRD_STALE"));
+
+    // A stale field in the cycle of the clear keeps the bit set
+    start_write_access(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_CRD_STALE"));
+    crd_ev.stale_rx[6] = 1'b1;
+    step(1);
+    clear_events();
+    apb_req = '0;
+    rd_check(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_CRD_STALE"), "stale field wins over clear");
+    wr(h("MQV_IRQ_STATUS_OFFSET"), h("MQV_IRQ_ALL"));
+    step(1);
+    check(!irq, "irq_o low after clearing bit 9");
+    rd(h("MQV_IRQ_STATUS_OFFSET"), data);
+    check(data == 32'h0, "IRQ_STATUS clear after bit 9");
+    wr(h("MQV_IRQ_ENABLE_OFFSET"), 32'h0);
+  endtask
+
+  // With 512 cells the share may be at most 512 / 8 - 40 = 24, so the reset
+  // share of 64 is refused
+  task automatic test_crd_small_buffer();
+    int shares [4] = '{0, 24, 25, 64};
+    bit refused[4] = '{0, 0, 1, 1};
+    small_addr  = 12'(h("MQV_EGR_PORT_MIN_OFFSET"));
+    small_write = 1'b0;
+    step(1);
+    check(small_refuse && small_cfg == spec_crd_reset(), "small buffer: reset share refused");
+    check(small_hit && small_rdata == 32'd64, "small buffer: EGR_PORT_MIN reads 64");
+    foreach (shares[n]) begin
+      small_wdata = 32'(shares[n]);
+      small_write = 1'b1;
+      step(1);
+      small_write = 1'b0;
+      step(1);
+      check(small_refuse == refused[n], $sformatf(
+            "small buffer: share %0d %s", shares[n], refused[n] ? "refused" : "accepted"));
+    end
+  endtask
+
+  task automatic test_crd_unmapped();
+    logic [11:0] holes[6] = '{12'h31C, 12'h3F8, 12'h91C, 12'h9F8, 12'hA80, 12'hAFC};
+    logic [31:0] data;
+    logic        err;
+    foreach (holes[i]) begin
+      apb_xfer(1'b0, holes[i], '0, data, err);
+      check(err, $sformatf("read 0x%03x raises pslverr", holes[i]));
+    end
+  endtask
+
+  // Reset with credit shadows, active values and counts set, then a credit
+  // write in the first cycle after release
+  task automatic test_crd_reset();
+    mqv_credit_cfg_t value = random_crd_cfg();
+    write_crd_shadows(value);
+    align_phase(2'd1);
+    wr(h("MQV_COMMIT_OFFSET"), 32'h0);
+    step(8);
+    check(crd_cfg == value, "credit configuration applied before reset");
+    write_crd_shadows(random_crd_cfg());
+    set_event(6, 2, 0, 1'b1);
+    set_event(7, 5, 1, 1'b1);
+    step(3);
+    clear_events();
+    reset_in_write(h("MQV_CTRL_WAIT_OFFSET"), 32'd77);
+    check(crd_cfg == spec_crd_reset(), "credit configuration resets");
+    release_reset("CTRL_WAIT write in the first cycle after reset");
+    rd_check(h("MQV_CTRL_WAIT_OFFSET"), 32'd77, "CTRL_WAIT written in the first cycle");
+    rd_check(h("MQV_CRD_WINDOW_OFFSET"), 32'd32, "CRD_WINDOW shadow reset");
+    rd_check(h("MQV_EGR_RATE_BASE"), 32'd2083, "EGR_RATE shadow reset");
+    rd_check(ctr_addr(6, 2, 0), 32'h0, "ECS_GRANTS reset");
+    rd_check(ctr_addr(7, 5, 1), 32'h0, "ECS_WAKE reset");
+    rd_check(h("MQV_IRQ_STATUS_OFFSET"), 32'h0, "IRQ_STATUS reset");
   endtask
 
   // ==========================================================================
@@ -1221,12 +1727,16 @@ module tb_mqv_regs;
 
   initial begin
     void'($urandom(32'd7));
-    rst_n      = 1'b0;
-    apb_req    = '0;
-    core_id    = 3'd0;
-    arbiter_en = 1'b0;
-    synced     = 1'b0;
-    load_row   = '0;
+    rst_n       = 1'b0;
+    apb_req     = '0;
+    core_id     = 3'd0;
+    arbiter_en  = 1'b0;
+    synced      = 1'b0;
+    load_row    = '0;
+    crd_free    = '0;
+    small_addr  = '0;
+    small_wdata = '0;
+    small_write = 1'b0;
     clear_events();
     parse_header();
     repeat (3) @(posedge clk);
@@ -1242,8 +1752,9 @@ module tb_mqv_regs;
     test_commit_next();
     test_commit_at_slot();
     test_irq();
-    test_counters();
-    test_bursts();
+    test_counters(0, FirstCrdGroup, NumMainCtrs, 69);
+    test_late_burst();
+    test_bursts(0, FirstCrdGroup);
     test_wide_carry();
     test_capture();
     test_arb_registers();
@@ -1253,6 +1764,18 @@ module tb_mqv_regs;
     test_unmapped();
     test_reset_mid_operation();
     test_arb_reset();
+
+    test_crd_reset_values();
+    test_crd_registers();
+    test_crd_commit();
+    test_crd_refused();
+    test_counters(FirstCrdGroup, NumCtrGroups, NumCrdCtrs, 40);
+    test_bursts(FirstCrdGroup, NumCtrGroups);
+    test_crd_capture();
+    test_irq_crd();
+    test_crd_small_buffer();
+    test_crd_unmapped();
+    test_crd_reset();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
