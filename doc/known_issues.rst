@@ -138,16 +138,13 @@ design. None of them fails a test on main.
        eight channels at once below one beat per cycle per channel.
    * - egress buffer
      - Tokens stay in different banks, so one link's cells tend to share a
-       bank, and a lane can go without a token for a short time when its
-       bank is nearly empty. With credits, free cells that all sit in one
-       bank can still give ``RSQ_NO_BUFFER`` when several cells arrive in
-       one cycle. Worse, when only one RX lane receives, that lane refills
-       its token only from the bank it last drew from, while the idle lanes
-       hold one token each in the other banks. With all eight host ports of
-       one core stalled for 1,200 slots, that bank filled and 548 cells were
-       lost as ``RSQ_NO_BUFFER`` with free cells in the other banks, in a
-       chassis run with credit accounting wired in. The allocator must let
-       a lane draw from any bank with free cells.
+       bank. A lane whose bank runs empty while the other banks are pinned
+       by tokens takes the token of a lane that has not written for seven
+       cycles, one move every two cycles, and is without a token for two
+       cycles meanwhile. When every lane writes often, no token moves, so
+       free cells that all sit in banks pinned by busy lanes can still give
+       ``RSQ_NO_BUFFER``. ``unit_ebm`` covers one receiving lane with the
+       host ports stalled, not a chassis run with credits.
    * - dispatcher
      - About 15,000 flops in a generic synthesis, most of them in the per-VOQ
        join bins.

@@ -64,6 +64,7 @@ module mqv_ebm
   logic      [Lanes-1:0]                stage_valid;
   ebm_addr_t [Lanes-1:0]                stage_addr;
   logic      [Lanes-1:0]                consume;
+  logic                                 token_moving;
 
   for (genvar b = 0; b < Banks; b++) begin : g_free
     mqv_ebm_free #(
@@ -98,7 +99,8 @@ module mqv_ebm
       .bank_wdata_o (bank_wdata),
       .stage_valid_o(stage_valid),
       .stage_addr_o (stage_addr),
-      .consume_o    (consume)
+      .consume_o    (consume),
+      .move_valid_o (token_moving)
   );
 
   // ==========================================================================
@@ -424,7 +426,7 @@ module mqv_ebm
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       free_total + UsedBits'(unsigned'($countones(
       alloc_valid_o
-  ))) + used_q == UsedBits'(Cfg.EbufCells));
+  ))) + UsedBits'(token_moving) + used_q == UsedBits'(Cfg.EbufCells));
 
   a_free_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -31,12 +31,15 @@ module mqv_ebm_alloc
     output payload_t [Banks-1:0]                   bank_wdata_o,
     output logic     [Lanes-1:0]                   stage_valid_o,
     output logic     [Lanes-1:0][CellAddrBits-1:0] stage_addr_o,
-    // Tokens consumed this cycle
-    output logic     [Lanes-1:0]                   consume_o
+    // Tokens consumed this cycle, and a token being handed between lanes
+    output logic     [Lanes-1:0]                   consume_o,
+    output logic                                   move_valid_o
 );
 
   localparam int unsigned LaneBits = $clog2(Lanes);
   localparam int unsigned RankBits = $clog2(Banks) + 1;
+  localparam int unsigned IdleBits = 3;
+  localparam int unsigned IdleCycles = 7;
 
   // ==========================================================================
   // Token registers
@@ -50,8 +53,22 @@ module mqv_ebm_alloc
   logic     [   Lanes-1:0][CellAddrBits-1:0] stage_addr_q;
   payload_t [   Lanes-1:0]                   stage_data_q;
   logic     [BankBits-1:0]                   rot_q;
+  logic     [   Lanes-1:0][    IdleBits-1:0] idle_q;
+
+  // Token handed from an idle lane to a lane without one
+  logic                                      move_valid_q;
+  logic     [LaneBits-1:0]                   move_from_q;
+  logic     [LaneBits-1:0]                   move_to_q;
+  logic     [CellAddrBits-1:0]               move_addr_q;
 
   logic     [   Lanes-1:0]                   consume;
+  logic     [   Lanes-1:0]                   move_write;
+  logic                                      move_land;
+  logic     [   Lanes-1:0]                   short;
+  logic     [   Lanes-1:0]                   donor;
+  logic                                      move_start;
+  logic     [LaneBits-1:0]                   move_from;
+  logic     [LaneBits-1:0]                   move_to;
   logic     [   Lanes-1:0]                   need;
   logic     [   Banks-1:0]                   held;
   logic     [   Banks-1:0]                   avail;
@@ -64,9 +81,26 @@ module mqv_ebm_alloc
     return BankBits'(addr >> IndexBits);
   endfunction
 
-  assign consume   = wr_valid_i & tok_valid_q;
-  assign need      = ~tok_valid_q | consume;
+  // A write of a token that was taken away in its decision cycle still
+  // lands, and the token then stays with the lane that wrote it.
+  always_comb begin
+    move_write = '0;
+    if (move_valid_q) begin
+      move_write[move_from_q] = wr_valid_i[move_from_q];
+    end
+  end
+
+  assign move_land = move_valid_q && !wr_valid_i[move_from_q];
+  assign consume   = wr_valid_i & (tok_valid_q | move_write);
   assign consume_o = consume;
+
+  // The receiving lane of a move waits for it and is kept out of the refill
+  always_comb begin
+    need = ~tok_valid_q | (wr_valid_i & tok_valid_q);
+    if (move_valid_q) begin
+      need[move_to_q] = 1'b0;
+    end
+  end
 
   always_comb begin
     held = '0;
@@ -74,6 +108,9 @@ module mqv_ebm_alloc
       if (tok_valid_q[l] && !consume[l]) begin
         held[bank_of(tok_addr_q[l])] = 1'b1;
       end
+    end
+    if (move_valid_q) begin
+      held[bank_of(move_addr_q)] = 1'b1;
     end
     avail = ~held & head_valid_i;
   end
@@ -124,6 +161,61 @@ module mqv_ebm_alloc
     end
   end
 
+  // ==========================================================================
+  // Token moves
+  // ==========================================================================
+
+  // When no bank can give a token, a lane that has written within IdleCycles
+  // and is left without one takes the token of a lane that has not, so one
+  // busy lane is not held to the bank it last drew from while idle lanes pin
+  // the others. The token leaves its lane at once and reaches the new lane a
+  // cycle later, unless the old lane writes it in that cycle.
+  always_comb begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      short[l] = need[l] && !got[l] && (consume[l] || idle_q[l] != IdleBits'(IdleCycles));
+      donor[l] = tok_valid_q[l] && !consume[l] && idle_q[l] == IdleBits'(IdleCycles);
+    end
+    move_from  = '0;
+    move_to    = '0;
+    for (int unsigned k = Lanes; k > 0; k--) begin
+      logic [LaneBits-1:0] lane;
+      lane = LaneBits'(32'(rot_q) + k - 1);
+      if (short[lane]) begin
+        move_to = lane;
+      end
+      if (donor[lane]) begin
+        move_from = lane;
+      end
+    end
+    move_start = !move_valid_q && |short && |donor;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      move_valid_q <= 1'b0;
+      idle_q       <= '0;
+    end else begin
+      move_valid_q <= move_start;
+      for (int unsigned l = 0; l < Lanes; l++) begin
+        if (consume[l]) begin
+          idle_q[l] <= '0;
+        end else if (idle_q[l] != IdleBits'(IdleCycles)) begin
+          idle_q[l] <= idle_q[l] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (move_start) begin
+      move_from_q <= move_from;
+      move_to_q   <= move_to;
+      move_addr_q <= tok_addr_q[move_from];
+    end
+  end
+
+  assign move_valid_o = move_valid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tok_valid_q <= '0;
@@ -135,6 +227,12 @@ module mqv_ebm_alloc
           tok_valid_q[l] <= got[l];
         end
       end
+      if (move_start) begin
+        tok_valid_q[move_from] <= 1'b0;
+      end
+      if (move_land) begin
+        tok_valid_q[move_to_q] <= 1'b1;
+      end
     end
   end
 
@@ -143,6 +241,9 @@ module mqv_ebm_alloc
       if (need[l] && got[l]) begin
         tok_addr_q[l] <= {got_bank[l], head_index_i[got_bank[l]]};
       end
+    end
+    if (move_land) begin
+      tok_addr_q[move_to_q] <= move_addr_q;
     end
   end
 
@@ -164,7 +265,7 @@ module mqv_ebm_alloc
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < Lanes; l++) begin
       if (consume[l]) begin
-        stage_addr_q[l] <= tok_addr_q[l];
+        stage_addr_q[l] <= move_write[l] ? move_addr_q : tok_addr_q[l];
         stage_data_q[l] <= wr_data_i[l];
       end
     end
@@ -200,17 +301,28 @@ module mqv_ebm_alloc
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane_sva
     a_write_has_token :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_i[l] |-> alloc_valid_o[l]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wr_valid_i[l] |-> alloc_valid_o[l] || move_write[l]);
 
     a_write_addr :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        wr_valid_i[l] |-> wr_addr_i[l] == alloc_addr_o[l]);
+        wr_valid_i[l] |-> wr_addr_i[l] == (move_write[l] ? move_addr_q : alloc_addr_o[l]));
 
+    // A token stays on its lane until written, or until it is moved
     a_token_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        alloc_valid_o[l] && !wr_valid_i[l] |=> alloc_valid_o[l] && $stable(
+        alloc_valid_o[l] && !wr_valid_i[l] && !(move_start && move_from == LaneBits'(l))
+        |=> alloc_valid_o[l] && $stable(
         alloc_addr_o[l]
     ));
+
+    a_move_from_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        move_start && move_from == LaneBits'(l) |-> alloc_valid_o[l] && !wr_valid_i[l]);
+
+    a_move_bank_apart :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        move_valid_q && alloc_valid_o[l] |-> bank_of(alloc_addr_o[l]) != bank_of(move_addr_q));
 
     for (genvar m = l + 1; m < Lanes; m++) begin : g_pair
       a_token_banks_differ :

@@ -228,8 +228,8 @@ module mqv_reseq_check
   // Egress write
   // ==========================================================================
 
-  // A token seen in the decision cycle is still offered in the next one,
-  // because only this write consumes it.
+  // The write uses the token seen in the decision cycle. The egress buffer
+  // may take that token off the lane in the write cycle and still accepts it.
   logic [NumLanes-1:0]       wr_valid_q;
   logic [NumLanes-1:0][11:0] wr_addr_q;
 
@@ -290,11 +290,10 @@ module mqv_reseq_check
     ));
 
     a_token_used :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_o[l] |-> alloc_valid_i[l]);
-
-    a_token_addr :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        wr_valid_o[l] |-> wr_addr_o[l] == alloc_addr_i[l]);
+        accept[l] && alloc_valid_i[l] |=> wr_valid_o[l] && wr_addr_o[l] == $past(
+        alloc_addr_i[l]
+    ));
   end
 `endif
 

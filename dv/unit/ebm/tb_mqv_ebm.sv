@@ -566,8 +566,43 @@ module tb_mqv_ebm #(
     rx_data[p].delete();
   endtask
 
+  // One lane timed as the resequencer drives it: the token is seen in the
+  // decision cycle, once a slot, and written in the next cycle
+  bit                   one_lane;
+  bit                   one_lane_due;
+  logic          [11:0] one_lane_addr;
+  int                   one_lane_written;
+  int                   one_lane_missed;
+  int                   one_lane_first_miss;
+
+  task automatic drive_one_lane();
+    wr_valid = '0;
+    if (one_lane_due) begin
+      wr_valid[0] = 1'b1;
+      wr_addr[0] = one_lane_addr;
+      wr_data[0] = stream[wr_index].data;
+      stream[wr_index].addr = one_lane_addr;
+      stream[wr_index].wcycle = cycle;
+      wr_index++;
+      one_lane_written++;
+      one_lane_due = 0;
+    end else if (cycle % 4 == 0 && wr_index < stream.size()) begin
+      if (alloc_valid[0]) begin
+        one_lane_due  = 1;
+        one_lane_addr = alloc_addr[0];
+      end else begin
+        if (one_lane_missed == 0) one_lane_first_miss = one_lane_written;
+        one_lane_missed++;
+      end
+    end
+  endtask
+
   task automatic drive_writes();
     int order[Lanes];
+    if (one_lane) begin
+      drive_one_lane();
+      return;
+    end
     wr_valid = '0;
     for (int l = 0; l < Lanes; l++) order[l] = l;
     order.shuffle();
@@ -1141,6 +1176,40 @@ module tb_mqv_ebm #(
   endtask
 
   // --------------------------------------------------------------------------
+  // One receiving lane with the host ports stalled
+  // --------------------------------------------------------------------------
+
+  // Only lane 0 writes, once a slot, and nothing leaves, so the seven idle
+  // lanes keep their tokens. Lane 0 must still find a token in every slot
+  // until the whole buffer is written.
+  task automatic run_one_lane();
+    zero_counts();
+    ready_pct    = 0;
+    hold_release = 1;
+    for (int i = 0; i < Cells + 16; i++) begin
+      mqv_flow_t flow;
+      flow = mqv_flow_t'($urandom_range(Flows - 1));
+      push_packet(flow, $urandom_range(1, 240));
+    end
+    one_lane            = 1;
+    one_lane_due        = 0;
+    one_lane_written    = 0;
+    one_lane_missed     = 0;
+    one_lane_first_miss = -1;
+    for (int i = 0; i < 4 * (Cells + 64); i++) step();
+    one_lane = 0;
+    check(one_lane_written == Cells, $sformatf(
+          "one lane: %0d of %0d cells written", one_lane_written, Cells));
+    check(one_lane_first_miss == Cells, $sformatf(
+          "one lane: first slot without a token after %0d cells, with %0d cells free",
+          one_lane_first_miss, Cells - one_lane_first_miss));
+    hold_release = 0;
+    ready_pct    = 100;
+    close_and_compare("one lane");
+    check(total_rx() == Cells + 16, $sformatf("one lane: %0d packets delivered", total_rx()));
+  endtask
+
+  // --------------------------------------------------------------------------
   // Throughput: two releases per cycle, one beat per cycle on a busy port
   // --------------------------------------------------------------------------
 
@@ -1215,6 +1284,8 @@ module tb_mqv_ebm #(
     track_addresses   = 0;
     generated         = 0;
     rel_pair          = 0;
+    one_lane          = 0;
+    one_lane_due      = 0;
     only_port         = -1;
     released          = 0;
     since_reset       = 0;
@@ -1238,6 +1309,7 @@ module tb_mqv_ebm #(
     run_rate();
     run_reset();
     run_fill();
+    run_one_lane();
     check_corners();
 
     $display("%0d passed, %0d failed", passed, failed);
