@@ -479,11 +479,14 @@ for the whole core. A lost entry is released as a loss notice to reassembly.
 When the head entry is missing and any later entry of the window is present,
 a loss timer runs, counting slot starts. At the slot start at which it reaches
 ``LOSS_TIMEOUT``, every missing entry before the first present one is marked
-for skipping, and the skip takes effect in phase 2 of that slot. A head cell
-that arrives before phase 2 is kept and cancels the skip. One that arrives
-from phase 2 on is late. Skipped entries are counted in ``RSQ_LOST``, which
-sets interrupt status bit 3. The timer restarts from zero whenever the head
-advances. ``LOSS_TIMEOUT`` must exceed the discharge staging time plus the
+for skipping, and the skip takes effect in phase 2 of that slot. The skips of
+all sources whose timers reach ``LOSS_TIMEOUT`` at one slot start take effect
+in that same cycle. A marked cell that arrives before phase 2 is kept, and
+the skip then covers only the entries before the first entry present in
+phase 2, so a head cell cancels it. A marked cell that arrives from phase 2
+on is late. Skipped entries are counted in ``RSQ_LOST``, which sets interrupt
+status bit 3. The timer restarts from zero whenever the head advances.
+``LOSS_TIMEOUT`` must exceed the discharge staging time plus the
 32-slot skew plus the RX pipeline, and its reset value of 48 slots does. The
 resequencer also keeps a 12-bit count of the cells it has skipped for each
 source, wrapping.

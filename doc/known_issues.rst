@@ -167,13 +167,12 @@ design. None of them fails a test on main.
        slack, and the path from an accept to the window update about
        -0.8 ns. Both the selection and the search now take two cycles, and
        in the project flow every path of the unit meets timing before layout
-       (``doc/architecture.rst`` section 4). A
-       non-head cell inside the range to be skipped that is accepted in the
-       cycle before the skip lands cancels the skip, which then lands three
-       cycles later with the shorter range. The specification gives that
-       outcome only for a head cell. Skips of several sources whose timers
-       expire at one slot start land in consecutive cycles from phase 2,
-       where the specification puts each in phase 2.
+       (``doc/architecture.rst`` section 4). That run predates the
+       skip search of every source in parallel (eight 256-entry searches
+       where one was shared) and the shortening of a skip by the cells
+       accepted in its finding cycle, which adds a compare and an
+       eight-way select ahead of the arrival decision in the skip cycle.
+       Neither has been synthesized.
    * - arbiter, specification
      - A reset of the arbiter core within five slots of an order whose
        copies so far all left in discharge slots leaves the decision with

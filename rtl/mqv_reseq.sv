@@ -84,17 +84,16 @@ module mqv_reseq
   logic     [  NumSrc-1:0]                moved;
   logic                                   slot_tick_q;
 
-  // skip in flight: found in one cycle, applied in the next
-  logic                                   skip_valid_q;
-  src_t                                   skip_src_q;
-  seq_t                                   skip_dist_q;
-  seq_t                                   skip_head_q;
+  // skips in flight, one per source: found in one cycle, applied in the next
+  logic     [  NumSrc-1:0]                skip_valid_q;
+  seq_t     [  NumSrc-1:0]                skip_dist_q;
+  seq_t     [  NumSrc-1:0]                skip_head_q;
 
-  // accepts of the previous cycle, to abort a skip that they overlap
+  // accepts of the previous cycle, to end a skip before them
   logic     [NumLanes-1:0]                acc_q;
   src_t     [NumLanes-1:0]                acc_src_q;
   seq_t     [NumLanes-1:0]                acc_off_q;
-  idx_t     [NumLanes-1:0]                acc_idx_q;
+  logic     [NumLanes-1:0][NumLanes-1:0]  acc_before_q;
 
   // ==========================================================================
   // Arrival check
@@ -112,8 +111,9 @@ module mqv_reseq
   logic     [         1:0]                rd_valid;
   src_t     [         1:0]                rd_src;
   idx_t     [         1:0]                rd_idx;
-  logic                                   skip_abort;
-  logic                                   skip_apply;
+  logic     [  NumSrc-1:0]                skip_apply;
+  seq_t     [  NumSrc-1:0]                skip_dist;
+  seq_t     [  NumSrc-1:0]                skip_head;
 
   mqv_reseq_check #(
       .Cfg(Cfg)
@@ -128,9 +128,8 @@ module mqv_reseq
       .clear_src_i  (rd_src),
       .clear_idx_i  (rd_idx),
       .skip_i       (skip_apply),
-      .skip_src_i   (skip_src_q),
-      .skip_dist_i  (skip_dist_q),
-      .skip_head_i  (skip_head_q),
+      .skip_dist_i  (skip_dist),
+      .skip_head_i  (skip_head),
       .alloc_valid_i(alloc_valid_i),
       .alloc_addr_i (alloc_addr_i),
       .hdr_o        (rx_hdr),
@@ -172,11 +171,9 @@ module mqv_reseq
       acc_o[l].len       = rx_hdr[l].len;
       acc_o[l].stored    = alloc_valid_i[l];
     end
-    lost_valid_o = '0;
-    lost_cells_o = '0;
-    if (skip_apply) begin
-      lost_valid_o[skip_src_q] = 1'b1;
-      lost_cells_o[skip_src_q] = LostBits'(skip_dist_q);
+    for (int s = 0; s < NumSrc; s++) begin
+      lost_valid_o[s] = skip_apply[s];
+      lost_cells_o[s] = skip_apply[s] ? LostBits'(skip_dist[s]) : '0;
     end
   end
 
@@ -423,22 +420,13 @@ module mqv_reseq
     return {found[0], pos[0]};
   endfunction
 
-  logic [NumSrc-1:0] hole;
-  logic [NumSrc-1:0] busy;
-  logic [NumSrc-1:0] due;
-  logic              pick_valid;
-  src_t              pick_src;
-  logic              find_valid_q;
-  src_t              find_src_q;
-  seq_t              find_head_q;
-  logic [Window-1:0] find_vec_q;
-  logic [Window-1:0] find_vec;
-  logic [ IdxBits:0] first_up;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [ IdxBits:0] first_all;
-  /* verilator lint_on UNUSEDSIGNAL */
-  idx_t              find_pos;
-  seq_t              find_dist;
+  logic [NumSrc-1:0]               hole;
+  logic [NumSrc-1:0]               due;
+  logic [NumSrc-1:0]               pick;
+  logic [NumSrc-1:0]               find_valid_q;
+  seq_t [NumSrc-1:0]               find_dist;
+  logic [NumSrc-1:0][NumLanes-1:0] in_range;
+  logic [NumLanes-1:0][NumLanes-1:0] acc_before;
 
   // a hole is a missing head with a later entry present
   always_comb begin
@@ -447,88 +435,99 @@ module mqv_reseq
     end
   end
 
-  // The search takes two cycles, so a source is picked in the slot-start
-  // cycle in which its timer expires, to land the skip where a one-cycle
-  // search from the expired flag would. One source per cycle, lowest first,
-  // none with a skip already in flight.
+  // Every source has a search of its own, so the skips of all sources whose
+  // timers expire at one slot start land together in phase 2. The search
+  // takes two cycles, so a source is picked in the slot-start cycle in which
+  // its timer expires.
   always_comb begin
-    pick_valid = 1'b0;
-    pick_src   = '0;
-    for (int s = NumSrc - 1; s >= 0; s--) begin
-      busy[s] = (find_valid_q && find_src_q == src_t'(s)) ||
-                (skip_valid_q && skip_src_q == src_t'(s));
+    for (int s = 0; s < NumSrc; s++) begin
       due[s]  = expired_q[s] || (slot_tick_q && (timer_q[s] + TimerBits'(1) >= cfg_i.loss_timeout
                                                  || timer_q[s] == '1));
-      if (due[s] && hole[s] && !busy[s]) begin
-        pick_valid = 1'b1;
-        pick_src   = src_t'(s);
-      end
+      pick[s] = due[s] && hole[s] && !find_valid_q[s] && !skip_valid_q[s];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      find_valid_q <= 1'b0;
+      find_valid_q <= '0;
     end else begin
-      find_valid_q <= pick_valid;
+      find_valid_q <= pick;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    find_src_q  <= pick_src;
-    find_head_q <= head_q[pick_src];
-    find_vec_q  <= present_q[pick_src];
-  end
-
-  // Cells accepted in the pick cycle are added to the copied entries
+  // The head of a source with a hole stays put until its skip, and the
+  // entries hold the cells accepted in the pick cycle, so the search reads
+  // them directly.
   always_comb begin
-    automatic logic [Window-1:0] upper;
-    automatic idx_t              h_idx;
-    find_vec = find_vec_q;
-    for (int l = 0; l < NumLanes; l++) begin
-      if (acc_q[l] && acc_src_q[l] == find_src_q) find_vec[acc_idx_q[l]] = 1'b1;
+    for (int s = 0; s < NumSrc; s++) begin
+      automatic logic [Window-1:0] upper;
+      automatic logic [ IdxBits:0] first_up;
+      /* verilator lint_off UNUSEDSIGNAL */
+      automatic logic [ IdxBits:0] first_all;
+      /* verilator lint_on UNUSEDSIGNAL */
+      automatic idx_t              h_idx;
+      automatic idx_t              pos;
+      h_idx = head_q[s][IdxBits-1:0];
+      for (int i = 0; i < Window; i++) begin
+        upper[i] = present_q[s][i] && idx_t'(i) >= h_idx;
+      end
+      first_up     = first_set(upper);
+      first_all    = first_set(present_q[s]);
+      // a hole has a present entry, so first_all always finds one
+      pos          = first_up[IdxBits] ? first_up[IdxBits-1:0] : first_all[IdxBits-1:0];
+      find_dist[s] = seq_t'(idx_t'(pos - h_idx));
     end
-    h_idx = find_head_q[IdxBits-1:0];
-    for (int i = 0; i < Window; i++) begin
-      upper[i] = find_vec[i] && idx_t'(i) >= h_idx;
-    end
-    first_up  = first_set(upper);
-    first_all = first_set(find_vec);
-    // a hole has a present entry, so first_all always finds one
-    find_pos  = first_up[IdxBits] ? first_up[IdxBits-1:0] : first_all[IdxBits-1:0];
-    find_dist = seq_t'(idx_t'(find_pos - h_idx));
   end
 
-  // Cells accepted in the finding cycle may fill the range to be skipped.
-  // The skip is then dropped and found again from the new entries.
+  // Accepts of the same source with a lower offset, for the skip cycle
   always_comb begin
-    skip_abort = 1'b0;
     for (int l = 0; l < NumLanes; l++) begin
-      if (acc_q[l] && acc_src_q[l] == skip_src_q && acc_off_q[l] < skip_dist_q) begin
-        skip_abort = 1'b1;
+      for (int m = 0; m < NumLanes; m++) begin
+        acc_before[l][m] = rx_src[l] == rx_src[m] && rx_off[m] < rx_off[l];
       end
     end
   end
 
-  assign skip_apply = skip_valid_q && !skip_abort;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      skip_valid_q <= 1'b0;
+      skip_valid_q <= '0;
       acc_q        <= '0;
     end else begin
-      skip_valid_q <= find_valid_q && find_dist != '0;
-      acc_q        <= accept;
+      for (int s = 0; s < NumSrc; s++) begin
+        skip_valid_q[s] <= find_valid_q[s] && find_dist[s] != '0;
+      end
+      acc_q <= accept;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    skip_src_q  <= find_src_q;
-    skip_dist_q <= find_dist;
-    skip_head_q <= find_head_q + find_dist;
-    acc_src_q   <= rx_src;
-    acc_off_q   <= rx_off;
-    acc_idx_q   <= rx_idx;
+    for (int s = 0; s < NumSrc; s++) begin
+      skip_dist_q[s] <= find_dist[s];
+      skip_head_q[s] <= head_q[s] + find_dist[s];
+    end
+    acc_src_q    <= rx_src;
+    acc_off_q    <= rx_off;
+    acc_before_q <= acc_before;
+  end
+
+  // Cells accepted in the finding cycle may fall inside the range to be
+  // skipped. The skip then ends before the first of them and still lands in
+  // phase 2, and a head cell among them cancels it.
+  always_comb begin
+    for (int s = 0; s < NumSrc; s++) begin
+      for (int l = 0; l < NumLanes; l++) begin
+        in_range[s][l] = acc_q[l] && acc_src_q[l] == src_t'(s) && acc_off_q[l] < skip_dist_q[s];
+      end
+      skip_dist[s] = skip_dist_q[s];
+      skip_head[s] = skip_head_q[s];
+      for (int l = 0; l < NumLanes; l++) begin
+        if (in_range[s][l] && (in_range[s] & acc_before_q[l]) == '0) begin
+          skip_dist[s] = acc_off_q[l];
+          skip_head[s] = head_q[s] + acc_off_q[l];
+        end
+      end
+      skip_apply[s] = skip_valid_q[s] && skip_dist[s] != '0;
+    end
   end
 
   // ==========================================================================
@@ -549,8 +548,7 @@ module mqv_reseq
   always_comb begin
     // A released head was present, so its hole flag already restarts the
     // timer. Only a skip moves the head past a missing entry.
-    moved = '0;
-    if (skip_apply) moved[skip_src_q] = 1'b1;
+    moved = skip_apply;
   end
 
   // Accepts set entries through a row per lane and source and a column per
@@ -603,10 +601,12 @@ module mqv_reseq
         head_q[sel_b] <= head_q[sel_b] + seq_t'(1);
       end
 
-      // skip
-      if (skip_apply) begin
-        head_q[skip_src_q]       <= skip_head_q;
-        skip_total_q[skip_src_q] <= skip_total_q[skip_src_q] + SkipBits'(skip_dist_q);
+      // skips
+      for (int s = 0; s < NumSrc; s++) begin
+        if (skip_apply[s]) begin
+          head_q[s]       <= skip_head[s];
+          skip_total_q[s] <= skip_total_q[s] + SkipBits'(skip_dist[s]);
+        end
       end
 
       // loss timers count slot starts while a hole stays open
@@ -644,9 +644,8 @@ module mqv_reseq
   logic          [  NumLanes-1:0] oow_q;
   logic          [  NumLanes-1:0] nobuf_q;
   src_t          [  NumLanes-1:0] ev_src_q;
-  logic                           lost_valid_q;
-  src_t                           lost_src_q;
-  logic          [EvLostBits-1:0] lost_q;
+  logic          [    NumSrc-1:0]                 lost_valid_q;
+  logic          [    NumSrc-1:0][EvLostBits-1:0] lost_q;
   mqv_reseq_ev_t                  ev_d;
   mqv_reseq_ev_t                  ev_q;
 
@@ -656,7 +655,7 @@ module mqv_reseq
       dup_q        <= '0;
       oow_q        <= '0;
       nobuf_q      <= '0;
-      lost_valid_q <= 1'b0;
+      lost_valid_q <= '0;
     end else begin
       late_q       <= is_late;
       dup_q        <= is_dup;
@@ -668,8 +667,9 @@ module mqv_reseq
 
   always_ff @(posedge clk_i) begin
     ev_src_q   <= rx_src;
-    lost_src_q <= skip_src_q;
-    lost_q     <= EvLostBits'(skip_dist_q);
+    for (int s = 0; s < NumSrc; s++) begin
+      lost_q[s] <= EvLostBits'(skip_dist[s]);
+    end
   end
 
   always_comb begin
@@ -684,8 +684,10 @@ module mqv_reseq
         end
       end
     end
-    if (lost_valid_q) begin
-      ev_d.lost[lost_src_q] = lost_q;
+    for (int s = 0; s < NumSrc; s++) begin
+      if (lost_valid_q[s]) begin
+        ev_d.lost[s] = lost_q[s];
+      end
     end
   end
 
@@ -706,7 +708,7 @@ module mqv_reseq
 `ifndef SYNTHESIS
   // next pair_seq each source must release, kept apart from the heads
   seq_t [NumSrc-1:0] expect_q;
-  logic              skip_clear;
+  logic [NumSrc-1:0] skip_clear;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -714,16 +716,20 @@ module mqv_reseq
     end else begin
       if (sel_a_valid) expect_q[sel_a] <= expect_q[sel_a] + (sel_two ? seq_t'(2) : seq_t'(1));
       if (sel_b_valid) expect_q[sel_b] <= expect_q[sel_b] + seq_t'(1);
-      if (skip_apply) expect_q[skip_src_q] <= expect_q[skip_src_q] + skip_dist_q;
+      for (int s = 0; s < NumSrc; s++) begin
+        if (skip_apply[s]) expect_q[s] <= expect_q[s] + skip_dist[s];
+      end
     end
   end
 
   always_comb begin
-    skip_clear = 1'b1;
-    for (int i = 0; i < Window; i++) begin
-      if (32'(i) < 32'(skip_dist_q) &&
-          present_q[skip_src_q][idx_t'(head_q[skip_src_q][IdxBits-1:0] + idx_t'(i))]) begin
-        skip_clear = 1'b0;
+    for (int s = 0; s < NumSrc; s++) begin
+      skip_clear[s] = 1'b1;
+      for (int i = 0; i < Window; i++) begin
+        if (32'(i) < 32'(skip_dist[s]) &&
+            present_q[s][idx_t'(head_q[s][IdxBits-1:0] + idx_t'(i))]) begin
+          skip_clear[s] = 1'b0;
+        end
       end
     end
   end
@@ -741,10 +747,16 @@ module mqv_reseq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sel_two |-> present_q[sel_a][rd_idx[1]] && !sel_b_valid);
 
-  a_skip_only_missing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      skip_apply |-> skip_clear && skip_dist_q != '0 && !(sel_a_valid && sel_a == skip_src_q) &&
-      !(sel_b_valid && sel_b == skip_src_q));
+  for (genvar s = 0; s < NumSrc; s++) begin : g_skip_sva
+    a_skip_only_missing :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        skip_apply[s] |-> skip_clear[s] && skip_dist[s] != '0 &&
+        !(sel_a_valid && sel_a == src_t'(s)) && !(sel_b_valid && sel_b == src_t'(s)));
+
+    a_skip_lands_in_phase_two :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        skip_valid_q[s] |-> $past(slot_tick_q, 2) || $past(expired_q[s], 2));
+  end
 
   a_rel_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

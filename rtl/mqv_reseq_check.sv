@@ -28,11 +28,10 @@ module mqv_reseq_check
     input logic [1:0][SrcBits-1:0] clear_src_i,
     input logic [1:0][IdxBits-1:0] clear_idx_i,
 
-    // skip landing in this cycle
-    input logic                    skip_i,
-    input logic      [SrcBits-1:0] skip_src_i,
-    input pair_seq_t               skip_dist_i,
-    input pair_seq_t               skip_head_i,
+    // skips landing in this cycle
+    input logic      [NumSrc-1:0] skip_i,
+    input pair_seq_t [NumSrc-1:0] skip_dist_i,
+    input pair_seq_t [NumSrc-1:0] skip_head_i,
 
     input logic [NumLanes-1:0]       alloc_valid_i,
     input logic [NumLanes-1:0][11:0] alloc_addr_i,
@@ -186,9 +185,9 @@ module mqv_reseq_check
 
       behind_skip = 1'b0;
       eff_off     = off[l];
-      if (skip_i && src[l] == skip_src_i) begin
-        behind_skip = off[l] < skip_dist_i;
-        eff_off     = seq[l] - skip_head_i;
+      if (skip_i[src[l]]) begin
+        behind_skip = off[l] < skip_dist_i[src[l]];
+        eff_off     = seq[l] - skip_head_i[src[l]];
       end
 
       released = 1'b0;
@@ -281,8 +280,8 @@ module mqv_reseq_check
     a_accept_window :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         accept[l] |-> !present_i[src[l]][idx[l]] &&
-        (skip_i && src[l] == skip_src_i ?
-         32'(pair_seq_t'(seq[l] - skip_head_i)) < Window : 32'(off[l]) < Window));
+        (skip_i[src[l]] ?
+         32'(pair_seq_t'(seq[l] - skip_head_i[src[l]])) < Window : 32'(off[l]) < Window));
 
     a_one_outcome :
     assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[l] |-> $onehot(

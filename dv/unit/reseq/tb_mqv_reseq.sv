@@ -287,6 +287,11 @@ module tb_mqv_reseq #(
   int          lost_due[NumSrc][$];
   int m_acc[NumSrc], m_stored[NumSrc], d_acc[NumSrc], d_stored[NumSrc], d_lost_cells[NumSrc];
 
+  // Cycles in which the model skips and the unit reports a skip, for the
+  // tests that place a skip exactly
+  longint m_skip_cycle[NumSrc][$];
+  longint d_skip_cycle[NumSrc][$];
+
   task automatic model_reset();
     for (int s = 0; s < NumSrc; s++) begin
       for (int i = 0; i < Window; i++) m_win[s][i].present = 0;
@@ -311,6 +316,8 @@ module tb_mqv_reseq #(
       d_stored[s]     = 0;
       d_lost_cells[s] = 0;
       lost_due[s].delete();
+      m_skip_cycle[s].delete();
+      d_skip_cycle[s].delete();
     end
     for (int l = 0; l < NumLanes; l++) acc_due[l].valid = 0;
     rel_count = 0;
@@ -348,6 +355,7 @@ module tb_mqv_reseq #(
           check(int'(lost_cells[s]) == want, $sformatf(
                 "src %0d skip of %0d cells, expected %0d", s, lost_cells[s], want));
           d_lost_cells[s] += int'(lost_cells[s]);
+          d_skip_cycle[s].push_back(cycle);
         end
       end
 
@@ -363,6 +371,7 @@ module tb_mqv_reseq #(
             m_skip_total[s] = (m_skip_total[s] + gap) % 4096;
             m_lost[s] += gap;
             lost_due[s].push_back(gap);
+            m_skip_cycle[s].push_back(cycle + 1);
             m_timer[s] = 0;
           end
         end
@@ -834,6 +843,34 @@ module tb_mqv_reseq #(
     void'(send(0, 5, 6, f + 5));
   endtask
 
+  // A cell inside the range to be skipped, but not at the head, is accepted
+  // in the cycle before the skip lands. The skip still lands in phase 2 and
+  // ends before that cell.
+  task automatic t_skip_inside(input int lt, input int src);
+    longint c = slot_cycle(1);
+    void'(send(0, src, 3, c));
+    void'(send(1, src, 1, c + 4 * lt + 1));
+    void'(send(2, src, 0, c + 4 * lt + 3));
+    void'(send(3, src, 2, c + 4 * (lt + 2)));
+  endtask
+
+  // Holes of several sources that open in one cycle expire at one slot start
+  task automatic t_skip_together(input int lt, input int first_src, input int sources);
+    longint c = slot_cycle(1);
+    for (int k = 0; k < sources; k++) void'(send(k, first_src + k, 2 + k, c));
+  endtask
+
+  // Every skip of the unit lands in the cycle of the model's
+  function automatic bit skips_placed(input int src);
+    if (m_skip_cycle[src].size() != d_skip_cycle[src].size()) return 0;
+    foreach (m_skip_cycle[src][k]) if (m_skip_cycle[src][k] != d_skip_cycle[src][k]) return 0;
+    return 1;
+  endfunction
+
+  function automatic string skip_cycles(input int src);
+    return $sformatf("model %p unit %p", m_skip_cycle[src], d_skip_cycle[src]);
+  endfunction
+
   // Bursts of eight events of one kind in one cycle of every slot
   task automatic t_bursts(input int late_slots, input int oow_slots, input int dup_slots);
     longint base = slot_cycle(1);
@@ -1054,6 +1091,21 @@ module tb_mqv_reseq #(
     end_test(10_000);
     check(m_lost[5] == 252 && m_late[5] == 2 && m_dup[5] == 1 && m_oow[5] == 0,
           "skip cycle accepts, late and duplicate");
+
+    begin_test("non-head cell before the skip lands", 48);
+    t_skip_inside(48, 5);
+    end_test(10_000);
+    check(m_lost[5] == 1 && m_late[5] == 1 && skips_placed(5), $sformatf(
+          "skip of the head alone in phase 2, then the old head late: %s", skip_cycles(5)));
+
+    begin_test("skips of eight sources at one slot start", 48);
+    t_skip_together(48, 0, NumSrc);
+    repeat (4 * 60) @(posedge clk);
+    for (int s = 0; s < NumSrc; s++) begin
+      check(m_lost[s] == 2 + s && skips_placed(s), $sformatf(
+            "source %0d skip of %0d cells in phase 2: %s", s, m_lost[s], skip_cycles(s)));
+    end
+    end_test(10_000);
 
     begin_test("counter bursts", 1000);
     t_bursts(200, 100, 100);
