@@ -458,15 +458,16 @@ module mqv_reseq
   // The head of a source with a hole stays put until its skip, and the
   // entries hold the cells accepted in the pick cycle, so the search reads
   // them directly.
-  always_comb begin
-    for (int s = 0; s < NumSrc; s++) begin
-      automatic logic [Window-1:0] upper;
-      automatic logic [ IdxBits:0] first_up;
-      /* verilator lint_off UNUSEDSIGNAL */
-      automatic logic [ IdxBits:0] first_all;
-      /* verilator lint_on UNUSEDSIGNAL */
-      automatic idx_t              h_idx;
-      automatic idx_t              pos;
+  for (genvar s = 0; s < NumSrc; s++) begin : g_find
+    logic [Window-1:0] upper;
+    logic [ IdxBits:0] first_up;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [ IdxBits:0] first_all;
+    /* verilator lint_on UNUSEDSIGNAL */
+    idx_t              h_idx;
+    idx_t              pos;
+
+    always_comb begin
       h_idx = head_q[s][IdxBits-1:0];
       for (int i = 0; i < Window; i++) begin
         upper[i] = present_q[s][i] && idx_t'(i) >= h_idx;
