@@ -524,7 +524,8 @@ taken whatever its flow_seq. The cases below drop cells.
    * - a non-sop cell with no open packet
      - cells dropped up to the next sop
      - ``EBM_DROP_GAP``, once for the run
-   * - no cell for an open packet during ``REASM_TIMEOUT`` slots
+   * - cells of the source skipped after the open packet's last cell, and
+       no cell for the packet during ``REASM_TIMEOUT`` slots since
      - open packet dropped
      - ``EBM_DROP_TIMEOUT``
 
@@ -541,8 +542,22 @@ The skip rule catches a loss of a multiple of 64 cells of one flow, which the
 * A loss notice while no packet is open changes nothing. A gap found while
   cells are already being dropped is not counted again.
 * Every cell but the last of a packet is taken as 240 bytes.
-* The reassembly timeout fires between ``REASM_TIMEOUT`` and
-  ``REASM_TIMEOUT`` + 64 slots after the packet's last cell.
+* The reassembly timeout runs only for a packet whose source has skipped
+  cells (``RSQ_LOST``) since the packet's last cell, as shown by the skip
+  count of a later release of that source. Until then the missing cells of
+  the packet can only be waiting at the source or in flight, because a
+  source's cells are released in pair_seq order and a run without faults
+  skips none. A packet that waits behind higher classes under strict
+  priority is therefore never dropped, however long the wait.
+* The timeout fires between ``REASM_TIMEOUT`` - 64 and ``REASM_TIMEOUT`` +
+  64 slots after the first release of the source that shows such a skip. A
+  skip always ends at a present entry, which is released at once, so this
+  follows the skip within a few cycles. The reset value of 1024 slots frees
+  a lost tail about 11 microseconds after the skip. With faults, a packet
+  whose own cells are still coming is dropped if an unrelated cell of its
+  source was skipped and the packet then waits longer than the timeout.
+* A lost tail after which its source sends nothing more stays open until the
+  source sends again, as its reservations do (section 14.6).
 * ``EBM_*`` counters may trail the drop by a few cycles.
 
 7.3 Host egress

@@ -182,15 +182,14 @@ design. None of them fails a test on main.
        testbench fails in that slot. No test reaches this case. The header
        has no spare bit to mark copies sent in discharge slots, which would
        close it.
-   * - reassembly, class 3
-     - Under strict priority class 3 waits up to about 4,300 slots at
-       trans-diagonal 0.6 and 0.9 in the reference model, past the reset
-       ``REASM_TIMEOUT`` of 1024 slots, so the loaded discharge tests set it
-       to 4095. The bursty run at 0.9 of ``make measure`` keeps the reset
-       value, and one class-3 packet of 760 bytes at core 5 port 1 was
-       dropped by the timeout (``EBM_DROP_TIMEOUT`` and ``EBM_DROP_GAP`` 1
-       each), which fails that run's check that no packet is lost without a
-       lost cell.
+   * - reassembly timeout
+     - The timeout now runs only after a skip of the packet's source
+       (interface section 7.2), so a class-3 packet that waits behind higher
+       classes is kept. The loaded discharge tests still set
+       ``REASM_TIMEOUT`` to 4095, and neither they nor the bursty run at 0.9
+       of ``make measure`` have been run again with the new rule. A lost tail
+       whose source then sends nothing stays open, and with faults a packet
+       can be dropped for a skip of another flow of its source.
    * - egress credit scheduler
      - Repeated requests keep grant entries pending, so a changed grant can
        wait a few slots behind repeats.

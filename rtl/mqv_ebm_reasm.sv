@@ -43,6 +43,7 @@ module mqv_ebm_reasm
   localparam int unsigned FlowBits = $bits(mqv_flow_t);
   localparam int unsigned Flows = 2 ** FlowBits;
   localparam int unsigned SkipGap = 64;
+  localparam int unsigned NumSrc = 2 ** $bits(core_id_t);
 
   // ==========================================================================
   // Flow state
@@ -211,9 +212,14 @@ module mqv_ebm_reasm
   logic          [         1:0] gap;
   flow_state_t                  lane1_state;
   logic                         scan_conflict;
+  logic                         scan_lost;
   logic                         scan_hit;
+  logic                         scan_refresh;
   flow_state_t                  scan_next;
   stamp_t                       scan_age;
+  logic          [SkipBits-1:0] s1_scan_skip_q;
+  mqv_flow_t                    scan_flow;
+  logic          [  NumSrc-1:0][SkipBits-1:0] src_skip_q;
 
   // ==========================================================================
   // S2 update
@@ -234,11 +240,39 @@ module mqv_ebm_reasm
     scan_conflict = (s1_valid_q[0] && (s1_cell_q[0].flow == s1_scan_flow_q))
                  || (s1_valid_q[1] && (s1_cell_q[1].flow == s1_scan_flow_q));
     scan_age = now_q - s1_scan_state_q.data.stamp;
-    scan_hit      = (s1_scan_state_q.ctl.mode == FlowOpen)
+    scan_lost = s1_scan_skip_q != s1_scan_state_q.data.last_skip;
+    scan_hit      = (s1_scan_state_q.ctl.mode == FlowOpen) && scan_lost
                  && (scan_age >= StampBits'(cfg_i.reasm_timeout))
                  && !scan_conflict && !drop_busy_i;
+    scan_refresh  = (s1_scan_state_q.ctl.mode == FlowOpen) && !scan_lost && !scan_conflict;
     scan_next = s1_scan_state_q;
-    scan_next.ctl.mode = FlowIdle;
+    if (scan_hit) begin
+      scan_next.ctl.mode = FlowIdle;
+    end
+    if (scan_refresh) begin
+      scan_next.data.stamp = now_q;
+    end
+  end
+
+  // ==========================================================================
+  // Cells skipped per source
+  // ==========================================================================
+
+  // The skip count of the newest release of each source. Releases of a
+  // source come in pair order, so a count above a flow's own shows that
+  // cells of its source were skipped after its last cell. A skip always
+  // lands on a present entry, which is released at once, so the count
+  // follows every skip within a few cycles.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      src_skip_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (rel_valid_i[k] && ready_q) begin
+          src_skip_q[rel_i[k].flow.src] <= rel_i[k].skip_total;
+        end
+      end
+    end
   end
 
   // ==========================================================================
@@ -311,13 +345,15 @@ module mqv_ebm_reasm
       state = step[1].state;
     end else if (s1_valid_q[0] && (s1_cell_q[0].flow == flow)) begin
       state = step[0].state;
-    end else if (scan_hit && (s1_scan_flow_q == flow)) begin
+    end else if ((scan_hit || scan_refresh) && (s1_scan_flow_q == flow)) begin
       state = scan_next;
     end else begin
       state = {ctl_q[flow], data_q[flow]};
     end
     return state;
   endfunction
+
+  assign scan_flow = mqv_flow_t'(scan_index_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -347,8 +383,9 @@ module mqv_ebm_reasm
     s1_same_q <= (&s0_valid_q) && (s0_cell_q[0].flow == s0_cell_q[1].flow);
     s1_gap_same_q   <= (s0_cell_q[1].flow_seq != s0_cell_q[0].flow_seq + 1'b1)
                     || (s0_cell_q[1].skip_total - s0_cell_q[0].skip_total >= SkipBits'(SkipGap));
-    s1_scan_flow_q <= mqv_flow_t'(scan_index_q);
-    s1_scan_state_q <= flow_read(mqv_flow_t'(scan_index_q));
+    s1_scan_flow_q <= scan_flow;
+    s1_scan_state_q <= flow_read(scan_flow);
+    s1_scan_skip_q <= src_skip_q[scan_flow.src];
   end
 
   // ==========================================================================
@@ -379,6 +416,9 @@ module mqv_ebm_reasm
     end
     if (s1_valid_q[1]) begin
       data_q[s1_cell_q[1].flow] <= step[1].state.data;
+    end
+    if (scan_refresh) begin
+      data_q[s1_scan_flow_q].stamp <= now_q;
     end
   end
 

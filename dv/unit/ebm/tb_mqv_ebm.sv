@@ -770,11 +770,33 @@ module tb_mqv_ebm #(
           "%s: drained (%0d cells, %0d packets left)", phase, stream.size(), expect_count));
   endtask
 
+  // The timeout runs only after a skip of the packet's source, so every
+  // source shows one, through a loss notice of a flow with no open packet
+  task automatic skip_every_source();
+    for (int src = 0; src < 8; src++) begin
+      mqv_flow_t flow;
+      cell_c     c;
+      flow.src = core_id_t'(src);
+      for (int i = 0; i < 32; i++) begin
+        flow.port = port_id_t'(i / 4);
+        flow.cls  = cls_t'(i % 4);
+        if (mflow[flow].mode != ModeOpen && !flow_busy[flow]) break;
+      end
+      src_skip[src] = src_skip[src] + 12'd1;
+      c      = make_cell(flow, 1, 240, 1);
+      c.lost = 1;
+      stream.push_back(c);
+    end
+    while (stream.size() != 0 || shown.size() != 0) step();
+    for (int i = 0; i < 20; i++) step();
+  endtask
+
   // Open packets are closed by a short reassembly timeout, then every
   // counter and the free cell count are compared
   task automatic close_and_compare(string phase);
     int free_now;
     wait_drained(phase);
+    skip_every_source();
     cfg.reasm_timeout = 12'd1;
     for (int i = 0; i < 800; i++) begin
       slot_start = (cycle % 4 == 0);
@@ -972,20 +994,27 @@ module tb_mqv_ebm #(
   // Reassembly timeout
   // --------------------------------------------------------------------------
 
+  // The slow packet loses its tail: its source skips cells, shown by the
+  // next release of another flow of that source
+  localparam int TailTimeout = 100;
+
   task automatic run_timeout();
     mqv_flow_t quick;
     mqv_flow_t slow;
+    mqv_flow_t other;
     longint    last_cell;
     longint    fired;
     zero_counts();
     ready_pct         = 100;
     quick             = '{src: 3'd1, port: 3'd3, cls: 2'd0};
     slow              = '{src: 3'd4, port: 3'd5, cls: 2'd2};
-    cfg.reasm_timeout = 12'd20;
+    other             = '{src: 3'd4, port: 3'd0, cls: 2'd0};
+    cfg.reasm_timeout = 12'(TailTimeout);
 
-    // The slow packet stops after two cells
     stream.push_back(make_cell(slow, 1, 240, 0));
     stream.push_back(make_cell(slow, 0, 240, 0));
+    src_skip[4] = src_skip[4] + 12'd2;
+    push_packet(other, 100);
     while (stream.size() != 0 || shown.size() != 0) begin
       slot_start = (cycle % 4 == 0);
       step();
@@ -1001,16 +1030,18 @@ module tb_mqv_ebm #(
     stream.push_back(make_cell(quick, 0, 240, 0));
     stream.push_back(make_cell(quick, 0, 33, 1));
 
-    // The slow packet is dropped between REASM_TIMEOUT and 64 slots later
+    // The slow packet is dropped within 64 slots of REASM_TIMEOUT after the
+    // release that shows the skip
     fired = 0;
-    for (int i = 0; i < 4 * (20 + 64 + 8); i++) begin
+    for (int i = 0; i < 4 * (TailTimeout + 64 + 8); i++) begin
       slot_start = (cycle % 4 == 0);
       step();
       if (ev.drop_timeout[5] && fired == 0) fired = cycle;
     end
     slot_start = 1'b0;
-    check(fired != 0 && (fired - last_cell) / 4 >= 19 && (fired - last_cell) / 4 <= 20 + 66,
-          $sformatf("timeout: fired %0d slots after the last cell", (fired - last_cell) / 4));
+    check(fired != 0 && (fired - last_cell) / 4 >= TailTimeout - 65
+          && (fired - last_cell) / 4 <= TailTimeout + 66,
+          $sformatf("timeout: lost tail freed %0d slots after the skip", (fired - last_cell) / 4));
     check(seen_timeout[3] == 0, "timeout: short pause kept");
     model_timeout[5]++;
     mflow[slow].mode = ModeIdle;
@@ -1021,7 +1052,39 @@ module tb_mqv_ebm #(
     push_packet(slow, 1000);
     cfg.reasm_timeout = 12'd4095;
     close_and_compare("timeout");
-    check(rx_packets[3] == 1 && rx_packets[5] == 1, "timeout: survivors delivered");
+    check(rx_packets[3] == 1 && rx_packets[5] == 1 && rx_packets[0] == 1,
+          "timeout: survivors delivered");
+  endtask
+
+  // A class-3 packet waits far past the timeout while higher classes of its
+  // source keep arriving, as under strict priority, and no cell is skipped
+  task automatic run_long_wait();
+    mqv_flow_t low;
+    mqv_flow_t high;
+    zero_counts();
+    ready_pct         = 100;
+    low               = '{src: 3'd6, port: 3'd1, cls: 2'd3};
+    high              = '{src: 3'd6, port: 3'd1, cls: 2'd0};
+    cfg.reasm_timeout = 12'd20;
+    stream.push_back(make_cell(low, 1, 240, 0));
+    stream.push_back(make_cell(low, 0, 240, 0));
+    for (int n = 0; n < 60; n++) begin
+      push_packet(high, 300);
+      for (int i = 0; i < 20; i++) begin
+        slot_start = (cycle % 4 == 0);
+        step();
+      end
+    end
+    stream.push_back(make_cell(low, 0, 99, 1));
+    for (int i = 0; i < 200; i++) begin
+      slot_start = (cycle % 4 == 0);
+      step();
+    end
+    slot_start = 1'b0;
+    check(seen_timeout[1] == 0, "long wait: no timeout drop after 300 slots");
+    cfg.reasm_timeout = 12'd4095;
+    close_and_compare("long wait");
+    check(rx_packets[1] == 61, $sformatf("long wait: %0d packets delivered", rx_packets[1]));
   endtask
 
   // --------------------------------------------------------------------------
@@ -1069,10 +1132,15 @@ module tb_mqv_ebm #(
     flow              = '{src: 3'd6, port: 3'd2, cls: 2'd3};
     cfg.reasm_timeout = 12'd8;
     stream.push_back(make_cell(flow, 1, 240, 0));
+    src_skip[6] = src_skip[6] + 12'd1;
+    stream.push_back(make_cell('{src: 3'd6, port: 3'd0, cls: 2'd0}, 1, 80, 1));
     stream.push_back(make_cell(flow, 0, 240, 0));
     stream.push_back(make_cell(flow, 0, 99, 1));
     release_at_scan(int'(flow) + 1, sent);
     check(sent, "scan race: first cell shown");
+    // a skip of the source, so the open packet is timed
+    release_at_scan(int'(flow) + 3, sent);
+    check(sent, "scan race: skip shown");
     release_at_scan(int'(flow), sent);
     check(sent, "scan race: second cell shown in the scan cycle");
     hold_release = 0;
@@ -1084,7 +1152,7 @@ module tb_mqv_ebm #(
     cfg.reasm_timeout = 12'd4095;
     check(seen_timeout[2] == 0, "scan race: no timeout drop");
     close_and_compare("scan race");
-    check(rx_packets[2] == 1, "scan race: packet delivered");
+    check(rx_packets[2] == 1 && rx_packets[0] == 1, "scan race: packets delivered");
   endtask
 
   // --------------------------------------------------------------------------
@@ -1305,6 +1373,7 @@ module tb_mqv_ebm #(
     max_len    = 9600;
     max_active = 12;
     run_timeout();
+    run_long_wait();
     run_scan_race();
     run_rate();
     run_reset();
