@@ -138,16 +138,13 @@ design. None of them fails a test on main.
        eight channels at once below one beat per cycle per channel.
    * - egress buffer
      - Tokens stay in different banks, so one link's cells tend to share a
-       bank, and a lane can go without a token for a short time when its
-       bank is nearly empty. With credits, free cells that all sit in one
-       bank can still give ``RSQ_NO_BUFFER`` when several cells arrive in
-       one cycle. Worse, when only one RX lane receives, that lane refills
-       its token only from the bank it last drew from, while the idle lanes
-       hold one token each in the other banks. With all eight host ports of
-       one core stalled for 1,200 slots, that bank filled and 548 cells were
-       lost as ``RSQ_NO_BUFFER`` with free cells in the other banks, in a
-       chassis run with credit accounting wired in. The allocator must let
-       a lane draw from any bank with free cells.
+       bank. A lane whose bank runs empty while the other banks are pinned
+       by tokens takes the token of a lane that has not written for seven
+       cycles, one move every two cycles, and is without a token for two
+       cycles meanwhile. When every lane writes often, no token moves, so
+       free cells that all sit in banks pinned by busy lanes can still give
+       ``RSQ_NO_BUFFER``. ``unit_ebm`` covers one receiving lane with the
+       host ports stalled, not a chassis run with credits.
    * - dispatcher
      - About 15,000 flops in a generic synthesis, most of them in the per-VOQ
        join bins.
@@ -170,13 +167,12 @@ design. None of them fails a test on main.
        slack, and the path from an accept to the window update about
        -0.8 ns. Both the selection and the search now take two cycles, and
        in the project flow every path of the unit meets timing before layout
-       (``doc/architecture.rst`` section 4). A
-       non-head cell inside the range to be skipped that is accepted in the
-       cycle before the skip lands cancels the skip, which then lands three
-       cycles later with the shorter range. The specification gives that
-       outcome only for a head cell. Skips of several sources whose timers
-       expire at one slot start land in consecutive cycles from phase 2,
-       where the specification puts each in phase 2.
+       (``doc/architecture.rst`` section 4). That run predates the
+       skip search of every source in parallel (eight 256-entry searches
+       where one was shared) and the shortening of a skip by the cells
+       accepted in its finding cycle, which adds a compare and an
+       eight-way select ahead of the arrival decision in the skip cycle.
+       Neither has been synthesized.
    * - arbiter, specification
      - A reset of the arbiter core within five slots of an order whose
        copies so far all left in discharge slots leaves the decision with
@@ -186,15 +182,14 @@ design. None of them fails a test on main.
        testbench fails in that slot. No test reaches this case. The header
        has no spare bit to mark copies sent in discharge slots, which would
        close it.
-   * - reassembly, class 3
-     - Under strict priority class 3 waits up to about 4,300 slots at
-       trans-diagonal 0.6 and 0.9 in the reference model, past the reset
-       ``REASM_TIMEOUT`` of 1024 slots, so the loaded discharge tests set it
-       to 4095. The bursty run at 0.9 of ``make measure`` keeps the reset
-       value, and one class-3 packet of 760 bytes at core 5 port 1 was
-       dropped by the timeout (``EBM_DROP_TIMEOUT`` and ``EBM_DROP_GAP`` 1
-       each), which fails that run's check that no packet is lost without a
-       lost cell.
+   * - reassembly timeout
+     - The timeout now runs only after a skip of the packet's source
+       (interface section 7.2), so a class-3 packet that waits behind higher
+       classes is kept. The loaded discharge tests still set
+       ``REASM_TIMEOUT`` to 4095, and neither they nor the bursty run at 0.9
+       of ``make measure`` have been run again with the new rule. A lost tail
+       whose source then sends nothing stays open, and with faults a packet
+       can be dropped for a skip of another flow of its source.
    * - egress credit scheduler
      - Repeated requests keep grant entries pending, so a changed grant can
        wait a few slots behind repeats.

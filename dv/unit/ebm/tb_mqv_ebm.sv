@@ -2,14 +2,24 @@
 // tb_mqv_ebm.sv : egress buffer unit testbench
 // ============================================================================
 
-module tb_mqv_ebm;
+module tb_mqv_ebm #(
+    // Egress buffer size, 512 for the small chassis build
+    parameter int EbufCells = 4096
+);
   import mqv_pkg::*;
 
-  localparam mqv_cfg_t Cfg = MqvDefaultCfg;
+  function automatic mqv_cfg_t tb_cfg();
+    mqv_cfg_t c = MqvDefaultCfg;
+    c.EbufCells = EbufCells;
+    return c;
+  endfunction
+
+  localparam mqv_cfg_t Cfg = tb_cfg();
   localparam int Lanes = 8;
   localparam int Ports = 8;
   localparam int Flows = 256;
-  localparam int Cells = 4096;
+  localparam int Cells = EbufCells;
+  localparam int CellCountBits = $clog2(Cells + 1);
   localparam int MaxCells = 40;
   localparam core_id_t CoreId = 3'd5;
   localparam longint Watchdog = 3_000_000;
@@ -79,6 +89,10 @@ module tb_mqv_ebm;
   mqv_axis_req_t [Ports-1:0]       axis_req;
   mqv_axis_rsp_t [Ports-1:0]       axis_rsp;
   mqv_ebm_ev_t                     ev;
+  logic          [Ports-1:0]       out_free;
+  logic          [      1:0]       drop_free;
+  port_id_t      [      1:0]       drop_port;
+  logic          [CellCountBits-1:0] free_cells;
 
   always #1 clk = ~clk;
 
@@ -102,7 +116,11 @@ module tb_mqv_ebm;
       .rel_ready_o  (rel_ready),
       .axis_req_o   (axis_req),
       .axis_rsp_i   (axis_rsp),
-      .ev_o         (ev)
+      .ev_o         (ev),
+      .out_free_o   (out_free),
+      .drop_free_o  (drop_free),
+      .drop_port_o  (drop_port),
+      .free_cells_o (free_cells)
   );
 
   // ==========================================================================
@@ -157,6 +175,44 @@ module tb_mqv_ebm;
   int                   released;
   int                   beats               [Ports];
   int                   generated;
+
+  // ==========================================================================
+  // Freed cells and free count, against the cells written and delivered
+  // ==========================================================================
+
+  int                   seen_out_free       [Ports];
+  int                   seen_drop_free      [Ports];
+  int                   out_cells           [Ports];
+  int                   stored_released     [Ports];
+  longint               cells_written;
+  longint               cells_freed;
+
+  // Sampled before the edge, so the count shows the writes and frees of
+  // every earlier cycle
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      cells_written = 0;
+      cells_freed   = 0;
+    end else begin
+      if (int'(free_cells) != Cells - int'(cells_written - cells_freed)) begin
+        check(0, $sformatf("free cell count %0d, expected %0d", free_cells,
+                           Cells - int'(cells_written - cells_freed)));
+      end
+      cells_written += $countones(wr_valid & alloc_valid);
+      for (int p = 0; p < Ports; p++) begin
+        if (out_free[p]) begin
+          seen_out_free[p]++;
+          cells_freed++;
+        end
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (drop_free[k]) begin
+          seen_drop_free[drop_port[k]]++;
+          cells_freed++;
+        end
+      end
+    end
+  end
 
   // ==========================================================================
   // Corner events seen inside the buffer
@@ -486,6 +542,7 @@ module tb_mqv_ebm;
     flow.cls   = cls_t'(rx_cls[p]);
     rx_open[p] = 0;
     rx_packets[p]++;
+    out_cells[p] += (rx_data[p].size() + PayloadBytes - 1) / PayloadBytes;
     if (expect_q[flow].size() == 0) begin
       check(0, $sformatf(
             "port %0d unexpected packet of flow %0h, %0d bytes", p, flow, rx_data[p].size()));
@@ -509,8 +566,43 @@ module tb_mqv_ebm;
     rx_data[p].delete();
   endtask
 
+  // One lane timed as the resequencer drives it: the token is seen in the
+  // decision cycle, once a slot, and written in the next cycle
+  bit                   one_lane;
+  bit                   one_lane_due;
+  logic          [11:0] one_lane_addr;
+  int                   one_lane_written;
+  int                   one_lane_missed;
+  int                   one_lane_first_miss;
+
+  task automatic drive_one_lane();
+    wr_valid = '0;
+    if (one_lane_due) begin
+      wr_valid[0] = 1'b1;
+      wr_addr[0] = one_lane_addr;
+      wr_data[0] = stream[wr_index].data;
+      stream[wr_index].addr = one_lane_addr;
+      stream[wr_index].wcycle = cycle;
+      wr_index++;
+      one_lane_written++;
+      one_lane_due = 0;
+    end else if (cycle % 4 == 0 && wr_index < stream.size()) begin
+      if (alloc_valid[0]) begin
+        one_lane_due  = 1;
+        one_lane_addr = alloc_addr[0];
+      end else begin
+        if (one_lane_missed == 0) one_lane_first_miss = one_lane_written;
+        one_lane_missed++;
+      end
+    end
+  endtask
+
   task automatic drive_writes();
     int order[Lanes];
+    if (one_lane) begin
+      drive_one_lane();
+      return;
+    end
     wr_valid = '0;
     for (int l = 0; l < Lanes; l++) order[l] = l;
     order.shuffle();
@@ -564,7 +656,10 @@ module tb_mqv_ebm;
     end
     if (rel_ready && shown.size() != 0) begin
       released += shown.size();
-      foreach (shown[k]) model_release(shown[k]);
+      foreach (shown[k]) begin
+        if (!shown[k].lost) stored_released[shown[k].flow.port]++;
+        model_release(shown[k]);
+      end
       shown.delete();
     end
   endtask
@@ -635,6 +730,10 @@ module tb_mqv_ebm;
       seen_timeout[p]  = 0;
       seen_pkt_out[p]  = 0;
       rx_packets[p]    = 0;
+      seen_out_free[p]   = 0;
+      seen_drop_free[p]  = 0;
+      out_cells[p]       = 0;
+      stored_released[p] = 0;
     end
     for (int a = 0; a < Cells; a++) fill_addr_seen[a] = 0;
     model_reset();
@@ -671,11 +770,33 @@ module tb_mqv_ebm;
           "%s: drained (%0d cells, %0d packets left)", phase, stream.size(), expect_count));
   endtask
 
+  // The timeout runs only after a skip of the packet's source, so every
+  // source shows one, through a loss notice of a flow with no open packet
+  task automatic skip_every_source();
+    for (int src = 0; src < 8; src++) begin
+      mqv_flow_t flow;
+      cell_c     c;
+      flow.src = core_id_t'(src);
+      for (int i = 0; i < 32; i++) begin
+        flow.port = port_id_t'(i / 4);
+        flow.cls  = cls_t'(i % 4);
+        if (mflow[flow].mode != ModeOpen && !flow_busy[flow]) break;
+      end
+      src_skip[src] = src_skip[src] + 12'd1;
+      c      = make_cell(flow, 1, 240, 1);
+      c.lost = 1;
+      stream.push_back(c);
+    end
+    while (stream.size() != 0 || shown.size() != 0) step();
+    for (int i = 0; i < 20; i++) step();
+  endtask
+
   // Open packets are closed by a short reassembly timeout, then every
   // counter and the free cell count are compared
   task automatic close_and_compare(string phase);
-    int free_cells;
+    int free_now;
     wait_drained(phase);
+    skip_every_source();
     cfg.reasm_timeout = 12'd1;
     for (int i = 0; i < 800; i++) begin
       slot_start = (cycle % 4 == 0);
@@ -695,8 +816,17 @@ module tb_mqv_ebm;
             "%s: port %0d packets out %0d, received %0d", phase, p, seen_pkt_out[p], rx_packets[p]
             ));
     end
-    free_cells = int'(dut.free_total) + $countones(alloc_valid);
-    check(free_cells == Cells, $sformatf("%s: %0d cells free at the end", phase, free_cells));
+    for (int p = 0; p < Ports; p++) begin
+      check(seen_out_free[p] == out_cells[p], $sformatf(
+            "%s: port %0d cells freed after the host %0d, delivered %0d", phase, p,
+            seen_out_free[p], out_cells[p]));
+      check(seen_drop_free[p] == stored_released[p] - out_cells[p], $sformatf(
+            "%s: port %0d cells freed by drops %0d, expected %0d", phase, p, seen_drop_free[p],
+            stored_released[p] - out_cells[p]));
+    end
+    free_now = int'(dut.free_total) + $countones(alloc_valid);
+    check(free_now == Cells && int'(free_cells) == Cells, $sformatf(
+          "%s: %0d cells free at the end, %0d counted", phase, free_now, free_cells));
     check(dut.used_q == 0, $sformatf("%s: %0d cells still in use", phase, dut.used_q));
     $display("%s: done at cycle %0d, %0d packets delivered", phase, cycle, total_rx());
   endtask
@@ -716,6 +846,10 @@ module tb_mqv_ebm;
       seen_timeout[p]  = 0;
       seen_pkt_out[p]  = 0;
       rx_packets[p]    = 0;
+      seen_out_free[p]   = 0;
+      seen_drop_free[p]  = 0;
+      out_cells[p]       = 0;
+      stored_released[p] = 0;
     end
   endtask
 
@@ -860,20 +994,27 @@ module tb_mqv_ebm;
   // Reassembly timeout
   // --------------------------------------------------------------------------
 
+  // The slow packet loses its tail: its source skips cells, shown by the
+  // next release of another flow of that source
+  localparam int TailTimeout = 100;
+
   task automatic run_timeout();
     mqv_flow_t quick;
     mqv_flow_t slow;
+    mqv_flow_t other;
     longint    last_cell;
     longint    fired;
     zero_counts();
     ready_pct         = 100;
     quick             = '{src: 3'd1, port: 3'd3, cls: 2'd0};
     slow              = '{src: 3'd4, port: 3'd5, cls: 2'd2};
-    cfg.reasm_timeout = 12'd20;
+    other             = '{src: 3'd4, port: 3'd0, cls: 2'd0};
+    cfg.reasm_timeout = 12'(TailTimeout);
 
-    // The slow packet stops after two cells
     stream.push_back(make_cell(slow, 1, 240, 0));
     stream.push_back(make_cell(slow, 0, 240, 0));
+    src_skip[4] = src_skip[4] + 12'd2;
+    push_packet(other, 100);
     while (stream.size() != 0 || shown.size() != 0) begin
       slot_start = (cycle % 4 == 0);
       step();
@@ -889,16 +1030,18 @@ module tb_mqv_ebm;
     stream.push_back(make_cell(quick, 0, 240, 0));
     stream.push_back(make_cell(quick, 0, 33, 1));
 
-    // The slow packet is dropped between REASM_TIMEOUT and 64 slots later
+    // The slow packet is dropped within 64 slots of REASM_TIMEOUT after the
+    // release that shows the skip
     fired = 0;
-    for (int i = 0; i < 4 * (20 + 64 + 8); i++) begin
+    for (int i = 0; i < 4 * (TailTimeout + 64 + 8); i++) begin
       slot_start = (cycle % 4 == 0);
       step();
       if (ev.drop_timeout[5] && fired == 0) fired = cycle;
     end
     slot_start = 1'b0;
-    check(fired != 0 && (fired - last_cell) / 4 >= 19 && (fired - last_cell) / 4 <= 20 + 66,
-          $sformatf("timeout: fired %0d slots after the last cell", (fired - last_cell) / 4));
+    check(fired != 0 && (fired - last_cell) / 4 >= TailTimeout - 65
+          && (fired - last_cell) / 4 <= TailTimeout + 66,
+          $sformatf("timeout: lost tail freed %0d slots after the skip", (fired - last_cell) / 4));
     check(seen_timeout[3] == 0, "timeout: short pause kept");
     model_timeout[5]++;
     mflow[slow].mode = ModeIdle;
@@ -909,7 +1052,39 @@ module tb_mqv_ebm;
     push_packet(slow, 1000);
     cfg.reasm_timeout = 12'd4095;
     close_and_compare("timeout");
-    check(rx_packets[3] == 1 && rx_packets[5] == 1, "timeout: survivors delivered");
+    check(rx_packets[3] == 1 && rx_packets[5] == 1 && rx_packets[0] == 1,
+          "timeout: survivors delivered");
+  endtask
+
+  // A class-3 packet waits far past the timeout while higher classes of its
+  // source keep arriving, as under strict priority, and no cell is skipped
+  task automatic run_long_wait();
+    mqv_flow_t low;
+    mqv_flow_t high;
+    zero_counts();
+    ready_pct         = 100;
+    low               = '{src: 3'd6, port: 3'd1, cls: 2'd3};
+    high              = '{src: 3'd6, port: 3'd1, cls: 2'd0};
+    cfg.reasm_timeout = 12'd20;
+    stream.push_back(make_cell(low, 1, 240, 0));
+    stream.push_back(make_cell(low, 0, 240, 0));
+    for (int n = 0; n < 60; n++) begin
+      push_packet(high, 300);
+      for (int i = 0; i < 20; i++) begin
+        slot_start = (cycle % 4 == 0);
+        step();
+      end
+    end
+    stream.push_back(make_cell(low, 0, 99, 1));
+    for (int i = 0; i < 200; i++) begin
+      slot_start = (cycle % 4 == 0);
+      step();
+    end
+    slot_start = 1'b0;
+    check(seen_timeout[1] == 0, "long wait: no timeout drop after 300 slots");
+    cfg.reasm_timeout = 12'd4095;
+    close_and_compare("long wait");
+    check(rx_packets[1] == 61, $sformatf("long wait: %0d packets delivered", rx_packets[1]));
   endtask
 
   // --------------------------------------------------------------------------
@@ -938,6 +1113,7 @@ module tb_mqv_ebm;
         rel[0].len        = cell_len_t'(shown[0].len);
         rel[0].addr       = shown[0].addr;
         rel[0].skip_total = shown[0].skip;
+        stored_released[shown[0].flow.port]++;
         model_release(shown.pop_front());
         sent = 1;
       end
@@ -956,10 +1132,15 @@ module tb_mqv_ebm;
     flow              = '{src: 3'd6, port: 3'd2, cls: 2'd3};
     cfg.reasm_timeout = 12'd8;
     stream.push_back(make_cell(flow, 1, 240, 0));
+    src_skip[6] = src_skip[6] + 12'd1;
+    stream.push_back(make_cell('{src: 3'd6, port: 3'd0, cls: 2'd0}, 1, 80, 1));
     stream.push_back(make_cell(flow, 0, 240, 0));
     stream.push_back(make_cell(flow, 0, 99, 1));
     release_at_scan(int'(flow) + 1, sent);
     check(sent, "scan race: first cell shown");
+    // a skip of the source, so the open packet is timed
+    release_at_scan(int'(flow) + 3, sent);
+    check(sent, "scan race: skip shown");
     release_at_scan(int'(flow), sent);
     check(sent, "scan race: second cell shown in the scan cycle");
     hold_release = 0;
@@ -971,7 +1152,7 @@ module tb_mqv_ebm;
     cfg.reasm_timeout = 12'd4095;
     check(seen_timeout[2] == 0, "scan race: no timeout drop");
     close_and_compare("scan race");
-    check(rx_packets[2] == 1, "scan race: packet delivered");
+    check(rx_packets[2] == 1 && rx_packets[0] == 1, "scan race: packets delivered");
   endtask
 
   // --------------------------------------------------------------------------
@@ -1063,6 +1244,40 @@ module tb_mqv_ebm;
   endtask
 
   // --------------------------------------------------------------------------
+  // One receiving lane with the host ports stalled
+  // --------------------------------------------------------------------------
+
+  // Only lane 0 writes, once a slot, and nothing leaves, so the seven idle
+  // lanes keep their tokens. Lane 0 must still find a token in every slot
+  // until the whole buffer is written.
+  task automatic run_one_lane();
+    zero_counts();
+    ready_pct    = 0;
+    hold_release = 1;
+    for (int i = 0; i < Cells + 16; i++) begin
+      mqv_flow_t flow;
+      flow = mqv_flow_t'($urandom_range(Flows - 1));
+      push_packet(flow, $urandom_range(1, 240));
+    end
+    one_lane            = 1;
+    one_lane_due        = 0;
+    one_lane_written    = 0;
+    one_lane_missed     = 0;
+    one_lane_first_miss = -1;
+    for (int i = 0; i < 4 * (Cells + 64); i++) step();
+    one_lane = 0;
+    check(one_lane_written == Cells, $sformatf(
+          "one lane: %0d of %0d cells written", one_lane_written, Cells));
+    check(one_lane_first_miss == Cells, $sformatf(
+          "one lane: first slot without a token after %0d cells, with %0d cells free",
+          one_lane_first_miss, Cells - one_lane_first_miss));
+    hold_release = 0;
+    ready_pct    = 100;
+    close_and_compare("one lane");
+    check(total_rx() == Cells + 16, $sformatf("one lane: %0d packets delivered", total_rx()));
+  endtask
+
+  // --------------------------------------------------------------------------
   // Throughput: two releases per cycle, one beat per cycle on a busy port
   // --------------------------------------------------------------------------
 
@@ -1137,6 +1352,8 @@ module tb_mqv_ebm;
     track_addresses   = 0;
     generated         = 0;
     rel_pair          = 0;
+    one_lane          = 0;
+    one_lane_due      = 0;
     only_port         = -1;
     released          = 0;
     since_reset       = 0;
@@ -1156,10 +1373,12 @@ module tb_mqv_ebm;
     max_len    = 9600;
     max_active = 12;
     run_timeout();
+    run_long_wait();
     run_scan_race();
     run_rate();
     run_reset();
     run_fill();
+    run_one_lane();
     check_corners();
 
     $display("%0d passed, %0d failed", passed, failed);

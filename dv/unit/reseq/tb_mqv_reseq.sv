@@ -2,16 +2,25 @@
 // tb_mqv_reseq.sv : resequencer unit test against a reference model
 // ============================================================================
 
-module tb_mqv_reseq;
+module tb_mqv_reseq #(
+    // Egress buffer size, 512 for the small chassis build
+    parameter int EbufCells = 4096
+);
   import mqv_pkg::*;
 
-  localparam mqv_cfg_t Cfg = MqvDefaultCfg;
+  function automatic mqv_cfg_t tb_cfg();
+    mqv_cfg_t c = MqvDefaultCfg;
+    c.EbufCells = EbufCells;
+    return c;
+  endfunction
+
+  localparam mqv_cfg_t Cfg = tb_cfg();
   localparam int NumLanes = Cfg.NumLinks;
   localparam int NumSrc = Cfg.NumCores;
   localparam int Window = Cfg.WindowCells;
   localparam int SeqSpace = 512;
   localparam int LateStart = SeqSpace - Window / 2;
-  localparam int EbufCells = 4096;
+  localparam int LostBits = $clog2(Window) + 1;
   localparam longint Watchdog = 2_000_000;
 
   // ==========================================================================
@@ -54,6 +63,10 @@ module tb_mqv_reseq;
   mqv_rel_cell_t [         1:0]       rel;
   logic                               rel_ready;
   mqv_reseq_ev_t                      ev;
+  logic          [NumLanes-1:0]       acc_valid;
+  mqv_acc_ev_t   [NumLanes-1:0]       acc;
+  logic          [  NumSrc-1:0]       lost_valid;
+  logic          [  NumSrc-1:0][LostBits-1:0] lost_cells;
 
   mqv_reseq #(
       .Cfg(Cfg)
@@ -72,6 +85,10 @@ module tb_mqv_reseq;
       .rel_valid_o  (rel_valid),
       .rel_o        (rel),
       .rel_ready_i  (rel_ready),
+      .acc_valid_o  (acc_valid),
+      .acc_o        (acc),
+      .lost_valid_o (lost_valid),
+      .lost_cells_o (lost_cells),
       .ev_o         (ev)
   );
 
@@ -258,6 +275,23 @@ module tb_mqv_reseq;
   int d_late[NumSrc], d_dup[NumSrc], d_oow[NumSrc], d_nobuf[NumSrc], d_lost[NumSrc];
   int rel_count;
 
+  // Accepts and skips of the model, due at the unit's outputs one cycle later
+  typedef struct {
+    bit          valid;
+    mqv_acc_ev_t ev;
+  } acc_expect_t;
+
+  // The model releases a head as it arrives, and the unit some cycles later,
+  // so a skip can land up to a slot apart. Skip sizes are compared in order.
+  acc_expect_t acc_due[NumLanes];
+  int          lost_due[NumSrc][$];
+  int m_acc[NumSrc], m_stored[NumSrc], d_acc[NumSrc], d_stored[NumSrc], d_lost_cells[NumSrc];
+
+  // Cycles in which the model skips and the unit reports a skip, for the
+  // tests that place a skip exactly
+  longint m_skip_cycle[NumSrc][$];
+  longint d_skip_cycle[NumSrc][$];
+
   task automatic model_reset();
     for (int s = 0; s < NumSrc; s++) begin
       for (int i = 0; i < Window; i++) m_win[s][i].present = 0;
@@ -276,7 +310,16 @@ module tb_mqv_reseq;
       d_oow[s]   = 0;
       d_nobuf[s] = 0;
       d_lost[s]  = 0;
+      m_acc[s]        = 0;
+      m_stored[s]     = 0;
+      d_acc[s]        = 0;
+      d_stored[s]     = 0;
+      d_lost_cells[s] = 0;
+      lost_due[s].delete();
+      m_skip_cycle[s].delete();
+      d_skip_cycle[s].delete();
     end
+    for (int l = 0; l < NumLanes; l++) acc_due[l].valid = 0;
     rel_count = 0;
   endtask
 
@@ -295,6 +338,27 @@ module tb_mqv_reseq;
       automatic bit hole_before[NumSrc];
       for (int s = 0; s < NumSrc; s++) hole_before[s] = m_hole(s);
 
+      // scheduler events of the cells and skips of the previous edge
+      for (int l = 0; l < NumLanes; l++) begin
+        check(acc_valid[l] == acc_due[l].valid && (!acc_valid[l] || acc[l] == acc_due[l].ev),
+              $sformatf("lane %0d accept event %0b %p, expected %0b %p", l, acc_valid[l], acc[l],
+                        acc_due[l].valid, acc_due[l].ev));
+        if (acc_valid[l]) begin
+          d_acc[int'(acc[l].flow.src)]++;
+          if (acc[l].stored) d_stored[int'(acc[l].flow.src)]++;
+        end
+        acc_due[l].valid = 0;
+      end
+      for (int s = 0; s < NumSrc; s++) begin
+        if (lost_valid[s]) begin
+          automatic int want = lost_due[s].size() != 0 ? lost_due[s].pop_front() : 0;
+          check(int'(lost_cells[s]) == want, $sformatf(
+                "src %0d skip of %0d cells, expected %0d", s, lost_cells[s], want));
+          d_lost_cells[s] += int'(lost_cells[s]);
+          d_skip_cycle[s].push_back(cycle);
+        end
+      end
+
       // skips due in this cycle come before the arrivals
       for (int s = 0; s < NumSrc; s++) begin
         if (m_skip_at[s] == cycle) begin
@@ -306,6 +370,8 @@ module tb_mqv_reseq;
             m_head[s]       = (m_head[s] + gap) % SeqSpace;
             m_skip_total[s] = (m_skip_total[s] + gap) % 4096;
             m_lost[s] += gap;
+            lost_due[s].push_back(gap);
+            m_skip_cycle[s].push_back(cycle + 1);
             m_timer[s] = 0;
           end
         end
@@ -335,6 +401,14 @@ module tb_mqv_reseq;
               m_win[s][q%Window].tag = int'(rx[l].data[31:0]);
               m_win[s][q%Window].lost = !alloc_valid[l];
               if (!alloc_valid[l]) m_nobuf[s]++;
+              m_acc[s]++;
+              if (alloc_valid[l]) m_stored[s]++;
+              acc_due[l].valid          = 1;
+              acc_due[l].ev.flow.src    = core_id_t'(s);
+              acc_due[l].ev.flow.port   = rx[l].hdr.port;
+              acc_due[l].ev.flow.cls    = rx[l].hdr.cls;
+              acc_due[l].ev.len         = rx[l].hdr.len;
+              acc_due[l].ev.stored      = alloc_valid[l];
             end
           end else if (off < LateStart) begin
             m_oow[s]++;
@@ -548,6 +622,11 @@ module tb_mqv_reseq;
             "src %0d RSQ_NO_BUFFER %0d expected %0d", s, d_nobuf[s], m_nobuf[s]));
       check(d_lost[s] == m_lost[s], $sformatf(
             "src %0d RSQ_LOST %0d expected %0d", s, d_lost[s], m_lost[s]));
+      check(d_acc[s] == m_acc[s] && d_stored[s] == m_stored[s], $sformatf(
+            "src %0d accept events %0d (%0d stored), expected %0d (%0d)", s, d_acc[s],
+            d_stored[s], m_acc[s], m_stored[s]));
+      check(d_lost_cells[s] == m_lost[s], $sformatf(
+            "src %0d cells declared lost %0d expected %0d", s, d_lost_cells[s], m_lost[s]));
     end
   endtask
 
@@ -763,6 +842,34 @@ module tb_mqv_reseq;
     void'(send(1, 5, 0, f + 5));
     void'(send(0, 5, 6, f + 5));
   endtask
+
+  // A cell inside the range to be skipped, but not at the head, is accepted
+  // in the cycle before the skip lands. The skip still lands in phase 2 and
+  // ends before that cell.
+  task automatic t_skip_inside(input int lt, input int src);
+    longint c = slot_cycle(1);
+    void'(send(0, src, 3, c));
+    void'(send(1, src, 1, c + 4 * lt + 1));
+    void'(send(2, src, 0, c + 4 * lt + 3));
+    void'(send(3, src, 2, c + 4 * (lt + 2)));
+  endtask
+
+  // Holes of several sources that open in one cycle expire at one slot start
+  task automatic t_skip_together(input int lt, input int first_src, input int sources);
+    longint c = slot_cycle(1);
+    for (int k = 0; k < sources; k++) void'(send(k, first_src + k, 2 + k, c));
+  endtask
+
+  // Every skip of the unit lands in the cycle of the model's
+  function automatic bit skips_placed(input int src);
+    if (m_skip_cycle[src].size() != d_skip_cycle[src].size()) return 0;
+    foreach (m_skip_cycle[src][k]) if (m_skip_cycle[src][k] != d_skip_cycle[src][k]) return 0;
+    return 1;
+  endfunction
+
+  function automatic string skip_cycles(input int src);
+    return $sformatf("model %p unit %p", m_skip_cycle[src], d_skip_cycle[src]);
+  endfunction
 
   // Bursts of eight events of one kind in one cycle of every slot
   task automatic t_bursts(input int late_slots, input int oow_slots, input int dup_slots);
@@ -984,6 +1091,21 @@ module tb_mqv_reseq;
     end_test(10_000);
     check(m_lost[5] == 252 && m_late[5] == 2 && m_dup[5] == 1 && m_oow[5] == 0,
           "skip cycle accepts, late and duplicate");
+
+    begin_test("non-head cell before the skip lands", 48);
+    t_skip_inside(48, 5);
+    end_test(10_000);
+    check(m_lost[5] == 1 && m_late[5] == 1 && skips_placed(5), $sformatf(
+          "skip of the head alone in phase 2, then the old head late: %s", skip_cycles(5)));
+
+    begin_test("skips of eight sources at one slot start", 48);
+    t_skip_together(48, 0, NumSrc);
+    repeat (4 * 60) @(posedge clk);
+    for (int s = 0; s < NumSrc; s++) begin
+      check(m_lost[s] == 2 + s && skips_placed(s), $sformatf(
+            "source %0d skip of %0d cells in phase 2: %s", s, m_lost[s], skip_cycles(s)));
+    end
+    end_test(10_000);
 
     begin_test("counter bursts", 1000);
     t_bursts(200, 100, 100);
