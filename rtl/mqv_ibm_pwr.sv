@@ -51,11 +51,6 @@ module mqv_ibm_pwr
   // Each busy channel or group may take one access per slot, and a bank
   // keeps half of its four for the wake time of the next one
   localparam int unsigned DemandPerBank = SlotBeats / 2;
-  // A bank writes one cell per cycle, and every channel at the full beat rate
-  // makes one cell per PayloadBytes / BeatBytes cycles, so the set never
-  // falls below the banks that all channels can fill at once
-  localparam int unsigned WriteFloor = (NumChans * BeatBytes + PayloadBytes - 1) / PayloadBytes;
-
   typedef enum logic [1:0] {
     BankAwake  = 2'd0,
     BankSleep  = 2'd1,
@@ -153,12 +148,14 @@ module mqv_ibm_pwr
   logic [HoldCountBits-1:0] shrink_need;
 
   always_comb begin
+    // A cell that finds no awake bank waits at the host channel, so one
+    // bank is enough for the floor
     if (32'(cfg_i.bank_min) > NumBanks) begin
       size_min = SetBits'(NumBanks);
-    end else if (32'(cfg_i.bank_min) > WriteFloor) begin
+    end else if (cfg_i.bank_min != '0) begin
       size_min = SetBits'(cfg_i.bank_min);
     end else begin
-      size_min = SetBits'(WriteFloor);
+      size_min = SetBits'(1);
     end
     size_less = size_q - SetBits'(1);
     grow_bound = BoundBits'(size_q) * BoundBits'(cfg_i.bank_fill);

@@ -18,6 +18,8 @@ module tb_mqv_ibm;
   localparam int IdxBits = $clog2(BankCells);
   localparam int GroupVoqs = NumVoqs / NumGroups;
   localparam int MaxCycles = 400_000;
+  // Write wait of a packet's last cell beyond BANK_WAKE, interface section 15.6
+  localparam int BurstWaitCycles = 16;
 
   // Admission in the host ingress, same limits as the reset thresholds
   localparam int VoqLimit = 1024;
@@ -200,6 +202,7 @@ module tb_mqv_ibm;
   int late_cells;
   longint last_wait_max;
   longint cell_wait_max;
+  longint held_cycles;
   int tx_cells;
   int enq_events;
   int aborts;
@@ -898,13 +901,10 @@ module tb_mqv_ibm;
   longint en_total;
   longint load_writes;
 
-  // Three banks take the cells of eight channels at the full beat rate
-  localparam int WriteFloor = 3;
-
   function automatic int size_floor();
     if (int'(pwr_cfg.bank_min) > NumBanks) return NumBanks;
-    if (int'(pwr_cfg.bank_min) > WriteFloor) return int'(pwr_cfg.bank_min);
-    return WriteFloor;
+    if (pwr_cfg.bank_min != 0) return int'(pwr_cfg.bank_min);
+    return 1;
   endfunction
 
   always @(posedge clk) begin
@@ -1007,6 +1007,15 @@ module tb_mqv_ibm;
         end
       end
 
+      // A cell offered and not written while a bank of the set wakes
+      for (int b = 0; b < NumBanks; b++) begin
+        if (b < int'(dut.u_pwr.size_q) && dut.u_pwr.state_q[b] == 2'd2 &&
+            (cell_valid & ~cell_ready) != '0) begin
+          held_cycles++;
+          break;
+        end
+      end
+
       if (int'(dut.u_pwr.size_q) > set_max) set_max = int'(dut.u_pwr.size_q);
       if (int'(dut.u_pwr.size_q) < set_min) set_min = int'(dut.u_pwr.size_q);
       en_cycles += $countones(bank_en);
@@ -1035,22 +1044,22 @@ module tb_mqv_ibm;
     pwr_cfg            = MqvPwrCfgReset;
     pwr_cfg.bank_sleep = 1'b1;
     repeat (4 * (int'(pwr_cfg.bank_hold) + 2) * NumBanks) @(negedge clk);
-    check(dut.u_pwr.size_q == 3 && bank_en == 8'h07 && bank_set == 3'd2, $sformatf(
+    check(dut.u_pwr.size_q == 1 && bank_en == 8'h01 && bank_set == 3'd0, $sformatf(
           "idle buffer: set %0d, banks awake %b", dut.u_pwr.size_q, bank_en));
 
     // A held bank stays awake out of the set
     bank_hold = 8'h80;
     repeat (int'(pwr_cfg.bank_wake) + 4) @(negedge clk);
-    check(bank_en == 8'h87, $sformatf("held bank 7: banks awake %b", bank_en));
+    check(bank_en == 8'h81, $sformatf("held bank 7: banks awake %b", bank_en));
     bank_hold = '0;
     repeat (4) @(negedge clk);
-    check(bank_en == 8'h07, $sformatf("bank 7 released: banks awake %b", bank_en));
+    check(bank_en == 8'h01, $sformatf("bank 7 released: banks awake %b", bank_en));
 
     // Eight cells of one VOQ held to bank 0 still leave within eight cycles
     one    = new[1];
     one[0] = 5 * GroupVoqs + 9;
     fill_one_bank(0, one, 8);
-    check(dut.u_pwr.size_q == 3, "eight cells in bank 0 keep the idle set");
+    check(dut.u_pwr.size_q == 1, "eight cells in bank 0 keep the idle set");
     while (cyc % 4 != 3) @(negedge clk);
     rd_voq_one    = voq_of(one[0]);
     rd_one_voq    = 1;
@@ -1080,7 +1089,7 @@ module tb_mqv_ibm;
     $display(
         "light traffic: set %0d to %0d, %0.1f%% of bank-cycles enabled, %0d writes, last cell wait %0d",
         set_min, set_max, 100.0 * real'(en_cycles) / real'(en_total), load_writes, last_wait_max);
-    check(set_min == 3, "light traffic keeps the idle set at times");
+    check(set_min == 1, "light traffic keeps the idle set at times");
     check(real'(en_cycles) < 0.5 * real'(en_total), "light traffic keeps most banks asleep");
     idle_knobs();
 
@@ -1093,7 +1102,7 @@ module tb_mqv_ibm;
 
     // The drained buffer falls back to one bank
     repeat (4 * (int'(pwr_cfg.bank_hold) + 2) * NumBanks) @(negedge clk);
-    check(dut.u_pwr.size_q == 3 && bank_en == 8'h07, $sformatf(
+    check(dut.u_pwr.size_q == 1 && bank_en == 8'h01, $sformatf(
           "after heavy traffic: set %0d, banks awake %b", dut.u_pwr.size_q, bank_en));
 
     // A quick wake and BANK_MIN of 3
@@ -1118,9 +1127,9 @@ module tb_mqv_ibm;
   endtask
 
   // Eight channels start packets of 1 to 12 cells in one cycle at the host
-  // rate into the idle set, the burst that a one-bank set could not take.
-  // The three idle banks place every cell within two cycles, and the set
-  // grows to the size the demand asks for at the next slot start.
+  // rate into the one-bank idle set. Cells wait at the channels while the
+  // added banks wake, every channel stalls behind its three-cell buffer, and
+  // no cell waits longer than the bound of the wake.
   task automatic run_burst_idle_set();
     longint start;
     longint grown_cyc;
@@ -1131,39 +1140,51 @@ module tb_mqv_ibm;
     pwr_cfg            = MqvPwrCfgReset;
     pwr_cfg.bank_sleep = 1'b1;
     repeat (4 * (int'(pwr_cfg.bank_hold) + 2) * NumBanks) @(negedge clk);
-    check(dut.u_pwr.size_q == 3 && bank_en == 8'h07, $sformatf(
+    check(dut.u_pwr.size_q == 1 && bank_en == 8'h01, $sformatf(
           "burst: idle set %0d, banks awake %b", dut.u_pwr.size_q, bank_en));
 
-    stats_clear();
-    last_wait_max = 0;
-    cell_wait_max = 0;
-    wr_pace       = 4;
-    wr_abort_pct  = 0;
-    wr_voq_mode   = 2;
-    while (cyc % 4 != 2) @(negedge clk);
-    start = cyc;
-    for (int c = 0; c < NumChans; c++) begin
-      wr_voq_one = voq_of((c * GroupVoqs + 5 * c + 3) % NumVoqs);
-      check(new_packet(c, sizes[c%4]), "burst: packet admitted");
-    end
-    wr_voq_mode = 0;
+    for (int round = 0; round < 2; round++) begin
+      stats_clear();
+      last_wait_max = 0;
+      cell_wait_max = 0;
+      held_cycles   = 0;
+      wr_pace       = 4;
+      wr_abort_pct  = 0;
+      wr_voq_mode   = 2;
+      // The second round reads bank 0 in the same slots
+      if (round == 1) begin
+        rd_mode = 1;
+        rd_pct  = 100;
+      end
+      while (cyc % 4 != 2) @(negedge clk);
+      start = cyc;
+      for (int c = 0; c < NumChans; c++) begin
+        wr_voq_one = voq_of((c * GroupVoqs + 5 * c + 3 + round) % NumVoqs);
+        check(new_packet(c, sizes[(c+round)%4]), "burst: packet admitted");
+      end
+      wr_voq_mode = 0;
 
-    grown_cyc   = 0;
-    while (!writers_idle() && cyc < start + 400) begin
-      @(negedge clk);
-      if (grown_cyc == 0 && dut.u_pwr.size_q > 3) grown_cyc = cyc;
+      grown_cyc   = 0;
+      while (!writers_idle() && cyc < start + 400) begin
+        @(negedge clk);
+        if (grown_cyc == 0 && dut.u_pwr.size_q > 1) grown_cyc = cyc;
+      end
+      check(writers_idle(), "burst: packets not written");
+      check(set_max >= 4, $sformatf("burst: set grew to %0d, eight channels ask for 4", set_max));
+      check(grown_cyc != 0 && grown_cyc - start <= 4 + int'(wr_pace) + 4, $sformatf(
+            "burst: set grew %0d cycles after the burst", grown_cyc - start));
+      check(held_cycles > 0, "burst: no cell waited for a waking bank");
+      check(last_wait_max <= int'(pwr_cfg.bank_wake) + BurstWaitCycles, $sformatf(
+            "burst: a packet end waited %0d cycles for its last cell, bound %0d",
+            last_wait_max,
+            int'(pwr_cfg.bank_wake) + BurstWaitCycles
+            ));
+      $display(
+          "burst %0d into the idle set: set grew in cycle %0d to %0d, cells held in %0d cycles, waited %0d at most, last cells %0d",
+          round, grown_cyc - start, set_max, held_cycles, cell_wait_max, last_wait_max);
+      idle_knobs();
+      drain_all("burst into the idle set");
     end
-    check(writers_idle(), "burst: packets not written");
-    check(set_max >= 4, $sformatf("burst: set grew to %0d, eight channels ask for 4", set_max));
-    check(grown_cyc != 0 && grown_cyc - start <= 4 + int'(wr_pace) + 4, $sformatf(
-          "burst: set grew %0d cycles after the burst", grown_cyc - start));
-    check(cell_wait_max <= 2, $sformatf("burst: a cell waited %0d cycles for a bank", cell_wait_max
-          ));
-    $display("burst into the idle set: set grew in cycle %0d to %0d, cells waited %0d at most",
-             grown_cyc - start, set_max, cell_wait_max);
-
-    idle_knobs();
-    drain_all("burst into the idle set");
     pwr_cfg = MqvPwrCfgReset;
   endtask
 

@@ -14,6 +14,7 @@ module tb_mqv_ingress;
   localparam int NumChannels = 8;
   localparam int NumGroups = 8;
   localparam int WatchdogCycles = 5_000_000;
+  localparam int BankWakeCycles = 16;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -161,6 +162,9 @@ module tb_mqv_ingress;
 
   int stalls = 0;
   bit count_stalls = 1'b0;
+  int stall_chan[NumChannels] = '{default: 0};
+  int stall_run[NumChannels] = '{default: 0};
+  int stall_run_max = 0;
   int drv_beat[NumChannels];
   int drv_wait[NumChannels];
   longint last_take[NumChannels];
@@ -224,6 +228,11 @@ module tb_mqv_ingress;
         end
         if (count_stalls && axis_req[c].tvalid && !axis_rsp[c].tready) begin
           stalls++;
+          stall_chan[c]++;
+          stall_run[c]++;
+          if (stall_run[c] > stall_run_max) stall_run_max = stall_run[c];
+        end else begin
+          stall_run[c] = 0;
         end
         if (!(axis_req[c].tvalid && !axis_rsp[c].tready)) begin
           if (drv_wait[c] > 0) begin
@@ -614,6 +623,39 @@ module tb_mqv_ingress;
     check(stalls == 0, $sformatf("all channels at full rate: tready fell %0d times", stalls));
     $display("all channels at full rate: %0d packets in, tready fell %0d times", sum_of(got_pkt_in
              ), stalls);
+
+    // A bank wakes while every channel runs at one beat per cycle: the
+    // buffer takes no cell for BANK_WAKE cycles, tready falls on every
+    // channel, and every packet still arrives whole and in order
+    clear_counters();
+    for (int c = 0; c < NumChannels; c++) begin
+      for (int n = 0; n < 12; n++) begin
+        send(c, 193 + int'($urandom % 1400), mqv_voq_t'($urandom));
+      end
+    end
+    repeat (40) @(posedge clk);
+    stalls        = 0;
+    stall_run_max = 0;
+    count_stalls  = 1'b1;
+    @(negedge clk) cell_hold = '1;
+    repeat (BankWakeCycles) @(negedge clk);
+    cell_hold = '0;
+    repeat (40) @(posedge clk);
+    count_stalls = 1'b0;
+    wait_idle("bank wake");
+    check_counters("bank wake");
+    check(sum_of(exp_drop_admit) == 0 && sum_of(got_pkt_in) == 12 * NumChannels,
+          "bank wake: every packet taken");
+    for (int c = 0; c < NumChannels; c++) begin
+      check(stall_chan[c] > 0, $sformatf("bank wake: tready of channel %0d never fell", c));
+    end
+    check(stall_run_max <= BankWakeCycles, $sformatf(
+          "bank wake: tready low for %0d cycles in a row, the buffer held %0d",
+          stall_run_max,
+          BankWakeCycles
+          ));
+    $display("bank wake: tready low in %0d channel-cycles, at most %0d in a row", stalls,
+             stall_run_max);
 
     // An older packet whose cells are held back keeps its place in the VOQ
     // ahead of a younger one from another channel
