@@ -877,6 +877,88 @@ package mqv_tb_sb_pkg;
     cmp_model_mean = (model_count == 0) ? 0.0 : real'(model_sum) / real'(model_count);
   endfunction
 
+  // Lateness of every cell against the model, for runs with bank sleep on.
+  // The model is run again, and the n-th cell of a join group (core, VOQ,
+  // arrival slot) to leave is held against the model's n-th, because the
+  // order inside a group is free. A cell without a model departure is over.
+  function automatic void sb_late_cells(int quantum[NumCores][NumChans], int first_slot,
+                                        int last_slot, int bound, output longint late,
+                                        output longint over, output int worst);
+    mqv_dis_model model;
+    dep_t         d;
+    int           pred         [longint][$];
+    int           seen         [longint][$];
+    int           next_arrival;
+    int           shown;
+
+    late  = 0;
+    over  = 0;
+    worst = 0;
+    shown = 0;
+    model = new(NumCores);
+    for (int c = 0; c < NumCores; c++)
+    for (int p = 0; p < NumChans; p++) model.set_quantum(c, p, quantum[c][p]);
+    dis_model_setup(model);
+
+    next_arrival = 0;
+    for (int slot = first_slot; slot <= last_slot; slot++) begin
+      while (next_arrival < arrival_list.size() && arrival_list[next_arrival].pkt.arrival_slot <= slot)
+      begin
+        if (admitted.exists(arrival_list[next_arrival].id))
+          model.packet_arrival(arrival_list[next_arrival].pkt);
+        next_arrival++;
+      end
+      model.step(slot);
+      while (model.pop_departure(
+          d
+      )) begin
+        int unsigned id;
+        longint      key;
+        id = int'(d.id);
+        key = {
+          16'(d.core),
+          16'(voq_of.exists(id) ? voq_of[id] : -1),
+          32'(arr_slot_of.exists(id) ? arr_slot_of[id] : -1)
+        };
+        pred[key].push_back(d.slot);
+      end
+    end
+
+    for (int c = 0; c < NumCores; c++) begin
+      for (int l = 0; l < NumLinks; l++) begin
+        foreach (obs_q[c][l][k]) begin
+          longint key;
+          key = {16'(c), 16'(obs_q[c][l][k].voq), 32'(obs_q[c][l][k].arrival)};
+          seen[key].push_back(obs_q[c][l][k].slot);
+        end
+      end
+    end
+
+    foreach (seen[key]) begin
+      seen[key].sort();
+      if (pred.exists(key)) pred[key].sort();
+      foreach (seen[key][n]) begin
+        int by;
+        if (!pred.exists(key) || n >= pred[key].size()) begin
+          over++;
+          continue;
+        end
+        by = seen[key][n] - pred[key][n];
+        if (by > 0) late++;
+        if (by > worst) worst = by;
+        if (by > bound) begin
+          over++;
+          if (shown < 20) begin
+            shown++;
+            $display(
+                "  late cell: core %0d voq %0d arrival %0d left in slot %0d, %0d slots after the model",
+                key[63:48], 16'(key[47:32]), int'(key[31:0]), seen[key][n], by);
+          end
+        end
+      end
+    end
+  endfunction
+
   function automatic real sb_match_pct();
     longint total;
     total = (cmp_obs > cmp_pred) ? cmp_obs : cmp_pred;
