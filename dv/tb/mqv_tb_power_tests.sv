@@ -14,6 +14,8 @@ localparam logic [11:0] RegLinkPwr     = 12'hB40;
 localparam logic [11:0] RegSrcPwr      = 12'hC40;
 localparam int          PwrBankTarget  = 25;
 localparam int          PwrLinkTarget  = 50;
+localparam int          PwrBankWake    = 16;
+localparam int          PwrLateSlots   = 6;
 // verilog_format: on
 
 bit     pwr_measure_on = 0;
@@ -76,11 +78,27 @@ task automatic pwr_check_idle_set(string when);
   logic [31:0] status;
   for (int c = 0; c < cores_n; c++) begin
     apb_read(c, RegPwrStatus, status);
-    check(status[15:8] == 8'h07 && status[30:28] == 3'd2, $sformatf(
+    check(status[15:8] == 8'h01 && status[30:28] == 3'd0, $sformatf(
           "core %0d %s: banks awake %02h, set size %0d", c, when, status[15:8],
           status[30:28] + 1));
   end
 endtask
+
+// Lateness bound of interface section 15.6 in slots
+function automatic int pwr_late_bound(int wake_cycles);
+  return (wake_cycles + CyclesPerSlot - 1) / CyclesPerSlot + PwrLateSlots;
+endfunction
+
+// Every cell within the lateness bound of the model's slot
+function automatic void pwr_check_late(string what);
+  longint late;
+  longint over;
+  int     worst;
+  sb_late_cells(quantum, first_slot, slot_i, pwr_late_bound(PwrBankWake), late, over, worst);
+  $display("  %s: %0d cells late, at most %0d slots, bound %0d slots", what, late, worst,
+           pwr_late_bound(PwrBankWake));
+  check_eq(over, 0, $sformatf("%s: cells later than the bank sleep bound", what));
+endfunction
 
 // ============================================================================
 // Measurement hook
@@ -115,6 +133,7 @@ function automatic void pwr_measure_report();
   $display("  measured: links asleep in %0.2f%% of link-slots, %0.2f%% of bank-cycles enabled",
            sleep_pct, bank_pct);
   if (pwr_targets) begin
+    pwr_check_late("bank sleep");
     check(sleep_pct >= PwrLinkTarget, $sformatf(
           "target: links asleep in %0.2f%% of link-slots, need %0d%%", sleep_pct, PwrLinkTarget));
     check(bank_pct <= PwrBankTarget, $sformatf(
@@ -126,8 +145,8 @@ endfunction
 // Tests
 // ============================================================================
 
-// Uniform traffic at 0.1 with bank sleep: every cell in its slot, the
-// active set falls to the three idle banks, and the bank-cycle figure
+// Uniform traffic at 0.1 with bank sleep: every cell within the lateness
+// bound, the active set falls to its one idle bank, and the bank-cycle figure
 task automatic test_pwr_banks();
   real    bank_pct;
   real    sleep_pct;
@@ -155,9 +174,10 @@ task automatic test_pwr_banks();
   $display("  bank sleep at uniform 0.1: %0.2f%% of bank-cycles enabled", bank_pct);
   check(bank_pct <= PwrBankTarget, $sformatf(
         "%0.2f%% of bank-cycles enabled, need at most %0d%%", bank_pct, PwrBankTarget));
+  pwr_check_late("bank sleep");
   wait_slots(8 * (16 + 2));
   pwr_check_idle_set("after the drain");
-  finish_checks(0);
+  finish_checks(0, 7'h40, 7'h00, 0);
 endtask
 
 // Power registers: reset values, fields, holds and counters
@@ -237,24 +257,25 @@ task automatic test_pwr_regs();
   apb_write(4, RegClkHoldUnit, 32'h0000_8000);
   wait_cycles(24);
   apb_read(4, RegPwrStatus, value);
-  check_eq(value[15:8], 8'h87, "held bank 7 awake");
+  check_eq(value[15:8], 8'h81, "held bank 7 awake");
   apb_write(4, RegClkHoldUnit, 32'h0);
   wait_cycles(8);
   apb_read(4, RegPwrStatus, value);
-  check_eq(value[15:8], 8'h07, "bank 7 asleep after the hold");
+  check_eq(value[15:8], 8'h01, "bank 7 asleep after the hold");
 
   // Traffic with a small set, then bank sleep off wakes every bank
   first_slot = slot_i;
   traffic_setup(PatUniform, 0.2, 64, 1500);
   traffic_run(400);
   drain(10_000, 2_000);
+  pwr_check_late("bank sleep at 0.2");
   apb_write_all(RegPwrCtrl, 32'h0);
   commit_all();
   for (int c = 0; c < cores_n; c++) begin
     apb_read(c, RegPwrStatus, value);
     check_eq(value[15:8], 8'hFF, $sformatf("core %0d: every bank awake with bank sleep off", c));
   end
-  finish_checks(0);
+  finish_checks(0, 7'h40, 7'h00, 0);
 endtask
 
 // Hot reset of one core under traffic while every core has bank sleep on
