@@ -188,6 +188,14 @@ beat (``tlast``) must have ``tkeep`` contiguous from bit 0 with at least one
 bit set. Packets are 1 to 9600 bytes long. A channel accepts one beat per
 cycle when ``tready`` is high. Class 0 is the highest priority.
 
+Each channel buffers three cells that the ingress buffer has not yet taken,
+and two beats in its input registers. ``tready`` falls when that space is
+full and rises again once the buffer takes a cell. With bank sleep off the
+buffer takes the cells of all eight channels at one beat per cycle for
+packets of four beats or more. The buffer takes a cell late when the cell
+must wait for a bank (sections 11 and 15.6) or when two packet ends a cycle
+are not enough for short packets on every channel.
+
 4.2 Admission and drops
 -----------------------
 
@@ -1700,12 +1708,9 @@ flush that still arrives in the quiet period is counted again in
 With ``PWR_CTRL.bank_sleep`` 1, the ingress buffer writes only into an active
 set of the lowest A banks (banks 0 to A - 1) and lets the other banks sleep.
 A is 8 while ``PWR_CTRL.bank_sleep`` is 0. Otherwise A is never below the
-floor F, which is the larger of ``BANK_MIN`` and 3. Three banks are the
-fewest that take the cells of all eight channels at once, because a channel
-at the full beat rate makes a cell every 3.75 cycles (eight channels make
-2.13 cells per cycle) and an awake bank writes one cell per cycle. At phase 0
-of every slot p the core takes the measures in the table below and changes A
-by the rules that follow it.
+floor F, which is ``BANK_MIN`` (1 where ``BANK_MIN`` is 0, 8 where it is
+above 8). At phase 0 of every slot p the core takes the measures in the table
+below and changes A by the rules that follow it.
 
 .. list-table:: Active set measures
    :header-rows: 1
@@ -1751,16 +1756,28 @@ bank stay powered, so its free list survives sleep. A bank-cycle is enabled
 when the bank is AWAKE or WAKING in it, and is counted in ``BANK_EN_CYCLES``
 of the bank.
 
-Bank sleep changes no departure slot as long as no cell write waits for a
-bank past the join of its packet (section 6.2) and no bank is asked for more
-than 4k + 4 reads in any k consecutive slots. While no bank of the set is
-read, the floor places every cell that a channel offers within two cycles,
-even when all eight channels start packets in one cycle. Reads take the bank
-first, and the demand rule keeps half of the access budget of the set free
-for them and for a rise of D while added banks wake. The rule does not bound
+One awake bank writes one cell per cycle, while eight channels at the full
+beat rate make 2.13 cells per cycle. A burst into a small set therefore
+leaves cells without a bank until the added banks wake. Such a cell waits in
+its channel, which holds it and lowers ``tready`` once its segmentation is
+full (section 4.1), so no cell is lost and every channel keeps its order.
+The cycles in which a cell waits while a bank of the set is WAKING are
+counted in ``BANK_WAIT_CYCLES``.
+
+A cell that waits delays the join of its packet (section 6.2). With bank
+sleep on, the last cell of a packet is written within ``BANK_WAKE`` + 16
+cycles of the acceptance of its last beat, and a cell departs no more than
+L = ceil(``BANK_WAKE`` / 4) + 6 slots after the slot that section 6 gives it
+(10 slots with the reset ``BANK_WAKE`` of 16). The arrival slots are those in
+which the core accepted the last beats, so a beat held by ``tready`` moves
+its packet's arrival. A cell can also depart earlier than section 6 gives,
+when a cell ahead of it in its group was delayed. With bank sleep off every
+cell departs in its slot. The bound holds as long as no bank is asked for
+more than 4k + 4 reads in any k consecutive slots. The demand rule keeps
+half of the access budget of the set free for reads, but it does not bound
 the reads of one bank, so a rise of D by more than 2A within ``BANK_WAKE``
-cycles, with the cells of many groups held in one bank, can still delay a
-cell past its slot.
+cycles, with the cells of many groups held in one bank, can delay a cell
+further.
 
 15.7 Clock gates
 ----------------
@@ -1857,6 +1874,11 @@ write.
      - ``BANK_EN_CYCLES``
      - RO
      - bank b, enabled bank-cycles
+   * - 0xD40
+     - ``BANK_WAIT_CYCLES``
+     - RO
+     - cycles in which a host channel offers a cell that is not written
+       while a bank of the active set is WAKING
    * - 0xB40 + 0x20l
      - ``LNK_SLEEP_SLOTS``, ``LNK_SLEEP_TX``, ``LNK_CTRL_TX``,
        ``LNK_SLEEP_RX``
@@ -1876,6 +1898,7 @@ The reset ``SLEEP_LEVEL`` of 222 cells is 0.2 of the host line rate
 so the fraction of link-slots asleep is the sum of ``LNK_SLEEP_SLOTS`` over
 the links divided by eight times the slots. The fraction of bank-cycles
 enabled is the sum of ``BANK_EN_CYCLES`` divided by eight times the cycles.
+``BANK_WAIT_CYCLES`` counts only while ``PWR_CTRL.bank_sleep`` is 1.
 
 Interrupt status bit 10 is set when a restart runs
 for any peer.
