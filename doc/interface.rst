@@ -1771,8 +1771,10 @@ L = ceil(``BANK_WAKE`` / 4) + 6 slots after the slot that section 6 gives it
 (10 slots with the reset ``BANK_WAKE`` of 16). The arrival slots are those in
 which the core accepted the last beats, so a beat held by ``tready`` moves
 its packet's arrival. A cell can also depart earlier than section 6 gives,
-when a cell ahead of it in its group was delayed. With bank sleep off every
-cell departs in its slot. The bound holds as long as no bank is asked for
+when a cell ahead of it in its group was delayed. The overload row of
+section 12.1 follows the VOQ counts, so after a delayed join a row bit can
+differ from the one section 12.1 gives for up to L slots. With bank sleep off
+every cell departs in its slot. The bound holds as long as no bank is asked for
 more than 4k + 4 reads in any k consecutive slots. The demand rule keeps
 half of the access budget of the set free for reads, but it does not bound
 the reads of one bank, so a rise of D by more than 2A within ``BANK_WAKE``

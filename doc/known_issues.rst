@@ -54,6 +54,12 @@ complete in this release. The table gives the effect of each.
        ``WAKE_SLOTS`` to 2. Finding R1 with
        sleeping links and the control wakes at the links (case S1) are not
        exercised in the chassis.
+   * - ``BANK_WAIT_CYCLES`` (interface section 15.8)
+     - Not built. The ingress buffer holds a cell that waits for a waking
+       bank at its host channel as section 15.6 says, but the event is not
+       brought out of ``mqv_ibm`` and the counter is not in the register
+       block, so an access to 0xD40 raises ``pslverr`` like any address
+       outside the map.
    * - clock gates of the TX and RX links and of the egress side of the
        host channels (interface section 15.7)
      - Not placed. ``CLK_HOLD`` and bits 7:0 of ``CLK_HOLD_UNIT`` have no
@@ -97,16 +103,6 @@ make target that measured it.
      - 0% by construction, not measured (``make measure``, run
        ``uniform 0.1``)
      - link sleep is not built (section 1)
-   * - at 10% uniform load, at most 25% of ingress bank-cycles enabled,
-       with the first-stage delay kept
-     - 37.50% of bank-cycles enabled with bank sleep on, with all 200,477
-       cells in the model's slot and every packet delivered (``make
-       measure``, run ``uniform 0.1``)
-     - The active set never falls below three banks, the fewest that take
-       the cells of all eight channels when they start packets together.
-       With a one-bank idle set, the burst of every channel at the start of
-       ``chassis_pwr_banks`` put 148 cells off their slot. Bank sleep stays
-       off after reset
    * - ``.ci/run`` in under 15 minutes
      - 32 min 19 s on a clean clone on an 8-core machine, of which about
        16 minutes of builds, 3 minutes of tests and 13 minutes of
@@ -204,12 +200,23 @@ design. None of them fails a test on main.
        of its own. The control wake (S1) is covered by the restart model,
        within the limits listed in interface section 15.9.
    * - ingress buffer manager, bank sleep
-     - The three-bank floor and the demand rule place every write in time,
-       but the rule does not bound the cells that one bank holds. A rise of
-       the demand by more than twice the set size within ``BANK_WAKE``
-       cycles, with the cells of many groups in one bank, can ask more than
-       4k + 4 reads of that bank in k slots and delay a cell past its slot.
-       It was not seen in ``unit_ibm`` or the chassis tests.
+     - The lateness bound of interface section 15.6 rests on the write wait
+       of a burst into a small set. The demand rule does not bound the cells
+       that one bank holds, so a rise of the demand by more than twice the
+       set size within ``BANK_WAKE`` cycles, with the cells of many groups
+       in one bank, can ask more than 4k + 4 reads of that bank in k slots
+       and delay a cell further. It was not seen in ``unit_ibm`` or the
+       chassis tests. Strict priority can also hold a delayed class-3 cell
+       behind class-0 cells that joined after it, which the bound does not
+       cover at high load with bank sleep on.
+   * - chassis testbench, ``make measure`` run ``uniform 0.1``
+     - The run turns bank sleep on but still asks for every cell in the
+       model's slot and every overload row equal to the model's. In the
+       latest run 166 cells left off the model's slot and 27 of 402,888
+       core-slot rows differed, which interface section 15.6 allows, so the
+       run fails these two checks besides the link sleep target. The check
+       against the lateness bound passed (316 cells late, at most 7 slots,
+       bound 10). Runs without bank sleep keep the exact checks.
    * - RAM wrapper
      - The behavioural single-port model keeps one written bit per word so
        that a word lost in power-down reads as X. Without ``MQV_FAKERAM`` a
@@ -218,24 +225,11 @@ design. None of them fails a test on main.
 4 Failing tests
 ===============
 
-The tests below are in ``dv/tests/tests.txt`` and run in every
-``make test``, but are listed in ``dv/tests/known_failing.txt``, so a failure
-is reported as XFAIL and does not fail CI. A listed test that passes is
-reported as XPASS and must then be taken off the list.
-
-.. list-table:: Failing tests
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Test
-     - Failure
-   * - ``chassis_pwr_banks``
-     - Every cell leaves in the model's slot with bank sleep on, but the
-       test checks the bank-cycle target of section 2 and reads 37.62% of
-       bank-cycles enabled against at most 25%. The three-bank floor of the
-       active set, which a burst of all eight channels needs at the start of
-       traffic, holds 37.5% of the bank-cycles enabled whenever bank sleep
-       is on.
+A failing test stays in ``dv/tests/tests.txt`` and runs in every
+``make test``, and is listed in ``dv/tests/known_failing.txt`` and here, so a
+failure is reported as XFAIL and does not fail CI. A listed test that passes
+is reported as XPASS and must then be taken off the list. No test is listed
+in this release.
 
 5 Waived mutants
 ================

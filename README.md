@@ -53,10 +53,11 @@ AXI4-Stream masters. One clock of 384 MHz drives the whole core.
   48-bit counters, sticky interrupts, and the C header `sw/mqv_regs.h`.
 - Bank sleep in the ingress buffer, off after reset: the allocator fills the
   fewest awake banks, the active set grows with fill, access rate and the
-  channels and groups in use and never falls below three banks, and a bank
-  outside it powers its cell RAM down. Clock gates on the ingress banks, the
-  ingress side of each host channel and the arbiter engine, each held open
-  by a register bit.
+  channels and groups in use and falls to one bank when idle, a bank
+  outside it powers its cell RAM down, and a cell that waits for a waking
+  bank is held at its host channel with `tready` low. Clock gates on the
+  ingress banks, the ingress side of each host channel and the arbiter
+  engine, each held open by a register bit.
 
 Built as units with their own tests but not yet working in the core: credit
 accounting (`mqv_credit`) and the egress credit scheduler (`mqv_ecs`), which
@@ -121,7 +122,7 @@ other builds.
 | trans-diagonal at 0.3, 0.6 and 0.9, 15,000 + 35,000 slots | 100.000% of offered delivered at each load, mean first-stage delay 13.79, 114.38 and 139.33 slots, equal to the reference model's; 0 out of order, 0 duplicated | `make measure` |
 | uniform at 0.3, 0.6 and 0.9 | 100.000% delivered, mean first-stage delay 9.24, 10.00 and 11.33 slots, equal to the model's; 0 out of order, 0 duplicated | `make measure` |
 | bursty at 0.3, 0.6 and 0.9 | 100.000% delivered, mean first-stage delay 18.19, 28.74 and 50.57 slots, equal to the model's; 0 out of order, 0 duplicated; one class-3 packet dropped by the reassembly timeout at 0.9 | `make measure` |
-| uniform at 0.1 with bank sleep on | 100.000% delivered, every cell in the model's slot, 37.50% of bank-cycles enabled (target at most 25%, missed), links asleep 0% (target at least 50%, link sleep not wired) | `make measure` |
+| uniform at 0.1 with bank sleep on | 100.000% delivered, 0 out of order, 0 duplicated; 20.35% of bank-cycles enabled (target at most 25%); 316 of 200,477 cells late, at most 7 slots against the bound of 10; mean first-stage delay 8.9255 slots, 0.0015 above the model's; links asleep 0% (target at least 50%, link sleep not wired) | `make measure` |
 | one 50,000-slot chassis run | 12 min 20 s wall, three runs at once on an idle 8-core machine | `make measure` |
 | Murphi fabric message model | 2,508,280 states, no error, 75 s | `make model` |
 | Murphi discharge staging model | 684,531 states, no error, 19 s | `make model` |
@@ -140,8 +141,7 @@ check, with the figures above. Bursty 0.6 and the three trans-diagonal runs
 passed every check in the first run. Bursty 0.9 was not run again.
 
 The other units have not been synthesized yet, and `doc/architecture.rst`
-section 4 gives the synthesis settings. The power targets are not met,
-because link sleep is not wired and the active set of bank sleep keeps at
-least three of the eight banks awake (`doc/known_issues.rst`). The uniform
+section 4 gives the synthesis settings. The link sleep target is not
+met, because link sleep is not wired (`doc/known_issues.rst`). The uniform
 0.1 figure comes from a separate `make measure` run of that entry alone, on a
 loaded machine.
