@@ -1770,12 +1770,13 @@ cycles of the acceptance of its last beat, and a cell departs no more than
 L = ceil(``BANK_WAKE`` / 4) + 6 slots after the slot that section 6 gives it
 (10 slots with the reset ``BANK_WAKE`` of 16). The arrival slots are those in
 which the core accepted the last beats, so a beat held by ``tready`` moves
-its packet's arrival. A cell can also depart earlier than section 6 gives,
-when a cell ahead of it in its group was delayed. The overload row of
-section 12.1 follows the VOQ counts, so after a delayed join a row bit can
-differ from the one section 12.1 gives for up to L slots. With bank sleep off
-every cell departs in its slot. The bound holds as long as no bank is asked for
-more than 4k + 4 reads in any k consecutive slots. The demand rule keeps
+its packet's arrival. With bank sleep off every cell departs in its slot.
+
+A cell can also depart earlier than section 6 gives, when a cell ahead of it
+in its group was delayed. The overload row of section 12.1 follows the VOQ
+counts, so after a delayed join a row bit can differ from the one section
+12.1 gives for up to L slots. The bound holds as long as no bank is asked
+for more than 4k + 4 reads in any k consecutive slots. The demand rule keeps
 half of the access budget of the set free for reads, but it does not bound
 the reads of one bank, so a rise of D by more than 2A within ``BANK_WAKE``
 cycles, with the cells of many groups held in one bank, can delay a cell
@@ -1876,11 +1877,6 @@ write.
      - ``BANK_EN_CYCLES``
      - RO
      - bank b, enabled bank-cycles
-   * - 0xD40
-     - ``BANK_WAIT_CYCLES``
-     - RO
-     - cycles in which a host channel offers a cell that is not written
-       while a bank of the active set is WAKING
    * - 0xB40 + 0x20l
      - ``LNK_SLEEP_SLOTS``, ``LNK_SLEEP_TX``, ``LNK_CTRL_TX``,
        ``LNK_SLEEP_RX``
@@ -1892,6 +1888,11 @@ write.
      - RO
      - source s, at +0x00, +0x08, +0x10: DATA cells dropped in a quiet
        period, restarts run, RESTART cells heard from s
+   * - 0xD40
+     - ``BANK_WAIT_CYCLES``
+     - RO
+     - cycles in which a host channel offers a cell that is not written
+       while a bank of the active set is WAKING
 
 The measured load is the number of cells written into the ingress buffer in
 the last complete period of 256 slots, counted from the first sync pulse.
