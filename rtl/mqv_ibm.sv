@@ -33,7 +33,8 @@ module mqv_ibm
     output mqv_tx_cell_t [ Cfg.NumLinks-1:0] tx_o,
     output logic         [Cfg.IbufBanks-1:0] bank_en_o,
     output logic         [     LoadBits-1:0] load_o,
-    output logic         [              2:0] bank_set_o
+    output logic         [              2:0] bank_set_o,
+    output logic                             bank_wait_o
 );
 
   // ==========================================================================
@@ -85,6 +86,7 @@ module mqv_ibm
   logic     [$clog2(NumBanks+1)-1:0]                bank_set;
   logic     [          NumChans-1:0]                chan_open;
   logic     [         NumGroups-1:0]                group_held;
+  logic                                             set_waking;
 
   // ==========================================================================
   // Unit wiring
@@ -293,8 +295,12 @@ module mqv_ibm
       .ram_pd_o    (bank_pd),
       .bank_en_o   (bank_en_o),
       .set_size_o  (bank_set),
+      .waking_o    (set_waking),
       .load_o      (load_o)
   );
+
+  // A cell offered and not written while a bank of the set wakes
+  assign bank_wait_o = pwr_cfg_i.bank_sleep && set_waking && ((cell_valid_i & ~cell_ready_o) != '0);
 
   // The set size reads as size less one, 0 to 7
   assign bank_set_o = 3'(bank_set - 1'b1);

@@ -26,6 +26,7 @@ module mqv_ibm_pwr
     output logic         [ NumBanks-1:0]            ram_pd_o,
     output logic         [ NumBanks-1:0]            bank_en_o,
     output logic         [  SetBits-1:0]            set_size_o,
+    output logic                                    waking_o,
     output logic         [ LoadBits-1:0]            load_o
 );
 
@@ -262,6 +263,15 @@ module mqv_ibm_pwr
   end
 
   assign set_size_o = size_q;
+
+  always_comb begin
+    waking_o = 1'b0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      if (in_set[b] && state_q[b] == BankWaking) begin
+        waking_o = 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // Measured load

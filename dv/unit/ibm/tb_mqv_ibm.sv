@@ -51,6 +51,7 @@ module tb_mqv_ibm;
   logic         [ NumBanks-1:0] bank_hold;
   logic         [ LoadBits-1:0] load;
   logic         [          2:0] bank_set;
+  logic                         bank_wait;
 
   mqv_ibm #(
       .Cfg(Cfg)
@@ -77,7 +78,8 @@ module tb_mqv_ibm;
       .tx_o        (tx_cell),
       .bank_en_o   (bank_en),
       .load_o      (load),
-      .bank_set_o  (bank_set)
+      .bank_set_o  (bank_set),
+      .bank_wait_o (bank_wait)
   );
 
   assign tx_ready = '1;
@@ -203,6 +205,7 @@ module tb_mqv_ibm;
   longint last_wait_max;
   longint cell_wait_max;
   longint held_cycles;
+  longint wait_events;
   int tx_cells;
   int enq_events;
   int aborts;
@@ -1016,6 +1019,7 @@ module tb_mqv_ibm;
         end
       end
 
+      if (bank_wait) wait_events++;
       if (int'(dut.u_pwr.size_q) > set_max) set_max = int'(dut.u_pwr.size_q);
       if (int'(dut.u_pwr.size_q) < set_min) set_min = int'(dut.u_pwr.size_q);
       en_cycles += $countones(bank_en);
@@ -1148,6 +1152,7 @@ module tb_mqv_ibm;
       last_wait_max = 0;
       cell_wait_max = 0;
       held_cycles   = 0;
+      wait_events   = 0;
       wr_pace       = 4;
       wr_abort_pct  = 0;
       wr_voq_mode   = 2;
@@ -1174,6 +1179,8 @@ module tb_mqv_ibm;
       check(grown_cyc != 0 && grown_cyc - start <= 4 + int'(wr_pace) + 4, $sformatf(
             "burst: set grew %0d cycles after the burst", grown_cyc - start));
       check(held_cycles > 0, "burst: no cell waited for a waking bank");
+      check(wait_events == held_cycles, $sformatf(
+            "burst: bank wait event in %0d cycles, cells held in %0d", wait_events, held_cycles));
       check(last_wait_max <= int'(pwr_cfg.bank_wake) + BurstWaitCycles, $sformatf(
             "burst: a packet end waited %0d cycles for its last cell, bound %0d",
             last_wait_max,
