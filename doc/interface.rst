@@ -826,6 +826,9 @@ candidate unless one of the following holds:
 * targets T - 3, T - 2 and T - 1 are all discharge slots;
 * a TX link of the arbiter core is disabled in ``TX_ENABLE`` in slot t
   (section 12.8);
+* the arbiter core's decision table holds a discharge for target t + 2 at
+  the start of slot t, so the first copy of the order would leave in a
+  discharge slot (section 12.8);
 * the engine is quiet (section 12.6).
 
 The engine keeps a round-robin pointer P, 0 after reset. If there are
@@ -846,9 +849,12 @@ static target has entry 0. A core sends the flag when ``arbiter_en_i`` is high
 in phase 0 of slot d - 1. Cells of every other core carry zero in bits 95:72.
 Each decision therefore leaves the arbiter core in four consecutive slots,
 also across a change of L, because the lead of slot d - 5 keeps the window on
-the decisions made before the change for three more slots. Because three
-discharge slots in a row is the most the engine orders, at least one of the
-four copies takes each static path.
+the decisions made before the change for three more slots. The first copy of
+an order made in slot t leaves in slot t + 2, which the engine keeps static
+(section 12.2), so it takes every static path. Nothing can write a discharge
+for t + 2 into the arbiter core's table after slot t starts, because its own
+orders target at least 16 slots ahead and the copies that it receives are
+its own.
 
 12.4 Decision table
 -------------------
@@ -1036,15 +1042,43 @@ because no core sends before the sync pulse.
 A reset of the arbiter core loses its engine history. The engine is then quiet
 for L + 4 slots after the first sync pulse (section 12.6), so no later order
 contradicts one announced before the reset, and the core is held as above.
-Every copy sent in a static slot reaches all eight cores and all eight fabric
-elements, so a decision is known everywhere once one such copy has left. A
-reset within five slots of an order, while every copy of it that has left went
-in discharge slots, leaves the decision with the fabric elements and with the
-OM of those discharge slots only. In the target slot the fabric elements then
-shift while the other cores send static or IDLE cells. Those cells reach the
-wrong cores and are dropped there and counted in ``LNK_MISROUTE``, and the
-DATA cells among them are counted lost by the resequencer of their
-destination (``RSQ_LOST``).
+A copy sent in a static slot reaches all eight cores and all eight fabric
+elements, and the first copy of every order is sent in a static slot, slot
+t + 2 for an order made in slot t (section 12.2). The outcome of a reset of
+the arbiter core in the five slots after an order is given in the table
+below. In each case every core and every fabric element applies the same
+route in the target slot.
+
+.. list-table:: Arbiter core reset after an order made in slot t
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Reset asserted
+     - Copies sent
+     - Target slot t + L
+   * - in slot t + 1, or in slot t + 2 before the first beat
+     - none
+     - static everywhere, the order is lost
+   * - in slot t + 3, t + 4 or t + 5, before the first beat of the slot
+     - 1, 2 or 3
+     - discharge slot at every core and fabric element
+   * - inside a cell of slot t + 2
+     - the first, cut short
+     - static everywhere, because the cut copy fails its CRC
+
+The fabric elements must therefore take decision fields only from a cell
+that has entered them whole with a good CRC, as the cores do. An element
+that acts on the first beat would discharge a slot that no core knows of
+when a reset cuts the first copy.
+
+The arbiter core's own table loses the order. It sends nothing while it is
+in reset or unsynchronised. If its first sync pulse comes before the target
+of an order announced before the reset, the RESTART or IDLE cells that it
+sends in that slot go out static into a shifted fabric. The cores that receive
+them drop them and count them in ``LNK_MISROUTE``. No DATA cell is among
+them, because the core is held, and the peers hear RESTART in the other
+slots of the quiet period. The case cannot arise when the arbiter core's
+first sync pulse comes L slots or more after its reset.
 
 13 Parts not built yet
 ======================

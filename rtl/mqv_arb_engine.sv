@@ -23,6 +23,7 @@ module mqv_arb_engine
     input  logic           [Cfg.NumLinks-1:0]      rx_up_i,
     input  logic           [Cfg.NumCores-1:0]      row_i,
     input  logic           [Cfg.NumLinks-1:0]      tx_enable_i,
+    input  logic                                   copy_dis_i,
     output logic                                   own_valid_o,
     output target_t                                own_target_o,
     output mqv_dec_entry_t                         own_entry_o,
@@ -185,8 +186,11 @@ module mqv_arb_engine
   // Phase 1 takes the matrix and the target, phase 2 screens the shifts and
   // phase 3 picks by round robin. Nothing is ordered while a TX link of this
   // core is disabled, because the fabric element behind it would never hear
-  // the decision. The own table and the history take the
-  // decision at the end of phase 3, so it is in the table from slot t + 1.
+  // the decision. Nothing is ordered either when slot t + 2 is a discharge
+  // slot, so that the first copy reaches every core and fabric element and a
+  // reset of this core never leaves a decision with the elements alone. The
+  // own table and the history take the decision at the end of phase 3, so it
+  // is in the table from slot t + 1.
   row_t      [ NumCores-1:0] matrix_q;
   slot_t                     target_q;
   logic                      decide_q;
@@ -248,7 +252,8 @@ module mqv_arb_engine
     if (!rst_ni) begin
       cand_q <= '0;
     end else if (screen) begin
-      if (decide_q && enabled_q && quiet_q == '0 && !three_in_row && (&tx_enable_i)) begin
+      if (decide_q && enabled_q && quiet_q == '0 && !three_in_row && (&tx_enable_i) &&
+          !copy_dis_i) begin
         cand_q <= full & ~spaced_out;
       end else begin
         cand_q <= '0;
@@ -349,6 +354,10 @@ module mqv_arb_engine
   // Every copy of an order needs all eight links
   a_order_all_links :
   assert property (@(posedge clk_i) !rst_ni || !own_valid_o || (&tx_enable_i));
+
+  // The first copy leaves in a static slot
+  a_first_copy_static :
+  assert property (@(posedge clk_i) !rst_ni || !own_valid_o || !copy_dis_i);
 
   a_spacing_kept :
   assert property (@(posedge clk_i) !rst_ni || !own_valid_o || !spaced_out[order_shift]);

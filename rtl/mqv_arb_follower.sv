@@ -25,7 +25,8 @@ module mqv_arb_follower
     output mqv_dec_view_t                                   view_o,
     output logic           [Cfg.NumCores-1:0][HeldBits-1:0] held_o,
     output logic                                            dis_slot_o,
-    output logic                                            dis_late_o
+    output logic                                            dis_late_o,
+    output logic                                            copy_dis_o
 );
 
   // ==========================================================================
@@ -43,6 +44,7 @@ module mqv_arb_follower
   localparam int unsigned GroupBits = $clog2(HeldGroup + 1);
   localparam int unsigned DepartSlots = 1;
   localparam int unsigned PickSlots = Cfg.PickLeadSlots;
+  localparam int unsigned CopySlots = 2;
 
   typedef struct packed {
     mqv_dec_entry_t entry;
@@ -185,6 +187,19 @@ module mqv_arb_follower
 
   assign view_o = view_q;
 
+  // Slot t + 2, in which the first copy of an order made in slot t leaves
+  logic copy_dis_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_dis_q <= 1'b0;
+    end else if (slot_end) begin
+      copy_dis_q <= table_d[slot_i+target_t'(1+CopySlots)].entry.discharge;
+    end
+  end
+
+  assign copy_dis_o = copy_dis_q;
+
   // ==========================================================================
   // Header entries for the next slot
   // ==========================================================================
@@ -287,7 +302,8 @@ module mqv_arb_follower
       synced_i, 4
   ) |-> view_q.depart == table_q[slot_i+target_t'(DepartSlots)].entry &&
       view_q.pick == table_q[slot_i+target_t'(PickSlots)].entry &&
-      view_q.stage == table_q[slot_i+target_t'(StageLeadSlots)].entry);
+      view_q.stage == table_q[slot_i+target_t'(StageLeadSlots)].entry &&
+      copy_dis_q == table_q[slot_i+target_t'(CopySlots)].entry.discharge);
 
   a_own_in_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

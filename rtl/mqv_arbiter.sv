@@ -133,6 +133,7 @@ module mqv_arbiter
   target_t              next_target;
   target_t              hdr_target;
   mqv_dec_entry_t [3:0] hdr_entry;
+  logic                 copy_dis;
 
   mqv_arb_engine #(
       .Cfg(Cfg)
@@ -153,6 +154,7 @@ module mqv_arbiter
       .rx_up_i      (rx_up_i),
       .row_i        (row_i),
       .tx_enable_i  (cfg_i.tx_enable),
+      .copy_dis_i   (copy_dis),
       .own_valid_o  (own_valid),
       .own_target_o (own_target),
       .own_entry_o  (own_entry),
@@ -182,7 +184,8 @@ module mqv_arbiter
       .view_o      (dec_view_o),
       .held_o      (held_o),
       .dis_slot_o  (dis_slot_o),
-      .dis_late_o  (dis_late_o)
+      .dis_late_o  (dis_late_o),
+      .copy_dis_o  (copy_dis)
   );
 
   // ==========================================================================

@@ -792,9 +792,11 @@ package mqv_dis_model_pkg;
       index  = mod_of(target, HistSlots);
 
       // A quiet engine orders nothing and leaves earlier orders standing,
-      // and so does one with a TX link disabled
+      // and so does one with a TX link disabled or whose first copy, sent in
+      // slot + 2, would leave in a discharge slot
       if (slot < quiet_until) return;
       for (int l = 0; l < cores; l++) if (!tx_mask(arb_core, slot)[l]) return;
+      if (held_shift(arb_core, slot + 2) >= 0) return;
 
       gap        = (spacing < 2) ? 2 : spacing;
       candidates = full;

@@ -305,6 +305,23 @@ package mqv_dis_selftest_pkg;
       check("lead change from 64 to 16 is quiet for 68 slots", m.arb_orders == 0);
     endfunction
 
+    // A shift-1 burst arriving in slot 114 fills shift 1 first in slot 123.
+    // Slot 125, in which the first copy of that order would leave, is the
+    // shift-0 discharge ordered in 109, so the order waits for slot 124 and
+    // target 140.
+    function void case_first_copy();
+      mqv_dis_model m;
+      m = chassis(16);
+      diagonal_burst(m, 0, 100);
+      diagonal_burst(m, 1, 114);
+      run(m, 90, 140);
+      check("no order in 123, whose first copy would leave in discharge slot 125",
+            m.arb_decision(139) < 0, $sformatf("%0d", m.arb_decision(139)));
+      check("shift 1 ordered in 124 for 140", m.arb_decision(140) == 1, $sformatf(
+            "%0d", m.arb_decision(140)));
+      check("shift 0 orders unchanged", m.arb_decision(125) == 0 && m.arb_decision(134) == 0);
+    endfunction
+
     function void run_all();
       case_static_equivalence();
       case_in_time();
@@ -314,6 +331,7 @@ package mqv_dis_selftest_pkg;
       case_stage_drop();
       case_round_robin();
       case_quiet();
+      case_first_copy();
     endfunction
   endclass
 

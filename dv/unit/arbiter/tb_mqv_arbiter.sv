@@ -272,6 +272,10 @@ module tb_mqv_arbiter;
         if (full[s] && spaced && !three) bump("spacing_blocked");
         if (pick < 0 && full[s] && !spaced && !three) pick = s;
       end
+      if (pick >= 0 && tdis[m128(t+2)]) begin
+        bump("first_copy_blocked");
+        pick = -1;
+      end
       if (pick >= 0) begin
         decided[target]   = pick;
         ordered_in[t]     = 1;
@@ -1052,9 +1056,10 @@ module tb_mqv_arbiter;
       if (n < low) low = n;
       if (n > high) high = n;
     end
-    check(high - low <= 1 && low >= 30, $sformatf("round robin fair: %0d to %0d orders", low, high
+    // With every shift full the first-copy rule allows one order in two
+    check(high - low <= 1 && low >= 24, $sformatf("round robin fair: %0d to %0d orders", low, high
           ));
-    check(orders_between(from, from + 399, -1) >= 290, "three of four slots ordered when all full");
+    check(orders_between(from, from + 399, -1) >= 195, "one of two slots ordered when all full");
   endtask
 
   task automatic test_spacing();
@@ -1339,6 +1344,8 @@ module tb_mqv_arbiter;
     check(model[Arb].count("spacing_blocked") > 50, "spacing blocked shifts");
     check(model[Arb].count("three_blocked") > 50, "three in a row blocked");
     check(model[Arb].count("link_disabled_blocked") > 10, "disabled TX links blocked orders");
+    check(model[Arb].count("first_copy_blocked") > 10,
+          "orders blocked by a discharge slot at t + 2");
     check(model[Arb].count("restart_hold") >= 2 * (RestartHoldSlots - 1) && model[Fol].count(
           "restart_hold") >= 2 * (RestartHoldSlots - 1), "static picks held after a restart");
     check(model[Arb].count("row_aged") > 10, "rows aged out");
