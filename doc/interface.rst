@@ -1059,12 +1059,12 @@ route in the target slot.
    * - in slot t + 1, or in slot t + 2 before the first beat
      - none
      - static everywhere, the order is lost
-   * - in slot t + 3, t + 4 or t + 5, before the first beat of the slot
-     - 1, 2 or 3
-     - discharge slot at every core and fabric element
    * - inside a cell of slot t + 2
      - the first, cut short
      - static everywhere, because the cut copy fails its CRC
+   * - in slot t + 3, t + 4 or t + 5
+     - 1, 2 or 3 whole, and perhaps one cut short
+     - discharge slot at every core and fabric element
 
 The fabric elements must therefore take decision fields only from a cell
 that has entered them whole with a good CRC, as the cores do. An element
