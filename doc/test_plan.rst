@@ -353,14 +353,215 @@ warm-up and 35,000 measured slots. It prints three tables: the core's
 normalisation with discharge, and the documents' normalisation (one cell per
 slot per port, no speedup) with static dispatch only and with discharge.
 Discharge runs use the reset values of the discharge registers over a fabric
-with 40 slots on every link. The full run takes about 16 minutes of processor
-time.
+with 40 slots on every link. It then prints the documents' figures beside the
+model's, with a verdict for each, and the model's trans-diagonal target
+points. The run recorded here took 556 s of processor time (30 minutes on a
+loaded machine) and is the model alone, outside CI.
+
+The delays of that run are given in the table below, in the documents'
+normalisation except for the last column. A saturated point (under 99% of its
+offered load delivered) shows its throughput instead, because its delay
+depends on the run length.
+
+.. list-table:: Model sweep, mean first-stage delay in slots (make sweep)
+   :header-rows: 1
+   :widths: 8 11 11 11 11 12 12 12 12
+
+   * - Load
+     - Uniform SD
+     - Uniform discharge
+     - Bursty SD
+     - Bursty discharge
+     - Trans-diagonal SD
+     - Trans-diagonal discharge
+     - Discharge share
+     - Core, trans-diagonal
+   * - 0.05
+     - 7.0
+     - 7.0
+     - 7.5
+     - 7.5
+     - 7.1
+     - 7.1
+     - 0.000
+     - 7.0
+   * - 0.10
+     - 7.0
+     - 7.0
+     - 8.0
+     - 8.0
+     - 7.2
+     - 7.2
+     - 0.000
+     - 7.1
+   * - 0.15
+     - 7.1
+     - 7.1
+     - 8.4
+     - 8.4
+     - 7.5
+     - 7.5
+     - 0.000
+     - 7.1
+   * - 0.20
+     - 7.1
+     - 7.1
+     - 9.1
+     - 9.1
+     - 8.9
+     - 8.9
+     - 0.000
+     - 7.2
+   * - 0.25
+     - 7.1
+     - 7.1
+     - 9.7
+     - 9.7
+     - sat., 0.236
+     - 22.5
+     - 0.025
+     - 7.4
+   * - 0.30
+     - 7.2
+     - 7.2
+     - 10.5
+     - 10.5
+     - sat., 0.258
+     - 84.8
+     - 0.066
+     - 7.6
+   * - 0.35
+     - 7.2
+     - 7.2
+     - 11.4
+     - 11.4
+     - sat., 0.281
+     - 69.7
+     - 0.111
+     - 8.3
+   * - 0.40
+     - 7.3
+     - 7.3
+     - 12.4
+     - 12.4
+     - sat., 0.303
+     - 67.8
+     - 0.156
+     - 11.9
+   * - 0.45
+     - 7.4
+     - 7.4
+     - 13.7
+     - 13.7
+     - sat., 0.325
+     - 65.0
+     - 0.199
+     - 19.4
+   * - 0.50
+     - 7.4
+     - 7.4
+     - 15.3
+     - 15.3
+     - sat., 0.348
+     - 56.0
+     - 0.244
+     - 52.3
+   * - 0.55
+     - 7.5
+     - 7.5
+     - 16.9
+     - 16.9
+     - sat., 0.370
+     - 91.7
+     - 0.289
+     - 86.0
+   * - 0.60
+     - 7.7
+     - 7.7
+     - 19.2
+     - 19.2
+     - sat., 0.392
+     - 95.0
+     - 0.333
+     - 79.9
+   * - 0.65
+     - 7.8
+     - 7.8
+     - 22.3
+     - 22.3
+     - sat., 0.414
+     - sat., 0.623
+     - 0.333
+     - 67.9
+   * - 0.70
+     - 8.0
+     - 8.0
+     - 26.2
+     - 26.3
+     - sat., 0.436
+     - sat., 0.645
+     - 0.333
+     - 70.2
+   * - 0.75
+     - 8.3
+     - 8.3
+     - 31.8
+     - 32.1
+     - sat., 0.459
+     - sat., 0.667
+     - 0.333
+     - 67.2
+   * - 0.80
+     - 8.7
+     - 8.7
+     - 40.1
+     - 42.6
+     - sat., 0.480
+     - sat., 0.689
+     - 0.333
+     - 69.3
+   * - 0.85
+     - 9.5
+     - 9.5
+     - 54.1
+     - 90.9
+     - sat., 0.503
+     - sat., 0.711
+     - 0.333
+     - 60.3
+   * - 0.90
+     - 10.9
+     - 10.9
+     - 80.6
+     - 338.5
+     - sat., 0.525
+     - sat., 0.733
+     - 0.333
+     - 55.3
+   * - 0.95
+     - 15.3
+     - sat., 0.916
+     - 158.0
+     - sat., 0.920
+     - sat., 0.547
+     - sat., 0.756
+     - 0.333
+     - 66.2
+   * - 1.00
+     - 135.3
+     - sat., 0.922
+     - 517.1
+     - sat., 0.918
+     - sat., 0.570
+     - sat., 0.778
+     - 0.333
+     - 83.7
 
 The table below sets the figures of Kleban and Weclewski, *Planowanie
 przeplywu pakietow w polach Closa typu MSM z wykorzystaniem stalych schematow
 polaczen*, section 4, beside the model's, in the documents' normalisation.
 
-.. list-table:: Model beside the documents
+.. list-table:: Model beside the documents (make sweep)
    :header-rows: 1
    :widths: 34 22 28 16
 
@@ -370,7 +571,7 @@ polaczen*, section 4, beside the model's, in the documents' normalisation.
      - Verdict
    * - uniform throughput, SD and SD-BLM (fig. 4)
      - 100%
-     - SD 99.8% at 1.0; discharge 93.8% at 0.95 and 1.0
+     - SD 99.8% at 1.0; discharge 96.4% at 0.95 and 92.2% at 1.0
      - disagrees
    * - uniform, SD-BLM works as SD below 0.9 (text)
      - rare discharge
@@ -390,30 +591,46 @@ polaczen*, section 4, beside the model's, in the documents' normalisation.
      - agrees
    * - trans-diagonal SD-BLM above 0.3 (fig. 10)
      - near 50 slots
-     - 56 to 93 slots up to 0.6, saturated from 0.65
+     - 56 to 95 slots up to 0.6, saturated from 0.65
      - disagrees
-   * - trans-diagonal SD-BLM throughput (text)
+   * - trans-diagonal SD-BLM throughput (fig. 10, a bounded delay up to
+       load 1)
      - 100%
      - 77.8% at 1.0
      - disagrees
 
-The disagreements follow from the specified design and not from the model.
+The sweep counts 103 agreements and 11 disagreements, each a load point of
+the three rows marked above. They follow from the specified design and not
+from the model.
 
 * Trans-diagonal traffic above 0.6 in the documents' normalisation needs
   shift 0 in more than a third of the slots, and ``ARB_SPACING`` (at least 2)
   allows one shift at most one slot in three, so the model saturates with a
-  discharge share of 0.333 at every load from 0.65.
+  discharge share of 0.333 at every load from 0.65 (eight points, and the
+  throughput point at 1.0).
 * Uniform traffic at 0.95 and 1.0 in the documents' normalisation keeps every
-  shift full, so the engine orders three slots in four (share 0.75). Rows
-  seen across a 40-slot fabric and orders 64 slots ahead leave part of each
-  discharge slot as IDLE fill, which costs 6% of the throughput. In the
-  core's normalisation the links' speedup keeps the rows off and no
-  discharge slot is ordered at any uniform load.
+  shift full. The engine then orders one slot in two (share 0.500), the most
+  that the first-copy rule of interface section 12.2 allows with every shift
+  full, where it ordered three slots in four before that rule. Rows seen
+  across a 40-slot fabric and orders 64 slots ahead leave part of each
+  discharge slot as IDLE fill, so the throughput falls short of the offered
+  load (two points). In the core's normalisation the links' speedup keeps
+  the rows off and no discharge slot is ordered at any uniform load.
 
-The chassis targets are met in the model: trans-diagonal traffic of 64 to
-1500-byte packets in the core's normalisation delivers 100.0%, 99.7% and
-100.0% of the offered load at 0.3, 0.6 and 0.9, with mean first-stage delays
-of 13.4, 63.3 and 124.0 slots and discharge shares of 0.004, 0.135 and 0.298.
+Bursty traffic with discharge also saturates at 0.95 and 1.0 in the
+documents' normalisation (0.920 and 0.918 delivered), for the same reason as
+uniform traffic. The documents give no bursty throughput, so these points are
+not counted.
+
+The first-copy rule leaves one full shift its slot in three, because with
+L = 64 (and L = 16) the slot t + 2 of an order for t + L falls between that
+shift's discharge slots. The chassis targets are met in the model:
+trans-diagonal traffic of 64 to 1500-byte packets in the core's
+normalisation delivers 100.0%, 99.7% and 100.0% of the offered load at 0.3,
+0.6 and 0.9, with mean first-stage delays of 13.4, 63.2 and 126.4 slots and
+discharge shares of 0.004, 0.135 and 0.299 (``make sweep``). Without the
+first-copy rule the model gave 13.4, 63.3 and 124.0 slots at the same
+points.
 
 7 Mutants
 =========

@@ -118,7 +118,7 @@ other builds.
 | test list: 14 unit and model tests, 31 chassis tests | 44 pass, 1 listed as a known failure (`chassis_pwr_banks`, on the bank-cycle target); chassis tests 20 to 206 s each on a shared machine | `make test` |
 | mutants: 40 rows | 36 killed, 2 proved equivalent by eqy, 2 waived; 860 s, 4,757 s of processor time in the latest run | `make mutants` |
 | whole CI run | 32 min 19 s on an idle machine; 44 min 58 s in the latest run, which shared the machine with other builds (target under 15 min, missed) | `.ci/run` |
-| trans-diagonal at 0.3, 0.6 and 0.9, 15,000 + 35,000 slots | 100.000% of offered delivered at each load, mean first-stage delay 13.79, 114.38 and 139.33 slots, equal to the reference model's; 0 out of order, 0 duplicated | `make measure` |
+| trans-diagonal at 0.3, 0.6 and 0.9, 15,000 + 35,000 slots | 100.000% of offered delivered at each load, mean first-stage delay 13.79, 114.38 and 139.33 slots, equal to the reference model's; 0 out of order, 0 duplicated (measured before the first-copy rule of interface section 12.2 and not run again since) | `make measure` |
 | uniform at 0.3, 0.6 and 0.9 | 100.000% delivered, mean first-stage delay 9.24, 10.00 and 11.33 slots, equal to the model's; 0 out of order, 0 duplicated | `make measure` |
 | bursty at 0.3, 0.6 and 0.9 | 100.000% delivered, mean first-stage delay 18.19, 28.74 and 50.57 slots, equal to the model's; 0 out of order, 0 duplicated; one class-3 packet dropped by the reassembly timeout at 0.9 | `make measure` |
 | uniform at 0.1 with bank sleep on | 100.000% delivered, every cell in the model's slot, 37.50% of bank-cycles enabled (target at most 25%, missed), links asleep 0% (target at least 50%, link sleep not wired) | `make measure` |
@@ -128,7 +128,10 @@ other builds.
 | Murphi restart and link sleep model | 3,402,466 states, no error, 114 s on a loaded machine | `make model` |
 | reference model, uniform traffic, core normalisation, loads 0.05 to 1 | 100% delivered, first-stage delay 7.0 to 7.5 slots | `make sweep` |
 | reference model, bursty traffic, core normalisation | 100% delivered, delay 7.2 to 16.8 slots | `make sweep` |
-| reference model, trans-diagonal, static dispatch only | saturates above a load of 0.415 | `make sweep` |
+| reference model, trans-diagonal, core normalisation with discharge | at least 99.8% delivered at every load, delay 7.0 to 86.0 slots, discharge share up to 0.281 | `make sweep` |
+| reference model, trans-diagonal, documents' normalisation, static dispatch only | saturated from 0.25 (0.236 delivered) | `make sweep` |
+| reference model beside the figures of Kleban and Weclewski, section 4 (documents' normalisation) | 103 agreements, 11 disagreements: uniform with discharge delivers 96.4% and 92.2% at 0.95 and 1.0 (documents 100%), and trans-diagonal with discharge saturates from 0.65 at a discharge share of 0.333 (documents near 50 slots and 100%); reasons in `doc/test_plan.rst` section 7 | `make sweep` |
+| reference model, trans-diagonal target points, 64 to 1500-byte packets | 100.0%, 99.7% and 100.0% delivered at 0.3, 0.6 and 0.9, mean first-stage delay 13.4, 63.2 and 126.4 slots | `make sweep` |
 | `mqv_link_rx` synthesized and timed at 384 MHz, slow corner | 18,686 cells, 4,119 flops, no macro, worst setup slack +1,531 ps | `make synth` |
 | `mqv_reseq` synthesized at 384 MHz, slow corner | 120,482 cells, 6,493 flops, 32 `fakeregfile_128x64` macros, worst setup slack +704 ps (timed by hand on the flow's netlist, because the timing step of `make synth` did not finish) | `make synth` |
 
