@@ -1046,8 +1046,8 @@ A copy sent in a static slot reaches all eight cores and all eight fabric
 elements, and the first copy of every order is sent in a static slot, slot
 t + 2 for an order made in slot t (section 12.2). The outcome of a reset of
 the arbiter core in the five slots after an order is given in the table
-below. In each case every core and every fabric element applies the same
-route in the target slot.
+below. In each case, with every link up, the other cores and every fabric
+element apply the same route in the target slot.
 
 .. list-table:: Arbiter core reset after an order made in slot t
    :header-rows: 1
