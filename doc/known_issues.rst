@@ -178,14 +178,25 @@ design. None of them fails a test on main.
        expire at one slot start land in consecutive cycles from phase 2,
        where the specification puts each in phase 2.
    * - arbiter, specification
-     - A reset of the arbiter core within five slots of an order whose
-       copies so far all left in discharge slots leaves the decision with
-       the fabric elements and one core only. Interface section 12.8 gives
-       the outcome (the other cores' cells of that slot are misrouted,
-       dropped and counted), and the same-shift check of the chassis
-       testbench fails in that slot. No test reaches this case. The header
-       has no spare bit to mark copies sent in discharge slots, which would
-       close it.
+     - An arbiter core whose first sync pulse after a reset comes before the
+       target of an order announced before the reset sends its RESTART or
+       IDLE cells of that slot static into the shifted fabric (interface
+       section 12.8). They are dropped as misrouted and no DATA cell is
+       lost, but the same-shift check of the chassis testbench would fail
+       for that core in that slot. No test reaches the case, because
+       ``chassis_dis_reset_order`` keeps the arbiter core unsynchronised
+       past its targets. Closing it needs the held core to stay silent in
+       the slots that it cannot know, which is a change to the link layer.
+   * - arbiter, testbench
+     - The fabric-element model takes the decision fields of the arbiter
+       core's cells at their first beat, where interface section 12.8 asks
+       for whole cells with a good CRC. A reset that cuts the first copy of
+       an order inside its cell would make the model's elements discharge a
+       slot that no core knows of, so no test cuts a first copy.
+       ``chassis_dis_reset_order`` asserts its resets in phase 0 of a slot,
+       before any beat leaves, except the reset in slot t + 1, which cuts
+       the cells of that slot and is taken only when no order was made in
+       slot t - 1.
    * - reassembly, class 3
      - Under strict priority class 3 waits up to about 4,300 slots at
        trans-diagonal 0.6 and 0.9 in the reference model, past the reset

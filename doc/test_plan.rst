@@ -162,7 +162,8 @@ arbiter core any of the masks of the three slots before that as well. With no ar
 as the dispatch model, which ``model_selftest`` checks on bursty traffic,
 beside hand-worked discharge cases (in time, late, a copy after its target,
 disabled links, links disabled over a discharge slot, round robin with
-spacing and three in a row, quiet periods).
+spacing and three in a row, quiet periods, an order held back because its
+first copy would leave in a discharge slot).
 
 The fabric-element model takes the four entries of each cell that the
 arbiter core sends into it, by the table rules of interface section 12.4,
@@ -221,6 +222,27 @@ without the load monitor and arbiter. The discharge tests require both.
      - no fabric discharge slot between the last target announced before
        the reset and the end of the quiet period; discharge resumes after
        it; no misrouted cell; integrity of every delivery
+   * - ``chassis_dis_reset_order``
+     - trans-diagonal at 0.6; ``ARB_ORDERS`` of the arbiter core is read
+       every three cycles, which gives the slot t of each order exactly,
+       and the arbiter core is reset in slot t + 1 (after the first beat of
+       its cells), then in phase 0 of slot t + 2, t + 3, t + 4 and t + 5,
+       one reset per order, each released while the others run. Orders are
+       taken from slots 8 to 48 of a 128-slot sync period and not in the
+       slot after another order
+     - the fabric elements discharge the target exactly when one copy or
+       more had left (resets in t + 3 to t + 5); the same-shift check finds
+       no slot in which the elements disagree or a cell is sent against
+       their route; every packet between the other cores is delivered or
+       counted; integrity of every delivery (interface section 12.8)
+   * - ``chassis_dis_arb_link_off``
+     - trans-diagonal at 0.6; link 3 of the arbiter core is disabled by a
+       ``TX_ENABLE`` commit for 150 slots, the commit slot clear of
+       discharge slots from six before to ten after it
+     - no fabric discharge slot among the targets of the slots in which the
+       link was disabled; discharge before and after; the same-shift check
+       and the model exact, including the link's three extra slots
+       (interface section 12.8)
    * - ``chassis_dis_lead``
      - three-slot fabric, ``ARB_MAX_LAT`` 3; lead changed from 64 to 16
        under trans-diagonal traffic at 0.6

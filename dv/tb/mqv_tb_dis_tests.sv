@@ -6,6 +6,7 @@
 localparam int DisCiWarm     = 500;
 localparam int DisMeasWarm   = 15_000;
 localparam int DisQuietSlack = 8;
+localparam int DisLoneSearch = 4000;
 // verilog_format: on
 
 bit     dis_final_on   = 0;
@@ -352,7 +353,8 @@ task automatic dis_commit_tx(int core, int slot, bit [7:0] mask);
 endtask
 
 // Links 2 and 5 of one core stop sending from two slots before a discharge
-// slot T to four after it. The commits fall in T - 4 and T + 3, well clear
+// slot T to four after it. Isolated discharge slots can lie over a thousand
+// slots apart at trans-diagonal 0.6, so the search runs up to 4000 slots. The commits fall in T - 4 and T + 3, well clear
 // of the staging slot T - 6, so the cells staged for T on those links are
 // dropped at TX and lost at their receiver. Packets of five full cells keep
 // every packet visible at TX, so the scoreboard can name the missing cells.
@@ -369,7 +371,7 @@ task automatic test_dis_stage_drop();
   first_slot = slot_i;
   traffic_run(400);
   drops = 0;
-  for (int n = 0; n < 2000 && drops < 3; n++) begin
+  for (int n = 0; n < DisLoneSearch && drops < 3; n++) begin
     target = dis_lone_target(slot_i + 30, shift);
     victim = -1;
     if (target > 0) begin
@@ -430,6 +432,15 @@ endtask
 // Arbiter core reset under traffic
 // ============================================================================
 
+// Holds the arbiter core in reset from now, with its scoreboard and fabric
+// accounts closed
+function automatic void dis_arb_reset();
+  core_rst_no[arb_core] = 1'b0;
+  sb_core_reset(arb_core);
+  fabric_tally_clear(arb_core);
+  apb_cmd_q[arb_core].delete();
+endfunction
+
 // The reset falls just after a sync pulse, so the arbiter core stays
 // unsynchronised past every target it announced before the reset.
 task automatic test_dis_reset_arbiter();
@@ -447,10 +458,7 @@ task automatic test_dis_reset_arbiter();
   while ((slot_i + 1) % SyncSlots != 2) traffic_run(1);
   reset_slot = slot_i + 1;
   @(negedge clk_i);
-  core_rst_no[arb_core] = 1'b0;
-  sb_core_reset(arb_core);
-  fabric_tally_clear(arb_core);
-  apb_cmd_q[arb_core].delete();
+  dis_arb_reset();
   traffic_run(3);
   release_at_safe_cycle(8'(1 << arb_core));
   released = slot_i;
@@ -476,6 +484,193 @@ task automatic test_dis_reset_arbiter();
   sb_final_accounting(1, 1);
   apb_read(arb_core, RegId, value);
   check_eq(value, IdValue, "ID of the arbiter core after the run");
+endtask
+
+// ============================================================================
+// Arbiter core reset within five slots of an order
+// ============================================================================
+
+// verilog_format: off
+localparam int OrderFirstCopy  = 2;
+localparam int OrderCopies     = 4;
+localparam int OrderResets     = 5;
+localparam int OrderEarliest   = 8;
+localparam int OrderLatest     = 48;
+localparam int ArbLinkOffSlots = 150;
+// verilog_format: on
+
+// One slot of trans-diagonal offers, made in phase 0 of the slot itself
+function automatic void dis_offer_now();
+  mqv_model_pkg::pkt_t p;
+  for (int c = 0; c < cores_n; c++)
+  for (int ch = 0; ch < ports_n; ch++)
+  if (gens[c][ch].next(slot_i, p)) void'(sb_offer(c, ch, p.om, p.port, p.cls, p.bytes));
+endfunction
+
+// ARB_ORDERS of the arbiter core is read back to back, three cycles a read,
+// and each read samples the count in the cycle that res.cycle names. An
+// order made in slot t counts at the end of its phase 3, so the first read
+// to show it names a cycle in slot t + 1 and the order slot is exact. The
+// loop runs on the falling edge so that it alone reads the results, offers
+// the traffic of each slot and asserts the reset. Resets at offset 1 fall
+// in the slot of the detection, after the first beat of its cells; the
+// others fall in phase 0 of slot t + offset, before any beat of it leaves.
+task automatic dis_reset_after_order(int offset, output int order_slot, output int reset_slot);
+  apb_cmd_t    cmd;
+  apb_res_t    res;
+  logic [31:0] count;
+  longint      prev_cycle;
+  int          prev_order;
+  int          found;
+  int          offered;
+  offered    = slot_i + 1;
+  count      = '0;
+  prev_cycle = -100;
+  prev_order = -100;
+  found      = -1;
+  cmd.write  = 0;
+  cmd.addr   = RegArbOrders;
+  cmd.data   = '0;
+  apb_res_q[arb_core].delete();
+  apb_cmd_q[arb_core].push_back(cmd);
+  order_slot = -1;
+  reset_slot = -1;
+  while (reset_slot < 0) begin
+    @(negedge clk_i);
+    if (phase_i == 0 && slot_i > offered) begin
+      dis_offer_now();
+      offered = slot_i;
+    end
+    if (apb_res_q[arb_core].size() > 0) begin
+      res = apb_res_q[arb_core].pop_front();
+      if (res.rdata != count) begin
+        int t;
+        t = int'(res.cycle / CyclesPerSlot) - 1;
+        if (res.rdata == count + 1 && res.cycle - prev_cycle <= CyclesPerSlot &&
+            t - prev_order > 1 && t % SyncSlots >= OrderEarliest &&
+            t % SyncSlots <= OrderLatest && found < 0)
+          found = t;
+        prev_order = t;
+        count      = res.rdata;
+      end
+      prev_cycle = res.cycle;
+      if (found < 0) apb_cmd_q[arb_core].push_back(cmd);
+    end
+    if (found >= 0 && slot_i == found + offset && (offset == 1 || phase_i == 0)) begin
+      order_slot = found;
+      reset_slot = slot_i;
+      dis_arb_reset();
+    end
+  end
+endtask
+
+// Five resets of the arbiter core under trans-diagonal load, one in each of
+// the five slots after an order. The order's copies leave in slots t + 2 to
+// t + 5 and its first copy always in a static slot, so the fabric elements
+// discharge its target exactly when a copy left before the reset, and every
+// core then discharges with them. Orders are taken early in a 128-slot sync
+// period, so the arbiter core is silent until after the target.
+task automatic test_dis_reset_order();
+  int          order_slot   [OrderResets];
+  int          reset_slot   [OrderResets];
+  int          route        [OrderResets];
+  int          target;
+  int          left;
+  logic [23:0] first;
+  logic [31:0] value;
+  dis_prepare();
+  apb_write_all(RegReasmTimeout, 32'd4095);
+  commit_all();
+  traffic_setup(PatTransDiag, 0.6, 64, 1500);
+  first_slot = slot_i;
+  traffic_run(400);
+
+  for (int k = 0; k < OrderResets; k++) begin
+    dis_reset_after_order(k + 1, order_slot[k], reset_slot[k]);
+    traffic_run(4);
+    release_at_safe_cycle(8'(1 << arb_core));
+    while (slot_i < sync_base[arb_core] + 2) traffic_run(1);
+    route[k] = fe_route_of(0, order_slot[k] + cfg_lead);
+    apb_res_q[arb_core].delete();
+    while (slot_i < sync_slot[arb_core] + cfg_lead + 4 + DisQuietSlack) traffic_run(1);
+    traffic_run(100);
+  end
+  traffic_run(300);
+  drain(10_000, 2_000);
+  check(rtl_built, "no core sent a row or a decision field: load monitor and arbiter not built");
+
+  // The first copy names the target in its newest entry
+  for (int k = 0; k < OrderResets; k++) begin
+    target = order_slot[k] + cfg_lead;
+    left   = reset_slot[k] - order_slot[k] - OrderFirstCopy;
+    left   = (left < 0) ? 0 : (left > OrderCopies) ? OrderCopies : left;
+    first  = obs_dec.exists(order_slot[k] + OrderFirstCopy) ?
+        obs_dec[order_slot[k]+OrderFirstCopy] : '0;
+    $display("  order in slot %0d, arbiter reset in slot %0d with %0d of its copies sent, target %0d route %0d (-1 static), first copy %06h",
+             order_slot[k], reset_slot[k], left, target, route[k], first);
+    check_eq(reset_slot[k] - order_slot[k], k + 1, $sformatf("reset %0d: slots after the order", k));
+    check((route[k] >= 0) == (left > 0), $sformatf(
+          "reset %0d: fabric route %0d in the target slot with %0d copies sent", k, route[k], left));
+    if (left > 0)
+      check(first[23] && int'(first[7:1]) == target % 128 && int'(first[22:20]) == route[k],
+            $sformatf("reset %0d: first copy in slot %0d carries %06h, target %0d", k,
+                      order_slot[k] + OrderFirstCopy, first, target));
+  end
+  check_eq(shift_fe_disagree, 0, "slots in which the fabric elements disagree");
+  check_eq(shift_bad_dst, 0, "cells sent against the fabric's route");
+
+  check_eq(n_dup, 0, "duplicated deliveries");
+  check_eq(n_corrupt, 0, "corrupt or unknown deliveries");
+  check_eq(n_order, 0, "out-of-order deliveries");
+  sb_final_accounting(1, 0);
+  apb_read(arb_core, RegId, value);
+  check_eq(value, IdValue, "ID of the arbiter core after the run");
+endtask
+
+// ============================================================================
+// Arbiter TX link disabled
+// ============================================================================
+
+// Link 3 of the arbiter core is disabled for 150 slots. The commit slot is
+// chosen clear of discharge slots from six before to ten after it, so no
+// staged cell meets the disabled link. No target ordered while the link is
+// off may discharge, and the copies of the orders made just before it
+// still leave on the link for its three extra slots.
+task automatic test_dis_arb_link_off();
+  int off_slot;
+  int on_slot;
+  dis_prepare();
+  apb_write_all(RegReasmTimeout, 32'd4095);
+  commit_all();
+  traffic_setup(PatTransDiag, 0.6, 64, 1500);
+  first_slot = slot_i;
+  traffic_run(600);
+
+  off_slot = -1;
+  for (int n = 0; n < 2000 && off_slot < 0; n++) begin
+    int clear;
+    clear = 1;
+    for (int k = -6; k <= 10; k++)
+      if (fe_table[0][(slot_i+30+k)%FeTableSlots] != StaticRoute) clear = 0;
+    if (clear) off_slot = slot_i + 30;
+    else traffic_run(1);
+  end
+  check(off_slot > 0, "no commit slot clear of discharge slots");
+  on_slot = off_slot + ArbLinkOffSlots;
+  $display("  arbiter link 3 disabled from slot %0d to slot %0d", off_slot, on_slot);
+  dis_commit_tx(arb_core, off_slot, 8'b1111_0111);
+  while (slot_i < on_slot - 30) traffic_run(1);
+  dis_commit_tx(arb_core, on_slot, 8'hFF);
+  traffic_run(600);
+  drain(10_000, 2_000);
+  dis_finish(0);
+
+  check_eq(fe_discharges_in(off_slot + cfg_lead, on_slot + cfg_lead), 0,
+           "fabric discharge slots ordered while an arbiter TX link was disabled");
+  check(fe_discharges_in(first_slot, off_slot + cfg_lead) > 0,
+        "no discharge slot before the link was disabled");
+  check(fe_discharges_in(on_slot + cfg_lead, slot_i) > 0,
+        "no discharge slot after the link was enabled again");
 endtask
 
 // ============================================================================
@@ -651,6 +846,8 @@ task automatic dis_select(string name);
     "dis_link_drop":       test_dis_link_drop();
     "dis_stage_drop":      test_dis_stage_drop();
     "dis_reset_arbiter":   test_dis_reset_arbiter();
+    "dis_reset_order":     test_dis_reset_order();
+    "dis_arb_link_off":    test_dis_arb_link_off();
     "dis_lead_change":     test_dis_lead_change();
     "dis_lead_refused":    test_dis_lead_refused();
     "dis_late_copy":       test_dis_late_copy();
