@@ -23,6 +23,11 @@ VL_FLAGS  := --timing --assert --x-assign unique --x-initial unique \
 SIM_FLAGS := --binary $(VL_FLAGS) -j $(JOBS) \
              -MAKEFLAGS OPT_FAST=$(TB_OPT) -MAKEFLAGS OPT_GLOBAL=$(RTL_OPT)
 
+# Under make -j N every C++ compile draws from the same N jobs, so that a
+# build never waits behind another while a core is free. Verilator drops its
+# own -j when it finds the job pool, and the chassis does the same here.
+SUB_JOBS   = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS))
+
 # The chassis verilates one core once, through a parameterless wrapper, and
 # shares it among the eight instances. The core and the testbench are then
 # built apart, each at its own optimisation level.
@@ -56,7 +61,7 @@ elab:
 .SECONDEXPANSION:
 $(BUILD)/unit/%/sim: dv/unit/%/files.f $$(wildcard dv/unit/$$*/*.sv) $(wildcard rtl/*.sv)
 	@mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR) $(SIM_FLAGS) --output-groups 0 --top-module tb_mqv_$* -f dv/unit/$*/files.f \
+	+$(VERILATOR) $(SIM_FLAGS) --output-groups 0 --top-module tb_mqv_$* -f dv/unit/$*/files.f \
 	  dv/unit/$*/tb_mqv_$*.sv --Mdir $(BUILD)/unit/$* -o sim >$(BUILD)/unit_$*.build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/unit_$*.build.log; exit 1; }
 
@@ -64,9 +69,9 @@ $(BUILD)/chassis/sim: $(wildcard rtl/*.sv rtl/*.f dv/tb/* dv/model/*)
 	@mkdir -p $(BUILD)
 	{ $(VERILATOR) $(VL_FLAGS) $(CHASSIS_FLAGS) --top-module tb_mqv_chassis -f $(RTL_F) -f dv/tb/tb.f \
 	    --Mdir $(BUILD)/chassis -o sim \
-	  && $(MAKE) -C $(BUILD)/chassis/$(CORE_WRAP) -f $(CORE_WRAP).mk -j $(JOBS) \
+	  && $(MAKE) -C $(BUILD)/chassis/$(CORE_WRAP) -f $(CORE_WRAP).mk $(SUB_JOBS) \
 	       VM_PREFIX=$(CORE_WRAP) OPT_FAST=$(RTL_OPT) OPT_GLOBAL=$(RTL_OPT) \
-	  && $(MAKE) -C $(BUILD)/chassis -f Vtb_mqv_chassis.mk -j $(JOBS) \
+	  && $(MAKE) -C $(BUILD)/chassis -f Vtb_mqv_chassis.mk $(SUB_JOBS) \
 	       OPT_FAST=$(TB_OPT) OPT_GLOBAL=$(RTL_OPT); } >$(BUILD)/chassis.build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/chassis.build.log; exit 1; }
 

@@ -335,8 +335,20 @@ def digest(path):
         return hashlib.sha256(f.read()).digest()
 
 
-def call(command, cwd, log, timeout, env=None):
-    """Exit code (None on time-out) and CPU seconds of a command and its children."""
+# A check of a unit testbench that reports a failure
+FAIL_LINE = re.compile(r"^(\[\d+\] )?FAIL\b", re.M)
+
+# Exit code of a test stopped at its first failed check
+STOPPED = "stopped"
+
+
+def call(command, cwd, log, timeout, env=None, stop=None):
+    """Exit code (None on time-out) and CPU seconds of a command and its children.
+
+    With stop, a regular expression, the command is ended as soon as its output
+    matches, and the exit code is STOPPED.
+    """
+    seen = os.path.getsize(log) if os.path.exists(log) else 0
     with open(log, "a") as out:
         out.write("$ %s\n" % " ".join(command))
         out.flush()
@@ -353,6 +365,17 @@ def call(command, cwd, log, timeout, env=None):
             _, _, usage = os.wait4(child.pid, 0)
             child.returncode = -signal.SIGKILL
             return None, usage.ru_utime + usage.ru_stime
+        if stop is not None:
+            with open(log, "rb") as f:
+                f.seek(seen)
+                data = f.read()
+            # Only whole lines are searched
+            cut = data.rfind(b"\n") + 1
+            seen += cut
+            if stop.search(data[:cut].decode(errors="replace")):
+                os.killpg(child.pid, signal.SIGKILL)
+                _, _, usage = os.wait4(child.pid, 0)
+                return STOPPED, usage.ru_utime + usage.ru_stime
         time.sleep(0.2)
 
 
@@ -382,6 +405,7 @@ class Runner:
         self.skip = {os.path.abspath(args.build), os.path.abspath("build")}
         self.jobserver = Jobserver(self.root, args.jobs)
         self.bases = {}
+        self.stops = {}
         self.base_cpu = 0.0
         self.proof_slots = 0
 
@@ -457,11 +481,13 @@ class Runner:
             return None, cpu + more, "C++ build " + ("timed out" if rc is None else "failed")
         return mdir, cpu + more, ""
 
-    def test(self, mdir, work, entry, log, timeout):
+    def test(self, mdir, work, entry, log, timeout, stop=None):
         binary = os.path.join(mdir, "sim")
         command = [binary, "+verilator+rand+reset+2", "+verilator+seed+1"] + entry["args"]
-        rc, cpu = call(command, work, log, timeout)
+        rc, cpu = call(command, work, log, timeout, stop=stop)
         last = closing_line(log)
+        if rc == STOPPED:
+            return "fail", "stopped at its first failed check: " + last, cpu
         if rc is None:
             return "time-out", last, cpu
         if rc < 0 and -rc in CRASHES:
@@ -475,6 +501,21 @@ class Runner:
         if target not in self.bases:
             self.bases[target] = concurrent.futures.Future()
         return self.bases[target]
+
+    def logged_pass(self, source, test):
+        """Wall seconds of a passing run of test by run_tests.sh on this build, else None."""
+        log = os.path.join(self.args.build, "logs", test + ".log")
+        try:
+            with open(log + ".rc") as f:
+                rc, seconds = f.read().split()
+            if os.path.getmtime(log + ".rc") < os.path.getmtime(os.path.join(source, "sim")):
+                return None
+        except (OSError, ValueError):
+            return None
+        last = closing_line(log)
+        if rc != "0" or not re.search(r"\b0 failed\b", last):
+            return None
+        return max(float(seconds), 1.0)
 
     def run_base(self, target, test):
         """Run one unit testbench as make unit built it; a failure stops its rows."""
@@ -493,12 +534,18 @@ class Runner:
                                    None))
                 return
 
-            # The unit build must pass its own test, and its run time sets the rows' limit
-            log = os.path.join(self.root, "base_%s.log" % target)
-            open(log, "w").close()
-            begin = time.time()
-            result, last, cpu = self.test(source, self.repo, entry, log, BUILD_TIMEOUT)
-            seconds = time.time() - begin
+            # The unit build must pass its own test, and its run time sets the rows' limit.
+            # A pass that make test logged after this build is taken as it is.
+            earlier = self.logged_pass(source, test)
+            log = os.path.join(self.args.build, "logs", test + ".log")
+            if earlier is not None:
+                result, last, cpu, seconds = "pass", "", 0.0, earlier
+            else:
+                log = os.path.join(self.root, "base_%s.log" % target)
+                open(log, "w").close()
+                begin = time.time()
+                result, last, cpu = self.test(source, self.repo, entry, log, BUILD_TIMEOUT)
+                seconds = time.time() - begin
             if result != "pass":
                 future.set_result((None, None, "unmutated %s: %s %s" % (test, result, last),
                                    None))
@@ -511,8 +558,14 @@ class Runner:
             args[at:at + 1] = ["--cc", "--exe", "--main", "--timing"]
             args += ["--verilate-jobs", "1"]
             limit = seconds * SIM_TIMEOUT_FACTOR + SIM_TIMEOUT_MARGIN
-            print("base %-10s test %4.0f s (%4.0f s CPU), row limit %4.0f s" % (
-                target, seconds, cpu, limit), flush=True)
+
+            # A row's test stops at its first failed check, unless the passing
+            # run printed a line that reads like one
+            with open(log, errors="replace") as f:
+                self.stops[target] = None if FAIL_LINE.search(f.read()) else FAIL_LINE
+            print("base %-10s test %4.0f s (%s), row limit %4.0f s" % (
+                target, seconds, "run by make test" if earlier is not None else
+                "%.0f s CPU" % cpu, limit), flush=True)
             self.base_cpu += cpu
             future.set_result((source, args, limit, make_vars))
         except Exception as error:
@@ -572,7 +625,8 @@ class Runner:
                 if mdir is None:
                     outcome, detail = "no build", "%s, see %s" % (problem, log)
                 else:
-                    result, last, more = self.test(mdir, work, entry, log + ".sim", limit)
+                    result, last, more = self.test(mdir, work, entry, log + ".sim", limit,
+                                                   self.stops.get(entry["target"]))
                     cpu += more
                     outcome, detail = {
                         "fail": ("killed", last or "no closing line"),
