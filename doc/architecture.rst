@@ -315,9 +315,13 @@ of the period to a path from a port to a flop. The report of a unit is
 written to ``BUILD/syn/<unit>.rpt`` and lists its size, its worst path and
 the worst path of each of its ten worst register pairs.
 
-The units measured so far are given in the table below.
+The table below gives every unit that ``make synth`` has finished, with the
+synthesis time of its flow step as wall time on a shared machine and, in
+parentheses, the processor time of its Yosys run. The machine carried a load
+of 25 to 30 on eight cores, so the wall times are about four times the
+processor times.
 
-.. list-table:: Synthesis at 384 MHz, slow corner
+.. list-table:: Synthesis at 384 MHz, slow corner (``make synth``)
    :header-rows: 1
 
    * - Unit
@@ -326,25 +330,56 @@ The units measured so far are given in the table below.
      - Macros
      - Worst setup slack (ps)
      - Synthesis time
+   * - ``mqv_load_mon``
+     - 45,154
+     - 1,752
+     - 0
+     - +616
+     - 22 min 58 s (4 min 17 s)
    * - ``mqv_link_rx``
      - 18,686
      - 4,119
      - 0
      - +1,531
-     - 94 s
-   * - ``mqv_reseq``
-     - 120,482
-     - 6,493
-     - 32
-     - +704
-     - 55 min
+     - 1 min 32 s (1 min 02 s)
+   * - ``mqv_pair_seq``
+     - 27,521
+     - 1,608
+     - 0
+     - +580
+     - 6 min 56 s (1 min 45 s)
+
+No path of these units fails. Their worst paths are given in the table below.
+
+.. list-table:: Worst setup path of each unit (``make synth``)
+   :header-rows: 1
+
+   * - Unit
+     - Start point
+     - End point
+     - Cell levels
+   * - ``mqv_load_mon``
+     - ``voq_balance_i[1941]``
+     - ``quad_q[558]``
+     - 24
+   * - ``mqv_link_rx``
+     - ``core_id_i[2]``
+     - ``rx_valid_o``
+     - 8
+   * - ``mqv_pair_seq``
+     - ``voq_i[0]``
+     - ``flow_seq_o[0]``
+     - 13
 
 The worst path of ``mqv_link_rx`` runs from the ``core_id_i`` port through
-the destination check into ``rx_valid_o``, and its CRC step has more slack
-than that. The resequencer netlist contains the two-cycle release selection
-and skip search of section 2.6. Its ports carry the payloads of eight lanes
-in and out (about 31,000 bits), and its timing run takes about 17 minutes on
-one thread. Its worst path runs from the ``LOSS_TIMEOUT`` field of
-``cfg_i`` through the timer compare and the source pick into the copied
-window of the skip search (``find_vec_q``), and no path fails. Section 2 of ``doc/known_issues.rst`` lists the
-units not yet timed.
+the destination check, and its CRC step has more slack than that. The worst
+path of ``mqv_pair_seq`` is a combinational path from an input port to an
+output port, which has 40% of the period. The load monitor's worst path takes
+a VOQ's balance through the minimum with its waiting count and the first
+four-input sum.
+
+The resequencer netlist contains the two-cycle release selection and skip
+search of section 2.8. Its ports carry the payloads of eight lanes in and out
+(about 31,000 bits), which makes its timing step slow. Section 2 of
+``doc/known_issues.rst`` lists the units whose synthesis or timing has not
+finished.

@@ -81,18 +81,25 @@ make target that measured it.
      - Reason
    * - every unit synthesized and timed at 384 MHz with no negative setup
        slack (``make synth``)
-     - ``mqv_link_rx`` meets timing with +1,531 ps and ``mqv_reseq`` with
-       +704 ps.
-       ``mqv_ebm`` and ``mqv_host_ingress`` were still in synthesis, and
-       ``mqv_dispatch``, ``mqv_ibm``, ``mqv_arbiter``, ``mqv_load_mon``,
-       ``mqv_credit``, ``mqv_ecs``, ``mqv_link_tx``, ``mqv_pair_seq`` and
-       ``mqv_regs`` were not run.
-     - On a shared machine the resequencer took 55 minutes of synthesis,
-       and the egress buffer was still in synthesis after two and a half
-       hours. The release selection and the
-       skip search of the resequencer, and the admission sums of host
-       ingress, were pipelined or restructured before any figure was taken
-       (``doc/architecture.rst`` section 4).
+     - No path fails in the units timed. ``mqv_link_rx`` has +1,531 ps,
+       ``mqv_load_mon`` +616 ps and ``mqv_pair_seq`` +580 ps.
+       ``mqv_reseq`` was synthesized (120,482 cells) but its timing step
+       did not finish, and an earlier timing by hand on the flow's netlist
+       gave +704 ps. The synthesis of ``mqv_credit``, ``mqv_ibm`` and
+       ``mqv_host_ingress`` did not finish in the run measured, and
+       ``mqv_dispatch``, ``mqv_arbiter``, ``mqv_link_tx``, ``mqv_ecs``,
+       ``mqv_regs`` and ``mqv_ebm`` were not run.
+     - The runs shared a machine at a load of 25 to 30 on eight cores, so
+       each Yosys run got about a fifth of a core (the load monitor took
+       23 minutes for 4 minutes of processor time, the resequencer 68
+       minutes for 15). The synthesis of the egress buffer is dominated by
+       its write allocator (``mqv_ebm_alloc``). Its lane-to-bank write
+       select is built as eight chained 15,360-bit multiplexers, about a
+       third of the unit's word-level logic, and needs a one-hot select per
+       bank. The release selection and the skip search of the resequencer,
+       and the admission sums of host ingress, were pipelined or
+       restructured before any figure was taken (``doc/architecture.rst``
+       section 4).
    * - at 10% uniform load, links asleep in at least 50% of link-slots
      - 0% by construction, not measured (``make measure``, run
        ``uniform 0.1``)
@@ -112,9 +119,14 @@ make target that measured it.
        16 minutes of builds, 3 minutes of tests and 13 minutes of
        ``make mutants`` (``.ci/run``)
      - The chassis model builds in 6 min 40 s and every chassis test takes
-       under 72 s, but the 14 unit and model builds run three at a time
-       behind it, and the mutant rows of the egress buffer and the link
-       recompile much of their unit (section 5).
+       under 72 s, but most of the time is gcc on the generated C++ of the
+       units, and the mutant rows of the egress buffer and the link
+       recompile much of their unit (section 5). Measured on two cores of a
+       loaded machine, the link unit builds in 421 s and the egress buffer
+       unit in 683 s of processor time, and a link mutant row takes 103 to
+       181 s, of which 37 s are Verilator and the rest the recompile of
+       every file of the changed module (``make unit``, ``make mutants``).
+       A whole ``.ci/run`` on two cores was not made.
 
 3 Weaknesses found by tests, probes and review
 ==============================================

@@ -91,6 +91,8 @@ The tools are Verilator 5.052, Yosys with slang, slang, Python 3 and, for
 | `make synth` | OpenROAD flow synthesis of each unit on ASAP7, timed at 384 MHz at the slow corner (outside CI) |
 
 `.ci/run` runs `make lint`, `make elab`, `make test` and `make mutants`.
+Its builds share one pool of jobs and compile through ccache, which it
+installs when missing and keeps in `build/ccache`.
 `make mutants` applies each row of the mutant table to a copy of the tree and
 runs its test. `make measure` runs the chassis at 15,000 warm-up and 35,000
 measured slots for uniform, bursty and trans-diagonal traffic at 0.3, 0.6 and
@@ -129,8 +131,10 @@ other builds.
 | reference model, uniform traffic, core normalisation, loads 0.05 to 1 | 100% delivered, first-stage delay 7.0 to 7.5 slots | `make sweep` |
 | reference model, bursty traffic, core normalisation | 100% delivered, delay 7.2 to 16.8 slots | `make sweep` |
 | reference model, trans-diagonal, static dispatch only | saturates above a load of 0.415 | `make sweep` |
-| `mqv_link_rx` synthesized and timed at 384 MHz, slow corner | 18,686 cells, 4,119 flops, no macro, worst setup slack +1,531 ps | `make synth` |
-| `mqv_reseq` synthesized at 384 MHz, slow corner | 120,482 cells, 6,493 flops, 32 `fakeregfile_128x64` macros, worst setup slack +704 ps (timed by hand on the flow's netlist, because the timing step of `make synth` did not finish) | `make synth` |
+| `mqv_load_mon` synthesized and timed at 384 MHz, slow corner | 45,154 cells, 1,752 flops, no macro, worst setup slack +616 ps, synthesis 22 min 58 s wall (4 min 17 s of Yosys processor time) | `make synth` |
+| `mqv_link_rx` synthesized and timed at 384 MHz, slow corner | 18,686 cells, 4,119 flops, no macro, worst setup slack +1,531 ps, synthesis 1 min 32 s wall (1 min 02 s of Yosys processor time) | `make synth` |
+| `mqv_pair_seq` synthesized and timed at 384 MHz, slow corner | 27,521 cells, 1,608 flops, no macro, worst setup slack +580 ps, synthesis 6 min 56 s wall (1 min 45 s of Yosys processor time) | `make synth` |
+| `mqv_reseq` synthesized at 384 MHz, slow corner | 120,482 cells, 6,493 flops, 32 `fakeregfile_128x64` macros, synthesis 67 min 59 s wall (14 min 59 s of Yosys processor time); the timing step did not finish, and an earlier timing by hand on the flow's netlist gave +704 ps | `make synth` |
 
 In the first `make measure` run the final counter checks of the uniform runs
 and of bursty 0.3 and 0.9 failed, because the power window's register reads
@@ -139,8 +143,11 @@ uniform runs at 0.3, 0.6 and 0.9 and bursty 0.3 were run again and pass every
 check, with the figures above. Bursty 0.6 and the three trans-diagonal runs
 passed every check in the first run. Bursty 0.9 was not run again.
 
-The other units have not been synthesized yet, and `doc/architecture.rst`
-section 4 gives the synthesis settings. The power targets are not met,
+The synthesis figures were taken on a machine shared at a load of 25 to 30
+on eight cores, so the wall times are up to five times the processor times.
+The units whose synthesis did not finish are listed in `doc/known_issues.rst`,
+and `doc/architecture.rst` section 4 gives the synthesis settings and the
+worst paths. The power targets are not met,
 because link sleep is not wired and the active set of bank sleep keeps at
 least three of the eight banks awake (`doc/known_issues.rst`). The uniform
 0.1 figure comes from a separate `make measure` run of that entry alone, on a
