@@ -318,8 +318,8 @@ the worst path of each of its ten worst register pairs.
 The table below gives every unit that ``make synth`` has finished, with the
 synthesis time of its flow step as wall time on a shared machine and, in
 parentheses, the processor time of its Yosys run. The machine carried a load
-of 25 to 30 on eight cores, so the wall times are about four times the
-processor times.
+of 25 to 30 on eight cores for all but ``mqv_link_rx``, so the wall times are
+up to five times the processor times.
 
 .. list-table:: Synthesis at 384 MHz, slow corner (``make synth``)
    :header-rows: 1
@@ -348,6 +348,12 @@ processor times.
      - 0
      - +580
      - 6 min 56 s (1 min 45 s)
+   * - ``mqv_reseq``
+     - 120,482
+     - 6,525
+     - 32
+     - +704
+     - 67 min 59 s (14 min 59 s)
 
 No path of these units fails. Their worst paths are given in the table below.
 
@@ -370,6 +376,10 @@ No path of these units fails. Their worst paths are given in the table below.
      - ``voq_i[0]``
      - ``flow_seq_o[0]``
      - 13
+   * - ``mqv_reseq``
+     - ``cfg_i[83]``
+     - ``find_vec_q[112]``
+     - 25
 
 The worst path of ``mqv_link_rx`` runs from the ``core_id_i`` port through
 the destination check, and its CRC step has more slack than that. The worst
@@ -379,7 +389,9 @@ a VOQ's balance through the minimum with its waiting count and the first
 four-input sum.
 
 The resequencer netlist contains the two-cycle release selection and skip
-search of section 2.8. Its ports carry the payloads of eight lanes in and out
-(about 31,000 bits), which makes its timing step slow. Section 2 of
+search of section 2.8. Its worst path runs from the ``LOSS_TIMEOUT`` field of
+``cfg_i`` through the timer compare and the source pick into the copied window
+of the skip search (``find_vec_q``). Its ports carry the payloads of eight
+lanes in and out (about 31,000 bits), which makes its timing step slow. Section 2 of
 ``doc/known_issues.rst`` lists the units whose synthesis or timing has not
 finished.
