@@ -354,6 +354,12 @@ up to five times the processor times.
      - 32
      - +704
      - 67 min 59 s (14 min 59 s)
+   * - ``mqv_credit``
+     - 161,907
+     - 13,818
+     - 0
+     - +201
+     - 63 min 19 s (19 min 00 s)
 
 No path of these units fails. Their worst paths are given in the table below.
 
@@ -380,13 +386,19 @@ No path of these units fails. Their worst paths are given in the table below.
      - ``cfg_i[83]``
      - ``find_vec_q[112]``
      - 25
+   * - ``mqv_credit``
+     - ``core_id_i[0]``
+     - ``ev_o[7]``
+     - 18
 
 The worst path of ``mqv_link_rx`` runs from the ``core_id_i`` port through
 the destination check, and its CRC step has more slack than that. The worst
 path of ``mqv_pair_seq`` is a combinational path from an input port to an
 output port, which has 40% of the period. The load monitor's worst path takes
 a VOQ's balance through the minimum with its waiting count and the first
-four-input sum.
+four-input sum. The worst path of ``mqv_credit`` is also a combinational path
+from an input port to an output port, from ``core_id_i`` to the event output
+``ev_o``, and it keeps 201 ps of its 40% share of the period.
 
 The resequencer netlist contains the two-cycle release selection and skip
 search of section 2.8. Its worst path runs from the ``LOSS_TIMEOUT`` field of

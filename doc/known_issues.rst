@@ -82,15 +82,15 @@ make target that measured it.
    * - every unit synthesized and timed at 384 MHz with no negative setup
        slack (``make synth``)
      - No path fails in the units timed. ``mqv_link_rx`` has +1,531 ps,
-       ``mqv_reseq`` +704 ps, ``mqv_load_mon`` +616 ps and ``mqv_pair_seq``
-       +580 ps. The synthesis of ``mqv_credit``, ``mqv_ibm`` and
-       ``mqv_host_ingress`` did not finish in the run measured, and
-       ``mqv_dispatch``, ``mqv_arbiter``, ``mqv_link_tx``, ``mqv_ecs``,
+       ``mqv_reseq`` +704 ps, ``mqv_load_mon`` +616 ps, ``mqv_pair_seq``
+       +580 ps and ``mqv_credit`` +201 ps. The synthesis of ``mqv_ibm``,
+       ``mqv_host_ingress`` and ``mqv_link_tx`` did not finish in the run
+       recorded here, and ``mqv_dispatch``, ``mqv_arbiter``, ``mqv_ecs``,
        ``mqv_regs`` and ``mqv_ebm`` were not run.
      - The runs shared a machine at a load of 25 to 30 on eight cores, so
-       each Yosys run got about a fifth of a core (the load monitor took
-       23 minutes for 4 minutes of processor time, the resequencer 68
-       minutes for 15). The synthesis of the egress buffer is dominated by
+       each Yosys run got a fifth to a third of a core (the load monitor
+       took 23 minutes for 4 minutes of processor time, the resequencer 68
+       minutes for 15, credit accounting 63 minutes for 19). The synthesis of the egress buffer is dominated by
        its write allocator (``mqv_ebm_alloc``). Its lane-to-bank write
        select is built as eight chained 15,360-bit multiplexers, about a
        third of the unit's word-level logic, and needs a one-hot select per
