@@ -404,6 +404,6 @@ The resequencer netlist contains the two-cycle release selection and skip
 search of section 2.8. Its worst path runs from the ``LOSS_TIMEOUT`` field of
 ``cfg_i`` through the timer compare and the source pick into the copied window
 of the skip search (``find_vec_q``). Its ports carry the payloads of eight
-lanes in and out (about 31,000 bits), which makes its timing step slow. Section 2 of
-``doc/known_issues.rst`` lists the units whose synthesis or timing has not
-finished.
+lanes in and out (about 31,000 bits), which makes its timing step slow.
+Section 2 of ``doc/known_issues.rst`` lists the units whose synthesis or
+timing has not finished.
