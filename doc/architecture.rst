@@ -336,6 +336,12 @@ up to five times the processor times.
      - 0
      - +616
      - 22 min 58 s (4 min 17 s)
+   * - ``mqv_link_tx``
+     - 108,382
+     - 22,742
+     - 0
+     - +690
+     - 8 min 14 s (4 min 36 s)
    * - ``mqv_link_rx``
      - 18,686
      - 4,119
@@ -374,6 +380,10 @@ No path of these units fails. Their worst paths are given in the table below.
      - ``voq_balance_i[1941]``
      - ``quad_q[558]``
      - 24
+   * - ``mqv_link_tx``
+     - ``depart_slot_i[5]``
+     - ``dis_depart_o``
+     - 10
    * - ``mqv_link_rx``
      - ``core_id_i[2]``
      - ``rx_valid_o``
@@ -398,7 +408,9 @@ output port, which has 40% of the period. The load monitor's worst path takes
 a VOQ's balance through the minimum with its waiting count and the first
 four-input sum. The worst path of ``mqv_credit`` is also a combinational path
 from an input port to an output port, from ``core_id_i`` to the event output
-``ev_o``, and it keeps 201 ps of its 40% share of the period.
+``ev_o``, and it keeps 201 ps of its 40% share of the period. The worst path of
+``mqv_link_tx`` runs from ``depart_slot_i`` to the discharge departure output
+``dis_depart_o``.
 
 The resequencer netlist contains the two-cycle release selection and skip
 search of section 2.8. Its worst path runs from the ``LOSS_TIMEOUT`` field of

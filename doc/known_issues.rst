@@ -82,11 +82,11 @@ make target that measured it.
    * - every unit synthesized and timed at 384 MHz with no negative setup
        slack (``make synth``)
      - No path fails in the units timed. ``mqv_link_rx`` has +1,531 ps,
-       ``mqv_reseq`` +704 ps, ``mqv_load_mon`` +616 ps, ``mqv_pair_seq``
-       +580 ps and ``mqv_credit`` +201 ps. The synthesis of ``mqv_ibm``,
-       ``mqv_host_ingress`` and ``mqv_link_tx`` did not finish in the run
-       recorded here, and ``mqv_dispatch``, ``mqv_arbiter``, ``mqv_ecs``,
-       ``mqv_regs`` and ``mqv_ebm`` were not run.
+       ``mqv_reseq`` +704 ps, ``mqv_link_tx`` +690 ps, ``mqv_load_mon``
+       +616 ps, ``mqv_pair_seq`` +580 ps and ``mqv_credit`` +201 ps. The
+       synthesis of ``mqv_ibm``, ``mqv_host_ingress`` and ``mqv_arbiter``
+       did not finish in the run recorded here, and ``mqv_dispatch``,
+       ``mqv_ecs``, ``mqv_regs`` and ``mqv_ebm`` were not run.
      - The runs shared a machine at a load of 25 to 30 on eight cores, so
        each Yosys run got a fifth to a third of a core (the load monitor
        took 23 minutes for 4 minutes of processor time, the resequencer 68
@@ -95,7 +95,8 @@ make target that measured it.
        select is built as eight chained 15,360-bit multiplexers, about a
        third of the unit's word-level logic, and needs a one-hot select per
        bank. The allocator alone maps to 212,250 cells in 18 minutes of
-       processor time. The release selection and the skip search of the
+       processor time, and its path from ``wr_valid_i`` to ``pop_o`` keeps
+       only 26 ps. The release selection and the skip search of the
        resequencer, and the admission sums of host ingress, were pipelined
        or restructured before any figure was taken (``doc/architecture.rst``
        section 4).

@@ -132,6 +132,7 @@ other builds.
 | reference model, bursty traffic, core normalisation | 100% delivered, delay 7.2 to 16.8 slots | `make sweep` |
 | reference model, trans-diagonal, static dispatch only | saturates above a load of 0.415 | `make sweep` |
 | `mqv_load_mon` synthesized and timed at 384 MHz, slow corner | 45,154 cells, 1,752 flops, no macro, worst setup slack +616 ps, synthesis 22 min 58 s wall (4 min 17 s of Yosys processor time) | `make synth` |
+| `mqv_link_tx` synthesized and timed at 384 MHz, slow corner | 108,382 cells, 22,742 flops, no macro, worst setup slack +690 ps, synthesis 8 min 14 s wall (4 min 36 s of Yosys processor time) | `make synth` |
 | `mqv_link_rx` synthesized and timed at 384 MHz, slow corner | 18,686 cells, 4,119 flops, no macro, worst setup slack +1,531 ps, synthesis 1 min 32 s wall (1 min 02 s of Yosys processor time) | `make synth` |
 | `mqv_pair_seq` synthesized and timed at 384 MHz, slow corner | 27,521 cells, 1,608 flops, no macro, worst setup slack +580 ps, synthesis 6 min 56 s wall (1 min 45 s of Yosys processor time) | `make synth` |
 | `mqv_reseq` synthesized and timed at 384 MHz, slow corner | 120,482 cells, 6,525 flops, 32 `fakeregfile_128x64` macros, worst setup slack +704 ps, synthesis 67 min 59 s wall (14 min 59 s of Yosys processor time) | `make synth` |
