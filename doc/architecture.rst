@@ -315,9 +315,13 @@ of the period to a path from a port to a flop. The report of a unit is
 written to ``BUILD/syn/<unit>.rpt`` and lists its size, its worst path and
 the worst path of each of its ten worst register pairs.
 
-The units measured so far are given in the table below.
+The table below gives every unit that ``make synth`` has finished, with the
+synthesis time of its flow step as wall time on a shared machine and, in
+parentheses, the processor time of its Yosys run. The machine carried a load
+of 25 to 30 on eight cores for all but ``mqv_link_rx``, so the wall times are
+up to five times the processor times.
 
-.. list-table:: Synthesis at 384 MHz, slow corner
+.. list-table:: Synthesis at 384 MHz, slow corner (``make synth``)
    :header-rows: 1
 
    * - Unit
@@ -326,25 +330,92 @@ The units measured so far are given in the table below.
      - Macros
      - Worst setup slack (ps)
      - Synthesis time
+   * - ``mqv_load_mon``
+     - 45,154
+     - 1,752
+     - 0
+     - +616
+     - 22 min 58 s (4 min 17 s)
+   * - ``mqv_link_tx``
+     - 108,382
+     - 22,742
+     - 0
+     - +690
+     - 8 min 14 s (4 min 36 s)
    * - ``mqv_link_rx``
      - 18,686
      - 4,119
      - 0
      - +1,531
-     - 94 s
+     - 1 min 32 s (1 min 02 s)
+   * - ``mqv_pair_seq``
+     - 27,521
+     - 1,608
+     - 0
+     - +580
+     - 6 min 56 s (1 min 45 s)
    * - ``mqv_reseq``
      - 120,482
-     - 6,493
+     - 6,525
      - 32
      - +704
-     - 55 min
+     - 67 min 59 s (14 min 59 s)
+   * - ``mqv_credit``
+     - 161,907
+     - 13,818
+     - 0
+     - +201
+     - 63 min 19 s (19 min 00 s)
+
+No path of these units fails. Their worst paths are given in the table below.
+
+.. list-table:: Worst setup path of each unit (``make synth``)
+   :header-rows: 1
+
+   * - Unit
+     - Start point
+     - End point
+     - Cell levels
+   * - ``mqv_load_mon``
+     - ``voq_balance_i[1941]``
+     - ``quad_q[558]``
+     - 24
+   * - ``mqv_link_tx``
+     - ``depart_slot_i[5]``
+     - ``dis_depart_o``
+     - 10
+   * - ``mqv_link_rx``
+     - ``core_id_i[2]``
+     - ``rx_valid_o``
+     - 8
+   * - ``mqv_pair_seq``
+     - ``voq_i[0]``
+     - ``flow_seq_o[0]``
+     - 13
+   * - ``mqv_reseq``
+     - ``cfg_i[83]``
+     - ``find_vec_q[112]``
+     - 25
+   * - ``mqv_credit``
+     - ``core_id_i[0]``
+     - ``ev_o[7]``
+     - 18
 
 The worst path of ``mqv_link_rx`` runs from the ``core_id_i`` port through
-the destination check into ``rx_valid_o``, and its CRC step has more slack
-than that. The resequencer netlist contains the two-cycle release selection
-and skip search of section 2.6. Its ports carry the payloads of eight lanes
-in and out (about 31,000 bits), and its timing run takes about 17 minutes on
-one thread. Its worst path runs from the ``LOSS_TIMEOUT`` field of
-``cfg_i`` through the timer compare and the source pick into the copied
-window of the skip search (``find_vec_q``), and no path fails. Section 2 of ``doc/known_issues.rst`` lists the
-units not yet timed.
+the destination check, and its CRC step has more slack than that. The worst
+path of ``mqv_pair_seq`` is a combinational path from an input port to an
+output port, which has 40% of the period. The load monitor's worst path takes
+a VOQ's balance through the minimum with its waiting count and the first
+four-input sum. The worst path of ``mqv_credit`` is also a combinational path
+from an input port to an output port, from ``core_id_i`` to the event output
+``ev_o``, and it keeps 201 ps of its 40% share of the period. The worst path of
+``mqv_link_tx`` runs from ``depart_slot_i`` to the discharge departure output
+``dis_depart_o``.
+
+The resequencer netlist contains the two-cycle release selection and skip
+search of section 2.8. Its worst path runs from the ``LOSS_TIMEOUT`` field of
+``cfg_i`` through the timer compare and the source pick into the copied window
+of the skip search (``find_vec_q``). Its ports carry the payloads of eight
+lanes in and out (about 31,000 bits), which makes its timing step slow.
+Section 2 of ``doc/known_issues.rst`` lists the units whose synthesis or
+timing has not finished.
