@@ -150,6 +150,7 @@ module mqv_core
   logic          [     NumLinks-1:0]                tx_static_due;
   logic          [     NumLinks-1:0]                tx_dis_depart;
   logic          [Cfg.IbufBanks-1:0]                bank_en;
+  logic                                             bank_wait;
   logic          [      NumVoqs-1:0][CountBits-1:0] voq_waiting;
   mqv_dec_view_t                                    dec_view;
   logic          [     NumCores-1:0][          3:0] stage_owed;
@@ -207,7 +208,8 @@ module mqv_core
       .tx_o        (tx_cell),
       .bank_en_o   (bank_en),
       .load_o      (pwr_status.load),
-      .bank_set_o  (pwr_status.bank_set)
+      .bank_set_o  (pwr_status.bank_set),
+      .bank_wait_o (bank_wait)
   );
 
   mqv_dispatch #(
@@ -336,14 +338,26 @@ module mqv_core
   // Egress path
   // ==========================================================================
 
-  logic          [NumLinks-1:0]       alloc_valid;
-  logic          [NumLinks-1:0][11:0] alloc_addr;
-  logic          [NumLinks-1:0]       wr_valid;
-  logic          [NumLinks-1:0][11:0] wr_addr;
-  payload_t      [NumLinks-1:0]       wr_data;
-  logic          [         1:0]       rel_valid;
-  mqv_rel_cell_t [         1:0]       rel;
-  logic                               rel_ready;
+  logic          [               NumLinks-1:0]                            alloc_valid;
+  logic          [               NumLinks-1:0][                     11:0] alloc_addr;
+  logic          [               NumLinks-1:0]                            wr_valid;
+  logic          [               NumLinks-1:0][                     11:0] wr_addr;
+  payload_t      [               NumLinks-1:0]                            wr_data;
+  logic          [                        1:0]                            rel_valid;
+  mqv_rel_cell_t [                        1:0]                            rel;
+  logic                                                                   rel_ready;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Events for the egress credit scheduler, which is not instantiated yet
+  logic          [               NumLinks-1:0]                            acc_valid;
+  mqv_acc_ev_t   [               NumLinks-1:0]                            acc;
+  logic          [               NumCores-1:0]                            lost_valid;
+  logic          [               NumCores-1:0][$clog2(Cfg.WindowCells):0] lost_cells;
+  logic          [               NumPorts-1:0]                            out_free;
+  logic          [                        1:0]                            drop_free;
+  port_id_t      [                        1:0]                            drop_port;
+  logic          [$clog2(Cfg.EbufCells+1)-1:0]                            free_cells;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   mqv_reseq #(
       .Cfg(Cfg)
@@ -362,6 +376,10 @@ module mqv_core
       .rel_valid_o  (rel_valid),
       .rel_o        (rel),
       .rel_ready_i  (rel_ready),
+      .acc_valid_o  (acc_valid),
+      .acc_o        (acc),
+      .lost_valid_o (lost_valid),
+      .lost_cells_o (lost_cells),
       .ev_o         (reseq_ev)
   );
 
@@ -385,6 +403,10 @@ module mqv_core
       .rel_ready_o  (rel_ready),
       .axis_req_o   (axis_out_req_o),
       .axis_rsp_i   (axis_out_rsp_i),
+      .out_free_o   (out_free),
+      .drop_free_o  (drop_free),
+      .drop_port_o  (drop_port),
+      .free_cells_o (free_cells),
       .ev_o         (ebm_ev)
   );
 
@@ -394,8 +416,9 @@ module mqv_core
 
   // Link sleep and RESTART are not built, so their events stay 0
   always_comb begin
-    pwr_ev         = '0;
-    pwr_ev.bank_en = bank_en;
+    pwr_ev           = '0;
+    pwr_ev.bank_en   = bank_en;
+    pwr_ev.bank_wait = bank_wait;
   end
 
   assign pwr_status.tx_sleep = lnk_tx_sleep_o;

@@ -360,6 +360,7 @@ package mqv_pkg;
 
   // Field order follows the counter map, last field first
   typedef struct packed {
+    logic       bank_wait;
     logic [7:0] restart_rx;
     logic [7:0] restart;
     logic [7:0] quiet_drop;

@@ -134,12 +134,13 @@ module mqv_regs_pwr
   localparam int unsigned NumBankCtrs = Cfg.IbufBanks;
   localparam int unsigned NumLinkCtrs = NumLinkCtr * Cfg.NumLinks;
   localparam int unsigned NumSrcCtrs = NumSrcCtr * Cfg.NumCores;
-  localparam int unsigned NumCtrs = NumBankCtrs + NumLinkCtrs + NumSrcCtrs;
+  localparam int unsigned NumCtrs = NumBankCtrs + NumLinkCtrs + NumSrcCtrs + 1;
   localparam int unsigned CtrStep = 8;
   localparam int unsigned GroupStep = 'h20;
   localparam int unsigned BankBase = 'hB00;
   localparam int unsigned LinkBase = 'hB40;
   localparam int unsigned SrcBase = 'hC40;
+  localparam int unsigned WaitAddr = 'hD40;
 
   function automatic logic [NumCtrs-1:0][AddrBits-1:0] ctr_table();
     logic [NumCtrs-1:0][AddrBits-1:0] table_addr;
@@ -154,6 +155,7 @@ module mqv_regs_pwr
       table_addr[NumBankCtrs+NumLinkCtrs+k] =
           AddrBits'(SrcBase + (k / NumSrcCtr) * GroupStep + (k % NumSrcCtr) * CtrStep);
     end
+    table_addr[NumCtrs-1] = AddrBits'(WaitAddr);
     return table_addr;
   endfunction
 
@@ -176,6 +178,7 @@ module mqv_regs_pwr
       events[NumBankCtrs+NumLinkCtrs+NumSrcCtr*s+1] = ev_i.restart[s];
       events[NumBankCtrs+NumLinkCtrs+NumSrcCtr*s+2] = ev_i.restart_rx[s];
     end
+    events[NumCtrs-1] = ev_i.bank_wait;
   end
 
   mqv_regs_ctr #(

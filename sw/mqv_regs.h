@@ -397,4 +397,7 @@
 #define MQV_LNK_RESTART_RX              0x10u
 #define MQV_SRC_RST_CTR(s, ctr)         (MQV_SRC_RST_BASE + MQV_SRC_RST_STRIDE * (s) + (ctr))
 
+/* Cycles in which a host channel waits for a waking bank */
+#define MQV_BANK_WAIT_CYCLES            0xD40u
+
 #endif /* MQV_REGS_H */
