@@ -607,9 +607,11 @@ module mqv_tb_test
     traffic_run(WarmSlots + MeasureSlots);
     drain(40_000, 3_000);
 
-    // The power window's register reads must end before the counters are read
+    // The power window's register reads must end before the counters are read.
+    // Bank sleep lets a cell leave a few slots late, which the power report
+    // bounds, so only runs without it compare departure slots exactly.
     while (pwr_measure_on && pwr_cycle_last == 0) next_slot();
-    finish_checks(0, 7'h40, 7'h00, 1);
+    finish_checks(0, 7'h40, 7'h00, !pwr_targets);
   endtask
 
   // Targets of the measurement run, after the model comparison
