@@ -12,6 +12,7 @@ module mqv_tb_test
   import mqv_model_pkg::PatBursty;
   import mqv_model_pkg::PatTransDiag;
   import mqv_tb_dis_pkg::*;
+  import mqv_tb_crd_pkg::*;
 (
     input  logic                  clk_i,
     input  longint                cycle_i,
@@ -30,6 +31,7 @@ module mqv_tb_test
 
   localparam int WarmSlots = 15_000;
   localparam int MeasureSlots = 35_000;
+  localparam int CreditQuietSlots = 128;
 
   string            test_name;
   int               seed;
@@ -491,8 +493,32 @@ module mqv_tb_test
     final_must_match   = must_match;
   endfunction
 
+  // Grants go on until every flow holds its allowance, so the credit counts
+  // are compared once none has been issued or applied for a while
+  task automatic credit_settle();
+    longint last;
+    longint now;
+    int     still;
+    if (!crd_built) return;
+    last  = -1;
+    still = 0;
+    for (int s = 0; s < 2000 && still < CreditQuietSlots; s++) begin
+      next_slot();
+      now = 0;
+      for (int c = 0; c < cores_n; c++) now += om_grants[c] + im_applied[c];
+      if (now != last) still = 0;
+      else still++;
+      last = now;
+    end
+    check(still >= CreditQuietSlots, "credits: grants still issued 2000 slots after the drain");
+    for (int c = 0; c < cores_n; c++) balance_req[c] = 1;
+    wait_cycles(2 * CyclesPerSlot);
+  endtask
+
   task automatic run_final_checks();
+    credit_settle();
     sb_final_accounting(final_faults);
+    crd_final(final_faults);
     check_counters(final_faults, final_irq_allowed, final_irq_required);
     compare_with_model(final_must_match);
     $display(
@@ -969,6 +995,7 @@ module mqv_tb_test
   // Discharge tests
   `include "dv/tb/mqv_tb_dis_tests.sv"
   `include "dv/tb/mqv_tb_power_tests.sv"
+  `include "dv/tb/mqv_tb_credit_tests.sv"
 
   // ==========================================================================
   // Main
@@ -1060,6 +1087,10 @@ module mqv_tb_test
       "reset_chassis":               test_reset_chassis();
       "reset_core", "reset_arbiter": test_reset_core((test_name == "reset_core") ? 3 : 0);
       "pwr_banks", "pwr_regs", "pwr_reset": pwr_select(test_name);
+      "crd_small_uniform", "crd_small_bursty", "crd_small_transdiag", "crd_stall", "crd_one_om",
+          "crd_short_pkts", "crd_deep_voq", "crd_dis_skew", "crd_fill", "crd_lost_grant",
+          "crd_td_free":
+      crd_select(test_name);
       default:                       dis_select(test_name);
     endcase
     if (final_run) run_final_checks();
