@@ -547,19 +547,23 @@ module mqv_tb_test
   endfunction
 
   // Sends one packet on an idle chassis and checks its cells leave 7 slots
-  // after its arrival, one per slot
+  // after its arrival, one per slot. With credits only the cells within the
+  // allowance held at rest are checked here; the model times the others.
   task automatic lone_packet(int src, int chan, int om, int port, int cls, int bytes);
     int unsigned id;
     int          link;
+    int          timed;
     obs_cell_t   obs;
-    id   = sb_offer(src, chan, om, port, cls, bytes);
+    id    = sb_offer(src, chan, om, port, cls, bytes);
+    timed = cells_of(bytes);
+    if (crd_built && crd_allow[cls] < timed) timed = crd_allow[cls];
     link = (om - src + NumCores) % NumCores;
     wait_slots(20 + cells_of(bytes) + beats_of(bytes) / 4);
     if (pkts.exists(id) && pkts[id].state != PktArrived) begin
       fail($sformatf("lone packet %0d not accepted at ingress", id));
       return;
     end
-    for (int c = 0; c < cells_of(bytes); c++) begin
+    for (int c = 0; c < timed; c++) begin
       obs = find_cell(src, link, id, c);
       if (obs.slot < 0)
         fail($sformatf(
@@ -658,6 +662,7 @@ module mqv_tb_test
 
   task automatic test_latency();
     set_sinks(100, 100);
+    credit_settle();
     for (int s = 0; s < cores_n; s++) begin
       for (int k = 0; k < cores_n; k++)
       lone_packet(s, (s + k) % NumChans, (s + k) % NumCores, k, k % NumCls, 64 + 37 * k);
