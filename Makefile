@@ -29,7 +29,7 @@ SIM_FLAGS := --binary $(VL_FLAGS) -j $(JOBS) \
 CHASSIS_FLAGS := --cc --exe --main --hierarchical dv/tb/mqv_tb_core_wrap.vlt
 CORE_WRAP     := Vmqv_tb_core_wrap
 
-.PHONY: all lint elab test unit chassis chassis_small model sweep measure mutants synth pnr clean
+.PHONY: all lint elab test test_long unit chassis chassis_small model sweep measure mutants synth pnr clean
 
 all: lint elab test
 
@@ -88,6 +88,10 @@ chassis_small: $(BUILD)/chassis_small/sim
 
 test: unit chassis chassis_small
 	dv/scripts/run_tests.sh $(BUILD)
+
+# Chassis tests too long for CI
+test_long: chassis
+	TEST_LIST=dv/tests/long.txt dv/scripts/run_tests.sh $(BUILD)
 
 # Each row of dv/mutants/table.tsv on a copy of the tree, against its unit test
 mutants: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/sim)

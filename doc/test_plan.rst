@@ -420,7 +420,9 @@ built.
 The credit tests are listed in the table below. The ``crd_small_*`` and
 ``crd_one_om`` tests run on the small chassis build (``make
 chassis_small``), in which every core has a 512-cell egress buffer and the
-credit reset values of that size.
+credit reset values of that size. ``crd_stall`` runs about 12,500 slots, far
+past the three minutes that a test of ``make test`` may take, so it is listed
+in ``dv/tests/long.txt`` and run by ``make test_long`` outside CI.
 
 .. list-table:: Credit tests
    :header-rows: 1

@@ -34,7 +34,6 @@ package mqv_dis_model_pkg;
   localparam int StaticShift    = -1;
   localparam int SlotCycles     = 4;
   localparam int SnapPhase      = 1;
-  localparam int StagePhase     = 2;
   // verilog_format: on
 
   // One cell in a TX queue
@@ -504,18 +503,13 @@ package mqv_dis_model_pkg;
       credit.grant(voq_index(core, om, port, cls), cycle, amount);
     endfunction
 
-    // Every pick of a slot is judged at the dispatcher's snapshot in phase 1.
-    // A static pick is handshaken by the end of the slot, which is all the
-    // load monitor of the next slot can see, so it is booked at the snapshot.
+    // Every pick of a slot is judged at the dispatcher's snapshot in phase 1
+    // and booked there. A static pick is handshaken by the end of the slot,
+    // which is all the load monitor of the next slot can see. Staging picks
+    // count as picks of the staging slot for W, in the balance as in the
+    // waiting cells, although some are handshaken in the slot after.
     function longint snap_cycle(int slot);
       return longint'(slot) * SlotCycles + SnapPhase;
-    endfunction
-
-    // Handshake of staging pick k of the discharge staged in slot, one per
-    // cycle from phase 2; the later ones are still unpicked for the balance
-    // of the next slot's load monitor
-    function longint stage_cycle(int slot, int k);
-      return longint'(slot) * SlotCycles + StagePhase + k;
     endfunction
 
     function bit [7:0] credited_ports(int core, int om, int cls, longint cycle);
@@ -675,7 +669,7 @@ package mqv_dis_model_pkg;
       for (int k = 0; k < DischargeCells; k++) begin
         while (link < cores && !mask[link]) link++;
         if (link >= cores || !group_ready(core, group, snap_cycle(slot))) break;
-        item     = pick(core, group, snap_cycle(slot), stage_cycle(slot, k));
+        item     = pick(core, group, snap_cycle(slot), snap_cycle(slot));
         item.due = target;
         staged_q[core][link].push_back(item);
         link++;

@@ -2,11 +2,11 @@
 # ============================================================================
 # run_tests.sh : run the test list, tally passes and failures
 # ============================================================================
-# Usage: run_tests.sh BUILD_DIR [NAME_FILTER]
+# Usage: run_tests.sh BUILD_DIR [NAME_FILTER], TEST_LIST names another list
 set -u
 build=$1
 filter=${2:-}
-list=dv/tests/tests.txt
+list=${TEST_LIST:-dv/tests/tests.txt}
 known=dv/tests/known_failing.txt
 pass=0; fail=0; xfail=0; xpass=0
 mkdir -p "$build/logs"
