@@ -57,8 +57,11 @@ package mqv_tb_crd_pkg;
   // Pairs [source][OM] left out after a reset of one core alone
   bit        pair_void      [NumCores][NumCores];
 
-  // Allowance A(c) in force, for the balance of an idle VOQ
+  // Allowance A(c) in force, and the largest in force during the run. A
+  // decrease of A leaves the grants already made, so a VOQ at rest holds
+  // between the two.
   int        crd_allow      [NumCls];
+  int        crd_allow_max  [NumCls];
 
   // Failures by kind, the first few shown
   longint    crd_no_credit;
@@ -114,7 +117,10 @@ package mqv_tb_crd_pkg;
     crd_balance_bad = 0;
     crd_samples     = 0;
     for (int k = 0; k < CyclesPerSlot; k++) picks_by_phase[k] = 0;
-    for (int c = 0; c < NumCls; c++) crd_allow[c] = (EbufCells >= 2048) ? 4 : 0;
+    for (int c = 0; c < NumCls; c++) begin
+      crd_allow[c]     = (EbufCells >= 2048) ? 4 : 0;
+      crd_allow_max[c] = crd_allow[c];
+    end
     for (int s = 0; s < NumCores; s++) begin
       crd_clear_core(s);
       for (int d = 0; d < NumCores; d++) pair_void[s][d] = 0;
@@ -374,7 +380,8 @@ package mqv_tb_crd_pkg;
           off_balance++;
           bad = 1;
         end
-        if (balance_probe[i][v] != crd_allow[v%NumCls]) begin
+        if (balance_probe[i][v] < crd_allow[v%NumCls] ||
+            balance_probe[i][v] > crd_allow_max[v%NumCls]) begin
           off_allow++;
           bad = 1;
         end
@@ -397,7 +404,7 @@ package mqv_tb_crd_pkg;
     check_eq(off_arrived, 0, "credits: VOQs whose picks differ from the cells arrived or lost");
     check_eq(off_balance, 0,
              "credits: VOQs whose balance differs from issued less arrived less lost");
-    check_eq(off_allow, 0, "credits: VOQs whose balance at rest is not the allowance A(c)");
+    check_eq(off_allow, 0, "credits: VOQs whose balance at rest is outside the allowances A(c) of the run");
     if (!faults) check_eq(stale, 0, "credits: stale grant fields in a run without faults");
   endfunction
 

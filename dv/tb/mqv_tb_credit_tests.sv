@@ -55,7 +55,10 @@ endtask
 // CRD_ALLOW of every core, kept for the balance expected at rest
 task automatic crd_set_allow(int allow);
   apb_write_all(RegCrdAllow, {4{8'(allow)}});
-  for (int c = 0; c < NumCls; c++) crd_allow[c] = allow;
+  for (int c = 0; c < NumCls; c++) begin
+    crd_allow[c] = allow;
+    if (allow > crd_allow_max[c]) crd_allow_max[c] = allow;
+  end
 endtask
 
 // ECS_GRANTS of every port against the grants seen on ecs_grant, and
