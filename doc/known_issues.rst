@@ -229,6 +229,22 @@ reported as XPASS and must then be taken off the list.
 
    * - Test
      - Failure
+   * - ``crd_dis_skew``
+     - Every credit check passes (no cell without a credit, the credit chain,
+       the balances, no stale field), but rows differ from the reference
+       model near the threshold and the discharge slots follow. The model
+       counts the waiting cells of W as the cells joined and not picked,
+       while the waiting cells of interface section 14.1 are E - S, with E
+       counted from the IBM's enqueue event, which can come before the join.
+       The model needs the enqueue events as an input stream, as it has the
+       grants.
+   * - ``crd_lost_grant``
+     - The lost grants were healed (23 control wakes, every packet
+       delivered, the model exact), but the end check expected the balance
+       at rest to equal the new allowance of 0, while grants made under the
+       reset allowance stay. The check was corrected to accept a balance
+       between the allowance and the largest of the run, and has not been
+       run again.
    * - ``chassis_pwr_banks``
      - Every cell leaves in the model's slot with bank sleep on, but the
        test checks the bank-cycle target of section 2 and reads 37.62% of
