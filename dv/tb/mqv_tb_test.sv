@@ -769,7 +769,9 @@ module mqv_tb_test
     wait_cycles(40);
     void'(sb_offer(6, 1, 2, 5, 3, 2000));
     void'(sb_offer(6, 2, 2, 5, 3, 700));
-    wait_slots(100);
+    // The 40-cell packet leaves at the pace of its grants, so the last packet
+    // waits until the VOQ is empty again
+    drain(2_000, 500);
     void'(sb_offer(6, 1, 2, 5, 3, 480));
     drain(2_000, 500);
     sb_final_accounting(0);
