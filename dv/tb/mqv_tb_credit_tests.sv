@@ -315,7 +315,7 @@ task automatic test_crd_fill();
   $display("  core %0d: %0d packets refused at admission", CrdFillCore, refused);
   check(refused > 0, "no packet refused: the ingress buffer never filled");
   crd_expect_built();
-  finish_checks(0, 7'h60, 7'h20);
+  finish_checks(0, 7'h60, 7'h00);
 endtask
 
 // ============================================================================
