@@ -245,6 +245,15 @@ reported as XPASS and must then be taken off the list.
        reset allowance stay. The check was corrected to accept a balance
        between the allowance and the largest of the run, and has not been
        run again.
+   * - ``crd_one_om``
+     - On the small build a commit of the reset shadows is not applied
+       (status bit 6 stays 0) and packets of the 256 flows of one OM leave
+       their cores but are never delivered (case S4). Handed to the
+       designer.
+   * - ``crd_fill``
+     - Every admitted packet was delivered and no credit was lost, but the
+       test required status bit 5 of every core where only the filled core
+       drops packets. Corrected, not run again.
    * - ``chassis_pwr_banks``
      - Every cell leaves in the model's slot with bank sleep on, but the
        test checks the bank-cycle target of section 2 and reads 37.62% of
