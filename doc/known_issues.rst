@@ -250,6 +250,10 @@ reported as XPASS and must then be taken off the list.
        (status bit 6 stays 0) and packets of the 256 flows of one OM leave
        their cores but are never delivered (case S4). Handed to the
        designer.
+   * - ``crd_small_bursty``
+     - The same refused commit on the small build, then packets never
+       delivered, reassembly timeouts and gaps at load 1.0. Handed to the
+       designer with ``crd_one_om``.
    * - ``crd_fill``
      - Every admitted packet was delivered and no credit was lost, but the
        test required status bit 5 of every core where only the filled core
