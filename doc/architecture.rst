@@ -247,7 +247,34 @@ masters keeps three cells in flight and shifts them in 16-byte steps onto
 free lists by two walkers, and a read of a cell is held while a write of its
 link entry is still queued.
 
-2.10 Registers
+2.10 Credit accounting
+----------------------
+
+Credit accounting keeps, per VOQ in flops, the waiting count E - S, the
+balance G - S, both in 14 bits, and the newest grant count mod 128. Appends,
+picks and grant fields are registered in the cycle they arrive and applied one
+cycle later, so the balance seen by the dispatcher and the load monitor counts
+events up to two cycles back. The dispatcher takes off the pick of the
+previous cycle itself. Each partner core has a request choice that snapshots
+the counts in phase 1, searches the 32 entries from its pointer in phase 2 and
+loads the field in phase 3. The link TX latches the field of its slot
+destination at phase 0, with the row and decision fields, and reports a sent
+message when the static link carries a cell of any type to its own OM. The
+pair from a core to itself is passed inside ``mqv_core``.
+
+2.11 Egress credit scheduler
+----------------------------
+
+The scheduler holds R_f, G_f, the sent counts, marks, expected flow_seq and
+open state of 256 flows, the reservations in flight per source and the
+charged and lent cells per port. Each ``mqv_ecs_port`` makes the two grant
+decisions of its port in phases 2 and 3 from the pacing level, the class and
+source weights and the space test. The free count of the egress buffer is
+sampled in phase 1. Grants are applied in phase 0 of the next slot and carried
+back to the sources in the grant fields, and the grant of the internal pair
+goes straight to credit accounting.
+
+2.12 Registers
 --------------
 
 The register block is an APB4 slave with no wait states, whose ``pready``
