@@ -21,15 +21,20 @@ complete in this release. The table gives the effect of each.
        request and grant fields are sent as zero, cells leave without
        credits, and an egress buffer that runs out of space loses cells,
        counted in ``RSQ_NO_BUFFER`` (findings R3, R4, R6, S1, S4, S5, S6 at
-       chassis level). ``make lint`` reaches these modules only through
-       their unit builds until they are instantiated. A wiring into the core
-       was built and run on the chassis but is not in this release. With
-       the reset credit registers, credits bound in fault-free traffic
-       (bursty traffic at 0.6 delivered every packet with a mean first-stage
-       delay of 87.2 slots against 44.8 without credits), and the
-       testbench's slot-level model has no credit rules yet, so five chassis
-       tests that pass without credits failed their delay and row
-       comparisons.
+       chassis level). The credit registers of section 14.9 take writes
+       and commits, and their counters read 0. The resequencer and the
+       egress buffer bring out the events that the scheduler counts, and
+       the core leaves them unread. A wiring into the core, the credit
+       rules of the testbench's reference model and eleven credit chassis
+       tests were built and run but are not in this release. With that
+       wiring 15 of the 31 chassis tests that pass without credits passed
+       (among them the uniform, bursty and trans-diagonal tests, cell for
+       cell against the model with credits binding). The lone core reset
+       tests stop on the scheduler's reservation assertion at a peer,
+       because only RESTART voids the reset core's pair state, and eight
+       discharge tests differ from the model's overload rows, because the
+       model counts waiting cells from the join and not from the enqueue
+       event of section 14.1.
    * - RESTART and the per-peer restart on link up (interface section 15.4)
      - A core reset alone, or an RX outage of more than 256 cells of one
        pair, leaves the peers' resequencers out of step until pair_seq wraps,
@@ -54,12 +59,6 @@ complete in this release. The table gives the effect of each.
        ``WAKE_SLOTS`` to 2. Finding R1 with
        sleeping links and the control wakes at the links (case S1) are not
        exercised in the chassis.
-   * - ``BANK_WAIT_CYCLES`` (interface section 15.8)
-     - Not built. The ingress buffer holds a cell that waits for a waking
-       bank at its host channel as section 15.6 says, but the event is not
-       brought out of ``mqv_ibm`` and the counter is not in the register
-       block, so an access to 0xD40 raises ``pslverr`` like any address
-       outside the map.
    * - clock gates of the TX and RX links and of the egress side of the
        host channels (interface section 15.7)
      - Not placed. ``CLK_HOLD`` and bits 7:0 of ``CLK_HOLD_UNIT`` have no
@@ -164,11 +163,12 @@ design. None of them fails a test on main.
        first cycle that holds the joins of the slot start, and adds the
        staging picks still to come to its limits. A change to the
        dispatcher's join, pick or staging timing must move this sample.
-   * - arbiter, credit units
-     - Not synthesized yet. The follower's phase-3 path from the engine's
+   * - arbiter, egress credit scheduler
+     - Not timed yet. The follower's phase-3 path from the engine's
        order through the table update to the 128-to-1 view reads, and the
        egress scheduler's pool sum before its first grant, are the paths
-       most likely to need another stage at 384 MHz.
+       most likely to need another stage at 384 MHz. Credit accounting
+       keeps +201 ps (section 2).
    * - resequencer
      - An estimate outside the project flow gave the single-cycle release
        selection about -2.3 ns and the loss-skip finder about -3.1 ns of
@@ -228,13 +228,16 @@ design. None of them fails a test on main.
        behind class-0 cells that joined after it, which the bound does not
        cover at high load with bank sleep on.
    * - chassis testbench, ``make measure`` run ``uniform 0.1``
-     - The run turns bank sleep on but still asks for every cell in the
-       model's slot and every overload row equal to the model's. In the
-       latest run 166 cells left off the model's slot and 27 of 402,888
-       core-slot rows differed, which interface section 15.6 allows, so the
-       run fails these two checks besides the link sleep target. The check
-       against the lateness bound passed (316 cells late, at most 7 slots,
-       bound 10). Runs without bank sleep keep the exact checks.
+     - The run turns bank sleep on. In its latest run 166 cells left off the
+       model's slot and 27 of 402,888 core-slot rows differed, which
+       interface section 15.6 allows, and the check against the lateness
+       bound passed (316 cells late, at most 7 slots, bound 10). The run
+       then still asked for exact slots and rows. It now compares them
+       exactly only without bank sleep, and it has not been run again since.
+   * - power counters
+     - ``BANK_WAIT_CYCLES`` counts the event that ``unit_ibm`` checks
+       against the testbench's own count, but no test reads the register
+       at 0xD40 in a core.
    * - RAM wrapper
      - The behavioural single-port model keeps one written bit per word so
        that a word lost in power-down reads as X. Without ``MQV_FAKERAM`` a
