@@ -35,7 +35,9 @@ AXI4-Stream masters. One clock of 384 MHz drives the whole core.
   headers, diagonal detection over all eight shifts, spacing, the
   three-in-a-row rule, round robin, a programmable lead checked against the
   chassis latency at COMMIT, quiet periods) whose decisions fill a
-  128-entry table in every core. For each discharge slot the group of the
+  128-entry table in every core. An order is made only when its first copy
+  leaves in a static slot, so a reset of the arbiter core never leaves a
+  decision with the fabric elements alone. For each discharge slot the group of the
   shifted OM stages up to eight picks onto the TX links' discharge queues,
   links without a pick send counted idle fill, and a staged cell whose link
   is disabled is dropped and counted.
@@ -44,25 +46,28 @@ AXI4-Stream masters. One clock of 384 MHz drives the whole core.
   per-link counters.
 - Resequencer with a 256-cell window per source, a registered arrival check
   (late, duplicate and out-of-window before any buffer write), a pipelined
-  release selection and loss-skip search, a loss timeout, and counters that
-  count every event of a cycle.
+  release selection and a loss-skip search per source, a loss timeout whose
+  skips of one slot start all land in its phase 2, and counters that count
+  every event of a cycle.
 - Egress buffer with reassembly per source, port and class, drops of packets
   hit by a loss (including a loss of a multiple of 64 cells of one flow), a
-  reassembly timeout, and strict-priority output per port.
+  reassembly timeout that runs only after a skip of the packet's source, so
+  fault-free traffic never times out, and strict-priority output per port.
 - APB4 registers with shadow configuration committed on a slot boundary,
   48-bit counters, sticky interrupts, and the C header `sw/mqv_regs.h`.
 - Bank sleep in the ingress buffer, off after reset: the allocator fills the
   fewest awake banks, the active set grows with fill, access rate and the
   channels and groups in use and falls to one bank when idle, a bank
   outside it powers its cell RAM down, and a cell that waits for a waking
-  bank is held at its host channel with `tready` low. Clock gates on the
+  bank is held at its host channel with `tready` low and counted. Clock gates on the
   ingress banks, the ingress side of each host channel and the arbiter
   engine, each held open by a register bit.
 
 Built as units with their own tests but not yet working in the core: credit
 accounting (`mqv_credit`) and the egress credit scheduler (`mqv_ecs`), which
-are not instantiated, and the sleep state machine of one link
-(`mqv_link_pm`), which is not instantiated. RESTART is specified and
+are not instantiated (their registers take writes and have no effect yet),
+and the sleep state machine of one link (`mqv_link_pm`), which is not
+instantiated. RESTART is specified and
 model-checked but not built. `doc/known_issues.rst` lists
 these with every open problem.
 
