@@ -287,8 +287,10 @@ past the 1024-slot reset value.
 
 The power tests run the bank sleep of interface section 15.6 and the power
 registers of section 15.8 at unit and chassis level, as the table below
-lists. Every chassis test keeps the standing checks of section 2, so every
-cell must still leave in the slot that the model predicts with banks asleep.
+lists. Every chassis test keeps the standing checks of section 2. While bank
+sleep is on, a cell may leave up to the lateness bound of interface section
+15.6 after the slot that the model predicts, and the tests check every cell
+against that bound instead of the exact slot.
 
 .. list-table:: Power tests
    :header-rows: 1
@@ -300,14 +302,17 @@ cell must still leave in the slot that the model predicts with banks asleep.
    * - ``unit_ibm``
      - bank sleep on: idle, a held bank, one 8-cell packet read back at one
        request per cycle, light random traffic, heavy random traffic,
-       ``BANK_MIN`` 3 with a 3-cycle ``BANK_WAKE``, bank sleep off, and 256
-       slots of writes for the measured load
+       ``BANK_MIN`` 3 with a 3-cycle ``BANK_WAKE``, bank sleep off, 256
+       slots of writes for the measured load, and a burst of all eight
+       channels into the one-bank idle set
      - the active set equals a cycle-by-cycle rewrite of the rule of 15.6;
        writes only to awake banks of the set; a bank wakes in exactly
        ``BANK_WAKE`` cycles and sleeps only empty; every cell by its
        deadline; the eight cells of one bank out within eight cycles; the
        set reaches 8 under heavy traffic and falls back to 1; the measured
-       load equals the writes of the period
+       load equals the writes of the period; cells held while banks wake
+       are written in order within the bound, and the wait event matches the
+       testbench's own count
    * - ``unit_link_pm``
      - the sleep and wake state machine of one link alone: idle sleep, a
        pick on a sleeping link at each ``WAKE_SLOTS`` from 0 to 3, sleep not
@@ -321,7 +326,8 @@ cell must still leave in the slot that the model predicts with banks asleep.
    * - ``chassis_pwr_banks``
      - bank sleep on, uniform traffic at 0.1 for 3,000 slots
      - one awake bank in every idle core before and after; at most 25% of
-       bank-cycles enabled; measured load between 40 and 221 cells
+       bank-cycles enabled; measured load between 40 and 221 cells; every
+       cell within the lateness bound
    * - ``chassis_pwr_regs``
      - reset values and fields of every power register, the bank-cycle
        counter, a bank hold, bank sleep on and off around traffic
