@@ -218,11 +218,12 @@ lost.
 Release selection takes two cycles. The first registers, for every source,
 whether each of the four entries from its head is present and written to its
 bank. The second picks up to two entries from these flags, read past the
-entries released in the cycle before. The skip search also takes two cycles.
-A source is picked in the slot-start cycle in which its timer expires, and the
-first present entry is found in the next cycle, with the cells accepted in
-the pick cycle added. The skip therefore lands in the same cycle as with a
-one-cycle search. Skips of several sources land in consecutive cycles.
+entries released in the cycle before. Each source has its own skip search,
+which also takes two cycles. It starts in the slot-start cycle in which the
+source's timer expires and finds the first present entry in the next cycle,
+so the skips of every source that expires at one slot start land together in
+phase 2. A non-head cell accepted before phase 2 shortens the skip to the
+entries before it, and an accepted head cell cancels it.
 
 2.9 Egress buffer and reassembly
 --------------------------------
@@ -230,13 +231,16 @@ one-cycle search. Skips of several sources land in consecutive cycles.
 The egress buffer holds 4096 cells of 240 bytes in eight single-port banks
 of 512 cells. A write always wins its bank and lands one cycle after the
 resequencer issues it, because the eight tokens on offer are kept in eight
-different banks. Each bank's free list is a never-used counter, a RAM FIFO
+different banks. A lane whose bank has no free cell while the other banks
+are held by tokens takes the token of a lane that has not written for seven
+cycles, so one receiving lane can fill every bank. Each bank's free list is a never-used counter, a RAM FIFO
 and a two-entry prefetch.
 
 Released cells pass a four-stage reassembly pipeline that keeps one open
 packet per flow (8 sources x 8 ports x 4 classes) in flops, with same-flow
 chaining so that two releases per cycle may belong to one flow. A scan beside
-the pipeline visits one flow per cycle for the reassembly timeout. Complete
+the pipeline visits one flow per cycle for the reassembly timeout, which
+runs for an open packet only after its source has skipped a cell. Complete
 packets join per-port, per-class queues linked through a link RAM, and each
 port serves the lowest class holding a complete packet. Each of the eight
 masters keeps three cells in flight and shifts them in 16-byte steps onto
