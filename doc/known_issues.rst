@@ -110,8 +110,8 @@ make target that measured it.
        ``uniform 0.1``)
      - link sleep is not built (section 1)
    * - ``.ci/run`` in under 15 minutes
-     - 32 min 19 s on a clean clone on an 8-core machine, of which about
-       16 minutes of builds, 3 minutes of tests and 13 minutes of
+     - 27 min 42 s on a clean clone on an 8-core machine, of which about
+       9 minutes of builds, 3 minutes of tests and 15 minutes of
        ``make mutants`` (``.ci/run``)
      - The chassis model builds in 6 min 40 s and every chassis test takes
        under 72 s, but most of the time is gcc on the generated C++ of the

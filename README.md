@@ -112,20 +112,17 @@ and shared by the eight instances, so the generated C++ shrinks from about
 ## Measured results
 
 The figures below were measured on main, each by the make target named. The
-build and CI figures come from a run of `.ci/run` on a clean clone on an
-idle 8-core machine, with the `make measure` runs started at the lowest
-priority while the mutants ran. The test list and mutant figures come from
-the latest run of `.ci/run` on a clean clone, which shared the machine with
-other builds.
+build, test list, mutant and CI figures come from the latest run of
+`.ci/run` on a clean clone on an 8-core machine.
 
 | Measurement | Figure | Target |
 |---|---|---|
 | lint: Verilator `-Wall` and slang on `mqv_core` | clean | `make lint` |
-| elaboration of the core in Yosys | clean, about 6 min (beside the builds) | `make elab` |
-| chassis model build (hierarchical, beside two unit builds) | 6 min 40 s | `make chassis` |
-| test list: 14 unit and model tests, 31 chassis tests | 44 pass, 1 listed as a known failure (`chassis_pwr_banks`, on the bank-cycle target); chassis tests 20 to 206 s each on a shared machine | `make test` |
-| mutants: 40 rows | 36 killed, 2 proved equivalent by eqy, 2 waived; 860 s, 4,757 s of processor time in the latest run | `make mutants` |
-| whole CI run | 32 min 19 s on an idle machine; 44 min 58 s in the latest run, which shared the machine with other builds (target under 15 min, missed) | `.ci/run` |
+| elaboration of the core in Yosys | clean, 4 min 37 s (beside the builds) | `make elab` |
+| chassis model build (hierarchical, in one job pool with the unit builds) | 8 min 24 s | `make chassis` |
+| test list: 14 unit and model tests, 33 chassis tests | 47 pass, none listed as failing; chassis tests 5 to 110 s each, eight at a time | `make test` |
+| mutants: 40 rows | 36 killed, 2 proved equivalent by eqy, 2 waived; 920 s, 5,496 s of processor time | `make mutants` |
+| whole CI run | 27 min 42 s on a clean clone on an 8-core machine that also ran measurement and synthesis jobs at low priority (target under 15 min, missed); not measured on two cores | `.ci/run` |
 | trans-diagonal at 0.3, 0.6 and 0.9, 15,000 + 35,000 slots | 100.000% of offered delivered at each load, mean first-stage delay 13.79, 114.38 and 139.33 slots, equal to the reference model's; 0 out of order, 0 duplicated (measured before the first-copy rule of interface section 12.2 and not run again since) | `make measure` |
 | uniform at 0.3, 0.6 and 0.9 | 100.000% delivered, mean first-stage delay 9.24, 10.00 and 11.33 slots, equal to the model's; 0 out of order, 0 duplicated | `make measure` |
 | bursty at 0.3, 0.6 and 0.9 | 100.000% delivered, mean first-stage delay 18.19, 28.74 and 50.57 slots, equal to the model's; 0 out of order, 0 duplicated; one class-3 packet dropped by the reassembly timeout at 0.9 | `make measure` |
