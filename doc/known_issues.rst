@@ -204,9 +204,10 @@ design. None of them fails a test on main.
    * - reassembly timeout
      - The timeout now runs only after a skip of the packet's source
        (interface section 7.2), so a class-3 packet that waits behind higher
-       classes is kept. The loaded discharge tests still set
-       ``REASM_TIMEOUT`` to 4095, and neither they nor the bursty run at 0.9
-       of ``make measure`` have been run again with the new rule. A lost tail
+       classes is kept. The bursty run at 0.9 of ``make measure`` now
+       passes with the reset value and drops no packet. The loaded discharge
+       tests still set ``REASM_TIMEOUT`` to 4095, which the rule no longer
+       needs. A lost tail
        whose source then sends nothing stays open, and with faults a packet
        can be dropped for a skip of another flow of its source.
    * - egress credit scheduler

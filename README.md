@@ -123,9 +123,9 @@ build, test list, mutant and CI figures come from the latest run of
 | test list: 14 unit and model tests, 33 chassis tests | 47 pass, none listed as failing; chassis tests 5 to 110 s each, eight at a time | `make test` |
 | mutants: 40 rows | 36 killed, 2 proved equivalent by eqy, 2 waived; 920 s, 5,496 s of processor time | `make mutants` |
 | whole CI run | 27 min 42 s on a clean clone on an 8-core machine that also ran measurement and synthesis jobs at low priority (target under 15 min, missed); not measured on two cores | `.ci/run` |
-| trans-diagonal at 0.3, 0.6 and 0.9, 15,000 + 35,000 slots | 100.000% of offered delivered at each load, mean first-stage delay 13.79, 114.38 and 139.33 slots, equal to the reference model's; 0 out of order, 0 duplicated (measured before the first-copy rule of interface section 12.2 and not run again since) | `make measure` |
+| trans-diagonal at 0.3, 0.6 and 0.9, 15,000 + 35,000 slots | 100.000% of offered delivered at each load, mean first-stage delay 13.79, 113.71 and 140.20 slots, equal to the reference model's; 0 out of order, 0 duplicated | `make measure` |
 | uniform at 0.3, 0.6 and 0.9 | 100.000% delivered, mean first-stage delay 9.24, 10.00 and 11.33 slots, equal to the model's; 0 out of order, 0 duplicated | `make measure` |
-| bursty at 0.3, 0.6 and 0.9 | 100.000% delivered, mean first-stage delay 18.19, 28.74 and 50.57 slots, equal to the model's; 0 out of order, 0 duplicated; one class-3 packet dropped by the reassembly timeout at 0.9 | `make measure` |
+| bursty at 0.3, 0.6 and 0.9 | 100.000% delivered, mean first-stage delay 18.19, 28.74 and 50.57 slots, equal to the model's; 0 out of order, 0 duplicated; at 0.9 with the reset `REASM_TIMEOUT`, no packet dropped | `make measure` |
 | uniform at 0.1 with bank sleep on | 100.000% delivered, 0 out of order, 0 duplicated; 20.35% of bank-cycles enabled (target at most 25%); 316 of 200,477 cells late, at most 7 slots against the bound of 10; mean first-stage delay 8.9255 slots, 0.0015 above the model's; links asleep 0% (target at least 50%, link sleep not wired) | `make measure` |
 | one 50,000-slot chassis run | 12 min 20 s wall, three runs at once on an idle 8-core machine | `make measure` |
 | Murphi fabric message model | 2,508,280 states, no error, 75 s | `make model` |
@@ -148,8 +148,9 @@ In the first `make measure` run the final counter checks of the uniform runs
 and of bursty 0.3 and 0.9 failed, because the power window's register reads
 overlapped the final counter reads in the testbench. With that fixed, the
 uniform runs at 0.3, 0.6 and 0.9 and bursty 0.3 were run again and pass every
-check, with the figures above. Bursty 0.6 and the three trans-diagonal runs
-passed every check in the first run. Bursty 0.9 was not run again.
+check, with the figures above. Bursty 0.6 passed every check in the first
+run. Bursty 0.9 and the three trans-diagonal runs were run again after the
+reassembly timeout and first-copy rules changed, and pass every check.
 
 The synthesis figures were taken on a machine shared at a load of 25 to 30
 on eight cores, so the wall times are up to five times the processor times.
