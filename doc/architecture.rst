@@ -370,6 +370,12 @@ up to five times the processor times.
      - 0
      - +201
      - 63 min 19 s (19 min 00 s)
+   * - ``mqv_dispatch``
+     - 203,517
+     - 16,895
+     - 0
+     - +307
+     - 49 min 11 s (not recorded)
 
 No path of these units fails. Their worst paths are given in the table below.
 
@@ -404,6 +410,10 @@ No path of these units fails. Their worst paths are given in the table below.
      - ``core_id_i[0]``
      - ``ev_o[7]``
      - 18
+   * - ``mqv_dispatch``
+     - ``slot_i[0]``
+     - ``g_group[1].u_group/u_join/g_voq[23].count_q[13]``
+     - 28
 
 The worst path of ``mqv_link_rx`` runs from the ``core_id_i`` port through
 the destination check, and its CRC step has more slack than that. The worst
@@ -414,7 +424,9 @@ four-input sum. The worst path of ``mqv_credit`` is also a combinational path
 from an input port to an output port, from ``core_id_i`` to the event output
 ``ev_o``, and it keeps 201 ps of its 40% share of the period. The worst path of
 ``mqv_link_tx`` runs from ``depart_slot_i`` to the discharge departure output
-``dis_depart_o``.
+``dis_depart_o``. The dispatcher's worst path runs from the slot number
+through the join bins' age compare into a VOQ's visible count, and most of its
+flops are the join bins.
 
 The resequencer netlist contains the two-cycle release selection and skip
 search of section 2.8. Its worst path runs from the ``LOSS_TIMEOUT`` field of

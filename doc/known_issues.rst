@@ -88,10 +88,12 @@ make target that measured it.
        slack (``make synth``)
      - No path fails in the units timed. ``mqv_link_rx`` has +1,531 ps,
        ``mqv_reseq`` +704 ps, ``mqv_link_tx`` +690 ps, ``mqv_load_mon``
-       +616 ps, ``mqv_pair_seq`` +580 ps and ``mqv_credit`` +201 ps. The
-       synthesis of ``mqv_ibm``, ``mqv_host_ingress`` and ``mqv_arbiter``
-       did not finish in the run recorded here, and ``mqv_dispatch``,
-       ``mqv_ecs``, ``mqv_regs`` and ``mqv_ebm`` were not run.
+       +616 ps, ``mqv_pair_seq`` +580 ps, ``mqv_dispatch`` +307 ps and
+       ``mqv_credit`` +201 ps. The synthesis of ``mqv_ibm``,
+       ``mqv_host_ingress`` and ``mqv_arbiter`` did not finish in the runs
+       recorded here (each was still in ABC after more than an hour), and
+       ``mqv_ecs``, ``mqv_regs`` and ``mqv_ebm`` were not run. The
+       resequencer figure predates its per-source skip search.
      - The runs shared a machine at a load of 25 to 30 on eight cores, so
        each Yosys run got a fifth to a third of a core (the load monitor
        took 23 minutes for 4 minutes of processor time, the resequencer 68

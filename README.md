@@ -143,6 +143,7 @@ build, test list, mutant and CI figures come from the latest run of
 | `mqv_pair_seq` synthesized and timed at 384 MHz, slow corner | 27,521 cells, 1,608 flops, no macro, worst setup slack +580 ps, synthesis 6 min 56 s wall (1 min 45 s of Yosys processor time) | `make synth` |
 | `mqv_reseq` synthesized and timed at 384 MHz, slow corner | 120,482 cells, 6,525 flops, 32 `fakeregfile_128x64` macros, worst setup slack +704 ps, synthesis 67 min 59 s wall (14 min 59 s of Yosys processor time) | `make synth` |
 | `mqv_credit` synthesized and timed at 384 MHz, slow corner | 161,907 cells, 13,818 flops, no macro, worst setup slack +201 ps, synthesis 63 min 19 s wall (19 min 00 s of Yosys processor time) | `make synth` |
+| `mqv_dispatch` synthesized and timed at 384 MHz, slow corner | 203,517 cells, 16,895 flops, no macro, worst setup slack +307 ps, synthesis 49 min 11 s wall | `make synth` |
 
 In the first `make measure` run the final counter checks of the uniform runs
 and of bursty 0.3 and 0.9 failed, because the power window's register reads
