@@ -230,13 +230,6 @@ design. None of them fails a test on main.
        chassis tests. Strict priority can also hold a delayed class-3 cell
        behind class-0 cells that joined after it, which the bound does not
        cover at high load with bank sleep on.
-   * - chassis testbench, ``make measure`` run ``uniform 0.1``
-     - The run turns bank sleep on. In its latest run 166 cells left off the
-       model's slot and 27 of 402,888 core-slot rows differed, which
-       interface section 15.6 allows, and the check against the lateness
-       bound passed (316 cells late, at most 7 slots, bound 10). The run
-       then still asked for exact slots and rows. It now compares them
-       exactly only without bank sleep, and it has not been run again since.
    * - power counters
      - ``BANK_WAIT_CYCLES`` counts the event that ``unit_ibm`` checks
        against the testbench's own count, but no test reads the register
