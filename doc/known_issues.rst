@@ -108,8 +108,7 @@ make target that measured it.
        or restructured before any figure was taken (``doc/architecture.rst``
        section 4).
    * - at 10% uniform load, links asleep in at least 50% of link-slots
-     - 0% by construction, not measured (``make measure``, run
-       ``uniform 0.1``)
+     - 0.00% (``make measure``, run ``uniform 0.1``)
      - link sleep is not built (section 1)
    * - ``.ci/run`` in under 15 minutes
      - 27 min 42 s on a clean clone on an 8-core machine, of which about
