@@ -660,7 +660,7 @@ discharge shares of 0.004, 0.135 and 0.299 (``make sweep``). Without the
 first-copy rule the model gave 13.4, 63.3 and 124.0 slots at the same
 points.
 
-7 Mutants
+8 Mutants
 =========
 
 A mutant is a one-line fault placed in a copy of the RTL. Each row of
@@ -668,7 +668,7 @@ A mutant is a one-line fault placed in a copy of the RTL. Each row of
 the unit test that must fail on it. ``make mutants`` applies every row to its
 own copy of the tree, rebuilds the unit testbench and runs that test.
 
-7.1 Drawing rows
+8.1 Drawing rows
 ----------------
 
 ``dv/scripts/mutants.py draw`` takes the lines of logic in the given files,
@@ -712,7 +712,7 @@ A row leaves the table only when its line is gone or it no longer builds,
 and the reason is kept in the table's notes. A later draw only adds rows and
 never reuses an id. Rows follow their old text when lines move.
 
-7.2 Outcomes
+8.2 Outcomes
 ------------
 
 Every row must end in one of the first three outcomes below, or the run
@@ -759,7 +759,7 @@ start from their reset values, and the partitions that hold them are proved
 from there by PDR. Note that M31 needs this, because it changes only a reset
 value that no output can see before the first slot start reloads it.
 
-7.3 Run time
+8.3 Run time
 ------------
 
 Unit testbenches are built with one object file per generated C++ file. A
@@ -779,7 +779,7 @@ load average of 14 to 38. The same work spread over eight jobs would take
 about 10 minutes. The costs behind this are listed in
 ``doc/known_issues.rst`` section 5.
 
-7.4 Results
+8.4 Results
 -----------
 
 The table below gives the outcome of every row, with the check that caught
