@@ -375,12 +375,14 @@ from the core. It counts the grants of every flow on ``ecs_grant``, the
 picks on ``deq_fire``, the DATA cells sent, and the cells that reach each
 receiver or are lost on the way.
 
-The grants that an IM applies are an input stream of the reference model,
-as packet arrivals are. The model makes a VOQ eligible at the dispatcher's
-snapshot in phase 1 of slot p while the grants presented up to phase 3 of
-slot p - 1 exceed its picks, limits a staging to the balance of its
-snapshot, and adds min(waiting, balance) per VOQ to W with the balance of
-phase 1, in which staging picks count from their handshake. Every departure
+The grants that an IM applies and the IBM's enqueue events (``enq_valid``,
+``enq``) are input streams of the reference model, as packet arrivals are.
+The model makes a VOQ eligible at the dispatcher's snapshot in phase 1 of
+slot p while the grants presented up to phase 3 of slot p - 1 exceed its
+picks, and limits a staging to the balance of its snapshot. It adds
+min(E - S, G - S) per VOQ to W, with E, G and S counted up to phase 3 of
+slot p - 1. E counts a packet from its enqueue event, which can come before
+its join, and every staging pick counts as a pick of its staging slot. Every departure
 slot and every row are then compared exactly, whether credits bind or not.
 The model runs without credit rules until a credit field or grant is seen.
 

@@ -503,6 +503,11 @@ package mqv_dis_model_pkg;
       credit.grant(voq_index(core, om, port, cls), cycle, amount);
     endfunction
 
+    // A packet appended to a VOQ by the IBM's enqueue event in cycle
+    function void credit_append(int core, int om, int port, int cls, longint cycle, int cells);
+      credit.append(voq_index(core, om, port, cls), cycle, cells);
+    endfunction
+
     // Every pick of a slot is judged at the dispatcher's snapshot in phase 1
     // and booked there. A static pick is handshaken by the end of the slot,
     // which is all the load monitor of the next slot can see. Staging picks
@@ -529,20 +534,23 @@ package mqv_dis_model_pkg;
       return 0;
     endfunction
 
-    // W of section 12.1: waiting cells, each VOQ limited to its balance
+    // W of section 12.1: waiting cells E - S, each VOQ limited to its balance.
+    // E counts a packet from its enqueue event, which may be slots before the
+    // join, so a VOQ counts here before its cells are eligible.
     function int load_count(int core, int om, int slot);
       int     total;
       int     voq;
+      longint waiting;
       longint limit;
       if (!credit.enabled) return waiting_cells[core][om];
       total = 0;
       for (int port = 0; port < NumPorts; port++) begin
         for (int cls = 0; cls < NumClasses; cls++) begin
-          voq = voq_index(core, om, port, cls);
-          if (voq_cells[voq] == 0) continue;
-          limit = credit.balance_at(voq, snap_cycle(slot));
-          if (limit < 0) limit = 0;
-          total += int'((voq_cells[voq] < limit) ? voq_cells[voq] : limit);
+          voq     = voq_index(core, om, port, cls);
+          waiting = credit.waiting_at(voq, snap_cycle(slot));
+          limit   = credit.balance_at(voq, snap_cycle(slot));
+          if (waiting <= 0 || limit <= 0) continue;
+          total += int'((waiting < limit) ? waiting : limit);
         end
       end
       return total;

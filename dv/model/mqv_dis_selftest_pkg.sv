@@ -314,7 +314,10 @@ package mqv_dis_selftest_pkg;
       m = new(8);
       for (int l = 0; l < 8; l++) for (int c = 0; c < 8; c++) m.set_latency(l, c, 4);
       m.credit.enabled = 1;
-      for (int n = 0; n < 5; n++) m.packet_arrival(make_pkt(500 + n, 1, 2, 3, 240, 100));
+      for (int n = 0; n < 5; n++) begin
+        m.packet_arrival(make_pkt(500 + n, 1, 2, 3, 240, 100));
+        m.credit_append(1, 2, 3, 0, 4 * 101 + 2, 1);
+      end
       m.credit_grant(1, 2, 3, 0, 4 * 104 + 3, 2);
       m.credit_grant(1, 2, 3, 0, 4 * 106 + 3, 1);
       m.credit_grant(1, 2, 3, 0, 4 * 111, 5);

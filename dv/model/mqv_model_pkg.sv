@@ -640,7 +640,9 @@ package mqv_model_pkg;
     bit         enabled;
     longint     granted    [MaxVoqs];
     longint     picked     [MaxVoqs];
+    longint     appended   [MaxVoqs];
     credit_ev_t grant_q    [MaxVoqs] [$];
+    credit_ev_t append_q   [MaxVoqs] [$];
     longint     pick_q     [MaxVoqs] [$];
 
     function new();
@@ -649,9 +651,11 @@ package mqv_model_pkg;
     endfunction
 
     function void clear_voq(int voq);
-      granted[voq] = 0;
-      picked[voq]  = 0;
+      granted[voq]  = 0;
+      picked[voq]   = 0;
+      appended[voq] = 0;
       grant_q[voq].delete();
+      append_q[voq].delete();
       pick_q[voq].delete();
     endfunction
 
@@ -672,6 +676,26 @@ package mqv_model_pkg;
       end
       total = granted[voq];
       foreach (grant_q[voq][k]) if (grant_q[voq][k].cycle <= cycle) total += grant_q[voq][k].amount;
+      return total;
+    endfunction
+
+    // Appends are a stream too: the IBM's enqueue events, E of section 14.1
+    function void append(int voq, longint cycle, int cells);
+      credit_ev_t ev;
+      ev.cycle  = cycle;
+      ev.amount = cells;
+      append_q[voq].push_back(ev);
+    endfunction
+
+    function longint appended_by(int voq, longint cycle);
+      longint total;
+      while (append_q[voq].size() > 0 && append_q[voq][0].cycle + FoldLagCycles < cycle) begin
+        appended[voq] += append_q[voq][0].amount;
+        void'(append_q[voq].pop_front());
+      end
+      total = appended[voq];
+      foreach (append_q[voq][k])
+      if (append_q[voq][k].cycle <= cycle) total += append_q[voq][k].amount;
       return total;
     endfunction
 
@@ -705,6 +729,11 @@ package mqv_model_pkg;
     // Balance presented in cycle, counting the events up to cycle - 2
     function longint balance_at(int voq, longint cycle);
       return granted_by(voq, cycle - CreditLagCycles) - picked_by(voq, cycle - CreditLagCycles);
+    endfunction
+
+    // Waiting cells E - S presented in cycle, with the same lag
+    function longint waiting_at(int voq, longint cycle);
+      return appended_by(voq, cycle - CreditLagCycles) - picked_by(voq, cycle - CreditLagCycles);
     endfunction
   endclass
 

@@ -36,7 +36,9 @@ module mqv_tb_core_wrap
     output mqv_grant_t    [MqvDefaultCfg.NumPorts-1:0][1:0]          ecs_grant_o,
     output logic          [NumVoqs-1:0][$clog2(MqvDefaultCfg.IbufCells+1)-1:0] crd_balance_o,
     output logic          [MqvDefaultCfg.NumCores-1:0]               deq_fire_o,
-    output mqv_deq_req_t  [MqvDefaultCfg.NumCores-1:0]               deq_o
+    output mqv_deq_req_t  [MqvDefaultCfg.NumCores-1:0]               deq_o,
+    output logic          [1:0]                                      enq_valid_o,
+    output mqv_enq_ev_t   [1:0]                                      enq_o
 );
 
   // The small chassis build gives every core a 512-cell egress buffer
@@ -85,5 +87,7 @@ module mqv_tb_core_wrap
   assign crd_balance_o  = u_core.crd_balance;
   assign deq_fire_o     = u_core.deq_fire;
   assign deq_o          = u_core.deq;
+  assign enq_valid_o    = u_core.enq_valid;
+  assign enq_o          = u_core.enq;
 
 endmodule

@@ -35,6 +35,7 @@ package mqv_tb_crd_pkg;
 
   // IM side, [core][VOQ om * 32 + port * 4 + class]
   grant_ev_t grant_log      [NumCores][$];
+  grant_ev_t append_log     [NumCores][$];
   longint    im_granted     [NumCores][NumVoqs];
   longint    im_picked      [NumCores][NumVoqs];
   longint    im_sent        [NumCores][NumVoqs];
@@ -106,6 +107,7 @@ package mqv_tb_crd_pkg;
     om_last_grant[core] = 0;
     balance_req[core]   = 0;
     grant_log[core].delete();
+    append_log[core].delete();
   endfunction
 
   function automatic void crd_init();
@@ -186,6 +188,15 @@ package mqv_tb_crd_pkg;
                om_issued[om][flow],
                cycle
                ));
+  endfunction
+
+  // An enqueue event of core, a whole packet appended to voq
+  function automatic void crd_append(int core, int voq, int cells, longint cycle);
+    grant_ev_t ev;
+    ev.voq    = voq;
+    ev.cycle  = cycle;
+    ev.amount = cells;
+    append_log[core].push_back(ev);
   endfunction
 
   // A dequeue handshake of core for voq

@@ -19,7 +19,9 @@ module mqv_tb_credit_mon
     input mqv_grant_t      [NumChans-1:0][1:0]               grant_i,
     input logic            [ NumVoqs-1:0][BalanceBits-1:0]   balance_i,
     input logic            [NumCores-1:0]                    deq_fire_i,
-    input mqv_deq_req_t    [NumCores-1:0]                    deq_i
+    input mqv_deq_req_t    [NumCores-1:0]                    deq_i,
+    input logic            [         1:0]                    enq_valid_i,
+    input mqv_enq_ev_t     [         1:0]                    enq_i
 );
 
   /* verilator no_inline_module */
@@ -57,6 +59,10 @@ module mqv_tb_credit_mon
       // Picks
       for (int g = 0; g < NumCores; g++)
       if (deq_fire_i[g]) crd_pick(core_i, int'(deq_i[g].voq), cycle_i);
+
+      // Appends
+      for (int k = 0; k < 2; k++)
+      if (enq_valid_i[k]) crd_append(core_i, int'(enq_i[k].voq), int'(enq_i[k].cells), cycle_i);
 
       // Balance against the grants and picks, once a slot and at the end
       if (phase_i == 1) crd_balance_sample(core_i, cycle_i, balance_i);

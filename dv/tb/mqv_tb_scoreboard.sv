@@ -770,6 +770,7 @@ package mqv_tb_sb_pkg;
     longint       model_count;
     int           shown;
     int           next_grant   [NumCores];
+    int           next_append  [NumCores];
 
     cmp_strict   = 0;
     cmp_tie      = 0;
@@ -787,9 +788,13 @@ package mqv_tb_sb_pkg;
     for (int p = 0; p < NumChans; p++) model.set_quantum(c, p, quantum[c][p]);
     dis_model_setup(model);
 
-    // Grants heard by each IM are an input of the model once credits run
+    // Grants heard by each IM and the appends are inputs of the model once
+    // credits run
     model.credit.enabled = crd_built && credit_rules;
-    for (int c = 0; c < NumCores; c++) next_grant[c] = 0;
+    for (int c = 0; c < NumCores; c++) begin
+      next_grant[c]  = 0;
+      next_append[c] = 0;
+    end
 
     next_arrival = 0;
     for (int slot = first_slot; slot <= last_slot; slot++) begin
@@ -807,6 +812,14 @@ package mqv_tb_sb_pkg;
           model.credit_grant(c, ev.voq / 32, (ev.voq / NumCls) % NumChans, ev.voq % NumCls, ev.cycle,
                              ev.amount);
           next_grant[c]++;
+        end
+        while (next_append[c] < append_log[c].size() &&
+               append_log[c][next_append[c]].cycle < longint'(slot + 1) * CyclesPerSlot) begin
+          grant_ev_t ev;
+          ev = append_log[c][next_append[c]];
+          model.credit_append(c, ev.voq / 32, (ev.voq / NumCls) % NumChans, ev.voq % NumCls,
+                              ev.cycle, ev.amount);
+          next_append[c]++;
         end
       end
       model.step(slot);

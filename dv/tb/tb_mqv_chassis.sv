@@ -74,6 +74,8 @@ module tb_mqv_chassis;
   logic            [NumCores-1:0][NumVoqs-1:0][BalanceBits-1:0]  crd_balance;
   logic            [NumCores-1:0][NumCores-1:0]                  deq_fire;
   mqv_deq_req_t    [NumCores-1:0][NumCores-1:0]                  deq;
+  logic            [NumCores-1:0][1:0]                           enq_valid;
+  mqv_enq_ev_t     [NumCores-1:0][1:0]                           enq;
 
   // Fabric side, indexed [link][core]
   logic          [NumLinks-1:0][NumCores-1:0][511:0] fe_tx_data;
@@ -118,7 +120,9 @@ module tb_mqv_chassis;
         .ecs_grant_o   (ecs_grant[c]),
         .crd_balance_o (crd_balance[c]),
         .deq_fire_o    (deq_fire[c]),
-        .deq_o         (deq[c])
+        .deq_o         (deq[c]),
+        .enq_valid_o   (enq_valid[c]),
+        .enq_o         (enq[c])
     );
 
     mqv_tb_credit_mon u_credit_mon (
@@ -134,7 +138,9 @@ module tb_mqv_chassis;
         .grant_i       (ecs_grant[c]),
         .balance_i     (crd_balance[c]),
         .deq_fire_i    (deq_fire[c]),
-        .deq_i         (deq[c])
+        .deq_i         (deq[c]),
+        .enq_valid_i   (enq_valid[c]),
+        .enq_i         (enq[c])
     );
 
     mqv_tb_apb_bfm u_apb (
