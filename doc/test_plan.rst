@@ -380,11 +380,15 @@ The grants that an IM applies and the IBM's enqueue events (``enq_valid``,
 The model makes a VOQ eligible at the dispatcher's snapshot in phase 1 of
 slot p while the grants presented up to phase 3 of slot p - 1 exceed its
 picks, and limits a staging to the balance of its snapshot. It adds
-min(E - S, G - S) per VOQ to W, with E, G and S counted up to phase 3 of
-slot p - 1. E counts a packet from its enqueue event, which can come before
-its join, and every staging pick counts as a pick of its staging slot. Every departure
-slot and every row are then compared exactly, whether credits bind or not.
-The model runs without credit rules until a credit field or grant is seen.
+min(joined cells not picked, G - S) per VOQ to W, with G and S counted up to
+phase 3 of slot p - 1 and every staging pick counted as a pick of its
+staging slot. Interface section 14.1 calls E - S the waiting cells, and E
+counts a packet from its enqueue event, before its join. Whether W takes
+E - S or the joined cells is open (``doc/known_issues.rst`` section 4). The
+model's trace (``+trace_core``, ``+trace_om``) shows W both ways. Every
+departure slot and every row are then compared exactly, whether credits bind
+or not. The model runs without credit rules until a credit field or grant is
+seen.
 
 The credit checks below run in every chassis test. After a reset of one
 core alone the pairs of that core are left out, because RESTART is not

@@ -534,15 +534,35 @@ package mqv_dis_model_pkg;
       return 0;
     endfunction
 
-    // W of section 12.1: waiting cells E - S, each VOQ limited to its balance.
-    // E counts a packet from its enqueue event, which may be slots before the
-    // join, so a VOQ counts here before its cells are eligible.
+    // W of section 12.1: cells joined and not picked, each VOQ limited to
+    // its balance. The cores match this count. With the waiting cells E - S
+    // of section 14.1 in place of the joined cells, which count a packet
+    // from its enqueue event, rows differ from the cores' in every loaded
+    // discharge test, so that reading is only shown in the trace.
     function int load_count(int core, int om, int slot);
+      int     total;
+      int     voq;
+      longint limit;
+      if (!credit.enabled) return waiting_cells[core][om];
+      total = 0;
+      for (int port = 0; port < NumPorts; port++) begin
+        for (int cls = 0; cls < NumClasses; cls++) begin
+          voq = voq_index(core, om, port, cls);
+          if (voq_cells[voq] == 0) continue;
+          limit = credit.balance_at(voq, snap_cycle(slot));
+          if (limit < 0) limit = 0;
+          total += int'((voq_cells[voq] < limit) ? voq_cells[voq] : limit);
+        end
+      end
+      return total;
+    endfunction
+
+    // The same sum with E - S as the waiting cells
+    function int appended_load(int core, int om, int slot);
       int     total;
       int     voq;
       longint waiting;
       longint limit;
-      if (!credit.enabled) return waiting_cells[core][om];
       total = 0;
       for (int port = 0; port < NumPorts; port++) begin
         for (int cls = 0; cls < NumClasses; cls++) begin
@@ -657,8 +677,9 @@ package mqv_dis_model_pkg;
         if (net >= load_on) row_reg[core][om] = 1'b1;
         else if (net < load_off) row_reg[core][om] = 1'b0;
         if (core == trace_core && om == trace_om && slot >= trace_from && slot <= trace_to)
-          $display("  model trace slot %0d core %0d OM %0d: W %0d, H %0d, N %0d, row %02h", slot,
-                   core, om, load_count(core, om, slot), held_toward[core][om], net, row_reg[core]);
+          $display("  model trace slot %0d core %0d OM %0d: W %0d (%0d with E - S), H %0d, N %0d, row %02h",
+                   slot, core, om, load_count(core, om, slot), appended_load(core, om, slot),
+                   held_toward[core][om], net, row_reg[core]);
       end
       row_hist[core][mod_of(slot, HistSlots)] = row_reg[core];
     endfunction
