@@ -376,8 +376,19 @@ up to five times the processor times.
      - 0
      - +307
      - 49 min 11 s (not recorded)
+   * - ``mqv_arbiter``
+     - 70,665
+     - 1,788
+     - 0
+     - -3,441
+     - 55 min 48 s (not recorded)
 
-No path of these units fails. Their worst paths are given in the table below.
+No logic path of these units fails. The two failing ends of ``mqv_arbiter``
+are in the engine's clock gate, which the flow built from the behavioural
+latch of ``mqv_clock_gate`` instead of the platform's clock-gate cell: the
+path from ``rst_ni`` into the latch (-3,441 ps) and the latch output into the
+gating AND (-28 ps). Its worst logic path keeps +557 ps. The worst paths are
+given in the table below.
 
 .. list-table:: Worst setup path of each unit (``make synth``)
    :header-rows: 1
@@ -410,6 +421,10 @@ No path of these units fails. Their worst paths are given in the table below.
      - ``core_id_i[0]``
      - ``ev_o[7]``
      - 18
+   * - ``mqv_arbiter`` (logic)
+     - ``phase_i[1]``
+     - ``u_follower/view_o[8]``
+     - 24
    * - ``mqv_dispatch``
      - ``slot_i[0]``
      - ``g_group[1].u_group/u_join/g_voq[23].count_q[13]``

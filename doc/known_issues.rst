@@ -89,9 +89,13 @@ make target that measured it.
      - No path fails in the units timed. ``mqv_link_rx`` has +1,531 ps,
        ``mqv_reseq`` +704 ps, ``mqv_link_tx`` +690 ps, ``mqv_load_mon``
        +616 ps, ``mqv_pair_seq`` +580 ps, ``mqv_dispatch`` +307 ps and
-       ``mqv_credit`` +201 ps. The synthesis of ``mqv_ibm``,
-       ``mqv_host_ingress`` and ``mqv_arbiter`` did not finish in the runs
-       recorded here (each was still in ABC after more than an hour), and
+       ``mqv_credit`` +201 ps. ``mqv_arbiter`` has -3,441 ps on two ends
+       inside the engine's clock gate, which the flow built from the
+       behavioural latch of ``mqv_clock_gate`` instead of the platform's
+       clock-gate cell (``MQV_ASAP7_ICG`` is not defined in the flow), with
+       +557 ps on its worst logic path. The synthesis of ``mqv_ibm`` and
+       ``mqv_host_ingress`` did not finish in the runs recorded here (each
+       was still in ABC after about an hour), and
        ``mqv_ecs``, ``mqv_regs`` and ``mqv_ebm`` were not run. The
        resequencer figure predates its per-source skip search.
      - The runs shared a machine at a load of 25 to 30 on eight cores, so

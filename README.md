@@ -144,6 +144,7 @@ build, test list, mutant and CI figures come from the latest run of
 | `mqv_reseq` synthesized and timed at 384 MHz, slow corner | 120,482 cells, 6,525 flops, 32 `fakeregfile_128x64` macros, worst setup slack +704 ps, synthesis 67 min 59 s wall (14 min 59 s of Yosys processor time) | `make synth` |
 | `mqv_credit` synthesized and timed at 384 MHz, slow corner | 161,907 cells, 13,818 flops, no macro, worst setup slack +201 ps, synthesis 63 min 19 s wall (19 min 00 s of Yosys processor time) | `make synth` |
 | `mqv_dispatch` synthesized and timed at 384 MHz, slow corner | 203,517 cells, 16,895 flops, no macro, worst setup slack +307 ps, synthesis 49 min 11 s wall | `make synth` |
+| `mqv_arbiter` synthesized and timed at 384 MHz, slow corner | 70,665 cells, 1,788 flops, no macro, worst setup slack -3,441 ps on two ends inside the engine's clock gate, built from the behavioural latch instead of the clock-gate cell (listed); worst logic path +557 ps; synthesis 55 min 48 s wall | `make synth` |
 
 In the first `make measure` run the final counter checks of the uniform runs
 and of bursty 0.3 and 0.9 failed, because the power window's register reads
