@@ -115,8 +115,8 @@ make target that measured it.
      - 0.00% (``make measure``, run ``uniform 0.1``)
      - link sleep is not built (section 1)
    * - ``.ci/run`` in under 15 minutes
-     - 27 min 42 s on a clean clone on an 8-core machine, of which about
-       9 minutes of builds, 3 minutes of tests and 15 minutes of
+     - 26 min 39 s on a clean clone on an 8-core machine, of which about
+       9 minutes of builds, 3 minutes of tests and 12 minutes of
        ``make mutants`` (``.ci/run``)
      - The chassis model builds in 6 min 40 s and every chassis test takes
        under 72 s, but most of the time is gcc on the generated C++ of the

@@ -121,8 +121,8 @@ build, test list, mutant and CI figures come from the latest run of
 | elaboration of the core in Yosys | clean, 4 min 37 s (beside the builds) | `make elab` |
 | chassis model build (hierarchical, in one job pool with the unit builds) | 8 min 24 s | `make chassis` |
 | test list: 14 unit and model tests, 33 chassis tests | 47 pass, none listed as failing; chassis tests 5 to 110 s each, eight at a time | `make test` |
-| mutants: 40 rows | 36 killed, 2 proved equivalent by eqy, 2 waived; 920 s, 5,496 s of processor time | `make mutants` |
-| whole CI run | 27 min 42 s on a clean clone on an 8-core machine that also ran measurement and synthesis jobs at low priority (target under 15 min, missed); not measured on two cores | `.ci/run` |
+| mutants: 40 rows | 36 killed, 2 proved equivalent by eqy, 2 waived; 721 s, 5,612 s of processor time | `make mutants` |
+| whole CI run | 26 min 39 s on a clean clone on an 8-core machine that also ran measurement and synthesis jobs at low priority (target under 15 min, missed); not measured on two cores | `.ci/run` |
 | trans-diagonal at 0.3, 0.6 and 0.9, 15,000 + 35,000 slots | 100.000% of offered delivered at each load, mean first-stage delay 13.79, 113.71 and 140.20 slots, equal to the reference model's; 0 out of order, 0 duplicated | `make measure` |
 | uniform at 0.3, 0.6 and 0.9 | 100.000% delivered, mean first-stage delay 9.24, 10.00 and 11.33 slots, equal to the model's; 0 out of order, 0 duplicated | `make measure` |
 | bursty at 0.3, 0.6 and 0.9 | 100.000% delivered, mean first-stage delay 18.19, 28.74 and 50.57 slots, equal to the model's; 0 out of order, 0 duplicated; at 0.9 with the reset `REASM_TIMEOUT`, no packet dropped | `make measure` |
