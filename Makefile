@@ -29,7 +29,7 @@ SIM_FLAGS := --binary $(VL_FLAGS) -j $(JOBS) \
 CHASSIS_FLAGS := --cc --exe --main --hierarchical dv/tb/mqv_tb_core_wrap.vlt
 CORE_WRAP     := Vmqv_tb_core_wrap
 
-.PHONY: all lint elab test unit chassis model sweep measure mutants synth pnr clean
+.PHONY: all lint elab test test_long unit chassis chassis_small model sweep measure mutants synth pnr clean
 
 all: lint elab test
 
@@ -60,15 +60,19 @@ $(BUILD)/unit/%/sim: dv/unit/%/files.f $$(wildcard dv/unit/$$*/*.sv) $(wildcard 
 	  dv/unit/$*/tb_mqv_$*.sv --Mdir $(BUILD)/unit/$* -o sim >$(BUILD)/unit_$*.build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/unit_$*.build.log; exit 1; }
 
-$(BUILD)/chassis/sim: $(wildcard rtl/*.sv rtl/*.f dv/tb/* dv/model/*)
+# The small build gives every core a 512-cell egress buffer
+CHASSIS_DEFS_chassis       :=
+CHASSIS_DEFS_chassis_small := +define+MQV_TB_SMALL_EBUF
+
+$(BUILD)/chassis/sim $(BUILD)/chassis_small/sim: $(BUILD)/%/sim: $(wildcard rtl/*.sv rtl/*.f dv/tb/* dv/model/*)
 	@mkdir -p $(BUILD)
-	{ $(VERILATOR) $(VL_FLAGS) $(CHASSIS_FLAGS) --top-module tb_mqv_chassis -f $(RTL_F) -f dv/tb/tb.f \
-	    --Mdir $(BUILD)/chassis -o sim \
-	  && $(MAKE) -C $(BUILD)/chassis/$(CORE_WRAP) -f $(CORE_WRAP).mk -j $(JOBS) \
+	{ $(VERILATOR) $(VL_FLAGS) $(CHASSIS_FLAGS) $(CHASSIS_DEFS_$*) --top-module tb_mqv_chassis \
+	    -f $(RTL_F) -f dv/tb/tb.f --Mdir $(BUILD)/$* -o sim \
+	  && $(MAKE) -C $(BUILD)/$*/$(CORE_WRAP) -f $(CORE_WRAP).mk -j $(JOBS) \
 	       VM_PREFIX=$(CORE_WRAP) OPT_FAST=$(RTL_OPT) OPT_GLOBAL=$(RTL_OPT) \
-	  && $(MAKE) -C $(BUILD)/chassis -f Vtb_mqv_chassis.mk -j $(JOBS) \
-	       OPT_FAST=$(TB_OPT) OPT_GLOBAL=$(RTL_OPT); } >$(BUILD)/chassis.build.log 2>&1 \
-	  || { tail -n 30 $(BUILD)/chassis.build.log; exit 1; }
+	  && $(MAKE) -C $(BUILD)/$* -f Vtb_mqv_chassis.mk -j $(JOBS) \
+	       OPT_FAST=$(TB_OPT) OPT_GLOBAL=$(RTL_OPT); } >$(BUILD)/$*.build.log 2>&1 \
+	  || { tail -n 30 $(BUILD)/$*.build.log; exit 1; }
 
 $(BUILD)/model/sim: $(wildcard dv/model/*)
 	@mkdir -p $(BUILD)/model
@@ -80,8 +84,14 @@ unit: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/sim) $(BUILD)/model/sim
 
 chassis: $(BUILD)/chassis/sim
 
-test: unit chassis
+chassis_small: $(BUILD)/chassis_small/sim
+
+test: unit chassis chassis_small
 	dv/scripts/run_tests.sh $(BUILD)
+
+# Chassis tests too long for CI
+test_long: chassis
+	TEST_LIST=dv/tests/long.txt dv/scripts/run_tests.sh $(BUILD)
 
 # Each row of dv/mutants/table.tsv on a copy of the tree, against its unit test
 mutants: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/sim)

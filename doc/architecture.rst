@@ -113,7 +113,8 @@ The dispatcher holds a visible, unpicked count for every VOQ in flops. Three
 join bins per VOQ age by one at each slot start, and the oldest joins the
 count, so cells stamped with arrival slot t become eligible at phase 0 of slot
 t + 3 exactly. In each slot every group registers an eligibility snapshot in
-phase 1, chooses in phase 2 by strict class priority and then the deficit
+phase 1, in which a VOQ needs a joined cell and a balance above its pick
+handshaken in phase 0, chooses in phase 2 by strict class priority and then the deficit
 round robin of the specification, and presents its dequeue request in phase
 3. The deficit and the count are updated at the end of phase 3. A per-link
 count of picked and not yet departed cells stops picking at the static queue
@@ -122,8 +123,10 @@ is released to its static link at the slot start three slots after the pick
 slot.
 
 When the decision view names a discharge for slot p + 6, the staging group
-loads, in the snapshot cycle, each VOQ's count saturated at nine and the
-ranks of the enabled links. It then makes one pick per cycle for eight cycles,
+loads, in the snapshot cycle, each VOQ's count and its credit (balance less
+the pick of phase 0), both saturated at nine, and the ranks of the enabled
+links. A VOQ drops out of the staging when either runs out, and only the
+count decides whether its deficit is cleared. It then makes one pick per cycle for eight cycles,
 from phase 2 of slot p to phase 1 of slot p + 2. A staging pick touches only
 the deficits of its class, so the credited value of every port of that class
 is formed beside the port search and the loop closes in one cycle. The picks
@@ -140,8 +143,8 @@ three registered stages, four VOQs per adder in phase 1, then halves and the
 total in phases 2 and 3. The comparison limits are ``LOAD_ON`` and
 ``LOAD_OFF`` plus eight times the held discharges plus the staging picks still
 to come, so N = W - 8H is never formed. The row is updated in phase 0 and
-copied for the headers at the end of that slot. The balance input is all ones
-until credit accounting is wired.
+copied for the headers at the end of that slot. The balance is the one that
+credit accounting presents to the dispatcher.
 
 2.6 Central arbiter
 -------------------
@@ -244,7 +247,34 @@ masters keeps three cells in flight and shifts them in 16-byte steps onto
 free lists by two walkers, and a read of a cell is held while a write of its
 link entry is still queued.
 
-2.10 Registers
+2.10 Credit accounting
+----------------------
+
+Credit accounting keeps, per VOQ in flops, the waiting count E - S, the
+balance G - S, both in 14 bits, and the newest grant count mod 128. Appends,
+picks and grant fields are registered in the cycle they arrive and applied one
+cycle later, so the balance seen by the dispatcher and the load monitor counts
+events up to two cycles back. The dispatcher takes off the pick of the
+previous cycle itself. Each partner core has a request choice that snapshots
+the counts in phase 1, searches the 32 entries from its pointer in phase 2 and
+loads the field in phase 3. The link TX latches the field of its slot
+destination at phase 0, with the row and decision fields, and reports a sent
+message when the static link carries a cell of any type to its own OM. The
+pair from a core to itself is passed inside ``mqv_core``.
+
+2.11 Egress credit scheduler
+----------------------------
+
+The scheduler holds R_f, G_f, the sent counts, marks, expected flow_seq and
+open state of 256 flows, the reservations in flight per source and the
+charged and lent cells per port. Each ``mqv_ecs_port`` makes the two grant
+decisions of its port in phases 2 and 3 from the pacing level, the class and
+source weights and the space test. The free count of the egress buffer is
+sampled in phase 1. Grants are applied in phase 0 of the next slot and carried
+back to the sources in the grant fields, and the grant of the internal pair
+goes straight to credit accounting.
+
+2.12 Registers
 --------------
 
 The register block is an APB4 slave with no wait states, whose ``pready``

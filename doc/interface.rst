@@ -292,11 +292,11 @@ the table below.
      - overload row (section 12.1)
    * - request
      - 58:46
-     - valid (46), VOQ {port, class} (51:47), count (58:52); 0 in this release
+     - valid (46), VOQ {port, class} (51:47), count (58:52) (section 14.4)
    * - grant
      - 71:59
-     - valid (59), flow {port, class} (64:60), count (71:65); 0 in this
-       release
+     - valid (59), flow {port, class} (64:60), count (71:65) (section
+       14.4)
    * - decision
      - 95:72
      - arbiter flag (72), target slot (79:73), four entries {discharge,
@@ -304,7 +304,8 @@ the table below.
 
 A DATA cell carries a packet segment. An IDLE cell has src set, dst set to the
 link's destination in its slot (section 12.5), the row and decision fields
-set as for every cell, every other field 0 and a zero payload. SLEEP and
+set as for every cell, the request and grant fields of its destination
+(section 14.4), every other field 0 and a zero payload. SLEEP and
 RESTART cells are not sent in this release, and a receiver drops them after
 its CRC and dst checks.
 
@@ -398,7 +399,7 @@ The cells of a packet with arrival slot t join their VOQ at the start of slot
 t + 3, after the cells of packets that joined earlier. Packets of different
 channels with the same arrival slot and the same VOQ join in an order the core
 chooses. A VOQ is eligible in slot p when it holds a cell that has joined and
-has not been picked.
+has not been picked, and it holds a credit for it (section 14.8).
 
 In each slot p every group with an eligible VOQ picks exactly one cell, the
 oldest cell of one VOQ, by the rules below, except in the slots that section
@@ -471,7 +472,9 @@ offset is (q - H) mod 512, and the cell is treated as the table below shows.
 
 An accepted cell is given an egress buffer cell and written. When no egress
 cell is free it is kept in the window as a lost entry without data, counted
-in ``RSQ_NO_BUFFER``.
+in ``RSQ_NO_BUFFER``. Every cell that a core sends is granted against
+reserved egress space (section 14.6), so such a loss is an error that the
+count makes visible.
 
 Entries are released in pair_seq order from the head, up to eight per slot
 for the whole core. A lost entry is released as a loss notice to reassembly.
@@ -790,8 +793,8 @@ and whose staging slot T - 6 is p or later, that is with (T - p) mod 128 from
 6 to 64. The OM of a discharge with shift s is (i + s) mod 8 for core i. The
 picks that stage a discharge (section 12.5) count as picks of its staging slot
 T - 6, although some of them are made in slot T - 5, so W(T - 5, j) already
-excludes all of them. Once
-credit accounting is built, W counts min(waiting, balance) per VOQ instead.
+excludes all of them. Each VOQ adds min(waiting, balance) to W, with the
+balance that credit accounting presents in phase 1 of slot p (section 14.8).
 Row bit j is updated once per slot. It becomes 1 when N(p, j) is at least
 ``LOAD_ON``, becomes 0 when N(p, j) is below ``LOAD_OFF``, and keeps its value
 otherwise, with the thresholds in force in slot p. When both hold, which needs
@@ -1049,11 +1052,10 @@ destination (``RSQ_LOST``).
 13 Parts not built yet
 ======================
 
-Credit accounting, the egress credit scheduler, link sleep, RESTART and the
-clock gates of the links and of the egress side of the host channels are not
-built in this release. The header fields that they use are sent as zero. Until the
-egress credit scheduler reserves space, a cell that finds no free egress cell
-is lost (section 7.1).
+Link sleep, RESTART and the clock gates of the links and of the egress side
+of the host channels are not built in this release. SLEEP and RESTART cells
+are not sent, and the control wake requests of section 14.7 are raised and
+counted but wake no link.
 
 They will follow the rules below, each settled from a review of the plan.
 
@@ -1077,8 +1079,8 @@ scheduler the output side.
 ------------------------
 
 For each VOQ v credit accounting keeps three cumulative counts, all 0 after
-reset: E, the cells appended to v (counted when the IBM appends a packet), S,
-the cells picked from v, and G, the newest credit count granted to v by its
+reset: E, the cells appended to v (all cells of a packet at once, at the IBM's
+enqueue event), S, the cells picked from v, and G, the newest credit count granted to v by its
 OM. The waiting cells are E - S and the balance is G - S. The counts never
 wrap in the reference model. The hardware keeps E - S and G - S in 14 bits and
 G mod 128, which suffices because the ingress buffer holds 8192 cells and the
@@ -1316,21 +1318,24 @@ Credit accounting and the egress credit scheduler count an event presented
 to them in cycle c from cycle c + 2. An event presented in slot q (phases 0
 to 3) therefore counts for the choices and decisions made in slot q + 1 and
 later. The events and the cycle in which each is presented are given in the
-table below.
+table below. The names in parentheses are signals of ``mqv_core``.
 
 .. list-table:: Credit events
    :header-rows: 1
+   :widths: 45 55
 
    * - Event
      - Presented in
-   * - packet append (E increases by its cells)
-     - the cycle of the IBM's enqueue event
-   * - pick (S increases by 1)
-     - the cycle of the dequeue handshake
+   * - packet append, E increases by its cells
+     - the cycle of the IBM's enqueue event (``enq_valid``, ``enq``)
+   * - pick, S increases by 1
+     - the cycle of the dequeue handshake (``deq_fire``, ``deq``), static
+       and staging picks alike
    * - request or grant field of a forwarded header
-     - the cycle link RX forwards the header
+     - the cycle link RX forwards the header (``rx_hdr_valid``, ``rx_hdr``)
    * - field of the internal pair
-     - phase 0 of slot d - 1, for the field of slot d
+     - phase 0 of slot d - 1, for the field of slot d (``crd_int_gnt`` to
+       credit accounting, ``crd_int_req`` to the scheduler)
    * - cell accepted, with or without an egress cell
      - the cycle the resequencer classifies it
    * - cells declared lost
@@ -1342,17 +1347,43 @@ table below.
    * - egress buffer free count
      - the value in phase 1 of the deciding slot
 
+The dispatcher registers the same enqueue event and joins the cells no
+earlier than cycle c + 2 (at once when the append is late, otherwise at a
+later slot start, section 6.2). E therefore counts every cell from the cycle
+in which a late append joins, and before any other join, so E - S never
+falls below the joined cells not yet picked.
+
 Within slot q both units take their counts in phase 1, choose the message
 entries and the first grant of each port in phase 2, load the fields and
 choose the second grants in phase 3, and in phase 0 of slot q + 1 present the
 fields, take the sent reports and apply the grants of slot q. The grants are
 applied after the events presented up to phase 3 of slot q, so L_p and B_p
-see those events first.
+see those events first. The grants of slot q appear on ``ecs_grant`` in
+phase 0 of slot q + 1, one cycle.
 
 The balance that credit accounting presents to the dispatcher and the load
-monitor in cycle c counts the events presented up to cycle c - 2. A VOQ is
-eligible for a pick handshaken in cycle c only while that balance exceeds the
-number of its picks handshaken in cycle c - 1.
+monitor (``crd_balance``) in cycle c counts the events presented up to cycle
+c - 2. A VOQ is eligible for a pick handshaken in cycle c only while that
+balance exceeds the number of its picks handshaken in cycle c - 1, which is 0
+or 1 because a group makes at most one handshake per cycle. The dispatcher
+applies the rule at its snapshot in phase 1 of slot p, as follows.
+
+* Static pick. A VOQ is eligible in slot p when its balance in phase 1
+  exceeds its picks handshaken in phase 0. The group makes no other pick
+  between the snapshot and the handshake, and balances only grow between
+  picks, so the rule holds at the handshake too.
+* Staging picks (section 12.5). At the staging snapshot each VOQ may give at
+  most its balance in phase 1 less its picks handshaken in phase 0, and at
+  most the cells it holds. Grants that count later do not add to the
+  staging. A VOQ stopped by this credit limit keeps its deficit, because the
+  rule of section 6.2 step 4 looks only at the cells it holds.
+
+In slot terms the balance of the snapshot of slot p holds every grant field
+forwarded in slot p - 1 or earlier, the internal grant field of slot p, and
+every pick handshaken up to phase 0 of slot p.
+
+A pick without a credit is caught by an assertion in every core. The check
+counts the balance at the handshake with the grants counted by then.
 
 14.9 Registers, counters and interrupts
 ---------------------------------------
@@ -1376,11 +1407,12 @@ are shadowed as in section 9.
    * - 0x0A4
      - ``CRD_WINDOW``
      - RW, shadow
-     - bits 5:0, request window W in cells, reset 32
+     - bits 5:0, request window W in cells, reset 48
    * - 0x0A8
      - ``CRD_ALLOW``
      - RW, shadow
-     - bits 8c + 5:8c, standing allowance A(c) of class c in cells, reset 4
+     - bits 8c + 5:8c, standing allowance A(c) of class c in cells, reset
+       section 14.11
    * - 0x0AC
      - ``CTRL_WAIT``
      - RW, shadow
@@ -1396,11 +1428,12 @@ are shadowed as in section 9.
    * - 0x0B8
      - ``EGR_PORT_MIN``
      - RW, shadow
-     - bits 12:0, share M of each port in cells, reset 64
+     - bits 12:0, share M of each port in cells, reset section 14.11
    * - 0x0BC
      - ``EGR_PORT_CAP``
      - RW, shadow
-     - bits 12:0, cap C on the cells charged to a port, reset 1024
+     - bits 12:0, cap C on the cells charged to a port, reset section
+       14.11
    * - 0x0C0 + 4p
      - ``EGR_RATE[p]``
      - RW, shadow
@@ -1423,8 +1456,8 @@ are shadowed as in section 9.
        wakes
 
 A commit is also refused, as in section 12.6, when W + A(c) is outside 1 to
-63 for a class or 8 (M + 40) exceeds 4096. Interrupt status bit 9 is set by
-every stale request or grant field.
+63 for a class or 8 (M + 40) exceeds the egress buffer's N cells. Interrupt
+status bit 9 is set by every stale request or grant field.
 
 14.10 RESTART
 -------------
@@ -1442,6 +1475,64 @@ x will void its credits toward x and release x's reservations, as follows.
 * Either side ignores the pair's request and grant fields during its own or
   the peer's quiet period, and the OM grants nothing to x in it. Drops in the
   quiet period release nothing.
+
+14.11 Provisioning and reset values
+-----------------------------------
+
+A VOQ with a backlog has at most W + A(c) credits in flight. Its OM grants up
+to the request it last heard plus A(c), and the IM asks for at most W beyond
+the grants it holds. Its rate is therefore at most (W + A(c)) / T cells per
+slot, where T is the credit round trip. With one-way latencies L in slots, T
+is about 2 L + 10 slots, which is 90 slots at the 40-slot bound of section
+5.4. A full-size cell stream at host line rate is 0.54 cells per slot, so a
+single VOQ reaches line rate at that bound only with W + A(c) of at least 49.
+The reset values give 52.
+
+Each idle flow holds its standing allowance as reservations in flight, so all
+flows together hold 8 sum(A(c)) cells of every port. Ordinary grants must be
+left room beside them, or a flow with cells could wait for ever behind idle
+flows. A configuration is sound when
+
+    8 max(0, 8 sum(A(c)) - M) + 16 < N - 8 (M + 40)
+
+with N the egress buffer's cells, so that the standing allowances leave the
+pool at least one slot's grants. A build with a small egress buffer therefore
+resets A to 0, and its flows wait one round trip for their first grant. The
+reset values of the two builds are given in the table below.
+
+.. list-table:: Credit reset values
+   :header-rows: 1
+
+   * - Register
+     - N = 4096
+     - N = 512
+   * - ``CRD_WINDOW`` (W)
+     - 48
+     - 48
+   * - ``CRD_ALLOW`` (each A(c))
+     - 4
+     - 0
+   * - ``EGR_PORT_MIN`` (M)
+     - 64
+     - 16
+   * - ``EGR_PORT_CAP`` (C)
+     - 1024
+     - 128
+   * - ``EGR_RATE[p]``
+     - 2083
+     - 2083
+
+In general the reset A(c) is 4 when N is at least 2048 and 0 otherwise, M is
+the smaller of 64 and N / 8 - 48, and C is N / 4. With N = 4096 the standing
+allowances take 1024 cells and 512 cells of the pool of 3264, and the cap
+keeps a port whose host holds ``tready`` low to a quarter of the buffer. With
+N = 512 the pool is 64 cells, each port is guaranteed 16 ordinary cells and
+its held-back packet, and the buffer cannot overflow, but a port reaches line
+rate only while the round trip is short.
+
+Credits bind whenever a VOQ receives more than A(c) cells in a round trip.
+Those cells wait for their grant, so first-stage delays with credits exceed
+those of section 6 by up to a round trip.
 
 15 Power and recovery
 =====================

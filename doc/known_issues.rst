@@ -16,20 +16,11 @@ complete in this release. The table gives the effect of each.
      - Effect in this release
    * - credit accounting and the egress credit scheduler (interface section
        14)
-     - ``mqv_credit``, ``mqv_ecs`` and ``mqv_ecs_port`` are built and pass
-       their unit tests, but are not instantiated in ``mqv_core``. Header
-       request and grant fields are sent as zero, cells leave without
-       credits, and an egress buffer that runs out of space loses cells,
-       counted in ``RSQ_NO_BUFFER`` (findings R3, R4, R6, S1, S4, S5, S6 at
-       chassis level). ``make lint`` reaches these modules only through
-       their unit builds until they are instantiated. A wiring into the core
-       was built and run on the chassis but is not in this release. With
-       the reset credit registers, credits bound in fault-free traffic
-       (bursty traffic at 0.6 delivered every packet with a mean first-stage
-       delay of 87.2 slots against 44.8 without credits), and the
-       testbench's slot-level model has no credit rules yet, so five chassis
-       tests that pass without credits failed their delay and row
-       comparisons.
+     - Wired into ``mqv_core``. Credits bind in fault-free traffic (bursty
+       traffic at 0.6 delivered every packet with a mean first-stage delay
+       of 87.2 slots against 44.8 without credits). Sixteen chassis tests
+       that pass without credits fail with them (section 4), most of them on
+       the rows and departure slots compared with the reference model.
    * - RESTART and the per-peer restart on link up (interface section 15.4)
      - A core reset alone, or an RX outage of more than 256 cells of one
        pair, leaves the peers' resequencers out of step until pair_seq wraps,
@@ -229,6 +220,43 @@ reported as XPASS and must then be taken off the list.
 
    * - Test
      - Failure
+   * - ``crd_dis_skew``, ``chassis_dis_td60``, ``chassis_dis_td90``,
+       ``chassis_dis_skew``, ``chassis_dis_one_voq``,
+       ``chassis_dis_stage_drop``, ``chassis_dis_lead``,
+       ``chassis_dis_late_copy``, ``chassis_dis_link_drop``
+     - Every credit check passes, but rows differ from the reference model
+       near the threshold, and the discharge slots and departure slots
+       follow. The model's W adds min(joined cells not picked, balance) per
+       VOQ. With the waiting cells E - S of interface section 14.1 instead,
+       E counted from the IBM's enqueue event, the rows differ in every
+       loaded discharge test and ``chassis_dis_td30``, which passes with the
+       joined cells, fails (1,185 rows), always with the model's row bit 1
+       and the core's 0, so the cores count the joined cells. Which of the
+       two the specification means is open, and the remaining differences
+       are not explained. A suspected cause is the staging picks, which the
+       model takes off the balance at the staging slot while
+       ``crd_balance`` drops two cycles after each handshake.
+   * - ``chassis_dis_drain``
+     - With credits binding the scenario no longer forms a full diagonal, so
+       the model makes no order and no IDLE fill cell, which the test
+       requires.
+   * - ``chassis_reset_core``, ``chassis_reset_arb``,
+       ``chassis_dis_reset_arb``, ``chassis_pwr_reset``
+     - The assertion ``a_inflight_floor`` of ``mqv_ecs`` fires at a core
+       that keeps running after another core's reset alone. RESTART, which
+       resets the credit state of the pairs, is not built (section 1).
+   * - ``chassis_link_down``
+     - Core 2 counts 21 cells of its own pair in ``RSQ_LOST`` where the
+       fabric lost 20 on the way. Not analysed.
+   * - ``crd_one_om``
+     - On the small build a commit of the reset shadows is not applied
+       (status bit 6 stays 0) and packets of the 256 flows of one OM leave
+       their cores but are never delivered (case S4). Handed to the
+       designer.
+   * - ``crd_small_bursty``
+     - The same refused commit on the small build, then packets never
+       delivered, reassembly timeouts and gaps at load 1.0. Handed to the
+       designer with ``crd_one_om``.
    * - ``chassis_pwr_banks``
      - Every cell leaves in the model's slot with bank sleep on, but the
        test checks the bank-cycle target of section 2 and reads 37.62% of

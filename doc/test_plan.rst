@@ -51,6 +51,12 @@ The checks below run in every chassis test.
        every slot against the model (interface 12.1 to 12.4)
    * - misrouted cells
      - ``LNK_MISROUTE`` is zero on every link
+   * - credits
+     - no cell picked or sent without a credit, the credit chain of every
+       pair and flow at every slot, the balance of every VOQ once a slot,
+       and the settled counts at the end (section 7)
+   * - egress space
+     - ``RSQ_NO_BUFFER`` is zero for every source
    * - watchdog
      - no test runs past its cycle budget
 
@@ -106,6 +112,28 @@ The cover points below must each be hit by at least one test of the list.
      - ``chassis_latency``
    * - CRC corruption on the fabric, every loss counted
      - ``chassis_crc``
+   * - a grant counted at the next snapshot from phase 3, and one slot later
+       from phase 0
+     - ``model_selftest``
+   * - credits binding in static and discharge traffic, the model exact
+     - every traffic and discharge test
+   * - a VOQ past 128, 256 and 1000 cells with credits, then drained
+     - ``crd_deep_voq``
+   * - the ingress buffer full with grants in flight
+     - ``crd_fill``
+   * - a 512-cell egress buffer at loads 0.3 and 1.0
+     - ``crd_small_uniform``, ``crd_small_bursty``, ``crd_small_transdiag``
+   * - a host port holding ``tready`` low for 10,000 slots
+     - ``crd_stall``
+   * - all 256 flows of one OM with open packets
+     - ``crd_one_om``
+   * - 300-byte packets at line rate on every port
+     - ``crd_short_pkts``
+   * - grants lost on the return path, repeated request after ``CTRL_WAIT``
+     - ``crd_lost_grant``
+   * - discharge copies of credit fields arriving 36 slots after the static
+       path
+     - ``crd_dis_skew``
 
 4 Cases for units not built yet
 ===============================
@@ -123,22 +151,14 @@ unit lands.
      - every core and fabric element applies the same shift in the same
        slot; zero misrouted cells (``chassis_dis_bursty`` runs the case with
        every link awake)
-   * - discharge slots with maximum skew on the non-static links
-     - credits conserved at every OM; no cell leaves without a credit
    * - hot reset of one core under traffic at maximum latency, ten times
      - no stale cell delivered; free plus reserved egress space returns to
        the full buffer at every other core
    * - one-way traffic at low load with the return link asleep, and a
        corrupted grant followed by sleep
      - the blocked VOQ drains; no hang
-   * - all 256 flows into one OM with 20-cell packets and equal weights
-     - packets complete; zero reassembly timeouts; the fabric drops nothing
-   * - one egress port holds tready low while the others are loaded
-     - the other seven ports keep their throughput
-   * - 300-byte and 64-byte packets at line rate on one port
+   * - 64-byte packets at line rate on one port
      - delivered rate reaches the line rate where the links can carry it
-   * - the buffer fills with credits outstanding
-     - no admitted packet is lost
    * - a late cell after its timeout skip
      - every cell delivered once or counted lost
    * - an RX outage that loses more than 256 cells of one pair
@@ -343,7 +363,128 @@ RESTART.
        the slow links, ``QUIET`` at its floor of 84 slots
      - no stale cell is delivered and credits are conserved (finding R5)
 
-7 Model sweep
+7 Credits
+=========
+
+The testbench follows the credits of interface section 14 from the ports
+and from the signals of ``mqv_core`` that section 14.8 names, brought out by
+the chassis wrapper. It takes the grant field of every header that link RX
+forwards on a static path, and the internal pair's field in phase 0, and
+applies the rule of section 14.3 itself, so it holds G of every VOQ apart
+from the core. It counts the grants of every flow on ``ecs_grant``, the
+picks on ``deq_fire``, the DATA cells sent, and the cells that reach each
+receiver or are lost on the way.
+
+The grants that an IM applies and the IBM's enqueue events (``enq_valid``,
+``enq``) are input streams of the reference model, as packet arrivals are.
+The model makes a VOQ eligible at the dispatcher's snapshot in phase 1 of
+slot p while the grants presented up to phase 3 of slot p - 1 exceed its
+picks, and limits a staging to the balance of its snapshot. It adds
+min(joined cells not picked, G - S) per VOQ to W, with G and S counted up to
+phase 3 of slot p - 1 and every staging pick counted as a pick of its
+staging slot. Interface section 14.1 calls E - S the waiting cells, and E
+counts a packet from its enqueue event, before its join. Whether W takes
+E - S or the joined cells is open (``doc/known_issues.rst`` section 4). The
+model's trace (``+trace_core``, ``+trace_om``) shows W both ways. Every
+departure slot and every row are then compared exactly, whether credits bind
+or not. The model runs without credit rules until a credit field or grant is
+seen.
+
+The credit checks below run in every chassis test. After a reset of one
+core alone the pairs of that core are left out, because RESTART is not
+built.
+
+.. list-table:: Credit checks
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Check
+     - Rule
+   * - no cell without a credit
+     - the picks of a VOQ and its DATA cells sent never exceed the grants
+       applied, checked at every pick and every departure
+   * - credit chain
+     - for every pair and flow at every slot, the grants issued by the OM are
+       at least those applied by the IM, which are at least the picks, which
+       are at least the cells sent plus the cells dropped at TX, which are at
+       least the cells arrived plus the cells lost, so the credits in flight
+       are never negative and no grant is created on the way
+   * - balance
+     - once a slot, ``crd_balance`` of every VOQ without an event in the two
+       cycles before equals the grants applied less the picks
+   * - settled counts
+     - once no grant has been issued or applied for 128 slots after the
+       drain, every flow has its grants issued equal to those applied, its
+       picks equal to the cells sent and dropped, its cells sent equal to
+       those arrived plus those lost, and its balance equal to the grants
+       issued less the cells arrived and lost, which is the allowance A(c)
+       of its class; no stale grant field in a run without faults
+   * - delay and rows
+     - every departure slot and row against the model with credit rules
+       (sections 2 and 5)
+
+The credit tests are listed in the table below. The ``crd_small_*`` and
+``crd_one_om`` tests run on the small chassis build (``make
+chassis_small``), in which every core has a 512-cell egress buffer and the
+credit reset values of that size. ``crd_stall`` runs about 12,500 slots, far
+past the three minutes that a test of ``make test`` may take, so it is listed
+in ``dv/tests/long.txt`` and run by ``make test_long`` outside CI.
+
+.. list-table:: Credit tests
+   :header-rows: 1
+   :widths: 22 42 36
+
+   * - Test
+     - Stimulus
+     - Expected
+   * - ``crd_small_uniform``, ``crd_small_bursty``, ``crd_small_transdiag``
+     - 600 slots at load 0.3, then 600 at 1.0, host ``tready`` random at 40
+       to 100%, 512-cell egress buffer
+     - every packet delivered or refused at admission; zero
+       ``RSQ_NO_BUFFER``; the model exact
+   * - ``crd_one_om``
+     - one 20-cell packet of each class from every channel of every core to
+       its own port of OM 3, so all 256 flows of that OM hold a packet
+       (case S4), 512-cell egress buffer
+     - every packet completes; zero reassembly timeouts and
+       ``RSQ_NO_BUFFER``; ``ECS_GRANTS`` equals the grants seen
+   * - ``crd_stall``
+     - uniform 0.3; port 2 of core 5 holds ``tready`` low for 10,000 slots
+       (case S5)
+     - the other seven ports of core 5 deliver at least 95% of the bytes
+       sent to them during the stall; the stalled port then delivers every
+       packet
+   * - ``crd_short_pkts``
+     - 300-byte packets at line rate on every channel, channel ch of core c
+       to port ch of OM (c + ch) mod 8 (case S6)
+     - every port delivers at least 98% of line rate over 1000 slots after
+       400 of warm-up
+   * - ``crd_deep_voq``
+     - 32 packets of 9600 bytes from all channels of core 2 into one VOQ,
+       on a 3-slot fabric with the port's rate raised (finding R3)
+     - the VOQ passes 1000 cells, drains, and its counts settle to the
+       allowance
+   * - ``crd_dis_skew``
+     - link 3 at 4 slots and every other link at 40; each core sends a
+       40-cell packet to every port of OM x + 3 three times (finding R4)
+     - discharge slots of shift 3; copies on the slow links ignored; no cell
+       without a credit; the model exact
+   * - ``crd_fill``
+     - core 4 fills 400 cells of ingress buffer toward OM 6 while OM 6
+       grants at a sixteenth of line rate, then the rate returns
+     - packets refused at admission with grants in flight; every admitted
+       packet delivered; no credit lost or duplicated
+   * - ``crd_lost_grant``
+     - A(c) = 0; core 1 sends to OM 6 while every cell from core 6 to core 1
+       is dropped for 300 slots (case S1, with every link awake)
+     - ``CRD_WAKE`` of OM 6 at core 1 above 0; the blocked VOQs drain
+   * - ``crd_td_free``
+     - trans-diagonal 0.3 with W = 48, A(c) = 14 and ``EGR_RATE`` 65535, so
+       credits do not bind
+     - delivered at least 99% of offered; mean first-stage delay within 10%
+       of the model without credit rules
+
+8 Model sweep
 =============
 
 ``make sweep`` runs the model over the documents' experiment: C(8,8,8),
@@ -415,7 +556,7 @@ The chassis targets are met in the model: trans-diagonal traffic of 64 to
 100.0% of the offered load at 0.3, 0.6 and 0.9, with mean first-stage delays
 of 13.4, 63.3 and 124.0 slots and discharge shares of 0.004, 0.135 and 0.298.
 
-7 Mutants
+9 Mutants
 =========
 
 A mutant is a one-line fault placed in a copy of the RTL. Each row of
@@ -423,7 +564,7 @@ A mutant is a one-line fault placed in a copy of the RTL. Each row of
 the unit test that must fail on it. ``make mutants`` applies every row to its
 own copy of the tree, rebuilds the unit testbench and runs that test.
 
-7.1 Drawing rows
+9.1 Drawing rows
 ----------------
 
 ``dv/scripts/mutants.py draw`` takes the lines of logic in the given files,
@@ -467,7 +608,7 @@ A row leaves the table only when its line is gone or it no longer builds,
 and the reason is kept in the table's notes. A later draw only adds rows and
 never reuses an id. Rows follow their old text when lines move.
 
-7.2 Outcomes
+9.2 Outcomes
 ------------
 
 Every row must end in one of the first three outcomes below, or the run
@@ -514,7 +655,7 @@ start from their reset values, and the partitions that hold them are proved
 from there by PDR. Note that M31 needs this, because it changes only a reset
 value that no output can see before the first slot start reloads it.
 
-7.3 Run time
+9.3 Run time
 ------------
 
 Unit testbenches are built with one object file per generated C++ file. A
@@ -534,7 +675,7 @@ load average of 14 to 38. The same work spread over eight jobs would take
 about 10 minutes. The costs behind this are listed in
 ``doc/known_issues.rst`` section 5.
 
-7.4 Results
+9.4 Results
 -----------
 
 The table below gives the outcome of every row, with the check that caught

@@ -47,4 +47,7 @@ rtl/mqv_ebm_reasm.sv
 rtl/mqv_ebm_pktq.sv
 rtl/mqv_ebm_master.sv
 rtl/mqv_ebm.sv
+rtl/mqv_credit.sv
+rtl/mqv_ecs_port.sv
+rtl/mqv_ecs.sv
 rtl/mqv_core.sv

@@ -41,6 +41,9 @@ module mqv_core
   localparam int unsigned NumCores = Cfg.NumCores;
   localparam int unsigned CountBits = $clog2(Cfg.IbufCells + 1);
   localparam int unsigned HeldBits = 7;
+  localparam int unsigned LostBits = $clog2(Cfg.WindowCells) + 1;
+  localparam int unsigned CellCountBits = $clog2(Cfg.EbufCells + 1);
+  localparam int unsigned FreeBits = 13;
 
   // Power configuration and status
   mqv_pwr_cfg_t          pwr_cfg;
@@ -80,18 +83,30 @@ module mqv_core
   // Registers
   // ==========================================================================
 
-  mqv_rt_cfg_t   rt_cfg;
-  mqv_ing_ev_t   ing_ev;
-  mqv_link_ev_t  link_ev;
-  mqv_reseq_ev_t reseq_ev;
-  mqv_ebm_ev_t   ebm_ev;
-  mqv_dis_ev_t   dis_ev;
-  logic [7:0]    clk_hold;
-  logic [7:0]    load_row;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The credit units are not instantiated yet
-  mqv_credit_cfg_t crd_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
+  mqv_rt_cfg_t                                        rt_cfg;
+  mqv_ing_ev_t                                        ing_ev;
+  mqv_link_ev_t                                       link_ev;
+  mqv_reseq_ev_t                                      reseq_ev;
+  mqv_ebm_ev_t                                        ebm_ev;
+  mqv_dis_ev_t                                        dis_ev;
+  logic            [              7:0]                clk_hold;
+  logic            [              7:0]                load_row;
+
+  // Credits
+  mqv_credit_cfg_t                                    crd_cfg;
+  mqv_credit_ev_t                                     crd_ev;
+  mqv_ecs_ev_t                                        ecs_ev;
+  logic            [     FreeBits-1:0]                crd_free;
+  mqv_credit_msg_t [     NumCores-1:0]                crd_req;
+  mqv_credit_msg_t [     NumCores-1:0]                crd_gnt;
+  logic            [     NumCores-1:0]                crd_sent;
+  mqv_credit_msg_t                                    crd_int_gnt;
+  mqv_credit_msg_t                                    crd_int_req;
+  logic            [      NumVoqs-1:0][CountBits-1:0] crd_balance;
+  mqv_grant_t      [     NumPorts-1:0][          1:0] ecs_grant;
+  logic            [     NumCores-1:0]                crd_wake;
+  logic            [     NumCores-1:0]                ecs_wake;
+  logic            [CellCountBits-1:0]                ecs_free;
 
   mqv_regs #(
       .Cfg      (Cfg),
@@ -122,9 +137,9 @@ module mqv_core
       .pwr_status_i(pwr_status),
       .pwr_ev_i    (pwr_ev),
       .crd_cfg_o   (crd_cfg),
-      .crd_ev_i    ('0),
-      .ecs_ev_i    ('0),
-      .crd_free_i  ('0)
+      .crd_ev_i    (crd_ev),
+      .ecs_ev_i    (ecs_ev),
+      .crd_free_i  (crd_free)
   );
 
   // ==========================================================================
@@ -230,6 +245,7 @@ module mqv_core
       .tx_dis_depart_i   (tx_dis_depart),
       .dec_view_i        (dec_view),
       .pick_hold_i       (pick_hold),
+      .voq_balance_i     (crd_balance),
       .voq_waiting_o     (voq_waiting),
       .stage_owed_o      (stage_owed)
   );
@@ -246,8 +262,6 @@ module mqv_core
   logic         [NumCores-1:0][HeldBits-1:0] held;
   mqv_hdr_dec_t                              hdr_dec;
 
-  // Credit accounting will drive the per-VOQ balance. Until then it is all
-  // ones, which leaves the waiting counts as they are.
   mqv_load_mon #(
       .Cfg      (Cfg),
       .CountBits(CountBits),
@@ -260,7 +274,7 @@ module mqv_core
       .load_on_i    (rt_cfg.load_on),
       .load_off_i   (rt_cfg.load_off),
       .voq_waiting_i(voq_waiting),
-      .voq_balance_i('1),
+      .voq_balance_i(crd_balance),
       .held_i       (held),
       .stage_owed_i (stage_owed),
       .row_o        (load_row)
@@ -329,21 +343,74 @@ module mqv_core
       .rx_hdr_o          (rx_hdr),
       .rx_up_o           (rx_up),
       .ev_o              (link_ev),
-      .idle_fill_o       (dis_ev.idle_fill)
+      .idle_fill_o       (dis_ev.idle_fill),
+      .crd_req_i         (crd_req),
+      .crd_gnt_i         (crd_gnt),
+      .crd_sent_o        (crd_sent)
   );
+
+  // ==========================================================================
+  // Credit accounting
+  // ==========================================================================
+
+  mqv_voq_t [NumCores-1:0] pick_voq;
+
+  always_comb begin
+    for (int g = 0; g < NumCores; g++) begin
+      pick_voq[g] = deq[g].voq;
+    end
+  end
+
+  mqv_credit #(
+      .Cfg(Cfg)
+  ) u_credit (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .ccfg_i        (crd_cfg),
+      .core_id_i     (core_id_i),
+      .slot_start_i  (slot_start),
+      .enq_valid_i   (enq_valid),
+      .enq_i         (enq),
+      .pick_valid_i  (deq_fire),
+      .pick_i        (pick_voq),
+      .rx_hdr_valid_i(rx_hdr_valid),
+      .rx_hdr_i      (rx_hdr),
+      .int_gnt_i     (crd_int_gnt),
+      .req_o         (crd_req),
+      .tx_sent_i     (crd_sent),
+      .wake_o        (crd_wake),
+      .balance_o     (crd_balance),
+      .ev_o          (crd_ev)
+  );
+
+  // The internal pair passes its fields in phase 0, when the links latch theirs
+  assign crd_int_gnt = crd_gnt[core_id_i];
+  assign crd_int_req = crd_req[core_id_i];
 
   // ==========================================================================
   // Egress path
   // ==========================================================================
 
-  logic          [NumLinks-1:0]       alloc_valid;
-  logic          [NumLinks-1:0][11:0] alloc_addr;
-  logic          [NumLinks-1:0]       wr_valid;
-  logic          [NumLinks-1:0][11:0] wr_addr;
-  payload_t      [NumLinks-1:0]       wr_data;
-  logic          [         1:0]       rel_valid;
-  mqv_rel_cell_t [         1:0]       rel;
-  logic                               rel_ready;
+  logic          [     NumLinks-1:0]               alloc_valid;
+  logic          [     NumLinks-1:0][        11:0] alloc_addr;
+  logic          [     NumLinks-1:0]               wr_valid;
+  logic          [     NumLinks-1:0][        11:0] wr_addr;
+  payload_t      [     NumLinks-1:0]               wr_data;
+  logic          [              1:0]               rel_valid;
+  mqv_rel_cell_t [              1:0]               rel;
+  logic                                            rel_ready;
+
+  logic          [     NumLinks-1:0]               acc_valid;
+  mqv_acc_ev_t   [     NumLinks-1:0]               acc;
+  logic          [     NumCores-1:0]               lost_valid;
+  logic          [     NumCores-1:0][LostBits-1:0] lost_cells;
+  logic          [     NumPorts-1:0]               out_free;
+  logic          [              1:0]               drop_free;
+  port_id_t      [              1:0]               drop_port;
+  logic          [CellCountBits-1:0]               ebuf_free;
+  logic          [              1:0]               rel_fire;
+
+  assign rel_fire = rel_valid & {2{rel_ready}};
 
   mqv_reseq #(
       .Cfg(Cfg)
@@ -362,7 +429,11 @@ module mqv_core
       .rel_valid_o  (rel_valid),
       .rel_o        (rel),
       .rel_ready_i  (rel_ready),
-      .ev_o         (reseq_ev)
+      .ev_o         (reseq_ev),
+      .acc_valid_o  (acc_valid),
+      .acc_o        (acc),
+      .lost_valid_o (lost_valid),
+      .lost_cells_o (lost_cells)
   );
 
   mqv_ebm #(
@@ -385,8 +456,58 @@ module mqv_core
       .rel_ready_o  (rel_ready),
       .axis_req_o   (axis_out_req_o),
       .axis_rsp_i   (axis_out_rsp_i),
-      .ev_o         (ebm_ev)
+      .ev_o         (ebm_ev),
+      .out_free_o   (out_free),
+      .drop_free_o  (drop_free),
+      .drop_port_o  (drop_port),
+      .free_cells_o (ebuf_free)
   );
+
+  // ==========================================================================
+  // Egress credit scheduler
+  // ==========================================================================
+
+  logic [NumCores-1:0][      CellCountBits-1:0] ecs_inflight;
+  logic [NumPorts-1:0][      CellCountBits-1:0] ecs_port_used;
+  logic [NumPorts-1:0][$clog2(LendCells+1)-1:0] ecs_port_lent;
+
+  mqv_ecs #(
+      .Cfg(Cfg)
+  ) u_ecs (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .ccfg_i        (crd_cfg),
+      .core_id_i     (core_id_i),
+      .slot_start_i  (slot_start),
+      .rx_hdr_valid_i(rx_hdr_valid),
+      .rx_hdr_i      (rx_hdr),
+      .int_req_i     (crd_int_req),
+      .gnt_o         (crd_gnt),
+      .tx_sent_i     (crd_sent),
+      .wake_o        (ecs_wake),
+      .acc_valid_i   (acc_valid),
+      .acc_i         (acc),
+      .lost_valid_i  (lost_valid),
+      .lost_cells_i  (lost_cells),
+      .rel_valid_i   (rel_fire),
+      .rel_i         (rel),
+      .out_free_i    (out_free),
+      .drop_free_i   (drop_free),
+      .drop_port_i   (drop_port),
+      .ebuf_free_i   (ebuf_free),
+      .grant_o       (ecs_grant),
+      .inflight_o    (ecs_inflight),
+      .port_used_o   (ecs_port_used),
+      .port_lent_o   (ecs_port_lent),
+      .free_o        (ecs_free),
+      .ev_o          (ecs_ev)
+  );
+
+  assign crd_free = FreeBits'(ecs_free);
+
+  // Grants and reservations are read by the testbench only
+  logic unused_probe;
+  assign unused_probe = ^{ecs_grant, ecs_inflight, ecs_port_used, ecs_port_lent};
 
   // ==========================================================================
   // Power status and counters
@@ -401,8 +522,36 @@ module mqv_core
   assign pwr_status.tx_sleep = lnk_tx_sleep_o;
   assign pwr_status.bank_en  = bank_en;
 
-  // Kept for the link and host clock gates, which read them later
+  // Kept for the link and host clock gates and link sleep, which read them later
   logic unused_later;
-  assign unused_later = ^{clk_hold, pwr_hold.rx};
+  assign unused_later = ^{clk_hold, pwr_hold.rx, crd_wake, ecs_wake};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // A pick needs a balance above the pick of the cycle before, which the
+  // balance does not count yet
+  logic     [NumCores-1:0] fired_q;
+  mqv_voq_t [NumCores-1:0] fired_voq_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      fired_q     <= '0;
+      fired_voq_q <= '0;
+    end else begin
+      fired_q     <= deq_fire;
+      fired_voq_q <= pick_voq;
+    end
+  end
+
+  for (genvar g = 0; g < NumCores; g++) begin : g_check
+    a_pick_credit :
+    assert property (@(posedge clk_i) disable iff (!rst_n) deq_fire[g] |-> crd_balance[voq_index(
+        pick_voq[g]
+    )] > CountBits'(fired_q[g] && fired_voq_q[g] == pick_voq[g]));
+  end
+`endif
 
 endmodule

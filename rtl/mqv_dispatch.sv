@@ -35,6 +35,7 @@ module mqv_dispatch
     input  mqv_dec_view_t                                dec_view_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                         pick_hold_i,
+    input  logic          [  NumVoqs-1:0][CountBits-1:0] voq_balance_i,
     output logic          [  NumVoqs-1:0][CountBits-1:0] voq_waiting_o,
     output logic          [NumGroups-1:0][ OwedBits-1:0] stage_owed_o
 );
@@ -163,6 +164,7 @@ module mqv_dispatch
         .lane_voq_i    (lane_voq),
         .lane_cells_i  (lane_cells),
         .lane_age_i    (lane_age),
+        .balance_i     (voq_balance_i[g*32+:32]),
         .depart_i      (tx_static_depart_i[link]),
         .due_o         (group_due[g]),
         .deq_valid_o   (deq_valid_o[g]),

@@ -26,6 +26,7 @@ module mqv_dispatch_group
     input  logic     [              EnqLanes-1:0][  VoqBits-1:0] lane_voq_i,
     input  logic     [              EnqLanes-1:0][CellsBits-1:0] lane_cells_i,
     input  logic     [              EnqLanes-1:0][  AgeBits-1:0] lane_age_i,
+    input  logic     [             GroupVoqs-1:0][CountBits-1:0] balance_i,
     input  logic                                                 depart_i,
     output logic                                                 due_o,
     output logic                                                 deq_valid_o,
@@ -105,6 +106,37 @@ module mqv_dispatch_group
   );
 
   // ==========================================================================
+  // Credit
+  // ==========================================================================
+
+  // The balance lags the handshakes by two cycles, so the pick handshaken in
+  // the previous cycle is taken off here.
+  logic                                fired_q;
+  logic [  VoqBits-1:0]                fired_voq_q;
+  logic [GroupVoqs-1:0][CountBits-1:0] credit;
+  logic [GroupVoqs-1:0]                credit_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fired_q     <= 1'b0;
+      fired_voq_q <= '0;
+    end else begin
+      fired_q     <= deq_valid_o && deq_ready_i;
+      fired_voq_q <= {deq_port_o, deq_cls_o};
+    end
+  end
+
+  always_comb begin
+    for (int v = 0; v < GroupVoqs; v++) begin
+      credit[v] = balance_i[v];
+      if (fired_q && fired_voq_q == VoqBits'(v) && balance_i[v] != '0) begin
+        credit[v] = balance_i[v] - CountBits'(1);
+      end
+      credit_ok[v] = (credit[v] != '0);
+    end
+  end
+
+  // ==========================================================================
   // Eligibility snapshot (phase 1)
   // ==========================================================================
 
@@ -116,7 +148,7 @@ module mqv_dispatch_group
       elig_q   <= '0;
       single_q <= '0;
     end else if (snapshot_i) begin
-      elig_q   <= nonzero;
+      elig_q   <= nonzero & credit_ok;
       single_q <= single;
     end
   end
@@ -327,6 +359,7 @@ module mqv_dispatch_group
   // deficit of the chosen class, so the eight credited values of that class
   // are formed beside the port search and the loop closes in one cycle.
   logic     [GroupVoqs-1:0][RemBits-1:0] rem_q;
+  logic     [GroupVoqs-1:0][RemBits-1:0] crem_q;
   logic     [GroupVoqs-1:0]              avail_q;
   link_id_t [ NumLinks-1:0]              rank_link_q;
   logic     [ RankBits-1:0]              links_q;
@@ -358,6 +391,7 @@ module mqv_dispatch_group
   logic                                    stage_found;
 
   logic                                    stage_last;
+  logic                                    stage_spent;
   wide_t    [  NumPorts-1:0]               stage_sum;
   deficit_t [  NumPorts-1:0]               stage_renewed;
   deficit_t                                stage_kept;
@@ -389,8 +423,9 @@ module mqv_dispatch_group
         stage_next  = stage_ptr + port_id_t'(k);
       end
     end
-    stage_port = stage_keep ? stage_ptr : stage_next;
-    stage_last = (rem_q[{stage_port, stage_cls}] == RemBits'(1));
+    stage_port  = stage_keep ? stage_ptr : stage_next;
+    stage_last  = (rem_q[{stage_port, stage_cls}] == RemBits'(1));
+    stage_spent = (crem_q[{stage_port, stage_cls}] == RemBits'(1));
 
     // Deficit after the pick for every port of the class, chosen at the end.
     // The credit saturates before the charge, as in the static pick, which
@@ -420,6 +455,7 @@ module mqv_dispatch_group
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rem_q          <= '0;
+      crem_q         <= '0;
       avail_q        <= '0;
       rank_link_q    <= '0;
       links_q        <= '0;
@@ -430,7 +466,9 @@ module mqv_dispatch_group
       for (int v = 0; v < GroupVoqs; v++) begin
         rem_q[v]   <= (waiting_o[v] > CountBits'(StageCells)) ? RemBits'(StageCells + 1) :
             RemBits'(waiting_o[v]);
-        avail_q[v] <= nonzero[v];
+        crem_q[v]  <= (credit[v] > CountBits'(StageCells)) ? RemBits'(StageCells + 1) :
+            RemBits'(credit[v]);
+        avail_q[v] <= nonzero[v] && credit_ok[v];
       end
       rank_link_q    <= rank_link;
       links_q        <= (rank_count > RankBits'(StageCells)) ? RankBits'(StageCells) : rank_count;
@@ -441,7 +479,8 @@ module mqv_dispatch_group
       cycles_q <= cycles_q - RemBits'(1);
       if (stage_pick) begin
         rem_q[{stage_port, stage_cls}]   <= rem_q[{stage_port, stage_cls}] - RemBits'(1);
-        avail_q[{stage_port, stage_cls}] <= !stage_last;
+        crem_q[{stage_port, stage_cls}]  <= crem_q[{stage_port, stage_cls}] - RemBits'(1);
+        avail_q[{stage_port, stage_cls}] <= !stage_last && !stage_spent;
         picks_q                          <= picks_q + RankBits'(1);
       end
     end
@@ -454,8 +493,8 @@ module mqv_dispatch_group
   // The row counts every pick of a discharge in its staging slot, but the
   // picks run into the next two slots. The number still to come is reported
   // so that the load monitor can take it off its sample. Picks stop only at
-  // the link count or when the snapshot runs dry, so the total is known from
-  // the first staging cycle.
+  // the link count or when the snapshot runs out of cells or credit, so the
+  // total is known from the first staging cycle.
   localparam int unsigned RemSumBits = $clog2(GroupVoqs * (StageCells + 1) + 1);
 
   logic [RemSumBits-1:0] rem_sum;
@@ -464,7 +503,9 @@ module mqv_dispatch_group
   always_comb begin
     rem_sum = '0;
     for (int v = 0; v < GroupVoqs; v++) begin
-      rem_sum = rem_sum + RemSumBits'(rem_q[v]);
+      if (avail_q[v]) begin
+        rem_sum = rem_sum + RemSumBits'((crem_q[v] < rem_q[v]) ? crem_q[v] : rem_q[v]);
+      end
     end
   end
 

@@ -8,7 +8,8 @@ module mqv_ebm
 #(
     parameter mqv_cfg_t Cfg        = MqvDefaultCfg,
     parameter type      axis_req_t = mqv_axis_req_t,
-    parameter type      axis_rsp_t = mqv_axis_rsp_t
+    parameter type      axis_rsp_t = mqv_axis_rsp_t,
+    localparam int unsigned CellCountBits = $clog2(Cfg.EbufCells + 1)
 ) (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
@@ -28,7 +29,12 @@ module mqv_ebm
     // Host masters
     output axis_req_t     [Cfg.NumPorts-1:0]       axis_req_o,
     input  axis_rsp_t     [Cfg.NumPorts-1:0]       axis_rsp_i,
-    output mqv_ebm_ev_t                            ev_o
+    output mqv_ebm_ev_t                            ev_o,
+    // Freed cells and free count for the egress credit scheduler
+    output logic          [Cfg.NumPorts-1:0]       out_free_o,
+    output logic          [             1:0]       drop_free_o,
+    output port_id_t      [             1:0]       drop_port_o,
+    output logic          [CellCountBits-1:0]      free_cells_o
 );
 
   localparam int unsigned Lanes = Cfg.NumLinks;
@@ -264,6 +270,7 @@ module mqv_ebm
       .req_addr_o  (req_addr[Ports+:Walkers]),
       .gnt_i       (gnt[Ports+:Walkers]),
       .link_rdata_i(link_rdata[Ports+:Walkers]),
+      .port_o      (drop_port_o),
       .idle_o      (drop_idle)
   );
 
@@ -301,6 +308,30 @@ module mqv_ebm
         .pkt_out_o   (pkt_out[p])
     );
   end
+
+  // ==========================================================================
+  // Freed cells and free count
+  // ==========================================================================
+
+  // Every bank grant returns its cell to the free list in the same cycle.
+  // The count covers the free lists and the offered tokens, and shows the
+  // cells consumed and freed up to the previous cycle.
+  logic [CellCountBits-1:0] free_cells_q;
+
+  assign out_free_o  = gnt[Ports-1:0];
+  assign drop_free_o = gnt[Ports+:Walkers];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_cells_q <= CellCountBits'(Cfg.EbufCells);
+    end else begin
+      free_cells_q <= free_cells_q
+          - CellCountBits'(unsigned'($countones(consume)))
+          + CellCountBits'(unsigned'($countones(free_valid)));
+    end
+  end
+
+  assign free_cells_o = free_cells_q;
 
   // ==========================================================================
   // Counter events
@@ -394,6 +425,10 @@ module mqv_ebm
       free_total + UsedBits'(unsigned'($countones(
       alloc_valid_o
   ))) + used_q == UsedBits'(Cfg.EbufCells));
+
+  a_free_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      UsedBits'(free_cells_q) + used_q == UsedBits'(Cfg.EbufCells));
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane_sva
     a_token_free :

@@ -23,6 +23,8 @@ module mqv_ebm_drop
     output ebm_addr_t [Walkers-1:0] req_addr_o,
     input  logic      [Walkers-1:0] gnt_i,
     input  ebm_link_t [Walkers-1:0] link_rdata_i,
+    // Port of the chain each walker frees
+    output port_id_t  [Walkers-1:0] port_o,
     // Nothing queued or being walked
     output logic                    idle_o
 );
@@ -50,6 +52,7 @@ module mqv_ebm_drop
   logic       [  Walkers-1:0] wait_q;
   ebm_addr_t  [  Walkers-1:0] addr_q;
   pkt_cells_t [  Walkers-1:0] left_q;
+  port_id_t   [  Walkers-1:0] port_q;
 
   always_comb begin
     push_count = '0;
@@ -130,6 +133,7 @@ module mqv_ebm_drop
       if (take[w]) begin
         addr_q[w] <= taken[w].head;
         left_q[w] <= taken[w].cells;
+        port_q[w] <= taken[w].port;
       end else if (gnt_i[w]) begin
         left_q[w] <= left_q[w] - 1'b1;
       end else if (wait_q[w]) begin
@@ -140,6 +144,7 @@ module mqv_ebm_drop
 
   assign req_valid_o = active_q & ~wait_q;
   assign req_addr_o  = addr_q;
+  assign port_o      = port_q;
   assign idle_o      = (count_q == '0) && (active_q == '0);
 
   // ==========================================================================

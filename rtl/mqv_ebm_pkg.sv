@@ -59,6 +59,7 @@ package mqv_ebm_pkg;
 
   // Chain of dropped cells to be returned to the free lists
   typedef struct packed {
+    port_id_t   port;
     ebm_addr_t  head;
     pkt_cells_t cells;
   } ebm_drop_t;

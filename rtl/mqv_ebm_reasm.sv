@@ -115,6 +115,7 @@ module mqv_ebm_reasm
     result.done.pkt.meta.cells    = grown;
     result.done.pkt.meta.last_len = rel.len;
     result.done.pkt.meta.src      = rel.flow.src;
+    result.drop.port              = rel.flow.port;
     result.drop.head              = state.data.head;
     result.drop.cells             = state.data.cells;
 
@@ -283,6 +284,7 @@ module mqv_ebm_reasm
       drop_q[k]     <= step[k].drop;
       gap_port_q[k] <= s1_cell_q[k].flow.port;
     end
+    drop_q[2].port  <= s1_scan_flow_q.port;
     drop_q[2].head  <= s1_scan_state_q.data.head;
     drop_q[2].cells <= s1_scan_state_q.data.cells;
     timeout_port_q  <= s1_scan_flow_q.port;

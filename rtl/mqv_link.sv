@@ -13,46 +13,51 @@ module mqv_link
 #(
     parameter mqv_pkg::mqv_cfg_t Cfg = mqv_pkg::MqvDefaultCfg
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
     // verilator lint_off UNUSEDSIGNAL
     // Only the link fields of the configuration are read
-    input  mqv_rt_cfg_t                      cfg_i,
-    input  core_id_t                         core_id_i,
-    input  logic                             synced_i,
-    input  slot_t                            slot_i,
+    input  mqv_rt_cfg_t                        cfg_i,
+    input  core_id_t                           core_id_i,
+    input  logic                               synced_i,
+    input  slot_t                              slot_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic          [             1:0] phase_i,
-    input  logic          [Cfg.NumCores-1:0] row_i,
-    input  mqv_hdr_dec_t                     hdr_dec_i,
+    input  logic            [             1:0] phase_i,
+    input  logic            [Cfg.NumCores-1:0] row_i,
+    input  mqv_hdr_dec_t                       hdr_dec_i,
     // verilator lint_off UNUSEDSIGNAL
     // Only the depart view is read here
-    input  mqv_dec_view_t                    dec_view_i,
+    input  mqv_dec_view_t                      dec_view_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic          [Cfg.NumLinks-1:0] tx_valid_i,
-    output logic          [Cfg.NumLinks-1:0] tx_ready_o,
-    input  mqv_tx_cell_t  [Cfg.NumLinks-1:0] tx_i,
-    input  logic          [Cfg.NumLinks-1:0] tx_static_due_i,
-    output logic          [Cfg.NumLinks-1:0] tx_static_depart_o,
-    output logic          [Cfg.NumLinks-1:0] tx_dis_depart_o,
-    output beat_t         [Cfg.NumLinks-1:0] lnk_tx_data_o,
-    output logic          [Cfg.NumLinks-1:0] lnk_tx_sof_o,
-    output logic          [Cfg.NumLinks-1:0] lnk_tx_valid_o,
-    output logic          [Cfg.NumLinks-1:0] lnk_tx_sleep_o,
-    input  beat_t         [Cfg.NumLinks-1:0] lnk_rx_data_i,
-    input  logic          [Cfg.NumLinks-1:0] lnk_rx_sof_i,
-    input  logic          [Cfg.NumLinks-1:0] lnk_rx_valid_i,
-    input  logic          [Cfg.NumLinks-1:0] lnk_rx_up_i,
-    output logic          [Cfg.NumLinks-1:0] rx_valid_o,
-    output mqv_rx_cell_t  [Cfg.NumLinks-1:0] rx_o,
-    output logic          [Cfg.NumLinks-1:0] rx_hdr_valid_o,
-    output mqv_hdr_t      [Cfg.NumLinks-1:0] rx_hdr_o,
-    output logic          [Cfg.NumLinks-1:0] rx_up_o,
-    output mqv_link_ev_t                     ev_o,
-    output logic          [Cfg.NumLinks-1:0] idle_fill_o
+    input  logic            [Cfg.NumLinks-1:0] tx_valid_i,
+    output logic            [Cfg.NumLinks-1:0] tx_ready_o,
+    input  mqv_tx_cell_t    [Cfg.NumLinks-1:0] tx_i,
+    input  logic            [Cfg.NumLinks-1:0] tx_static_due_i,
+    output logic            [Cfg.NumLinks-1:0] tx_static_depart_o,
+    output logic            [Cfg.NumLinks-1:0] tx_dis_depart_o,
+    output beat_t           [Cfg.NumLinks-1:0] lnk_tx_data_o,
+    output logic            [Cfg.NumLinks-1:0] lnk_tx_sof_o,
+    output logic            [Cfg.NumLinks-1:0] lnk_tx_valid_o,
+    output logic            [Cfg.NumLinks-1:0] lnk_tx_sleep_o,
+    input  beat_t           [Cfg.NumLinks-1:0] lnk_rx_data_i,
+    input  logic            [Cfg.NumLinks-1:0] lnk_rx_sof_i,
+    input  logic            [Cfg.NumLinks-1:0] lnk_rx_valid_i,
+    input  logic            [Cfg.NumLinks-1:0] lnk_rx_up_i,
+    output logic            [Cfg.NumLinks-1:0] rx_valid_o,
+    output mqv_rx_cell_t    [Cfg.NumLinks-1:0] rx_o,
+    output logic            [Cfg.NumLinks-1:0] rx_hdr_valid_o,
+    output mqv_hdr_t        [Cfg.NumLinks-1:0] rx_hdr_o,
+    output logic            [Cfg.NumLinks-1:0] rx_up_o,
+    output mqv_link_ev_t                       ev_o,
+    output logic            [Cfg.NumLinks-1:0] idle_fill_o,
+    input  mqv_credit_msg_t [Cfg.NumCores-1:0] crd_req_i,
+    input  mqv_credit_msg_t [Cfg.NumCores-1:0] crd_gnt_i,
+    output logic            [Cfg.NumCores-1:0] crd_sent_o
 );
 
   localparam int unsigned NumLinks = Cfg.NumLinks;
+
+  logic      [NumLinks-1:0] link_sent;
 
   logic      [NumLinks-1:0] stamp;
   mqv_voq_t  [NumLinks-1:0] stamp_voq;
@@ -146,6 +151,9 @@ module mqv_link
         .dis_shift_i    (dec_view_i.depart.shift),
         .depart_slot_i  (depart_slot),
         .slot_hdr_i     (slot_hdr),
+        .crd_req_i      (crd_req_i),
+        .crd_gnt_i      (crd_gnt_i),
+        .crd_sent_o     (link_sent[l]),
         .tx_valid_i     (tx_valid_i[l]),
         .tx_ready_o     (tx_ready_o[l]),
         .tx_i           (tx_i[l]),
@@ -188,6 +196,13 @@ module mqv_link
     );
 
     assign rx_hdr_o[l] = rx_o[l].hdr;
+  end
+
+  // Core j is reached on static link (j - i) mod 8
+  always_comb begin
+    for (int unsigned j = 0; j < Cfg.NumCores; j++) begin
+      crd_sent_o[j] = link_sent[link_id_t'(core_id_t'(j)-core_id_i)];
+    end
   end
 
   // ==========================================================================

@@ -7,33 +7,36 @@ module mqv_link_tx
 #(
     parameter mqv_pkg::mqv_cfg_t Cfg = mqv_pkg::MqvDefaultCfg
 ) (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  core_id_t           core_id_i,
-    input  link_id_t           link_i,
-    input  logic               enable_i,
-    input  logic               synced_i,
-    input  logic         [1:0] phase_i,
-    input  logic               dis_slot_i,
-    input  logic         [2:0] dis_shift_i,
-    input  target_t            depart_slot_i,
-    input  mqv_hdr_t           slot_hdr_i,
-    input  logic               tx_valid_i,
-    output logic               tx_ready_o,
-    input  mqv_tx_cell_t       tx_i,
-    input  pair_seq_t          pair_seq_i,
-    input  flow_seq_t          flow_seq_i,
-    input  logic               static_due_i,
-    output logic               static_depart_o,
-    output logic               dis_depart_o,
-    output beat_t              lnk_data_o,
-    output logic               lnk_sof_o,
-    output logic               lnk_valid_o,
-    output logic               lnk_sleep_o,
-    output logic               cells_tx_o,
-    output logic               idle_tx_o,
-    output logic               idle_fill_o,
-    output logic               stage_drop_o
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  core_id_t                           core_id_i,
+    input  link_id_t                           link_i,
+    input  logic                               enable_i,
+    input  logic                               synced_i,
+    input  logic            [             1:0] phase_i,
+    input  logic                               dis_slot_i,
+    input  logic            [             2:0] dis_shift_i,
+    input  target_t                            depart_slot_i,
+    input  mqv_hdr_t                           slot_hdr_i,
+    input  mqv_credit_msg_t [Cfg.NumCores-1:0] crd_req_i,
+    input  mqv_credit_msg_t [Cfg.NumCores-1:0] crd_gnt_i,
+    output logic                               crd_sent_o,
+    input  logic                               tx_valid_i,
+    output logic                               tx_ready_o,
+    input  mqv_tx_cell_t                       tx_i,
+    input  pair_seq_t                          pair_seq_i,
+    input  flow_seq_t                          flow_seq_i,
+    input  logic                               static_due_i,
+    output logic                               static_depart_o,
+    output logic                               dis_depart_o,
+    output beat_t                              lnk_data_o,
+    output logic                               lnk_sof_o,
+    output logic                               lnk_valid_o,
+    output logic                               lnk_sleep_o,
+    output logic                               cells_tx_o,
+    output logic                               idle_tx_o,
+    output logic                               idle_fill_o,
+    output logic                               stage_drop_o
 );
 
   // ==========================================================================
@@ -157,6 +160,7 @@ module mqv_link_tx
   logic                     take_q;
   logic                     take_data_q;
   mqv_hdr_t                 piggy_q;
+  mqv_hdr_t                 slot_piggy;
 
   core_id_t                 static_dst;
   mqv_hdr_t                 build_hdr;
@@ -352,6 +356,19 @@ module mqv_link_tx
   assign raddr = take_dis ? addr_t'(StDepth) + addr_t'(dis_rd_q) : addr_t'(st_rd_q);
 
   assign static_depart_o = take_st;
+
+  // The pair's messages go with the static cell of the slot, whatever its type
+  assign crd_sent_o = sending && (slot_dst == static_dst);
+
+  always_comb begin
+    slot_piggy           = slot_hdr_i & PiggyMask;
+    slot_piggy.req_valid = crd_req_i[slot_dst].valid;
+    slot_piggy.req_voq   = crd_req_i[slot_dst].entry;
+    slot_piggy.req_count = crd_req_i[slot_dst].count;
+    slot_piggy.gnt_valid = crd_gnt_i[slot_dst].valid;
+    slot_piggy.gnt_flow  = crd_gnt_i[slot_dst].entry;
+    slot_piggy.gnt_count = crd_gnt_i[slot_dst].count;
+  end
   assign dis_depart_o = pop_dis;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -374,7 +391,7 @@ module mqv_link_tx
       take_data_q <= take_data;
       fill_q      <= sending && fill;
       if (slot_edge) begin
-        piggy_q    <= slot_hdr_i & PiggyMask;
+        piggy_q    <= slot_piggy;
         slot_dst_q <= slot_dst;
       end
     end

@@ -7,7 +7,8 @@ module mqv_reseq
 #(
     parameter mqv_cfg_t Cfg = MqvDefaultCfg,
     localparam int unsigned NumLanes = Cfg.NumLinks,
-    localparam int unsigned NumSrc = Cfg.NumCores
+    localparam int unsigned NumSrc = Cfg.NumCores,
+    localparam int unsigned LostBits = $clog2(Cfg.WindowCells) + 1
 ) (
     input logic        clk_i,
     input logic        rst_ni,
@@ -31,6 +32,12 @@ module mqv_reseq
     output logic          [1:0] rel_valid_o,
     output mqv_rel_cell_t [1:0] rel_o,
     input  logic                rel_ready_i,
+
+    // Window events for the egress credit scheduler
+    output logic        [NumLanes-1:0]               acc_valid_o,
+    output mqv_acc_ev_t [NumLanes-1:0]               acc_o,
+    output logic        [  NumSrc-1:0]               lost_valid_o,
+    output logic        [  NumSrc-1:0][LostBits-1:0] lost_cells_o,
 
     output mqv_reseq_ev_t ev_o
 );
@@ -152,6 +159,28 @@ module mqv_reseq
       rx_desc[l].lost     = !alloc_valid_i[l];
     end
   end
+
+  // ==========================================================================
+  // Accepts and skips for the egress credit scheduler
+  // ==========================================================================
+
+  always_comb begin
+    for (int l = 0; l < NumLanes; l++) begin
+      acc_o[l].flow.src  = rx_hdr[l].src;
+      acc_o[l].flow.port = rx_hdr[l].port;
+      acc_o[l].flow.cls  = rx_hdr[l].cls;
+      acc_o[l].len       = rx_hdr[l].len;
+      acc_o[l].stored    = alloc_valid_i[l];
+    end
+    lost_valid_o = '0;
+    lost_cells_o = '0;
+    if (skip_apply) begin
+      lost_valid_o[skip_src_q] = 1'b1;
+      lost_cells_o[skip_src_q] = LostBits'(skip_dist_q);
+    end
+  end
+
+  assign acc_valid_o = accept;
 
   // ==========================================================================
   // Entry store

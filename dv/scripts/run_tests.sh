@@ -2,11 +2,11 @@
 # ============================================================================
 # run_tests.sh : run the test list, tally passes and failures
 # ============================================================================
-# Usage: run_tests.sh BUILD_DIR [NAME_FILTER]
+# Usage: run_tests.sh BUILD_DIR [NAME_FILTER], TEST_LIST names another list
 set -u
 build=$1
 filter=${2:-}
-list=dv/tests/tests.txt
+list=${TEST_LIST:-dv/tests/tests.txt}
 known=dv/tests/known_failing.txt
 pass=0; fail=0; xfail=0; xpass=0
 mkdir -p "$build/logs"
@@ -21,7 +21,7 @@ while read -r name kind target args; do
   case "$name" in ''|'#'*) continue ;; esac
   [ -n "$filter" ] && [[ "$name" != $filter ]] && continue
   names+=("$name")
-  if [ "$kind" = chassis ]; then first+=("$name $kind $target $args")
+  if [ "$kind" = chassis ] || [ "$kind" = chassis_small ]; then first+=("$name $kind $target $args")
   else later+=("$name $kind $target $args"); fi
 done <"$list"
 for entry in "${first[@]}" "${later[@]}"; do
@@ -33,6 +33,7 @@ for entry in "${first[@]}" "${later[@]}"; do
       unit)    "$build/unit/$target/sim" +verilator+rand+reset+2 +verilator+seed+1 $args >"$log" 2>&1 ;;
       model)   "$build/model/sim" $args >"$log" 2>&1 ;;
       chassis) "$build/chassis/sim" +verilator+rand+reset+2 +verilator+seed+1 $args >"$log" 2>&1 ;;
+      chassis_small) "$build/chassis_small/sim" +verilator+rand+reset+2 +verilator+seed+1 $args >"$log" 2>&1 ;;
       *)       echo "unknown kind $kind" >"$log"; false ;;
     esac
     echo "$? $(( $(date +%s) - start ))" >"$log.rc"

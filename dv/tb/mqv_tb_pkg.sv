@@ -21,6 +21,13 @@ package mqv_tb_pkg;
   localparam int MaxOneWay = 40;
   localparam int MaxSkew = 32;
 
+  // Egress buffer of every core, 512 cells in the small chassis build
+`ifdef MQV_TB_SMALL_EBUF
+  localparam int EbufCells = 512;
+`else
+  localparam int EbufCells = 4096;
+`endif
+
   typedef logic [CellBits-1:0] cell_bits_t;
 
   // ==========================================================================

@@ -6,6 +6,7 @@ package mqv_tb_sb_pkg;
 
   import mqv_pkg::*;
   import mqv_tb_pkg::*;
+  import mqv_tb_crd_pkg::*;
   import mqv_model_pkg::pkt_t;
   import mqv_model_pkg::dep_t;
   import mqv_dis_model_pkg::mqv_dis_model;
@@ -97,6 +98,12 @@ package mqv_tb_sb_pkg;
   longint ing_keep_err[NumCores][NumChans];
   longint ing_over_err[NumCores][NumChans];
   longint deliv_cnt[NumCores][NumChans];
+  longint deliv_bytes[NumCores][NumChans];
+
+  // Good packets accepted at ingress, bytes per destination port and cells
+  // per source VOQ, for the rate and depth figures of the credit tests
+  longint dest_bytes[NumCores][NumChans];
+  longint voq_in_cells[NumCores][NumVoqs];
 
   bit core_reset_seen[NumCores];
 
@@ -153,8 +160,11 @@ package mqv_tb_sb_pkg;
       ing_keep_err[core][c] = 0;
       ing_over_err[core][c] = 0;
       deliv_cnt[core][c]    = 0;
+      deliv_bytes[core][c]  = 0;
+      dest_bytes[core][c]   = 0;
     end
     for (int v = 0; v < NumVoqs; v++) begin
+      voq_in_cells[core][v] = 0;
       tx_open_id[core][v]   = 0;
       tx_open_next[core][v] = 0;
     end
@@ -183,6 +193,7 @@ package mqv_tb_sb_pkg;
     win_offered_bytes    = 0;
     win_delivered_bytes  = 0;
     acc_excluded         = 0;
+    crd_init();
     for (int s = 0; s < NumCores; s++) begin
       core_reset_seen[s] = 0;
       sb_clear_core(s);
@@ -257,6 +268,9 @@ package mqv_tb_sb_pkg;
     else if (pkts[id].err == ErrOversize) ing_over_err[pkts[id].src][pkts[id].chan] += 1;
     else ing_keep_err[pkts[id].src][pkts[id].chan] += 1;
     if (pkts[id].err != ErrNone) return;
+    dest_bytes[pkts[id].om][pkts[id].port] += pkts[id].bytes;
+    voq_in_cells[pkts[id].src][voq_flat(pkts[id].om, pkts[id].port, pkts[id].cls)] +=
+        pkts[id].cells;
     if (pkts[id].bytes < 4) begin
       key = pkts[id].src * NumVoqs + voq_flat(pkts[id].om, pkts[id].port, pkts[id].cls);
       tiny_tx[key].push_back(id);
@@ -300,6 +314,7 @@ package mqv_tb_sb_pkg;
     end
     core_reset_seen[core] = 1;
     model_valid           = 0;
+    crd_core_reset(core);
     drop_tiny(tiny_tx, core, 0);
     drop_tiny(tiny_rx, core, 0);
     sb_clear_core(core);
@@ -309,6 +324,7 @@ package mqv_tb_sb_pkg;
   function automatic void sb_chassis_reset();
     foreach (pkts[id]) if (pkts[id].state != PktQueued) pkts[id].excluded = 1;
     model_valid = 0;
+    crd_chassis_reset();
     drop_tiny(tiny_tx, 0, 1);
     drop_tiny(tiny_rx, 0, 1);
     for (int c = 0; c < NumCores; c++) sb_clear_core(c);
@@ -482,6 +498,7 @@ package mqv_tb_sb_pkg;
     pkts[id].cells_tx += cells;
     pkts[id].cells_hit += cells;
     tx_drop_found += cells;
+    crd_tx_drop(pkts[id].src, voq_flat(pkts[id].om, pkts[id].port, pkts[id].cls), cells);
   endfunction
 
   // Closes the open packet of a VOQ that cell index of packet id skips
@@ -605,6 +622,7 @@ package mqv_tb_sb_pkg;
     if (pkts[id].excluded) n_excluded_delivered++;
     n_delivered++;
     deliv_cnt[core][port]++;
+    deliv_bytes[core][port] += bytes;
     if (pkts[id].arrival_slot >= win_first && pkts[id].arrival_slot < win_end)
       win_delivered_bytes += bytes;
     pkts.delete(id);
@@ -740,7 +758,7 @@ package mqv_tb_sb_pkg;
   // cell and the mean first-stage delay over the window. Packets of one core,
   // VOQ and arrival slot may trade places, so such a swap counts as a match.
   function automatic void sb_model_compare(int quantum[NumCores][NumChans], int first_slot,
-                                           int last_slot);
+                                           int last_slot, bit credit_rules = 1);
     mqv_dis_model model;
     dep_t         d;
     obs_cell_t    pred_q       [NumCores][NumLinks][$];
@@ -751,6 +769,8 @@ package mqv_tb_sb_pkg;
     longint       model_sum;
     longint       model_count;
     int           shown;
+    int           next_grant   [NumCores];
+    int           next_append  [NumCores];
 
     cmp_strict   = 0;
     cmp_tie      = 0;
@@ -768,6 +788,14 @@ package mqv_tb_sb_pkg;
     for (int p = 0; p < NumChans; p++) model.set_quantum(c, p, quantum[c][p]);
     dis_model_setup(model);
 
+    // Grants heard by each IM and the appends are inputs of the model once
+    // credits run
+    model.credit.enabled = crd_built && credit_rules;
+    for (int c = 0; c < NumCores; c++) begin
+      next_grant[c]  = 0;
+      next_append[c] = 0;
+    end
+
     next_arrival = 0;
     for (int slot = first_slot; slot <= last_slot; slot++) begin
       while (next_arrival < arrival_list.size() && arrival_list[next_arrival].pkt.arrival_slot <= slot)
@@ -775,6 +803,24 @@ package mqv_tb_sb_pkg;
         if (admitted.exists(arrival_list[next_arrival].id))
           model.packet_arrival(arrival_list[next_arrival].pkt);
         next_arrival++;
+      end
+      for (int c = 0; c < NumCores; c++) begin
+        while (next_grant[c] < grant_log[c].size() &&
+               grant_log[c][next_grant[c]].cycle < longint'(slot + 1) * CyclesPerSlot) begin
+          grant_ev_t ev;
+          ev = grant_log[c][next_grant[c]];
+          model.credit_grant(c, ev.voq / 32, (ev.voq / NumCls) % NumChans, ev.voq % NumCls, ev.cycle,
+                             ev.amount);
+          next_grant[c]++;
+        end
+        while (next_append[c] < append_log[c].size() &&
+               append_log[c][next_append[c]].cycle < longint'(slot + 1) * CyclesPerSlot) begin
+          grant_ev_t ev;
+          ev = append_log[c][next_append[c]];
+          model.credit_append(c, ev.voq / 32, (ev.voq / NumCls) % NumChans, ev.voq % NumCls,
+                              ev.cycle, ev.amount);
+          next_append[c]++;
+        end
       end
       model.step(slot);
       dis_model_slot(model, slot);

@@ -12,6 +12,7 @@ module mqv_tb_test
   import mqv_model_pkg::PatBursty;
   import mqv_model_pkg::PatTransDiag;
   import mqv_tb_dis_pkg::*;
+  import mqv_tb_crd_pkg::*;
 (
     input  logic                  clk_i,
     input  longint                cycle_i,
@@ -30,6 +31,7 @@ module mqv_tb_test
 
   localparam int WarmSlots = 15_000;
   localparam int MeasureSlots = 35_000;
+  localparam int CreditQuietSlots = 128;
 
   string            test_name;
   int               seed;
@@ -491,8 +493,32 @@ module mqv_tb_test
     final_must_match   = must_match;
   endfunction
 
+  // Grants go on until every flow holds its allowance, so the credit counts
+  // are compared once none has been issued or applied for a while
+  task automatic credit_settle();
+    longint last;
+    longint now;
+    int     still;
+    if (!crd_built) return;
+    last  = -1;
+    still = 0;
+    for (int s = 0; s < 2000 && still < CreditQuietSlots; s++) begin
+      next_slot();
+      now = 0;
+      for (int c = 0; c < cores_n; c++) now += om_grants[c] + im_applied[c];
+      if (now != last) still = 0;
+      else still++;
+      last = now;
+    end
+    check(still >= CreditQuietSlots, "credits: grants still issued 2000 slots after the drain");
+    for (int c = 0; c < cores_n; c++) balance_req[c] = 1;
+    wait_cycles(2 * CyclesPerSlot);
+  endtask
+
   task automatic run_final_checks();
+    credit_settle();
     sb_final_accounting(final_faults);
+    crd_final(final_faults);
     check_counters(final_faults, final_irq_allowed, final_irq_required);
     compare_with_model(final_must_match);
     $display(
@@ -521,19 +547,23 @@ module mqv_tb_test
   endfunction
 
   // Sends one packet on an idle chassis and checks its cells leave 7 slots
-  // after its arrival, one per slot
+  // after its arrival, one per slot. With credits only the cells within the
+  // allowance held at rest are checked here; the model times the others.
   task automatic lone_packet(int src, int chan, int om, int port, int cls, int bytes);
     int unsigned id;
     int          link;
+    int          timed;
     obs_cell_t   obs;
-    id   = sb_offer(src, chan, om, port, cls, bytes);
+    id    = sb_offer(src, chan, om, port, cls, bytes);
+    timed = cells_of(bytes);
+    if (crd_built && crd_allow[cls] < timed) timed = crd_allow[cls];
     link = (om - src + NumCores) % NumCores;
     wait_slots(20 + cells_of(bytes) + beats_of(bytes) / 4);
     if (pkts.exists(id) && pkts[id].state != PktArrived) begin
       fail($sformatf("lone packet %0d not accepted at ingress", id));
       return;
     end
-    for (int c = 0; c < cells_of(bytes); c++) begin
+    for (int c = 0; c < timed; c++) begin
       obs = find_cell(src, link, id, c);
       if (obs.slot < 0)
         fail($sformatf(
@@ -632,6 +662,7 @@ module mqv_tb_test
 
   task automatic test_latency();
     set_sinks(100, 100);
+    credit_settle();
     for (int s = 0; s < cores_n; s++) begin
       for (int k = 0; k < cores_n; k++)
       lone_packet(s, (s + k) % NumChans, (s + k) % NumCores, k, k % NumCls, 64 + 37 * k);
@@ -738,7 +769,9 @@ module mqv_tb_test
     wait_cycles(40);
     void'(sb_offer(6, 1, 2, 5, 3, 2000));
     void'(sb_offer(6, 2, 2, 5, 3, 700));
-    wait_slots(100);
+    // The 40-cell packet leaves at the pace of its grants, so the last packet
+    // waits until the VOQ is empty again
+    drain(2_000, 500);
     void'(sb_offer(6, 1, 2, 5, 3, 480));
     drain(2_000, 500);
     sb_final_accounting(0);
@@ -969,6 +1002,7 @@ module mqv_tb_test
   // Discharge tests
   `include "dv/tb/mqv_tb_dis_tests.sv"
   `include "dv/tb/mqv_tb_power_tests.sv"
+  `include "dv/tb/mqv_tb_credit_tests.sv"
 
   // ==========================================================================
   // Main
@@ -1060,6 +1094,10 @@ module mqv_tb_test
       "reset_chassis":               test_reset_chassis();
       "reset_core", "reset_arbiter": test_reset_core((test_name == "reset_core") ? 3 : 0);
       "pwr_banks", "pwr_regs", "pwr_reset": pwr_select(test_name);
+      "crd_small_uniform", "crd_small_bursty", "crd_small_transdiag", "crd_stall", "crd_one_om",
+          "crd_short_pkts", "crd_deep_voq", "crd_dis_skew", "crd_fill", "crd_lost_grant",
+          "crd_td_free":
+      crd_select(test_name);
       default:                       dis_select(test_name);
     endcase
     if (final_run) run_final_checks();

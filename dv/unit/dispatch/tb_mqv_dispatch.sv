@@ -42,6 +42,7 @@ module tb_mqv_dispatch;
   mqv_dec_view_t                      dec_view;
   logic          [NumGroups-1:0]      static_due;
   logic          [NumGroups-1:0][3:0] stage_owed;
+  logic          [  NumVoqs-1:0][13:0] balance;
 
   mqv_dispatch #(
       .Cfg(MqvDefaultCfg)
@@ -63,6 +64,7 @@ module tb_mqv_dispatch;
       .tx_dis_depart_i   (dis_depart),
       .dec_view_i        (dec_view),
       .pick_hold_i       (1'b0),
+      .voq_balance_i     (balance),
       .voq_waiting_o     (),
       .stage_owed_o      (stage_owed)
   );
@@ -164,6 +166,17 @@ module tb_mqv_dispatch;
   int                       picks_renewed;
   int                       picks_kept;
 
+  // Credit: the model holds the credit of each VOQ, the DUT sees the balance
+  // of the events presented up to two cycles back
+  int                       credit        [NumGroups] [  NumPorts] [NumClasses];
+  int                       credit_new    [NumGroups] [  NumPorts] [NumClasses];
+  int                       bal_acc       [  NumVoqs];
+  int                       bal_late      [  NumVoqs];
+  int                       bal_event     [  NumVoqs];
+  int                       credit_mode;
+  int                       credit_blocked;
+  longint                   credit_granted;
+
   function automatic int clamp(int value);
     if (value > DeficitMax) return DeficitMax;
     if (value < DeficitMin) return DeficitMin;
@@ -188,6 +201,42 @@ module tb_mqv_dispatch;
     end
     cells_in  = 0;
     cells_out = 0;
+    foreach (credit[g, p, c]) begin
+      credit[g][p][c]     = 0;
+      credit_new[g][p][c] = 0;
+    end
+    foreach (bal_acc[v]) begin
+      bal_acc[v]   = 0;
+      bal_late[v]  = 0;
+      bal_event[v] = 0;
+    end
+    credit_granted = 0;
+  endfunction
+
+  function automatic int voq_flat(int g, int p, int c);
+    return g * NumPorts * NumClasses + p * NumClasses + c;
+  endfunction
+
+  // Grants of slot abs_slot, presented in its phase 0, count for the picks of
+  // the next slot. Mode 0 keeps every VOQ well supplied, mode 1 gives single
+  // credits now and then, mode 2 gives none.
+  function automatic void model_grants();
+    foreach (credit[g, p, c]) begin
+      int amount;
+      amount = 0;
+      case (credit_mode)
+        0: if (credit[g][p][c] + credit_new[g][p][c] < 64) amount = 64 - credit[g][p][c] - credit_new[g][p][c];
+        1: if ($urandom_range(99) < 4) amount = $urandom_range(1, 3);
+        default: amount = 0;
+      endcase
+      credit_new[g][p][c] += amount;
+      bal_event[voq_flat(g, p, c)] += amount;
+      credit_granted += amount;
+    end
+  endfunction
+
+  function automatic bit has_cells(int g, int p, int c);
+    return waiting[g][p][c] > 0;
   endfunction
 
   // A discharge slot t that the table holds at the start of slot abs_slot
@@ -201,7 +250,7 @@ module tb_mqv_dispatch;
   endfunction
 
   function automatic bit eligible(int g, int p, int c);
-    return waiting[g][p][c] > 0;
+    return waiting[g][p][c] > 0 && credit[g][p][c] > 0;
   endfunction
 
   // One pick of group g by class priority and DRR; the VOQ must be eligible
@@ -229,8 +278,9 @@ module tb_mqv_dispatch;
       picks_renewed++;
     end
     waiting[g][q][c]--;
+    credit[g][q][c]--;
     deficit[g][c][q] = clamp(deficit[g][c][q] - CellCost);
-    if (!eligible(g, q, c)) deficit[g][c][q] = 0;
+    if (!has_cells(g, q, c)) deficit[g][c][q] = 0;
     cells_out++;
     return 1;
   endfunction
@@ -297,6 +347,18 @@ module tb_mqv_dispatch;
         static_depart[link] = 1'b1;
       end
     end
+    foreach (credit[g, p, c]) begin
+      credit[g][p][c] += credit_new[g][p][c];
+      credit_new[g][p][c] = 0;
+    end
+    for (int g = 0; g < NumGroups; g++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int c = 0; c < NumClasses; c++) begin
+          if (waiting[g][p][c] > 0 && credit[g][p][c] == 0) credit_blocked++;
+        end
+      end
+    end
+    model_grants();
     for (int i = pending.size() - 1; i >= 0; i--) begin
       if (pending[i].join_slot <= abs_slot) begin
         waiting[pending[i].group][pending[i].port][pending[i].cls] += pending[i].cells;
@@ -424,6 +486,12 @@ module tb_mqv_dispatch;
     repeat (cycles) begin
       @(posedge clk);
       #1;
+      foreach (bal_acc[v]) begin
+        bal_acc[v] += bal_late[v];
+        bal_late[v]  = bal_event[v];
+        bal_event[v] = 0;
+        check(bal_acc[v] >= 0, $sformatf("VOQ %0d picked without credit", v));
+      end
       abs_slot      = int'(slot);
       static_depart = '0;
       dis_depart    = '0;
@@ -453,7 +521,13 @@ module tb_mqv_dispatch;
       for (int g = 0; g < NumGroups; g++) begin
         deq_ready[g] = (ready_random && phase == 2'd3) ? 1'($urandom_range(1)) : 1'b1;
       end
+      foreach (bal_acc[v]) balance[v] = (bal_acc[v] < 0) ? '0 : 14'(bal_acc[v]);
       @(negedge clk);
+      for (int g = 0; g < NumGroups; g++) begin
+        if (deq_valid[g] && deq_ready[g]) begin
+          bal_event[voq_flat(g, int'(deq[g].voq.port), int'(deq[g].voq.cls))]--;
+        end
+      end
       if (phase == 2'd2) begin
         for (int g = 0; g < NumGroups; g++) valid_phase2[g] = deq_valid[g] && !deq[g].discharge;
       end
@@ -566,6 +640,9 @@ module tb_mqv_dispatch;
     cfg_next         = MqvRtCfgReset;
     cfg_due          = 0;
     valid_phase2     = '0;
+    balance          = '0;
+    credit_mode      = 0;
+    credit_blocked   = 0;
     abs_slot         = 0;
     traffic_on       = 0;
     narrow           = 0;
@@ -647,6 +724,16 @@ module tb_mqv_dispatch;
     run_cycles(4 * 300);
     set_enable(8'hff);
     run_cycles(4 * 100);
+
+    // Scarce credit under discharge slots: picks and stagings stop at the
+    // balance, then no credit at all, then plenty again
+    credit_mode = 2;
+    run_cycles(4 * 150);
+    credit_mode = 1;
+    run_cycles(4 * 600);
+    credit_mode = 0;
+    check(credit_blocked > 500, $sformatf("VOQs held by credit: %0d", credit_blocked));
+    run_cycles(4 * 100);
     dis_percent      = 0;
     late_dis_percent = 0;
     run_cycles(4 * 20);
@@ -697,6 +784,8 @@ module tb_mqv_dispatch;
     run_cycles(4 * 60);
     check(model_waiting() == 0, $sformatf("model drained, %0d cells left", model_waiting()));
     check(cells_out == cells_in, $sformatf("cells picked %0d of %0d", cells_out, cells_in));
+    check(cells_out <= credit_granted, $sformatf("cells picked %0d, credits %0d", cells_out,
+                                                 credit_granted));
 
     // Reset in mid-traffic, then run again from a fresh sync
     traffic_on  = 1;

@@ -2,14 +2,24 @@
 // tb_mqv_ebm.sv : egress buffer unit testbench
 // ============================================================================
 
-module tb_mqv_ebm;
+module tb_mqv_ebm #(
+    // Egress buffer size, 512 for the small chassis build
+    parameter int EbufCells = 4096
+);
   import mqv_pkg::*;
 
-  localparam mqv_cfg_t Cfg = MqvDefaultCfg;
+  function automatic mqv_cfg_t tb_cfg();
+    mqv_cfg_t c = MqvDefaultCfg;
+    c.EbufCells = EbufCells;
+    return c;
+  endfunction
+
+  localparam mqv_cfg_t Cfg = tb_cfg();
   localparam int Lanes = 8;
   localparam int Ports = 8;
   localparam int Flows = 256;
-  localparam int Cells = 4096;
+  localparam int Cells = EbufCells;
+  localparam int CellCountBits = $clog2(Cells + 1);
   localparam int MaxCells = 40;
   localparam core_id_t CoreId = 3'd5;
   localparam longint Watchdog = 3_000_000;
@@ -79,6 +89,10 @@ module tb_mqv_ebm;
   mqv_axis_req_t [Ports-1:0]       axis_req;
   mqv_axis_rsp_t [Ports-1:0]       axis_rsp;
   mqv_ebm_ev_t                     ev;
+  logic          [Ports-1:0]       out_free;
+  logic          [      1:0]       drop_free;
+  port_id_t      [      1:0]       drop_port;
+  logic          [CellCountBits-1:0] free_cells;
 
   always #1 clk = ~clk;
 
@@ -102,7 +116,11 @@ module tb_mqv_ebm;
       .rel_ready_o  (rel_ready),
       .axis_req_o   (axis_req),
       .axis_rsp_i   (axis_rsp),
-      .ev_o         (ev)
+      .ev_o         (ev),
+      .out_free_o   (out_free),
+      .drop_free_o  (drop_free),
+      .drop_port_o  (drop_port),
+      .free_cells_o (free_cells)
   );
 
   // ==========================================================================
@@ -157,6 +175,44 @@ module tb_mqv_ebm;
   int                   released;
   int                   beats               [Ports];
   int                   generated;
+
+  // ==========================================================================
+  // Freed cells and free count, against the cells written and delivered
+  // ==========================================================================
+
+  int                   seen_out_free       [Ports];
+  int                   seen_drop_free      [Ports];
+  int                   out_cells           [Ports];
+  int                   stored_released     [Ports];
+  longint               cells_written;
+  longint               cells_freed;
+
+  // Sampled before the edge, so the count shows the writes and frees of
+  // every earlier cycle
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      cells_written = 0;
+      cells_freed   = 0;
+    end else begin
+      if (int'(free_cells) != Cells - int'(cells_written - cells_freed)) begin
+        check(0, $sformatf("free cell count %0d, expected %0d", free_cells,
+                           Cells - int'(cells_written - cells_freed)));
+      end
+      cells_written += $countones(wr_valid & alloc_valid);
+      for (int p = 0; p < Ports; p++) begin
+        if (out_free[p]) begin
+          seen_out_free[p]++;
+          cells_freed++;
+        end
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (drop_free[k]) begin
+          seen_drop_free[drop_port[k]]++;
+          cells_freed++;
+        end
+      end
+    end
+  end
 
   // ==========================================================================
   // Corner events seen inside the buffer
@@ -486,6 +542,7 @@ module tb_mqv_ebm;
     flow.cls   = cls_t'(rx_cls[p]);
     rx_open[p] = 0;
     rx_packets[p]++;
+    out_cells[p] += (rx_data[p].size() + PayloadBytes - 1) / PayloadBytes;
     if (expect_q[flow].size() == 0) begin
       check(0, $sformatf(
             "port %0d unexpected packet of flow %0h, %0d bytes", p, flow, rx_data[p].size()));
@@ -564,7 +621,10 @@ module tb_mqv_ebm;
     end
     if (rel_ready && shown.size() != 0) begin
       released += shown.size();
-      foreach (shown[k]) model_release(shown[k]);
+      foreach (shown[k]) begin
+        if (!shown[k].lost) stored_released[shown[k].flow.port]++;
+        model_release(shown[k]);
+      end
       shown.delete();
     end
   endtask
@@ -635,6 +695,10 @@ module tb_mqv_ebm;
       seen_timeout[p]  = 0;
       seen_pkt_out[p]  = 0;
       rx_packets[p]    = 0;
+      seen_out_free[p]   = 0;
+      seen_drop_free[p]  = 0;
+      out_cells[p]       = 0;
+      stored_released[p] = 0;
     end
     for (int a = 0; a < Cells; a++) fill_addr_seen[a] = 0;
     model_reset();
@@ -674,7 +738,7 @@ module tb_mqv_ebm;
   // Open packets are closed by a short reassembly timeout, then every
   // counter and the free cell count are compared
   task automatic close_and_compare(string phase);
-    int free_cells;
+    int free_now;
     wait_drained(phase);
     cfg.reasm_timeout = 12'd1;
     for (int i = 0; i < 800; i++) begin
@@ -695,8 +759,17 @@ module tb_mqv_ebm;
             "%s: port %0d packets out %0d, received %0d", phase, p, seen_pkt_out[p], rx_packets[p]
             ));
     end
-    free_cells = int'(dut.free_total) + $countones(alloc_valid);
-    check(free_cells == Cells, $sformatf("%s: %0d cells free at the end", phase, free_cells));
+    for (int p = 0; p < Ports; p++) begin
+      check(seen_out_free[p] == out_cells[p], $sformatf(
+            "%s: port %0d cells freed after the host %0d, delivered %0d", phase, p,
+            seen_out_free[p], out_cells[p]));
+      check(seen_drop_free[p] == stored_released[p] - out_cells[p], $sformatf(
+            "%s: port %0d cells freed by drops %0d, expected %0d", phase, p, seen_drop_free[p],
+            stored_released[p] - out_cells[p]));
+    end
+    free_now = int'(dut.free_total) + $countones(alloc_valid);
+    check(free_now == Cells && int'(free_cells) == Cells, $sformatf(
+          "%s: %0d cells free at the end, %0d counted", phase, free_now, free_cells));
     check(dut.used_q == 0, $sformatf("%s: %0d cells still in use", phase, dut.used_q));
     $display("%s: done at cycle %0d, %0d packets delivered", phase, cycle, total_rx());
   endtask
@@ -716,6 +789,10 @@ module tb_mqv_ebm;
       seen_timeout[p]  = 0;
       seen_pkt_out[p]  = 0;
       rx_packets[p]    = 0;
+      seen_out_free[p]   = 0;
+      seen_drop_free[p]  = 0;
+      out_cells[p]       = 0;
+      stored_released[p] = 0;
     end
   endtask
 
@@ -938,6 +1015,7 @@ module tb_mqv_ebm;
         rel[0].len        = cell_len_t'(shown[0].len);
         rel[0].addr       = shown[0].addr;
         rel[0].skip_total = shown[0].skip;
+        stored_released[shown[0].flow.port]++;
         model_release(shown.pop_front());
         sent = 1;
       end

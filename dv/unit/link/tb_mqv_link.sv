@@ -132,8 +132,29 @@ module tb_mqv_link;
     return ~state;
   endfunction
 
-  function automatic image_t make_image(mqv_hdr_t hdr, payload_t payload);
-    body_t body = {payload, hdr};
+  // Fixed credit fields per pair, so that every cell shows which pair's
+  // fields it carries
+  function automatic mqv_credit_msg_t req_msg(int src, int dst);
+    return '{count: 7'(16 * src + dst + 1), entry: 5'(3 * src + dst), valid: 1'b1};
+  endfunction
+
+  function automatic mqv_credit_msg_t gnt_msg(int src, int dst);
+    return '{count: 7'(64 + 8 * dst + src), entry: 5'(31 - src - dst), valid: (src + dst) % 3 != 0};
+  endfunction
+
+  // The fields follow the slot's destination. A staged cell of this test
+  // may name another OM than its discharge, which the core never does.
+  function automatic image_t make_image(mqv_hdr_t hdr, payload_t payload, int slot_dst = -1);
+    body_t body;
+    int    dst;
+    dst           = (slot_dst < 0) ? int'(hdr.dst) : slot_dst;
+    hdr.req_valid = req_msg(int'(hdr.src), dst).valid;
+    hdr.req_voq   = req_msg(int'(hdr.src), dst).entry;
+    hdr.req_count = req_msg(int'(hdr.src), dst).count;
+    hdr.gnt_valid = gnt_msg(int'(hdr.src), dst).valid;
+    hdr.gnt_flow  = gnt_msg(int'(hdr.src), dst).entry;
+    hdr.gnt_count = gnt_msg(int'(hdr.src), dst).count;
+    body          = {payload, hdr};
     return {zlib_crc(body), body};
   endfunction
 
@@ -180,6 +201,9 @@ module tb_mqv_link;
   mqv_link_ev_t                 ev          [NumCores];
   logic          [NumLinks-1:0] idle_fill   [NumCores];
   mqv_dec_view_t                dec_view    [NumCores];
+  mqv_credit_msg_t [NumCores-1:0] crd_req     [NumCores];
+  mqv_credit_msg_t [NumCores-1:0] crd_gnt     [NumCores];
+  logic            [NumCores-1:0] crd_sent    [NumCores];
 
   for (genvar c = 0; c < NumCores; c++) begin : g_core
     mqv_link #(
@@ -215,8 +239,16 @@ module tb_mqv_link;
         .rx_hdr_o          (rx_hdr[c]),
         .rx_up_o           (rx_up[c]),
         .ev_o              (ev[c]),
-        .idle_fill_o       (idle_fill[c])
+        .idle_fill_o       (idle_fill[c]),
+        .crd_req_i         (crd_req[c]),
+        .crd_gnt_i         (crd_gnt[c]),
+        .crd_sent_o        (crd_sent[c])
     );
+
+    for (genvar j = 0; j < NumCores; j++) begin : g_pair
+      assign crd_req[c][j] = req_msg(c, j);
+      assign crd_gnt[c][j] = gnt_msg(c, j);
+    end
   end
 
   // CRC units on their own for the vector test
@@ -333,12 +365,13 @@ module tb_mqv_link;
   int unsigned        deferred_sends;
   logic         [2:0] en_hist        [NumCores] [NumLinks];
   int unsigned        dis_discarded;
+  int unsigned        sent_reports;
 
   // ==========================================================================
   // Model helpers
   // ==========================================================================
 
-  function automatic image_t data_image(int c, qcell_t q);
+  function automatic image_t data_image(int c, qcell_t q, int slot_dst = -1);
     mqv_hdr_t hdr = '0;
     hdr.dec_arbiter = (c == ArbCore);
     hdr.ctype       = CellData;
@@ -351,7 +384,7 @@ module tb_mqv_link;
     hdr.sop         = q.tx.sop;
     hdr.eop         = q.tx.eop;
     hdr.len         = q.tx.len;
-    return make_image(hdr, mask_payload(q.tx.data, q.tx.len));
+    return make_image(hdr, mask_payload(q.tx.data, q.tx.len), slot_dst);
   endfunction
 
   function automatic void push_ev(int c, int l, ev_kind_e kind);
@@ -501,13 +534,19 @@ module tb_mqv_link;
             link_on = cfg[c].tx_enable[l] || (c == ArbCore && en_hist[c][l] != '0);
             if (link_on && !cfg[c].tx_enable[l]) deferred_sends++;
             en_hist[c][l] = {en_hist[c][l][1:0], cfg[c].tx_enable[l]};
+            // The pair's fields go when the static link sends to its own OM
+            `CHECK(crd_sent[c][(c+l)%NumCores] ==
+                       (link_on && (!dis_tab[c].exists(depart) || dis_tab[c][depart] == l)),
+                   ("core %0d link %0d sent report %0b", c, l, crd_sent[c][(c+l)%NumCores]))
+            if (crd_sent[c][(c+l)%NumCores]) sent_reports++;
             if (link_on) begin
               send.start = 64'(cyc + SlotBeats);
               send.fill  = 1'b0;
               if (dis_tab[c].exists(depart)) begin
                 if (due) begin
                   send.data  = 1'b1;
-                  send.image = data_image(c, dis_q[c][l].pop_front());
+                  send.image = data_image(c, dis_q[c][l].pop_front(),
+                                          (c + dis_tab[c][depart]) % NumCores);
                   take_dis   = 1'b1;
                 end else begin
                   mqv_hdr_t hdr = '0;
@@ -1061,6 +1100,7 @@ module tb_mqv_link;
     held_static         = 0;
     deferred_sends      = 0;
     dis_discarded       = 0;
+    sent_reports        = 0;
 
     // Link thresholds differ per core, including the zero settings
     cfg_req[2].down_crc = 4'd2;
@@ -1267,6 +1307,7 @@ module tb_mqv_link;
       $display("[%0d] discharge: idle fill %0d, stage drops %0d, static cells held %0d, late %0d",
                cyc, tally[EvIdleFill], tally[EvStageDrop], held_static, dis_discarded);
     end
+    `CHECK(sent_reports > 1000, ("pair sent reports %0d", sent_reports))
 
     // Slot timer realign under traffic
     $display("[%0d] phase: realign", cyc);

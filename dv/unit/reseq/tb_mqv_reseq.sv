@@ -2,16 +2,25 @@
 // tb_mqv_reseq.sv : resequencer unit test against a reference model
 // ============================================================================
 
-module tb_mqv_reseq;
+module tb_mqv_reseq #(
+    // Egress buffer size, 512 for the small chassis build
+    parameter int EbufCells = 4096
+);
   import mqv_pkg::*;
 
-  localparam mqv_cfg_t Cfg = MqvDefaultCfg;
+  function automatic mqv_cfg_t tb_cfg();
+    mqv_cfg_t c = MqvDefaultCfg;
+    c.EbufCells = EbufCells;
+    return c;
+  endfunction
+
+  localparam mqv_cfg_t Cfg = tb_cfg();
   localparam int NumLanes = Cfg.NumLinks;
   localparam int NumSrc = Cfg.NumCores;
   localparam int Window = Cfg.WindowCells;
   localparam int SeqSpace = 512;
   localparam int LateStart = SeqSpace - Window / 2;
-  localparam int EbufCells = 4096;
+  localparam int LostBits = $clog2(Window) + 1;
   localparam longint Watchdog = 2_000_000;
 
   // ==========================================================================
@@ -54,6 +63,10 @@ module tb_mqv_reseq;
   mqv_rel_cell_t [         1:0]       rel;
   logic                               rel_ready;
   mqv_reseq_ev_t                      ev;
+  logic          [NumLanes-1:0]       acc_valid;
+  mqv_acc_ev_t   [NumLanes-1:0]       acc;
+  logic          [  NumSrc-1:0]       lost_valid;
+  logic          [  NumSrc-1:0][LostBits-1:0] lost_cells;
 
   mqv_reseq #(
       .Cfg(Cfg)
@@ -72,6 +85,10 @@ module tb_mqv_reseq;
       .rel_valid_o  (rel_valid),
       .rel_o        (rel),
       .rel_ready_i  (rel_ready),
+      .acc_valid_o  (acc_valid),
+      .acc_o        (acc),
+      .lost_valid_o (lost_valid),
+      .lost_cells_o (lost_cells),
       .ev_o         (ev)
   );
 
@@ -258,6 +275,18 @@ module tb_mqv_reseq;
   int d_late[NumSrc], d_dup[NumSrc], d_oow[NumSrc], d_nobuf[NumSrc], d_lost[NumSrc];
   int rel_count;
 
+  // Accepts and skips of the model, due at the unit's outputs one cycle later
+  typedef struct {
+    bit          valid;
+    mqv_acc_ev_t ev;
+  } acc_expect_t;
+
+  // The model releases a head as it arrives, and the unit some cycles later,
+  // so a skip can land up to a slot apart. Skip sizes are compared in order.
+  acc_expect_t acc_due[NumLanes];
+  int          lost_due[NumSrc][$];
+  int m_acc[NumSrc], m_stored[NumSrc], d_acc[NumSrc], d_stored[NumSrc], d_lost_cells[NumSrc];
+
   task automatic model_reset();
     for (int s = 0; s < NumSrc; s++) begin
       for (int i = 0; i < Window; i++) m_win[s][i].present = 0;
@@ -276,7 +305,14 @@ module tb_mqv_reseq;
       d_oow[s]   = 0;
       d_nobuf[s] = 0;
       d_lost[s]  = 0;
+      m_acc[s]        = 0;
+      m_stored[s]     = 0;
+      d_acc[s]        = 0;
+      d_stored[s]     = 0;
+      d_lost_cells[s] = 0;
+      lost_due[s].delete();
     end
+    for (int l = 0; l < NumLanes; l++) acc_due[l].valid = 0;
     rel_count = 0;
   endtask
 
@@ -295,6 +331,26 @@ module tb_mqv_reseq;
       automatic bit hole_before[NumSrc];
       for (int s = 0; s < NumSrc; s++) hole_before[s] = m_hole(s);
 
+      // scheduler events of the cells and skips of the previous edge
+      for (int l = 0; l < NumLanes; l++) begin
+        check(acc_valid[l] == acc_due[l].valid && (!acc_valid[l] || acc[l] == acc_due[l].ev),
+              $sformatf("lane %0d accept event %0b %p, expected %0b %p", l, acc_valid[l], acc[l],
+                        acc_due[l].valid, acc_due[l].ev));
+        if (acc_valid[l]) begin
+          d_acc[int'(acc[l].flow.src)]++;
+          if (acc[l].stored) d_stored[int'(acc[l].flow.src)]++;
+        end
+        acc_due[l].valid = 0;
+      end
+      for (int s = 0; s < NumSrc; s++) begin
+        if (lost_valid[s]) begin
+          automatic int want = lost_due[s].size() != 0 ? lost_due[s].pop_front() : 0;
+          check(int'(lost_cells[s]) == want, $sformatf(
+                "src %0d skip of %0d cells, expected %0d", s, lost_cells[s], want));
+          d_lost_cells[s] += int'(lost_cells[s]);
+        end
+      end
+
       // skips due in this cycle come before the arrivals
       for (int s = 0; s < NumSrc; s++) begin
         if (m_skip_at[s] == cycle) begin
@@ -306,6 +362,7 @@ module tb_mqv_reseq;
             m_head[s]       = (m_head[s] + gap) % SeqSpace;
             m_skip_total[s] = (m_skip_total[s] + gap) % 4096;
             m_lost[s] += gap;
+            lost_due[s].push_back(gap);
             m_timer[s] = 0;
           end
         end
@@ -335,6 +392,14 @@ module tb_mqv_reseq;
               m_win[s][q%Window].tag = int'(rx[l].data[31:0]);
               m_win[s][q%Window].lost = !alloc_valid[l];
               if (!alloc_valid[l]) m_nobuf[s]++;
+              m_acc[s]++;
+              if (alloc_valid[l]) m_stored[s]++;
+              acc_due[l].valid          = 1;
+              acc_due[l].ev.flow.src    = core_id_t'(s);
+              acc_due[l].ev.flow.port   = rx[l].hdr.port;
+              acc_due[l].ev.flow.cls    = rx[l].hdr.cls;
+              acc_due[l].ev.len         = rx[l].hdr.len;
+              acc_due[l].ev.stored      = alloc_valid[l];
             end
           end else if (off < LateStart) begin
             m_oow[s]++;
@@ -548,6 +613,11 @@ module tb_mqv_reseq;
             "src %0d RSQ_NO_BUFFER %0d expected %0d", s, d_nobuf[s], m_nobuf[s]));
       check(d_lost[s] == m_lost[s], $sformatf(
             "src %0d RSQ_LOST %0d expected %0d", s, d_lost[s], m_lost[s]));
+      check(d_acc[s] == m_acc[s] && d_stored[s] == m_stored[s], $sformatf(
+            "src %0d accept events %0d (%0d stored), expected %0d (%0d)", s, d_acc[s],
+            d_stored[s], m_acc[s], m_stored[s]));
+      check(d_lost_cells[s] == m_lost[s], $sformatf(
+            "src %0d cells declared lost %0d expected %0d", s, d_lost_cells[s], m_lost[s]));
     end
   endtask
 

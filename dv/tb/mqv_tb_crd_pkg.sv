@@ -1,0 +1,422 @@
+// ============================================================================
+// mqv_tb_crd_pkg.sv : credit streams and conservation checks
+// ============================================================================
+
+package mqv_tb_crd_pkg;
+
+  import mqv_pkg::*;
+  import mqv_tb_pkg::*;
+
+  // ==========================================================================
+  // Figures of interface section 14
+  // ==========================================================================
+
+  // verilog_format: off
+  localparam int CountMod      = 128;
+  localparam int AheadMax      = 63;
+  localparam int FlowsPerPair  = 32;
+  localparam int BalanceBits   = 14;
+  // verilog_format: on
+
+  // One grant applied at an IM, for the reference model
+  typedef struct {
+    int     voq;
+    longint cycle;
+    int     amount;
+  } grant_ev_t;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  // Credits count as built once a credit field or a grant has been seen
+  bit        crd_built;
+  bit        crd_faults_ok;
+
+  // IM side, [core][VOQ om * 32 + port * 4 + class]
+  grant_ev_t grant_log      [NumCores][$];
+  grant_ev_t append_log     [NumCores][$];
+  longint    im_granted     [NumCores][NumVoqs];
+  longint    im_picked      [NumCores][NumVoqs];
+  longint    im_sent        [NumCores][NumVoqs];
+  longint    im_dropped     [NumCores][NumVoqs];
+  longint    im_last_event  [NumCores][NumVoqs];
+  longint    im_stale       [NumCores];
+  longint    im_applied     [NumCores];
+  longint    balance_probe  [NumCores][NumVoqs];
+  bit        balance_req    [NumCores];
+
+  // OM side, [core][flow source * 32 + port * 4 + class]
+  longint    om_issued      [NumCores][NumVoqs];
+  longint    om_lent        [NumCores][NumVoqs];
+  longint    om_arrived     [NumCores][NumVoqs];
+  longint    om_lost        [NumCores][NumVoqs];
+  longint    om_maybe       [NumCores][NumVoqs];
+  longint    om_grants      [NumCores];
+  longint    om_last_grant  [NumCores];
+
+  // Pairs [source][OM] left out after a reset of one core alone
+  bit        pair_void      [NumCores][NumCores];
+
+  // Allowance A(c) in force, and the largest in force during the run. A
+  // decrease of A leaves the grants already made, so a VOQ at rest holds
+  // between the two.
+  int        crd_allow      [NumCls];
+  int        crd_allow_max  [NumCls];
+
+  // Failures by kind, the first few shown
+  longint    crd_no_credit;
+  longint    crd_over_grant;
+  longint    crd_over_arrive;
+  longint    crd_balance_bad;
+  longint    crd_samples;
+  longint    picks_by_phase [CyclesPerSlot];
+
+  // ==========================================================================
+  // Indexing
+  // ==========================================================================
+
+  function automatic int crd_index(int core, int port, int cls);
+    return core * FlowsPerPair + port * NumCls + cls;
+  endfunction
+
+  function automatic int crd_void(int src, int om);
+    return pair_void[src][om];
+  endfunction
+
+  // ==========================================================================
+  // Set-up and resets
+  // ==========================================================================
+
+  function automatic void crd_clear_core(int core);
+    for (int v = 0; v < NumVoqs; v++) begin
+      im_granted[core][v]    = 0;
+      im_picked[core][v]     = 0;
+      im_sent[core][v]       = 0;
+      im_dropped[core][v]    = 0;
+      im_last_event[core][v] = 0;
+      om_issued[core][v]     = 0;
+      om_lent[core][v]       = 0;
+      om_arrived[core][v]    = 0;
+      om_lost[core][v]       = 0;
+      om_maybe[core][v]      = 0;
+    end
+    im_stale[core]      = 0;
+    im_applied[core]    = 0;
+    om_grants[core]     = 0;
+    om_last_grant[core] = 0;
+    balance_req[core]   = 0;
+    grant_log[core].delete();
+    append_log[core].delete();
+  endfunction
+
+  function automatic void crd_init();
+    crd_built       = 0;
+    crd_faults_ok   = 0;
+    crd_no_credit   = 0;
+    crd_over_grant  = 0;
+    crd_over_arrive = 0;
+    crd_balance_bad = 0;
+    crd_samples     = 0;
+    for (int k = 0; k < CyclesPerSlot; k++) picks_by_phase[k] = 0;
+    for (int c = 0; c < NumCls; c++) begin
+      crd_allow[c]     = (EbufCells >= 2048) ? 4 : 0;
+      crd_allow_max[c] = crd_allow[c];
+    end
+    for (int s = 0; s < NumCores; s++) begin
+      crd_clear_core(s);
+      for (int d = 0; d < NumCores; d++) pair_void[s][d] = 0;
+    end
+  endfunction
+
+  // A core reset alone leaves its pairs out of step until RESTART is built
+  function automatic void crd_core_reset(int core);
+    crd_clear_core(core);
+    for (int x = 0; x < NumCores; x++) begin
+      pair_void[core][x] = 1;
+      pair_void[x][core] = 1;
+    end
+  endfunction
+
+  function automatic void crd_chassis_reset();
+    for (int s = 0; s < NumCores; s++) crd_clear_core(s);
+  endfunction
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+
+  function automatic void crd_show(ref longint kind, input string what);
+    kind++;
+    if (kind <= 3) fail(what);
+    else n_fail++;
+  endfunction
+
+  // A grant field heard by the IM of core from core om, by the rule of 14.3
+  function automatic void crd_grant_field(int core, int om, int entry, int count, longint cycle);
+    int        voq;
+    int        held;
+    int        ahead;
+    int        flow;
+    grant_ev_t ev;
+    voq   = om * FlowsPerPair + entry;
+    flow  = core * FlowsPerPair + entry;
+    held  = int'(im_granted[core][voq] % CountMod);
+    ahead = (count - held + CountMod) % CountMod;
+    if (ahead == 0) return;
+    if (ahead > AheadMax) begin
+      if (!crd_void(core, om)) im_stale[core]++;
+      return;
+    end
+    im_granted[core][voq] += ahead;
+    im_last_event[core][voq] = cycle;
+    im_applied[core]++;
+    ev.voq    = voq;
+    ev.cycle  = cycle;
+    ev.amount = ahead;
+    grant_log[core].push_back(ev);
+    if (crd_void(core, om)) return;
+    if (im_granted[core][voq] > om_issued[om][flow])
+      crd_show(crd_over_grant, $sformatf(
+               "credits: core %0d VOQ %0d.%0d.%0d holds %0d grants, OM %0d issued %0d (cycle %0d)",
+               core,
+               om,
+               entry / NumCls,
+               entry % NumCls,
+               im_granted[core][voq],
+               om,
+               om_issued[om][flow],
+               cycle
+               ));
+  endfunction
+
+  // An enqueue event of core, a whole packet appended to voq
+  function automatic void crd_append(int core, int voq, int cells, longint cycle);
+    grant_ev_t ev;
+    ev.voq    = voq;
+    ev.cycle  = cycle;
+    ev.amount = cells;
+    append_log[core].push_back(ev);
+  endfunction
+
+  // A dequeue handshake of core for voq
+  function automatic void crd_pick(int core, int voq, longint cycle);
+    im_picked[core][voq]++;
+    im_last_event[core][voq] = cycle;
+    picks_by_phase[cycle%CyclesPerSlot]++;
+    if (!crd_built || crd_void(core, voq / FlowsPerPair)) return;
+    if (im_picked[core][voq] > im_granted[core][voq])
+      crd_show(crd_no_credit, $sformatf(
+               "credits: core %0d picks cell %0d of VOQ %0d with %0d grants applied (cycle %0d)",
+               core,
+               im_picked[core][voq],
+               voq,
+               im_granted[core][voq],
+               cycle
+               ));
+  endfunction
+
+  // A DATA cell of voq leaving core on a link
+  function automatic void crd_sent(int core, int voq, int slot);
+    im_sent[core][voq]++;
+    if (!crd_built || crd_void(core, voq / FlowsPerPair)) return;
+    if (im_sent[core][voq] > im_granted[core][voq])
+      crd_show(crd_no_credit, $sformatf(
+               "credits: core %0d sends cell %0d of VOQ %0d in slot %0d with %0d grants applied",
+               core,
+               im_sent[core][voq],
+               voq,
+               slot,
+               im_granted[core][voq]
+               ));
+  endfunction
+
+  // Picked cells that the TX side dropped
+  function automatic void crd_tx_drop(int core, int voq, int cells);
+    im_dropped[core][voq] += cells;
+  endfunction
+
+  // One grant of the egress scheduler of core om
+  function automatic void crd_issue(int om, int port, int src, int cls, bit lent, longint cycle);
+    int flow;
+    flow = crd_index(src, port, cls);
+    om_issued[om][flow]++;
+    if (lent) om_lent[om][flow]++;
+    om_grants[om]++;
+    om_last_grant[om] = cycle;
+  endfunction
+
+  // A DATA cell at the RX side of om: forwarded, lost, or either
+  function automatic void crd_arrive(int src, int om, int port, int cls, bit forwarded, bit maybe);
+    int flow;
+    int voq;
+    flow = crd_index(src, port, cls);
+    voq  = crd_index(om, port, cls);
+    if (forwarded) om_arrived[om][flow]++;
+    else if (maybe) om_maybe[om][flow]++;
+    else om_lost[om][flow]++;
+    if (!crd_built || crd_void(src, om)) return;
+    if (om_arrived[om][flow] + om_lost[om][flow] > im_sent[src][voq])
+      crd_show(crd_over_arrive, $sformatf(
+               "credits: OM %0d has %0d cells of flow %0d.%0d.%0d arrived or lost, source sent %0d",
+               om,
+               om_arrived[om][flow] + om_lost[om][flow],
+               src,
+               port,
+               cls,
+               im_sent[src][voq]
+               ));
+  endfunction
+
+  // ==========================================================================
+  // Sampled checks
+  // ==========================================================================
+
+  // Chain of every pair and flow: grants issued at the OM, applied at the
+  // IM, picked, sent, then arrived or lost. Each step may only trail the
+  // one before, so the credits in flight are never negative.
+  function automatic void crd_sample();
+    int om;
+    int flow;
+    if (!crd_built) return;
+    crd_samples++;
+    for (int i = 0; i < NumCores; i++) begin
+      for (int v = 0; v < NumVoqs; v++) begin
+        om = v / FlowsPerPair;
+        if (crd_void(i, om)) continue;
+        flow = crd_index(i, (v / NumCls) % NumChans, v % NumCls);
+        if (om_issued[om][flow] < im_granted[i][v] || im_granted[i][v] < im_picked[i][v] ||
+            im_picked[i][v] < im_sent[i][v] + im_dropped[i][v] ||
+            im_sent[i][v] < om_arrived[om][flow] + om_lost[om][flow])
+          crd_show(crd_balance_bad, $sformatf(
+                   "credits: pair %0d to %0d entry %0d: issued %0d, applied %0d, picked %0d, sent %0d, dropped %0d, arrived %0d, lost %0d",
+                   i,
+                   om,
+                   v % FlowsPerPair,
+                   om_issued[om][flow],
+                   im_granted[i][v],
+                   im_picked[i][v],
+                   im_sent[i][v],
+                   im_dropped[i][v],
+                   om_arrived[om][flow],
+                   om_lost[om][flow]
+                   ));
+      end
+    end
+  endfunction
+
+  // The balance that credit accounting presents counts the events up to two
+  // cycles back, so a VOQ with no event since then must show G - S exactly
+  function automatic void crd_balance_sample(int core, longint cycle,
+                                             logic [NumVoqs-1:0][BalanceBits-1:0] balance);
+    longint expected;
+    if (!crd_built) return;
+    for (int v = 0; v < NumVoqs; v++) begin
+      if (crd_void(core, v / FlowsPerPair) || im_last_event[core][v] > cycle - 3) continue;
+      expected = im_granted[core][v] - im_picked[core][v];
+      if (longint'(balance[v]) != expected)
+        crd_show(crd_balance_bad, $sformatf(
+                 "credits: core %0d VOQ %0d balance %0d in cycle %0d, grants %0d less picks %0d",
+                 core,
+                 v,
+                 balance[v],
+                 cycle,
+                 im_granted[core][v],
+                 im_picked[core][v]
+                 ));
+    end
+  endfunction
+
+  // ==========================================================================
+  // End of a test
+  // ==========================================================================
+
+  // After the drain every credit has settled: each flow's grants are all
+  // applied, every picked cell arrived or was lost, and the balance left is
+  // the allowance of the class.
+  function automatic void crd_final(bit faults);
+    longint off_applied;
+    longint off_arrived;
+    longint off_balance;
+    longint off_allow;
+    longint issued;
+    longint arrived;
+    longint lost;
+    longint inflight;
+    longint stale;
+    int     om;
+    int     flow;
+    int     shown;
+    if (!crd_built) begin
+      $display("  credits: no credit field or grant seen, not checked");
+      return;
+    end
+    off_applied = 0;
+    off_arrived = 0;
+    off_balance = 0;
+    off_allow   = 0;
+    issued      = 0;
+    arrived     = 0;
+    lost        = 0;
+    inflight    = 0;
+    stale       = 0;
+    shown       = 0;
+    for (int i = 0; i < NumCores; i++) begin
+      stale += im_stale[i];
+      for (int v = 0; v < NumVoqs; v++) begin
+        longint in_flight;
+        bit     bad;
+        om = v / FlowsPerPair;
+        if (crd_void(i, om)) continue;
+        flow      = crd_index(i, (v / NumCls) % NumChans, v % NumCls);
+        in_flight = om_issued[om][flow] - om_arrived[om][flow] - om_lost[om][flow] -
+            om_maybe[om][flow] - im_dropped[i][v];
+        issued += om_issued[om][flow];
+        arrived += om_arrived[om][flow];
+        lost += om_lost[om][flow] + om_maybe[om][flow] + im_dropped[i][v];
+        inflight += in_flight;
+        bad = 0;
+        if (om_issued[om][flow] != im_granted[i][v]) begin
+          off_applied++;
+          bad = 1;
+        end
+        if (im_picked[i][v] != im_sent[i][v] + im_dropped[i][v] ||
+            im_sent[i][v] < om_arrived[om][flow] + om_lost[om][flow] ||
+            im_sent[i][v] > om_arrived[om][flow] + om_lost[om][flow] + om_maybe[om][flow]) begin
+          off_arrived++;
+          bad = 1;
+        end
+        if (balance_probe[i][v] != im_granted[i][v] - im_picked[i][v] ||
+            (om_maybe[om][flow] == 0 && balance_probe[i][v] != in_flight)) begin
+          off_balance++;
+          bad = 1;
+        end
+        if (balance_probe[i][v] < crd_allow[v%NumCls] ||
+            balance_probe[i][v] > crd_allow_max[v%NumCls]) begin
+          off_allow++;
+          bad = 1;
+        end
+        if (bad && shown < 5) begin
+          shown++;
+          $display(
+              "  credits: pair %0d to %0d entry %0d: issued %0d, applied %0d, picked %0d, sent %0d, dropped %0d, arrived %0d, lost %0d, maybe %0d, balance %0d",
+              i, om, v % FlowsPerPair, om_issued[om][flow], im_granted[i][v], im_picked[i][v],
+              im_sent[i][v], im_dropped[i][v], om_arrived[om][flow], om_lost[om][flow],
+              om_maybe[om][flow], balance_probe[i][v]);
+        end
+      end
+    end
+    $display(
+        "  credits: %0d issued, %0d cells arrived, %0d lost, %0d in flight at the end, %0d stale fields, %0d samples",
+        issued, arrived, lost, inflight, stale, crd_samples);
+    $display("  credits: dequeue handshakes in phases 0 to 3: %0d %0d %0d %0d", picks_by_phase[0],
+             picks_by_phase[1], picks_by_phase[2], picks_by_phase[3]);
+    check_eq(off_applied, 0, "credits: flows whose grants issued differ from those applied");
+    check_eq(off_arrived, 0, "credits: VOQs whose picks differ from the cells arrived or lost");
+    check_eq(off_balance, 0,
+             "credits: VOQs whose balance differs from issued less arrived less lost");
+    check_eq(off_allow, 0, "credits: VOQs whose balance at rest is outside the allowances A(c) of the run");
+    if (!faults) check_eq(stale, 0, "credits: stale grant fields in a run without faults");
+  endfunction
+
+endpackage
