@@ -432,10 +432,6 @@ module mqv_ebm
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       UsedBits'(free_cells_q) + used_q == UsedBits'(Cfg.EbufCells));
 
-  a_free_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      UsedBits'(free_cells_q) + used_q == UsedBits'(Cfg.EbufCells));
-
   for (genvar l = 0; l < Lanes; l++) begin : g_lane_sva
     a_token_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
