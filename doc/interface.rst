@@ -313,9 +313,9 @@ the table below.
 A DATA cell carries a packet segment. An IDLE cell has src set, dst set to the
 link's destination in its slot (section 12.5), the row and decision fields
 set as for every cell, the request and grant fields of its destination
-(section 14.4), every other field 0 and a zero payload. SLEEP and
-RESTART cells are not sent in this release, and a receiver drops them after
-its CRC and dst checks.
+(section 14.4), every other field 0 and a zero payload. RESTART cells are
+described in sections 15.3 and 15.4. SLEEP cells are not sent in this
+release, and a receiver drops them after its CRC and dst checks.
 
 pair_seq starts at 0 after reset for every destination and increases by one
 for each DATA cell sent to that destination. flow_seq starts at 0 after reset
@@ -350,8 +350,9 @@ Each complete cell is checked in this order:
 1. CRC. A bad CRC drops the cell and counts ``LNK_CRC_ERR``.
 2. dst. A cell whose dst is not ``core_id_i`` is dropped and counted in
    ``LNK_MISROUTE``.
-3. type. IDLE cells are counted in ``LNK_IDLE_RX`` and dropped. SLEEP and
-   RESTART cells are dropped. DATA cells are counted in ``LNK_CELLS_RX``.
+3. type. IDLE cells are counted in ``LNK_IDLE_RX`` and dropped. SLEEP cells
+   are dropped, and RESTART cells are dropped after the check of section
+   15.4. DATA cells are counted in ``LNK_CELLS_RX``.
 
 A link is down while ``lnk_rx_up_i`` is low, and from the ``DOWN_CRC``-th
 consecutive CRC error on. It is up again after ``UP_GOOD`` consecutive cells
@@ -1061,10 +1062,10 @@ restarted in a running chassis. Its decision table lacks the discharges
 announced before the reset, and their targets lie before slot S + 64, where S
 is the slot of its first sync pulse. Such a core makes no static pick in slots
 S to S + 59, so no static cell departs before slot S + 64. In those slots its
-links send IDLE cells unless its table holds a discharge for the slot, which
-it stages and sends as usual. An IDLE cell sent in a slot that the fabric
-elements shift reaches another core, which drops it and counts it in
-``LNK_MISROUTE``. A core that receives no such cell before its first sync pulse
+links send RESTART cells (section 15.4) unless its table holds a discharge for
+the slot, which it stages and sends as usual. A RESTART cell sent in a slot
+that the fabric elements shift reaches another core, which drops it and
+counts it in ``LNK_MISROUTE``. A core that receives no such cell before its first sync pulse
 is not held. This is the case when the whole chassis leaves reset together,
 because no core sends before the sync pulse.
 
@@ -1112,17 +1113,19 @@ first sync pulse comes L slots or more after its reset.
 13 Parts not built yet
 ======================
 
-Link sleep, RESTART and the clock gates of the links and of the egress side
-of the host channels are not built in this release. SLEEP and RESTART cells
-are not sent, and the control wake requests of section 14.7 are raised and
-counted but wake no link.
+Link sleep and the clock gates of the links and of the egress side of the
+host channels are not built in this release. SLEEP cells are not sent, and
+the control wake requests of section 14.7 are raised and counted but wake no
+link.
 
-They will follow the rules below, each settled from a review of the plan.
-
-* When an RX link comes back up, both ends of its static pair run the
-  per-peer RESTART procedure. Reservations for the lost cells are released
-  and counted, balances are voided and pair_seq restarts, so an outage longer
-  than the window cannot leak egress space.
+RESTART is built in the link layer, the arbiter and the restart unit
+``mqv_restart`` (section 15.4), each with its unit test, but the restart unit
+is not instantiated in the core. The links therefore send no RESTART cell,
+no peer is ever quiet, ``QUIET`` has no effect and ``RSQ_RESTART``,
+``RSQ_QUIET_DROP`` and ``LNK_RESTART_RX`` read 0. Credit accounting, the
+egress credit scheduler, the resequencer and reassembly have no part of the
+per-peer procedure yet (sections 14.10 and 15.4). Interrupt status bit 10 is
+never set.
 
 14 Credits
 ==========
@@ -1604,8 +1607,8 @@ pair state of two cores back in step after a core reset or a link outage.
 Bank sleep and the clock gates of the ingress banks, the ingress side of the
 host channels and the arbiter engine are built in this release. Link sleep,
 RESTART and the gates of the links and of the egress side of the host
-channels follow the rules of this section but are not built yet
-(section 13).
+channels follow the rules of this section but are not built yet, or not
+complete (section 13).
 
 15.1 TX link states
 -------------------
@@ -1628,7 +1631,7 @@ for slot s is set at phase 0 of slot s and holds for the slot.
      - 0
    * - RESTART
      - the link sends RESTART cells (section 15.4)
-     - RESTART
+     - RESTART in static slots, the cell of the slot in discharge slots
      - 0
    * - AWAKE
      - none of the others holds
@@ -1766,14 +1769,35 @@ A core restarts the pair state toward a peer x in two cases:
   one quiet period. The peer hears them and runs the same procedure, so both
   ends of the pair restart (finding S2).
 
+The RESTART cells of a core reset go out in slots S + 1 to S + Q on every
+link, where S is the slot of the first sync pulse and Q the quiet length
+given below. For a link-up detected in slot s they go out on the static link
+toward x in the static slots from s + 2 to s + Q. The arbiter core starts
+that run in slot s + 4 instead, so that the copies of an order made just
+before the link came up still leave on that link. In a discharge slot a
+link in the RESTART state sends the staged cell or the IDLE fill cell of the
+slot, as an AWAKE link does. A RESTART cell carries no request or grant
+field, so the pair's messages wait for the next static cell of another type.
+A restart heard from a peer does not start RESTART cells.
+
 A core hears RESTART from core x when it receives a RESTART cell with a good
 CRC, dst equal to ``core_id_i`` and src x on x's static path, while the link
-is up. RESTART cells on other links are dropped. Each RESTART cell heard
-runs the per-peer procedure for x, which does the following at once:
+is up. RESTART cells on other links are dropped without a count, and a
+RESTART cell with another dst is counted in ``LNK_MISROUTE`` as every
+misrouted cell is. Each RESTART cell heard runs the per-peer procedure for x,
+which does the following at once:
 
 * the next DATA cell to x carries pair_seq 0, and every cell picked or
   staged toward x that has not left is dropped and counted in
-  ``LNK_STAGE_DROP`` of its link;
+  ``LNK_STAGE_DROP`` of its link. A cell has left once its link has taken
+  it at phase 0 of the slot before its own. A dropped cell is counted in the
+  slot in which it would have left, and that slot carries the cell that it
+  would carry without it (IDLE, IDLE fill in a discharge slot, or RESTART).
+  A cell toward x that reaches a TX queue during the quiet period toward x
+  was picked before it and is dropped the same way. Dropped cells take no
+  pair_seq or flow_seq;
+* on the arbiter core, x's row is cleared in the row matrix and reads 0
+  until a header from x brings a new one;
 * the credit state toward x is voided and x's reservations released as
   section 14.10 gives;
 * the resequencer window of x is flushed: the entries present are released in
@@ -1789,7 +1813,23 @@ after reset, a core accepts no DATA cell from x (counted in
 ``RSQ_QUIET_DROP`` of x), ignores x's request and grant fields, grants
 nothing to x and picks no cell for OM x. The procedure is counted once per
 quiet period in ``RSQ_RESTART`` of x, and each RESTART cell heard in
-``LNK_RESTART_RX`` of x.
+``LNK_RESTART_RX`` of x. A quiet period that starts in slot s runs to the end
+of slot s + Q. A restart inside a running period starts it again but never
+shortens it, so a commit that lowers ``QUIET`` cannot end a period while
+RESTART cells toward the peer still go out. ``RSQ_RESTART`` counts a restart
+that finds no quiet period toward x running, so the core's own first quiet
+period is not counted, and a RESTART cell heard inside it adds only to
+``LNK_RESTART_RX``.
+
+The row of x is cleared because a peer that has reset sends RESTART cells,
+whose row field is 0, through its own first quiet period, in which it can
+stage nothing. No diagonal that needs x is full in that time, so no discharge
+slot is ordered that x would fill with IDLE cells. After a link-up restart
+the next cell from x brings its row back within a few slots. The engine
+orders nothing while a TX link of the arbiter core runs RESTART cells,
+counted from the link-up and including the three slots of delay, because a
+RESTART cell carries no decision field and the fabric element behind the
+link would miss the order (section 12.8).
 
 The new pair state needs no handshake, because credits order it. A core sends
 a DATA cell to x only against a grant that x made after its own quiet period

@@ -24,9 +24,16 @@ complete in this release. The table gives the effect of each.
    * - RESTART and the per-peer restart on link up (interface section 15.4)
      - A core reset alone, or an RX outage of more than 256 cells of one
        pair, leaves the peers' resequencers out of step until pair_seq wraps,
-       and the cells lost in between are not counted (finding S2). The rules
-       are specified and model-checked, and they rely on credits, so RESTART
-       waits for credit accounting in the core. ``QUIET`` has no effect,
+       and the cells lost in between are not counted (finding S2). The
+       restart unit ``mqv_restart`` (quiet periods, RESTART link selects,
+       counter events), the RESTART state, cells and drops of the TX links,
+       the RESTART check of the RX links and the row clear and order hold of
+       the arbiter are built and pass ``unit_restart``, ``unit_link`` and
+       ``unit_arbiter``, but ``mqv_restart`` is not instantiated in the core.
+       The chassis monitor rejects RESTART cells, the chassis tests start
+       traffic inside the first quiet period after reset, and credit
+       accounting, the egress credit scheduler, the resequencer and
+       reassembly have no restart inputs yet. ``QUIET`` has no effect,
        ``RSQ_QUIET_DROP``, ``RSQ_RESTART`` and ``LNK_RESTART_RX`` read 0 and
        interrupt status bit 10 is never set.
    * - link sleep (interface sections 15.1 to 15.3)

@@ -92,6 +92,13 @@ The cover points below must each be hit by at least one test of the list.
    * - RX link down by ``lnk_rx_up_i`` and by ``DOWN_CRC`` errors, up after
        ``UP_GOOD``
      - ``unit_link``, ``chassis_link_down``
+   * - RESTART cells on one link and on every link, RESTART heard and
+       reported, static and staged cells toward a restarted peer dropped in
+       their slots, cells offered toward a quiet peer, pair_seq from 0
+     - ``unit_link``
+   * - a row cleared by a peer restart, and orders held while a TX link of
+       the arbiter core runs RESTART cells
+     - ``unit_arbiter``
    * - resequencer reorder over 32 slots of skew, window edge, pair_seq wrap
      - ``unit_reseq``
    * - loss timeout one slot under and one over, a late cell after its skip
@@ -343,6 +350,17 @@ against that bound instead of the exact slot.
        departure; no departure or discharge slot meets a quiet link; a
        keep-alive SLEEP cell every 67 slots; ``SLEEP_IDLE`` + 1 dedicated
        control cells per control wake; one link-down at the 80th silent slot
+   * - ``unit_restart``
+     - the restart unit with the power counters: core reset with RESTART
+       heard before the first sync pulse, the quiet length for seven
+       settings of ``QUIET`` and ``ARB_MAX_LAT``, 30 RESTART cells of one
+       peer, events in every phase, lower ``QUIET`` commits inside a period,
+       link-up on the arbiter core, 3,000 random events, a second reset
+     - quiet level, restart pulse, RESTART link selects and both counter
+       events cycle by cycle against a slot-level model of interface 15.4;
+       quiet periods of 96, 84, 81, 130, 200, 255 and 82 slots;
+       ``RSQ_RESTART`` and ``LNK_RESTART_RX`` read back equal to the
+       model's counts
    * - ``chassis_pwr_banks``
      - bank sleep on, uniform traffic at 0.1 for 3,000 slots
      - one awake bank in every idle core before and after; at most 25% of

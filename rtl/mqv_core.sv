@@ -50,6 +50,8 @@ module mqv_core
   mqv_clk_hold_t         pwr_hold;
   mqv_pwr_status_t       pwr_status;
   mqv_pwr_ev_t           pwr_ev;
+  logic            [7:0] pwr_ev_restart;
+  logic            [7:0] pwr_ev_restart_rx;
 
   // ==========================================================================
   // Reset and slot timing
@@ -264,6 +266,14 @@ module mqv_core
   logic         [NumCores-1:0][HeldBits-1:0] held;
   mqv_hdr_dec_t                              hdr_dec;
 
+  // Per-peer restart
+  logic         [NumCores-1:0]               peer_restart;
+  logic         [NumCores-1:0]               peer_quiet;
+  logic         [NumLinks-1:0]               tx_restart;
+  logic                                      tx_restart_busy;
+  logic         [NumLinks-1:0]               restart_rx;
+  logic         [NumLinks-1:0]               rx_up_rise;
+
   mqv_load_mon #(
       .Cfg      (Cfg),
       .CountBits(CountBits),
@@ -286,26 +296,28 @@ module mqv_core
       .Cfg     (Cfg),
       .HeldBits(HeldBits)
   ) u_arbiter (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .clk_hold_i    (pwr_hold.arbiter),
-      .cfg_i         (rt_cfg),
-      .core_id_i     (core_id_i),
-      .arbiter_en_i  (arbiter_en_i),
-      .synced_i      (synced),
-      .slot_i        (slot),
-      .phase_i       (phase),
-      .rx_hdr_valid_i(rx_hdr_valid),
-      .rx_hdr_i      (rx_hdr),
-      .rx_up_i       (rx_up),
-      .row_i         (load_row),
-      .dec_view_o    (dec_view),
-      .hdr_dec_o     (hdr_dec),
-      .held_o        (held),
-      .dis_slot_o    (dis_ev.dis_slot),
-      .dis_late_o    (dis_ev.dis_late),
-      .order_o       (dis_ev.arb_order),
-      .pick_hold_o   (pick_hold)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .clk_hold_i       (pwr_hold.arbiter),
+      .cfg_i            (rt_cfg),
+      .core_id_i        (core_id_i),
+      .arbiter_en_i     (arbiter_en_i),
+      .synced_i         (synced),
+      .slot_i           (slot),
+      .phase_i          (phase),
+      .rx_hdr_valid_i   (rx_hdr_valid),
+      .rx_hdr_i         (rx_hdr),
+      .rx_up_i          (rx_up),
+      .row_i            (load_row),
+      .peer_restart_i   (peer_restart),
+      .tx_restart_busy_i(tx_restart_busy),
+      .dec_view_o       (dec_view),
+      .hdr_dec_o        (hdr_dec),
+      .held_o           (held),
+      .dis_slot_o       (dis_ev.dis_slot),
+      .dis_late_o       (dis_ev.dis_late),
+      .order_o          (dis_ev.arb_order),
+      .pick_hold_o      (pick_hold)
   );
 
   // ==========================================================================
@@ -323,6 +335,9 @@ module mqv_core
       .slot_i            (slot),
       .phase_i           (phase),
       .row_i             (load_row),
+      .tx_restart_i      (tx_restart),
+      .peer_restart_i    (peer_restart),
+      .peer_quiet_i      (peer_quiet),
       .hdr_dec_i         (hdr_dec),
       .dec_view_i        (dec_view),
       .tx_valid_i        (tx_valid),
@@ -344,12 +359,31 @@ module mqv_core
       .rx_hdr_valid_o    (rx_hdr_valid),
       .rx_hdr_o          (rx_hdr),
       .rx_up_o           (rx_up),
+      .restart_rx_o      (restart_rx),
+      .rx_up_rise_o      (rx_up_rise),
       .ev_o              (link_ev),
       .idle_fill_o       (dis_ev.idle_fill),
       .crd_req_i         (crd_req),
       .crd_gnt_i         (crd_gnt),
       .crd_sent_o        (crd_sent)
   );
+
+  // ==========================================================================
+  // Per-peer restart
+  // ==========================================================================
+
+  // mqv_restart is not instantiated yet: the chassis testbench does not take
+  // RESTART cells, and the credit and egress units have no restart inputs.
+  // The links and the arbiter run as if no peer ever restarts.
+  assign peer_restart      = '0;
+  assign peer_quiet        = '0;
+  assign tx_restart        = '0;
+  assign tx_restart_busy   = 1'b0;
+  assign pwr_ev_restart    = '0;
+  assign pwr_ev_restart_rx = '0;
+
+  logic unused_restart;
+  assign unused_restart = ^{restart_rx, rx_up_rise};
 
   // ==========================================================================
   // Credit accounting
@@ -515,11 +549,13 @@ module mqv_core
   // Power status and counters
   // ==========================================================================
 
-  // Link sleep and RESTART are not built, so their events stay 0
+  // Link sleep is not built, so its events stay 0
   always_comb begin
-    pwr_ev           = '0;
-    pwr_ev.bank_en   = bank_en;
-    pwr_ev.bank_wait = bank_wait;
+    pwr_ev            = '0;
+    pwr_ev.bank_en    = bank_en;
+    pwr_ev.bank_wait  = bank_wait;
+    pwr_ev.restart    = pwr_ev_restart;
+    pwr_ev.restart_rx = pwr_ev_restart_rx;
   end
 
   assign pwr_status.tx_sleep = lnk_tx_sleep_o;

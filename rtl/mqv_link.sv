@@ -24,6 +24,9 @@ module mqv_link
     // verilator lint_on UNUSEDSIGNAL
     input  logic            [             1:0] phase_i,
     input  logic            [Cfg.NumCores-1:0] row_i,
+    input  logic            [Cfg.NumLinks-1:0] tx_restart_i,
+    input  logic            [Cfg.NumCores-1:0] peer_restart_i,
+    input  logic            [Cfg.NumCores-1:0] peer_quiet_i,
     input  mqv_hdr_dec_t                       hdr_dec_i,
     // verilator lint_off UNUSEDSIGNAL
     // Only the depart view is read here
@@ -48,6 +51,8 @@ module mqv_link
     output logic            [Cfg.NumLinks-1:0] rx_hdr_valid_o,
     output mqv_hdr_t        [Cfg.NumLinks-1:0] rx_hdr_o,
     output logic            [Cfg.NumLinks-1:0] rx_up_o,
+    output logic            [Cfg.NumLinks-1:0] restart_rx_o,
+    output logic            [Cfg.NumLinks-1:0] rx_up_rise_o,
     output mqv_link_ev_t                       ev_o,
     output logic            [Cfg.NumLinks-1:0] idle_fill_o,
     input  mqv_credit_msg_t [Cfg.NumCores-1:0] crd_req_i,
@@ -114,9 +119,11 @@ module mqv_link
   // Pair sequencer
   // ==========================================================================
 
+  // Cells toward a quiet peer are dropped at the link and take no number
   always_comb begin
     for (int unsigned l = 0; l < NumLinks; l++) begin
-      stamp[l]     = tx_valid_i[l] && tx_ready_o[l];
+      stamp[l] = tx_valid_i[l] && tx_ready_o[l] && !peer_restart_i[tx_i[l].voq.om] &&
+          !peer_quiet_i[tx_i[l].voq.om];
       stamp_voq[l] = tx_i[l].voq;
     end
   end
@@ -126,6 +133,7 @@ module mqv_link
   ) u_pair_seq (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
+      .restart_i (peer_restart_i),
       .stamp_i   (stamp),
       .voq_i     (stamp_voq),
       .pair_seq_o(pair_seq),
@@ -145,6 +153,9 @@ module mqv_link
         .core_id_i      (core_id_i),
         .link_i         (link_id_t'(l)),
         .enable_i       (tx_enable[l]),
+        .restart_i      (tx_restart_i[l]),
+        .peer_restart_i (peer_restart_i),
+        .peer_quiet_i   (peer_quiet_i),
         .synced_i       (synced_i),
         .phase_i        (phase_i),
         .dis_slot_i     (dec_view_i.depart.discharge),
@@ -178,6 +189,7 @@ module mqv_link
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .core_id_i     (core_id_i),
+        .link_i        (link_id_t'(l)),
         .down_crc_i    (cfg_i.down_crc),
         .up_good_i     (cfg_i.up_good),
         .lnk_data_i    (lnk_rx_data_i[l]),
@@ -192,7 +204,9 @@ module mqv_link
         .idle_rx_o     (ev_o.idle_rx[l]),
         .crc_err_o     (ev_o.crc_err[l]),
         .misroute_o    (ev_o.misroute[l]),
-        .down_o        (ev_o.down[l])
+        .down_o        (ev_o.down[l]),
+        .restart_o     (restart_rx_o[l]),
+        .up_rise_o     (rx_up_rise_o[l])
     );
 
     assign rx_hdr_o[l] = rx_o[l].hdr;
