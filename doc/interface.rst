@@ -1119,13 +1119,14 @@ the control wake requests of section 14.7 are raised and counted but wake no
 link.
 
 RESTART is built in the link layer, the arbiter and the restart unit
-``mqv_restart`` (section 15.4), each with its unit test, but the restart unit
-is not instantiated in the core. The links therefore send no RESTART cell,
-no peer is ever quiet, ``QUIET`` has no effect and ``RSQ_RESTART``,
-``RSQ_QUIET_DROP`` and ``LNK_RESTART_RX`` read 0. Credit accounting, the
-egress credit scheduler, the resequencer and reassembly have no part of the
-per-peer procedure yet (sections 14.10 and 15.4). Interrupt status bit 10 is
-never set.
+``mqv_restart`` (section 15.4), and ``QUIET``, ``RSQ_RESTART`` and
+``LNK_RESTART_RX`` work. The parts of the per-peer procedure that belong to
+credit accounting, the egress credit scheduler, the resequencer and
+reassembly (sections 14.10 and 15.4) are not connected, so those units keep
+their pair state across a restart, accept DATA cells in a quiet period and
+never count ``RSQ_QUIET_DROP``, and the dispatcher still picks cells for a
+quiet OM, which the TX links then drop and count in ``LNK_STAGE_DROP``.
+Interrupt status bit 10 is never set.
 
 14 Credits
 ==========
@@ -1604,11 +1605,11 @@ A core saves power in three ways. A TX link with nothing to send stops and
 lets its PHY power down, an ingress bank outside the active set powers its
 cell RAM down, and clock gates stop the clock of idle units. RESTART puts the
 pair state of two cores back in step after a core reset or a link outage.
-Bank sleep and the clock gates of the ingress banks, the ingress side of the
-host channels and the arbiter engine are built in this release. Link sleep,
-RESTART and the gates of the links and of the egress side of the host
-channels follow the rules of this section but are not built yet, or not
-complete (section 13).
+Bank sleep, RESTART and the clock gates of the ingress banks, the ingress
+side of the host channels and the arbiter engine are built in this release,
+RESTART in part (section 13). Link sleep and the gates of the links and of
+the egress side of the host channels follow the rules of this section but
+are not built yet.
 
 15.1 TX link states
 -------------------

@@ -30,6 +30,7 @@ rtl/mqv_pair_seq.sv
 rtl/mqv_link_tx.sv
 rtl/mqv_link_rx.sv
 rtl/mqv_link.sv
+rtl/mqv_restart.sv
 rtl/mqv_load_mon.sv
 rtl/mqv_arb_follower.sv
 rtl/mqv_arb_engine.sv

@@ -372,18 +372,26 @@ module mqv_core
   // Per-peer restart
   // ==========================================================================
 
-  // mqv_restart is not instantiated yet: the chassis testbench does not take
-  // RESTART cells, and the credit and egress units have no restart inputs.
-  // The links and the arbiter run as if no peer ever restarts.
-  assign peer_restart      = '0;
-  assign peer_quiet        = '0;
-  assign tx_restart        = '0;
-  assign tx_restart_busy   = 1'b0;
-  assign pwr_ev_restart    = '0;
-  assign pwr_ev_restart_rx = '0;
-
-  logic unused_restart;
-  assign unused_restart = ^{restart_rx, rx_up_rise};
+  mqv_restart #(
+      .Cfg(Cfg)
+  ) u_restart (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .core_id_i        (core_id_i),
+      .arbiter_en_i     (arbiter_en_i),
+      .synced_i         (synced),
+      .phase_i          (phase),
+      .quiet_i          (pwr_cfg.quiet),
+      .max_lat_i        (rt_cfg.arb_max_lat),
+      .restart_rx_i     (restart_rx),
+      .rx_up_rise_i     (rx_up_rise),
+      .peer_restart_o   (peer_restart),
+      .peer_quiet_o     (peer_quiet),
+      .tx_restart_o     (tx_restart),
+      .tx_restart_busy_o(tx_restart_busy),
+      .restart_ev_o     (pwr_ev_restart),
+      .restart_rx_ev_o  (pwr_ev_restart_rx)
+  );
 
   // ==========================================================================
   // Credit accounting
