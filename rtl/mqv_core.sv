@@ -378,6 +378,8 @@ module mqv_core
       .rx_hdr_valid_i(rx_hdr_valid),
       .rx_hdr_i      (rx_hdr),
       .int_gnt_i     (crd_int_gnt),
+      .peer_restart_i('0),
+      .peer_quiet_i  ('0),
       .req_o         (crd_req),
       .tx_sent_i     (crd_sent),
       .wake_o        (crd_wake),
