@@ -481,6 +481,8 @@ module mqv_core
       .ccfg_i        (crd_cfg),
       .core_id_i     (core_id_i),
       .slot_start_i  (slot_start),
+      .peer_restart_i('0),
+      .peer_quiet_i  ('0),
       .rx_hdr_valid_i(rx_hdr_valid),
       .rx_hdr_i      (rx_hdr),
       .int_req_i     (crd_int_req),

@@ -35,6 +35,8 @@ module tb_mqv_ecs;
   logic            [              1:0]    phase;
   logic                                   synced;
   logic                                   slot_start;
+  logic            [     NumCores-1:0]    peer_restart;
+  logic            [     NumCores-1:0]    peer_quiet;
   logic            [     NumCores-1:0]    rx_hdr_valid;
   mqv_hdr_t        [     NumCores-1:0]    rx_hdr;
   mqv_credit_msg_t                        int_req;
@@ -66,6 +68,8 @@ module tb_mqv_ecs;
       .ccfg_i        (ccfg),
       .core_id_i     (CoreId),
       .slot_start_i  (slot_start),
+      .peer_restart_i(peer_restart),
+      .peer_quiet_i  (peer_quiet),
       .rx_hdr_valid_i(rx_hdr_valid),
       .rx_hdr_i      (rx_hdr),
       .int_req_i     (int_req),
@@ -1135,6 +1139,8 @@ module tb_mqv_ecs;
     ccfg              = MqvCreditCfgReset;
     ccfg.allow        = '0;
     rx_hdr_valid      = '0;
+    peer_restart      = '0;
+    peer_quiet        = '0;
     rx_hdr            = '0;
     int_req           = '0;
     tx_sent           = '0;
