@@ -1522,19 +1522,68 @@ status bit 9 is set by every stale request or grant field.
 14.10 RESTART
 -------------
 
-RESTART is not built. When it is, a core that first hears RESTART from core
-x will void its credits toward x and release x's reservations, as follows.
+A core that hears RESTART from core x voids its credits toward x and
+releases x's reservations, as follows. RESTART itself is not built in this
+release. The output module side below is built in the egress credit
+scheduler, but its restart and quiet inputs are held at 0 in the core.
 
 * IM side: for every VOQ of OM x, S and G become 0 and E becomes the waiting
   count, so the balance is 0 and no cell leaves on an old credit. The
   request entries of the pair are marked.
 * OM side: R_f, G_f, the sent counts, the marks, the expected flow_seq and
-  the open state of x's flows become 0, F_x is released and counted, each
-  port's U_p loses the cells of x still charged to it (kept per source and
-  port for this), and a loan owned by a flow of x ends.
+  the open state of x's flows become 0, F_x is released, and each port's U_p
+  loses the cells of x still charged to it. A loan owned by a flow of x ends,
+  because the flow is no longer open. No register counts the released
+  reservations.
 * Either side ignores the pair's request and grant fields during its own or
   the peer's quiet period, and the OM grants nothing to x in it. Drops in the
   quiet period release nothing.
+
+For the OM side the scheduler keeps K(x, p), the cells of source x charged
+to port p, 0 after reset. K(x, p) increases by 1 for each grant of a flow of
+x and p, and decreases by 1 for each cell of x and p accepted (with or
+without an egress cell) and by g for each gap counted for a flow of x and p
+(section 14.6). A restart of x takes K(x, p) from U_p and sets it to 0. The
+cells of x that are stored therefore stay charged until they are freed, and
+the cells in flight or skipped are taken back at once. Like every decrease of
+U_p, this one comes off L_p first.
+
+The scheduler has one restart input per source (``peer_restart_i``, a pulse
+of one cycle) and one quiet input (``peer_quiet_i``, high during the quiet
+period toward x). The table below gives the timing of a pulse for x in cycle
+c.
+
+.. list-table:: Restart timing at the output module
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cycles
+     - Action
+   * - c
+     - Events of x presented in cycle c are counted as usual.
+   * - c + 1
+     - The state of x above is cleared, after the events of cycle c. The
+       result counts for decisions from cycle c + 2, as any event (section
+       14.8).
+   * - c + 1 to the end of the quiet period
+     - Request fields of x, cells of x declared lost, releases of flows of x
+       and the sent reports of the pair are ignored. A grant of x decided
+       earlier is dropped when it would be applied. It is neither counted
+       nor charged to B_p.
+   * - while ``peer_quiet_i[x]`` is high
+     - Flows of x are not candidates.
+
+The resequencer must present no accepted cell of x from cycle c + 1 until
+the quiet period ends, and an assertion checks this. A repeated pulse in the
+quiet period finds the state of x at 0 and changes nothing. The grant field
+sent to x during its quiet period has no defined count, because x ignores
+it.
+
+The expected flow_seq of 0 is exact only when the next cell of each VOQ of x
+toward this core carries flow_seq 0, which holds after a reset of x. A
+link-up restart must therefore restart the flow_seq of the pair's VOQs as it
+restarts pair_seq. Otherwise the first release of each flow of x counts a
+false gap, and U_p falls below the cells that it holds.
 
 14.11 Provisioning and reset values
 -----------------------------------

@@ -78,7 +78,6 @@ module mqv_ecs
   logic       [NumFlows-1:0] mark_new_q;
   flow_seq_t  [NumFlows-1:0] expect_q;
   logic       [NumFlows-1:0] open_q;
-  logic       [NumFlows-1:0] fresh_q;
 
   // ==========================================================================
   // Slot phases
@@ -256,9 +255,7 @@ module mqv_ecs
 
   // Lane results are formed from the table with the writes of the lanes one
   // stage ahead forwarded, and a second lane of the same flow follows the
-  // first. The later lane wins the table write. A flow not released since a
-  // restart of its source counts no gap, because the source's flow_seq need
-  // not start again at 0.
+  // first. The later lane wins the table write.
   logic      [RelLanes-1:0] rel_live;
   logic      [RelLanes-1:0] rel_valid_q;
   flow_idx_t [RelLanes-1:0] rel_flow_q;
@@ -272,7 +269,6 @@ module mqv_ecs
   logic      [RelLanes-1:0] rel_open_d;
   flow_seq_t [RelLanes-1:0] expect_before;
   logic      [RelLanes-1:0] open_before;
-  logic      [RelLanes-1:0] fresh_before;
 
   // Open after a release: a loss notice closes, a sop opens unless it is also
   // eop, and any other cell keeps the packet only when in sequence
@@ -292,16 +288,14 @@ module mqv_ecs
       rel_flow_d[l]    = rel_i[l].flow;
       expect_before[l] = expect_q[rel_flow_d[l]];
       open_before[l]   = open_q[rel_flow_d[l]];
-      fresh_before[l]  = fresh_q[rel_flow_d[l]];
       for (int unsigned k = 0; k < RelLanes; k++) begin
         if (rel_valid_q[k] && rel_flow_q[k] == rel_flow_d[l]) begin
           expect_before[l] = rel_expect_q[k];
           open_before[l]   = rel_open_q[k];
-          fresh_before[l]  = 1'b0;
         end
       end
     end
-    rel_gap_d[0] = fresh_before[0] ? '0 : rel_i[0].flow_seq - expect_before[0];
+    rel_gap_d[0] = rel_i[0].flow_seq - expect_before[0];
     rel_expect_d[0] = rel_i[0].flow_seq + flow_seq_t'(1);
     rel_open_d[0] =
         open_after(rel_i[0].lost, rel_i[0].sop, rel_i[0].eop, open_before[0], rel_gap_d[0]);
@@ -310,7 +304,7 @@ module mqv_ecs
       rel_open_d[1] =
           open_after(rel_i[1].lost, rel_i[1].sop, rel_i[1].eop, rel_open_d[0], rel_gap_d[1]);
     end else begin
-      rel_gap_d[1] = fresh_before[1] ? '0 : rel_i[1].flow_seq - expect_before[1];
+      rel_gap_d[1] = rel_i[1].flow_seq - expect_before[1];
       rel_open_d[1] =
           open_after(rel_i[1].lost, rel_i[1].sop, rel_i[1].eop, open_before[1], rel_gap_d[1]);
     end
@@ -640,7 +634,6 @@ module mqv_ecs
       mark_new_q <= '0;
       expect_q  <= '0;
       open_q    <= '0;
-      fresh_q   <= '0;
       pointer_q <= '0;
       wake_q    <= '0;
     end else begin
@@ -684,7 +677,6 @@ module mqv_ecs
         if (rel_valid_q[l]) begin
           expect_q[rel_flow_q[l]] <= rel_expect_q[l];
           open_q[rel_flow_q[l]]   <= rel_open_q[l];
-          fresh_q[rel_flow_q[l]]  <= 1'b0;
         end
       end
 
@@ -698,7 +690,6 @@ module mqv_ecs
           mark_new_q[f] <= 1'b0;
           expect_q[f]   <= '0;
           open_q[f]     <= 1'b0;
-          fresh_q[f]    <= 1'b1;
         end
       end
       for (int unsigned x = 0; x < NumCores; x++) begin
