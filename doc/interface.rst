@@ -1118,15 +1118,13 @@ host channels are not built in this release. SLEEP cells are not sent, and
 the control wake requests of section 14.7 are raised and counted but wake no
 link.
 
-RESTART is built in the link layer, the arbiter and the restart unit
-``mqv_restart`` (section 15.4), and ``QUIET``, ``RSQ_RESTART`` and
-``LNK_RESTART_RX`` work. The parts of the per-peer procedure that belong to
-credit accounting, the egress credit scheduler, the resequencer and
-reassembly (sections 14.10 and 15.4) are not connected, so those units keep
-their pair state across a restart, accept DATA cells in a quiet period and
-never count ``RSQ_QUIET_DROP``, and the dispatcher still picks cells for a
-quiet OM, which the TX links then drop and count in ``LNK_STAGE_DROP``.
-Interrupt status bit 10 is never set.
+RESTART is built in the link layer, the arbiter, credit accounting, the
+egress credit scheduler and the restart unit ``mqv_restart`` (sections 14.10
+and 15.4), and ``QUIET``, ``RSQ_RESTART`` and ``LNK_RESTART_RX`` work. The
+parts of the per-peer procedure that belong to the resequencer and
+reassembly are not connected, so those units keep their pair state across a
+restart, accept DATA cells in a quiet period and never count
+``RSQ_QUIET_DROP``. Interrupt status bit 10 is never set.
 
 14 Credits
 ==========
@@ -1527,9 +1525,10 @@ status bit 9 is set by every stale request or grant field.
 -------------
 
 A core that hears RESTART from core x voids its credits toward x and
-releases x's reservations, as follows. RESTART itself is not built in this
-release. The output module side below is built in the egress credit
-scheduler, but its restart and quiet inputs are held at 0 in the core.
+releases x's reservations, as follows. The input module side is built in
+credit accounting and the output module side in the egress credit scheduler,
+and both take the restart pulse and quiet level of the restart unit
+(section 15.4).
 
 * IM side: for every VOQ of OM x, S and G become 0 and E becomes the waiting
   count, so the balance is 0 and no cell leaves on an old credit. The

@@ -29,11 +29,10 @@ complete in this release. The table gives the effect of each.
        counter events), the RESTART state, cells and drops of the TX links,
        the RESTART check of the RX links and the row clear and order hold of
        the arbiter are built and pass ``unit_restart``, ``unit_link`` and
-       ``unit_arbiter``, and ``mqv_restart`` is wired in the core. Credit
-       accounting, the egress credit scheduler, the resequencer and
-       reassembly have no restart inputs yet, and the dispatcher picks cells
-       for a quiet OM, which the links drop. ``RSQ_QUIET_DROP`` reads 0 and
-       interrupt status bit 10 is never set.
+       ``unit_arbiter``, and ``mqv_restart`` is wired in the core with the
+       restart inputs of credit accounting and the egress credit scheduler.
+       The resequencer and reassembly have no restart inputs yet.
+       ``RSQ_QUIET_DROP`` reads 0 and interrupt status bit 10 is never set.
    * - link sleep (interface sections 15.1 to 15.3)
      - Every TX link is always awake and ``lnk_tx_sleep_o`` stays 0.
        ``PWR_CTRL.link_sleep``, ``SLEEP_IDLE``, ``WAKE_SLOTS`` and
