@@ -811,16 +811,22 @@ the net count is
 
     N(p, j) = W(p, j) - 8 H(p, j)
 
-where W(p, j) is the number of cells in the 32 VOQs of OM j that have joined
-(section 6.2) and have not been picked, counted at the start of slot p before
-the picks of slot p, and H(p, j) is the number of discharge slots toward OM j
+where W(p, j) counts the waiting cells of the 32 VOQs of OM j, each VOQ
+limited to its balance, at the start of slot p before the picks of slot p,
+and H(p, j) is the number of discharge slots toward OM j
 (section 12.4) that the core has in its decision table at the start of slot p
 and whose staging slot T - 6 is p or later, that is with (T - p) mod 128 from
 6 to 64. The OM of a discharge with shift s is (i + s) mod 8 for core i. The
 picks that stage a discharge (section 12.5) count as picks of its staging slot
-T - 6, although some of them are made in slot T - 5, so W(T - 5, j) already
-excludes all of them. Each VOQ adds min(waiting, balance) to W, with the
-balance that credit accounting presents in phase 1 of slot p (section 14.8).
+T - 6, although most of them are made in the two slots after it, so
+W(T - 5, j) already excludes all of them.
+
+Each VOQ v adds min(J_v, B_v) to W. J_v is the waiting count of v, the cells
+that have joined and have not been picked. B_v is the balance counted with the
+same picks: the grants that the balance of phase 1 of slot p holds (section
+14.8) less every pick of v of the slots before p, each staging pick in its
+staging slot. Cells appended but not yet joined do not count in W.
+
 Row bit j is updated once per slot. It becomes 1 when N(p, j) is at least
 ``LOAD_ON``, becomes 0 when N(p, j) is below ``LOAD_OFF``, and keeps its value
 otherwise, with the thresholds in force in slot p. When both hold, which needs
@@ -1141,8 +1147,11 @@ scheduler the output side.
 For each VOQ v credit accounting keeps three cumulative counts, all 0 after
 reset: E, the cells appended to v (all cells of a packet at once, at the IBM's
 enqueue event), S, the cells picked from v, and G, the newest credit count granted to v by its
-OM. The waiting cells are E - S and the balance is G - S. The counts never
-wrap in the reference model. The hardware keeps E - S and G - S in 14 bits and
+OM. E - S is the number of cells held for v and G - S is its balance. The
+waiting cells of v, which the dispatcher and the load monitor use (sections
+6.2 and 12.1), are the cells that have joined and have not been picked. They
+are never more than E - S (section 14.8). The counts never wrap in the
+reference model. The hardware keeps E - S and G - S in 14 bits and
 G mod 128, which suffices because the ingress buffer holds 8192 cells and the
 balance never exceeds E - S + 63.
 
@@ -1421,26 +1430,32 @@ applied after the events presented up to phase 3 of slot q, so L_p and B_p
 see those events first. The grants of slot q appear on ``ecs_grant`` in
 phase 0 of slot q + 1, one cycle.
 
-The balance that credit accounting presents to the dispatcher and the load
-monitor (``crd_balance``) in cycle c counts the events presented up to cycle
-c - 2. A VOQ is eligible for a pick handshaken in cycle c only while that
-balance exceeds the number of its picks handshaken in cycle c - 1, which is 0
-or 1 because a group makes at most one handshake per cycle. The dispatcher
-applies the rule at its snapshot in phase 1 of slot p, as follows.
+The balance that credit accounting presents to the dispatcher
+(``crd_balance``) in cycle c counts the events presented up to cycle c - 2.
+The credit of a VOQ in cycle c is that balance less its picks that the
+balance does not count yet. These are the pick handshaken in cycle c - 1 and
+a pick whose dequeue request still waits for its handshake, at most two
+because a group holds one request and makes at most one handshake per cycle.
+A VOQ may be picked only while its credit is above 0. The dispatcher applies
+the rule at its snapshot in phase 1 of slot p, as follows.
 
-* Static pick. A VOQ is eligible in slot p when its balance in phase 1
-  exceeds its picks handshaken in phase 0. The group makes no other pick
-  between the snapshot and the handshake, and balances only grow between
-  picks, so the rule holds at the handshake too.
+* Static pick. A VOQ is eligible in slot p when its credit in phase 1 is
+  above 0. The group makes no other pick between the snapshot and the
+  handshake, and balances only grow between picks, so the rule holds at the
+  handshake too.
 * Staging picks (section 12.5). At the staging snapshot each VOQ may give at
-  most its balance in phase 1 less its picks handshaken in phase 0, and at
-  most the cells it holds. Grants that count later do not add to the
-  staging. A VOQ stopped by this credit limit keeps its deficit, because the
-  rule of section 6.2 step 4 looks only at the cells it holds.
+  most its credit in phase 1, and at most the cells it holds. Grants that
+  count later do not add to the staging. A VOQ stopped by this credit limit
+  keeps its deficit, because the rule of section 6.2 step 4 looks only at the
+  cells it holds.
+* Static pick after a staging. The last staging cycle of a discharge in slot
+  T is phase 1 of slot T - 4, the cycle of that slot's snapshot. The snapshot
+  takes a staging pick of that cycle off the credit and the waiting count of
+  its VOQ, because it counts as a pick of slot T - 6.
 
-In slot terms the balance of the snapshot of slot p holds every grant field
+In slot terms the credit at the snapshot of slot p holds every grant field
 forwarded in slot p - 1 or earlier, the internal grant field of slot p, and
-every pick handshaken up to phase 0 of slot p.
+every pick of the slots before p, each staging pick in its staging slot.
 
 A pick without a credit is caught by an assertion in every core. The check
 counts the balance at the handshake with the grants counted by then.

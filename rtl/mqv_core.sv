@@ -167,6 +167,7 @@ module mqv_core
   logic          [Cfg.IbufBanks-1:0]                bank_en;
   logic                                             bank_wait;
   logic          [      NumVoqs-1:0][CountBits-1:0] voq_waiting;
+  logic          [      NumVoqs-1:0][CountBits-1:0] voq_credit;
   mqv_dec_view_t                                    dec_view;
   logic          [     NumCores-1:0][          3:0] stage_owed;
   logic                                             pick_hold;
@@ -247,8 +248,11 @@ module mqv_core
       .tx_dis_depart_i   (tx_dis_depart),
       .dec_view_i        (dec_view),
       .pick_hold_i       (pick_hold),
+      .peer_restart_i    ('0),
+      .peer_quiet_i      ('0),
       .voq_balance_i     (crd_balance),
       .voq_waiting_o     (voq_waiting),
+      .voq_credit_o      (voq_credit),
       .stage_owed_o      (stage_owed)
   );
 
@@ -276,7 +280,7 @@ module mqv_core
       .load_on_i    (rt_cfg.load_on),
       .load_off_i   (rt_cfg.load_off),
       .voq_waiting_i(voq_waiting),
-      .voq_balance_i(crd_balance),
+      .voq_credit_i (voq_credit),
       .held_i       (held),
       .stage_owed_i (stage_owed),
       .row_o        (load_row)

@@ -35,8 +35,11 @@ module mqv_dispatch
     input  mqv_dec_view_t                                dec_view_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                         pick_hold_i,
+    input  logic          [NumGroups-1:0]                peer_restart_i,
+    input  logic          [NumGroups-1:0]                peer_quiet_i,
     input  logic          [  NumVoqs-1:0][CountBits-1:0] voq_balance_i,
     output logic          [  NumVoqs-1:0][CountBits-1:0] voq_waiting_o,
+    output logic          [  NumVoqs-1:0][CountBits-1:0] voq_credit_o,
     output logic          [NumGroups-1:0][ OwedBits-1:0] stage_owed_o
 );
 
@@ -157,6 +160,7 @@ module mqv_dispatch
         .join_shift_i  (slot_start_i),
         .snapshot_i    (snapshot_q),
         .select_i      (select_q && cfg_i.tx_enable[link] && !pick_blocked && !pick_hold_i),
+        .hold_i        (peer_restart_i[g] || peer_quiet_i[g]),
         .stage_i       (stage_start && stage_group == core_id_t'(g)),
         .stage_target_i(stage_target),
         .stage_links_i (cfg_i.tx_enable),
@@ -175,6 +179,7 @@ module mqv_dispatch
         .deq_link_o    (dis_link),
         .deq_target_o  (target),
         .waiting_o     (voq_waiting_o[g*32+:32]),
+        .credit_o      (voq_credit_o[g*32+:32]),
         .stage_owed_o  (stage_owed_o[g])
     );
 

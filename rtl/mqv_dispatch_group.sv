@@ -19,6 +19,7 @@ module mqv_dispatch_group
     input  logic                                                 join_shift_i,
     input  logic                                                 snapshot_i,
     input  logic                                                 select_i,
+    input  logic                                                 hold_i,
     input  logic                                                 stage_i,
     input  target_t                                              stage_target_i,
     input  logic     [          Cfg.NumLinks-1:0]                stage_links_i,
@@ -37,6 +38,7 @@ module mqv_dispatch_group
     output link_id_t                                             deq_link_o,
     output target_t                                              deq_target_o,
     output logic     [             GroupVoqs-1:0][CountBits-1:0] waiting_o,
+    output logic     [             GroupVoqs-1:0][CountBits-1:0] credit_o,
     output logic     [$clog2(Cfg.NumLinks+1)-1:0]                stage_owed_o
 );
 
@@ -109,10 +111,14 @@ module mqv_dispatch_group
   // Credit
   // ==========================================================================
 
-  // The balance lags the handshakes by two cycles, so the pick handshaken in
-  // the previous cycle is taken off here.
+  // The balance counts a pick two cycles after its handshake, while the
+  // visible count drops one cycle after the pick. The pick handshaken in the
+  // previous cycle and a request still waiting for its handshake are taken
+  // off the balance, so that both counts leave out the same picks. A static
+  // request is in the visible count only in its first cycle.
   logic                                fired_q;
   logic [  VoqBits-1:0]                fired_voq_q;
+  logic                                held_off;
   logic [GroupVoqs-1:0][CountBits-1:0] credit;
   logic [GroupVoqs-1:0]                credit_ok;
 
@@ -126,30 +132,53 @@ module mqv_dispatch_group
     end
   end
 
+  assign held_off = deq_valid_o && !pick_valid_q;
+
   always_comb begin
     for (int v = 0; v < GroupVoqs; v++) begin
-      credit[v] = balance_i[v];
-      if (fired_q && fired_voq_q == VoqBits'(v) && balance_i[v] != '0) begin
-        credit[v] = balance_i[v] - CountBits'(1);
-      end
+      logic [1:0] uncounted;
+      uncounted = 2'(fired_q && fired_voq_q == VoqBits'(v))
+          + 2'(held_off && {deq_port_o, deq_cls_o} == VoqBits'(v));
+      credit[v] = (balance_i[v] > CountBits'(uncounted)) ? balance_i[v] - CountBits'(uncounted)
+                                                         : '0;
       credit_ok[v] = (credit[v] != '0);
     end
   end
+
+  assign credit_o = credit;
 
   // ==========================================================================
   // Eligibility snapshot (phase 1)
   // ==========================================================================
 
+  // The last staging pick of a discharge two slots ahead falls in the
+  // snapshot cycle. It counts in the staging slot, so it is taken off here.
   logic [GroupVoqs-1:0] elig_q;
   logic [GroupVoqs-1:0] single_q;
+  logic [GroupVoqs-1:0] stage_hit;
+  logic [GroupVoqs-1:0] elig_now;
+  logic [GroupVoqs-1:0] single_now;
+
+  always_comb begin
+    for (int v = 0; v < GroupVoqs; v++) begin
+      stage_hit[v] = stage_pick && ({stage_port, stage_cls} == VoqBits'(v));
+      if (stage_hit[v]) begin
+        elig_now[v]   = (waiting_o[v] > CountBits'(1)) && (credit[v] > CountBits'(1));
+        single_now[v] = (waiting_o[v] == CountBits'(2));
+      end else begin
+        elig_now[v]   = nonzero[v] && credit_ok[v];
+        single_now[v] = single[v];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       elig_q   <= '0;
       single_q <= '0;
     end else if (snapshot_i) begin
-      elig_q   <= nonzero & credit_ok;
-      single_q <= single;
+      elig_q   <= elig_now;
+      single_q <= single_now;
     end
   end
 
@@ -207,8 +236,9 @@ module mqv_dispatch_group
     sel_port = sel_keep ? sel_ptr : sel_next;
   end
 
-  assign room     = (outstanding_q < OutBits'(Cfg.TxStaticDepth));
-  assign can_pick = select_i && !staging && (|class_any) && room && !deq_valid_q;
+  assign room = (outstanding_q < OutBits'(Cfg.TxStaticDepth));
+  assign can_pick = select_i && !hold_i && !staging && (|class_any) && room &&
+      (!deq_valid_q || deq_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -449,7 +479,7 @@ module mqv_dispatch_group
   end
 
   assign stage_link = rank_link_q[picks_q[$clog2(NumLinks)-1:0]];
-  assign stage_pick = staging && (|stage_any) && (picks_q < links_q) &&
+  assign stage_pick = staging && !hold_i && (|stage_any) && (picks_q < links_q) &&
       (!deq_valid_q || deq_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -462,7 +492,7 @@ module mqv_dispatch_group
       picks_q        <= '0;
       cycles_q       <= '0;
       stage_target_q <= '0;
-    end else if (stage_i) begin
+    end else if (stage_i && !hold_i) begin
       for (int v = 0; v < GroupVoqs; v++) begin
         rem_q[v]   <= (waiting_o[v] > CountBits'(StageCells)) ? RemBits'(StageCells + 1) :
             RemBits'(waiting_o[v]);
@@ -475,6 +505,8 @@ module mqv_dispatch_group
       picks_q        <= '0;
       cycles_q       <= RemBits'(StageCells);
       stage_target_q <= stage_target_i;
+    end else if (staging && hold_i) begin
+      cycles_q <= '0;
     end else if (staging) begin
       cycles_q <= cycles_q - RemBits'(1);
       if (stage_pick) begin
@@ -512,8 +544,10 @@ module mqv_dispatch_group
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_total_q <= '0;
-    end else if (stage_i) begin
+    end else if (stage_i && !hold_i) begin
       stage_total_q <= '0;
+    end else if (staging && hold_i) begin
+      stage_total_q <= picks_q;
     end else if (staging && cycles_q == RemBits'(StageCells)) begin
       stage_total_q <= (rem_sum < RemSumBits'(links_q)) ? RankBits'(rem_sum) : links_q;
     end
@@ -551,6 +585,9 @@ module mqv_dispatch_group
   assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid_q |-> nonzero[{
     pick_port_q, pick_cls_q
   }]);
+
+  a_no_pick_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> !can_pick && !stage_pick);
 
   a_one_pick :
   assert property (@(posedge clk_i) disable iff (!rst_ni) can_pick |=> !can_pick);
