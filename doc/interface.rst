@@ -436,8 +436,11 @@ Software must program every ``DRR_QUANTUM`` to at least 240. A smaller value
 still gives the port one cell per visit, so the ports alternate cell by cell.
 
 A group does not pick while its static link is disabled in ``TX_ENABLE`` or
-the core is unsynchronised, and its cells wait. Packets that arrive before the
-core is synchronised join at a slot the specification leaves open.
+the core is unsynchronised, and its cells wait. Group g makes no pick, static
+or staging, in the cycle that a restart toward core g is run or while core g
+is in its quiet period (section 14.10). A staging cut short this way makes no
+further picks. Packets that arrive before the core is synchronised join at a
+slot the specification leaves open.
 
 6.3 Departures
 --------------
@@ -1244,9 +1247,11 @@ only then does the sender record the count as sent, clear the entry's mark if
 it was set when the entry was chosen, and set P to the index plus 1, before it
 chooses for slot d + 1. A mark set after the choice is kept. In a discharge
 slot with another shift, or while the static link is disabled or the core is
-unsynchronised, the message is not sent and the state is kept. The internal
-pair sends in every slot. A field is all zero until the first choice after
-reset.
+unsynchronised, the message is not sent and the state is kept. While the
+partner is in a restart or quiet period (section 14.10) the partner ignores
+the field, so the sender keeps its state as if the message had not been sent.
+The internal pair sends in every slot. A field is all zero until the first
+choice after reset.
 
 14.5 Grant decision
 -------------------
