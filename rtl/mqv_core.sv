@@ -411,31 +411,35 @@ module mqv_core
   port_id_t      [              1:0]               drop_port;
   logic          [CellCountBits-1:0]               ebuf_free;
   logic          [              1:0]               rel_fire;
+  logic          [     NumCores-1:0]               rsq_quiet_drop;
 
   assign rel_fire = rel_valid & {2{rel_ready}};
 
   mqv_reseq #(
       .Cfg(Cfg)
   ) u_reseq (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .cfg_i        (rt_cfg),
-      .slot_start_i (slot_start),
-      .rx_valid_i   (rx_valid),
-      .rx_i         (rx_cell),
-      .alloc_valid_i(alloc_valid),
-      .alloc_addr_i (alloc_addr),
-      .wr_valid_o   (wr_valid),
-      .wr_addr_o    (wr_addr),
-      .wr_data_o    (wr_data),
-      .rel_valid_o  (rel_valid),
-      .rel_o        (rel),
-      .rel_ready_i  (rel_ready),
-      .ev_o         (reseq_ev),
-      .acc_valid_o  (acc_valid),
-      .acc_o        (acc),
-      .lost_valid_o (lost_valid),
-      .lost_cells_o (lost_cells)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .cfg_i         (rt_cfg),
+      .slot_start_i  (slot_start),
+      .peer_restart_i('0),
+      .peer_quiet_i  ('0),
+      .rx_valid_i    (rx_valid),
+      .rx_i          (rx_cell),
+      .alloc_valid_i (alloc_valid),
+      .alloc_addr_i  (alloc_addr),
+      .wr_valid_o    (wr_valid),
+      .wr_addr_o     (wr_addr),
+      .wr_data_o     (wr_data),
+      .rel_valid_o   (rel_valid),
+      .rel_o         (rel),
+      .rel_ready_i   (rel_ready),
+      .ev_o          (reseq_ev),
+      .acc_valid_o   (acc_valid),
+      .acc_o         (acc),
+      .lost_valid_o  (lost_valid),
+      .lost_cells_o  (lost_cells),
+      .quiet_drop_o  (rsq_quiet_drop)
   );
 
   mqv_ebm #(
@@ -517,9 +521,10 @@ module mqv_core
 
   // Link sleep and RESTART are not built, so their events stay 0
   always_comb begin
-    pwr_ev           = '0;
-    pwr_ev.bank_en   = bank_en;
-    pwr_ev.bank_wait = bank_wait;
+    pwr_ev            = '0;
+    pwr_ev.bank_en    = bank_en;
+    pwr_ev.bank_wait  = bank_wait;
+    pwr_ev.quiet_drop = rsq_quiet_drop;
   end
 
   assign pwr_status.tx_sleep = lnk_tx_sleep_o;
