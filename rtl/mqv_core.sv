@@ -230,6 +230,9 @@ module mqv_core
       .bank_wait_o (bank_wait)
   );
 
+  logic         [NumCores-1:0]               peer_restart;
+  logic         [NumCores-1:0]               peer_quiet;
+
   mqv_dispatch #(
       .Cfg(Cfg)
   ) u_dispatch (
@@ -250,8 +253,8 @@ module mqv_core
       .tx_dis_depart_i   (tx_dis_depart),
       .dec_view_i        (dec_view),
       .pick_hold_i       (pick_hold),
-      .peer_restart_i    ('0),
-      .peer_quiet_i      ('0),
+      .peer_restart_i    (peer_restart),
+      .peer_quiet_i      (peer_quiet),
       .voq_balance_i     (crd_balance),
       .voq_waiting_o     (voq_waiting),
       .voq_credit_o      (voq_credit),
@@ -271,8 +274,6 @@ module mqv_core
   mqv_hdr_dec_t                              hdr_dec;
 
   // Per-peer restart
-  logic         [NumCores-1:0]               peer_restart;
-  logic         [NumCores-1:0]               peer_quiet;
   logic         [NumLinks-1:0]               tx_restart;
   logic                                      tx_restart_busy;
   logic         [NumLinks-1:0]               restart_rx;
@@ -459,31 +460,35 @@ module mqv_core
   port_id_t      [              1:0]               drop_port;
   logic          [CellCountBits-1:0]               ebuf_free;
   logic          [              1:0]               rel_fire;
+  logic          [     NumCores-1:0]               rsq_quiet_drop;
 
   assign rel_fire = rel_valid & {2{rel_ready}};
 
   mqv_reseq #(
       .Cfg(Cfg)
   ) u_reseq (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .cfg_i        (rt_cfg),
-      .slot_start_i (slot_start),
-      .rx_valid_i   (rx_valid),
-      .rx_i         (rx_cell),
-      .alloc_valid_i(alloc_valid),
-      .alloc_addr_i (alloc_addr),
-      .wr_valid_o   (wr_valid),
-      .wr_addr_o    (wr_addr),
-      .wr_data_o    (wr_data),
-      .rel_valid_o  (rel_valid),
-      .rel_o        (rel),
-      .rel_ready_i  (rel_ready),
-      .ev_o         (reseq_ev),
-      .acc_valid_o  (acc_valid),
-      .acc_o        (acc),
-      .lost_valid_o (lost_valid),
-      .lost_cells_o (lost_cells)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .cfg_i         (rt_cfg),
+      .slot_start_i  (slot_start),
+      .peer_restart_i(peer_restart),
+      .peer_quiet_i  (peer_quiet),
+      .rx_valid_i    (rx_valid),
+      .rx_i          (rx_cell),
+      .alloc_valid_i (alloc_valid),
+      .alloc_addr_i  (alloc_addr),
+      .wr_valid_o    (wr_valid),
+      .wr_addr_o     (wr_addr),
+      .wr_data_o     (wr_data),
+      .rel_valid_o   (rel_valid),
+      .rel_o         (rel),
+      .rel_ready_i   (rel_ready),
+      .ev_o          (reseq_ev),
+      .acc_valid_o   (acc_valid),
+      .acc_o         (acc),
+      .lost_valid_o  (lost_valid),
+      .lost_cells_o  (lost_cells),
+      .quiet_drop_o  (rsq_quiet_drop)
   );
 
   mqv_ebm #(
@@ -572,6 +577,7 @@ module mqv_core
     pwr_ev.bank_wait  = bank_wait;
     pwr_ev.restart    = pwr_ev_restart;
     pwr_ev.restart_rx = pwr_ev_restart_rx;
+    pwr_ev.quiet_drop = rsq_quiet_drop;
   end
 
   assign pwr_status.tx_sleep = lnk_tx_sleep_o;
