@@ -356,17 +356,97 @@ against that bound instead of the exact slot.
      - bank sleep on in every core, uniform traffic at 0.15, core 5 reset in
        mid-traffic with a ``PWR_CTRL`` write held through the reset
      - the write completes in the first cycle after release; the reset core
-       has every bank awake until its next commit; no duplicated, corrupt or
-       out-of-order delivery
+       has every bank awake until its next commit; the losses of interface
+       15.5 (restart tests below)
    * - ``make measure``, uniform at 0.1
      - bank and link sleep on, 15,000 warm-up and 35,000 measured slots
      - links asleep in at least 50% of link-slots and at most 25% of
        bank-cycles enabled; every measurement run prints both figures, and
        only this one turns sleep on
 
+The restart tests run the per-peer procedure of interface section 15.4 and
+check the losses of section 15.5 at the end. A packet that is not delivered
+must be held inside a reset core, sent toward a core before its first sync
+pulse, hit by the fabric model or dropped at TX, or else be covered by the
+``RSQ_LOST``, ``RSQ_QUIET_DROP`` and ``LNK_CRC_ERR`` counts of its pair at the
+receiver. Every test also checks the points listed below.
+
+* No delivery is duplicated, corrupt or out of order, and ``RSQ_LATE``,
+  ``RSQ_DUP``, ``RSQ_OUT_OF_WINDOW`` and ``RSQ_NO_BUFFER`` read 0.
+* ``RSQ_RESTART`` at every core that was not reset counts one restart per
+  quiet period, including the one after the reset at the start of the run,
+  and interrupt status bit 10 follows it.
+* ``LNK_STAGE_DROP``, summed over the chassis, equals the cells that the
+  testbench finds missing at TX.
+* At rest, ``CRD_FREE`` of every core equals the egress buffer less the
+  balances that the input modules hold toward it, so no reservation leaks
+  (finding R6).
+* Packets offered to and from each restarted core after its quiet periods
+  are delivered.
+
+The tests are listed in the table below. The two marked long are in
+``dv/tests/long.txt``.
+
+.. list-table:: Restart tests
+   :header-rows: 1
+   :widths: 24 44 32
+
+   * - Test
+     - Stimulus
+     - Expected
+   * - ``chassis_reset_core``, ``chassis_reset_arb``,
+       ``chassis_dis_reset_arb``, ``chassis_pwr_reset``
+     - a reset of core 3, of the arbiter core alone, of the arbiter core
+       under trans-diagonal traffic, and of core 5 with bank sleep on
+     - the reset core sends RESTART on every link for 96 slots; each peer
+       restarts it once; the losses of 15.5
+   * - ``chassis_rst_core``
+     - a hot reset of core 5 under uniform traffic at 0.5, every link at the
+       40-slot latency, the peers' ``QUIET`` at 10
+     - as above, and a ``QUIET`` write held over the release completes in
+       the first cycle after reset
+   * - ``chassis_rst_arb``
+     - a hot reset of the arbiter core under trans-diagonal traffic at 0.5
+     - as above, with misrouted IDLE cells allowed (interface 12.8)
+   * - ``chassis_rst_reset_down``
+     - a hot reset of core 3 while the fabric holds its static link to core
+       5 down for 300 slots
+     - core 5 restarts core 3 once, on link up (case S2)
+   * - ``chassis_rst_quiet``
+     - every link at the 40-slot latency, ``QUIET`` at 10, RX link 3 of core
+       5 down for 30 slots under uniform traffic at 0.4
+     - core 5 sends 84 RESTART cells on its static link to core 2, less its
+       discharge slots, and drops stale cells of core 2 in its quiet period
+       (finding R5)
+   * - ``chassis_rst_reserve`` (long)
+     - ten hot resets of core 4 under uniform traffic at 0.4
+     - ten restarts of core 4 at each peer and no reservation leak (finding
+       R6)
+   * - ``chassis_rst_link_short``
+     - RX link 2 of core 6 down for 23 slots under uniform traffic at 0.3
+     - both ends of the pair restart once (case S2)
+   * - ``chassis_rst_link_long`` (long)
+     - the same link down for 598 slots with 896 cells queued for the pair
+     - more than 256 cells of the pair lost, then as above (case S2)
+   * - ``chassis_rst_crc_rate``
+     - CRC errors at 2,000 per million cells for 1,000 slots
+     - no restart; ``RSQ_LOST`` of each pair equals its corrupted DATA cells
+   * - ``chassis_rst_crc_burst``
+     - three bursts of six bad cells on different links
+     - each link goes down once, and both ends of each pair restart once
+   * - ``chassis_rst_dis_drop``
+     - RX link 5 of one core down for 13 slots around the arrival of a
+       discharge slot's cells, trans-diagonal traffic at 0.6
+     - the static pair of the link restarts; the discharge cells of other
+       sources are counted lost
+   * - ``chassis_rst_fabric``
+     - a 20-slot reset of every fabric element under uniform traffic at 0.3
+     - no restart; cells inside the elements are counted lost; each core
+       completes a ``STATUS`` read issued as the reset ends
+
 Each counterexample of the RESTART and sleep model (interface section 15.9)
-is a chassis case, given in the table below. They wait for link sleep and
-RESTART.
+is a chassis case, given in the table below. The cases that need link sleep
+wait for it.
 
 .. list-table:: Cases from the protocol model
    :header-rows: 1
@@ -382,14 +462,13 @@ RESTART.
      - zero ``LNK_DOWN`` and zero ``RSQ_RESTART`` on every core
    * - a core reset while the fabric holds its static link to one peer down
        for longer than the quiet period
-     - the peer restarts on link up; no stale or misordered delivery; the
-       loss identity of interface 15.5 holds (case S2)
+     - ``chassis_rst_reset_down`` (case S2)
    * - the same with the peer's RX link asleep when the outage starts
      - the peer takes the link down after 80 slots of silence and restarts
        on link up
-   * - hot reset of one core at the 40-slot latency with discharge copies on
-       the slow links, ``QUIET`` at its floor of 84 slots
-     - no stale cell is delivered and credits are conserved (finding R5)
+   * - hot reset of one core at the 40-slot latency, ``QUIET`` below its
+       floor of 84 slots
+     - ``chassis_rst_core`` and ``chassis_rst_quiet`` (finding R5)
 
 7 Credits
 =========

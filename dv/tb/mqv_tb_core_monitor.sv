@@ -133,7 +133,10 @@ module mqv_tb_core_monitor
       CellData: begin
         voq = int'({hdr.dst, hdr.port, hdr.cls});
         gap = (int'(hdr.pair_seq) - exp_pair[hdr.dst] + 512) % 512;
-        if (gap != 0 && tx_gaps_ok && gap < 64) begin
+        // A pair restart sends pair_seq 0 next, with the staged cells dropped
+        if (gap != 0 && hdr.pair_seq == '0) begin
+          sb_rst_pair_zero(core_i, int'(hdr.dst));
+        end else if (gap != 0 && tx_gaps_ok && gap < 64) begin
           tx_gap_cells[core_i][hdr.dst] += gap;
           fe_src_hit[core_i][hdr.dst] += gap;
         end else if (gap != 0)
@@ -168,6 +171,17 @@ module mqv_tb_core_monitor
         else sb_tx_cell(core_i, link, slot, bits);
         tx_data_cnt[core_i][link]++;
         crd_sent(core_i, voq, slot);
+      end
+      CellRestart: begin
+        ok = hdr.port == '0 && hdr.cls == '0 && hdr.pair_seq == '0 && hdr.flow_seq == '0 &&
+            !hdr.sop && !hdr.eop && hdr.len == '0 && bits[8*CrcByteOffset-1:8*HdrBytes] == '0;
+        if (!ok)
+          shown[link] = fail_few(
+              shown[link],
+              $sformatf(
+                  "%s: RESTART cell with a DATA field or payload not 0", cell_where(link, slot))
+          );
+        sb_rst_restart_cell(core_i, link);
       end
       default:
       shown[link] = fail_few(

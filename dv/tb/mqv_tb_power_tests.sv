@@ -281,6 +281,7 @@ endtask
 // Hot reset of one core under traffic while every core has bank sleep on
 task automatic test_pwr_reset(int victim);
   logic [31:0] value;
+  rst_lone_begin(victim);
   set_sinks(70, 100);
   apb_write_all(RegReasmTimeout, 32'd300);
   apb_write_all(RegPwrCtrl, 32'h1);
@@ -314,15 +315,8 @@ task automatic test_pwr_reset(int victim);
   apb_read(victim, RegPwrStatus, value);
   check_eq(value[15:8], 8'hFF, "reset core: every bank awake until the commit");
   traffic_run(1000);
-  drain(10_000, 2_000);
-
-  // Only integrity is promised after a lone reset until RESTART is built
-  check_eq(n_dup, 0, "duplicated deliveries");
-  check_eq(n_corrupt, 0, "corrupt or unknown deliveries");
-  check_eq(n_order, 0, "out-of-order deliveries");
-  sb_final_accounting(1, 1);
-  $display("  packets offered %0d, delivered %0d, excluded %0d", n_offered, n_delivered,
-           acc_excluded);
+  rst_lone_end(victim);
+  $display("  packets offered %0d, delivered %0d", n_offered, n_delivered);
 endtask
 
 // ============================================================================

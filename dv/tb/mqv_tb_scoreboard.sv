@@ -477,6 +477,7 @@ package mqv_tb_sb_pkg;
       tx_open_id[core][voq]   = id;
       tx_open_next[core][voq] = index + 1;
     end
+    sb_rst_tx_cell(core, link, int'(hdr.dst), slot, id);
     pair_id[core][hdr.dst][hdr.pair_seq]   = id;
     pair_cell[core][hdr.dst][hdr.pair_seq] = index;
 
@@ -1009,6 +1010,158 @@ package mqv_tb_sb_pkg;
     longint total;
     total = (cmp_obs > cmp_pred) ? cmp_obs : cmp_pred;
     return (total == 0) ? 100.0 : 100.0 * real'(cmp_strict + cmp_tie) / real'(total);
+  endfunction
+
+  // ==========================================================================
+  // Losses on a restart
+  // ==========================================================================
+
+  // A packet that is not delivered after a restart falls in one of these
+  // classes, in the order given: held inside the reset core, sent toward a
+  // core before its first sync pulse, refused at admission, hit by the
+  // fabric model or a TX drop, or left to the resequencer's counters of its
+  // pair.
+  typedef enum int {
+    RstHeld,
+    RstEarly,
+    RstRefused,
+    RstHit,
+    RstCounted,
+    RstStuck,
+    NumRstClasses
+  } rst_class_e;
+
+  typedef struct {
+    longint from_cycle;
+    longint to_cycle;
+  } rst_window_t;
+
+  bit          rst_on;
+  bit          rst_held       [int unsigned];
+  longint      rst_arrive_min [int unsigned];
+  longint      rst_arrive_max [int unsigned];
+  rst_window_t rst_blind      [NumCores][$];
+  longint      rst_restart_tx [NumCores][NumLinks];
+  longint      rst_pair_zero  [NumCores][NumCores];
+  longint      rst_class_n    [NumRstClasses];
+  longint      rst_pair_lost  [NumCores][NumCores];
+
+  function automatic void sb_rst_init();
+    rst_on = 1;
+    rst_held.delete();
+    rst_arrive_min.delete();
+    rst_arrive_max.delete();
+    for (int c = 0; c < NumCores; c++) begin
+      rst_blind[c].delete();
+      for (int l = 0; l < NumLinks; l++) rst_restart_tx[c][l] = 0;
+      for (int d = 0; d < NumCores; d++) rst_pair_zero[c][d] = 0;
+    end
+  endfunction
+
+  // Called after sb_core_reset. Packets with cells inside the core are left
+  // to the testbench; packets offered later are checked in full.
+  function automatic void sb_rst_core_reset(int core, longint cycle);
+    rst_window_t window;
+    if (!rst_on) return;
+    foreach (pkts[id]) begin
+      if (pkts[id].src == core && pkts[id].state != PktQueued &&
+          pkts[id].cells_tx < pkts[id].cells)
+        rst_held[id] = 1;
+      if (pkts[id].om == core && pkts[id].cells_tx > 0) rst_held[id] = 1;
+    end
+    core_reset_seen[core] = 0;
+    window.from_cycle = cycle;
+    window.to_cycle   = 64'h7fff_ffff_ffff_ffff;
+    rst_blind[core].push_back(window);
+    for (int l = 0; l < NumLinks; l++) rst_restart_tx[core][l] = 0;
+    for (int d = 0; d < NumCores; d++) rst_pair_zero[core][d] = 0;
+  endfunction
+
+  // First sync pulse of the core after its last reset
+  function automatic void sb_rst_synced(int core, longint cycle);
+    int last;
+    last = rst_blind[core].size() - 1;
+    if (last >= 0 && rst_blind[core][last].to_cycle > cycle)
+      rst_blind[core][last].to_cycle = cycle;
+  endfunction
+
+  // Arrival of every DATA cell at its destination, from the fabric latency
+  function automatic void sb_rst_tx_cell(int core, int link, int dst, int slot, int unsigned id);
+    longint arrive;
+    if (!rst_on) return;
+    arrive = longint'(slot + fe_first_hop_slots) * CyclesPerSlot + fe_second_hop[link][dst] +
+        CyclesPerSlot;
+    if (!rst_arrive_min.exists(id) || arrive < rst_arrive_min[id]) rst_arrive_min[id] = arrive;
+    if (!rst_arrive_max.exists(id) || arrive > rst_arrive_max[id]) rst_arrive_max[id] = arrive;
+  endfunction
+
+  function automatic void sb_rst_restart_cell(int core, int link);
+    rst_restart_tx[core][link]++;
+  endfunction
+
+  function automatic void sb_rst_pair_zero(int core, int dst);
+    rst_pair_zero[core][dst]++;
+  endfunction
+
+  function automatic bit rst_early(int unsigned id, int om);
+    if (!rst_arrive_min.exists(id)) return 0;
+    foreach (rst_blind[om][k])
+    if (rst_arrive_max[id] >= rst_blind[om][k].from_cycle &&
+        rst_arrive_min[id] <= rst_blind[om][k].to_cycle + 2 * CyclesPerSlot)
+      return 1;
+    return 0;
+  endfunction
+
+  // Every packet is delivered once and in order, or each one lost is
+  // explained by a class of the table. Counted losses of pair (s, d) must
+  // not exceed the cells that d counted lost or dropped from s.
+  function automatic void sb_rst_accounting(const ref longint rsq_lost[NumCores][NumCores],
+                                            const ref longint quiet_drop[NumCores][NumCores],
+                                            const ref longint crc_err[NumCores],
+                                            input longint admit_drops);
+    for (int k = 0; k < NumRstClasses; k++) rst_class_n[k] = 0;
+    for (int s = 0; s < NumCores; s++)
+    for (int d = 0; d < NumCores; d++) rst_pair_lost[s][d] = 0;
+
+    foreach (pkts[id]) begin
+      pkt_rec_t   rec;
+      rst_class_e what;
+      rec = pkts[id];
+      if (rec.err != ErrNone || rec.state == PktAborted) continue;
+      if (rst_held.exists(id)) what = RstHeld;
+      else if (rec.state == PktQueued || rec.state == PktSending) what = RstStuck;
+      else if (rst_early(id, rec.om)) what = RstEarly;
+      else if (!admitted.exists(id)) what = RstRefused;
+      else if (rec.cells_tx < rec.cells) what = RstStuck;
+      else if (rec.cells_hit + rec.cells_maybe > 0) what = RstHit;
+      else what = RstCounted;
+      rst_class_n[what]++;
+      if (what == RstCounted) rst_pair_lost[rec.src][rec.om]++;
+      if (what == RstStuck && rst_class_n[what] <= 5)
+        fail($sformatf(
+             "restart: packet %0d from %0d.%0d to %0d.%0d (state %0d, %0d of %0d cells sent) never left its core",
+             id, rec.src, rec.chan, rec.om, rec.port, rec.state, rec.cells_tx, rec.cells));
+    end
+
+    for (int s = 0; s < NumCores; s++) begin
+      for (int d = 0; d < NumCores; d++) begin
+        if (rst_pair_lost[s][d] == 0) continue;
+        check(rst_pair_lost[s][d] <= rsq_lost[d][s] + quiet_drop[d][s] + crc_err[d], $sformatf(
+              "restart: %0d packets from %0d to %0d lost with no fabric hit, core %0d counts RSQ_LOST %0d, RSQ_QUIET_DROP %0d, LNK_CRC_ERR %0d",
+              rst_pair_lost[s][d], s, d, d, rsq_lost[d][s], quiet_drop[d][s], crc_err[d]));
+      end
+    end
+    $display(
+        "  restart losses: %0d packets held in a reset core, %0d sent before its first sync, %0d refused, %0d hit by the fabric or TX, %0d left to the counters, %0d never sent",
+        rst_class_n[RstHeld], rst_class_n[RstEarly], rst_class_n[RstRefused], rst_class_n[RstHit],
+        rst_class_n[RstCounted], rst_class_n[RstStuck]);
+    check(rst_class_n[RstRefused] <= admit_drops, $sformatf(
+          "restart: %0d packets never left, ING_DROP_ADMIT counts %0d", rst_class_n[RstRefused],
+          admit_drops));
+    check_eq(rst_class_n[RstStuck], 0, "restart: packets that never left their core");
+    check_eq(n_dup, 0, "duplicated deliveries");
+    check_eq(n_order, 0, "out-of-order deliveries");
+    check_eq(n_corrupt, 0, "corrupt or unknown deliveries");
   endfunction
 
 endpackage

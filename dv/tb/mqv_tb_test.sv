@@ -32,6 +32,7 @@ module mqv_tb_test
   localparam int WarmSlots = 15_000;
   localparam int MeasureSlots = 35_000;
   localparam int CreditQuietSlots = 128;
+  localparam int StartQuietSlots = 2 * 96 + MaxOneWay + 4;
 
   string            test_name;
   int               seed;
@@ -274,6 +275,13 @@ module mqv_tb_test
       check(status[0] && status[1] == (c == 0) && int'(status[6:4]) == c, $sformatf(
             "core %0d: STATUS %08h after sync", c, status));
     end
+
+    // Every core sends RESTART for one quiet period from its first sync
+    // pulse, and each peer runs its quiet period again from the last RESTART
+    // cell it hears, so traffic waits for two periods and the latency
+    while (slot_i < sync_base[0] + StartQuietSlots ||
+           slot_i < sync_base[NumCores-1] + StartQuietSlots)
+      @(posedge clk_i);
   endtask
 
   task automatic set_quanta_random(int low, int high);
@@ -1005,6 +1013,7 @@ module mqv_tb_test
   `include "dv/tb/mqv_tb_dis_tests.sv"
   `include "dv/tb/mqv_tb_power_tests.sv"
   `include "dv/tb/mqv_tb_credit_tests.sv"
+  `include "dv/tb/mqv_tb_restart_tests.sv"
 
   // ==========================================================================
   // Main
@@ -1094,7 +1103,10 @@ module mqv_tb_test
       "dir_link_down":               test_link_down();
       "dir_registers":               test_registers();
       "reset_chassis":               test_reset_chassis();
-      "reset_core", "reset_arbiter": test_reset_core((test_name == "reset_core") ? 3 : 0);
+      "reset_core", "reset_arbiter", "dis_reset_arbiter", "rst_quiet", "rst_reserve",
+          "rst_link_short", "rst_link_long", "rst_crc_rate", "rst_crc_burst", "rst_dis_drop",
+          "rst_core", "rst_arb", "rst_reset_down", "rst_fabric":
+      rst_select(test_name);
       "pwr_banks", "pwr_regs", "pwr_reset": pwr_select(test_name);
       "crd_small_uniform", "crd_small_bursty", "crd_small_transdiag", "crd_stall", "crd_one_om",
           "crd_short_pkts", "crd_deep_voq", "crd_dis_skew", "crd_fill", "crd_lost_grant",
