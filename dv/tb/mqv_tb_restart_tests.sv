@@ -100,6 +100,8 @@ task automatic rst_refabric(int one_way_slots);
   for (int d = 0; d < NumCores; d++)
   for (int s = 0; s < NumCores; s++) if (d != s) rst_expect(d, s, 1, 1);
   wait_synced();
+  for (int c = 0; c < NumCores; c++)
+  for (int l = 0; l < NumLinks; l++) rst_restart_tx[c][l] = 0;
 endtask
 
 task automatic rst_read_counters();
@@ -267,7 +269,8 @@ task automatic rst_final();
     stage = 0;
     for (int c = 0; c < cores_n; c++)
     for (int l = 0; l < ports_n; l++) stage += ctr_lnk[c][l][LnkStageDrop];
-    check_eq(stage, tx_drop_found - rst_drop_base, "LNK_STAGE_DROP against the cells missing at TX");
+    check_eq(stage, tx_drop_found - rst_drop_base,
+             "LNK_STAGE_DROP against the cells missing at TX");
   end
 endtask
 

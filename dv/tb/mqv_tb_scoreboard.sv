@@ -1059,15 +1059,18 @@ package mqv_tb_sb_pkg;
   endfunction
 
   // Called after sb_core_reset. Packets with cells inside the core are left
-  // to the testbench; packets offered later are checked in full.
+  // to the testbench. The others, and packets offered later, are checked in
+  // full, so they count as outstanding again.
   function automatic void sb_rst_core_reset(int core, longint cycle);
     rst_window_t window;
     if (!rst_on) return;
     foreach (pkts[id]) begin
+      if (pkts[id].src != core && pkts[id].om != core) continue;
       if (pkts[id].src == core && pkts[id].state != PktQueued &&
           pkts[id].cells_tx < pkts[id].cells)
         rst_held[id] = 1;
       if (pkts[id].om == core && pkts[id].cells_tx > 0) rst_held[id] = 1;
+      if (!rst_held.exists(id) && pkts[id].state != PktAborted) pkts[id].excluded = 0;
     end
     core_reset_seen[core] = 0;
     window.from_cycle = cycle;
