@@ -424,22 +424,32 @@ module mqv_ibm
   // ==========================================================================
 
   // A bank's read data goes to the lane named in its request. The issue
-  // arbitration gives each lane at most one bank per cycle.
+  // arbitration gives each lane at most one bank per cycle, so each lane is
+  // a one-hot AND-OR over the banks.
+  logic         [NumLanes-1:0][NumBanks-1:0] lane_bank;
+  mqv_tx_cell_t [NumBanks-1:0]               bank_out;
+
   always_comb begin
-    tx_valid_o = '0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      bank_out[b].data      = cell_rdata[b];
+      bank_out[b].voq       = out_voq[b];
+      bank_out[b].len       = desc_rdata[b][MetaBits-1:2];
+      bank_out[b].sop       = desc_rdata[b][1];
+      bank_out[b].eop       = desc_rdata[b][0];
+      bank_out[b].discharge = out_dis[b];
+      bank_out[b].target    = out_target[b];
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        lane_bank[l][b] = out_v[b] && out_lane[b] == link_id_t'(l);
+      end
+    end
+  end
+
+  always_comb begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      tx_o[l] = '0;
+      tx_valid_o[l] = |lane_bank[l];
+      tx_o[l]       = '0;
       for (int unsigned b = 0; b < NumBanks; b++) begin
-        if (out_v[b] && out_lane[b] == link_id_t'(l)) begin
-          tx_valid_o[l]     = 1'b1;
-          tx_o[l].data      = tx_o[l].data | cell_rdata[b];
-          tx_o[l].voq       = tx_o[l].voq | out_voq[b];
-          tx_o[l].len       = tx_o[l].len | desc_rdata[b][MetaBits-1:2];
-          tx_o[l].sop       = tx_o[l].sop | desc_rdata[b][1];
-          tx_o[l].eop       = tx_o[l].eop | desc_rdata[b][0];
-          tx_o[l].discharge = tx_o[l].discharge | out_dis[b];
-          tx_o[l].target    = tx_o[l].target | out_target[b];
-        end
+        tx_o[l] = tx_o[l] | (bank_out[b] & {$bits(mqv_tx_cell_t) {lane_bank[l][b]}});
       end
     end
   end
