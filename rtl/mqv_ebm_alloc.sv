@@ -47,35 +47,37 @@ module mqv_ebm_alloc
 
   // Every offered token sits in a bank of its own, so the writes of one cycle
   // never meet in a bank and each lands exactly one cycle after its lane write.
-  logic     [   Lanes-1:0]                   tok_valid_q;
-  logic     [   Lanes-1:0][CellAddrBits-1:0] tok_addr_q;
-  logic     [   Lanes-1:0]                   stage_valid_q;
-  logic     [   Lanes-1:0][CellAddrBits-1:0] stage_addr_q;
-  payload_t [   Lanes-1:0]                   stage_data_q;
-  logic     [BankBits-1:0]                   rot_q;
-  logic     [   Lanes-1:0][    IdleBits-1:0] idle_q;
+  logic     [       Lanes-1:0]                   tok_valid_q;
+  logic     [       Lanes-1:0][CellAddrBits-1:0] tok_addr_q;
+  logic     [       Lanes-1:0]                   stage_valid_q;
+  logic     [       Lanes-1:0][CellAddrBits-1:0] stage_addr_q;
+  payload_t [       Lanes-1:0]                   stage_data_q;
+  logic     [       Banks-1:0][       Lanes-1:0] bank_lane_q;
+  logic     [       Lanes-1:0][CellAddrBits-1:0] stage_addr_d;
+  logic     [    BankBits-1:0]                   rot_q;
+  logic     [       Lanes-1:0][    IdleBits-1:0] idle_q;
 
   // Token handed from an idle lane to a lane without one
-  logic                                      move_valid_q;
-  logic     [LaneBits-1:0]                   move_from_q;
-  logic     [LaneBits-1:0]                   move_to_q;
-  logic     [CellAddrBits-1:0]               move_addr_q;
+  logic                                          move_valid_q;
+  logic     [    LaneBits-1:0]                   move_from_q;
+  logic     [    LaneBits-1:0]                   move_to_q;
+  logic     [CellAddrBits-1:0]                   move_addr_q;
 
-  logic     [   Lanes-1:0]                   consume;
-  logic     [   Lanes-1:0]                   move_write;
-  logic                                      move_land;
-  logic     [   Lanes-1:0]                   short;
-  logic     [   Lanes-1:0]                   donor;
-  logic                                      move_start;
-  logic     [LaneBits-1:0]                   move_from;
-  logic     [LaneBits-1:0]                   move_to;
-  logic     [   Lanes-1:0]                   need;
-  logic     [   Banks-1:0]                   held;
-  logic     [   Banks-1:0]                   avail;
-  logic     [   Lanes-1:0][    RankBits-1:0] lane_rank;
-  logic     [   Banks-1:0][    RankBits-1:0] bank_rank;
-  logic     [   Lanes-1:0]                   got;
-  logic     [   Lanes-1:0][    BankBits-1:0] got_bank;
+  logic     [       Lanes-1:0]                   consume;
+  logic     [       Lanes-1:0]                   move_write;
+  logic                                          move_land;
+  logic     [       Lanes-1:0]                   short;
+  logic     [       Lanes-1:0]                   donor;
+  logic                                          move_start;
+  logic     [    LaneBits-1:0]                   move_from;
+  logic     [    LaneBits-1:0]                   move_to;
+  logic     [       Lanes-1:0]                   need;
+  logic     [       Banks-1:0]                   held;
+  logic     [       Banks-1:0]                   avail;
+  logic     [       Lanes-1:0][    RankBits-1:0] lane_rank;
+  logic     [       Banks-1:0][    RankBits-1:0] bank_rank;
+  logic     [       Lanes-1:0]                   got;
+  logic     [       Lanes-1:0][    BankBits-1:0] got_bank;
 
   function automatic logic [BankBits-1:0] bank_of(logic [CellAddrBits-1:0] addr);
     return BankBits'(addr >> IndexBits);
@@ -175,8 +177,8 @@ module mqv_ebm_alloc
       short[l] = need[l] && !got[l] && (consume[l] || idle_q[l] != IdleBits'(IdleCycles));
       donor[l] = tok_valid_q[l] && !consume[l] && idle_q[l] == IdleBits'(IdleCycles);
     end
-    move_from  = '0;
-    move_to    = '0;
+    move_from = '0;
+    move_to   = '0;
     for (int unsigned k = Lanes; k > 0; k--) begin
       logic [LaneBits-1:0] lane;
       lane = LaneBits'(32'(rot_q) + k - 1);
@@ -254,34 +256,47 @@ module mqv_ebm_alloc
   // Write stage
   // ==========================================================================
 
+  always_comb begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      stage_addr_d[l] = move_write[l] ? move_addr_q : tok_addr_q[l];
+    end
+  end
+
+  // The lane feeding each bank is decided with the stage register, so the
+  // bank write below is a one-hot AND-OR per bank rather than a chain of
+  // lane-indexed writes across the whole data width.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= '0;
+      bank_lane_q   <= '0;
     end else begin
       stage_valid_q <= consume;
+      for (int unsigned b = 0; b < Banks; b++) begin
+        for (int unsigned l = 0; l < Lanes; l++) begin
+          bank_lane_q[b][l] <= consume[l] && bank_of(stage_addr_d[l]) == BankBits'(b);
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < Lanes; l++) begin
       if (consume[l]) begin
-        stage_addr_q[l] <= move_write[l] ? move_addr_q : tok_addr_q[l];
+        stage_addr_q[l] <= stage_addr_d[l];
         stage_data_q[l] <= wr_data_i[l];
       end
     end
   end
 
+  // Bank write select
   always_comb begin
-    bank_we_o     = '0;
-    bank_windex_o = '0;
     for (int unsigned b = 0; b < Banks; b++) begin
-      bank_wdata_o[b] = '0;
-    end
-    for (int unsigned l = 0; l < Lanes; l++) begin
-      if (stage_valid_q[l]) begin
-        bank_we_o[bank_of(stage_addr_q[l])]     = 1'b1;
-        bank_windex_o[bank_of(stage_addr_q[l])] = stage_addr_q[l][IndexBits-1:0];
-        bank_wdata_o[bank_of(stage_addr_q[l])]  = stage_data_q[l];
+      bank_we_o[b]     = |bank_lane_q[b];
+      bank_windex_o[b] = '0;
+      bank_wdata_o[b]  = '0;
+      for (int unsigned l = 0; l < Lanes; l++) begin
+        bank_windex_o[b] |= stage_addr_q[l][IndexBits-1:0] & {IndexBits{bank_lane_q[b][l]}};
+        bank_wdata_o[b] |= stage_data_q[l] & {PayloadBits{bank_lane_q[b][l]}};
       end
     end
   end
@@ -297,6 +312,11 @@ module mqv_ebm_alloc
   initial begin
     assert (Banks >= Lanes && (Banks & (Banks - 1)) == 0 && (Lanes & (Lanes - 1)) == 0)
     else $error("bank and lane counts must be powers of two with banks >= lanes");
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank_sva
+    a_bank_one_lane :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(bank_lane_q[b]));
   end
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane_sva
@@ -322,7 +342,11 @@ module mqv_ebm_alloc
 
     a_move_bank_apart :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        move_valid_q && alloc_valid_o[l] |-> bank_of(alloc_addr_o[l]) != bank_of(move_addr_q));
+        move_valid_q && alloc_valid_o[l] |-> bank_of(
+        alloc_addr_o[l]
+    ) != bank_of(
+        move_addr_q
+    ));
 
     for (genvar m = l + 1; m < Lanes; m++) begin : g_pair
       a_token_banks_differ :
