@@ -353,7 +353,8 @@ The table below gives every unit that ``make synth`` has finished, with the
 synthesis time of its flow step as wall time on a shared machine and, in
 parentheses, the processor time of its Yosys run. The machine carried a load
 of 25 to 30 on eight cores for all but ``mqv_link_rx``, so the wall times are
-up to five times the processor times.
+up to five times the processor times. ``mqv_ecs`` was run at a load of about
+40, where its Yosys run got 15% of a core.
 
 .. list-table:: Synthesis at 384 MHz, slow corner (``make synth``)
    :header-rows: 1
@@ -412,6 +413,12 @@ up to five times the processor times.
      - 0
      - -3,441
      - 55 min 48 s (not recorded)
+   * - ``mqv_ecs``
+     - 126,937
+     - 11,443
+     - 0
+     - +312
+     - 71 min 30 s (10 min 25 s)
 
 No logic path of these units fails. The two failing ends of ``mqv_arbiter``
 are in the engine's clock gate, which the flow built from the behavioural
@@ -459,6 +466,10 @@ given in the table below.
      - ``slot_i[0]``
      - ``g_group[1].u_group/u_join/g_voq[23].count_q[13]``
      - 28
+   * - ``mqv_ecs``
+     - ``acc_i[2]``
+     - ``refund_q[13]``
+     - 34
 
 The worst path of ``mqv_link_rx`` runs from the ``core_id_i`` port through
 the destination check, and its CRC step has more slack than that. The worst
@@ -469,7 +480,9 @@ four-input sum. The worst path of ``mqv_credit`` is also a combinational path
 from an input port to an output port, from ``core_id_i`` to the event output
 ``ev_o``, and it keeps 201 ps of its 40% share of the period. The worst path of
 ``mqv_link_tx`` runs from ``depart_slot_i`` to the discharge departure output
-``dis_depart_o``. The dispatcher's worst path runs from the slot number
+``dis_depart_o``. The worst path of ``mqv_ecs`` runs from the acceptance
+input ``acc_i`` through the refund sum into ``refund_q``, and its pool sum
+ahead of the first grant keeps more slack than that. The dispatcher's worst path runs from the slot number
 through the join bins' age compare into a VOQ's visible count, and most of its
 flops are the join bins.
 

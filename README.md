@@ -145,6 +145,7 @@ build, test list, mutant and CI figures come from the latest run of
 | `mqv_credit` synthesized and timed at 384 MHz, slow corner | 161,907 cells, 13,818 flops, no macro, worst setup slack +201 ps, synthesis 63 min 19 s wall (19 min 00 s of Yosys processor time) | `make synth` |
 | `mqv_dispatch` synthesized and timed at 384 MHz, slow corner | 203,517 cells, 16,895 flops, no macro, worst setup slack +307 ps, synthesis 49 min 11 s wall | `make synth` |
 | `mqv_arbiter` synthesized and timed at 384 MHz, slow corner | 70,665 cells, 1,788 flops, no macro, worst setup slack -3,441 ps on two ends inside the engine's clock gate, built from the behavioural latch instead of the clock-gate cell (listed); worst logic path +557 ps; synthesis 55 min 48 s wall | `make synth` |
+| `mqv_ecs` synthesized and timed at 384 MHz, slow corner | 126,937 cells, 11,443 flops, no macro, worst setup slack +312 ps, synthesis 71 min 30 s wall (10 min 25 s of Yosys processor time) | `make synth` |
 
 In the first `make measure` run the final counter checks of the uniform runs
 and of bursty 0.3 and 0.9 failed, because the power window's register reads
