@@ -34,7 +34,8 @@ SUB_JOBS   = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS))
 CHASSIS_FLAGS := --cc --exe --main --hierarchical dv/tb/mqv_tb_core_wrap.vlt
 CORE_WRAP     := Vmqv_tb_core_wrap
 
-.PHONY: all lint elab test test_long unit chassis chassis_small model sweep measure mutants synth pnr clean
+.PHONY: all lint elab test test_long unit chassis chassis_small model sweep measure mutants synth pnr clean \
+        ci test_chassis test_small test_unit
 
 all: lint elab test
 
@@ -94,6 +95,16 @@ chassis_small: $(BUILD)/chassis_small/sim
 test: unit chassis chassis_small
 	dv/scripts/run_tests.sh $(BUILD)
 
+# Each kind of test apart, as soon as its own build is done
+test_chassis: chassis
+	TEST_KINDS=chassis dv/scripts/run_tests.sh $(BUILD)
+
+test_small: chassis_small
+	TEST_KINDS=chassis_small dv/scripts/run_tests.sh $(BUILD)
+
+test_unit: unit
+	TEST_KINDS="unit model" dv/scripts/run_tests.sh $(BUILD)
+
 # Chassis tests too long for CI
 test_long: chassis
 	TEST_LIST=dv/tests/long.txt dv/scripts/run_tests.sh $(BUILD)
@@ -101,6 +112,21 @@ test_long: chassis
 # Each row of dv/mutants/table.tsv on a copy of the tree, against its unit test
 mutants: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/sim)
 	python3 dv/scripts/mutants.py --build $(BUILD) run --jobs $(JOBS)
+
+# ============================================================================
+# CI
+# ============================================================================
+
+# Every step of CI shares one pool of JOBS slots under make -j JOBS, and the
+# tests and mutant rows take their slots from it too. Make starts the
+# prerequisites in the order given, so the two chassis builds, the longest
+# chain, go first and the unit builds, unit tests and mutant rows fill the
+# other slots. Mutants wait for the unit tests, whose passing runs they reuse.
+ci: test_chassis test_small lint elab test_unit mutants
+
+ifneq ($(filter ci,$(MAKECMDGOALS)),)
+mutants: | test_unit
+endif
 
 # ============================================================================
 # Outside CI
