@@ -96,8 +96,10 @@ The tools are Verilator 5.052, Yosys with slang, slang, Python 3 and, for
 | `make mutants` | runs the deliberate test bugs of `dv/mutants/table.tsv` on copies |
 | `make synth` | OpenROAD flow synthesis of each unit on ASAP7, timed at 384 MHz at the slow corner (outside CI) |
 
-`.ci/run` runs `make lint`, `make elab`, `make test` and `make mutants`.
-Its builds share one pool of jobs and compile through ccache, which it
+`.ci/run` runs `make ci`, which is `make lint`, `make elab`, `make test`
+and `make mutants` in one make with one job per core. The builds, the tests
+and the mutant rows all take their slots from that one pool, the chassis
+builds start first, and every compile goes through ccache, which `.ci/run`
 installs when missing and keeps in `build/ccache`.
 `make mutants` applies each row of the mutant table to a copy of the tree and
 runs its test. `make measure` runs the chassis at 15,000 warm-up and 35,000
