@@ -43,6 +43,7 @@ module tb_mqv_dispatch;
   logic          [NumGroups-1:0]      static_due;
   logic          [NumGroups-1:0][3:0] stage_owed;
   logic          [  NumVoqs-1:0][13:0] balance;
+  logic          [NumGroups-1:0]      quiet;
 
   mqv_dispatch #(
       .Cfg(MqvDefaultCfg)
@@ -64,8 +65,11 @@ module tb_mqv_dispatch;
       .tx_dis_depart_i   (dis_depart),
       .dec_view_i        (dec_view),
       .pick_hold_i       (1'b0),
+      .peer_restart_i    ('0),
+      .peer_quiet_i      (quiet),
       .voq_balance_i     (balance),
       .voq_waiting_o     (),
+      .voq_credit_o      (),
       .stage_owed_o      (stage_owed)
   );
 
@@ -290,6 +294,7 @@ module tb_mqv_dispatch;
     int q;
     int c;
     expect_valid[g] = 0;
+    if (quiet[g]) return;
     if (outstanding[g] >= Depth) return;
     if (!cfg.tx_enable[(g-int'(CoreId)+NumGroups)%NumGroups]) return;
     if (dis_known(abs_slot + 4)) return;
@@ -608,6 +613,12 @@ module tb_mqv_dispatch;
     cfg_next.tx_enable = mask;
   endtask
 
+  // A peer's quiet period likewise starts and ends between slots
+  task automatic set_quiet(input logic [7:0] mask);
+    while (phase != 2'd3) run_cycles(1);
+    quiet = mask;
+  endtask
+
   function automatic longint model_waiting();
     longint total = 0;
     foreach (waiting[g, p, c]) total += waiting[g][p][c];
@@ -641,6 +652,7 @@ module tb_mqv_dispatch;
     cfg_due          = 0;
     valid_phase2     = '0;
     balance          = '0;
+    quiet            = '0;
     credit_mode      = 0;
     credit_blocked   = 0;
     abs_slot         = 0;
@@ -702,6 +714,12 @@ module tb_mqv_dispatch;
     run_cycles(4 * 150);
     narrow       = 0;
     hot_percent  = 40;
+
+    // Groups of quiet peers make no picks, and their cells wait
+    set_quiet(8'b0010_0100);
+    run_cycles(4 * 60);
+    set_quiet('0);
+    run_cycles(4 * 100);
 
     // Late appends (stamp three or more slots back)
     late_percent = 20;
