@@ -1589,10 +1589,13 @@ c.
        result counts for decisions from cycle c + 2, as any event (section
        14.8).
    * - c + 1 to the end of the quiet period
-     - Request fields of x, cells of x declared lost, releases of flows of x
-       and the sent reports of the pair are ignored. A grant of x decided
-       earlier is dropped when it would be applied. It is neither counted
-       nor charged to B_p.
+     - Request fields of x and the sent reports of the pair are ignored. A
+       grant of x decided earlier is dropped when it would be applied. It is
+       neither counted nor charged to B_p.
+   * - c + 1 to the first cell of x accepted after the quiet period
+     - Cells of x declared lost and releases of flows of x are ignored, up
+       to and including the cycle of that accept, because the flush of x's
+       window can outlast the quiet period.
    * - while ``peer_quiet_i[x]`` is high
      - Flows of x are not candidates.
 

@@ -112,21 +112,42 @@ module mqv_ecs
   // ==========================================================================
 
   // A pulse clears the source's state one cycle later, after the events of
-  // the pulse cycle. Requests, losses, releases, sent reports and grants of
-  // the source are ignored from the cycle after the pulse until its quiet
-  // period ends, because they belong to the old pair state.
+  // the pulse cycle. Requests, sent reports and grants of the source are
+  // ignored from the cycle after the pulse until its quiet period ends.
+  // Losses and releases of the source are ignored until the cycle of its
+  // first cell accepted after the quiet period, because the resequencer's flush of the
+  // old window can outlast the quiet period.
   logic [NumCores-1:0] restart_q;
+  logic [NumCores-1:0] flushing_q;
   logic [NumCores-1:0] hold;
+  logic [NumCores-1:0] hold_old;
+  logic [NumCores-1:0] accepted_any;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      restart_q <= '0;
-    end else begin
-      restart_q <= peer_restart_i;
+  always_comb begin
+    accepted_any = '0;
+    for (int unsigned l = 0; l < NumLinks; l++) begin
+      accepted_any[acc_i[l].flow.src] = accepted_any[acc_i[l].flow.src] | acc_valid_i[l];
     end
   end
 
-  assign hold = peer_quiet_i | restart_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_q  <= '0;
+      flushing_q <= '0;
+    end else begin
+      restart_q <= peer_restart_i;
+      for (int unsigned x = 0; x < NumCores; x++) begin
+        if (peer_restart_i[x]) begin
+          flushing_q[x] <= 1'b1;
+        end else if (accepted_any[x] && !hold[x]) begin
+          flushing_q[x] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign hold     = peer_quiet_i | restart_q;
+  assign hold_old = hold | (flushing_q & ~(accepted_any & ~hold));
 
   // ==========================================================================
   // Request intake
@@ -241,9 +262,9 @@ module mqv_ecs
           acc_pair_q[x][p] <= pair;
         end
         acc_src_q[x] <= accepted;
-        lost_q[x]    <= (lost_valid_i[x] && !hold[x]) ? lost_cells_i[x] : '0;
+        lost_q[x]    <= (lost_valid_i[x] && !hold_old[x]) ? lost_cells_i[x] : '0;
         resolved = resolved + TotalBits'(accepted)
-            + ((lost_valid_i[x] && !hold[x]) ? TotalBits'(lost_cells_i[x]) : '0);
+            + ((lost_valid_i[x] && !hold_old[x]) ? TotalBits'(lost_cells_i[x]) : '0);
       end
       resolved_q <= resolved;
     end
@@ -284,7 +305,7 @@ module mqv_ecs
 
   always_comb begin
     for (int unsigned l = 0; l < RelLanes; l++) begin
-      rel_live[l]      = rel_valid_i[l] && !hold[rel_i[l].flow.src];
+      rel_live[l]      = rel_valid_i[l] && !hold_old[rel_i[l].flow.src];
       rel_flow_d[l]    = rel_i[l].flow;
       expect_before[l] = expect_q[rel_flow_d[l]];
       open_before[l]   = open_q[rel_flow_d[l]];

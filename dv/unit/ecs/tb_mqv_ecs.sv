@@ -209,6 +209,15 @@ module tb_mqv_ecs;
     return quiet_at(x, t) || rs_pulse[x].exists(t - 1);
   endfunction
 
+  // Losses and releases of x stay ignored until its first cell accepted
+  // after the quiet period
+  bit     m_flushing   [NumCores];
+  bit     flush_done   [NumCores];
+
+  function automatic bit ignored_old(int x, longint t);
+    return ignored(x, t) || (m_flushing[x] && !flush_done[x]);
+  endfunction
+
   function automatic void model_reset();
     foreach (m_R[f]) begin
       m_R[f] = 0;
@@ -220,6 +229,10 @@ module tb_mqv_ecs;
       m_open[f] = 0;
     end
     foreach (m_K[x, p]) m_K[x][p] = 0;
+    foreach (m_flushing[x]) begin
+      m_flushing[x] = 0;
+      flush_done[x] = 0;
+    end
     foreach (m_pointer[x]) begin
       m_pointer[x] = 0;
       m_wait[x] = 0;
@@ -308,6 +321,7 @@ module tb_mqv_ecs;
     end
     released_n[x] += m_F[x];
     m_F[x] = 0;
+    m_flushing[x] = 1;
     for (int p = 0; p < NumPorts; p++) begin
       if (m_K[x][p] < 0) $display("model: source %0d port %0d charge below zero", x, p);
       model_release(p, m_K[x][p]);
@@ -323,7 +337,7 @@ module tb_mqv_ecs;
     int f;
     int gap;
     f = int'({r.flow.src, r.flow.port, r.flow.cls});
-    if (ignored(int'(r.flow.src), cycle)) return;
+    if (ignored_old(int'(r.flow.src), cycle)) return;
     gap = mod64(int'(r.flow_seq) - m_expect[f]);
     m_K[int'(r.flow.src)][int'(r.flow.port)] -= gap;
     if (gap != 0) model_release(int'(r.flow.port), gap);
@@ -961,6 +975,7 @@ module tb_mqv_ecs;
         acc[lane].len         = 8'(fcell.len);
         acc[lane].stored      = !fcell.nobuf;
         model_accept(acc[lane]);
+        flush_done[x] = 1;
         accepted_n[x]++;
         port_bytes[fcell.p] += fcell.len;
         if (!fcell.nobuf) begin
@@ -1006,7 +1021,7 @@ module tb_mqv_ecs;
       if (run > 0) begin
         lost_valid[x] = 1'b1;
         lost_cells[x] = 9'(run);
-        if (!ignored(x, cycle)) begin
+        if (!ignored_old(x, cycle)) begin
           model_lost(x, run);
           lost_n[x] += run;
         end
@@ -1027,7 +1042,7 @@ module tb_mqv_ecs;
       taken++;
       model_release_cell(r);
       if (flushed) begin
-        check(ignored(int'(r.flow.src), cycle), "flushed cell released inside the quiet period");
+        check(ignored_old(int'(r.flow.src), cycle), "flushed cell released before the source's new cells");
         if (!r.lost) drop_q.push_back(int'(r.flow.port));
         continue;
       end
@@ -1110,6 +1125,8 @@ module tb_mqv_ecs;
     drive_arrivals();
     drive_egress();
     for (int x = 0; x < NumCores; x++) begin
+      if (flush_done[x]) m_flushing[x] = 0;
+      flush_done[x] = 0;
       if (peer_restart[x]) begin
         for (int p = 0; p < NumPorts; p++) begin
           if (m_owner_ok[p] && m_owner[p] / 4 == x && m_L[p] > 0) owner_restarts++;
@@ -1133,7 +1150,6 @@ module tb_mqv_ecs;
   always @(negedge clk) begin
     if (driving) check_outputs();
   end
-
   task automatic run_cycles(input int cycles);
     repeat (cycles) @(negedge clk);
     #1;
@@ -1291,6 +1307,7 @@ module tb_mqv_ecs;
   longint bytes  [NumPorts];
   longint grants [NumPorts];
   longint class_grants[4];
+  longint src_grants[NumCores];
 
   initial begin
     void'($urandom(32'd23));
@@ -1423,16 +1440,24 @@ module tb_mqv_ecs;
     traffic_on        = 1;
     run_cycles(4 * 300);
     for (int c = 0; c < 4; c++) class_grants[c] = 0;
+    for (int x = 0; x < NumCores; x++) src_grants[x] = 0;
     for (int k = 0; k < 400; k++) begin
       run_cycles(4);
       for (int j = 0; j < 2; j++) begin
         if (m_grant_now[5][j].valid) class_grants[int'(m_grant_now[5][j].cls)]++;
+        if (m_grant_now[5][j].valid && m_grant_now[5][j].cls == 2'd0) begin
+          src_grants[int'(m_grant_now[5][j].src)]++;
+        end
       end
     end
-    $display("class grants %0d %0d %0d %0d", class_grants[0], class_grants[1], class_grants[2],
-             class_grants[3]);
+    $display("class grants %0d %0d %0d %0d, class 0 by source %0d %0d %0d", class_grants[0],
+             class_grants[1], class_grants[2], class_grants[3], src_grants[0], src_grants[1],
+             src_grants[2]);
     check(class_grants[0] > 2 * class_grants[1] && class_grants[1] > 0,
           "class 0 weighted above class 1");
+    check(src_grants[0] > 2 * src_grants[2] && src_grants[1] > 0
+          && src_grants[1] <= src_grants[2] + src_grants[2] / 2 + 2,
+          "source 0 weighted above source 2, and a weight of 0 acts as 1");
     drain("weights");
     ccfg.class_weight = MqvCreditCfgReset.class_weight;
     ccfg.src_weight   = MqvCreditCfgReset.src_weight;
