@@ -583,6 +583,45 @@ beat, ``tid`` = source core, ``tuser`` = class and ``tdest`` =
 {``core_id_i``, port}. It sends at most one beat per cycle and holds the beat
 while ``tready`` is low. Each packet sent is counted in ``EBM_PKT_OUT``.
 
+7.4 Restart of a peer
+---------------------
+
+The per-peer procedure of section 15.4 flushes the window of x. The flush
+starts in the cycle after the procedure runs. It releases the present entries
+in pair_seq order and skips each run of missing entries before a present
+entry as soon as the head reaches it, without the loss timer. It ends when no
+entry is left, and the head then becomes 0. Missing entries after the last
+present one are not counted. Each skip of a flush is counted in ``RSQ_LOST``
+and declared lost to the egress credit scheduler as a timeout skip is
+(section 14.6). A flushing source is served first on the release lanes. A
+flush of r runs of missing entries and p present entries ends within
+4 r + (p + r) / 2 + 8 cycles of the procedure while reassembly takes every
+release. That is at most 648 cycles (162 slots), for a window of 128 present
+entries that alternate with 128 missing ones.
+
+From the cycle after the procedure runs until both the quiet period of x and
+the flush have ended, every DATA cell of x is dropped before the window check
+and counted in ``RSQ_QUIET_DROP`` of x. Such a cell takes no egress cell and
+is neither accepted nor declared lost, so it releases no reservation.
+``RSQ_QUIET_DROP`` takes one drop of a source per cycle, so a burst of drops
+is counted over the following cycles. A procedure that runs again in the
+quiet period continues the flush, or finds the window empty.
+
+Reassembly applies the restart of x in the cycle after the quiet period of x
+ends. A flush shorter than the quiet period has then released every cell of
+the window. In that cycle every
+flow of x is marked as not seen, so that its next cell is taken whatever its
+flow_seq, and every flow of x without an open packet becomes idle. The cells
+of the flush have joined their packets under the old state, so a packet that
+they complete is delivered. The open packets of x are then dropped, one flow
+of x per cycle over 32 cycles, their stored cells are freed, and each is
+counted in ``EBM_DROP_GAP`` of its port. A flow whose drop meets a full queue
+of dropped packets is visited again in another round. The reassembly timeout
+scan waits while the flows are visited. Sources whose quiet periods end
+together are visited one after the other. No cell of x can reach reassembly
+in these cycles, because x sends again only against a grant made after its
+quiet period.
+
 8 Delivery identity
 ===================
 
@@ -1778,10 +1817,11 @@ runs the per-peer procedure for x, which does the following at once:
   section 14.10 gives;
 * the resequencer window of x is flushed: the entries present are released in
   order, the missing entries before the last present one are counted in
-  ``RSQ_LOST`` of x, and the head becomes 0;
+  ``RSQ_LOST`` of x, and the head becomes 0 (the flush takes the cycles that
+  section 7.4 gives);
 * the open packets of x's flows are dropped and counted in ``EBM_DROP_GAP``
   of their ports, and the next cell of each flow of x is taken whatever its
-  flow_seq;
+  flow_seq (when the quiet period ends, section 7.4);
 * the quiet period toward x starts again.
 
 During the quiet period toward x, and during its own first quiet period

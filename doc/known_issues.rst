@@ -223,6 +223,21 @@ design. None of them fails a test on main.
      - ``BANK_WAIT_CYCLES`` counts the event that ``unit_ibm`` checks
        against the testbench's own count, but no test reads the register
        at 0xD40 in a core.
+   * - resequencer, restart
+     - A flush takes up to 648 cycles (162 slots) for a window in which 128
+       present entries alternate with missing ones, which is longer than the
+       shortest quiet period of 81 slots (interface section 7.4). Cells of the
+       peer are dropped until the flush ends, so a cell sent against a grant
+       made after the quiet period could be dropped and its reservation would
+       not be released. Only heavy loss leaves that many runs of missing
+       entries in a window, and no test reaches the case.
+   * - reassembly, restart
+     - The open packets of a restarted peer are dropped over 32 cycles per
+       source after its quiet period. A cell of that peer released in those
+       cycles drops its old packet with it and is counted once, where a cell
+       after the drop would start a new run and be counted again. The peer
+       sends only against a grant made after its quiet period, so no test
+       reaches the case.
    * - RAM wrapper
      - The behavioural single-port model keeps one written bit per word so
        that a word lost in power-down reads as X. Without ``MQV_FAKERAM`` a
@@ -269,7 +284,12 @@ reported as XPASS and must then be taken off the list.
        resets the credit state of the pairs, is not built (section 1).
    * - ``chassis_link_down``
      - Core 2 counts 21 cells of its own pair in ``RSQ_LOST`` where the
-       fabric lost 20 on the way. Not analysed.
+       fabric lost 20 on the way. The extra cell is the one received just
+       before ``lnk_rx_up_i`` falls. ``mqv_link_rx`` checks it two cycles
+       after its last beat, when the flag is already low, and drops it,
+       while the fabric model counts it as forwarded. A probe of
+       ``mqv_link_rx`` alone shows the drop. The resequencer skips the cell
+       once (``RSQ_LATE`` and ``RSQ_DUP`` stay 0).
    * - ``crd_one_om``
      - On the small build a commit of the reset shadows is not applied
        (status bit 6 stays 0) and packets of the 256 flows of one OM leave
