@@ -491,5 +491,18 @@ search of section 2.8. Its worst path runs from the ``LOSS_TIMEOUT`` field of
 ``cfg_i`` through the timer compare and the source pick into the copied window
 of the skip search (``find_vec_q``). Its ports carry the payloads of eight
 lanes in and out (about 31,000 bits), which makes its timing step slow.
-Section 2 of ``doc/known_issues.rst`` lists the units whose synthesis or
-timing has not finished.
+
+The flow defines ``MQV_ASAP7_ICG``, so ``mqv_clock_gate`` is built from the
+platform's integrated clock-gate cell (``ICGx1_ASAP7_75t_R``) and the timer
+checks it as a clock gate. Without the define the wrapper falls back to its
+behavioural latch, which the timer treats as a data path.
+
+Two data crossbars are written as one-hot AND-OR selects to keep the mapped
+logic shallow. The egress write allocator registers, beside each staged
+write, which lane feeds each bank, so a bank's write data is an AND-OR over
+the eight staged lanes one cycle after the lane write. Each IBM TX lane is likewise an AND-OR
+over the eight banks' read data. The write data of each IBM bank is still an
+eight-to-one select of the channels' cells. These two crossbars of 1,920-bit
+cells are most of the logic of ``mqv_ibm``. Section 2 of
+``doc/known_issues.rst`` lists the units whose synthesis or timing has not
+finished.

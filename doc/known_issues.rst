@@ -74,29 +74,32 @@ make target that measured it.
        slack (``make synth``)
      - No path fails in the units timed. ``mqv_link_rx`` has +1,531 ps,
        ``mqv_reseq`` +704 ps, ``mqv_link_tx`` +690 ps, ``mqv_load_mon``
-       +616 ps, ``mqv_pair_seq`` +580 ps, ``mqv_dispatch`` +307 ps and
-       ``mqv_credit`` +201 ps. ``mqv_arbiter`` has -3,441 ps on two ends
-       inside the engine's clock gate, which the flow built from the
-       behavioural latch of ``mqv_clock_gate`` instead of the platform's
-       clock-gate cell (``MQV_ASAP7_ICG`` is not defined in the flow), with
-       +557 ps on its worst logic path. The synthesis of ``mqv_ibm`` and
-       ``mqv_host_ingress`` did not finish in the runs recorded here (each
-       was still in ABC after about an hour), and
-       ``mqv_ecs``, ``mqv_regs`` and ``mqv_ebm`` were not run. The
-       resequencer figure predates its per-source skip search.
-     - The runs shared a machine at a load of 25 to 30 on eight cores, so
-       each Yosys run got a fifth to a third of a core (the load monitor
+       +616 ps, ``mqv_pair_seq`` +580 ps, ``mqv_ecs`` +312 ps,
+       ``mqv_dispatch`` +307 ps and ``mqv_credit`` +201 ps. ``mqv_arbiter``
+       has -3,441 ps on two ends inside the engine's clock gate in a run
+       that built the gate from the behavioural latch of ``mqv_clock_gate``,
+       with +557 ps on its worst logic path. A run with ``MQV_ASAP7_ICG``
+       defined, which builds the gate from the platform's cell, was still in
+       ABC after two hours at a load of about 40 and gave no figure. The
+       synthesis of ``mqv_ibm`` and ``mqv_host_ingress`` did not finish in
+       the runs recorded here (each was still in ABC after about an hour).
+       A run of ``mqv_ebm`` with the one-hot bank write select was still in
+       ABC after an hour, and ``mqv_regs`` was not run. The resequencer
+       figure predates its per-source skip search.
+     - The runs shared a machine at a load of 25 to 45 on eight cores, so
+       each Yosys run got a sixth to a third of a core (the load monitor
        took 23 minutes for 4 minutes of processor time, the resequencer 68
-       minutes for 15, credit accounting 63 minutes for 19). The synthesis of the egress buffer is dominated by
-       its write allocator (``mqv_ebm_alloc``). Its lane-to-bank write
-       select is built as eight chained 15,360-bit multiplexers, about a
-       third of the unit's word-level logic, and needs a one-hot select per
-       bank. The allocator alone maps to 212,250 cells in 18 minutes of
-       processor time, and its path from ``wr_valid_i`` to ``pop_o`` keeps
-       only 26 ps. The release selection and the skip search of the
-       resequencer, and the admission sums of host ingress, were pipelined
-       or restructured before any figure was taken (``doc/architecture.rst``
-       section 4).
+       minutes for 15, the egress credit scheduler 72 minutes for 10). Most
+       of the logic of ``mqv_ibm`` is two crossbars of 1,920-bit cells
+       between eight channels, eight banks and eight TX lanes, and host
+       ingress holds eight segmenters of three cells each, each synthesized
+       as a module of its own. The allocator of the egress buffer mapped
+       alone to 212,250 cells in 18 minutes of processor time before its
+       bank write select became a one-hot AND-OR. Its path from
+       ``wr_valid_i`` to ``pop_o`` kept 26 ps in that run. The release
+       selection and the skip search of the resequencer, and the admission
+       sums of host ingress, were pipelined or restructured before any
+       figure was taken (``doc/architecture.rst`` section 4).
    * - at 10% uniform load, links asleep in at least 50% of link-slots
      - 0.00% (``make measure``, run ``uniform 0.1``)
      - link sleep is not built (section 1)
@@ -154,12 +157,6 @@ design. None of them fails a test on main.
        first cycle that holds the joins of the slot start, and adds the
        staging picks still to come to its limits. A change to the
        dispatcher's join, pick or staging timing must move this sample.
-   * - arbiter, egress credit scheduler
-     - Not timed yet. The follower's phase-3 path from the engine's
-       order through the table update to the 128-to-1 view reads, and the
-       egress scheduler's pool sum before its first grant, are the paths
-       most likely to need another stage at 384 MHz. Credit accounting
-       keeps +201 ps (section 2).
    * - resequencer
      - An estimate outside the project flow gave the single-cycle release
        selection about -2.3 ns and the loss-skip finder about -3.1 ns of

@@ -155,8 +155,8 @@ check, with the figures above. Bursty 0.6 passed every check in the first
 run. Bursty 0.9 and the three trans-diagonal runs were run again after the
 reassembly timeout and first-copy rules changed, and pass every check.
 
-The synthesis figures were taken on a machine shared at a load of 25 to 30
-on eight cores, so the wall times are up to five times the processor times.
+The synthesis figures were taken on a machine shared at a load of 25 to 45
+on eight cores, so the wall times are up to seven times the processor times.
 The units whose synthesis did not finish are listed in `doc/known_issues.rst`,
 and `doc/architecture.rst` section 4 gives the synthesis settings and the
 worst paths. The link sleep target is not
