@@ -82,7 +82,7 @@ $(BUILD)/chassis/sim $(BUILD)/chassis_small/sim: $(BUILD)/%/sim: $(wildcard rtl/
 
 $(BUILD)/model/sim: $(wildcard dv/model/*)
 	@mkdir -p $(BUILD)/model
-	$(VERILATOR) $(SIM_FLAGS) --top-module mqv_model_selftest -f dv/model/selftest.f \
+	+$(VERILATOR) $(SIM_FLAGS) --top-module mqv_model_selftest -f dv/model/selftest.f \
 	  --Mdir $(BUILD)/model -o sim >$(BUILD)/model.build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/model.build.log; exit 1; }
 
@@ -95,7 +95,7 @@ chassis_small: $(BUILD)/chassis_small/sim
 test: unit chassis chassis_small
 	dv/scripts/run_tests.sh $(BUILD)
 
-# Each kind of test apart, as soon as its own build is done
+# One kind of test each
 test_chassis: chassis
 	TEST_KINDS=chassis dv/scripts/run_tests.sh $(BUILD)
 
@@ -117,11 +117,10 @@ mutants: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/sim)
 # CI
 # ============================================================================
 
-# Every step of CI shares one pool of JOBS slots under make -j JOBS, and the
-# tests and mutant rows take their slots from it too. Make starts the
-# prerequisites in the order given, so the two chassis builds, the longest
-# chain, go first and the unit builds, unit tests and mutant rows fill the
-# other slots. Mutants wait for the unit tests, whose passing runs they reuse.
+# Run under make -j, so that the builds, the tests and the mutant rows share
+# one pool. Make starts the prerequisites in the order given, so the chassis
+# builds, the longest chain, go first. Mutants wait for the unit tests, whose
+# passing runs they reuse.
 ci: test_chassis test_small lint elab test_unit mutants
 
 ifneq ($(filter ci,$(MAKECMDGOALS)),)

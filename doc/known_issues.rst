@@ -319,9 +319,8 @@ allows. They are listed below.
 
 The last full run of ``make mutants`` used 4,618 s of processor time with a
 cold compiler cache on the loaded build machine, about ten minutes at eight
-jobs. That is well above the three to four minutes that the CI time aim
-leaves for it. It was not measured at eight jobs or on a quiet machine. The
-costs below remain.
+jobs and the largest single cost of a CI run. The costs below remain.
+``doc/test_plan.rst`` section 9.3 gives the processor time of every CI step.
 
 .. list-table:: Mutant run costs
    :header-rows: 1
@@ -338,8 +337,9 @@ costs below remain.
        changes and the whole unit is recompiled, at about 620 s of
        processor time per row and 1,860 s in all (40% of the run).
        Verilating the unit with ``-fno-dfg`` leaves the headers unchanged
-       for M24 (5 files differ instead of 45), but the unit builds do not
-       use that option yet.
+       for M24 (5 of 131 files differ), but M25 and M26 still change the
+       class header (with 11 and 18 files), so the option would save one
+       whole-unit recompile. The unit builds do not use it yet.
    * - dispatcher and arbiter
      - Verilator itself takes 20 to 35 s of processor time per row.
    * - M11

@@ -908,17 +908,115 @@ row copies its unit build, with the precompiled headers linked rather than
 copied, verilates the mutated tree on one thread and gives every generated
 file that came out unchanged its old time stamp. Make then recompiles only
 the files that the mutant changed, often one to ten, and relinks. All rows
-share one make jobserver of ``JOBS`` slots. The eqy proofs start first and
-take up to four free slots each, but never more than half of them together.
-The C++ compiler runs through ccache when it is installed, which helps a
-rerun but not a fresh clone. ``.ci/run`` runs ``make mutants`` after
-``make test`` with one slot per core.
+share one make jobserver of ``JOBS`` slots. Under ``make ci`` that is the job
+pool of the calling make, and the slot that make gave the script counts as
+one more. The eqy proofs start first and take up to four free slots each,
+but never more than half of them together. The C++ compiler runs through
+ccache when it is installed. On a fresh clone it serves only the runtime
+library of Verilator, which every build compiles with the same flags, so
+each unit build after the first takes three objects from the cache.
 
-The last full run took 2,022 s at three jobs and used 4,618 s of processor
-time with a cold compiler cache, on the shared eight-core build machine at a
-load average of 14 to 38. The same work spread over eight jobs would take
-about 10 minutes. The costs behind this are listed in
-``doc/known_issues.rst`` section 5.
+``.ci/run`` runs ``make ci``, which starts the steps in this order: the
+chassis build and its tests, the small chassis build and its tests, lint,
+elaboration, the unit builds and unit tests, and the mutant rows, which wait
+for the unit tests so that they reuse their passing runs. The test script
+and the mutant script take their slots from the same job pool, so a core is
+idle only when no step has work ready.
+
+9.3.1 Processor time of each step
+.................................
+
+The table below gives the processor time (user and system) of each CI step
+on this tree. Each step was timed on its own with ``JOBS=2`` under ``nice -n 10``
+and a cold compiler cache, on the shared eight-core machine at a load
+average of 30 to 46, so wall times are not given.
+
+.. list-table:: Processor time of the CI steps
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Step
+     - Processor time
+     - Make target
+   * - lint
+     - 43 s
+     - ``make lint``
+   * - elaboration
+     - 364 s
+     - ``make elab``
+   * - chassis, Verilator for the core block and the testbench
+     - 135 s
+     - ``make chassis``
+   * - chassis, core at ``-O2`` (120 files)
+     - 485 s
+     - ``make chassis``
+   * - chassis, testbench at ``-O1`` without the test sequence (85 files)
+     - 282 s
+     - ``make chassis``
+   * - chassis, test sequence file (10 MB, one coroutine) at ``-O1``
+     - over 410 s, not finished
+     - ``make chassis``
+   * - the same file at ``-O0``
+     - 39 s
+     - gcc alone
+   * - small chassis, Verilator
+     - 132 s
+     - ``make chassis_small``
+   * - small chassis, core at ``-O2``
+     - over 193 s for 30 of 120 files, not finished
+     - ``make chassis_small``
+   * - unit builds of arbiter, clkgate, credit, dispatch, link_pm, regs,
+       reseq and segmenter
+     - 176, 258, 45, 473, 10, 178, 130 and 27 s
+     - ``make unit``
+   * - unit builds of ebm and link
+     - over 356 s and over 145 s, not finished
+     - ``make unit``
+   * - unit builds of ecs, ibm and ingress
+     - not run
+     - ``make unit``
+   * - model self-test, build and run
+     - 58 s, on a copy with the missing ``endfunction`` of
+       ``case_first_copy`` added
+     - Verilator on the copy
+   * - ``unit_arbiter``
+     - 5 s
+     - ``make test``
+   * - other unit tests, chassis tests and mutant rows
+     - not run
+     - ``make test``, ``make mutants``
+
+The small chassis build takes nothing of its core from the cache of the
+full build, because the egress buffer size changes every generated file of
+the core. Its ``EbufCells`` is a field of the core's configuration struct,
+so the two builds cannot share one verilated core without a change to the
+RTL's parameters. The arbiter unit was also built at ``-O0``. Its build took
+112 s against 146 s at ``-O1``, but its test took 28 s against 5 s, and a
+mutant row recompiles only a few files and runs the test once, so the unit
+builds stay at ``-O1``.
+
+The two-core wall time of ``make ci`` was estimated from these figures.
+Because every step draws from one pool, both cores stay busy while two jobs
+are ready, and the run takes at least half the total processor time and at
+most that plus half the longest chain of dependent jobs. The longest chain is
+the chassis build and its longest test: 135 s of Verilator, half of 485 s
+for the core, over 410 s for the test sequence file and up to 110 s for a
+chassis test (the longest on main), about 15 minutes in all. That is well
+below half the total, so the total decides. The measured builds, lint and
+elaboration come to at least 5,490 s, counting the small chassis as equal to
+the full one and taking 683 s for ebm and 421 s for link from main. With
+5,612 s for the mutant rows on main, the total is at least 185 minutes
+before the chassis tests and three unit builds are counted, which gives at
+least 92 minutes on two cores. That is above the aim of 60 minutes. The
+figures were taken under a load of 30 to 46 on eight cores and are likely
+high, so the run on two cores must be measured to confirm them.
+
+Two savings were measured but are not in the build yet. The test sequence
+file built at ``-O0`` saves over 370 s in each chassis build, about 12
+minutes of processor time in all, but its cost in the chassis tests was not
+measured. Verilating the egress buffer unit with ``-fno-dfg`` saves one
+whole-unit recompile among the mutant rows (``doc/known_issues.rst``
+section 5).
 
 9.4 Results
 -----------
