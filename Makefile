@@ -119,13 +119,9 @@ mutants: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/sim)
 
 # Run under make -j, so that the builds, the tests and the mutant rows share
 # one pool. Make starts the prerequisites in the order given, so the chassis
-# builds, the longest chain, go first. Mutants wait for the unit tests, whose
-# passing runs they reuse.
+# builds, the longest chain, go first. Mutants do not wait for the unit
+# tests, so that a failed unit test still leaves every mutant row to run.
 ci: test_chassis test_small lint elab test_unit mutants
-
-ifneq ($(filter ci,$(MAKECMDGOALS)),)
-mutants: | test_unit
-endif
 
 # ============================================================================
 # Outside CI

@@ -918,10 +918,13 @@ each unit build after the first takes three objects from the cache.
 
 ``.ci/run`` runs ``make ci``, which starts the steps in this order: the
 chassis build and its tests, the small chassis build and its tests, lint,
-elaboration, the unit builds and unit tests, and the mutant rows, which wait
-for the unit tests so that they reuse their passing runs. The test script
-and the mutant script take their slots from the same job pool, so a core is
-idle only when no step has work ready.
+elaboration, the unit builds and unit tests, and the mutant rows. The test
+script and the mutant script take their slots from the same job pool, so a
+core is idle only when no step has work ready. The mutant script does not
+wait for the unit tests. Where ``make test`` has not yet logged a pass of a
+unit's test, the script runs the unmutated test itself (4 s of processor
+time for the arbiter unit), so a failed unit test stops only that unit's
+rows.
 
 9.3.1 Processor time of each step
 .................................
