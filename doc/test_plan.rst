@@ -957,7 +957,7 @@ average of 30 to 46, so wall times are not given.
      - 282 s
      - ``make chassis``
    * - chassis, test sequence file (10 MB, one coroutine) at ``-O1``
-     - over 410 s, not finished
+     - over 480 s, not finished
      - ``make chassis``
    * - the same file at ``-O0``
      - 39 s
@@ -968,14 +968,14 @@ average of 30 to 46, so wall times are not given.
    * - small chassis, core at ``-O2``
      - over 193 s for 30 of 120 files, not finished
      - ``make chassis_small``
-   * - unit builds of arbiter, clkgate, credit, dispatch, link_pm, regs,
-       reseq and segmenter
-     - 176, 258, 45, 473, 10, 178, 130 and 27 s
+   * - unit builds of arbiter, clkgate, credit, dispatch, ingress, link,
+       link_pm, regs, reseq and segmenter
+     - 176, 258, 45, 473, 84, 355, 10, 178, 130 and 27 s
      - ``make unit``
-   * - unit builds of ebm and link
-     - over 356 s and over 145 s, not finished
+   * - unit build of ebm
+     - over 629 s for 74 of 121 files, not finished
      - ``make unit``
-   * - unit builds of ecs, ibm and ingress
+   * - unit builds of ecs and ibm
      - not run
      - ``make unit``
    * - model self-test, build and run
@@ -993,8 +993,9 @@ The small chassis build takes nothing of its core from the cache of the
 full build, because the egress buffer size changes every generated file of
 the core. Its ``EbufCells`` is a field of the core's configuration struct,
 so the two builds cannot share one verilated core without a change to the
-RTL's parameters. The arbiter unit was also built at ``-O0``. Its build took
-112 s against 146 s at ``-O1``, but its test took 28 s against 5 s, and a
+RTL's parameters. The generated code of the arbiter unit was also built at
+``-O0``. It took 112 s against 146 s at ``-O1``, but the test took 28 s
+against 5 s, and a
 mutant row recompiles only a few files and runs the test once, so the unit
 builds stay at ``-O1``.
 
@@ -1003,19 +1004,19 @@ Because every step draws from one pool, both cores stay busy while two jobs
 are ready, and the run takes at least half the total processor time and at
 most that plus half the longest chain of dependent jobs. The longest chain is
 the chassis build and its longest test: 135 s of Verilator, half of 485 s
-for the core, over 410 s for the test sequence file and up to 110 s for a
-chassis test (the longest on main), about 15 minutes in all. That is well
+for the core, over 480 s for the test sequence file and up to 110 s for a
+chassis test (the longest on main), about 16 minutes in all. That is well
 below half the total, so the total decides. The measured builds, lint and
-elaboration come to at least 5,490 s, counting the small chassis as equal to
-the full one and taking 683 s for ebm and 421 s for link from main. With
-5,612 s for the mutant rows on main, the total is at least 185 minutes
-before the chassis tests and three unit builds are counted, which gives at
-least 92 minutes on two cores. That is above the aim of 60 minutes. The
-figures were taken under a load of 30 to 46 on eight cores and are likely
-high, so the run on two cores must be measured to confirm them.
+elaboration come to at least 5,590 s, counting the small chassis as equal to
+the full one. With 5,612 s for the mutant rows on main, the total is at
+least 186 minutes before the tests and two unit builds are counted, which
+gives at least 93 minutes on two cores. That is inside the 120 minutes that
+a CI run may take, but not under an hour. The figures were taken under a
+load of 30 to 46 on eight cores and are likely high, so the run on two cores
+must be measured to confirm them.
 
 Two savings were measured but are not in the build yet. The test sequence
-file built at ``-O0`` saves over 370 s in each chassis build, about 12
+file built at ``-O0`` saves over 440 s in each chassis build, about 15
 minutes of processor time in all, but its cost in the chassis tests was not
 measured. Verilating the egress buffer unit with ``-fno-dfg`` saves one
 whole-unit recompile among the mutant rows (``doc/known_issues.rst``
