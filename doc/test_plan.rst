@@ -993,11 +993,12 @@ The small chassis build takes nothing of its core from the cache of the
 full build, because the egress buffer size changes every generated file of
 the core. Its ``EbufCells`` is a field of the core's configuration struct,
 so the two builds cannot share one verilated core without a change to the
-RTL's parameters. The generated code of the arbiter unit was also built at
-``-O0``. It took 112 s against 146 s at ``-O1``, but the test took 28 s
-against 5 s, and a
-mutant row recompiles only a few files and runs the test once, so the unit
-builds stay at ``-O1``.
+RTL's parameters.
+
+The generated code of the arbiter unit was also built at ``-O0``. It took
+112 s against 146 s at ``-O1``, but the test took 28 s against 5 s. A mutant
+row recompiles only a few files and runs the test once, so the unit builds
+stay at ``-O1``.
 
 The two-core wall time of ``make ci`` was estimated from these figures.
 Because every step draws from one pool, both cores stay busy while two jobs
