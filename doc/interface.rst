@@ -313,9 +313,9 @@ the table below.
 A DATA cell carries a packet segment. An IDLE cell has src set, dst set to the
 link's destination in its slot (section 12.5), the row and decision fields
 set as for every cell, the request and grant fields of its destination
-(section 14.4), every other field 0 and a zero payload. SLEEP and
-RESTART cells are not sent in this release, and a receiver drops them after
-its CRC and dst checks.
+(section 14.4), every other field 0 and a zero payload. RESTART cells are
+described in sections 15.3 and 15.4. SLEEP cells are not sent in this
+release, and a receiver drops them after its CRC and dst checks.
 
 pair_seq starts at 0 after reset for every destination and increases by one
 for each DATA cell sent to that destination. flow_seq starts at 0 after reset
@@ -350,8 +350,9 @@ Each complete cell is checked in this order:
 1. CRC. A bad CRC drops the cell and counts ``LNK_CRC_ERR``.
 2. dst. A cell whose dst is not ``core_id_i`` is dropped and counted in
    ``LNK_MISROUTE``.
-3. type. IDLE cells are counted in ``LNK_IDLE_RX`` and dropped. SLEEP and
-   RESTART cells are dropped. DATA cells are counted in ``LNK_CELLS_RX``.
+3. type. IDLE cells are counted in ``LNK_IDLE_RX`` and dropped. SLEEP cells
+   are dropped, and RESTART cells are dropped after the check of section
+   15.4. DATA cells are counted in ``LNK_CELLS_RX``.
 
 A link is down while ``lnk_rx_up_i`` is low, and from the ``DOWN_CRC``-th
 consecutive CRC error on. It is up again after ``UP_GOOD`` consecutive cells
@@ -436,8 +437,11 @@ Software must program every ``DRR_QUANTUM`` to at least 240. A smaller value
 still gives the port one cell per visit, so the ports alternate cell by cell.
 
 A group does not pick while its static link is disabled in ``TX_ENABLE`` or
-the core is unsynchronised, and its cells wait. Packets that arrive before the
-core is synchronised join at a slot the specification leaves open.
+the core is unsynchronised, and its cells wait. Group g makes no pick, static
+or staging, in the cycle that a restart toward core g is run or while core g
+is in its quiet period (section 14.10). A staging cut short this way makes no
+further picks. Packets that arrive before the core is synchronised join at a
+slot the specification leaves open.
 
 6.3 Departures
 --------------
@@ -811,16 +815,22 @@ the net count is
 
     N(p, j) = W(p, j) - 8 H(p, j)
 
-where W(p, j) is the number of cells in the 32 VOQs of OM j that have joined
-(section 6.2) and have not been picked, counted at the start of slot p before
-the picks of slot p, and H(p, j) is the number of discharge slots toward OM j
+where W(p, j) counts the waiting cells of the 32 VOQs of OM j, each VOQ
+limited to its balance, at the start of slot p before the picks of slot p,
+and H(p, j) is the number of discharge slots toward OM j
 (section 12.4) that the core has in its decision table at the start of slot p
 and whose staging slot T - 6 is p or later, that is with (T - p) mod 128 from
 6 to 64. The OM of a discharge with shift s is (i + s) mod 8 for core i. The
 picks that stage a discharge (section 12.5) count as picks of its staging slot
-T - 6, although some of them are made in slot T - 5, so W(T - 5, j) already
-excludes all of them. Each VOQ adds min(waiting, balance) to W, with the
-balance that credit accounting presents in phase 1 of slot p (section 14.8).
+T - 6, although most of them are made in the two slots after it, so
+W(T - 5, j) already excludes all of them.
+
+Each VOQ v adds min(J_v, B_v) to W. J_v is the waiting count of v, the cells
+that have joined and have not been picked. B_v is the balance counted with the
+same picks: the grants that the balance of phase 1 of slot p holds (section
+14.8) less every pick of v of the slots before p, each staging pick in its
+staging slot. Cells appended but not yet joined do not count in W.
+
 Row bit j is updated once per slot. It becomes 1 when N(p, j) is at least
 ``LOAD_ON``, becomes 0 when N(p, j) is below ``LOAD_OFF``, and keeps its value
 otherwise, with the thresholds in force in slot p. When both hold, which needs
@@ -1061,10 +1071,10 @@ restarted in a running chassis. Its decision table lacks the discharges
 announced before the reset, and their targets lie before slot S + 64, where S
 is the slot of its first sync pulse. Such a core makes no static pick in slots
 S to S + 59, so no static cell departs before slot S + 64. In those slots its
-links send IDLE cells unless its table holds a discharge for the slot, which
-it stages and sends as usual. An IDLE cell sent in a slot that the fabric
-elements shift reaches another core, which drops it and counts it in
-``LNK_MISROUTE``. A core that receives no such cell before its first sync pulse
+links send RESTART cells (section 15.4) unless its table holds a discharge for
+the slot, which it stages and sends as usual. A RESTART cell sent in a slot
+that the fabric elements shift reaches another core, which drops it and
+counts it in ``LNK_MISROUTE``. A core that receives no such cell before its first sync pulse
 is not held. This is the case when the whole chassis leaves reset together,
 because no core sends before the sync pulse.
 
@@ -1112,17 +1122,18 @@ first sync pulse comes L slots or more after its reset.
 13 Parts not built yet
 ======================
 
-Link sleep, RESTART and the clock gates of the links and of the egress side
-of the host channels are not built in this release. SLEEP and RESTART cells
-are not sent, and the control wake requests of section 14.7 are raised and
-counted but wake no link.
+Link sleep and the clock gates of the links and of the egress side of the
+host channels are not built in this release. SLEEP cells are not sent, and
+the control wake requests of section 14.7 are raised and counted but wake no
+link.
 
-They will follow the rules below, each settled from a review of the plan.
-
-* When an RX link comes back up, both ends of its static pair run the
-  per-peer RESTART procedure. Reservations for the lost cells are released
-  and counted, balances are voided and pair_seq restarts, so an outage longer
-  than the window cannot leak egress space.
+RESTART is built in the link layer, the arbiter, credit accounting, the
+egress credit scheduler and the restart unit ``mqv_restart`` (sections 14.10
+and 15.4), and ``QUIET``, ``RSQ_RESTART`` and ``LNK_RESTART_RX`` work. The
+parts of the per-peer procedure that belong to the resequencer and
+reassembly are not connected, so those units keep their pair state across a
+restart, accept DATA cells in a quiet period and never count
+``RSQ_QUIET_DROP``. Interrupt status bit 10 is never set.
 
 14 Credits
 ==========
@@ -1141,8 +1152,11 @@ scheduler the output side.
 For each VOQ v credit accounting keeps three cumulative counts, all 0 after
 reset: E, the cells appended to v (all cells of a packet at once, at the IBM's
 enqueue event), S, the cells picked from v, and G, the newest credit count granted to v by its
-OM. The waiting cells are E - S and the balance is G - S. The counts never
-wrap in the reference model. The hardware keeps E - S and G - S in 14 bits and
+OM. E - S is the number of cells held for v and G - S is its balance. The
+waiting cells of v, which the dispatcher and the load monitor use (sections
+6.2 and 12.1), are the cells that have joined and have not been picked. They
+are never more than E - S (section 14.8). The counts never wrap in the
+reference model. The hardware keeps E - S and G - S in 14 bits and
 G mod 128, which suffices because the ingress buffer holds 8192 cells and the
 balance never exceeds E - S + 63.
 
@@ -1235,9 +1249,11 @@ only then does the sender record the count as sent, clear the entry's mark if
 it was set when the entry was chosen, and set P to the index plus 1, before it
 chooses for slot d + 1. A mark set after the choice is kept. In a discharge
 slot with another shift, or while the static link is disabled or the core is
-unsynchronised, the message is not sent and the state is kept. The internal
-pair sends in every slot. A field is all zero until the first choice after
-reset.
+unsynchronised, the message is not sent and the state is kept. While the
+partner is in a restart or quiet period (section 14.10) the partner ignores
+the field, so the sender keeps its state as if the message had not been sent.
+The internal pair sends in every slot. A field is all zero until the first
+choice after reset.
 
 14.5 Grant decision
 -------------------
@@ -1421,26 +1437,32 @@ applied after the events presented up to phase 3 of slot q, so L_p and B_p
 see those events first. The grants of slot q appear on ``ecs_grant`` in
 phase 0 of slot q + 1, one cycle.
 
-The balance that credit accounting presents to the dispatcher and the load
-monitor (``crd_balance``) in cycle c counts the events presented up to cycle
-c - 2. A VOQ is eligible for a pick handshaken in cycle c only while that
-balance exceeds the number of its picks handshaken in cycle c - 1, which is 0
-or 1 because a group makes at most one handshake per cycle. The dispatcher
-applies the rule at its snapshot in phase 1 of slot p, as follows.
+The balance that credit accounting presents to the dispatcher
+(``crd_balance``) in cycle c counts the events presented up to cycle c - 2.
+The credit of a VOQ in cycle c is that balance less its picks that the
+balance does not count yet. These are the pick handshaken in cycle c - 1 and
+a pick whose dequeue request still waits for its handshake, at most two
+because a group holds one request and makes at most one handshake per cycle.
+A VOQ may be picked only while its credit is above 0. The dispatcher applies
+the rule at its snapshot in phase 1 of slot p, as follows.
 
-* Static pick. A VOQ is eligible in slot p when its balance in phase 1
-  exceeds its picks handshaken in phase 0. The group makes no other pick
-  between the snapshot and the handshake, and balances only grow between
-  picks, so the rule holds at the handshake too.
+* Static pick. A VOQ is eligible in slot p when its credit in phase 1 is
+  above 0. The group makes no other pick between the snapshot and the
+  handshake, and balances only grow between picks, so the rule holds at the
+  handshake too.
 * Staging picks (section 12.5). At the staging snapshot each VOQ may give at
-  most its balance in phase 1 less its picks handshaken in phase 0, and at
-  most the cells it holds. Grants that count later do not add to the
-  staging. A VOQ stopped by this credit limit keeps its deficit, because the
-  rule of section 6.2 step 4 looks only at the cells it holds.
+  most its credit in phase 1, and at most the cells it holds. Grants that
+  count later do not add to the staging. A VOQ stopped by this credit limit
+  keeps its deficit, because the rule of section 6.2 step 4 looks only at the
+  cells it holds.
+* Static pick after a staging. The last staging cycle of a discharge in slot
+  T is phase 1 of slot T - 4, the cycle of that slot's snapshot. The snapshot
+  takes a staging pick of that cycle off the credit and the waiting count of
+  its VOQ, because it counts as a pick of slot T - 6.
 
-In slot terms the balance of the snapshot of slot p holds every grant field
+In slot terms the credit at the snapshot of slot p holds every grant field
 forwarded in slot p - 1 or earlier, the internal grant field of slot p, and
-every pick handshaken up to phase 0 of slot p.
+every pick of the slots before p, each staging pick in its staging slot.
 
 A pick without a credit is caught by an assertion in every core. The check
 counts the balance at the handshake with the grants counted by then.
@@ -1522,19 +1544,69 @@ status bit 9 is set by every stale request or grant field.
 14.10 RESTART
 -------------
 
-RESTART is not built. When it is, a core that first hears RESTART from core
-x will void its credits toward x and release x's reservations, as follows.
+A core that hears RESTART from core x voids its credits toward x and
+releases x's reservations, as follows. The input module side is built in
+credit accounting and the output module side in the egress credit scheduler,
+and both take the restart pulse and quiet level of the restart unit
+(section 15.4).
 
 * IM side: for every VOQ of OM x, S and G become 0 and E becomes the waiting
   count, so the balance is 0 and no cell leaves on an old credit. The
   request entries of the pair are marked.
 * OM side: R_f, G_f, the sent counts, the marks, the expected flow_seq and
-  the open state of x's flows become 0, F_x is released and counted, each
-  port's U_p loses the cells of x still charged to it (kept per source and
-  port for this), and a loan owned by a flow of x ends.
+  the open state of x's flows become 0, F_x is released, and each port's U_p
+  loses the cells of x still charged to it. A loan owned by a flow of x ends,
+  because the flow is no longer open. No register counts the released
+  reservations.
 * Either side ignores the pair's request and grant fields during its own or
   the peer's quiet period, and the OM grants nothing to x in it. Drops in the
   quiet period release nothing.
+
+For the OM side the scheduler keeps K(x, p), the cells of source x charged
+to port p, 0 after reset. K(x, p) increases by 1 for each grant of a flow of
+x and p, and decreases by 1 for each cell of x and p accepted (with or
+without an egress cell) and by g for each gap counted for a flow of x and p
+(section 14.6). A restart of x takes K(x, p) from U_p and sets it to 0. The
+cells of x that are stored therefore stay charged until they are freed, and
+the cells in flight or skipped are taken back at once. Like every decrease of
+U_p, this one comes off L_p first.
+
+The scheduler has one restart input per source (``peer_restart_i``, a pulse
+of one cycle) and one quiet input (``peer_quiet_i``, high during the quiet
+period toward x). The table below gives the timing of a pulse for x in cycle
+c.
+
+.. list-table:: Restart timing at the output module
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cycles
+     - Action
+   * - c
+     - Events of x presented in cycle c are counted as usual.
+   * - c + 1
+     - The state of x above is cleared, after the events of cycle c. The
+       result counts for decisions from cycle c + 2, as any event (section
+       14.8).
+   * - c + 1 to the end of the quiet period
+     - Request fields of x, cells of x declared lost, releases of flows of x
+       and the sent reports of the pair are ignored. A grant of x decided
+       earlier is dropped when it would be applied. It is neither counted
+       nor charged to B_p.
+   * - while ``peer_quiet_i[x]`` is high
+     - Flows of x are not candidates.
+
+The resequencer must present no accepted cell of x from cycle c + 1 until
+the quiet period ends, and an assertion checks this. A repeated pulse in the
+quiet period finds the state of x at 0 and changes nothing. The grant field
+sent to x during its quiet period has no defined count, because x ignores
+it.
+
+The expected flow_seq of 0 is exact only when the next cell of each VOQ of x
+toward this core carries flow_seq 0, which holds after a reset of x. A
+link-up restart must therefore restart the flow_seq of the pair's VOQs as it
+restarts pair_seq. Otherwise the first release of each flow of x counts a
+false gap, and U_p falls below the cells that it holds.
 
 14.11 Provisioning and reset values
 -----------------------------------
@@ -1601,11 +1673,11 @@ A core saves power in three ways. A TX link with nothing to send stops and
 lets its PHY power down, an ingress bank outside the active set powers its
 cell RAM down, and clock gates stop the clock of idle units. RESTART puts the
 pair state of two cores back in step after a core reset or a link outage.
-Bank sleep and the clock gates of the ingress banks, the ingress side of the
-host channels and the arbiter engine are built in this release. Link sleep,
-RESTART and the gates of the links and of the egress side of the host
-channels follow the rules of this section but are not built yet
-(section 13).
+Bank sleep, RESTART and the clock gates of the ingress banks, the ingress
+side of the host channels and the arbiter engine are built in this release,
+RESTART in part (section 13). Link sleep and the gates of the links and of
+the egress side of the host channels follow the rules of this section but
+are not built yet.
 
 15.1 TX link states
 -------------------
@@ -1628,7 +1700,7 @@ for slot s is set at phase 0 of slot s and holds for the slot.
      - 0
    * - RESTART
      - the link sends RESTART cells (section 15.4)
-     - RESTART
+     - RESTART in static slots, the cell of the slot in discharge slots
      - 0
    * - AWAKE
      - none of the others holds
@@ -1766,14 +1838,35 @@ A core restarts the pair state toward a peer x in two cases:
   one quiet period. The peer hears them and runs the same procedure, so both
   ends of the pair restart (finding S2).
 
+The RESTART cells of a core reset go out in slots S + 1 to S + Q on every
+link, where S is the slot of the first sync pulse and Q the quiet length
+given below. For a link-up detected in slot s they go out on the static link
+toward x in the static slots from s + 2 to s + Q. The arbiter core starts
+that run in slot s + 4 instead, so that the copies of an order made just
+before the link came up still leave on that link. In a discharge slot a
+link in the RESTART state sends the staged cell or the IDLE fill cell of the
+slot, as an AWAKE link does. A RESTART cell carries no request or grant
+field, so the pair's messages wait for the next static cell of another type.
+A restart heard from a peer does not start RESTART cells.
+
 A core hears RESTART from core x when it receives a RESTART cell with a good
 CRC, dst equal to ``core_id_i`` and src x on x's static path, while the link
-is up. RESTART cells on other links are dropped. Each RESTART cell heard
-runs the per-peer procedure for x, which does the following at once:
+is up. RESTART cells on other links are dropped without a count, and a
+RESTART cell with another dst is counted in ``LNK_MISROUTE`` as every
+misrouted cell is. Each RESTART cell heard runs the per-peer procedure for x,
+which does the following at once:
 
 * the next DATA cell to x carries pair_seq 0, and every cell picked or
   staged toward x that has not left is dropped and counted in
-  ``LNK_STAGE_DROP`` of its link;
+  ``LNK_STAGE_DROP`` of its link. A cell has left once its link has taken
+  it at phase 0 of the slot before its own. A dropped cell is counted in the
+  slot in which it would have left, and that slot carries the cell that it
+  would carry without it (IDLE, IDLE fill in a discharge slot, or RESTART).
+  A cell toward x that reaches a TX queue during the quiet period toward x
+  was picked before it and is dropped the same way. Dropped cells take no
+  pair_seq or flow_seq;
+* on the arbiter core, x's row is cleared in the row matrix and reads 0
+  until a header from x brings a new one;
 * the credit state toward x is voided and x's reservations released as
   section 14.10 gives;
 * the resequencer window of x is flushed: the entries present are released in
@@ -1789,7 +1882,23 @@ after reset, a core accepts no DATA cell from x (counted in
 ``RSQ_QUIET_DROP`` of x), ignores x's request and grant fields, grants
 nothing to x and picks no cell for OM x. The procedure is counted once per
 quiet period in ``RSQ_RESTART`` of x, and each RESTART cell heard in
-``LNK_RESTART_RX`` of x.
+``LNK_RESTART_RX`` of x. A quiet period that starts in slot s runs to the end
+of slot s + Q. A restart inside a running period starts it again but never
+shortens it, so a commit that lowers ``QUIET`` cannot end a period while
+RESTART cells toward the peer still go out. ``RSQ_RESTART`` counts a restart
+that finds no quiet period toward x running, so the core's own first quiet
+period is not counted, and a RESTART cell heard inside it adds only to
+``LNK_RESTART_RX``.
+
+The row of x is cleared because a peer that has reset sends RESTART cells,
+whose row field is 0, through its own first quiet period, in which it can
+stage nothing. No diagonal that needs x is full in that time, so no discharge
+slot is ordered that x would fill with IDLE cells. After a link-up restart
+the next cell from x brings its row back within a few slots. The engine
+orders nothing while a TX link of the arbiter core runs RESTART cells,
+counted from the link-up and including the three slots of delay, because a
+RESTART cell carries no decision field and the fabric element behind the
+link would miss the order (section 12.8).
 
 The new pair state needs no handshake, because credits order it. A core sends
 a DATA cell to x only against a grant that x made after its own quiet period

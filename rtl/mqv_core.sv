@@ -50,6 +50,8 @@ module mqv_core
   mqv_clk_hold_t         pwr_hold;
   mqv_pwr_status_t       pwr_status;
   mqv_pwr_ev_t           pwr_ev;
+  logic            [7:0] pwr_ev_restart;
+  logic            [7:0] pwr_ev_restart_rx;
 
   // ==========================================================================
   // Reset and slot timing
@@ -167,6 +169,7 @@ module mqv_core
   logic          [Cfg.IbufBanks-1:0]                bank_en;
   logic                                             bank_wait;
   logic          [      NumVoqs-1:0][CountBits-1:0] voq_waiting;
+  logic          [      NumVoqs-1:0][CountBits-1:0] voq_credit;
   mqv_dec_view_t                                    dec_view;
   logic          [     NumCores-1:0][          3:0] stage_owed;
   logic                                             pick_hold;
@@ -227,6 +230,9 @@ module mqv_core
       .bank_wait_o (bank_wait)
   );
 
+  logic         [NumCores-1:0]               peer_restart;
+  logic         [NumCores-1:0]               peer_quiet;
+
   mqv_dispatch #(
       .Cfg(Cfg)
   ) u_dispatch (
@@ -247,8 +253,11 @@ module mqv_core
       .tx_dis_depart_i   (tx_dis_depart),
       .dec_view_i        (dec_view),
       .pick_hold_i       (pick_hold),
+      .peer_restart_i    (peer_restart),
+      .peer_quiet_i      (peer_quiet),
       .voq_balance_i     (crd_balance),
       .voq_waiting_o     (voq_waiting),
+      .voq_credit_o      (voq_credit),
       .stage_owed_o      (stage_owed)
   );
 
@@ -264,6 +273,12 @@ module mqv_core
   logic         [NumCores-1:0][HeldBits-1:0] held;
   mqv_hdr_dec_t                              hdr_dec;
 
+  // Per-peer restart
+  logic         [NumLinks-1:0]               tx_restart;
+  logic                                      tx_restart_busy;
+  logic         [NumLinks-1:0]               restart_rx;
+  logic         [NumLinks-1:0]               rx_up_rise;
+
   mqv_load_mon #(
       .Cfg      (Cfg),
       .CountBits(CountBits),
@@ -276,7 +291,7 @@ module mqv_core
       .load_on_i    (rt_cfg.load_on),
       .load_off_i   (rt_cfg.load_off),
       .voq_waiting_i(voq_waiting),
-      .voq_balance_i(crd_balance),
+      .voq_credit_i (voq_credit),
       .held_i       (held),
       .stage_owed_i (stage_owed),
       .row_o        (load_row)
@@ -286,26 +301,28 @@ module mqv_core
       .Cfg     (Cfg),
       .HeldBits(HeldBits)
   ) u_arbiter (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .clk_hold_i    (pwr_hold.arbiter),
-      .cfg_i         (rt_cfg),
-      .core_id_i     (core_id_i),
-      .arbiter_en_i  (arbiter_en_i),
-      .synced_i      (synced),
-      .slot_i        (slot),
-      .phase_i       (phase),
-      .rx_hdr_valid_i(rx_hdr_valid),
-      .rx_hdr_i      (rx_hdr),
-      .rx_up_i       (rx_up),
-      .row_i         (load_row),
-      .dec_view_o    (dec_view),
-      .hdr_dec_o     (hdr_dec),
-      .held_o        (held),
-      .dis_slot_o    (dis_ev.dis_slot),
-      .dis_late_o    (dis_ev.dis_late),
-      .order_o       (dis_ev.arb_order),
-      .pick_hold_o   (pick_hold)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .clk_hold_i       (pwr_hold.arbiter),
+      .cfg_i            (rt_cfg),
+      .core_id_i        (core_id_i),
+      .arbiter_en_i     (arbiter_en_i),
+      .synced_i         (synced),
+      .slot_i           (slot),
+      .phase_i          (phase),
+      .rx_hdr_valid_i   (rx_hdr_valid),
+      .rx_hdr_i         (rx_hdr),
+      .rx_up_i          (rx_up),
+      .row_i            (load_row),
+      .peer_restart_i   (peer_restart),
+      .tx_restart_busy_i(tx_restart_busy),
+      .dec_view_o       (dec_view),
+      .hdr_dec_o        (hdr_dec),
+      .held_o           (held),
+      .dis_slot_o       (dis_ev.dis_slot),
+      .dis_late_o       (dis_ev.dis_late),
+      .order_o          (dis_ev.arb_order),
+      .pick_hold_o      (pick_hold)
   );
 
   // ==========================================================================
@@ -323,6 +340,9 @@ module mqv_core
       .slot_i            (slot),
       .phase_i           (phase),
       .row_i             (load_row),
+      .tx_restart_i      (tx_restart),
+      .peer_restart_i    (peer_restart),
+      .peer_quiet_i      (peer_quiet),
       .hdr_dec_i         (hdr_dec),
       .dec_view_i        (dec_view),
       .tx_valid_i        (tx_valid),
@@ -344,11 +364,38 @@ module mqv_core
       .rx_hdr_valid_o    (rx_hdr_valid),
       .rx_hdr_o          (rx_hdr),
       .rx_up_o           (rx_up),
+      .restart_rx_o      (restart_rx),
+      .rx_up_rise_o      (rx_up_rise),
       .ev_o              (link_ev),
       .idle_fill_o       (dis_ev.idle_fill),
       .crd_req_i         (crd_req),
       .crd_gnt_i         (crd_gnt),
       .crd_sent_o        (crd_sent)
+  );
+
+  // ==========================================================================
+  // Per-peer restart
+  // ==========================================================================
+
+  mqv_restart #(
+      .Cfg(Cfg)
+  ) u_restart (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .core_id_i        (core_id_i),
+      .arbiter_en_i     (arbiter_en_i),
+      .synced_i         (synced),
+      .phase_i          (phase),
+      .quiet_i          (pwr_cfg.quiet),
+      .max_lat_i        (rt_cfg.arb_max_lat),
+      .restart_rx_i     (restart_rx),
+      .rx_up_rise_i     (rx_up_rise),
+      .peer_restart_o   (peer_restart),
+      .peer_quiet_o     (peer_quiet),
+      .tx_restart_o     (tx_restart),
+      .tx_restart_busy_o(tx_restart_busy),
+      .restart_ev_o     (pwr_ev_restart),
+      .restart_rx_ev_o  (pwr_ev_restart_rx)
   );
 
   // ==========================================================================
@@ -378,6 +425,8 @@ module mqv_core
       .rx_hdr_valid_i(rx_hdr_valid),
       .rx_hdr_i      (rx_hdr),
       .int_gnt_i     (crd_int_gnt),
+      .peer_restart_i(peer_restart),
+      .peer_quiet_i  (peer_quiet),
       .req_o         (crd_req),
       .tx_sent_i     (crd_sent),
       .wake_o        (crd_wake),
@@ -411,31 +460,35 @@ module mqv_core
   port_id_t      [              1:0]               drop_port;
   logic          [CellCountBits-1:0]               ebuf_free;
   logic          [              1:0]               rel_fire;
+  logic          [     NumCores-1:0]               rsq_quiet_drop;
 
   assign rel_fire = rel_valid & {2{rel_ready}};
 
   mqv_reseq #(
       .Cfg(Cfg)
   ) u_reseq (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .cfg_i        (rt_cfg),
-      .slot_start_i (slot_start),
-      .rx_valid_i   (rx_valid),
-      .rx_i         (rx_cell),
-      .alloc_valid_i(alloc_valid),
-      .alloc_addr_i (alloc_addr),
-      .wr_valid_o   (wr_valid),
-      .wr_addr_o    (wr_addr),
-      .wr_data_o    (wr_data),
-      .rel_valid_o  (rel_valid),
-      .rel_o        (rel),
-      .rel_ready_i  (rel_ready),
-      .ev_o         (reseq_ev),
-      .acc_valid_o  (acc_valid),
-      .acc_o        (acc),
-      .lost_valid_o (lost_valid),
-      .lost_cells_o (lost_cells)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .cfg_i         (rt_cfg),
+      .slot_start_i  (slot_start),
+      .peer_restart_i(peer_restart),
+      .peer_quiet_i  (peer_quiet),
+      .rx_valid_i    (rx_valid),
+      .rx_i          (rx_cell),
+      .alloc_valid_i (alloc_valid),
+      .alloc_addr_i  (alloc_addr),
+      .wr_valid_o    (wr_valid),
+      .wr_addr_o     (wr_addr),
+      .wr_data_o     (wr_data),
+      .rel_valid_o   (rel_valid),
+      .rel_o         (rel),
+      .rel_ready_i   (rel_ready),
+      .ev_o          (reseq_ev),
+      .acc_valid_o   (acc_valid),
+      .acc_o         (acc),
+      .lost_valid_o  (lost_valid),
+      .lost_cells_o  (lost_cells),
+      .quiet_drop_o  (rsq_quiet_drop)
   );
 
   mqv_ebm #(
@@ -481,6 +534,8 @@ module mqv_core
       .ccfg_i        (crd_cfg),
       .core_id_i     (core_id_i),
       .slot_start_i  (slot_start),
+      .peer_restart_i(peer_restart),
+      .peer_quiet_i  (peer_quiet),
       .rx_hdr_valid_i(rx_hdr_valid),
       .rx_hdr_i      (rx_hdr),
       .int_req_i     (crd_int_req),
@@ -515,11 +570,14 @@ module mqv_core
   // Power status and counters
   // ==========================================================================
 
-  // Link sleep and RESTART are not built, so their events stay 0
+  // Link sleep is not built, so its events stay 0
   always_comb begin
-    pwr_ev           = '0;
-    pwr_ev.bank_en   = bank_en;
-    pwr_ev.bank_wait = bank_wait;
+    pwr_ev            = '0;
+    pwr_ev.bank_en    = bank_en;
+    pwr_ev.bank_wait  = bank_wait;
+    pwr_ev.restart    = pwr_ev_restart;
+    pwr_ev.restart_rx = pwr_ev_restart_rx;
+    pwr_ev.quiet_drop = rsq_quiet_drop;
   end
 
   assign pwr_status.tx_sleep = lnk_tx_sleep_o;
