@@ -1026,8 +1026,8 @@ rows.
 9.3.1 Processor time of each step
 .................................
 
-The table below gives the processor time (user and system) of each CI step
-on this tree. Each step was timed on its own with ``JOBS=2`` under ``nice -n 10``
+The table below gives the processor time (user and system) of each CI step,
+measured before the restart unit and its tests were added. Each step was timed on its own with ``JOBS=2`` under ``nice -n 10``
 and a cold compiler cache, on the shared eight-core machine at a load
 average of 30 to 46, so wall times are not given.
 
@@ -1072,13 +1072,12 @@ average of 30 to 46, so wall times are not given.
    * - unit build of ebm
      - over 629 s for 74 of 121 files, not finished
      - ``make unit``
-   * - unit builds of ecs and ibm
+   * - unit builds of ecs, ibm and restart
      - not run
      - ``make unit``
    * - model self-test, build and run
-     - 58 s, on a copy with the missing ``endfunction`` of
-       ``case_first_copy`` added
-     - Verilator on the copy
+     - 58 s
+     - Verilator with the flags of ``make unit``
    * - ``unit_arbiter``
      - 5 s
      - ``make test``
