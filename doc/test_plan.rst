@@ -1054,7 +1054,7 @@ average of 30 to 46, so wall times are not given.
      - 282 s
      - ``make chassis``
    * - chassis, test sequence file (10 MB, one coroutine) at ``-O1``
-     - over 560 s, not finished
+     - over 634 s, not finished
      - ``make chassis``
    * - the same file at ``-O0``
      - 39 s
@@ -1070,7 +1070,7 @@ average of 30 to 46, so wall times are not given.
      - 176, 258, 45, 473, 84, 355, 10, 178, 130 and 27 s
      - ``make unit``
    * - unit build of ebm
-     - over 794 s for 88 of 121 files, not finished
+     - over 941 s for 100 of 121 files, not finished
      - ``make unit``
    * - unit builds of ecs, ibm and restart
      - not run
@@ -1101,19 +1101,19 @@ Because every step draws from one pool, both cores stay busy while two jobs
 are ready, and the run takes at least half the total processor time and at
 most that plus half the longest chain of dependent jobs. The longest chain is
 the chassis build and its longest test: 135 s of Verilator, half of 485 s
-for the core, over 560 s for the test sequence file and up to 110 s for a
-chassis test (the longest on main), about 17 minutes in all. That is well
+for the core, over 634 s for the test sequence file and up to 110 s for a
+chassis test (the longest on main), about 18 minutes in all. That is well
 below half the total, so the total decides. The measured builds, lint and
-elaboration come to at least 5,910 s, counting the small chassis as equal to
+elaboration come to at least 6,210 s, counting the small chassis as equal to
 the full one. With 5,612 s for the mutant rows on main, the total is at
-least 192 minutes before the tests and three unit builds are counted, which
-gives at least 96 minutes on two cores. That is inside the 120 minutes that
+least 197 minutes before the tests and three unit builds are counted, which
+gives at least 98 minutes on two cores. That is inside the 120 minutes that
 a CI run may take, but not under an hour. The figures were taken under a
 load of 30 to 46 on eight cores and are likely high, so the run on two cores
 must be measured to confirm them.
 
 Two savings were measured but are not in the build yet. The test sequence
-file built at ``-O0`` saves over 520 s in each chassis build, about 17
+file built at ``-O0`` saves over 590 s in each chassis build, about 19
 minutes of processor time in all, but its cost in the chassis tests was not
 measured. Verilating the egress buffer unit with ``-fno-dfg`` saves one
 whole-unit recompile among the mutant rows (``doc/known_issues.rst``
