@@ -281,7 +281,6 @@ endtask
 // Hot reset of one core under traffic while every core has bank sleep on
 task automatic test_pwr_reset(int victim);
   logic [31:0] value;
-  rst_lone_begin(victim);
   set_sinks(70, 100);
   apb_write_all(RegReasmTimeout, 32'd300);
   apb_write_all(RegPwrCtrl, 32'h1);
@@ -315,8 +314,6 @@ task automatic test_pwr_reset(int victim);
   apb_read(victim, RegPwrStatus, value);
   check_eq(value[15:8], 8'hFF, "reset core: every bank awake until the commit");
   traffic_run(1000);
-  rst_lone_end(victim);
-  $display("  packets offered %0d, delivered %0d", n_offered, n_delivered);
 endtask
 
 // ============================================================================
@@ -327,7 +324,6 @@ task automatic pwr_select(string name);
   case (name)
     "pwr_banks": test_pwr_banks();
     "pwr_regs":  test_pwr_regs();
-    "pwr_reset": test_pwr_reset(5);
     default:     fail($sformatf("no test named %s", name));
   endcase
 endtask

@@ -24,6 +24,10 @@ int     rst_max_lat;
 bit     rst_misroute_ok;
 int     rst_crc_extra;
 int     rst_probe_ids [$];
+bit [NumCores-1:0] rst_probe_mask;
+bit     rst_lost_exact;
+int     rst_stale_core;
+int     rst_stale_src;
 
 logic [NumCores-1:0] rst_prev_n;
 
@@ -58,6 +62,10 @@ task automatic rst_begin();
   rst_misroute_ok = 0;
   rst_crc_extra   = 0;
   rst_probe_ids.delete();
+  rst_probe_mask  = '0;
+  rst_lost_exact  = 0;
+  rst_stale_core  = -1;
+  rst_stale_src   = -1;
   rst_drop_base   = tx_drop_found;
 
   // Every core restarts every peer once after the reset at the start
@@ -300,26 +308,6 @@ task automatic rst_lone_begin(int victim);
   for (int d = 0; d < cores_n; d++) if (d != victim) rst_expect(d, victim, 1, 1);
 endtask
 
-task automatic rst_lone_end(int victim);
-  rst_check_restart_cells(victim, RstQuietReset, 1);
-  rst_probe(victim);
-  drain(10_000, 2_000);
-  rst_final();
-endtask
-
-task automatic rst_lone_reset(string name);
-  int victim;
-  victim = (name == "reset_core") ? 3 : (name == "dis_reset_arbiter") ? arb_core : 0;
-  rst_lone_begin(victim);
-  if (name == "dis_reset_arbiter") begin
-    rst_misroute_ok = 1;
-    test_dis_reset_arbiter();
-  end else begin
-    test_reset_core(victim);
-  end
-  rst_lone_end(victim);
-endtask
-
 // ============================================================================
 // Tests
 // ============================================================================
@@ -331,9 +319,6 @@ task automatic test_rst_quiet();
   int j;
   int r;
   int x;
-  int down_at;
-  rst_begin();
-  rst_refabric(MaxOneWay);
   set_sinks(80, 100);
   apb_write_all(RegQuiet, 32'(RstQuietLow));
   commit_all();
@@ -343,45 +328,15 @@ task automatic test_rst_quiet();
   j = 5;
   r = 3;
   x = (j - r + NumCores) % NumCores;
-  down_at = slot_i + 5;
-  fe_down_from[r][j] = down_at;
-  fe_down_to[r][j]   = down_at + 30;
+  fe_down_from[r][j] = slot_i + 5;
+  fe_down_to[r][j]   = slot_i + 35;
   rst_link_up(j, r);
   traffic_run(1000);
   rst_check_restart_cells(j, rst_quiet_slots(RstQuietLow, MaxOneWay), 0,
                           (x - j + NumCores) % NumCores);
-  rst_probe(x);
-  rst_probe(j);
-  drain(10_000, 2_000);
-  rst_final();
-  check(rst_ctr[j][x][RstQuietDrop] > 0, $sformatf(
-        "core %0d: no stale cell of core %0d fell in the quiet period", j, x));
-  $display("  core %0d dropped %0d stale cells of core %0d in its quiet period", j,
-           rst_ctr[j][x][RstQuietDrop], x);
-endtask
-
-// R6: ten hot resets of one core under traffic. Every other core must
-// release the reservations of each restart, so its egress space returns
-// to the buffer less the balances at rest.
-task automatic test_rst_reserve();
-  int victim;
-  victim = 4;
-  rst_begin();
-  set_sinks(70, 100);
-  apb_write_all(RegReasmTimeout, 32'd300);
-  commit_all();
-  traffic_setup(PatUniform, 0.4, 64, 1500);
-  traffic_run(300);
-  for (int n = 0; n < 10; n++) begin
-    rst_core_hot(victim, 3 + n);
-    rst_crc_extra += NumLinks;
-    traffic_run(300 + 17 * n);
-  end
-  traffic_run(400);
-  rst_probe(victim);
-  drain(10_000, 2_000);
-  rst_final();
-  $display("  %0d resets of core %0d", rst_resets[victim], victim);
+  rst_probe_mask = (1 << x) | (1 << j);
+  rst_stale_core = j;
+  rst_stale_src  = x;
 endtask
 
 // Case S2: an outage of RX link r of core j, short or longer than the
@@ -392,7 +347,6 @@ task automatic test_rst_link(bit long_outage);
   int     x;
   longint hit_before;
   longint hit;
-  rst_begin();
   set_sinks(80, 100);
   apb_write_all(RegReasmTimeout, 32'd300);
   commit_all();
@@ -415,15 +369,11 @@ task automatic test_rst_link(bit long_outage);
   if (long_outage)
     check(hit > RstLongCells, $sformatf(
           "long outage: %0d cells of the pair lost, need more than %0d", hit, RstLongCells));
-  rst_probe(x);
-  rst_probe(j);
-  drain(10_000, 2_000);
-  rst_final();
+  rst_probe_mask = (1 << x) | (1 << j);
 endtask
 
 // CRC corruption at a fixed rate, then in bursts that take links down
 task automatic test_rst_crc(bit bursts);
-  rst_begin();
   set_sinks(80, 100);
   apb_write_all(RegReasmTimeout, 32'd300);
   commit_all();
@@ -433,27 +383,16 @@ task automatic test_rst_crc(bit bursts);
     fe_corrupt_ppm = 2000;
     traffic_run(1000);
     fe_corrupt_ppm = 0;
+    rst_lost_exact = 1;
   end else begin
     // Six bad cells take a link down on the fourth, four good ones bring it up
     for (int k = 0; k < 3; k++) begin
-      int j;
-      int r;
-      j = (2 + 3 * k) % NumCores;
-      r = 1 + 2 * k;
-      fe_corrupt_cells[r][j] = 6;
-      rst_link_up(j, r);
+      fe_corrupt_cells[1+2*k][(2+3*k)%NumCores] = 6;
+      rst_link_up((2 + 3 * k) % NumCores, 1 + 2 * k);
       traffic_run(250);
     end
   end
   traffic_run(600);
-  drain(10_000, 2_000);
-  rst_final();
-  if (!bursts) begin
-    for (int d = 0; d < cores_n; d++)
-    for (int s = 0; s < cores_n; s++)
-    check_range(ctr_rsq[d][s][RsqLost], fe_src_hit[s][d], fe_src_hit[s][d] + fe_src_maybe[s][d],
-                $sformatf("core %0d source %0d: RSQ_LOST against corrupted cells", d, s));
-  end
 endtask
 
 // A link into a core goes down for the cells of a discharge slot
@@ -463,8 +402,6 @@ task automatic test_rst_dis_drop();
   int j;
   int r;
   int arrive;
-  dis_prepare();
-  rst_begin();
   apb_write_all(RegReasmTimeout, 32'd300);
   commit_all();
   traffic_setup(PatTransDiag, 0.6, 64, 1500);
@@ -476,8 +413,8 @@ task automatic test_rst_dis_drop();
   end
   check(target > 0, "a discharge slot for the link drop");
   if (target > 0) begin
-    j = (arb_core + 3) % NumCores;
-    r = 5;
+    j      = (arb_core + 3) % NumCores;
+    r      = 5;
     arrive = target + fe_first_hop_slots + fe_second_hop[r][j] / CyclesPerSlot;
     fe_down_from[r][j] = arrive - 1;
     fe_down_to[r][j]   = arrive + 12;
@@ -486,30 +423,24 @@ task automatic test_rst_dis_drop();
              r, j, arrive - 1, arrive + 12, target, shift);
   end
   traffic_run(800);
-  drain(10_000, 2_000);
-  rst_final();
 endtask
 
-// Hot reset of one core or of the arbiter core under traffic. Away from the
-// arbiter every link takes the 40-slot latency and the peers' QUIET is
-// below its floor. With down_slots set, the fabric holds the static link
-// from the core to one peer down across the reset and its quiet period.
-task automatic test_rst_hot(int victim, int down_slots = 0);
+// Hot resets of one core under traffic. Away from the arbiter every link
+// takes the 40-slot latency and the peers' QUIET is below its floor. With
+// down_slots set, the fabric holds the static link from the core to one
+// peer down across the reset and its quiet period.
+task automatic test_rst_hot(int victim, int down_slots, int resets);
   int j;
   int r;
-  rst_begin();
-  if (victim == arb_core) begin
-    dis_prepare();
-  end else begin
-    rst_refabric(MaxOneWay);
+  if (victim != arb_core) begin
     set_sinks(70, 100);
     apb_write_all(RegQuiet, 32'(RstQuietLow));
   end
   apb_write_all(RegReasmTimeout, 32'd300);
   commit_all();
-  traffic_setup((victim == arb_core) ? PatTransDiag : PatUniform, 0.5, 64, 1500);
+  traffic_setup((victim == arb_core) ? PatTransDiag : PatUniform, (resets > 1) ? 0.4 : 0.5, 64,
+                1500);
   traffic_run(500);
-  rst_crc_extra   = NumLinks;
   rst_misroute_ok = (victim == arb_core);
   if (down_slots > 0) begin
     j = (victim + 2) % NumCores;
@@ -517,13 +448,14 @@ task automatic test_rst_hot(int victim, int down_slots = 0);
     fe_down_from[r][j] = slot_i + 1;
     fe_down_to[r][j]   = slot_i + down_slots;
   end
-  rst_core_hot(victim, 6);
-  traffic_run(down_slots + 400);
-  rst_check_restart_cells(victim, RstQuietReset, 1);
+  for (int n = 0; n < resets; n++) begin
+    rst_core_hot(victim, 3 + n);
+    rst_crc_extra += NumLinks;
+    traffic_run(down_slots + 300 + 17 * n);
+    if (n == 0) rst_check_restart_cells(victim, RstQuietReset, 1);
+  end
   traffic_run(600);
-  rst_probe(victim);
-  drain(10_000, 2_000);
-  rst_final();
+  rst_probe_mask = 1 << victim;
 endtask
 
 // Reset of every fabric element while the cores run. The elements lose the
@@ -532,7 +464,6 @@ endtask
 task automatic test_rst_fabric();
   apb_cmd_t cmd;
   apb_res_t res;
-  rst_begin();
   set_sinks(70, 100);
   apb_write_all(RegReasmTimeout, 32'd300);
   commit_all();
@@ -561,28 +492,89 @@ task automatic test_rst_fabric();
           "core %0d: STATUS read as the fabric leaves reset %08h", c, res.rdata));
   end
   traffic_run(1000);
-  drain(10_000, 2_000);
-  rst_final();
 endtask
 
 // ============================================================================
 // Selection
 // ============================================================================
 
+// Every test task has one call site, because each site gets its own copy
+// in the generated model. The checks of 15.5 run once, at the end.
 task automatic rst_select(string name);
+  int victim;
+  int down_slots;
+  int resets;
+  bit hot;
+  victim     = -1;
+  down_slots = 0;
+  resets     = 1;
+  hot        = 0;
   case (name)
-    "reset_core", "reset_arbiter", "dis_reset_arbiter": rst_lone_reset(name);
+    "reset_core":        victim = 3;
+    "reset_arbiter":     victim = arb_core;
+    "dis_reset_arbiter": victim = arb_core;
+    "pwr_reset":         victim = 5;
+    default:             ;
+  endcase
+  if (victim >= 0) rst_lone_begin(victim);
+  else rst_begin();
+  if (name == "rst_quiet" || name == "rst_core" || name == "rst_reset_down")
+    rst_refabric(MaxOneWay);
+  if (name == "rst_dis_drop" || name == "rst_arb") dis_prepare();
+
+  case (name)
+    "reset_core", "reset_arbiter": test_reset_core(victim);
+    "dis_reset_arbiter": begin
+      rst_misroute_ok = 1;
+      test_dis_reset_arbiter();
+    end
+    "pwr_reset":       test_pwr_reset(victim);
     "rst_quiet":       test_rst_quiet();
-    "rst_reserve":     test_rst_reserve();
-    "rst_link_short":  test_rst_link(0);
-    "rst_link_long":   test_rst_link(1);
-    "rst_crc_rate":    test_rst_crc(0);
-    "rst_crc_burst":   test_rst_crc(1);
+    "rst_link_short", "rst_link_long": test_rst_link(name == "rst_link_long");
+    "rst_crc_rate", "rst_crc_burst": test_rst_crc(name == "rst_crc_burst");
     "rst_dis_drop":    test_rst_dis_drop();
-    "rst_core":        test_rst_hot(5);
-    "rst_arb":         test_rst_hot(arb_core);
-    "rst_reset_down":  test_rst_hot(3, 300);
+    "rst_core": begin
+      victim = 5;
+      hot    = 1;
+    end
+    "rst_arb": begin
+      victim = arb_core;
+      hot    = 1;
+    end
+    "rst_reset_down": begin
+      victim     = 3;
+      down_slots = 300;
+      hot        = 1;
+    end
+    "rst_reserve": begin
+      victim = 4;
+      resets = 10;
+      hot    = 1;
+    end
     "rst_fabric":      test_rst_fabric();
     default:           fail($sformatf("no test named %s", name));
   endcase
+  if (hot) test_rst_hot(victim, down_slots, resets);
+  if (name == "reset_core" || name == "reset_arbiter" || name == "dis_reset_arbiter" ||
+      name == "pwr_reset") begin
+    rst_check_restart_cells(victim, RstQuietReset, 1);
+    rst_probe_mask = 1 << victim;
+  end
+
+  for (int c = 0; c < NumCores; c++) if (rst_probe_mask[c]) rst_probe(c);
+  drain(10_000, 2_000);
+  rst_final();
+  if (rst_lost_exact)
+    for (int d = 0; d < cores_n; d++)
+    for (int s = 0; s < cores_n; s++)
+    check_range(ctr_rsq[d][s][RsqLost], fe_src_hit[s][d], fe_src_hit[s][d] + fe_src_maybe[s][d],
+                $sformatf("core %0d source %0d: RSQ_LOST against corrupted cells", d, s));
+  if (rst_stale_core >= 0) begin
+    check(rst_ctr[rst_stale_core][rst_stale_src][RstQuietDrop] > 0, $sformatf(
+          "core %0d: no stale cell of core %0d fell in the quiet period", rst_stale_core,
+          rst_stale_src));
+    $display("  core %0d dropped %0d stale cells of core %0d in its quiet period",
+             rst_stale_core, rst_ctr[rst_stale_core][rst_stale_src][RstQuietDrop], rst_stale_src);
+  end
+  if (victim >= 0) $display("  %0d resets of core %0d", resets, victim);
 endtask

@@ -1105,9 +1105,9 @@ module mqv_tb_test
       "reset_chassis":               test_reset_chassis();
       "reset_core", "reset_arbiter", "dis_reset_arbiter", "rst_quiet", "rst_reserve",
           "rst_link_short", "rst_link_long", "rst_crc_rate", "rst_crc_burst", "rst_dis_drop",
-          "rst_core", "rst_arb", "rst_reset_down", "rst_fabric":
+          "rst_core", "rst_arb", "rst_reset_down", "rst_fabric", "pwr_reset":
       rst_select(test_name);
-      "pwr_banks", "pwr_regs", "pwr_reset": pwr_select(test_name);
+      "pwr_banks", "pwr_regs": pwr_select(test_name);
       "crd_small_uniform", "crd_small_bursty", "crd_small_transdiag", "crd_stall", "crd_one_om",
           "crd_short_pkts", "crd_deep_voq", "crd_dis_skew", "crd_fill", "crd_lost_grant",
           "crd_td_free":
