@@ -451,7 +451,7 @@ task automatic test_rst_hot(int victim, int down_slots, int resets);
   for (int n = 0; n < resets; n++) begin
     rst_core_hot(victim, 3 + n);
     rst_crc_extra += NumLinks;
-    traffic_run(down_slots + 300 + 17 * n);
+    traffic_run(down_slots + 400 + 17 * n);
     if (n == 0) rst_check_restart_cells(victim, RstQuietReset, 1);
   end
   traffic_run(600);
