@@ -72,6 +72,7 @@ module mqv_link_rx
   beat_t        [SlotBeats-2:0] head_q;
   body_t                        body_q;
   logic                         check_q;
+  logic                         cell_up_q;
 
   mqv_rx_cell_t                 rx_cell;
   logic                         crc_ok;
@@ -179,10 +180,11 @@ module mqv_link_rx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      crc_q   <= '0;
-      head_q  <= '0;
-      body_q  <= '0;
-      check_q <= 1'b0;
+      crc_q     <= '0;
+      head_q    <= '0;
+      body_q    <= '0;
+      check_q   <= 1'b0;
+      cell_up_q <= 1'b1;
     end else begin
       check_q <= last;
       if (accept) begin
@@ -192,7 +194,8 @@ module mqv_link_rx
         end
       end
       if (last) begin
-        body_q <= {in_data_q[TailBits-1:0], head_q};
+        body_q    <= {in_data_q[TailBits-1:0], head_q};
+        cell_up_q <= in_up_q;
       end
     end
   end
@@ -207,7 +210,10 @@ module mqv_link_rx
   assign dst_ok    = (rx_cell.hdr.dst == core_id_i);
   assign crc_bad  = (check_q && !crc_ok) || frame_err;
   assign crc_good = check_q && crc_ok;
-  assign forward  = crc_good && dst_ok && up_q && in_up_q;
+
+  // The PHY flag is the one of the cell's last beat, because the check comes
+  // two cycles later, when the flag may already belong to the next cell
+  assign forward  = crc_good && dst_ok && up_q && cell_up_q;
 
   // A RESTART cell counts only from the core on this link's static path
   assign static_src = (rx_cell.hdr.src == core_id_t'(core_id_i - core_id_t'(link_i)));
