@@ -437,8 +437,11 @@ Software must program every ``DRR_QUANTUM`` to at least 240. A smaller value
 still gives the port one cell per visit, so the ports alternate cell by cell.
 
 A group does not pick while its static link is disabled in ``TX_ENABLE`` or
-the core is unsynchronised, and its cells wait. Packets that arrive before the
-core is synchronised join at a slot the specification leaves open.
+the core is unsynchronised, and its cells wait. Group g makes no pick, static
+or staging, in the cycle that a restart toward core g is run or while core g
+is in its quiet period (section 14.10). A staging cut short this way makes no
+further picks. Packets that arrive before the core is synchronised join at a
+slot the specification leaves open.
 
 6.3 Departures
 --------------
@@ -812,16 +815,22 @@ the net count is
 
     N(p, j) = W(p, j) - 8 H(p, j)
 
-where W(p, j) is the number of cells in the 32 VOQs of OM j that have joined
-(section 6.2) and have not been picked, counted at the start of slot p before
-the picks of slot p, and H(p, j) is the number of discharge slots toward OM j
+where W(p, j) counts the waiting cells of the 32 VOQs of OM j, each VOQ
+limited to its balance, at the start of slot p before the picks of slot p,
+and H(p, j) is the number of discharge slots toward OM j
 (section 12.4) that the core has in its decision table at the start of slot p
 and whose staging slot T - 6 is p or later, that is with (T - p) mod 128 from
 6 to 64. The OM of a discharge with shift s is (i + s) mod 8 for core i. The
 picks that stage a discharge (section 12.5) count as picks of its staging slot
-T - 6, although some of them are made in slot T - 5, so W(T - 5, j) already
-excludes all of them. Each VOQ adds min(waiting, balance) to W, with the
-balance that credit accounting presents in phase 1 of slot p (section 14.8).
+T - 6, although most of them are made in the two slots after it, so
+W(T - 5, j) already excludes all of them.
+
+Each VOQ v adds min(J_v, B_v) to W. J_v is the waiting count of v, the cells
+that have joined and have not been picked. B_v is the balance counted with the
+same picks: the grants that the balance of phase 1 of slot p holds (section
+14.8) less every pick of v of the slots before p, each staging pick in its
+staging slot. Cells appended but not yet joined do not count in W.
+
 Row bit j is updated once per slot. It becomes 1 when N(p, j) is at least
 ``LOAD_ON``, becomes 0 when N(p, j) is below ``LOAD_OFF``, and keeps its value
 otherwise, with the thresholds in force in slot p. When both hold, which needs
@@ -1118,14 +1127,13 @@ host channels are not built in this release. SLEEP cells are not sent, and
 the control wake requests of section 14.7 are raised and counted but wake no
 link.
 
-RESTART is built in the link layer, the arbiter and the restart unit
-``mqv_restart`` (section 15.4), each with its unit test, but the restart unit
-is not instantiated in the core. The links therefore send no RESTART cell,
-no peer is ever quiet, ``QUIET`` has no effect and ``RSQ_RESTART``,
-``RSQ_QUIET_DROP`` and ``LNK_RESTART_RX`` read 0. Credit accounting, the
-egress credit scheduler, the resequencer and reassembly have no part of the
-per-peer procedure yet (sections 14.10 and 15.4). Interrupt status bit 10 is
-never set.
+RESTART is built in the link layer, the arbiter, credit accounting, the
+egress credit scheduler and the restart unit ``mqv_restart`` (sections 14.10
+and 15.4), and ``QUIET``, ``RSQ_RESTART`` and ``LNK_RESTART_RX`` work. The
+parts of the per-peer procedure that belong to the resequencer and
+reassembly are not connected, so those units keep their pair state across a
+restart, accept DATA cells in a quiet period and never count
+``RSQ_QUIET_DROP``. Interrupt status bit 10 is never set.
 
 14 Credits
 ==========
@@ -1144,8 +1152,11 @@ scheduler the output side.
 For each VOQ v credit accounting keeps three cumulative counts, all 0 after
 reset: E, the cells appended to v (all cells of a packet at once, at the IBM's
 enqueue event), S, the cells picked from v, and G, the newest credit count granted to v by its
-OM. The waiting cells are E - S and the balance is G - S. The counts never
-wrap in the reference model. The hardware keeps E - S and G - S in 14 bits and
+OM. E - S is the number of cells held for v and G - S is its balance. The
+waiting cells of v, which the dispatcher and the load monitor use (sections
+6.2 and 12.1), are the cells that have joined and have not been picked. They
+are never more than E - S (section 14.8). The counts never wrap in the
+reference model. The hardware keeps E - S and G - S in 14 bits and
 G mod 128, which suffices because the ingress buffer holds 8192 cells and the
 balance never exceeds E - S + 63.
 
@@ -1238,9 +1249,11 @@ only then does the sender record the count as sent, clear the entry's mark if
 it was set when the entry was chosen, and set P to the index plus 1, before it
 chooses for slot d + 1. A mark set after the choice is kept. In a discharge
 slot with another shift, or while the static link is disabled or the core is
-unsynchronised, the message is not sent and the state is kept. The internal
-pair sends in every slot. A field is all zero until the first choice after
-reset.
+unsynchronised, the message is not sent and the state is kept. While the
+partner is in a restart or quiet period (section 14.10) the partner ignores
+the field, so the sender keeps its state as if the message had not been sent.
+The internal pair sends in every slot. A field is all zero until the first
+choice after reset.
 
 14.5 Grant decision
 -------------------
@@ -1424,26 +1437,32 @@ applied after the events presented up to phase 3 of slot q, so L_p and B_p
 see those events first. The grants of slot q appear on ``ecs_grant`` in
 phase 0 of slot q + 1, one cycle.
 
-The balance that credit accounting presents to the dispatcher and the load
-monitor (``crd_balance``) in cycle c counts the events presented up to cycle
-c - 2. A VOQ is eligible for a pick handshaken in cycle c only while that
-balance exceeds the number of its picks handshaken in cycle c - 1, which is 0
-or 1 because a group makes at most one handshake per cycle. The dispatcher
-applies the rule at its snapshot in phase 1 of slot p, as follows.
+The balance that credit accounting presents to the dispatcher
+(``crd_balance``) in cycle c counts the events presented up to cycle c - 2.
+The credit of a VOQ in cycle c is that balance less its picks that the
+balance does not count yet. These are the pick handshaken in cycle c - 1 and
+a pick whose dequeue request still waits for its handshake, at most two
+because a group holds one request and makes at most one handshake per cycle.
+A VOQ may be picked only while its credit is above 0. The dispatcher applies
+the rule at its snapshot in phase 1 of slot p, as follows.
 
-* Static pick. A VOQ is eligible in slot p when its balance in phase 1
-  exceeds its picks handshaken in phase 0. The group makes no other pick
-  between the snapshot and the handshake, and balances only grow between
-  picks, so the rule holds at the handshake too.
+* Static pick. A VOQ is eligible in slot p when its credit in phase 1 is
+  above 0. The group makes no other pick between the snapshot and the
+  handshake, and balances only grow between picks, so the rule holds at the
+  handshake too.
 * Staging picks (section 12.5). At the staging snapshot each VOQ may give at
-  most its balance in phase 1 less its picks handshaken in phase 0, and at
-  most the cells it holds. Grants that count later do not add to the
-  staging. A VOQ stopped by this credit limit keeps its deficit, because the
-  rule of section 6.2 step 4 looks only at the cells it holds.
+  most its credit in phase 1, and at most the cells it holds. Grants that
+  count later do not add to the staging. A VOQ stopped by this credit limit
+  keeps its deficit, because the rule of section 6.2 step 4 looks only at the
+  cells it holds.
+* Static pick after a staging. The last staging cycle of a discharge in slot
+  T is phase 1 of slot T - 4, the cycle of that slot's snapshot. The snapshot
+  takes a staging pick of that cycle off the credit and the waiting count of
+  its VOQ, because it counts as a pick of slot T - 6.
 
-In slot terms the balance of the snapshot of slot p holds every grant field
+In slot terms the credit at the snapshot of slot p holds every grant field
 forwarded in slot p - 1 or earlier, the internal grant field of slot p, and
-every pick handshaken up to phase 0 of slot p.
+every pick of the slots before p, each staging pick in its staging slot.
 
 A pick without a credit is caught by an assertion in every core. The check
 counts the balance at the handshake with the grants counted by then.
@@ -1525,19 +1544,69 @@ status bit 9 is set by every stale request or grant field.
 14.10 RESTART
 -------------
 
-RESTART is not built. When it is, a core that first hears RESTART from core
-x will void its credits toward x and release x's reservations, as follows.
+A core that hears RESTART from core x voids its credits toward x and
+releases x's reservations, as follows. The input module side is built in
+credit accounting and the output module side in the egress credit scheduler,
+and both take the restart pulse and quiet level of the restart unit
+(section 15.4).
 
 * IM side: for every VOQ of OM x, S and G become 0 and E becomes the waiting
   count, so the balance is 0 and no cell leaves on an old credit. The
   request entries of the pair are marked.
 * OM side: R_f, G_f, the sent counts, the marks, the expected flow_seq and
-  the open state of x's flows become 0, F_x is released and counted, each
-  port's U_p loses the cells of x still charged to it (kept per source and
-  port for this), and a loan owned by a flow of x ends.
+  the open state of x's flows become 0, F_x is released, and each port's U_p
+  loses the cells of x still charged to it. A loan owned by a flow of x ends,
+  because the flow is no longer open. No register counts the released
+  reservations.
 * Either side ignores the pair's request and grant fields during its own or
   the peer's quiet period, and the OM grants nothing to x in it. Drops in the
   quiet period release nothing.
+
+For the OM side the scheduler keeps K(x, p), the cells of source x charged
+to port p, 0 after reset. K(x, p) increases by 1 for each grant of a flow of
+x and p, and decreases by 1 for each cell of x and p accepted (with or
+without an egress cell) and by g for each gap counted for a flow of x and p
+(section 14.6). A restart of x takes K(x, p) from U_p and sets it to 0. The
+cells of x that are stored therefore stay charged until they are freed, and
+the cells in flight or skipped are taken back at once. Like every decrease of
+U_p, this one comes off L_p first.
+
+The scheduler has one restart input per source (``peer_restart_i``, a pulse
+of one cycle) and one quiet input (``peer_quiet_i``, high during the quiet
+period toward x). The table below gives the timing of a pulse for x in cycle
+c.
+
+.. list-table:: Restart timing at the output module
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cycles
+     - Action
+   * - c
+     - Events of x presented in cycle c are counted as usual.
+   * - c + 1
+     - The state of x above is cleared, after the events of cycle c. The
+       result counts for decisions from cycle c + 2, as any event (section
+       14.8).
+   * - c + 1 to the end of the quiet period
+     - Request fields of x, cells of x declared lost, releases of flows of x
+       and the sent reports of the pair are ignored. A grant of x decided
+       earlier is dropped when it would be applied. It is neither counted
+       nor charged to B_p.
+   * - while ``peer_quiet_i[x]`` is high
+     - Flows of x are not candidates.
+
+The resequencer must present no accepted cell of x from cycle c + 1 until
+the quiet period ends, and an assertion checks this. A repeated pulse in the
+quiet period finds the state of x at 0 and changes nothing. The grant field
+sent to x during its quiet period has no defined count, because x ignores
+it.
+
+The expected flow_seq of 0 is exact only when the next cell of each VOQ of x
+toward this core carries flow_seq 0, which holds after a reset of x. A
+link-up restart must therefore restart the flow_seq of the pair's VOQs as it
+restarts pair_seq. Otherwise the first release of each flow of x counts a
+false gap, and U_p falls below the cells that it holds.
 
 14.11 Provisioning and reset values
 -----------------------------------
@@ -1604,11 +1673,11 @@ A core saves power in three ways. A TX link with nothing to send stops and
 lets its PHY power down, an ingress bank outside the active set powers its
 cell RAM down, and clock gates stop the clock of idle units. RESTART puts the
 pair state of two cores back in step after a core reset or a link outage.
-Bank sleep and the clock gates of the ingress banks, the ingress side of the
-host channels and the arbiter engine are built in this release. Link sleep,
-RESTART and the gates of the links and of the egress side of the host
-channels follow the rules of this section but are not built yet, or not
-complete (section 13).
+Bank sleep, RESTART and the clock gates of the ingress banks, the ingress
+side of the host channels and the arbiter engine are built in this release,
+RESTART in part (section 13). Link sleep and the gates of the links and of
+the egress side of the host channels follow the rules of this section but
+are not built yet.
 
 15.1 TX link states
 -------------------
