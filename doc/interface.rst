@@ -1127,13 +1127,12 @@ host channels are not built in this release. SLEEP cells are not sent, and
 the control wake requests of section 14.7 are raised and counted but wake no
 link.
 
-RESTART is built in the link layer, the arbiter, credit accounting, the
-egress credit scheduler and the restart unit ``mqv_restart`` (sections 14.10
-and 15.4), and ``QUIET``, ``RSQ_RESTART`` and ``LNK_RESTART_RX`` work. The
-parts of the per-peer procedure that belong to the resequencer and
-reassembly are not connected, so those units keep their pair state across a
-restart, accept DATA cells in a quiet period and never count
-``RSQ_QUIET_DROP``. Interrupt status bit 10 is never set.
+RESTART is built in the link layer, the arbiter, the dispatcher, credit
+accounting, the egress credit scheduler, the resequencer and the restart
+unit ``mqv_restart`` (sections 14.10 and 15.4). The part of the per-peer
+procedure that belongs to reassembly is not built, so the open packets of a
+restarted peer are not dropped and the next cell of each of its flows is
+checked against the old flow_seq. Interrupt status bit 10 is never set.
 
 14 Credits
 ==========

@@ -22,17 +22,13 @@ complete in this release. The table gives the effect of each.
        that pass without credits fail with them (section 4), most of them on
        the rows and departure slots compared with the reference model.
    * - RESTART and the per-peer restart on link up (interface section 15.4)
-     - A core reset alone, or an RX outage of more than 256 cells of one
-       pair, leaves the peers' resequencers out of step until pair_seq wraps,
-       and the cells lost in between are not counted (finding S2). The
-       restart unit ``mqv_restart`` (quiet periods, RESTART link selects,
-       counter events), the RESTART state, cells and drops of the TX links,
-       the RESTART check of the RX links and the row clear and order hold of
-       the arbiter are built and pass ``unit_restart``, ``unit_link`` and
-       ``unit_arbiter``, and ``mqv_restart`` is wired in the core with the
-       restart inputs of credit accounting and the egress credit scheduler.
-       The resequencer and reassembly have no restart inputs yet.
-       ``RSQ_QUIET_DROP`` reads 0 and interrupt status bit 10 is never set.
+     - The restart unit ``mqv_restart`` is wired in the core, and the links,
+       the arbiter, the dispatcher, credit accounting, the egress credit
+       scheduler and the resequencer take its restart pulse and quiet level.
+       Reassembly has no restart input yet, so after a restart the open
+       packets of the peer are not dropped and its next cells meet the old
+       flow_seq, which can drop a packet as a gap. Interrupt status bit 10 is
+       never set.
    * - link sleep (interface sections 15.1 to 15.3)
      - Every TX link is always awake and ``lnk_tx_sleep_o`` stays 0.
        ``PWR_CTRL.link_sleep``, ``SLEEP_IDLE``, ``WAKE_SLOTS`` and
