@@ -502,7 +502,7 @@ module tb_mqv_arbiter;
         .load_on_i    (cfg[k].load_on),
         .load_off_i   (cfg[k].load_off),
         .voq_waiting_i(waiting[k]),
-        .voq_balance_i(balance[k]),
+        .voq_credit_i (balance[k]),
         .held_i       (held[k]),
         .stage_owed_i ('0),
         .row_o        (row[k])
