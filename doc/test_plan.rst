@@ -220,7 +220,8 @@ without the load monitor and arbiter. The discharge tests require both.
        of one VOQ leave whole (finding R7, as far as the host side can
        arrange it)
    * - ``chassis_dis_drain``
-     - one 16-cell packet per core, rows aligned, for each shift
+     - one 16-cell packet per core, rows aligned, for each shift, with
+       credits provisioned as in ``crd_td_free`` (section 7)
      - the VOQs drain before their discharge slots, which go out as IDLE
        fill; ``LNK_IDLE_FILL`` equals the model's; no cell lost
    * - ``chassis_dis_link_drop``
@@ -409,14 +410,18 @@ The model makes a VOQ eligible at the dispatcher's snapshot in phase 1 of
 slot p while the grants presented up to phase 3 of slot p - 1 exceed its
 picks, and limits a staging to the balance of its snapshot. It adds
 min(joined cells not picked, G - S) per VOQ to W, with G and S counted up to
-phase 3 of slot p - 1 and every staging pick counted as a pick of its
-staging slot. Interface section 14.1 calls E - S the waiting cells, and E
-counts a packet from its enqueue event, before its join. Whether W takes
-E - S or the joined cells is open (``doc/known_issues.rst`` section 4). The
-model's trace (``+trace_core``, ``+trace_om``) shows W both ways. Every
-departure slot and every row are then compared exactly, whether credits bind
-or not. The model runs without credit rules until a credit field or grant is
-seen.
+phase 3 of slot p - 1, as the balance presented in phase 1 (interface
+sections 12.1 and 14.8). A static pick counts in S from its own slot. Staging
+pick k counts in S from its handshake in phase 2 of the staging slot plus k
+cycles (interface section 12.5), so the last picks of a staging still count in
+the balance of the next two slots, while the joined cells drop all of them at
+the staging slot. The model's trace (``+trace_core``, ``+trace_om``) shows W,
+also with E - S in place of the joined cells, and for every busy VOQ of the
+OM the joined cells and the balance of the model beside ``crd_balance`` in
+phase 1 and the enqueue, dequeue and grant events of the core in each slot.
+Every departure slot and every row are then compared exactly, whether credits
+bind or not. The model runs without credit rules until a credit field or
+grant is seen.
 
 The credit checks below run in every chassis test. After a reset of one
 core alone the pairs of that core are left out, because RESTART is not
@@ -440,6 +445,11 @@ built.
    * - balance
      - once a slot, ``crd_balance`` of every VOQ without an event in the two
        cycles before equals the grants applied less the picks
+   * - requests
+     - every request field of a static path or the internal pair is ahead of
+       the OM's R by 0 to 63, and R never exceeds the cells appended to the
+       VOQ or the grants applied plus W, however deep the VOQ (finding R3);
+       no stale request field in a run without faults
    * - settled counts
      - once no grant has been issued or applied for 128 slots after the
        drain, every flow has its grants issued equal to those applied, its
@@ -469,7 +479,9 @@ in ``dv/tests/long.txt`` and run by ``make test_long`` outside CI.
      - 600 slots at load 0.3, then 600 at 1.0, host ``tready`` random at 40
        to 100%, 512-cell egress buffer
      - every packet delivered or refused at admission; zero
-       ``RSQ_NO_BUFFER``; the model exact
+       ``RSQ_NO_BUFFER``; every port of every core delivers in each
+       100-slot window of the load 1.0 phase after its first; the model
+       exact
    * - ``crd_one_om``
      - one 20-cell packet of each class from every channel of every core to
        its own port of OM 3, so all 256 flows of that OM hold a packet
@@ -511,6 +523,15 @@ in ``dv/tests/long.txt`` and run by ``make test_long`` outside CI.
        credits do not bind
      - delivered at least 99% of offered; mean first-stage delay within 10%
        of the model without credit rules
+
+The trans-diagonal target is measured with the same provisioning by
+``make measure MEASURE_RUNS="transdiag_free:0.3 transdiag_free:0.6
+transdiag_free:0.9"``, which runs the measurement of section 5 and adds the
+comparison with the model without credit rules. Every measurement run also
+reads ``LNK_CTRL_TX`` of the 64 links at its end and requires zero above load
+0.3. Link sleep is not built, so no link can send a dedicated control cell and
+the zero holds by construction. It becomes a real check once links sleep
+below the sleep level.
 
 8 Model sweep
 =============

@@ -34,6 +34,7 @@ package mqv_dis_model_pkg;
   localparam int StaticShift    = -1;
   localparam int SlotCycles     = 4;
   localparam int SnapPhase      = 1;
+  localparam int StagePhase     = 2;
   // verilog_format: on
 
   // One cell in a TX queue
@@ -508,13 +509,18 @@ package mqv_dis_model_pkg;
       credit.append(voq_index(core, om, port, cls), cycle, cells);
     endfunction
 
-    // Every pick of a slot is judged at the dispatcher's snapshot in phase 1
-    // and booked there. A static pick is handshaken by the end of the slot,
-    // which is all the load monitor of the next slot can see. Staging picks
-    // count as picks of the staging slot for W, in the balance as in the
-    // waiting cells, although some are handshaken in the slot after.
+    // Every pick of a slot is judged at the dispatcher's snapshot in phase 1.
+    // A static pick is booked there, because it is handshaken by the end of
+    // the slot, which is all the load monitor of the next slot can see.
+    // Staging pick k is booked in its own handshake cycle, phase 2 of the
+    // staging slot plus k, because the balance of W counts it only from
+    // then, while the joined cells drop all of them at the staging slot.
     function longint snap_cycle(int slot);
       return longint'(slot) * SlotCycles + SnapPhase;
+    endfunction
+
+    function longint stage_cycle(int slot, int pick_number);
+      return longint'(slot) * SlotCycles + StagePhase + pick_number;
     endfunction
 
     function bit [7:0] credited_ports(int core, int om, int cls, longint cycle);
@@ -680,8 +686,27 @@ package mqv_dis_model_pkg;
           $display("  model trace slot %0d core %0d OM %0d: W %0d (%0d with E - S), H %0d, N %0d, row %02h",
                    slot, core, om, load_count(core, om, slot), appended_load(core, om, slot),
                    held_toward[core][om], net, row_reg[core]);
+        if (core == trace_core && om == trace_om && slot >= trace_from && slot <= trace_to)
+          trace_voqs(core, om, slot);
       end
       row_hist[core][mod_of(slot, HistSlots)] = row_reg[core];
+    endfunction
+
+    // Joined cells not picked and balance of every busy VOQ of the trace
+    function void trace_voqs(int core, int om, int slot);
+      int     voq;
+      longint limit;
+      string  line;
+      line = "";
+      for (int port = 0; port < NumPorts; port++) begin
+        for (int cls = 0; cls < NumClasses; cls++) begin
+          voq   = voq_index(core, om, port, cls);
+          limit = credit.balance_at(voq, snap_cycle(slot));
+          if (voq_cells[voq] == 0 && limit == 0) continue;
+          line = {line, $sformatf(" %0d.%0d:%0d/%0d", port, cls, voq_cells[voq], limit)};
+        end
+      end
+      $display("  model trace slot %0d core %0d OM %0d joined/balance:%s", slot, core, om, line);
     endfunction
 
     function void stage(int core, int slot, int target, int shift);
@@ -698,7 +723,7 @@ package mqv_dis_model_pkg;
       for (int k = 0; k < DischargeCells; k++) begin
         while (link < cores && !mask[link]) link++;
         if (link >= cores || !group_ready(core, group, snap_cycle(slot))) break;
-        item     = pick(core, group, snap_cycle(slot), snap_cycle(slot));
+        item     = pick(core, group, snap_cycle(slot), stage_cycle(slot, k));
         item.due = target;
         staged_q[core][link].push_back(item);
         link++;

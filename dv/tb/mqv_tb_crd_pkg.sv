@@ -53,6 +53,10 @@ package mqv_tb_crd_pkg;
   longint    om_lost        [NumCores][NumVoqs];
   longint    om_maybe       [NumCores][NumVoqs];
   longint    om_grants      [NumCores];
+  longint    om_request     [NumCores][NumVoqs];
+  longint    om_req_stale   [NumCores];
+  longint    im_appended    [NumCores][NumVoqs];
+  longint    req_ahead_max;
   longint    om_last_grant  [NumCores];
 
   // Pairs [source][OM] left out after a reset of one core alone
@@ -63,14 +67,23 @@ package mqv_tb_crd_pkg;
   // between the two.
   int        crd_allow      [NumCls];
   int        crd_allow_max  [NumCls];
+  int        crd_window;
 
   // Failures by kind, the first few shown
   longint    crd_no_credit;
   longint    crd_over_grant;
   longint    crd_over_arrive;
   longint    crd_balance_bad;
+  longint    crd_request_bad;
   longint    crd_samples;
   longint    picks_by_phase [CyclesPerSlot];
+
+  // Probe trace of one core and OM over a slot range
+  int        trc_core;
+  int        trc_om;
+  int        trc_from;
+  int        trc_to;
+  string     trc_line       [int];
 
   // ==========================================================================
   // Indexing
@@ -100,8 +113,11 @@ package mqv_tb_crd_pkg;
       om_arrived[core][v]    = 0;
       om_lost[core][v]       = 0;
       om_maybe[core][v]      = 0;
+      om_request[core][v]    = 0;
+      im_appended[core][v]   = 0;
     end
     im_stale[core]      = 0;
+    om_req_stale[core]  = 0;
     im_applied[core]    = 0;
     om_grants[core]     = 0;
     om_last_grant[core] = 0;
@@ -117,8 +133,18 @@ package mqv_tb_crd_pkg;
     crd_over_grant  = 0;
     crd_over_arrive = 0;
     crd_balance_bad = 0;
+    crd_request_bad = 0;
     crd_samples     = 0;
+    req_ahead_max   = 0;
+    crd_window      = 48;
     for (int k = 0; k < CyclesPerSlot; k++) picks_by_phase[k] = 0;
+    trc_core = -1;
+    trc_line.delete();
+    if ($value$plusargs("trace_core=%d", trc_core)) begin
+      if (!$value$plusargs("trace_om=%d", trc_om)) trc_om = 0;
+      if (!$value$plusargs("trace_from=%d", trc_from)) trc_from = 0;
+      if (!$value$plusargs("trace_to=%d", trc_to)) trc_to = trc_from + 64;
+    end
     for (int c = 0; c < NumCls; c++) begin
       crd_allow[c]     = (EbufCells >= 2048) ? 4 : 0;
       crd_allow_max[c] = crd_allow[c];
@@ -140,6 +166,40 @@ package mqv_tb_crd_pkg;
 
   function automatic void crd_chassis_reset();
     for (int s = 0; s < NumCores; s++) crd_clear_core(s);
+  endfunction
+
+  // ==========================================================================
+  // Probe trace
+  // ==========================================================================
+
+  function automatic bit crd_traced(int core, int voq, longint cycle);
+    int slot;
+    slot = int'(cycle / CyclesPerSlot);
+    return core == trc_core && voq / FlowsPerPair == trc_om && slot >= trc_from && slot <= trc_to;
+  endfunction
+
+  function automatic void crd_trace(longint cycle, string what);
+    int slot;
+    slot = int'(cycle / CyclesPerSlot);
+    if (!trc_line.exists(slot)) trc_line[slot] = "";
+    trc_line[slot] = {trc_line[slot], $sformatf(" %s@%0d", what, cycle % CyclesPerSlot)};
+  endfunction
+
+  // Balance of every VOQ of the traced OM in phase 1, then the events
+  function automatic void crd_trace_balance(int core, longint cycle,
+                                            logic [NumVoqs-1:0][BalanceBits-1:0] balance);
+    int v;
+    if (!crd_traced(core, trc_om * FlowsPerPair, cycle)) return;
+    for (int e = 0; e < FlowsPerPair; e++) begin
+      v = trc_om * FlowsPerPair + e;
+      if (balance[v] != 0)
+        crd_trace(cycle, $sformatf("bal %0d.%0d=%0d", e / NumCls, e % NumCls, balance[v]));
+    end
+  endfunction
+
+  function automatic void crd_trace_show(int slot);
+    if (trc_line.exists(slot))
+      $display("  probe trace slot %0d core %0d OM %0d:%s", slot, trc_core, trc_om, trc_line[slot]);
   endfunction
 
   // ==========================================================================
@@ -175,6 +235,8 @@ package mqv_tb_crd_pkg;
     ev.cycle  = cycle;
     ev.amount = ahead;
     grant_log[core].push_back(ev);
+    if (crd_traced(core, voq, cycle))
+      crd_trace(cycle, $sformatf("gnt %0d.%0d+%0d", entry / NumCls, entry % NumCls, ahead));
     if (crd_void(core, om)) return;
     if (im_granted[core][voq] > om_issued[om][flow])
       crd_show(crd_over_grant, $sformatf(
@@ -190,6 +252,44 @@ package mqv_tb_crd_pkg;
                ));
   endfunction
 
+  // A request field heard by the OM of core om from core src. The count
+  // held is R of the flow in full. A request never runs past the cells
+  // appended to its VOQ or past the grants applied plus W, so a deep VOQ
+  // keeps its request within reach of R (finding R3).
+  function automatic void crd_request_field(int om, int src, int entry, int count, longint cycle);
+    int     flow;
+    int     voq;
+    int     held;
+    int     ahead;
+    longint over;
+    flow  = src * FlowsPerPair + entry;
+    voq   = om * FlowsPerPair + entry;
+    held  = int'(om_request[om][flow] % CountMod);
+    ahead = (count - held + CountMod) % CountMod;
+    if (ahead == 0) return;
+    if (ahead > AheadMax) begin
+      if (!crd_void(src, om)) om_req_stale[om]++;
+      return;
+    end
+    om_request[om][flow] += ahead;
+    if (crd_void(src, om)) return;
+    over = om_request[om][flow] - im_granted[src][voq];
+    if (over > req_ahead_max) req_ahead_max = over;
+    if (om_request[om][flow] > im_appended[src][voq] || over > crd_window)
+      crd_show(crd_request_bad, $sformatf(
+               "credits: OM %0d request of flow %0d.%0d.%0d reaches %0d, source appended %0d and applied %0d grants, W %0d (cycle %0d)",
+               om,
+               src,
+               entry / NumCls,
+               entry % NumCls,
+               om_request[om][flow],
+               im_appended[src][voq],
+               im_granted[src][voq],
+               crd_window,
+               cycle
+               ));
+  endfunction
+
   // An enqueue event of core, a whole packet appended to voq
   function automatic void crd_append(int core, int voq, int cells, longint cycle);
     grant_ev_t ev;
@@ -197,6 +297,10 @@ package mqv_tb_crd_pkg;
     ev.cycle  = cycle;
     ev.amount = cells;
     append_log[core].push_back(ev);
+    im_appended[core][voq] += cells;
+    if (crd_traced(core, voq, cycle))
+      crd_trace(cycle, $sformatf("enq %0d.%0d+%0d", (voq % FlowsPerPair) / NumCls, voq % NumCls,
+                                 cells));
   endfunction
 
   // A dequeue handshake of core for voq
@@ -204,6 +308,8 @@ package mqv_tb_crd_pkg;
     im_picked[core][voq]++;
     im_last_event[core][voq] = cycle;
     picks_by_phase[cycle%CyclesPerSlot]++;
+    if (crd_traced(core, voq, cycle))
+      crd_trace(cycle, $sformatf("deq %0d.%0d", (voq % FlowsPerPair) / NumCls, voq % NumCls));
     if (!crd_built || crd_void(core, voq / FlowsPerPair)) return;
     if (im_picked[core][voq] > im_granted[core][voq])
       crd_show(crd_no_credit, $sformatf(
@@ -417,6 +523,12 @@ package mqv_tb_crd_pkg;
              "credits: VOQs whose balance differs from issued less arrived less lost");
     check_eq(off_allow, 0, "credits: VOQs whose balance at rest is outside the allowances A(c) of the run");
     if (!faults) check_eq(stale, 0, "credits: stale grant fields in a run without faults");
+    stale = 0;
+    for (int c = 0; c < NumCores; c++) stale += om_req_stale[c];
+    $display("  credits: requests at most %0d beyond the grants applied, %0d stale request fields",
+             req_ahead_max, stale);
+    check_eq(crd_request_bad, 0, "credits: requests beyond the cells appended or W beyond the grants");
+    if (!faults) check_eq(stale, 0, "credits: stale request fields in a run without faults");
   endfunction
 
 endpackage

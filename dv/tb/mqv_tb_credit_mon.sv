@@ -38,12 +38,17 @@ module mqv_tb_credit_mon
         if (int'(hdr.src) == (core_i - r + NumCores) % NumCores && int'(hdr.dst) == core_i &&
             hdr.gnt_valid)
           crd_grant_field(core_i, int'(hdr.src), int'(hdr.gnt_flow), int'(hdr.gnt_count), cycle_i);
+        if (int'(hdr.src) == (core_i - r + NumCores) % NumCores && int'(hdr.dst) == core_i &&
+            hdr.req_valid)
+          crd_request_field(core_i, int'(hdr.src), int'(hdr.req_voq), int'(hdr.req_count), cycle_i);
       end
 
       // Internal pair, presented in phase 0
       if (phase_i == 0 && (int_gnt_i.valid || int_req_i.valid)) crd_built = 1;
       if (phase_i == 0 && int_gnt_i.valid)
         crd_grant_field(core_i, core_i, int'(int_gnt_i.entry), int'(int_gnt_i.count), cycle_i);
+      if (phase_i == 0 && int_req_i.valid)
+        crd_request_field(core_i, core_i, int'(int_req_i.entry), int'(int_req_i.count), cycle_i);
 
       // Grants of the egress scheduler
       for (int p = 0; p < NumChans; p++) begin
@@ -66,6 +71,7 @@ module mqv_tb_credit_mon
 
       // Balance against the grants and picks, once a slot and at the end
       if (phase_i == 1) crd_balance_sample(core_i, cycle_i, balance_i);
+      if (phase_i == 1) crd_trace_balance(core_i, cycle_i, balance_i);
       if (core_i == 0 && phase_i == 2) crd_sample();
       if (balance_req[core_i]) begin
         for (int v = 0; v < NumVoqs; v++) balance_probe[core_i][v] = longint'(balance_i[v]);

@@ -3,41 +3,42 @@
 // ============================================================================
 
 // verilog_format: off
-localparam logic [11:0] RegCrdFree      = 12'h01C;
-localparam logic [11:0] RegCrdWindow    = 12'h0A4;
-localparam logic [11:0] RegCrdAllow     = 12'h0A8;
-localparam logic [11:0] RegCtrlWait     = 12'h0AC;
-localparam logic [11:0] RegEgrPortMin   = 12'h0B8;
-localparam logic [11:0] RegEgrPortCap   = 12'h0BC;
-localparam logic [11:0] RegEgrRate      = 12'h0C0;
-localparam logic [11:0] RegCrdGrantRx   = 12'h300;
-localparam logic [11:0] RegCrdStaleRx   = 12'h308;
-localparam logic [11:0] RegCrdWake      = 12'h310;
-localparam logic [11:0] RegEcsGrants    = 12'h900;
-localparam logic [11:0] RegEcsLent      = 12'h908;
+localparam logic [11:0] RegCrdFree       = 12'h01C;
+localparam logic [11:0] RegCrdWindow     = 12'h0A4;
+localparam logic [11:0] RegCrdAllow      = 12'h0A8;
+localparam logic [11:0] RegCtrlWait      = 12'h0AC;
+localparam logic [11:0] RegEgrPortMin    = 12'h0B8;
+localparam logic [11:0] RegEgrPortCap    = 12'h0BC;
+localparam logic [11:0] RegEgrRate       = 12'h0C0;
+localparam logic [11:0] RegCrdGrantRx    = 12'h300;
+localparam logic [11:0] RegCrdStaleRx    = 12'h308;
+localparam logic [11:0] RegCrdWake       = 12'h310;
+localparam logic [11:0] RegEcsGrants     = 12'h900;
+localparam logic [11:0] RegEcsLent       = 12'h908;
 
-localparam int CrdPhaseSlots   = 600;
-localparam int CrdStallSlots   = 10_000;
-localparam int CrdStallCore    = 5;
-localparam int CrdStallPort    = 2;
-localparam int CrdOneOm        = 3;
-localparam int CrdShortBytes   = 300;
-localparam int CrdShortWarm    = 400;
-localparam int CrdShortWindow  = 1000;
-localparam int CrdDeepCore     = 2;
-localparam int CrdDeepOm       = 6;
-localparam int CrdDeepPort     = 1;
-localparam int CrdDeepCls      = 2;
-localparam int CrdDeepRate     = 4000;
-localparam int CrdFillCore     = 4;
-localparam int CrdFillOm       = 6;
-localparam int CrdFillCells    = 400;
-localparam int CrdFillRate     = 200;
-localparam int CrdLostSrc      = 1;
-localparam int CrdLostOm       = 6;
-localparam int CrdFreeWindow   = 48;
-localparam int CrdFreeAllow    = 14;
-localparam int CrdFreeRate     = 65535;
+localparam int CrdPhaseSlots    = 600;
+localparam int CrdProgressSlots = 100;
+localparam int CrdStallSlots    = 10_000;
+localparam int CrdStallCore     = 5;
+localparam int CrdStallPort     = 2;
+localparam int CrdOneOm         = 3;
+localparam int CrdShortBytes    = 300;
+localparam int CrdShortWarm     = 400;
+localparam int CrdShortWindow   = 1000;
+localparam int CrdDeepCore      = 2;
+localparam int CrdDeepOm        = 6;
+localparam int CrdDeepPort      = 1;
+localparam int CrdDeepCls       = 2;
+localparam int CrdDeepRate      = 4000;
+localparam int CrdFillCore      = 4;
+localparam int CrdFillOm        = 6;
+localparam int CrdFillCells     = 400;
+localparam int CrdFillRate      = 200;
+localparam int CrdLostSrc       = 1;
+localparam int CrdLostOm        = 6;
+localparam int CrdFreeWindow    = 48;
+localparam int CrdFreeAllow     = 14;
+localparam int CrdFreeRate      = 65535;
 // verilog_format: on
 
 // ============================================================================
@@ -59,6 +60,15 @@ task automatic crd_set_allow(int allow);
     crd_allow[c] = allow;
     if (allow > crd_allow_max[c]) crd_allow_max[c] = allow;
   end
+endtask
+
+// W + A(c) = 62 and pacing far above line rate, so that credits never bind.
+// The sum of the allowances keeps the pool sound: 8 max(0, 8 x 56 - 64) + 16
+// is below 4096 - 8 (64 + 40).
+task automatic crd_provision_free();
+  apb_write_all(RegCrdWindow, 32'(CrdFreeWindow));
+  crd_set_allow(CrdFreeAllow);
+  for (int p = 0; p < ports_n; p++) apb_write_all(RegEgrRate + 12'(4 * p), 32'(CrdFreeRate));
 endtask
 
 // ECS_GRANTS of every port against the grants seen on ecs_grant, and
@@ -98,10 +108,27 @@ task automatic test_crd_small(pattern_e pat);
   traffic_setup(pat, 0.3, 64, 1500);
   traffic_run(CrdPhaseSlots);
   traffic_setup(pat, 1.0, 64, 1500);
-  traffic_run(CrdPhaseSlots);
+  crd_progress_run(CrdPhaseSlots);
   drain(20_000, 3_000);
   crd_expect_built();
   finish_checks(0);
+endtask
+
+// Every port must deliver in every window of the run after the first,
+// because at full load each port always has cells on their way.
+task automatic crd_progress_run(int slots);
+  longint delivered_before[NumCores][NumChans];
+  for (int n = 0; n < slots / CrdProgressSlots; n++) begin
+    for (int c = 0; c < cores_n; c++)
+      for (int p = 0; p < ports_n; p++) delivered_before[c][p] = deliv_bytes[c][p];
+    traffic_run(CrdProgressSlots);
+    if (n == 0) continue;
+    for (int c = 0; c < cores_n; c++)
+      for (int p = 0; p < ports_n; p++)
+        check(deliv_bytes[c][p] > delivered_before[c][p], $sformatf(
+              "core %0d port %0d: nothing delivered in slots %0d to %0d at full load", c, p,
+              slot_i - CrdProgressSlots, slot_i));
+  end
 endtask
 
 // ============================================================================
@@ -357,17 +384,13 @@ endtask
 // Trans-diagonal with credits provisioned so they never bind
 // ============================================================================
 
-// W + A(c) = 62 and pacing far above line rate. The sum of the allowances
-// keeps the pool sound: 8 max(0, 8 x 56 - 64) + 16 is below 4096 - 8 (64 + 40).
-// The mean first-stage delay is then compared with the model without credit
+// The mean first-stage delay is compared with the model without credit
 // rules, as the throughput and delay target asks.
 task automatic test_crd_td_free();
   real free_mean;
   dis_prepare();
   apb_write_all(RegReasmTimeout, 32'd4095);
-  apb_write_all(RegCrdWindow, 32'(CrdFreeWindow));
-  crd_set_allow(CrdFreeAllow);
-  for (int p = 0; p < ports_n; p++) apb_write_all(RegEgrRate + 12'(4 * p), 32'(CrdFreeRate));
+  crd_provision_free();
   commit_all();
   traffic_setup(PatTransDiag, 0.3, 64, 1500);
   first_slot = slot_i;
@@ -389,6 +412,54 @@ task automatic test_crd_td_free();
         win_offered_bytes));
   dis_finish(0);
 endtask
+
+// The target run of trans-diagonal traffic with credits provisioned: its
+// mean first-stage delay against the model without credit rules
+task automatic crd_free_target();
+  real obs_mean;
+  real free_mean;
+  obs_mean = cmp_obs_mean;
+  sb_model_compare(quantum, first_slot, slot_i, 0);
+  free_mean = cmp_model_mean;
+  $display("  measured: mean first-stage delay %0.4f slots, model without credit rules %0.4f",
+           obs_mean, free_mean);
+  check(obs_mean <= 1.1 * free_mean && obs_mean >= 0.9 * free_mean, $sformatf(
+        "target: mean first-stage delay %0.4f not within 10%% of the model without credits %0.4f",
+        obs_mean, free_mean));
+endtask
+
+// ============================================================================
+// Dedicated control cells
+// ============================================================================
+
+longint ctrl_cells_total = 0;
+longint ctrl_cells_most  = 0;
+real    ctrl_load        = -1.0;
+
+// LNK_CTRL_TX of every link of every core at the end of a measurement run
+task automatic crd_read_ctrl_cells(real load);
+  longint value;
+  ctrl_cells_total = 0;
+  ctrl_cells_most  = 0;
+  for (int c = 0; c < cores_n; c++) begin
+    for (int l = 0; l < NumLinks; l++) begin
+      crd_read48(c, RegLinkPwr + 12'h10 + 12'(32 * l), value);
+      ctrl_cells_total += value;
+      if (value > ctrl_cells_most) ctrl_cells_most = value;
+    end
+  end
+  ctrl_load = load;
+endtask
+
+// Above the sleep level no link sleeps, so the count must be zero there.
+// Links never sleep in this release, so the zero also holds below it.
+function automatic void crd_ctrl_report();
+  if (ctrl_load < 0.0) return;
+  $display("  measured: %0d dedicated control cells on %0d links, at most %0d on one link",
+           ctrl_cells_total, cores_n * NumLinks, ctrl_cells_most);
+  if (ctrl_load > 0.3)
+    check_eq(ctrl_cells_total, 0, "target: dedicated control cells above load 0.3 (LNK_CTRL_TX)");
+endfunction
 
 // ============================================================================
 // Selection

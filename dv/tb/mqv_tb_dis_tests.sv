@@ -17,6 +17,7 @@ bit     dis_need_hit   = 0;
 bit     dis_need_late  = 0;
 bit     dis_need_stage = 0;
 bit     dis_full_window = 0;
+bit     dis_crd_free   = 0;
 real    dis_load       = 0.0;
 
 longint ctr_dis_slots [NumCores];
@@ -172,6 +173,7 @@ task automatic dis_final_checks();
   if (dis_load >= 0.6)
     check(mdl_dis_slots[0] > 0, $sformatf("model orders no discharge at trans-diagonal %0.2f",
                                           dis_load));
+  if (dis_crd_free) crd_free_target();
 endtask
 
 // First-stage cells out over cells offered, both in the window
@@ -230,6 +232,7 @@ endfunction
 task automatic test_dis_transdiag(real load, int warm);
   dis_prepare();
   apb_write_all(RegReasmTimeout, 32'd4095);
+  if (dis_crd_free) crd_provision_free();
   commit_all();
   traffic_setup(PatTransDiag, load, 64, 1500);
   first_slot = slot_i;
@@ -263,9 +266,12 @@ task automatic test_dis_one_voq();
 endtask
 
 // 16-cell bursts drain statically before their discharge slot, which then
-// goes out as IDLE fill on every link
+// goes out as IDLE fill on every link. Credits are provisioned so that they
+// never bind, because with the reset allowance of 4 a burst counts only 4
+// cells in its row until its grants return, and no diagonal forms.
 task automatic test_dis_drain();
   dis_prepare();
+  crd_provision_free();
   commit_all();
   first_slot = slot_i;
   for (int s = 0; s < NumCores; s++) begin

@@ -823,6 +823,7 @@ package mqv_tb_sb_pkg;
         end
       end
       model.step(slot);
+      crd_trace_show(slot);
       dis_model_slot(model, slot);
       while (model.pop_departure(
           d

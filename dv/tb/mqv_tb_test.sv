@@ -652,6 +652,7 @@ module mqv_tb_test
     $display(
         "  measured: offered %0d bytes, delivered %0.3f%%, mean first-stage delay %0.4f slots against model %0.4f, %0d out of order, %0d duplicated",
         win_offered_bytes, offered_pct, cmp_obs_mean, cmp_model_mean, n_order, n_dup);
+    crd_ctrl_report();
     check(offered_pct >= 99.0, $sformatf(
           "target: delivered %0.3f%% of offered, need 99%%", offered_pct));
     check(cmp_obs_mean <= 1.1 * cmp_model_mean && cmp_obs_mean >= 0.9 * cmp_model_mean, $sformatf(
@@ -1080,12 +1081,15 @@ module mqv_tb_test
         if (!$value$plusargs("load=%f", load)) load = 0.5;
         $display("measure: %s traffic at load %0.2f, %0d warm-up and %0d measured slots", pattern,
                  load, WarmSlots, MeasureSlots);
-        if (pattern == "transdiag") begin
-          run_slots = WarmSlots + MeasureSlots;
+        // transdiag_free provisions credits so that they never bind
+        if (pattern == "transdiag" || pattern == "transdiag_free") begin
+          run_slots    = WarmSlots + MeasureSlots;
+          dis_crd_free = pattern == "transdiag_free";
           test_dis_transdiag(load, WarmSlots);
         end else begin
           test_measure(pattern == "bursty" ? PatBursty : PatUniform, load);
         end
+        crd_read_ctrl_cells(load);
       end
       "dir_latency":                 test_latency();
       "dir_lengths":                 test_lengths();
