@@ -479,7 +479,7 @@ in ``dv/tests/long.txt`` and run by ``make test_long`` outside CI.
      - 600 slots at load 0.3, then 600 at 1.0, host ``tready`` random at 40
        to 100%, 512-cell egress buffer
      - every packet delivered or refused at admission; zero
-       ``RSQ_NO_BUFFER``; every port of every core delivers in each
+       ``RSQ_NO_BUFFER``; every port of every core receives cells in each
        100-slot window of the load 1.0 phase after its first; the model
        exact
    * - ``crd_one_om``

@@ -114,19 +114,30 @@ task automatic test_crd_small(pattern_e pat);
   finish_checks(0);
 endtask
 
-// Every port must deliver in every window of the run after the first,
-// because at full load each port always has cells on their way.
+// Cells of every port that reached its egress buffer
+function automatic longint crd_port_arrived(int om, int port);
+  longint total;
+  total = 0;
+  for (int x = 0; x < cores_n; x++)
+    for (int c = 0; c < NumCls; c++) total += om_arrived[om][crd_index(x, port, c)];
+  return total;
+endfunction
+
+// Every port must receive cells in every window of the run after the
+// first, because at full load each port always has flows with cells
+// waiting. Packets are not counted, because a port that interleaves the
+// grants of many flows can complete none of them for a while.
 task automatic crd_progress_run(int slots);
-  longint delivered_before[NumCores][NumChans];
+  longint arrived_before[NumCores][NumChans];
   for (int n = 0; n < slots / CrdProgressSlots; n++) begin
     for (int c = 0; c < cores_n; c++)
-      for (int p = 0; p < ports_n; p++) delivered_before[c][p] = deliv_bytes[c][p];
+      for (int p = 0; p < ports_n; p++) arrived_before[c][p] = crd_port_arrived(c, p);
     traffic_run(CrdProgressSlots);
     if (n == 0) continue;
     for (int c = 0; c < cores_n; c++)
       for (int p = 0; p < ports_n; p++)
-        check(deliv_bytes[c][p] > delivered_before[c][p], $sformatf(
-              "core %0d port %0d: nothing delivered in slots %0d to %0d at full load", c, p,
+        check(crd_port_arrived(c, p) > arrived_before[c][p], $sformatf(
+              "core %0d port %0d: no cell received in slots %0d to %0d at full load", c, p,
               slot_i - CrdProgressSlots, slot_i));
   end
 endtask
