@@ -215,7 +215,8 @@ without the load monitor and arbiter. The discharge tests require both.
        the counters of 12.7 equal the model's
    * - ``chassis_dis_one_voq``
      - three 40-cell packets of one VOQ per core on one channel, timed so
-       that the rows meet at the arbiter, for each of the eight shifts
+       that the rows meet at the arbiter, for each of the eight shifts, with
+       credits provisioned as in ``crd_td_free`` (section 7)
      - every shift discharged; discharge slots with eight consecutive cells
        of one VOQ leave whole (finding R7, as far as the host side can
        arrange it)

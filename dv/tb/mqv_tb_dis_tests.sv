@@ -251,9 +251,12 @@ endtask
 // ============================================================================
 
 // Three 40-cell packets of one VOQ per core on every shift in turn, so most
-// discharge slots take eight consecutive cells of one packet (finding R7)
+// discharge slots take eight consecutive cells of one packet (finding R7).
+// Credits are provisioned so that they never bind, because a staging takes
+// at most the balance of its VOQ, which the reset allowance keeps below eight.
 task automatic test_dis_one_voq();
   dis_prepare();
+  crd_provision_free();
   commit_all();
   first_slot = slot_i;
   for (int s = 0; s < NumCores; s++) begin
