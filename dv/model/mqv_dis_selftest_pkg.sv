@@ -320,6 +320,8 @@ package mqv_dis_selftest_pkg;
       check("shift 1 ordered in 124 for 140", m.arb_decision(140) == 1, $sformatf(
             "%0d", m.arb_decision(140)));
       check("shift 0 orders unchanged", m.arb_decision(125) == 0 && m.arb_decision(134) == 0);
+    endfunction
+
     // Credits without an arbiter: five one-cell packets of core 1 for OM 2
     // join in slot 103. Grants of 2 (phase 3 of slot 104), 1 (phase 3 of
     // 106) and 5 (phase 0 of 111) count at the snapshots of 105, 107 and 112,
