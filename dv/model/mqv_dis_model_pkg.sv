@@ -34,7 +34,6 @@ package mqv_dis_model_pkg;
   localparam int StaticShift    = -1;
   localparam int SlotCycles     = 4;
   localparam int SnapPhase      = 1;
-  localparam int StagePhase     = 2;
   // verilog_format: on
 
   // One cell in a TX queue
@@ -509,18 +508,13 @@ package mqv_dis_model_pkg;
       credit.append(voq_index(core, om, port, cls), cycle, cells);
     endfunction
 
-    // Every pick of a slot is judged at the dispatcher's snapshot in phase 1.
-    // A static pick is booked there, because it is handshaken by the end of
-    // the slot, which is all the load monitor of the next slot can see.
-    // Staging pick k is booked in its own handshake cycle, phase 2 of the
-    // staging slot plus k, because the balance of W counts it only from
-    // then, while the joined cells drop all of them at the staging slot.
+    // Every pick of a slot is judged at the dispatcher's snapshot in phase 1
+    // and booked there. A static pick is handshaken by the end of the slot,
+    // which is all the load monitor of the next slot can see. Staging picks
+    // count as picks of the staging slot for W, in the balance as in the
+    // joined cells, although some are handshaken in the slot after.
     function longint snap_cycle(int slot);
       return longint'(slot) * SlotCycles + SnapPhase;
-    endfunction
-
-    function longint stage_cycle(int slot, int pick_number);
-      return longint'(slot) * SlotCycles + StagePhase + pick_number;
     endfunction
 
     function bit [7:0] credited_ports(int core, int om, int cls, longint cycle);
@@ -723,7 +717,7 @@ package mqv_dis_model_pkg;
       for (int k = 0; k < DischargeCells; k++) begin
         while (link < cores && !mask[link]) link++;
         if (link >= cores || !group_ready(core, group, snap_cycle(slot))) break;
-        item     = pick(core, group, snap_cycle(slot), stage_cycle(slot, k));
+        item     = pick(core, group, snap_cycle(slot), snap_cycle(slot));
         item.due = target;
         staged_q[core][link].push_back(item);
         link++;
