@@ -164,7 +164,7 @@
 #define MQV_CRD_FREE_CELLS_MASK         0x1FFFu
 
 #define MQV_CRD_WINDOW_OFFSET           0x0A4u
-#define MQV_CRD_WINDOW_RESET            32u
+#define MQV_CRD_WINDOW_RESET            48u
 #define MQV_CRD_WINDOW_CELLS_SHIFT      0u
 #define MQV_CRD_WINDOW_CELLS_MASK       0x3Fu
 #define MQV_CRD_WINDOW_ALLOW_MIN        1u
