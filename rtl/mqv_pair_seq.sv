@@ -40,8 +40,8 @@ module mqv_pair_seq
   // ==========================================================================
 
   // One cell per group per cycle over all lanes, so no counter sees two
-  // increments in one cycle. A restarted pair starts again at 0, and the
-  // link stamps no cell toward it in that cycle.
+  // increments in one cycle. A restarted pair starts its pair and flow
+  // sequences again at 0, and the link stamps no cell toward it in that cycle.
   always_comb begin
     pair_inc = '0;
     flow_inc = '0;
@@ -72,7 +72,9 @@ module mqv_pair_seq
       flow_q <= '0;
     end else begin
       for (int unsigned v = 0; v < NumVoqs; v++) begin
-        if (flow_inc[v]) begin
+        if (restart_i[v/(NumVoqs/NumDst)]) begin
+          flow_q[v] <= '0;
+        end else if (flow_inc[v]) begin
           flow_q[v] <= flow_q[v] + flow_seq_t'(1);
         end
       end

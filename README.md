@@ -63,13 +63,29 @@ AXI4-Stream masters. One clock of 384 MHz drives the whole core.
   ingress banks, the ingress side of each host channel and the arbiter
   engine, each held open by a register bit.
 
-Built as units with their own tests but not yet working in the core: credit
-accounting (`mqv_credit`) and the egress credit scheduler (`mqv_ecs`), which
-are not instantiated (their registers take writes and have no effect yet),
-and the sleep state machine of one link (`mqv_link_pm`), which is not
-instantiated. RESTART is specified and
-model-checked but not built. `doc/known_issues.rst` lists
-these with every open problem.
+- Credit-based admission across the fabric. Credit accounting keeps per-VOQ
+  cumulative counts of cells enqueued, picked and granted, so a VOQ is picked
+  only against a positive balance and its request stays within reach of the
+  OM's count however deep the VOQ. The egress credit scheduler of each OM
+  grants per flow with a standing allowance, paces each port in bytes with a
+  refund on arrival and up to two grants per slot, weights classes and
+  sources, reserves an egress cell for every grant, caps each port and
+  guarantees it a share, and lends one maximum-size packet of space to one
+  open packet at a time. Requests and grants ride the headers of cells that
+  go anyway and are taken only from the pair's static path. The overload row
+  counts each VOQ's waiting cells only up to its balance.
+- RESTART: a core leaving reset sends RESTART cells on every link for one
+  quiet period, and an RX link that comes back up restarts its static pair at
+  both ends. A core that hears RESTART from a peer restarts the pair's
+  sequence numbers, drops cells staged toward it, voids its credits and
+  reservations toward it, flushes its resequencer window with the missing
+  cells counted as lost, drops its open packets, clears its row at the
+  arbiter, and for the quiet period grants nothing to the peer and accepts
+  nothing from it.
+
+The sleep state machine of one link (`mqv_link_pm`) is built with its own
+unit test but is not instantiated, so links never sleep.
+`doc/known_issues.rst` lists this with every open problem.
 
 ## Layout
 
@@ -115,7 +131,10 @@ and shared by the eight instances, so the generated C++ shrinks from about
 
 The figures below were measured on main, each by the make target named. The
 build, test list, mutant and CI figures come from the latest run of
-`.ci/run` on a clean clone on an 8-core machine.
+`.ci/run` on a clean clone on an 8-core machine. The `make measure` figures
+were taken before credits and RESTART were wired into the core, and the
+runs have not been repeated since, so they describe the core without
+credit-based admission.
 
 | Measurement | Figure | Target |
 |---|---|---|
