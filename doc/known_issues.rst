@@ -16,19 +16,18 @@ complete in this release. The table gives the effect of each.
      - Effect in this release
    * - credit accounting and the egress credit scheduler (interface section
        14)
-     - Wired into ``mqv_core``. Credits bind in fault-free traffic (bursty
-       traffic at 0.6 delivered every packet with a mean first-stage delay
-       of 87.2 slots against 44.8 without credits). Sixteen chassis tests
-       that pass without credits fail with them (section 4), most of them on
-       the rows and departure slots compared with the reference model.
+     - Wired into ``mqv_core`` and checked in every chassis test (credit
+       conservation per pair and flow, no pick without a credit). Credits
+       bind in fault-free traffic, so first-stage delays exceed those of the
+       core without credits by up to a round trip, and ``make measure`` has
+       not been rerun with them. No register counts the reservations that a
+       restart releases. The mutant share of the new units has not been
+       drawn.
    * - RESTART and the per-peer restart on link up (interface section 15.4)
-     - The restart unit ``mqv_restart`` is wired in the core, and the links,
-       the arbiter, the dispatcher, credit accounting, the egress credit
-       scheduler and the resequencer take its restart pulse and quiet level.
-       Reassembly has no restart input yet, so after a restart the open
-       packets of the peer are not dropped and its next cells meet the old
-       flow_seq, which can drop a packet as a gap. Interrupt status bit 10 is
-       never set.
+     - Built in ``mqv_restart`` and wired to the links, the arbiter, the
+       dispatcher, credit accounting, the egress credit scheduler, the
+       resequencer and reassembly. Interrupt status bit 10 is never set.
+       The mutant share of the new logic has not been drawn.
    * - link sleep (interface sections 15.1 to 15.3)
      - Every TX link is always awake and ``lnk_tx_sleep_o`` stays 0.
        ``PWR_CTRL.link_sleep``, ``SLEEP_IDLE``, ``WAKE_SLOTS`` and
@@ -201,6 +200,28 @@ design. None of them fails a test on main.
    * - egress credit scheduler
      - Repeated requests keep grant entries pending, so a changed grant can
        wait a few slots behind repeats.
+   * - credit accounting, dispatcher
+     - Eligibility takes off a pick whose dequeue request still waits for
+       its handshake, but no unit test stalls a dequeue for more than one
+       cycle. The load monitor's min(waiting, balance) per VOQ is checked
+       only in the chassis, against the reference model's rows.
+   * - dispatcher, specification
+     - The staging handshakes of a discharge start in phase 3 of slot T - 6,
+       where interface section 12.5 gives phase 2. The overload row counts
+       staging picks in their staging slot, so the rows are not affected,
+       but the two texts disagree.
+   * - arbiter, unit test
+     - A copy of ``mqv_arb_engine`` with one branch of the restart hold
+       disabled fails ``unit_arbiter`` at cycle 16,972, before any restart
+       pulse, while an unchanged copy built the same way passes. A
+       dependence on the random initial values is suspected and was not
+       analysed.
+   * - chassis testbench, credits
+     - The testbench's credit monitor takes grant fields from every header
+       on the static path, including those that the cores ignore in a quiet
+       period. The reset tests void the pair's counts in the monitor
+       themselves, so a test that restarts a pair without doing so would
+       misjudge the counts.
    * - Murphi models
      - The fabric message model does not cover the lent packet (S4). It
        takes about 220 seconds of its five minute limit, so S4 needs a model

@@ -673,6 +673,10 @@ module tb_mqv_dispatch;
     #1;
     rst_n = 1'b1;
 
+    // Credits held before sync, so that a pick before the first slot start
+    // would be seen
+    model_grants();
+
     // Appends before sync are visible at the first slot start
     enq_percent = 30;
     hot_percent = 40;
