@@ -24,23 +24,31 @@ complete in this release. The table gives the effect of each.
        chassis level). The credit registers of section 14.9 take writes
        and commits, and their counters read 0. The resequencer and the
        egress buffer bring out the events that the scheduler counts, and
-       the core leaves them unread. A wiring into the core, the credit
-       rules of the testbench's reference model and eleven credit chassis
-       tests were built and run but are not in this release. With that
-       wiring 15 of the 31 chassis tests that pass without credits passed
-       (among them the uniform, bursty and trans-diagonal tests, cell for
-       cell against the model with credits binding). The lone core reset
-       tests stop on the scheduler's reservation assertion at a peer,
-       because only RESTART voids the reset core's pair state, and eight
-       discharge tests differ from the model's overload rows, because the
-       model counts waiting cells from the join and not from the enqueue
-       event of section 14.1.
+       the core leaves them unread. A wiring of both units and of RESTART
+       into the core, with the model's credit rules and the credit and
+       restart chassis tests, was built and run but is not in this release.
+       It is the second parent of the merge "Keep the credit and RESTART
+       integration in the history, not taken into the tree". Its overload
+       rows, routes and departure slots match the model in every discharge
+       test, and 38 of its 60 chassis and credit tests pass in its last run.
+       Twelve tests that pass here fail with it: the lone-reset and link-down
+       tests (``chassis_reset_core``, ``chassis_reset_arb``,
+       ``chassis_dis_reset_arb``, ``chassis_dis_reset_order``,
+       ``chassis_pwr_reset``, ``chassis_link_down``), three discharge tests
+       on their scenario checks with credits binding
+       (``chassis_dis_stage_drop``, ``chassis_dis_lead``,
+       ``chassis_dis_late_copy``), the bank-sleep tests
+       (``chassis_pwr_regs``, ``chassis_pwr_banks``) and
+       ``chassis_latency``. Its nine new restart tests fail, and
+       ``crd_one_om`` and ``crd_small_bursty`` lose packets on the 512-cell
+       build.
    * - RESTART and the per-peer restart on link up (interface section 15.4)
      - A core reset alone, or an RX outage of more than 256 cells of one
        pair, leaves the peers' resequencers out of step until pair_seq wraps,
        and the cells lost in between are not counted (finding S2). The rules
        are specified and model-checked, and they rely on credits, so RESTART
-       waits for credit accounting in the core. ``QUIET`` has no effect,
+       waits for credit accounting in the core. It is built and wired on the
+       branch named above. ``QUIET`` has no effect,
        ``RSQ_QUIET_DROP``, ``RSQ_RESTART`` and ``LNK_RESTART_RX`` read 0 and
        interrupt status bit 10 is never set.
    * - link sleep (interface sections 15.1 to 15.3)
