@@ -28,9 +28,12 @@ complete in this release. The table gives the effect of each.
        into the core, with the model's credit rules and the credit and
        restart chassis tests, was built and run but is not in this release.
        It is the second parent of the merge "Keep the credit and RESTART
-       integration in the history, not taken into the tree". Its overload
-       rows, routes and departure slots match the model in every discharge
-       test, and 38 of its 60 chassis and credit tests pass in its last run.
+       integration in the history, not taken into the tree". With credits
+       binding, ``chassis_dis_td60``, ``chassis_dis_td90``,
+       ``chassis_dis_skew``, ``chassis_dis_one_voq``,
+       ``chassis_dis_link_drop`` and ``crd_dis_skew`` pass against the
+       model, and 27 of its 50 chassis and credit tests pass in its last
+       chassis run, which preceded its last four fixes.
        Twelve tests that pass here fail with it: the lone-reset and link-down
        tests (``chassis_reset_core``, ``chassis_reset_arb``,
        ``chassis_dis_reset_arb``, ``chassis_dis_reset_order``,
