@@ -62,6 +62,12 @@ package mqv_tb_crd_pkg;
   // Pairs [source][OM] left out after a reset of one core alone
   bit        pair_void      [NumCores][NumCores];
 
+  // Quiet periods of each core toward each peer, [core][peer], as the cycle
+  // in which they end, and the quiet length of each core in slots. A core
+  // ignores the pair's request and grant fields until then.
+  longint    quiet_end      [NumCores][NumCores];
+  int        quiet_slots    [NumCores];
+
   // Allowance A(c) in force, and the largest in force during the run. A
   // decrease of A leaves the grants already made, so a VOQ at rest holds
   // between the two.
@@ -95,6 +101,34 @@ package mqv_tb_crd_pkg;
 
   function automatic int crd_void(int src, int om);
     return pair_void[src][om];
+  endfunction
+
+  function automatic bit crd_quiet(int core, int peer, longint cycle);
+    return cycle < quiet_end[core][peer];
+  endfunction
+
+  // ==========================================================================
+  // Quiet periods
+  // ==========================================================================
+
+  // A period started in slot s runs to the end of slot s + Q and is never
+  // shortened by a later start
+  function automatic void crd_quiet_start(int core, int peer, longint cycle);
+    longint last;
+    last = (cycle / CyclesPerSlot + quiet_slots[core] + 1) * CyclesPerSlot;
+    if (last > quiet_end[core][peer]) quiet_end[core][peer] = last;
+  endfunction
+
+  // A core in reset is quiet toward every peer until its first quiet period
+  // ends, one Q after its first sync pulse
+  function automatic void crd_quiet_reset(int core);
+    quiet_slots[core] = 96;
+    for (int x = 0; x < NumCores; x++) quiet_end[core][x] = 64'h7fff_ffff_ffff_ffff;
+  endfunction
+
+  function automatic void crd_quiet_synced(int core, longint sync_cycle);
+    for (int x = 0; x < NumCores; x++) quiet_end[core][x] = 0;
+    for (int x = 0; x < NumCores; x++) crd_quiet_start(core, x, sync_cycle);
   endfunction
 
   // ==========================================================================
@@ -151,6 +185,7 @@ package mqv_tb_crd_pkg;
     end
     for (int s = 0; s < NumCores; s++) begin
       crd_clear_core(s);
+      crd_quiet_reset(s);
       for (int d = 0; d < NumCores; d++) pair_void[s][d] = 0;
     end
   endfunction
@@ -158,6 +193,7 @@ package mqv_tb_crd_pkg;
   // A core reset alone leaves its pairs out of step until RESTART is built
   function automatic void crd_core_reset(int core);
     crd_clear_core(core);
+    crd_quiet_reset(core);
     for (int x = 0; x < NumCores; x++) begin
       pair_void[core][x] = 1;
       pair_void[x][core] = 1;
@@ -165,7 +201,10 @@ package mqv_tb_crd_pkg;
   endfunction
 
   function automatic void crd_chassis_reset();
-    for (int s = 0; s < NumCores; s++) crd_clear_core(s);
+    for (int s = 0; s < NumCores; s++) begin
+      crd_clear_core(s);
+      crd_quiet_reset(s);
+    end
   endfunction
 
   // ==========================================================================
@@ -219,6 +258,7 @@ package mqv_tb_crd_pkg;
     int        ahead;
     int        flow;
     grant_ev_t ev;
+    if (crd_quiet(core, om, cycle)) return;
     voq   = om * FlowsPerPair + entry;
     flow  = core * FlowsPerPair + entry;
     held  = int'(im_granted[core][voq] % CountMod);
@@ -262,6 +302,7 @@ package mqv_tb_crd_pkg;
     int     held;
     int     ahead;
     longint over;
+    if (crd_quiet(om, src, cycle)) return;
     flow  = src * FlowsPerPair + entry;
     voq   = om * FlowsPerPair + entry;
     held  = int'(om_request[om][flow] % CountMod);

@@ -30,11 +30,15 @@ module mqv_tb_credit_mon
     mqv_hdr_t hdr;
     if (core_rst_ni) begin
 
-      // Grant fields of the static paths, RX link 0 ignored
+      // Grant fields of the static paths, RX link 0 ignored, and none of a
+      // peer toward which the core is quiet
       for (int r = 1; r < NumLinks; r++) begin
         if (!rx_hdr_valid_i[r]) continue;
         hdr = rx_hdr_i[r];
         if (hdr.gnt_valid || hdr.req_valid) crd_built = 1;
+        if (int'(hdr.src) == (core_i - r + NumCores) % NumCores && int'(hdr.dst) == core_i &&
+            hdr.ctype == CellRestart)
+          crd_quiet_start(core_i, int'(hdr.src), cycle_i);
         if (int'(hdr.src) == (core_i - r + NumCores) % NumCores && int'(hdr.dst) == core_i &&
             hdr.gnt_valid)
           crd_grant_field(core_i, int'(hdr.src), int'(hdr.gnt_flow), int'(hdr.gnt_count), cycle_i);

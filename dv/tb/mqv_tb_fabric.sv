@@ -8,6 +8,7 @@ module mqv_tb_fabric
   import mqv_tb_sb_pkg::*;
   import mqv_tb_dis_pkg::*;
   import mqv_tb_crd_pkg::crd_arrive;
+  import mqv_tb_crd_pkg::crd_quiet_start;
 (
     input  int                           link_i,
     input  logic                         clk_i,
@@ -219,6 +220,8 @@ module mqv_tb_fabric
           if (good_run[j] >= rx_up_good[j]) begin
             link_down[j] = 0;
             maybe        = 1;
+            if (core_rst_ni[j])
+              crd_quiet_start(j, (j - link_i + NumCores) % NumCores, cycle_i + SlotBeats);
           end
         end else begin
           forward = !misrouted;
@@ -226,6 +229,17 @@ module mqv_tb_fabric
       end
       if (crc_ok && !misrouted && is_data) fe_data_out[link_i][j]++;
       if (crc_ok && !misrouted && !is_data && hdr.ctype == CellIdle) fe_idle_out[link_i][j]++;
+    end
+
+    // RESTART is heard only on the sender's static path while the link is up
+    if (hdr.ctype == CellRestart && !misrouted &&
+        int'(hdr.src) == (j - link_i + NumCores) % NumCores) begin
+      if (forward) begin
+        fe_restart_heard[int'(hdr.src)][j]++;
+        if (core_rst_ni[j]) crd_quiet_start(j, int'(hdr.src), cycle_i + SlotBeats);
+      end else if (maybe) begin
+        fe_restart_maybe[int'(hdr.src)][j]++;
+      end
     end
 
     if (is_data) begin
@@ -304,8 +318,10 @@ module mqv_tb_fabric
         fe_cells_hit[link_i][j]   = 0;
         fe_cells_maybe[link_i][j] = 0;
         for (int i = 0; i < NumCores; i++) begin
-          fe_src_hit[i][j]   = 0;
-          fe_src_maybe[i][j] = 0;
+          fe_src_hit[i][j]       = 0;
+          fe_src_maybe[i][j]     = 0;
+          fe_restart_heard[i][j] = 0;
+          fe_restart_maybe[i][j] = 0;
         end
       end
 

@@ -31,12 +31,14 @@ int     rst_stale_src;
 
 logic [NumCores-1:0] rst_prev_n;
 
-// Reset edges of each core for the loss accounting
+// Reset edges of each core for the loss accounting and the quiet periods
 always @(posedge clk_i) begin
   for (int c = 0; c < NumCores; c++) begin
     if (rst_prev_n[c] && !core_rst_no[c]) sb_rst_core_reset(c, cycle_i);
-    if (!rst_prev_n[c] && core_rst_no[c])
+    if (!rst_prev_n[c] && core_rst_no[c]) begin
       sb_rst_synced(c, longint'(sync_base[c]) * CyclesPerSlot);
+      crd_quiet_synced(c, longint'(sync_base[c]) * CyclesPerSlot);
+    end
   end
   rst_prev_n <= core_rst_no;
 end
@@ -68,15 +70,21 @@ task automatic rst_begin();
   rst_stale_src   = -1;
   rst_drop_base   = tx_drop_found;
 
-  // Every core restarts every peer once after the reset at the start
+  // The RESTART cells of the chassis reset at the start are all heard in
+  // a running quiet period, so they count in no RSQ_RESTART
   for (int d = 0; d < NumCores; d++) begin
     rst_resets[d] = 0;
     for (int s = 0; s < NumCores; s++) begin
-      rst_expect_lo[d][s] = (d != s);
-      rst_expect_hi[d][s] = (d != s);
+      rst_expect_lo[d][s] = 0;
+      rst_expect_hi[d][s] = 0;
     end
   end
 endtask
+
+// Quiet length of every core once a QUIET write is committed
+function automatic void rst_quiet_all(int quiet_reg);
+  for (int c = 0; c < NumCores; c++) quiet_slots[c] = rst_quiet_slots(quiet_reg, MaxOneWay);
+endfunction
 
 // Core d expects between low and high restarts toward source s
 function automatic void rst_expect(int d, int s, int low, int high);
@@ -105,8 +113,6 @@ task automatic rst_refabric(int one_way_slots);
   chassis_reset(16);
   model_valid   = 1;
   rst_drop_base = tx_drop_found;
-  for (int d = 0; d < NumCores; d++)
-  for (int s = 0; s < NumCores; s++) if (d != s) rst_expect(d, s, 1, 1);
   wait_synced();
   for (int c = 0; c < NumCores; c++)
   for (int l = 0; l < NumLinks; l++) rst_restart_tx[c][l] = 0;
@@ -245,10 +251,11 @@ task automatic rst_final();
       if (rst_expect_lo[d][s] > 0)
         check(rst_ctr[d][s][RstRestartRx] >= rst_expect_lo[d][s], {
               w, ": LNK_RESTART_RX below one cell per restart"});
-      if (rst_expect_hi[d][s] == 0) begin
-        check_eq(rst_ctr[d][s][RstRestartRx], 0, {w, ": LNK_RESTART_RX without a restart"});
+      check_range(rst_ctr[d][s][RstRestartRx], fe_restart_heard[s][d],
+                  fe_restart_heard[s][d] + fe_restart_maybe[s][d], {
+                  w, ": LNK_RESTART_RX against the RESTART cells on the static path"});
+      if (rst_expect_hi[d][s] == 0)
         check_eq(rst_ctr[d][s][RstQuietDrop], 0, {w, ": RSQ_QUIET_DROP without a restart"});
-      end
     end
 
     // Status bit 10 follows RSQ_RESTART
@@ -322,6 +329,7 @@ task automatic test_rst_quiet();
   set_sinks(80, 100);
   apb_write_all(RegQuiet, 32'(RstQuietLow));
   commit_all();
+  rst_quiet_all(RstQuietLow);
   traffic_setup(PatUniform, 0.4, 64, 1500);
   traffic_run(400);
 
@@ -438,6 +446,7 @@ task automatic test_rst_hot(int victim, int down_slots, int resets);
   end
   apb_write_all(RegReasmTimeout, 32'd300);
   commit_all();
+  if (victim != arb_core) rst_quiet_all(RstQuietLow);
   traffic_setup((victim == arb_core) ? PatTransDiag : PatUniform, (resets > 1) ? 0.4 : 0.5, 64,
                 1500);
   traffic_run(500);
