@@ -938,6 +938,8 @@ package mqv_tb_sb_pkg;
     int           seen         [longint][$];
     int           next_arrival;
     int           shown;
+    int           next_grant   [NumCores];
+    int           next_append  [NumCores];
 
     late  = 0;
     over  = 0;
@@ -948,6 +950,14 @@ package mqv_tb_sb_pkg;
     for (int p = 0; p < NumChans; p++) model.set_quantum(c, p, quantum[c][p]);
     dis_model_setup(model);
 
+    // A VOQ is eligible only with a credit, so the model takes the same
+    // grants and appends as in the departure comparison
+    model.credit.enabled = crd_built;
+    for (int c = 0; c < NumCores; c++) begin
+      next_grant[c]  = 0;
+      next_append[c] = 0;
+    end
+
     next_arrival = 0;
     for (int slot = first_slot; slot <= last_slot; slot++) begin
       while (next_arrival < arrival_list.size() && arrival_list[next_arrival].pkt.arrival_slot <= slot)
@@ -955,6 +965,24 @@ package mqv_tb_sb_pkg;
         if (admitted.exists(arrival_list[next_arrival].id))
           model.packet_arrival(arrival_list[next_arrival].pkt);
         next_arrival++;
+      end
+      for (int c = 0; c < NumCores; c++) begin
+        while (next_grant[c] < grant_log[c].size() &&
+               grant_log[c][next_grant[c]].cycle < longint'(slot + 1) * CyclesPerSlot) begin
+          grant_ev_t ev;
+          ev = grant_log[c][next_grant[c]];
+          model.credit_grant(c, ev.voq / 32, (ev.voq / NumCls) % NumChans, ev.voq % NumCls, ev.cycle,
+                             ev.amount);
+          next_grant[c]++;
+        end
+        while (next_append[c] < append_log[c].size() &&
+               append_log[c][next_append[c]].cycle < longint'(slot + 1) * CyclesPerSlot) begin
+          grant_ev_t ev;
+          ev = append_log[c][next_append[c]];
+          model.credit_append(c, ev.voq / 32, (ev.voq / NumCls) % NumChans, ev.voq % NumCls,
+                              ev.cycle, ev.amount);
+          next_append[c]++;
+        end
       end
       model.step(slot);
       while (model.pop_departure(
