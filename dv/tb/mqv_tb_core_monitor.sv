@@ -133,9 +133,12 @@ module mqv_tb_core_monitor
       CellData: begin
         voq = int'({hdr.dst, hdr.port, hdr.cls});
         gap = (int'(hdr.pair_seq) - exp_pair[hdr.dst] + 512) % 512;
-        // A pair restart sends pair_seq 0 next, with the staged cells dropped
+        // A pair restart sends pair_seq 0 next, with the staged cells dropped,
+        // and restarts the flow_seq of every VOQ of the pair
         if (gap != 0 && hdr.pair_seq == '0) begin
           sb_rst_pair_zero(core_i, int'(hdr.dst));
+          for (int e = 0; e < NumVoqs / NumCores; e++)
+          exp_flow[int'(hdr.dst)*(NumVoqs/NumCores)+e] = 0;
         end else if (gap != 0 && tx_gaps_ok && gap < 64) begin
           tx_gap_cells[core_i][hdr.dst] += gap;
           fe_src_hit[core_i][hdr.dst] += gap;
