@@ -177,13 +177,21 @@ endtask
 task automatic rst_check_space();
   logic   [31:0] value;
   longint        held;
+  longint        by_src[NumCores];
   for (int d = 0; d < cores_n; d++) begin
     held = 0;
-    for (int s = 0; s < cores_n; s++)
-    for (int e = 0; e < FlowsPerPair; e++) held += balance_probe[s][d*FlowsPerPair+e];
+    for (int s = 0; s < cores_n; s++) begin
+      by_src[s] = 0;
+      for (int e = 0; e < FlowsPerPair; e++) by_src[s] += balance_probe[s][d*FlowsPerPair+e];
+      held += by_src[s];
+    end
     apb_read(d, RegCrdFree, value);
     check_eq(value[12:0], EbufCells - held, $sformatf(
              "core %0d: CRD_FREE at rest against the buffer less the balances toward it", d));
+    if (value[12:0] != EbufCells - held)
+      $display("  core %0d: balances toward it by source %0d %0d %0d %0d %0d %0d %0d %0d", d,
+               by_src[0], by_src[1], by_src[2], by_src[3], by_src[4], by_src[5], by_src[6],
+               by_src[7]);
   end
 endtask
 
@@ -195,6 +203,7 @@ task automatic rst_final();
   longint      lost      [NumCores][NumCores];
   longint      quiet     [NumCores][NumCores];
   longint      crc       [NumCores];
+  longint      pkt_drops [NumCores];
   longint      crc_extra;
   longint      admit;
   logic [31:0] irq_status;
@@ -203,8 +212,11 @@ task automatic rst_final();
   read_counters();
   rst_read_counters();
   for (int d = 0; d < cores_n; d++) begin
-    crc[d] = 0;
+    crc[d]       = 0;
+    pkt_drops[d] = 0;
     for (int l = 0; l < ports_n; l++) crc[d] += ctr_lnk[d][l][LnkCrcErr];
+    for (int p = 0; p < ports_n; p++)
+    pkt_drops[d] += ctr_ebm[d][p][EbmDropGap] + ctr_ebm[d][p][EbmDropTimeout];
     for (int s = 0; s < cores_n; s++) begin
       lost[d][s]  = ctr_rsq[d][s][RsqLost];
       quiet[d][s] = rst_ctr[d][s][RstQuietDrop];
@@ -214,7 +226,7 @@ task automatic rst_final();
   for (int c = 0; c < cores_n; c++)
   for (int ch = 0; ch < ports_n; ch++) admit += ctr_ing[c][ch][IngDropAdmit];
   sb_tx_tails();
-  sb_rst_accounting(lost, quiet, crc, admit);
+  sb_rst_accounting(lost, quiet, crc, pkt_drops, admit);
   foreach (rst_probe_ids[k])
   check(!pkts.exists(rst_probe_ids[k]), $sformatf(
         "restart: probe packet %0d to or from a restarted core not delivered", rst_probe_ids[k]));
@@ -245,7 +257,7 @@ task automatic rst_final();
       check_eq(ctr_rsq[d][s][RsqDup], 0, {w, ": RSQ_DUP"});
       check_eq(ctr_rsq[d][s][RsqOutOfWindow], 0, {w, ": RSQ_OUT_OF_WINDOW"});
       check_eq(ctr_rsq[d][s][RsqNoBuffer], 0, {w, ": RSQ_NO_BUFFER"});
-      if (d == s || rst_resets[d] > 0) continue;
+      if (rst_resets[d] > 0) continue;
       check_range(rst_ctr[d][s][RstRestarts], rst_expect_lo[d][s], rst_expect_hi[d][s], {
                   w, ": RSQ_RESTART"});
       if (rst_expect_lo[d][s] > 0)
@@ -277,14 +289,30 @@ task automatic rst_final();
         rst_crc_extra));
   $display("  restart counters: %0d CRC errors from cut cells, %0d probe packets", crc_extra,
            rst_probe_ids.size());
+  for (int c = 0; c < cores_n; c++)
+  for (int d = 0; d < cores_n; d++)
+  if (rst_pair_zero[c][d] != 0)
+    $display("  core %0d restarted pair_seq toward core %0d %0d times", c, d, rst_pair_zero[c][d]);
 
-  // Cells dropped at TX by a pair restart against the tag holes
+  // Cells dropped at TX by a pair restart against the tag holes and the
+  // packets dropped whole, and in each core against its picks that never
+  // left
   begin
     longint stage;
+    longint core_stage;
+    longint unsent;
     stage = 0;
-    for (int c = 0; c < cores_n; c++)
-    for (int l = 0; l < ports_n; l++) stage += ctr_lnk[c][l][LnkStageDrop];
-    check_eq(stage, tx_drop_found - rst_drop_base,
+    for (int c = 0; c < cores_n; c++) begin
+      core_stage = 0;
+      unsent     = 0;
+      for (int l = 0; l < ports_n; l++) core_stage += ctr_lnk[c][l][LnkStageDrop];
+      for (int v = 0; v < NumVoqs; v++) unsent += im_picked[c][v] - im_sent[c][v];
+      stage += core_stage;
+      if (crd_built)
+        check_eq(core_stage, unsent, $sformatf(
+                 "core %0d: LNK_STAGE_DROP against the cells picked and not sent", c));
+    end
+    check_eq(stage, tx_drop_found - rst_drop_base + rst_whole_cells,
              "LNK_STAGE_DROP against the cells missing at TX");
   end
 endtask

@@ -1047,12 +1047,13 @@ package mqv_tb_sb_pkg;
 
   // A packet that is not delivered after a restart falls in one of these
   // classes, in the order given: held inside the reset core, sent toward a
-  // core before its first sync pulse, refused at admission, hit by the
-  // fabric model or a TX drop, or left to the resequencer's counters of its
-  // pair.
+  // core before its first sync pulse, dropped whole at TX, refused at
+  // admission, hit by the fabric model or a TX drop, or left to the
+  // resequencer's counters of its pair.
   typedef enum int {
     RstHeld,
     RstEarly,
+    RstWhole,
     RstRefused,
     RstHit,
     RstCounted,
@@ -1074,6 +1075,7 @@ package mqv_tb_sb_pkg;
   longint      rst_pair_zero  [NumCores][NumCores];
   longint      rst_class_n    [NumRstClasses];
   longint      rst_pair_lost  [NumCores][NumCores];
+  longint      rst_whole_cells;
 
   function automatic void sb_rst_init();
     rst_on = 1;
@@ -1146,14 +1148,30 @@ package mqv_tb_sb_pkg;
 
   // Every packet is delivered once and in order, or each one lost is
   // explained by a class of the table. Counted losses of pair (s, d) must
-  // not exceed the cells that d counted lost or dropped from s.
+  // not exceed the cells that d counted lost or dropped from s plus the
+  // packets that d dropped in reassembly. A restart drops the open packets
+  // of the peer, so a packet whose tail still waited in its VOQ is lost
+  // with no cell lost.
   function automatic void sb_rst_accounting(const ref longint rsq_lost[NumCores][NumCores],
                                             const ref longint quiet_drop[NumCores][NumCores],
                                             const ref longint crc_err[NumCores],
+                                            const ref longint pkt_drops[NumCores],
                                             input longint admit_drops);
+    longint whole_left[NumCores][NumVoqs];
     for (int k = 0; k < NumRstClasses; k++) rst_class_n[k] = 0;
     for (int s = 0; s < NumCores; s++)
     for (int d = 0; d < NumCores; d++) rst_pair_lost[s][d] = 0;
+
+    // A pair restart drops the cells picked toward the peer that have not
+    // left, and they take no sequence numbers. A packet dropped whole leaves
+    // no hole in the tags, so it is found as picks of its VOQ that neither
+    // left nor fell in a hole.
+    rst_whole_cells = 0;
+    for (int c = 0; c < NumCores; c++)
+    for (int v = 0; v < NumVoqs; v++) begin
+      whole_left[c][v] = im_picked[c][v] - im_sent[c][v] - im_dropped[c][v];
+      if (whole_left[c][v] < 0) whole_left[c][v] = 0;
+    end
 
     foreach (pkts[id]) begin
       pkt_rec_t   rec;
@@ -1163,7 +1181,12 @@ package mqv_tb_sb_pkg;
       if (rst_held.exists(id)) what = RstHeld;
       else if (rec.state == PktQueued || rec.state == PktSending) what = RstStuck;
       else if (rst_early(id, rec.om)) what = RstEarly;
-      else if (!admitted.exists(id)) what = RstRefused;
+      else if (!admitted.exists(id) &&
+               whole_left[rec.src][voq_flat(rec.om, rec.port, rec.cls)] >= rec.cells) begin
+        what = RstWhole;
+        whole_left[rec.src][voq_flat(rec.om, rec.port, rec.cls)] -= rec.cells;
+        rst_whole_cells += rec.cells;
+      end else if (!admitted.exists(id)) what = RstRefused;
       else if (rec.cells_tx < rec.cells) what = RstStuck;
       else if (rec.cells_hit + rec.cells_maybe > 0) what = RstHit;
       else what = RstCounted;
@@ -1178,15 +1201,18 @@ package mqv_tb_sb_pkg;
     for (int s = 0; s < NumCores; s++) begin
       for (int d = 0; d < NumCores; d++) begin
         if (rst_pair_lost[s][d] == 0) continue;
-        check(rst_pair_lost[s][d] <= rsq_lost[d][s] + quiet_drop[d][s] + crc_err[d], $sformatf(
-              "restart: %0d packets from %0d to %0d lost with no fabric hit, core %0d counts RSQ_LOST %0d, RSQ_QUIET_DROP %0d, LNK_CRC_ERR %0d",
-              rst_pair_lost[s][d], s, d, d, rsq_lost[d][s], quiet_drop[d][s], crc_err[d]));
+        check(rst_pair_lost[s][d] <= rsq_lost[d][s] + quiet_drop[d][s] + crc_err[d] + pkt_drops[d],
+              $sformatf(
+              "restart: %0d packets from %0d to %0d lost with no fabric hit, core %0d counts RSQ_LOST %0d, RSQ_QUIET_DROP %0d, LNK_CRC_ERR %0d, EBM_DROP_GAP and EBM_DROP_TIMEOUT %0d",
+              rst_pair_lost[s][d], s, d, d, rsq_lost[d][s], quiet_drop[d][s], crc_err[d],
+              pkt_drops[d]));
       end
     end
     $display(
-        "  restart losses: %0d packets held in a reset core, %0d sent before its first sync, %0d refused, %0d hit by the fabric or TX, %0d left to the counters, %0d never sent",
-        rst_class_n[RstHeld], rst_class_n[RstEarly], rst_class_n[RstRefused], rst_class_n[RstHit],
-        rst_class_n[RstCounted], rst_class_n[RstStuck]);
+        "  restart losses: %0d packets held in a reset core, %0d sent before its first sync, %0d dropped whole at TX, %0d refused, %0d hit by the fabric or TX, %0d left to the counters, %0d never sent",
+        rst_class_n[RstHeld], rst_class_n[RstEarly], rst_class_n[RstWhole],
+        rst_class_n[RstRefused], rst_class_n[RstHit], rst_class_n[RstCounted],
+        rst_class_n[RstStuck]);
     check(rst_class_n[RstRefused] <= admit_drops, $sformatf(
           "restart: %0d packets never left, ING_DROP_ADMIT counts %0d", rst_class_n[RstRefused],
           admit_drops));
