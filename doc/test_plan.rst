@@ -367,11 +367,15 @@ against that bound instead of the exact slot.
      - bank sleep on, uniform traffic at 0.1 for 3,000 slots
      - one awake bank in every idle core before and after; at most 25% of
        bank-cycles enabled; measured load between 40 and 221 cells; every
-       cell within the lateness bound
+       cell within the lateness bound of the model's slot, with the model
+       taking the grants and appends of the run
    * - ``chassis_pwr_regs``
      - reset values and fields of every power register, the bank-cycle
        counter, a bank hold, bank sleep on and off around traffic
-     - values of interface 15.8; the counters of the unbuilt functions read 0
+     - values of interface 15.8; the link sleep counters read 0; after the
+       chassis reset each TX link has sent 96 RESTART cells (slots S + 1 to
+       S + Q of 15.4), and core 4 counts 96 in ``LNK_RESTART_RX`` of every
+       source and 0 in ``RSQ_RESTART`` and ``RSQ_QUIET_DROP``
    * - ``chassis_pwr_reset``
      - bank sleep on in every core, uniform traffic at 0.15, core 5 reset in
        mid-traffic with a ``PWR_CTRL`` write held through the reset
@@ -387,17 +391,27 @@ against that bound instead of the exact slot.
 The restart tests run the per-peer procedure of interface section 15.4 and
 check the losses of section 15.5 at the end. A packet that is not delivered
 must be held inside a reset core, sent toward a core before its first sync
-pulse, hit by the fabric model or dropped at TX, or else be covered by the
-``RSQ_LOST``, ``RSQ_QUIET_DROP`` and ``LNK_CRC_ERR`` counts of its pair at the
-receiver. Every test also checks the points listed below.
+pulse, dropped whole at TX, hit by the fabric model or dropped at TX in
+part, or else be covered by the ``RSQ_LOST``, ``RSQ_QUIET_DROP`` and
+``LNK_CRC_ERR`` counts of its pair at the receiver and the
+``EBM_DROP_GAP`` and ``EBM_DROP_TIMEOUT`` counts of the receiver. A
+restart drops the open packets of the peer, so a packet whose tail still
+waited in its VOQ is lost although none of its cells is. Every test also
+checks the points listed below.
 
 * No delivery is duplicated, corrupt or out of order, and ``RSQ_LATE``,
   ``RSQ_DUP``, ``RSQ_OUT_OF_WINDOW`` and ``RSQ_NO_BUFFER`` read 0.
-* ``RSQ_RESTART`` at every core that was not reset counts one restart per
-  quiet period, including the one after the reset at the start of the run,
-  and interrupt status bit 10 follows it.
+* ``RSQ_RESTART`` at every core that was not reset, the internal pair
+  included, counts one restart per quiet period after the start of the
+  run, and interrupt status bit 10 follows it. The RESTART cells of the
+  chassis reset at the start are all heard inside a running quiet period,
+  so they count in no ``RSQ_RESTART``.
+* ``LNK_RESTART_RX`` of every source equals the RESTART cells that the
+  fabric model delivers with a good CRC on the source's static path while
+  the link is up.
 * ``LNK_STAGE_DROP``, summed over the chassis, equals the cells that the
-  testbench finds missing at TX.
+  testbench finds missing at TX, and in each core it equals the cells
+  picked (``deq_fire``) and never sent.
 * At rest, ``CRD_FREE`` of every core equals the egress buffer less the
   balances that the input modules hold toward it, so no reservation leaks
   (finding R6).
@@ -521,9 +535,15 @@ Every departure slot and every row are then compared exactly, whether credits
 bind or not. The model runs without credit rules until a credit field or
 grant is seen.
 
-The credit checks below run in every chassis test. After a reset of one
-core alone the pairs of that core are left out, because RESTART is not
-built.
+The credit checks below run in every chassis test. A restarted pair is
+left out from its restart on, because both ends rebase their counts at
+different times, and the egress space check of the restart tests stands for
+it. A core takes no request or grant field of a peer toward which it is
+quiet (interface sections 14.10 and 15.4), and the testbench follows the
+same periods: the core's own first quiet period from its first sync pulse,
+and Q slots from each RESTART cell heard and each link-up. It does not
+model the peer's quiet period, which 14.10 also names, because the spec
+does not say how a core knows it.
 
 .. list-table:: Credit checks
    :header-rows: 1
