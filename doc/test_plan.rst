@@ -196,7 +196,10 @@ The fabric-element model takes the four entries of each cell that the
 arbiter core sends into it, by the table rules of interface section 12.4,
 and routes the cells sent in a slot by the shift it holds for that slot. A
 test can drop the cells that one core sends on chosen links in chosen TX
-slots.
+slots. A test that changes the fabric latencies does so in a chassis reset,
+and the new values take effect on a clock edge with the fabric in reset,
+after it has dropped every cell in flight, because a delay line that moves
+under a cell cuts it short.
 
 For a row that differs, the model prints the waiting count W, the held
 discharges H, the net count N and the row of one core and OM in every slot

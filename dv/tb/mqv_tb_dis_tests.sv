@@ -69,9 +69,38 @@ task automatic dis_prepare();
   set_sinks(100, 100);
 endtask
 
-// Fabric latencies may change only while the chassis is in reset
+// Fabric latencies in force, and those held back for the next reset
+int dis_live_first_hop;
+int dis_live_second_hop[NumLinks][NumCores];
+int dis_want_first_hop;
+int dis_want_second_hop[NumLinks][NumCores];
+bit dis_fabric_pending = 0;
+
+// Latencies change only on an edge with the fabric in reset, after it has
+// dropped every cell. A delay line that moves under a cell cuts it short.
+always @(posedge clk_i) begin
+  if (!fe_rst_no) begin
+    if (dis_fabric_pending) begin
+      fe_first_hop_slots = dis_want_first_hop;
+      fe_second_hop      = dis_want_second_hop;
+      dis_fabric_pending = 0;
+    end
+    dis_live_first_hop  = fe_first_hop_slots;
+    dis_live_second_hop = fe_second_hop;
+  end
+end
+
+// The caller sets the new latencies and the fabric runs on with the old
+// ones until the chassis reset. Since RESTART the cores send for a quiet
+// period before a test starts, so cells are in flight at the call.
 task automatic dis_refabric();
+  dis_want_first_hop  = fe_first_hop_slots;
+  dis_want_second_hop = fe_second_hop;
+  fe_first_hop_slots  = dis_live_first_hop;
+  fe_second_hop       = dis_live_second_hop;
+  dis_fabric_pending  = 1;
   chassis_reset(16);
+  check(!dis_fabric_pending, "fabric latencies not applied in the chassis reset");
   model_valid = 1;
   wait_synced();
 endtask
@@ -363,10 +392,11 @@ endtask
 
 // Links 2 and 5 of one core stop sending from two slots before a discharge
 // slot T to four after it. Isolated discharge slots can lie over a thousand
-// slots apart at trans-diagonal 0.6, so the search runs up to 4000 slots. The commits fall in T - 4 and T + 3, well clear
-// of the staging slot T - 6, so the cells staged for T on those links are
-// dropped at TX and lost at their receiver. Packets of five full cells keep
-// every packet visible at TX, so the scoreboard can name the missing cells.
+// slots apart at trans-diagonal 0.6, so the search runs up to 4000 slots.
+// The commits fall in T - 4 and T + 3, well clear of the staging slot T - 6,
+// so the cells staged for T on those links are dropped at TX and lost at
+// their receiver. Packets of five full cells keep every packet visible at
+// TX, so the scoreboard can name the missing cells.
 task automatic test_dis_stage_drop();
   int target;
   int shift;
