@@ -241,7 +241,8 @@ without the load monitor and arbiter. The discharge tests require both.
      - the lost cells are counted in ``RSQ_LOST`` by their receivers, their
        packets in ``EBM_DROP_GAP``; the scoreboard identity holds
    * - ``chassis_dis_stage_drop``
-     - trans-diagonal at 0.6 with 1200-byte packets; one core at a time
+     - trans-diagonal at 0.6 with 1200-byte packets and credits
+       provisioned as in ``crd_td_free`` (section 7); one core at a time
        stops sending on links 2 and 5 from two slots before a discharge slot
        to four slots after it, by ``TX_ENABLE`` commits, three times
      - the cells staged for those links are dropped and counted in

@@ -396,7 +396,9 @@ endtask
 // The commits fall in T - 4 and T + 3, well clear of the staging slot T - 6,
 // so the cells staged for T on those links are dropped at TX and lost at
 // their receiver. Packets of five full cells keep every packet visible at
-// TX, so the scoreboard can name the missing cells.
+// TX, so the scoreboard can name the missing cells. Credits are provisioned
+// so that they never bind, because with the reset values the search finds
+// only one isolated discharge slot in its 4000 slots.
 task automatic test_dis_stage_drop();
   int target;
   int shift;
@@ -404,6 +406,7 @@ task automatic test_dis_stage_drop();
   int drops;
   dis_prepare();
   apb_write_all(RegReasmTimeout, 32'd4095);
+  crd_provision_free();
   commit_all();
   traffic_setup(PatTransDiag, 0.6, 5 * PayloadBytes, 5 * PayloadBytes);
   tx_gaps_ok = 1;
