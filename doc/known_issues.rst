@@ -275,26 +275,6 @@ reported as XPASS and must then be taken off the list.
 
    * - Test
      - Failure
-   * - ``crd_dis_skew``, ``chassis_dis_td60``, ``chassis_dis_td90``,
-       ``chassis_dis_skew``, ``chassis_dis_one_voq``,
-       ``chassis_dis_stage_drop``, ``chassis_dis_lead``,
-       ``chassis_dis_late_copy``, ``chassis_dis_link_drop``
-     - Every credit check passes, but rows differ from the reference model
-       near the threshold, and the discharge slots and departure slots
-       follow. The model's W adds min(joined cells not picked, balance) per
-       VOQ. With the waiting cells E - S of interface section 14.1 instead,
-       E counted from the IBM's enqueue event, the rows differ in every
-       loaded discharge test and ``chassis_dis_td30``, which passes with the
-       joined cells, fails (1,185 rows), always with the model's row bit 1
-       and the core's 0, so the cores count the joined cells. Which of the
-       two the specification means is open, and the remaining differences
-       are not explained. A suspected cause is the staging picks, which the
-       model takes off the balance at the staging slot while
-       ``crd_balance`` drops two cycles after each handshake.
-   * - ``chassis_dis_drain``
-     - With credits binding the scenario no longer forms a full diagonal, so
-       the model makes no order and no IDLE fill cell, which the test
-       requires.
    * - ``chassis_reset_core``, ``chassis_reset_arb``,
        ``chassis_dis_reset_arb``, ``chassis_pwr_reset``
      - The assertion ``a_inflight_floor`` of ``mqv_ecs`` fires at a core
@@ -318,12 +298,14 @@ reported as XPASS and must then be taken off the list.
        delivered, reassembly timeouts and gaps at load 1.0. Handed to the
        designer with ``crd_one_om``.
    * - ``chassis_pwr_banks``
-     - Every cell leaves in the model's slot with bank sleep on, but the
-       test checks the bank-cycle target of section 2 and reads 37.62% of
-       bank-cycles enabled against at most 25%. The three-bank floor of the
-       active set, which a burst of all eight channels needs at the start of
-       traffic, holds 37.5% of the bank-cycles enabled whenever bank sleep
-       is on.
+     - With the reset credit values the run reads 32.58% of bank-cycles
+       enabled against the target of at most 25%. The likely cause is that
+       the cells of a packet longer than the standing allowance wait about
+       one round trip for their grants, while the demand D of interface
+       section 15.6 counts every group whose VOQs hold cells, with credit or
+       without. The same run reports 2,066 cells later than the bound of
+       section 15.6, most of them by one round trip, because its lateness
+       check ran the model without the grant and append events.
 
 5 Waived mutants
 ================
