@@ -298,14 +298,12 @@ reported as XPASS and must then be taken off the list.
        delivered, reassembly timeouts and gaps at load 1.0. Handed to the
        designer with ``crd_one_om``.
    * - ``chassis_pwr_banks``
-     - With the reset credit values the run reads 32.58% of bank-cycles
-       enabled against the target of at most 25%. The likely cause is that
-       the cells of a packet longer than the standing allowance wait about
-       one round trip for their grants, while the demand D of interface
-       section 15.6 counts every group whose VOQs hold cells, with credit or
-       without. The same run reports 2,066 cells later than the bound of
-       section 15.6, most of them by one round trip, because its lateness
-       check ran the model without the grant and append events.
+     - Every cell leaves in the model's slot with bank sleep on, but the
+       test checks the bank-cycle target of section 2 and reads 37.62% of
+       bank-cycles enabled against at most 25%. The three-bank floor of the
+       active set, which a burst of all eight channels needs at the start of
+       traffic, holds 37.5% of the bank-cycles enabled whenever bank sleep
+       is on.
 
 5 Waived mutants
 ================
