@@ -275,26 +275,6 @@ reported as XPASS and must then be taken off the list.
 
    * - Test
      - Failure
-   * - ``crd_dis_skew``, ``chassis_dis_td60``, ``chassis_dis_td90``,
-       ``chassis_dis_skew``, ``chassis_dis_one_voq``,
-       ``chassis_dis_stage_drop``, ``chassis_dis_lead``,
-       ``chassis_dis_late_copy``, ``chassis_dis_link_drop``
-     - Every credit check passes, but rows differ from the reference model
-       near the threshold, and the discharge slots and departure slots
-       follow. The model's W adds min(joined cells not picked, balance) per
-       VOQ. With the waiting cells E - S of interface section 14.1 instead,
-       E counted from the IBM's enqueue event, the rows differ in every
-       loaded discharge test and ``chassis_dis_td30``, which passes with the
-       joined cells, fails (1,185 rows), always with the model's row bit 1
-       and the core's 0, so the cores count the joined cells. Which of the
-       two the specification means is open, and the remaining differences
-       are not explained. A suspected cause is the staging picks, which the
-       model takes off the balance at the staging slot while
-       ``crd_balance`` drops two cycles after each handshake.
-   * - ``chassis_dis_drain``
-     - With credits binding the scenario no longer forms a full diagonal, so
-       the model makes no order and no IDLE fill cell, which the test
-       requires.
    * - ``chassis_reset_core``, ``chassis_reset_arb``,
        ``chassis_dis_reset_arb``, ``chassis_pwr_reset``
      - The assertion ``a_inflight_floor`` of ``mqv_ecs`` fires at a core
