@@ -2018,7 +2018,8 @@ below and changes A by the rules that follow it.
    * - D
      - in the last cycle of slot p - 1, the host channels that offer a cell to
        the buffer or have a packet open in it (cells written, packet end not
-       yet taken), plus the groups whose VOQs hold cells
+       yet taken), plus the groups with a VOQ eligible in slot p - 1
+       (section 6.2)
    * - N
      - bank reads and writes of all banks in slots p - 4 to p - 1
 
@@ -2033,7 +2034,9 @@ below and changes A by the rules that follow it.
 
 A channel at the full beat rate writes about one cell per slot, and a group
 picks at most one cell per slot, so D counts the bank accesses per slot that
-the traffic can ask for. The set is kept at no more than half of the budget
+the traffic can ask for. A group whose cells all wait for credits makes no
+pick, so it is left out of D. Cells held for a credit round trip (section
+14.11) count only in H. The set is kept at no more than half of the budget
 of four accesses per bank and slot, so the awake banks can take a rise of the
 demand while the added banks wake. Demand takes the set to its size in one
 step, while fill and access rate add one bank per slot. Writes are placed as

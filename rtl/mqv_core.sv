@@ -160,6 +160,7 @@ module mqv_core
   logic          [     NumCores-1:0]                deq_ready;
   mqv_deq_req_t  [     NumCores-1:0]                deq;
   logic          [     NumCores-1:0]                deq_fire;
+  logic          [     NumCores-1:0]                group_eligible;
   logic          [     NumLinks-1:0]                tx_valid;
   logic          [     NumLinks-1:0]                tx_ready;
   mqv_tx_cell_t  [     NumLinks-1:0]                tx_cell;
@@ -204,34 +205,35 @@ module mqv_core
   mqv_ibm #(
       .Cfg(Cfg)
   ) u_ibm (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .cfg_i       (rt_cfg),
-      .pwr_cfg_i   (pwr_cfg),
-      .slot_start_i(slot_start),
-      .bank_hold_i (pwr_hold.bank),
-      .cell_valid_i(cell_valid),
-      .cell_ready_o(cell_ready),
-      .cell_i      (icell),
-      .end_valid_i (end_valid),
-      .end_ready_o (end_ready),
-      .end_i       (pkt_end),
-      .enq_valid_o (enq_valid),
-      .enq_o       (enq),
-      .deq_valid_i (deq_valid),
-      .deq_ready_o (deq_ready),
-      .deq_i       (deq),
-      .tx_valid_o  (tx_valid),
-      .tx_ready_i  (tx_ready),
-      .tx_o        (tx_cell),
-      .bank_en_o   (bank_en),
-      .load_o      (pwr_status.load),
-      .bank_set_o  (pwr_status.bank_set),
-      .bank_wait_o (bank_wait)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .cfg_i           (rt_cfg),
+      .pwr_cfg_i       (pwr_cfg),
+      .slot_start_i    (slot_start),
+      .bank_hold_i     (pwr_hold.bank),
+      .cell_valid_i    (cell_valid),
+      .cell_ready_o    (cell_ready),
+      .cell_i          (icell),
+      .end_valid_i     (end_valid),
+      .end_ready_o     (end_ready),
+      .end_i           (pkt_end),
+      .enq_valid_o     (enq_valid),
+      .enq_o           (enq),
+      .deq_valid_i     (deq_valid),
+      .deq_ready_o     (deq_ready),
+      .deq_i           (deq),
+      .group_eligible_i(group_eligible),
+      .tx_valid_o      (tx_valid),
+      .tx_ready_i      (tx_ready),
+      .tx_o            (tx_cell),
+      .bank_en_o       (bank_en),
+      .load_o          (pwr_status.load),
+      .bank_set_o      (pwr_status.bank_set),
+      .bank_wait_o     (bank_wait)
   );
 
-  logic         [NumCores-1:0]               peer_restart;
-  logic         [NumCores-1:0]               peer_quiet;
+  logic [NumCores-1:0] peer_restart;
+  logic [NumCores-1:0] peer_quiet;
 
   mqv_dispatch #(
       .Cfg(Cfg)
@@ -258,6 +260,7 @@ module mqv_core
       .voq_balance_i     (crd_balance),
       .voq_waiting_o     (voq_waiting),
       .voq_credit_o      (voq_credit),
+      .group_eligible_o  (group_eligible),
       .stage_owed_o      (stage_owed)
   );
 

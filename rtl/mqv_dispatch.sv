@@ -40,6 +40,7 @@ module mqv_dispatch
     input  logic          [  NumVoqs-1:0][CountBits-1:0] voq_balance_i,
     output logic          [  NumVoqs-1:0][CountBits-1:0] voq_waiting_o,
     output logic          [  NumVoqs-1:0][CountBits-1:0] voq_credit_o,
+    output logic          [NumGroups-1:0]                group_eligible_o,
     output logic          [NumGroups-1:0][ OwedBits-1:0] stage_owed_o
 );
 
@@ -180,6 +181,7 @@ module mqv_dispatch
         .deq_target_o  (target),
         .waiting_o     (voq_waiting_o[g*32+:32]),
         .credit_o      (voq_credit_o[g*32+:32]),
+        .eligible_o    (group_eligible_o[g]),
         .stage_owed_o  (stage_owed_o[g])
     );
 

@@ -39,6 +39,7 @@ module mqv_dispatch_group
     output target_t                                              deq_target_o,
     output logic     [             GroupVoqs-1:0][CountBits-1:0] waiting_o,
     output logic     [             GroupVoqs-1:0][CountBits-1:0] credit_o,
+    output logic                                                 eligible_o,
     output logic     [$clog2(Cfg.NumLinks+1)-1:0]                stage_owed_o
 );
 
@@ -181,6 +182,8 @@ module mqv_dispatch_group
       single_q <= single_now;
     end
   end
+
+  assign eligible_o = |elig_q;
 
   // ==========================================================================
   // Class and port selection (phase 2)

@@ -27,6 +27,7 @@ module mqv_ibm
     input  logic         [ Cfg.NumCores-1:0] deq_valid_i,
     output logic         [ Cfg.NumCores-1:0] deq_ready_o,
     input  mqv_deq_req_t [ Cfg.NumCores-1:0] deq_i,
+    input  logic         [ Cfg.NumCores-1:0] group_eligible_i,
     // Cells to the TX queues per link
     output logic         [ Cfg.NumLinks-1:0] tx_valid_o,
     input  logic         [ Cfg.NumLinks-1:0] tx_ready_i,
@@ -85,7 +86,6 @@ module mqv_ibm
   logic     [          NumBanks-1:0]                cell_clk;
   logic     [$clog2(NumBanks+1)-1:0]                bank_set;
   logic     [          NumChans-1:0]                chan_open;
-  logic     [         NumGroups-1:0]                group_held;
   logic                                             set_waking;
 
   // ==========================================================================
@@ -253,8 +253,7 @@ module mqv_ibm
       .link_waddr_o(app_waddr),
       .link_wdata_o(app_wdata),
       .enq_valid_o (enq_valid_o),
-      .enq_o       (enq_o),
-      .group_held_o(group_held)
+      .enq_o       (enq_o)
   );
 
   // A read frees its cell at once. The payload is already in the RAM output
@@ -290,7 +289,7 @@ module mqv_ibm
       .access_i    (cell_en),
       .write_i     (wr_v),
       .chan_busy_i (chan_open | cell_valid_i),
-      .group_busy_i(group_held),
+      .group_busy_i(group_eligible_i),
       .write_ok_o  (bank_active),
       .ram_pd_o    (bank_pd),
       .bank_en_o   (bank_en_o),

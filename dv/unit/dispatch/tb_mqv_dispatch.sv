@@ -44,6 +44,7 @@ module tb_mqv_dispatch;
   logic          [NumGroups-1:0][3:0] stage_owed;
   logic          [  NumVoqs-1:0][13:0] balance;
   logic          [NumGroups-1:0]      quiet;
+  logic          [NumGroups-1:0]      group_eligible;
 
   mqv_dispatch #(
       .Cfg(MqvDefaultCfg)
@@ -70,6 +71,7 @@ module tb_mqv_dispatch;
       .voq_balance_i     (balance),
       .voq_waiting_o     (),
       .voq_credit_o      (),
+      .group_eligible_o  (group_eligible),
       .stage_owed_o      (stage_owed)
   );
 
@@ -161,6 +163,8 @@ module tb_mqv_dispatch;
   logic     [NumGroups-1:0] expect_due;
   int                       dues_seen;
   bit                       expect_valid  [NumGroups];
+  bit                       expect_elig   [NumGroups];
+  int                       elig_seen;
   int                       expect_port   [NumGroups];
   int                       expect_cls    [NumGroups];
   bit                       hold_link     [NumGroups];
@@ -381,6 +385,12 @@ module tb_mqv_dispatch;
     dec_view.depart_late = dis_known(abs_slot + 1) && dis_from[abs_slot+1] > abs_slot - 5;
     dec_view.pick        = dis_entry(abs_slot + 4);
     dec_view.stage       = dis_entry(abs_slot + 6);
+    for (int g = 0; g < NumGroups; g++) begin
+      expect_elig[g] = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int c = 0; c < NumClasses; c++) expect_elig[g] |= eligible(g, p, c);
+      end
+    end
     if (dis_known(abs_slot + 6)) model_stage(abs_slot + 6);
     for (int g = 0; g < NumGroups; g++) model_pick(g);
   endtask
@@ -579,6 +589,17 @@ module tb_mqv_dispatch;
         check(static_due == expect_due, $sformatf(
               "releases %02h, expected %02h", static_due, expect_due));
         dues_seen += $countones(static_due);
+      end
+      // A group's eligible flag follows its snapshot, except while its
+      // staging picks run between snapshots
+      if (phase == 2'd3 && synced) begin
+        for (int g = 0; g < NumGroups; g++) begin
+          if (stage_busy[g] < abs_slot - 2) begin
+            check(group_eligible[g] == expect_elig[g], $sformatf(
+                  "group %0d eligible %0b, expected %0b", g, group_eligible[g], expect_elig[g]));
+            elig_seen += int'(expect_elig[g]);
+          end
+        end
       end
       if (phase == 2'd3 && synced) begin
         for (int g = 0; g < NumGroups; g++) begin
@@ -836,9 +857,10 @@ module tb_mqv_dispatch;
     check(cells_out == cells_in, $sformatf(
           "after reset: cells picked %0d of %0d", cells_out, cells_in));
     check(dues_seen > 0, "releases seen");
+    check(elig_seen > 0, "eligible groups seen");
 
-    $display("picks with pointer kept %0d, renewed %0d, releases %0d", picks_kept, picks_renewed,
-             dues_seen);
+    $display("picks with pointer kept %0d, renewed %0d, releases %0d, eligible group-slots %0d",
+             picks_kept, picks_renewed, dues_seen, elig_seen);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "dispatcher test failed");
