@@ -236,7 +236,11 @@ design. None of them fails a test on main.
        and delay a cell further. It was not seen in ``unit_ibm`` or the
        chassis tests. Strict priority can also hold a delayed class-3 cell
        behind class-0 cells that joined after it, which the bound does not
-       cover at high load with bank sleep on.
+       cover at high load with bank sleep on. A bank that leaves the active
+       set stays awake while it holds cells, and with credits binding a
+       cell can wait a credit round trip (about 80 slots in the testbench
+       fabric), so the bank-cycle figure of ``chassis_pwr_banks`` is 24.63%
+       against the target of at most 25%, with little margin.
    * - power counters
      - ``BANK_WAIT_CYCLES`` counts the event that ``unit_ibm`` checks
        against the testbench's own count, but no test reads the register
@@ -318,12 +322,14 @@ reported as XPASS and must then be taken off the list.
        delivered, reassembly timeouts and gaps at load 1.0. Handed to the
        designer with ``crd_one_om``.
    * - ``chassis_pwr_banks``
-     - Every cell leaves in the model's slot with bank sleep on, but the
-       test checks the bank-cycle target of section 2 and reads 37.62% of
-       bank-cycles enabled against at most 25%. The three-bank floor of the
-       active set, which a burst of all eight channels needs at the start of
-       traffic, holds 37.5% of the bank-cycles enabled whenever bank sleep
-       is on.
+     - The bank-cycle target is met (24.63% of bank-cycles enabled against
+       at most 25%), but the lateness check fails with 2,067 cells over
+       the bound of interface section 15.6, most of them one credit round
+       trip late. The check runs the reference model without the credit
+       events, so cells that wait for a grant (section 14.11) count as
+       late. The delay comparison of the same run, which feeds the credit
+       events, matches 99.394% of the cells with a mean first-stage delay
+       0.0211 slots above the model's.
 
 5 Waived mutants
 ================
