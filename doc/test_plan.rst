@@ -330,15 +330,19 @@ against that bound instead of the exact slot.
      - Expected
    * - ``unit_ibm``
      - bank sleep on: idle, a held bank, one 8-cell packet read back at one
-       request per cycle, light random traffic, heavy random traffic,
+       request per cycle, cells of four groups held with no group eligible
+       and then with all four eligible, light random traffic, heavy random
+       traffic,
        ``BANK_MIN`` 3 with a 3-cycle ``BANK_WAKE``, bank sleep off, 256
        slots of writes for the measured load, and a burst of all eight
        channels into the one-bank idle set
      - the active set equals a cycle-by-cycle rewrite of the rule of 15.6;
        writes only to awake banks of the set; a bank wakes in exactly
        ``BANK_WAKE`` cycles and sleeps only empty; every cell by its
-       deadline; the eight cells of one bank out within eight cycles; the
-       set reaches 8 under heavy traffic and falls back to 1; the measured
+       deadline; the eight cells of one bank out within eight cycles; held
+       cells of groups that are not eligible keep the set at 1, and four
+       eligible groups take it to 2; the set reaches 8 under heavy traffic
+       and falls back to 1; the measured
        load equals the writes of the period; cells held while banks wake
        are written in order within the bound, and the wait event matches the
        testbench's own count
