@@ -55,7 +55,8 @@
 #define MQV_IRQ_COMMIT_REFUSED          0x80u
 #define MQV_IRQ_DIS_LATE                0x100u
 #define MQV_IRQ_CRD_STALE               0x200u
-#define MQV_IRQ_ALL                     0x3FFu
+#define MQV_IRQ_RESTART                 0x400u
+#define MQV_IRQ_ALL                     0x7FFu
 
 #define MQV_CLK_HOLD_OFFSET             0x014u
 #define MQV_CLK_HOLD_RESET              0x00000000u

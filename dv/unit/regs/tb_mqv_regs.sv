@@ -1180,7 +1180,7 @@ module tb_mqv_regs;
       check(data[h("MQV_COMMIT_REFUSED_SHIFT")], "bit 30 held until the next COMMIT write");
     end
     check(h("MQV_IRQ_COMMIT_REFUSED") == 32'h80 && h("MQV_IRQ_DIS_LATE") == 32'h100 && h(
-          "MQV_IRQ_ALL") == 32'h3FF, "header discharge IRQ bits");
+          "MQV_IRQ_ALL") == 32'h7FF, "header discharge IRQ bits");
 
     // The bound's edges are accepted, and the write clears bit 30 at once
     for (int n = 0; n < 3; n++) begin
