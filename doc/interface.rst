@@ -1167,11 +1167,8 @@ the control wake requests of section 14.7 are raised and counted but wake no
 link.
 
 RESTART is built in the link layer, the arbiter, the dispatcher, credit
-accounting, the egress credit scheduler, the resequencer and the restart
-unit ``mqv_restart`` (sections 14.10 and 15.4). The part of the per-peer
-procedure that belongs to reassembly is not built, so the open packets of a
-restarted peer are not dropped and the next cell of each of its flows is
-checked against the old flow_seq. Interrupt status bit 10 is never set.
+accounting, the egress credit scheduler, the resequencer, reassembly and the
+restart unit ``mqv_restart`` (sections 7.4, 14.10 and 15.4).
 
 14 Credits
 ==========
@@ -1897,7 +1894,8 @@ RESTART cell with another dst is counted in ``LNK_MISROUTE`` as every
 misrouted cell is. Each RESTART cell heard runs the per-peer procedure for x,
 which does the following at once:
 
-* the next DATA cell to x carries pair_seq 0, and every cell picked or
+* the next DATA cell to x carries pair_seq 0, the next DATA cell of each VOQ
+  of OM x carries flow_seq 0 (section 14.10), and every cell picked or
   staged toward x that has not left is dropped and counted in
   ``LNK_STAGE_DROP`` of its link. A cell has left once its link has taken
   it at phase 0 of the slot before its own. A dropped cell is counted in the
@@ -2197,8 +2195,8 @@ the links divided by eight times the slots. The fraction of bank-cycles
 enabled is the sum of ``BANK_EN_CYCLES`` divided by eight times the cycles.
 ``BANK_WAIT_CYCLES`` counts only while ``PWR_CTRL.bank_sleep`` is 1.
 
-Interrupt status bit 10 is set when a restart runs
-for any peer.
+Interrupt status bit 10 is set by every restart that ``RSQ_RESTART``
+counts, for any peer.
 
 The power counters keep their own HI capture, as the counters of section
 12.7 do.
