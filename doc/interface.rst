@@ -1870,11 +1870,19 @@ A core restarts the pair state toward a peer x in two cases:
 
 * core reset: every TX link sends RESTART cells for one quiet period
   from the first sync pulse, and the core treats every peer as restarted;
-* link up: when RX link r goes from down to up (section 5.3), the core runs
-  the per-peer procedure below for x = (i - r) mod 8, and its static TX link
+* link outage: when RX link r goes from up to down (section 5.3), the core
+  runs the per-peer procedure below for x = (i - r) mod 8, and the quiet
+  period toward x does not end while the link is down. When the link comes
+  up again the core runs the procedure once more, and its static TX link
   toward x, link (x - i) mod 8, sends RESTART cells in its static slots for
   one quiet period. The peer hears them and runs the same procedure, so both
   ends of the pair restart (finding S2).
+
+The procedure runs at the start of an outage because the RESTART cells of a
+reset of x can be lost in it. The core would otherwise keep sending to x
+against credits that x has voided, and x would take those cells after its
+own quiet period as cells of the new pair state. Held in its quiet period,
+the core sends nothing to x until both ends of the pair have restarted.
 
 The RESTART cells of a core reset go out in slots S + 1 to S + Q on every
 link, where S is the slot of the first sync pulse and Q the quiet length

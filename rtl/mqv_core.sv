@@ -390,6 +390,7 @@ module mqv_core
       .max_lat_i        (rt_cfg.arb_max_lat),
       .restart_rx_i     (restart_rx),
       .rx_up_rise_i     (rx_up_rise),
+      .rx_up_i          (rx_up),
       .peer_restart_o   (peer_restart),
       .peer_quiet_o     (peer_quiet),
       .tx_restart_o     (tx_restart),

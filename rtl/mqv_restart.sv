@@ -17,6 +17,7 @@ module mqv_restart
     input  logic     [             5:0] max_lat_i,
     input  logic     [Cfg.NumLinks-1:0] restart_rx_i,
     input  logic     [Cfg.NumLinks-1:0] rx_up_rise_i,
+    input  logic     [Cfg.NumLinks-1:0] rx_up_i,
     output logic     [Cfg.NumCores-1:0] peer_restart_o,
     output logic     [Cfg.NumCores-1:0] peer_quiet_o,
     output logic     [Cfg.NumLinks-1:0] tx_restart_o,
@@ -76,17 +77,37 @@ module mqv_restart
 
   // Peer x is heard on RX link (i - x) mod 8 and reached on TX link
   // (x - i) mod 8
+  logic [NumLinks-1:0] rx_up_q;
   logic [NumCores-1:0] heard;
   logic [NumCores-1:0] link_up;
+  logic [NumCores-1:0] link_fall;
+  logic [NumCores-1:0] link_down_q;
   logic [NumCores-1:0] restart;
 
   always_comb begin
     for (int x = 0; x < NumCores; x++) begin
       link_id_t r;
-      r          = link_id_t'(core_id_i - core_id_t'(x));
-      heard[x]   = restart_rx_i[r];
-      link_up[x] = rx_up_rise_i[r];
-      restart[x] = heard[x] || link_up[x];
+      r            = link_id_t'(core_id_i - core_id_t'(x));
+      heard[x]     = restart_rx_i[r];
+      link_up[x]   = rx_up_rise_i[r];
+      link_fall[x] = rx_up_q[r] && !rx_up_i[r];
+      restart[x]   = heard[x] || link_up[x] || link_fall[x];
+    end
+  end
+
+  // A down link holds the pair in its quiet period, because a restart of
+  // the peer may go unheard in the outage. The level lags the link by one
+  // cycle, so that it still covers the cycle of a link-up pulse, before the
+  // timer is loaded.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_up_q     <= '1;
+      link_down_q <= '0;
+    end else begin
+      rx_up_q <= rx_up_i;
+      for (int x = 0; x < NumCores; x++) begin
+        link_down_q[x] <= !rx_up_i[link_id_t'(core_id_i-core_id_t'(x))];
+      end
     end
   end
 
@@ -106,7 +127,7 @@ module mqv_restart
 
   always_comb begin
     for (int x = 0; x < NumCores; x++) begin
-      quiet_now[x]    = wait_sync_q || (quiet_q[x] != '0);
+      quiet_now[x]    = wait_sync_q || (quiet_q[x] != '0) || link_down_q[x];
       quiet_ticked[x] = (tick && quiet_q[x] != '0) ? quiet_q[x] - period_t'(1) : quiet_q[x];
     end
   end

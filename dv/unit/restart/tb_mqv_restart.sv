@@ -62,6 +62,7 @@ module tb_mqv_restart;
   logic          [         5:0] max_lat;
   logic          [NumLinks-1:0] restart_rx;
   logic          [NumLinks-1:0] rx_up_rise;
+  logic          [NumLinks-1:0] rx_up;
   logic          [NumCores-1:0] peer_restart;
   logic          [NumCores-1:0] peer_quiet;
   logic          [NumLinks-1:0] tx_restart;
@@ -93,6 +94,7 @@ module tb_mqv_restart;
       .max_lat_i        (max_lat),
       .restart_rx_i     (restart_rx),
       .rx_up_rise_i     (rx_up_rise),
+      .rx_up_i          (rx_up),
       .peer_restart_o   (peer_restart),
       .peer_quiet_o     (peer_quiet),
       .tx_restart_o     (tx_restart),
@@ -134,6 +136,7 @@ module tb_mqv_restart;
   longint                sync_at;
   logic   [NumLinks-1:0] heard_req;
   logic   [NumLinks-1:0] rise_req;
+  logic   [NumLinks-1:0] up_req;
   logic                  arbiter_req;
   logic   [         5:0] max_lat_req;
 
@@ -147,6 +150,7 @@ module tb_mqv_restart;
     end
     restart_rx = heard_req;
     rx_up_rise = rise_req;
+    rx_up      = up_req;
     arbiter_en = arbiter_req;
     max_lat    = max_lat_req;
     heard_req  = '0;
@@ -173,6 +177,8 @@ module tb_mqv_restart;
   int unsigned heard_count   [NumCores];
   int unsigned restart_cells;
   int unsigned repeats;
+  logic        up_prev       [NumLinks];
+  logic        down_held     [NumCores];
 
   function automatic int quiet_len();
     int q;
@@ -187,7 +193,7 @@ module tb_mqv_restart;
   endfunction
 
   function automatic logic model_quiet(int x);
-    return !sync_done || slot_now() <= quiet_end[x];
+    return !sync_done || slot_now() <= quiet_end[x] || down_held[x];
   endfunction
 
   function automatic void reset_model();
@@ -199,8 +205,10 @@ module tb_mqv_restart;
       exp_heard[x]   = 1'b0;
       periods[x]     = 0;
       heard_count[x] = 0;
+      down_held[x]   = 1'b0;
     end
     foreach (send_from[l]) begin
+      up_prev[l]   = 1'b1;
       send_from[l] = 0;
       send_last[l] = -1;
       busy_end[l]  = -1;
@@ -252,7 +260,9 @@ module tb_mqv_restart;
       // Events of this cycle. Peer x is heard on RX link (i - x) mod 8 and
       // reached on TX link (x - i) mod 8.
       for (int r = 0; r < NumLinks; r++) begin
-        if (restart_rx[r] || rx_up_rise[r]) begin
+        logic fall;
+        fall = up_prev[r] && !rx_up[r];
+        if (restart_rx[r] || rx_up_rise[r] || fall) begin
           int x;
           x = (CoreId - r + NumCores) % NumCores;
           exp_restart[x] = 1'b1;
@@ -275,6 +285,12 @@ module tb_mqv_restart;
             busy_end[l] = t + q;
           end
         end
+      end
+
+      // A down link holds its pair quiet, one cycle behind the link
+      for (int r = 0; r < NumLinks; r++) begin
+        down_held[(CoreId-r+NumCores)%NumCores] = !rx_up[r];
+        up_prev[r] = rx_up[r];
       end
 
       // The first sync pulse starts the core's own period on every link
@@ -341,6 +357,16 @@ module tb_mqv_restart;
     rise_req[(CoreId-x+NumLinks)%NumLinks] = 1'b1;
   endtask
 
+  // RX link toward x down, and up again with its rise
+  task automatic link_down(int x);
+    up_req[(CoreId-x+NumLinks)%NumLinks] = 1'b0;
+  endtask
+
+  task automatic link_back(int x);
+    up_req[(CoreId-x+NumLinks)%NumLinks]   = 1'b1;
+    rise_req[(CoreId-x+NumLinks)%NumLinks] = 1'b1;
+  endtask
+
   // Whole slots of peer x's quiet period after the slot of the event
   task automatic measure_quiet(int x, int expected);
     int slots;
@@ -391,8 +417,10 @@ module tb_mqv_restart;
     sync_at       = -1;
     heard_req     = '0;
     rise_req      = '0;
+    up_req        = '1;
     restart_rx    = '0;
     rx_up_rise    = '0;
+    rx_up         = '1;
     reg_addr      = '0;
     reg_wdata     = '0;
     reg_write     = 1'b0;
@@ -475,18 +503,44 @@ module tb_mqv_restart;
     wait_slots(110);
     arbiter_req = 1'b0;
 
+    // Link outages, shorter and longer than the quiet period, one of them
+    // down across a second outage's rise, and one rising in its fall cycle
+    $display("[%0d] phase: link outages", cyc);
+    link_down(1);
+    wait_slots(20);
+    link_back(1);
+    wait_slots(10);
+    link_down(5);
+    link_down(6);
+    wait_slots(150);
+    `CHECK(peer_quiet[5] && peer_quiet[6], ("quiet ended while the link is down"))
+    hear(5);
+    link_back(6);
+    wait_slots(60);
+    link_back(5);
+    wait_cycles(1);
+    link_down(5);
+    wait_cycles(3);
+    link_back(5);
+    wait_slots(120);
+    `CHECK(peer_quiet == '0, ("quiet still running after the outages"))
+
     // Random events on every link with random settings
     $display("[%0d] phase: random", cyc);
     for (int n = 0; n < 3000; n++) begin
       int x;
       x = $urandom_range(NumCores - 1);
       if ($urandom_range(3) == 0) link_up(x);
-      else hear(x);
+      else if ($urandom_range(9) == 0) begin
+        if (up_req[(CoreId-x+NumLinks)%NumLinks]) link_down(x);
+        else link_back(x);
+      end else hear(x);
       if ($urandom_range(199) == 0) arbiter_req = !arbiter_req;
       if ($urandom_range(299) == 0) max_lat_req = 6'($urandom_range(63));
       if ($urandom_range(299) == 0) reg_write_quiet($urandom_range(255));
       wait_cycles($urandom_range(1, 60));
     end
+    for (int x = 0; x < NumCores; x++) if (!up_req[(CoreId-x+NumLinks)%NumLinks]) link_back(x);
     wait_slots(300);
     check_counters();
 
