@@ -124,11 +124,19 @@ module mqv_restart
   logic    [NumCores-1:0] restart_q;
   logic    [NumCores-1:0] quiet_now;
   period_t [NumCores-1:0] quiet_ticked;
+  period_t [NumCores-1:0] peer_load;
 
+  // The RESTART cells of a link-up start one slot later than those of a core
+  // reset, and three slots later on the arbiter core. Its period is longer
+  // by as much, so that it ends as long after the first RESTART cell.
   always_comb begin
     for (int x = 0; x < NumCores; x++) begin
       quiet_now[x]    = wait_sync_q || (quiet_q[x] != '0) || link_down_q[x];
       quiet_ticked[x] = (tick && quiet_q[x] != '0) ? quiet_q[x] - period_t'(1) : quiet_q[x];
+      peer_load[x]    = load_value;
+      if (link_up[x]) begin
+        peer_load[x] = load_value + (arbiter_en_i ? period_t'(CopySlots) : period_t'(1));
+      end
     end
   end
 
@@ -145,8 +153,8 @@ module mqv_restart
         wait_sync_q <= 1'b0;
       end
       for (int x = 0; x < NumCores; x++) begin
-        if (first_sync || (restart[x] && load_value > quiet_ticked[x])) begin
-          quiet_q[x] <= load_value;
+        if (first_sync || (restart[x] && peer_load[x] > quiet_ticked[x])) begin
+          quiet_q[x] <= restart[x] ? peer_load[x] : load_value;
         end else begin
           quiet_q[x] <= quiet_ticked[x];
         end

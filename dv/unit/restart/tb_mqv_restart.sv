@@ -188,6 +188,12 @@ module tb_mqv_restart;
     return q;
   endfunction
 
+  // A link-up period ends as long after its first RESTART slot as a reset
+  // period does
+  function automatic int link_extra();
+    return arbiter_en ? CopySlots : 1;
+  endfunction
+
   function automatic int slot_now();
     return (sync_at < 0 || cyc < sync_at) ? -1 : int'((cyc - sync_at) / 4);
   endfunction
@@ -277,6 +283,8 @@ module tb_mqv_restart;
             heard_count[x]++;
           end
           if (t + q > quiet_end[x]) quiet_end[x] = t + q;
+          if (rx_up_rise[r] && t + q + link_extra() > quiet_end[x])
+            quiet_end[x] = t + q + link_extra();
           if (rx_up_rise[r]) begin
             int l;
             l = (x - CoreId + NumLinks) % NumLinks;
@@ -367,9 +375,12 @@ module tb_mqv_restart;
     rise_req[(CoreId-x+NumLinks)%NumLinks] = 1'b1;
   endtask
 
-  // Whole slots of peer x's quiet period after the slot of the event
-  task automatic measure_quiet(int x, int expected);
+  // Whole slots of peer x's quiet period after the slot of the event, which
+  // is a link-up on a core that is not the arbiter
+  task automatic measure_quiet(int x, int quiet);
+    int expected;
     int slots;
+    expected = quiet + 1;
     wait_phase(1);
     link_up(x);
     wait_phase(0);
