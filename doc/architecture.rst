@@ -232,12 +232,16 @@ entries before it, and an accepted head cell cancels it.
 --------------------------------
 
 The egress buffer holds 4096 cells of 240 bytes in eight single-port banks
-of 512 cells. A write always wins its bank and lands one cycle after the
-resequencer issues it, because the eight tokens on offer are kept in eight
-different banks. A lane whose bank has no free cell while the other banks
-are held by tokens takes the token of a lane that has not written for seven
-cycles, so one receiving lane can fill every bank. Each bank's free list is a never-used counter, a RAM FIFO
-and a two-entry prefetch.
+of 512 cells. Each lane holds one token, drawn from a bank that no other
+token holds while there is one with free cells, and otherwise from a bank
+shared with other tokens. A bank carries at most four tokens and staged
+writes together. A write always wins its bank, and the oldest staged write
+of a bank goes first, so every write lands one to four cycles after the
+resequencer issues it and before the lane's next cell. Free cells are
+therefore usable by any lane whenever two banks hold them. A lane left
+without a token takes the token of a lane that has not written for seven
+cycles, so one receiving lane can fill every bank. Each bank's free list is
+a never-used counter, a RAM FIFO and a two-entry prefetch.
 
 Released cells pass a four-stage reassembly pipeline that keeps one open
 packet per flow (8 sources x 8 ports x 4 classes) in flops, with same-flow

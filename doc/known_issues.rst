@@ -137,14 +137,14 @@ design. None of them fails a test on main.
      - Two packet ends per cycle cap packets of three beats or fewer on all
        eight channels at once below one beat per cycle per channel.
    * - egress buffer
-     - Tokens stay in different banks, so one link's cells tend to share a
-       bank. A lane whose bank runs empty while the other banks are pinned
-       by tokens takes the token of a lane that has not written for seven
-       cycles, one move every two cycles, and is without a token for two
-       cycles meanwhile. When every lane writes often, no token moves, so
-       free cells that all sit in banks pinned by busy lanes can still give
-       ``RSQ_NO_BUFFER``. ``unit_ebm`` covers one receiving lane with the
-       host ports stalled, not a chassis run with credits.
+     - A bank carries at most four tokens and staged writes, so when the
+       free cells sit in one bank only four lanes can hold a token. A lane
+       without one takes the token of a lane that has not written for seven
+       cycles, one move every two cycles. When every lane writes often and
+       the free cells sit in one bank, an arriving cell can still find no
+       token and give ``RSQ_NO_BUFFER``. ``unit_ebm`` covers one receiving
+       lane with the host ports stalled and eight lanes at one cell a slot,
+       not this case.
    * - dispatcher
      - About 15,000 flops in a generic synthesis, most of them in the per-VOQ
        join bins.

@@ -613,6 +613,9 @@ module tb_mqv_ebm #(
     end
   endtask
 
+  // A lane writes at most once a slot, as an RX link delivers
+  longint lane_last_write[Lanes];
+
   task automatic drive_writes();
     int order[Lanes];
     if (one_lane) begin
@@ -629,7 +632,9 @@ module tb_mqv_ebm #(
         stream[wr_index].wcycle = cycle - 1;
         wr_index++;
       end
-      if (wr_index < stream.size() && alloc_valid[l] && $urandom_range(99) < write_pct) begin
+      if (wr_index < stream.size() && alloc_valid[l] && cycle - lane_last_write[l] >= 4
+          && $urandom_range(99) < write_pct) begin
+        lane_last_write[l] = cycle;
         wr_valid[l] = 1'b1;
         wr_addr[l] = alloc_addr[l];
         wr_data[l] = stream[wr_index].data;
@@ -1246,7 +1251,7 @@ module tb_mqv_ebm #(
       flow = mqv_flow_t'($urandom_range(Flows - 1));
       push_packet(flow, $urandom_range(1, 240));
     end
-    for (int i = 0; i < 2000; i++) step();
+    for (int i = 0; i < 3000; i++) step();
     written = 0;
     for (int a = 0; a < Cells; a++) written += (fill_addr_seen[a] != 0);
     check(written == Cells && wr_index == Cells, $sformatf(
