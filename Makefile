@@ -34,6 +34,14 @@ SUB_JOBS   = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS))
 CHASSIS_FLAGS := --cc --exe --main --hierarchical dv/tb/mqv_tb_core_wrap.vlt
 CORE_WRAP     := Vmqv_tb_core_wrap
 
+# The test sequence is one coroutine that Verilator cannot split, over
+# 100,000 lines in one file. Files over TB_BIG_SIZE are built at TB_BIG_OPT,
+# because gcc needs minutes for them at -O1 and the sequence costs little at
+# run time. They take the plain header, since the precompiled one is built at
+# TB_OPT and gcc refuses it at another level.
+TB_BIG_OPT    ?= -O0
+TB_BIG_SIZE   := 4M
+
 .PHONY: all lint elab test test_long unit chassis chassis_small model sweep measure mutants synth pnr clean \
         ci test_chassis test_small test_unit
 
@@ -59,10 +67,16 @@ elab:
 
 # Unit builds keep one object per generated file, so that a mutant
 # recompiles only the files it changes.
+#
+# The egress buffer is verilated without the DFG pass, because that pass adds
+# or drops member temporaries when one line changes. The class header then
+# changes and a mutant row recompiles the whole unit instead of a few files.
+UNIT_FLAGS_ebm := -fno-dfg
+
 .SECONDEXPANSION:
 $(BUILD)/unit/%/sim: dv/unit/%/files.f $$(wildcard dv/unit/$$*/*.sv) $(wildcard rtl/*.sv)
 	@mkdir -p $(BUILD)/unit/$*
-	+$(VERILATOR) $(SIM_FLAGS) --output-groups 0 --top-module tb_mqv_$* -f dv/unit/$*/files.f \
+	+$(VERILATOR) $(SIM_FLAGS) $(UNIT_FLAGS_$*) --output-groups 0 --top-module tb_mqv_$* -f dv/unit/$*/files.f \
 	  dv/unit/$*/tb_mqv_$*.sv --Mdir $(BUILD)/unit/$* -o sim >$(BUILD)/unit_$*.build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/unit_$*.build.log; exit 1; }
 
@@ -76,7 +90,12 @@ $(BUILD)/chassis/sim $(BUILD)/chassis_small/sim: $(BUILD)/%/sim: $(wildcard rtl/
 	    -f $(RTL_F) -f dv/tb/tb.f --Mdir $(BUILD)/$* -o sim \
 	  && $(MAKE) -C $(BUILD)/$*/$(CORE_WRAP) -f $(CORE_WRAP).mk $(SUB_JOBS) \
 	       VM_PREFIX=$(CORE_WRAP) OPT_FAST=$(RTL_OPT) OPT_GLOBAL=$(RTL_OPT) \
-	  && $(MAKE) -C $(BUILD)/$* -f Vtb_mqv_chassis.mk $(SUB_JOBS) \
+	  && big=$$(cd $(BUILD)/$* && find . -maxdepth 1 -name 'Vtb_mqv_chassis_*.cpp' -size +$(TB_BIG_SIZE) \
+	              | sed 's|^\./||; s|\.cpp$$|.o|') \
+	  && { [ -z "$$big" ] || $(MAKE) -C $(BUILD)/$* -f Vtb_mqv_chassis.mk $$big \
+	       -o Vtb_mqv_chassis__pch.h.fast.gch VK_PCH_I_FAST='-include Vtb_mqv_chassis__pch.h' \
+	       OPT_FAST=$(TB_BIG_OPT) OPT_GLOBAL=$(RTL_OPT); } \
+	  && $(MAKE) -C $(BUILD)/$* -f Vtb_mqv_chassis.mk $(SUB_JOBS) $$(for o in $$big; do echo "-o $$o"; done) \
 	       OPT_FAST=$(TB_OPT) OPT_GLOBAL=$(RTL_OPT); } >$(BUILD)/$*.build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/$*.build.log; exit 1; }
 
