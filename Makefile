@@ -20,8 +20,8 @@ RTL_OPT   ?= -O2
 TB_OPT    ?= -O1
 VL_FLAGS  := --timing --assert --x-assign unique --x-initial unique \
              -Wno-fatal -Wno-lint -Wno-style -Irtl --output-split-cfuncs 2000
-SIM_FLAGS  = --binary $(VL_FLAGS) -j $(JOBS) \
-             -MAKEFLAGS OPT_FAST=$(TB_OPT) -MAKEFLAGS OPT_GLOBAL=$(RTL_OPT) -MAKEFLAGS $(BIG_FILES)
+SIM_FLAGS := --binary $(VL_FLAGS) -j $(JOBS) \
+             -MAKEFLAGS OPT_FAST=$(TB_OPT) -MAKEFLAGS OPT_GLOBAL=$(RTL_OPT)
 
 # Under make -j N every C++ compile draws from the same N jobs, so that a
 # build never waits behind another while a core is free. Verilator drops its
@@ -34,7 +34,9 @@ SUB_JOBS   = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS))
 CHASSIS_FLAGS := --cc --exe --main --hierarchical dv/tb/mqv_tb_core_wrap.vlt
 CORE_WRAP     := Vmqv_tb_core_wrap
 
-# Generated files over 4 MiB, the test sequences, are built at -O0
+# The chassis testbench builds its files over 4 MiB, the test sequence, at
+# -O0, because the core takes nearly all of a chassis test's time. The unit
+# builds keep -O1, because there the sequence is the test's own hot loop.
 BIG_FILES     := --file=$(CURDIR)/dv/scripts/big_files.mk
 
 # Processor seconds (user and system) of a recipe's own commands, which the
