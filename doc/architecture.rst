@@ -350,11 +350,14 @@ written to ``BUILD/syn/<unit>.rpt`` and lists its size, its worst path and
 the worst path of each of its ten worst register pairs.
 
 The table below gives every unit that ``make synth`` has finished, with the
-synthesis time of its flow step as wall time on a shared machine and, in
-parentheses, the processor time of its Yosys run. The machine carried a load
-of 25 to 30 on eight cores for all but ``mqv_link_rx``, so the wall times are
-up to five times the processor times. ``mqv_ecs`` was run at a load of about
-40, where its Yosys run got 15% of a core.
+commit of the tree that it ran on and the synthesis time of its flow step as
+wall time on a shared machine and, in parentheses, the processor time of its
+Yosys run. The runs on ``6e8f07e`` were made two at a time at a load of 13 to
+27 on eight cores. ``mqv_link_rx``, ``mqv_reseq`` and ``mqv_ecs`` were not run
+again on that commit, so their figures predate the later changes to those
+units. ``mqv_ecs`` was run at a load of about 40, where its Yosys run got 15%
+of a core. Section 2 of ``doc/known_issues.rst`` lists the units that did not
+finish.
 
 .. list-table:: Synthesis at 384 MHz, slow corner (``make synth``)
    :header-rows: 1
@@ -365,67 +368,66 @@ up to five times the processor times. ``mqv_ecs`` was run at a load of about
      - Macros
      - Worst setup slack (ps)
      - Synthesis time
+     - Commit
+   * - ``mqv_credit``
+     - 170,855
+     - 13,826
+     - 0
+     - +390
+     - 21 min 35 s (17 min 16 s)
+     - ``6e8f07e``
    * - ``mqv_load_mon``
      - 45,154
      - 1,752
      - 0
      - +616
-     - 22 min 58 s (4 min 17 s)
-   * - ``mqv_link_tx``
-     - 108,382
-     - 22,742
+     - 4 min 33 s (4 min 02 s)
+     - ``6e8f07e``
+   * - ``mqv_dispatch``
+     - 229,895
+     - 17,967
      - 0
-     - +690
-     - 8 min 14 s (4 min 36 s)
+     - +31
+     - 37 min 04 s (31 min 42 s)
+     - ``6e8f07e``
+   * - ``mqv_link_tx``
+     - 111,260
+     - 22,772
+     - 0
+     - +611
+     - 6 min 31 s (5 min 27 s)
+     - ``6e8f07e``
+   * - ``mqv_pair_seq``
+     - 29,211
+     - 1,608
+     - 0
+     - +586
+     - 2 min 34 s (1 min 54 s)
+     - ``6e8f07e``
    * - ``mqv_link_rx``
      - 18,686
      - 4,119
      - 0
      - +1,531
      - 1 min 32 s (1 min 02 s)
-   * - ``mqv_pair_seq``
-     - 27,521
-     - 1,608
-     - 0
-     - +580
-     - 6 min 56 s (1 min 45 s)
+     - ``1f76fb3``
    * - ``mqv_reseq``
      - 120,482
      - 6,525
      - 32
      - +704
      - 67 min 59 s (14 min 59 s)
-   * - ``mqv_credit``
-     - 161,907
-     - 13,818
-     - 0
-     - +201
-     - 63 min 19 s (19 min 00 s)
-   * - ``mqv_dispatch``
-     - 203,517
-     - 16,895
-     - 0
-     - +307
-     - 49 min 11 s (not recorded)
-   * - ``mqv_arbiter``
-     - 70,665
-     - 1,788
-     - 0
-     - -3,441
-     - 55 min 48 s (not recorded)
+     - ``fe276aa``
    * - ``mqv_ecs``
      - 126,937
      - 11,443
      - 0
      - +312
      - 71 min 30 s (10 min 25 s)
+     - ``555ef0e``
 
-No logic path of these units fails. The two failing ends of ``mqv_arbiter``
-are in the engine's clock gate, which the flow built from the behavioural
-latch of ``mqv_clock_gate`` instead of the platform's clock-gate cell: the
-path from ``rst_ni`` into the latch (-3,441 ps) and the latch output into the
-gating AND (-28 ps). Its worst logic path keeps +557 ps. The worst paths are
-given in the table below.
+No path of the units timed fails. The worst paths are given in the table
+below.
 
 .. list-table:: Worst setup path of each unit (``make synth``)
    :header-rows: 1
@@ -434,57 +436,57 @@ given in the table below.
      - Start point
      - End point
      - Cell levels
+   * - ``mqv_credit``
+     - ``core_id_i[0]``
+     - ``ev_o[2]``
+     - 15
    * - ``mqv_load_mon``
-     - ``voq_balance_i[1941]``
+     - ``voq_credit_i[1941]``
      - ``quad_q[558]``
      - 24
+   * - ``mqv_dispatch``
+     - ``g_group[1].u_group/avail_q[27]``
+     - ``g_group[1].u_group/u_join/g_voq[14].count_q[12]``
+     - 53
    * - ``mqv_link_tx``
-     - ``depart_slot_i[5]``
-     - ``dis_depart_o``
-     - 10
+     - ``core_id_i[0]``
+     - ``crd_sent_o``
+     - 11
+   * - ``mqv_pair_seq``
+     - ``voq_i[17]``
+     - ``flow_seq_o[12]``
+     - 12
    * - ``mqv_link_rx``
      - ``core_id_i[2]``
      - ``rx_valid_o``
      - 8
-   * - ``mqv_pair_seq``
-     - ``voq_i[0]``
-     - ``flow_seq_o[0]``
-     - 13
    * - ``mqv_reseq``
      - ``cfg_i[83]``
      - ``find_vec_q[112]``
      - 25
-   * - ``mqv_credit``
-     - ``core_id_i[0]``
-     - ``ev_o[7]``
-     - 18
-   * - ``mqv_arbiter`` (logic)
-     - ``phase_i[1]``
-     - ``u_follower/view_o[8]``
-     - 24
-   * - ``mqv_dispatch``
-     - ``slot_i[0]``
-     - ``g_group[1].u_group/u_join/g_voq[23].count_q[13]``
-     - 28
    * - ``mqv_ecs``
      - ``acc_i[2]``
      - ``refund_q[13]``
      - 34
 
-The worst path of ``mqv_link_rx`` runs from the ``core_id_i`` port through
-the destination check, and its CRC step has more slack than that. The worst
-path of ``mqv_pair_seq`` is a combinational path from an input port to an
-output port, which has 40% of the period. The load monitor's worst path takes
-a VOQ's balance through the minimum with its waiting count and the first
-four-input sum. The worst path of ``mqv_credit`` is also a combinational path
-from an input port to an output port, from ``core_id_i`` to the event output
-``ev_o``, and it keeps 201 ps of its 40% share of the period. The worst path of
-``mqv_link_tx`` runs from ``depart_slot_i`` to the discharge departure output
-``dis_depart_o``. The worst path of ``mqv_ecs`` runs from the acceptance
-input ``acc_i`` through the refund sum into ``refund_q``, and its pool sum
-ahead of the first grant keeps more slack than that. The dispatcher's worst path runs from the slot number
-through the join bins' age compare into a VOQ's visible count, and most of its
+The dispatcher keeps the least slack. Its worst path starts at a staging
+availability bit (``avail_q``) of a dispatch group, runs through the class
+priority and the deficit round-robin search of the staging pick, whose result
+is buffered out to the 32 VOQs of the group, and ends in the decrement of a
+VOQ's visible count in the join bins (``count_q``). The next paths of the
+unit run from the DRR quanta of ``cfg_i`` into the deficits (+173 ps) and
+from the staging credit counts into the staging total (+227 ps). Most of its
 flops are the join bins.
+
+The worst paths of ``mqv_credit``, ``mqv_link_tx`` and ``mqv_pair_seq`` are
+combinational paths from an input port to an output port, which have 40% of
+the period. The load monitor's worst path takes a VOQ's credit balance
+through the minimum with its waiting count and the first four-input sum. The
+worst path of ``mqv_link_rx`` runs from the ``core_id_i`` port through the
+destination check, and its CRC step has more slack than that. The worst path
+of ``mqv_ecs`` runs from the acceptance input ``acc_i`` through the refund
+sum into ``refund_q``, and its pool sum ahead of the first grant keeps more
+slack than that.
 
 The resequencer netlist contains the two-cycle release selection and skip
 search of section 2.8. Its worst path runs from the ``LOSS_TIMEOUT`` field of

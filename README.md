@@ -158,15 +158,14 @@ credit-based admission.
 | reference model, trans-diagonal, documents' normalisation, static dispatch only | saturated from 0.25 (0.236 delivered) | `make sweep` |
 | reference model beside the figures of Kleban and Weclewski, section 4 (documents' normalisation) | 103 agreements, 11 disagreements: uniform with discharge delivers 96.4% and 92.2% at 0.95 and 1.0 (documents 100%), and trans-diagonal with discharge saturates from 0.65 at a discharge share of 0.333 (documents near 50 slots and 100%); reasons in `doc/test_plan.rst` section 7 | `make sweep` |
 | reference model, trans-diagonal target points, 64 to 1500-byte packets | 100.0%, 99.7% and 100.0% delivered at 0.3, 0.6 and 0.9, mean first-stage delay 13.4, 63.2 and 126.4 slots | `make sweep` |
-| `mqv_load_mon` synthesized and timed at 384 MHz, slow corner | 45,154 cells, 1,752 flops, no macro, worst setup slack +616 ps, synthesis 22 min 58 s wall (4 min 17 s of Yosys processor time) | `make synth` |
-| `mqv_link_tx` synthesized and timed at 384 MHz, slow corner | 108,382 cells, 22,742 flops, no macro, worst setup slack +690 ps, synthesis 8 min 14 s wall (4 min 36 s of Yosys processor time) | `make synth` |
-| `mqv_link_rx` synthesized and timed at 384 MHz, slow corner | 18,686 cells, 4,119 flops, no macro, worst setup slack +1,531 ps, synthesis 1 min 32 s wall (1 min 02 s of Yosys processor time) | `make synth` |
-| `mqv_pair_seq` synthesized and timed at 384 MHz, slow corner | 27,521 cells, 1,608 flops, no macro, worst setup slack +580 ps, synthesis 6 min 56 s wall (1 min 45 s of Yosys processor time) | `make synth` |
-| `mqv_reseq` synthesized and timed at 384 MHz, slow corner | 120,482 cells, 6,525 flops, 32 `fakeregfile_128x64` macros, worst setup slack +704 ps, synthesis 67 min 59 s wall (14 min 59 s of Yosys processor time) | `make synth` |
-| `mqv_credit` synthesized and timed at 384 MHz, slow corner | 161,907 cells, 13,818 flops, no macro, worst setup slack +201 ps, synthesis 63 min 19 s wall (19 min 00 s of Yosys processor time) | `make synth` |
-| `mqv_dispatch` synthesized and timed at 384 MHz, slow corner | 203,517 cells, 16,895 flops, no macro, worst setup slack +307 ps, synthesis 49 min 11 s wall | `make synth` |
-| `mqv_arbiter` synthesized and timed at 384 MHz, slow corner | 70,665 cells, 1,788 flops, no macro, worst setup slack -3,441 ps on two ends inside the engine's clock gate, built from the behavioural latch instead of the clock-gate cell (listed); worst logic path +557 ps; synthesis 55 min 48 s wall | `make synth` |
-| `mqv_ecs` synthesized and timed at 384 MHz, slow corner | 126,937 cells, 11,443 flops, no macro, worst setup slack +312 ps, synthesis 71 min 30 s wall (10 min 25 s of Yosys processor time) | `make synth` |
+| `mqv_credit` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 170,855 cells, 13,826 flops, no macro, worst setup slack +390 ps, synthesis 21 min 35 s wall (17 min 16 s of Yosys processor time) | `make synth` |
+| `mqv_load_mon` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 45,154 cells, 1,752 flops, no macro, worst setup slack +616 ps, synthesis 4 min 33 s wall (4 min 02 s of Yosys processor time) | `make synth` |
+| `mqv_dispatch` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 229,895 cells, 17,967 flops, no macro, worst setup slack +31 ps, synthesis 37 min 04 s wall (31 min 42 s of Yosys processor time) | `make synth` |
+| `mqv_link_tx` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 111,260 cells, 22,772 flops, no macro, worst setup slack +611 ps, synthesis 6 min 31 s wall (5 min 27 s of Yosys processor time) | `make synth` |
+| `mqv_pair_seq` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 29,211 cells, 1,608 flops, no macro, worst setup slack +586 ps, synthesis 2 min 34 s wall (1 min 54 s of Yosys processor time) | `make synth` |
+| `mqv_link_rx` synthesized and timed at 384 MHz, slow corner, on commit 1f76fb3 | 18,686 cells, 4,119 flops, no macro, worst setup slack +1,531 ps, synthesis 1 min 32 s wall (1 min 02 s of Yosys processor time) | `make synth` |
+| `mqv_reseq` synthesized and timed at 384 MHz, slow corner, on commit fe276aa | 120,482 cells, 6,525 flops, 32 `fakeregfile_128x64` macros, worst setup slack +704 ps, synthesis 67 min 59 s wall (14 min 59 s of Yosys processor time) | `make synth` |
+| `mqv_ecs` synthesized and timed at 384 MHz, slow corner, on commit 555ef0e | 126,937 cells, 11,443 flops, no macro, worst setup slack +312 ps, synthesis 71 min 30 s wall (10 min 25 s of Yosys processor time) | `make synth` |
 
 In the first `make measure` run the final counter checks of the uniform runs
 and of bursty 0.3 and 0.9 failed, because the power window's register reads
@@ -176,11 +175,13 @@ check, with the figures above. Bursty 0.6 passed every check in the first
 run. Bursty 0.9 and the three trans-diagonal runs were run again after the
 reassembly timeout and first-copy rules changed, and pass every check.
 
-The synthesis figures were taken on a machine shared at a load of 25 to 45
-on eight cores, so the wall times are up to seven times the processor times.
-The units whose synthesis did not finish are listed in `doc/known_issues.rst`,
-and `doc/architecture.rst` section 4 gives the synthesis settings and the
-worst paths. The link sleep target is not
+Each synthesis figure names the commit that it was taken on. The runs on
+6e8f07e shared the machine with simulation builds at a load of 13 to 27 on
+eight cores, and the older runs at a load of 25 to 45, where the wall times
+are up to seven times the processor times. The units whose synthesis did not
+finish or was not run are listed in `doc/known_issues.rst`, and
+`doc/architecture.rst` section 4 gives the synthesis settings and the worst
+paths. The link sleep target is not
 met, because link sleep is not wired (`doc/known_issues.rst`). The uniform
 0.1 figure comes from a separate `make measure` run of that entry alone, on a
 loaded machine.
