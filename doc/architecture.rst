@@ -425,9 +425,21 @@ finish.
      - +312
      - 71 min 30 s (10 min 25 s)
      - ``555ef0e``
+   * - ``mqv_regs``
+     - 79,582
+     - 17,702
+     - 0
+     - -49,846
+     - 12 min 48 s (10 min 27 s)
+     - ``6e8f07e``
 
-No path of the units timed fails. The worst paths are given in the table
-below.
+One path fails in the units timed. In ``mqv_regs``, ``pready`` is the
+synchronised reset, and before placement the reset port drives every
+asynchronous reset pin of the unit with no buffer tree, so the timer gives the
+port a slew of 89 ns and the path -49,846 ps. ``doc/known_issues.rst``
+section 2 lists it. The worst logic path of the unit runs from the APB
+address through the read data select to ``prdata``. The worst paths are given
+in the table below.
 
 .. list-table:: Worst setup path of each unit (``make synth``)
    :header-rows: 1
@@ -468,6 +480,14 @@ below.
      - ``acc_i[2]``
      - ``refund_q[13]``
      - 34
+   * - ``mqv_regs``
+     - ``rst_ni``
+     - ``apb_rsp_o[33]``
+     - 2
+   * - ``mqv_regs`` (logic)
+     - ``apb_req_i[45]``
+     - ``apb_rsp_o[8]``
+     - 20
 
 The dispatcher keeps the least slack. Its worst path starts at a staging
 availability bit (``avail_q``) of a dispatch group, runs through the class

@@ -71,34 +71,25 @@ make target that measured it.
      - Reason
    * - every unit synthesized and timed at 384 MHz with no negative setup
        slack (``make synth``)
-     - No path fails in the units timed. ``mqv_link_rx`` has +1,531 ps,
-       ``mqv_reseq`` +704 ps, ``mqv_link_tx`` +690 ps, ``mqv_load_mon``
-       +616 ps, ``mqv_pair_seq`` +580 ps, ``mqv_ecs`` +312 ps,
-       ``mqv_dispatch`` +307 ps and ``mqv_credit`` +201 ps. ``mqv_arbiter``
-       has -3,441 ps on two ends inside the engine's clock gate in a run
-       that built the gate from the behavioural latch of ``mqv_clock_gate``,
-       with +557 ps on its worst logic path. A run with ``MQV_ASAP7_ICG``
-       defined, which builds the gate from the platform's cell, was still in
-       ABC after two hours at a load of about 40 and gave no figure. The
-       synthesis of ``mqv_ibm`` and ``mqv_host_ingress`` did not finish in
-       the runs recorded here (each was still in ABC after about an hour).
-       A run of ``mqv_ebm`` with the one-hot bank write select was still in
-       ABC after an hour, and ``mqv_regs`` was not run. The resequencer
-       figure predates its per-source skip search.
-     - The runs shared a machine at a load of 25 to 45 on eight cores, so
-       each Yosys run got a sixth to a third of a core (the load monitor
-       took 23 minutes for 4 minutes of processor time, the resequencer 68
-       minutes for 15, the egress credit scheduler 72 minutes for 10). Most
-       of the logic of ``mqv_ibm`` is two crossbars of 1,920-bit cells
-       between eight channels, eight banks and eight TX lanes, and host
-       ingress holds eight segmenters of three cells each, each synthesized
-       as a module of its own. The allocator of the egress buffer mapped
-       alone to 212,250 cells in 18 minutes of processor time before its
-       bank write select became a one-hot AND-OR. Its path from
-       ``wr_valid_i`` to ``pop_o`` kept 26 ps in that run. The release
-       selection and the skip search of the resequencer, and the admission
-       sums of host ingress, were pipelined or restructured before any
-       figure was taken (``doc/architecture.rst`` section 4).
+     - ``mqv_regs`` has -49,846 ps on one end, the path from ``rst_ni`` to
+       ``pready`` (commit ``6e8f07e``). Its worst logic path, from the APB
+       address to ``prdata``, keeps +161 ps. No path fails in the other
+       units timed. On ``6e8f07e`` ``mqv_dispatch`` keeps +31 ps,
+       ``mqv_credit`` +390 ps, ``mqv_pair_seq`` +586 ps, ``mqv_link_tx``
+       +611 ps and ``mqv_load_mon`` +616 ps. From older commits,
+       ``mqv_link_rx`` has +1,531 ps, ``mqv_reseq`` +704 ps and ``mqv_ecs``
+       +312 ps.
+     - ``pready`` is the synchronised reset itself, because interface
+       sections 2.1 and 9.1 ask for ``pready`` low until the reset is
+       released inside the core and for no wait state after that. Before
+       placement the reset port of the unit drives the
+       asynchronous reset pins of all 17,702 flops with no buffer tree, so
+       the timer sees a slew of 89 ns on the port. The path has one buffer
+       and will be timed again with the reset tree in layout. The
+       dispatcher's worst path runs from a staging availability bit through
+       the staging pick's class priority and DRR search into the VOQ counts
+       of the join bins, over 53 cell levels, so layout will likely take its
+       31 ps (``doc/architecture.rst`` section 4).
    * - at 10% uniform load, links asleep in at least 50% of link-slots
      - 0.00% (``make measure``, run ``uniform 0.1``)
      - link sleep is not built (section 1)

@@ -166,6 +166,7 @@ credit-based admission.
 | `mqv_link_rx` synthesized and timed at 384 MHz, slow corner, on commit 1f76fb3 | 18,686 cells, 4,119 flops, no macro, worst setup slack +1,531 ps, synthesis 1 min 32 s wall (1 min 02 s of Yosys processor time) | `make synth` |
 | `mqv_reseq` synthesized and timed at 384 MHz, slow corner, on commit fe276aa | 120,482 cells, 6,525 flops, 32 `fakeregfile_128x64` macros, worst setup slack +704 ps, synthesis 67 min 59 s wall (14 min 59 s of Yosys processor time) | `make synth` |
 | `mqv_ecs` synthesized and timed at 384 MHz, slow corner, on commit 555ef0e | 126,937 cells, 11,443 flops, no macro, worst setup slack +312 ps, synthesis 71 min 30 s wall (10 min 25 s of Yosys processor time) | `make synth` |
+| `mqv_regs` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 79,582 cells, 17,702 flops, no macro, worst setup slack -49,846 ps from `rst_ni` to `pready` through the unbuffered reset net (listed); worst logic path +161 ps, synthesis 12 min 48 s wall (10 min 27 s of Yosys processor time) | `make synth` |
 
 In the first `make measure` run the final counter checks of the uniform runs
 and of bursty 0.3 and 0.9 failed, because the power window's register reads
