@@ -301,7 +301,13 @@ reported as XPASS and must then be taken off the list.
        that keeps running after another core's reset alone. RESTART, which
        resets the credit state of the pairs, is not built (section 1).
    * - ``chassis_link_down``
-     - Core 2 counts 21 cells of its own pair in ``RSQ_LOST`` where the
+     - Each of the four outages of the test ends in a link-up restart of
+       its pair at both ends (interface section 15.4), but the test checks
+       the pairs as if no restart ran: continuous flow_seq, the credit chain
+       of the pair, no ``LNK_STAGE_DROP`` and ``RSQ_LOST`` equal to the
+       cells lost on the way. The test must take the restart accounting of
+       the restart tests. The earlier finding below was not rerun.
+       Core 2 counts 21 cells of its own pair in ``RSQ_LOST`` where the
        fabric lost 20 on the way. The extra cell is the one received just
        before ``lnk_rx_up_i`` falls. ``mqv_link_rx`` checks it two cycles
        after its last beat, when the flag is already low, and drops it,
@@ -317,6 +323,42 @@ reported as XPASS and must then be taken off the list.
      - The same refused commit on the small build, then packets never
        delivered, reassembly timeouts and gaps at load 1.0. Handed to the
        designer with ``crd_one_om``.
+   * - ``chassis_pwr_regs``
+     - A core reset sends 95 RESTART cells on each TX link, where interface
+       section 15.4 gives one in each of slots S + 1 to S + Q (96 with the
+       reset ``QUIET``), so every core counts 95 in ``LNK_RESTART_RX`` of
+       each source. The receivers count every cell that arrives. Handed to
+       the designer.
+   * - ``chassis_rst_core``, ``chassis_rst_arb``, ``chassis_rst_link_short``,
+       ``chassis_rst_crc_burst``, ``chassis_rst_quiet``,
+       ``chassis_rst_dis_drop``
+     - Interrupt status bit 10 stays 0 at every core whose ``RSQ_RESTART``
+       counts. Interface section 15.8 sets it when a restart runs, and
+       section 13 and section 1 above give it as not built. In
+       ``chassis_rst_core`` and ``chassis_rst_arb`` this is the only
+       failure.
+   * - ``chassis_rst_quiet``
+     - After a link-up restart of the pair of cores 2 and 5 with the quiet
+       period at its floor of 84 slots, ``CRD_FREE`` of core 2 at rest is 4
+       cells above the egress buffer less the balances that the input
+       modules hold toward it, so the input modules hold one allowance that
+       core 2 does not count as reserved. Handed to the designer.
+   * - ``chassis_rst_dis_drop``
+     - RX link 5 of core 3 goes down across the arrival of a shift-0
+       discharge slot, whose cells on that link are core 3's to itself. The
+       link-up restarts the pair of cores 3 and 6 as specified, but core 3
+       then drops 258 cells of its own pair as late and 254 as out of
+       window, loses 144 of its own packets and ends with 512 reservations
+       not released. Handed to the designer.
+   * - ``chassis_rst_reset_down``
+     - The assertion ``a_inflight_floor`` of ``mqv_ecs`` fails at core 3
+       after its hot reset while the fabric holds the static link from core
+       3 to core 5 down. Core 5 hears no RESTART, keeps its old credits and
+       keeps sending to core 3, which after its quiet period takes the stale
+       cells as accepted cells against no grant. Interface section 15.4 has
+       no rule for a peer that cannot hear the RESTART cells of a reset
+       core while its own link toward that core is up. Handed to the
+       designer.
    * - ``chassis_pwr_banks``
      - Every cell leaves in the model's slot with bank sleep on, but the
        test checks the bank-cycle target of section 2 and reads 37.62% of
