@@ -335,21 +335,24 @@ reported as XPASS and must then be taken off the list.
      - Interrupt status bit 10 stays 0 at every core whose ``RSQ_RESTART``
        counts. Interface section 15.8 sets it when a restart runs, and
        section 13 and section 1 above give it as not built. In
-       ``chassis_rst_core`` and ``chassis_rst_arb`` this is the only
-       failure.
+       ``chassis_rst_core``, ``chassis_rst_arb``, ``chassis_rst_link_short``
+       and ``chassis_rst_crc_burst`` this is the only failure.
    * - ``chassis_rst_quiet``
      - After a link-up restart of the pair of cores 2 and 5 with the quiet
        period at its floor of 84 slots, ``CRD_FREE`` of core 2 at rest is 4
        cells above the egress buffer less the balances that the input
-       modules hold toward it, so the input modules hold one allowance that
-       core 2 does not count as reserved. Handed to the designer.
+       modules hold toward it. One VOQ of core 5 holds 8 credits toward
+       OM 2 where OM 2 reserves 4, so a grant was taken across the restart
+       of the pair. Handed to the designer.
    * - ``chassis_rst_dis_drop``
      - RX link 5 of core 3 goes down across the arrival of a shift-0
        discharge slot, whose cells on that link are core 3's to itself. The
        link-up restarts the pair of cores 3 and 6 as specified, but core 3
        then drops 258 cells of its own pair as late and 254 as out of
        window, loses 144 of its own packets and ends with 512 reservations
-       not released. Handed to the designer.
+       not released. Neither end restarted the pair of core 3 to itself, so
+       its resequencer went out of step alone after skipping the cells lost
+       on link 5. Handed to the designer.
    * - ``chassis_rst_reset_down``
      - The assertion ``a_inflight_floor`` of ``mqv_ecs`` fails at core 3
        after its hot reset while the fabric holds the static link from core
