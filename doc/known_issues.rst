@@ -363,12 +363,11 @@ reported as XPASS and must then be taken off the list.
        core while its own link toward that core is up. Handed to the
        designer.
    * - ``chassis_pwr_banks``
-     - Every cell leaves in the model's slot with bank sleep on, but the
-       test checks the bank-cycle target of section 2 and reads 37.62% of
-       bank-cycles enabled against at most 25%. The three-bank floor of the
-       active set, which a burst of all eight channels needs at the start of
-       traffic, holds 37.5% of the bank-cycles enabled whenever bank sleep
-       is on.
+     - Every cell leaves within the lateness bound of the model's slot with
+       bank sleep on (133 late, at most 8 slots against 10), but the test
+       checks the bank-cycle target of section 2 and reads 32.58% of
+       bank-cycles enabled against at most 25%, with credits at their reset
+       values.
 
 5 Waived mutants
 ================
