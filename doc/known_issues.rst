@@ -308,15 +308,16 @@ reported as XPASS and must then be taken off the list.
        while the fabric model counts it as forwarded. A probe of
        ``mqv_link_rx`` alone shows the drop. The resequencer skips the cell
        once (``RSQ_LATE`` and ``RSQ_DUP`` stay 0).
-   * - ``crd_one_om``
-     - On the small build a commit of the reset shadows is not applied
-       (status bit 6 stays 0) and packets of the 256 flows of one OM leave
-       their cores but are never delivered (case S4). Handed to the
-       designer.
    * - ``crd_small_bursty``
-     - The same refused commit on the small build, then packets never
-       delivered, reassembly timeouts and gaps at load 1.0. Handed to the
-       designer with ``crd_one_om``.
+     - Every packet is delivered, but core 2 port 4 and core 0 port 6
+       receive no cell in some 100-slot windows at load 1.0. The likely
+       cause, found by reasoning from section 14.6 and not yet traced, is
+       the lending rule on a port whose sink runs near 40% ``tready``. Once
+       its loans have completed every open packet, the port has no open
+       flow to lend to, and its ordinary part stays above the share until
+       the 40 lent cells have drained to the host, because every decrease
+       comes off the lent part first. That takes about 90 slots at 0.43
+       cells a slot, and the round trip follows before a cell arrives.
    * - ``chassis_pwr_banks``
      - Every cell leaves in the model's slot with bank sleep on, but the
        test checks the bank-cycle target of section 2 and reads 37.62% of
