@@ -72,16 +72,11 @@ elab:
 
 # Unit builds keep one object per generated file, so that a mutant
 # recompiles only the files it changes.
-#
-# The egress buffer is verilated without the DFG pass, because that pass adds
-# or drops member temporaries when one line changes. The class header then
-# changes and a mutant row recompiles the whole unit instead of a few files.
-UNIT_FLAGS_ebm := -fno-dfg
 
 .SECONDEXPANSION:
 $(BUILD)/unit/%/sim: dv/unit/%/files.f $$(wildcard dv/unit/$$*/*.sv) $(wildcard rtl/*.sv)
 	@mkdir -p $(BUILD)/unit/$* $(CPU_DIR)
-	+$(VERILATOR) $(SIM_FLAGS) $(UNIT_FLAGS_$*) --output-groups 0 --top-module tb_mqv_$* -f dv/unit/$*/files.f \
+	+$(VERILATOR) $(SIM_FLAGS) --output-groups 0 --top-module tb_mqv_$* -f dv/unit/$*/files.f \
 	  dv/unit/$*/tb_mqv_$*.sv --Mdir $(BUILD)/unit/$* -o sim >$(BUILD)/unit_$*.build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/unit_$*.build.log; exit 1; }; $(call cpu_record,build_unit_$*)
 
