@@ -369,6 +369,13 @@ finish.
      - Worst setup slack (ps)
      - Synthesis time
      - Commit
+   * - ``mqv_host_ingress``
+     - 408,921
+     - 60,819
+     - 0
+     - -14,030
+     - 38 min 53 s (33 min 24 s)
+     - ``6e8f07e``
    * - ``mqv_credit``
      - 170,855
      - 13,826
@@ -433,13 +440,17 @@ finish.
      - 12 min 48 s (10 min 27 s)
      - ``6e8f07e``
 
-One path fails in the units timed. In ``mqv_regs``, ``pready`` is the
-synchronised reset, and before placement the reset port drives every
-asynchronous reset pin of the unit with no buffer tree, so the timer gives the
-port a slew of 89 ns and the path -49,846 ps. ``doc/known_issues.rst``
-section 2 lists it. The worst logic path of the unit runs from the APB
-address through the read data select to ``prdata``. The worst paths are given
-in the table below.
+Two units fail, and only on paths from the reset port. Before placement the
+reset port drives every asynchronous reset pin of a unit with no buffer tree,
+so the timer gives it a slew of tens of nanoseconds. In ``mqv_regs``,
+``pready`` is the synchronised reset, and the path to it has -49,846 ps. In
+``mqv_host_ingress`` the reset reaches the enables of the channel clock gates,
+``tready`` and the skid registers of the segmenters, with -14,030 ps on the
+worst of 9,504 failing ends. A separate run of the timer on the same netlist
+with ``rst_ni`` excluded, made by hand and not part of ``make synth``, gives
+host ingress +481 ps. ``doc/known_issues.rst`` section 2 lists both. The
+worst paths are given in the table below, with the worst logic path of each
+of the two units.
 
 .. list-table:: Worst setup path of each unit (``make synth``)
    :header-rows: 1
@@ -448,6 +459,14 @@ in the table below.
      - Start point
      - End point
      - Cell levels
+   * - ``mqv_host_ingress``
+     - ``rst_ni``
+     - ``gen_chan[1].u_chan_gate/u_icg/ENA``
+     - 2
+   * - ``mqv_host_ingress`` (logic)
+     - ``cfg_i[289]``
+     - ``gen_chan[5].u_segmenter/end_q[51]``
+     - 34
    * - ``mqv_credit``
      - ``core_id_i[0]``
      - ``ev_o[2]``
@@ -494,13 +513,17 @@ availability bit (``avail_q``) of a dispatch group, runs through the class
 priority and the deficit round-robin search of the staging pick, whose result
 is buffered out to the 32 VOQs of the group, and ends in the decrement of a
 VOQ's visible count in the join bins (``count_q``). The next paths of the
-unit run from the DRR quanta of ``cfg_i`` into the deficits (+173 ps) and
+unit run from ``cfg_i`` into the DRR deficits (+173 ps) and
 from the staging credit counts into the staging total (+227 ps). Most of its
 flops are the join bins.
 
 The worst paths of ``mqv_credit``, ``mqv_link_tx`` and ``mqv_pair_seq`` are
 combinational paths from an input port to an output port, which have 40% of
-the period. The load monitor's worst path takes a VOQ's credit balance
+the period, and so is the worst logic path of ``mqv_regs``, from the APB
+address through the read data select to ``prdata`` (+161 ps). The worst
+logic path of host ingress runs from ``cfg_i`` through
+the admission check into the packet-end queue of a segmenter (``end_q``).
+The load monitor's worst path takes a VOQ's credit balance
 through the minimum with its waiting count and the first four-input sum. The
 worst path of ``mqv_link_rx`` runs from the ``core_id_i`` port through the
 destination check, and its CRC step has more slack than that. The worst path
