@@ -376,6 +376,13 @@ finish.
      - -14,030
      - 38 min 53 s (33 min 24 s)
      - ``6e8f07e``
+   * - ``mqv_ibm``
+     - 588,214
+     - 14,321
+     - 384
+     - -3,024
+     - 47 min 35 s (41 min 31 s)
+     - ``6e8f07e``
    * - ``mqv_credit``
      - 170,855
      - 13,826
@@ -440,7 +447,20 @@ finish.
      - 12 min 48 s (10 min 27 s)
      - ``6e8f07e``
 
-Two units fail, and only on paths from the reset port. Before placement the
+The ingress buffer manager fails on logic paths, with -3,024 ps on the worst
+of 68,546 failing ends over 69 cell levels. Its worst path starts at a
+dequeue request (``deq_i``), decodes the banks that the dequeues read in
+``mqv_ibm_deq``, picks the write banks around them in the allocator
+(``u_wr/u_alloc``), forms the write addresses of the link RAMs in
+``mqv_ibm_wr`` and ends in the compare of the link RAM's read-write
+forwarding (``fwd_hit_q``). The same chain ends in the free-list heads
+(-2,887 ps) and in the RAM address pins (-2,790 ps), and the power
+controller's load sum has -2,076 ps. The chain of dequeue, allocation and
+write in one cycle needs a pipeline stage between the dequeue decode and the
+allocator, which changes when a bank is known to be busy, so it is not a
+local register stage and is listed in ``doc/known_issues.rst`` section 2.
+
+Two more units fail, only on paths from the reset port. Before placement the
 reset port drives every asynchronous reset pin of a unit with no buffer tree,
 so the timer gives it a slew of tens of nanoseconds. In ``mqv_regs``,
 ``pready`` is the synchronised reset, and the path to it has -49,846 ps. In
@@ -467,6 +487,10 @@ of the two units.
      - ``cfg_i[289]``
      - ``gen_chan[5].u_segmenter/end_q[51]``
      - 34
+   * - ``mqv_ibm``
+     - ``deq_i[30]``
+     - ``fwd_hit_q[1]``
+     - 69
    * - ``mqv_credit``
      - ``core_id_i[0]``
      - ``ev_o[2]``

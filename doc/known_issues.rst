@@ -71,25 +71,37 @@ make target that measured it.
      - Reason
    * - every unit synthesized and timed at 384 MHz with no negative setup
        slack (``make synth``)
-     - ``mqv_regs`` has -49,846 ps on one end, the path from ``rst_ni`` to
-       ``pready`` (commit ``6e8f07e``). Its worst logic path, from the APB
-       address to ``prdata``, keeps +161 ps. No path fails in the other
-       units timed. On ``6e8f07e`` ``mqv_dispatch`` keeps +31 ps,
-       ``mqv_credit`` +390 ps, ``mqv_pair_seq`` +586 ps, ``mqv_link_tx``
-       +611 ps and ``mqv_load_mon`` +616 ps. From older commits,
-       ``mqv_link_rx`` has +1,531 ps, ``mqv_reseq`` +704 ps and ``mqv_ecs``
-       +312 ps.
-     - ``pready`` is the synchronised reset itself, because interface
-       sections 2.1 and 9.1 ask for ``pready`` low until the reset is
-       released inside the core and for no wait state after that. Before
-       placement the reset port of the unit drives the
-       asynchronous reset pins of all 17,702 flops with no buffer tree, so
-       the timer sees a slew of 89 ns on the port. The path has one buffer
-       and will be timed again with the reset tree in layout. The
+     - On commit ``6e8f07e`` ``mqv_ibm`` has -3,024 ps on 68,546 ends, on
+       the chain from a dequeue request through the dequeue decode, the
+       write allocator and the link RAM write address to its forwarding
+       compare (69 cell levels). Two more units fail, each only on paths
+       from the reset port. ``mqv_regs`` has -49,846 ps from ``rst_ni`` to
+       ``pready``, and its worst logic path keeps +161 ps. Host ingress has
+       -14,030 ps on 9,504 ends, from ``rst_ni`` into the enables of the
+       channel clock gates, ``tready`` and the segmenters' skid registers.
+       A separate timer run on its netlist with ``rst_ni`` excluded, outside
+       ``make synth``, gives +481 ps. No path fails in the other units timed
+       on that commit: ``mqv_dispatch`` keeps +31 ps, ``mqv_credit``
+       +390 ps, ``mqv_pair_seq`` +586 ps, ``mqv_link_tx`` +611 ps and
+       ``mqv_load_mon`` +616 ps. From older commits, ``mqv_link_rx`` has
+       +1,531 ps (``1f76fb3``), ``mqv_reseq`` +704 ps (``fe276aa``) and
+       ``mqv_ecs`` +312 ps (``555ef0e``). The synthesis of ``mqv_arbiter`` and ``mqv_ebm`` on ``6e8f07e`` was still running at the time of this entry.
+     - ``pready`` and ``tready`` are the synchronised reset in the core,
+       because interface sections 2.1 and 9.1 ask for them low until the
+       reset is released inside the core and for no wait state after that.
+       Before placement the reset port of a unit drives every asynchronous
+       reset pin of the unit with no buffer tree (17,703 pins in
+       ``mqv_regs``), so the timer gives it a slew of tens of nanoseconds.
+       These paths will be timed again with the reset tree in layout. The
        dispatcher's worst path runs from a staging availability bit through
        the staging pick's class priority and DRR search into the VOQ counts
        of the join bins, over 53 cell levels, so layout will likely take its
-       31 ps (``doc/architecture.rst`` section 4).
+       31 ps (``doc/architecture.rst`` section 4). The ingress
+       buffer manager decides its write banks in the cycle of the dequeues,
+       so that no bank is written while it is read. Closing it needs a
+       pipeline stage between the dequeue decode and the allocator, with the
+       busy banks known a cycle earlier, which is more than a local register
+       stage.
    * - at 10% uniform load, links asleep in at least 50% of link-slots
      - 0.00% (``make measure``, run ``uniform 0.1``)
      - link sleep is not built (section 1)

@@ -159,6 +159,7 @@ credit-based admission.
 | reference model beside the figures of Kleban and Weclewski, section 4 (documents' normalisation) | 103 agreements, 11 disagreements: uniform with discharge delivers 96.4% and 92.2% at 0.95 and 1.0 (documents 100%), and trans-diagonal with discharge saturates from 0.65 at a discharge share of 0.333 (documents near 50 slots and 100%); reasons in `doc/test_plan.rst` section 7 | `make sweep` |
 | reference model, trans-diagonal target points, 64 to 1500-byte packets | 100.0%, 99.7% and 100.0% delivered at 0.3, 0.6 and 0.9, mean first-stage delay 13.4, 63.2 and 126.4 slots | `make sweep` |
 | `mqv_host_ingress` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 408,921 cells, 60,819 flops, no macro, worst setup slack -14,030 ps on 9,504 ends, every one in the top 5,000 reached from `rst_ni` through the unbuffered reset net (listed); with `rst_ni` excluded, a separate timer run gives +481 ps, synthesis 38 min 53 s wall (33 min 24 s of Yosys processor time) | `make synth` |
+| `mqv_ibm` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 588,214 cells, 14,321 flops, 384 macros (256 `fakeram7_256x256`, 128 `fakeregfile_128x64`), worst setup slack -3,024 ps on 68,546 ends, from the dequeue requests through the write allocator (listed), synthesis 47 min 35 s wall (41 min 31 s of Yosys processor time) | `make synth` |
 | `mqv_credit` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 170,855 cells, 13,826 flops, no macro, worst setup slack +390 ps, synthesis 21 min 35 s wall (17 min 16 s of Yosys processor time) | `make synth` |
 | `mqv_load_mon` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 45,154 cells, 1,752 flops, no macro, worst setup slack +616 ps, synthesis 4 min 33 s wall (4 min 02 s of Yosys processor time) | `make synth` |
 | `mqv_dispatch` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 229,895 cells, 17,967 flops, no macro, worst setup slack +31 ps, synthesis 37 min 04 s wall (31 min 42 s of Yosys processor time) | `make synth` |
