@@ -352,8 +352,9 @@ the worst path of each of its ten worst register pairs.
 The table below gives every unit that ``make synth`` has finished, with the
 commit of the tree that it ran on and the synthesis time of its flow step as
 wall time on a shared machine and, in parentheses, the processor time of its
-Yosys run. The runs on ``6e8f07e`` were made two at a time at a load of 13 to
-27 on eight cores. ``mqv_link_rx``, ``mqv_reseq`` and ``mqv_ecs`` were not run
+Yosys run. The runs on ``6e8f07e`` and on the later commits named, which
+change only the documents, were made two at a time at a load of 13 to 30 on
+eight cores. ``mqv_link_rx``, ``mqv_reseq`` and ``mqv_ecs`` were not run
 again on that commit, so their figures predate the later changes to those
 units. ``mqv_ecs`` was run at a load of about 40, where its Yosys run got 15%
 of a core. Section 2 of ``doc/known_issues.rst`` lists the units that did not
@@ -382,7 +383,7 @@ finish.
      - 384
      - -3,024
      - 47 min 35 s (41 min 31 s)
-     - ``6e8f07e``
+     - ``d4d5e18``
    * - ``mqv_credit``
      - 170,855
      - 13,826
@@ -404,6 +405,13 @@ finish.
      - +31
      - 37 min 04 s (31 min 42 s)
      - ``6e8f07e``
+   * - ``mqv_arbiter``
+     - 71,507
+     - 1,796
+     - 0
+     - -3,460
+     - 37 min 08 s (33 min 42 s)
+     - ``9a9ef99``
    * - ``mqv_link_tx``
      - 111,260
      - 22,772
@@ -460,7 +468,7 @@ write in one cycle needs a pipeline stage between the dequeue decode and the
 allocator, which changes when a bank is known to be busy, so it is not a
 local register stage and is listed in ``doc/known_issues.rst`` section 2.
 
-Two more units fail, only on paths from the reset port. Before placement the
+Three more units fail, only on paths from the reset port. Before placement the
 reset port drives every asynchronous reset pin of a unit with no buffer tree,
 so the timer gives it a slew of tens of nanoseconds. In ``mqv_regs``,
 ``pready`` is the synchronised reset, and the path to it has -49,846 ps. In
@@ -468,9 +476,11 @@ so the timer gives it a slew of tens of nanoseconds. In ``mqv_regs``,
 ``tready`` and the skid registers of the segmenters, with -14,030 ps on the
 worst of 9,504 failing ends. A separate run of the timer on the same netlist
 with ``rst_ni`` excluded, made by hand and not part of ``make synth``, gives
-host ingress +481 ps. ``doc/known_issues.rst`` section 2 lists both. The
-worst paths are given in the table below, with the worst logic path of each
-of the two units.
+host ingress +481 ps. In ``mqv_arbiter`` the reset reaches the enable of the
+engine's clock gate (-3,460 ps on one end). ``doc/known_issues.rst``
+section 2 lists all three. The synthesis of ``mqv_ebm`` did not finish
+(section 2 of the same document). The worst paths are given in the table
+below, with the worst logic path of each of the three units.
 
 .. list-table:: Worst setup path of each unit (``make synth``)
    :header-rows: 1
@@ -503,6 +513,14 @@ of the two units.
      - ``g_group[1].u_group/avail_q[27]``
      - ``g_group[1].u_group/u_join/g_voq[14].count_q[12]``
      - 53
+   * - ``mqv_arbiter``
+     - ``rst_ni``
+     - ``u_engine_gate/u_icg/ENA``
+     - 2
+   * - ``mqv_arbiter`` (logic)
+     - ``phase_i[1]``
+     - ``u_follower/hdr_entry_o[3]``
+     - 27
    * - ``mqv_link_tx``
      - ``core_id_i[0]``
      - ``crd_sent_o``

@@ -71,11 +71,14 @@ make target that measured it.
      - Reason
    * - every unit synthesized and timed at 384 MHz with no negative setup
        slack (``make synth``)
-     - On commit ``6e8f07e`` ``mqv_ibm`` has -3,024 ps on 68,546 ends, on
+     - On commit ``6e8f07e`` and the later commits of the same RTL that
+       each figure names, ``mqv_ibm`` has -3,024 ps on 68,546 ends, on
        the chain from a dequeue request through the dequeue decode, the
        write allocator and the link RAM write address to its forwarding
-       compare (69 cell levels). Two more units fail, each only on paths
-       from the reset port. ``mqv_regs`` has -49,846 ps from ``rst_ni`` to
+       compare (69 cell levels). Three more units fail, each only on paths
+       from the reset port. ``mqv_arbiter`` has -3,460 ps from ``rst_ni``
+       into the enable of the engine's clock gate, and its worst logic path
+       keeps +602 ps. ``mqv_regs`` has -49,846 ps from ``rst_ni`` to
        ``pready``, and its worst logic path keeps +161 ps. Host ingress has
        -14,030 ps on 9,504 ends, from ``rst_ni`` into the enables of the
        channel clock gates, ``tready`` and the segmenters' skid registers.
@@ -85,9 +88,13 @@ make target that measured it.
        +390 ps, ``mqv_pair_seq`` +586 ps, ``mqv_link_tx`` +611 ps and
        ``mqv_load_mon`` +616 ps. From older commits, ``mqv_link_rx`` has
        +1,531 ps (``1f76fb3``), ``mqv_reseq`` +704 ps (``fe276aa``) and
-       ``mqv_ecs`` +312 ps (``555ef0e``). The synthesis of ``mqv_arbiter`` and ``mqv_ebm`` on ``6e8f07e`` was still running at the time of this entry.
-     - ``pready`` and ``tready`` are the synchronised reset in the core,
-       because interface sections 2.1 and 9.1 ask for them low until the
+       ``mqv_ecs`` +312 ps (``555ef0e``). The synthesis of ``mqv_ebm``
+       did not finish. It was stopped after 21 minutes for lack of time, in the ABC mapping of the bank module
+       ``mqv_ebm_banks`` (114,403 gates into ABC), after 15 minutes of the
+       coarse steps and 4 minutes of ABC on the allocator.
+     - ``pready``, ``tready`` and the clock-gate enables take the
+       synchronised reset of the core as data. ``pready`` and ``tready`` do
+       so because interface sections 2.1 and 9.1 ask for them low until the
        reset is released inside the core and for no wait state after that.
        Before placement the reset port of a unit drives every asynchronous
        reset pin of the unit with no buffer tree (17,703 pins in
