@@ -356,8 +356,9 @@ the worst path of each of its ten worst register pairs.
 The table below gives every unit that ``make synth`` has finished, with the
 commit of the tree that it ran on and the synthesis time of its flow step as
 wall time on a shared machine and, in parentheses, the processor time of its
-Yosys run. The runs on ``6e8f07e`` were made two at a time at a load of 13 to
-27 on eight cores. ``mqv_link_rx``, ``mqv_reseq`` and ``mqv_ecs`` were not run
+Yosys run. The runs on ``6e8f07e`` and on the later commits named, which
+change only the documents, were made two at a time at a load of 13 to 30 on
+eight cores. ``mqv_link_rx``, ``mqv_reseq`` and ``mqv_ecs`` were not run
 again on that commit, so their figures predate the later changes to those
 units. ``mqv_ecs`` was run at a load of about 40, where its Yosys run got 15%
 of a core. Section 2 of ``doc/known_issues.rst`` lists the units that did not
@@ -373,6 +374,20 @@ finish.
      - Worst setup slack (ps)
      - Synthesis time
      - Commit
+   * - ``mqv_host_ingress``
+     - 408,921
+     - 60,819
+     - 0
+     - -14,030
+     - 38 min 53 s (33 min 24 s)
+     - ``6e8f07e``
+   * - ``mqv_ibm``
+     - 588,214
+     - 14,321
+     - 384
+     - -3,024
+     - 47 min 35 s (41 min 31 s)
+     - ``d4d5e18``
    * - ``mqv_credit``
      - 170,855
      - 13,826
@@ -394,6 +409,13 @@ finish.
      - +31
      - 37 min 04 s (31 min 42 s)
      - ``6e8f07e``
+   * - ``mqv_arbiter``
+     - 71,507
+     - 1,796
+     - 0
+     - -3,460
+     - 37 min 08 s (33 min 42 s)
+     - ``9a9ef99``
    * - ``mqv_link_tx``
      - 111,260
      - 22,772
@@ -437,13 +459,32 @@ finish.
      - 12 min 48 s (10 min 27 s)
      - ``6e8f07e``
 
-One path fails in the units timed. In ``mqv_regs``, ``pready`` is the
-synchronised reset, and before placement the reset port drives every
-asynchronous reset pin of the unit with no buffer tree, so the timer gives the
-port a slew of 89 ns and the path -49,846 ps. ``doc/known_issues.rst``
-section 2 lists it. The worst logic path of the unit runs from the APB
-address through the read data select to ``prdata``. The worst paths are given
-in the table below.
+The ingress buffer manager fails on logic paths, with -3,024 ps on the worst
+of 68,546 failing ends over 69 cell levels. Its worst path starts at a
+dequeue request (``deq_i``), decodes the banks that the dequeues read in
+``mqv_ibm_deq``, picks the write banks around them in the allocator
+(``u_wr/u_alloc``), forms the write addresses of the link RAMs in
+``mqv_ibm_wr`` and ends in the compare of the link RAM's read-write
+forwarding (``fwd_hit_q``). The same chain ends in the free-list heads
+(-2,887 ps) and in the RAM address pins (-2,790 ps), and the power
+controller's load sum has -2,076 ps. The chain of dequeue, allocation and
+write in one cycle needs a pipeline stage between the dequeue decode and the
+allocator, which changes when a bank is known to be busy, so it is not a
+local register stage and is listed in ``doc/known_issues.rst`` section 2.
+
+Three more units fail, only on paths from the reset port. Before placement the
+reset port drives every asynchronous reset pin of a unit with no buffer tree,
+so the timer gives it a slew of tens of nanoseconds. In ``mqv_regs``,
+``pready`` is the synchronised reset, and the path to it has -49,846 ps. In
+``mqv_host_ingress`` the reset reaches the enables of the channel clock gates,
+``tready`` and the skid registers of the segmenters, with -14,030 ps on the
+worst of 9,504 failing ends. A separate run of the timer on the same netlist
+with ``rst_ni`` excluded, made by hand and not part of ``make synth``, gives
+host ingress +481 ps. In ``mqv_arbiter`` the reset reaches the enable of the
+engine's clock gate (-3,460 ps on one end). ``doc/known_issues.rst``
+section 2 lists all three. The synthesis of ``mqv_ebm`` did not finish
+(section 2 of the same document). The worst paths are given in the table
+below, with the worst logic path of each of the three units.
 
 .. list-table:: Worst setup path of each unit (``make synth``)
    :header-rows: 1
@@ -452,6 +493,18 @@ in the table below.
      - Start point
      - End point
      - Cell levels
+   * - ``mqv_host_ingress``
+     - ``rst_ni``
+     - ``gen_chan[1].u_chan_gate/u_icg/ENA``
+     - 2
+   * - ``mqv_host_ingress`` (logic)
+     - ``cfg_i[289]``
+     - ``gen_chan[5].u_segmenter/end_q[51]``
+     - 34
+   * - ``mqv_ibm``
+     - ``deq_i[30]``
+     - ``fwd_hit_q[1]``
+     - 69
    * - ``mqv_credit``
      - ``core_id_i[0]``
      - ``ev_o[2]``
@@ -464,6 +517,14 @@ in the table below.
      - ``g_group[1].u_group/avail_q[27]``
      - ``g_group[1].u_group/u_join/g_voq[14].count_q[12]``
      - 53
+   * - ``mqv_arbiter``
+     - ``rst_ni``
+     - ``u_engine_gate/u_icg/ENA``
+     - 2
+   * - ``mqv_arbiter`` (logic)
+     - ``phase_i[1]``
+     - ``u_follower/hdr_entry_o[3]``
+     - 27
    * - ``mqv_link_tx``
      - ``core_id_i[0]``
      - ``crd_sent_o``
@@ -498,13 +559,17 @@ availability bit (``avail_q``) of a dispatch group, runs through the class
 priority and the deficit round-robin search of the staging pick, whose result
 is buffered out to the 32 VOQs of the group, and ends in the decrement of a
 VOQ's visible count in the join bins (``count_q``). The next paths of the
-unit run from the DRR quanta of ``cfg_i`` into the deficits (+173 ps) and
+unit run from ``cfg_i`` into the DRR deficits (+173 ps) and
 from the staging credit counts into the staging total (+227 ps). Most of its
 flops are the join bins.
 
 The worst paths of ``mqv_credit``, ``mqv_link_tx`` and ``mqv_pair_seq`` are
 combinational paths from an input port to an output port, which have 40% of
-the period. The load monitor's worst path takes a VOQ's credit balance
+the period, and so is the worst logic path of ``mqv_regs``, from the APB
+address through the read data select to ``prdata`` (+161 ps). The worst
+logic path of host ingress runs from ``cfg_i`` through
+the admission check into the packet-end queue of a segmenter (``end_q``).
+The load monitor's worst path takes a VOQ's credit balance
 through the minimum with its waiting count and the first four-input sum. The
 worst path of ``mqv_link_rx`` runs from the ``core_id_i`` port through the
 destination check, and its CRC step has more slack than that. The worst path
