@@ -425,14 +425,25 @@ module mqv_link_tx
   // The pair's messages go with the static cell of the slot, except RESTART
   assign crd_sent_o = sending && (slot_dst == static_dst) && !restart_slot;
 
+  // A pair in its restart or quiet period gets empty credit fields. A field
+  // chosen before the restart would otherwise carry a count from before it,
+  // and could reach the peer after the peer's own quiet period has ended.
   always_comb begin
     slot_piggy           = slot_hdr_i & PiggyMask;
-    slot_piggy.req_valid = crd_req_i[slot_dst].valid;
-    slot_piggy.req_voq   = crd_req_i[slot_dst].entry;
-    slot_piggy.req_count = crd_req_i[slot_dst].count;
-    slot_piggy.gnt_valid = crd_gnt_i[slot_dst].valid;
-    slot_piggy.gnt_flow  = crd_gnt_i[slot_dst].entry;
-    slot_piggy.gnt_count = crd_gnt_i[slot_dst].count;
+    slot_piggy.req_valid = 1'b0;
+    slot_piggy.req_voq   = '0;
+    slot_piggy.req_count = '0;
+    slot_piggy.gnt_valid = 1'b0;
+    slot_piggy.gnt_flow  = '0;
+    slot_piggy.gnt_count = '0;
+    if (!peer_restart_i[slot_dst] && !peer_quiet_i[slot_dst]) begin
+      slot_piggy.req_valid = crd_req_i[slot_dst].valid;
+      slot_piggy.req_voq   = crd_req_i[slot_dst].entry;
+      slot_piggy.req_count = crd_req_i[slot_dst].count;
+      slot_piggy.gnt_valid = crd_gnt_i[slot_dst].valid;
+      slot_piggy.gnt_flow  = crd_gnt_i[slot_dst].entry;
+      slot_piggy.gnt_count = crd_gnt_i[slot_dst].count;
+    end
   end
   assign dis_depart_o = pop_dis;
 

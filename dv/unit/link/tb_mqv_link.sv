@@ -136,6 +136,10 @@ module tb_mqv_link;
     return ~state;
   endfunction
 
+  // Restart controls of each core, read by the header model
+  logic [NumCores-1:0] peer_restart[NumCores];
+  logic [NumCores-1:0] peer_quiet  [NumCores];
+
   // Fixed credit fields per pair, so that every cell shows which pair's
   // fields it carries
   function automatic mqv_credit_msg_t req_msg(int src, int dst);
@@ -160,8 +164,27 @@ module tb_mqv_link;
     hdr.gnt_valid = gnt_msg(int'(hdr.src), dst).valid;
     hdr.gnt_flow  = gnt_msg(int'(hdr.src), dst).entry;
     hdr.gnt_count = gnt_msg(int'(hdr.src), dst).count;
-    body          = {payload, hdr};
+    // A pair in its restart or quiet period gets empty credit fields
+    if (peer_restart[hdr.src][dst] || peer_quiet[hdr.src][dst]) begin
+      hdr.req_valid = 1'b0;
+      hdr.req_voq   = '0;
+      hdr.req_count = '0;
+      hdr.gnt_valid = 1'b0;
+      hdr.gnt_flow  = '0;
+      hdr.gnt_count = '0;
+    end
+    body = {payload, hdr};
     return {zlib_crc(body), body};
+  endfunction
+
+  // The IDLE cell of a static slot, with the credit fields of the moment
+  function automatic image_t idle_now(int c, int l);
+    mqv_hdr_t hdr = '0;
+    hdr.dec_arbiter = (c == ArbCore);
+    hdr.ctype       = CellIdle;
+    hdr.src         = core_id_t'(c);
+    hdr.dst         = core_id_t'((c + l) % NumCores);
+    return make_image(hdr, '0);
   endfunction
 
   // A RESTART cell carries src, dst and type only
@@ -222,8 +245,6 @@ module tb_mqv_link;
   mqv_credit_msg_t [NumCores-1:0] crd_gnt     [NumCores];
   logic            [NumCores-1:0] crd_sent    [NumCores];
   logic            [NumLinks-1:0] tx_restart  [NumCores];
-  logic            [NumCores-1:0] peer_restart[NumCores];
-  logic            [NumCores-1:0] peer_quiet  [NumCores];
   logic            [NumLinks-1:0] restart_rx  [NumCores];
   logic            [NumLinks-1:0] up_rise     [NumCores];
 
@@ -361,7 +382,6 @@ module tb_mqv_link;
   send_t              sends          [NumCores] [NumLinks] [        $];
   pair_seq_t          pair_cnt       [NumCores] [NumCores];
   flow_seq_t          flow_cnt       [NumCores] [ NumVoqs];
-  image_t             idle_image     [NumCores] [NumLinks];
   logic               alive          [NumCores];
   logic               prev_synced    [NumCores];
   logic         [1:0] prev_phase     [NumCores];
@@ -527,10 +547,12 @@ module tb_mqv_link;
         kill = !synced[c] || (prev_synced[c] && phase[c] != prev_phase[c] + 2'd1);
 
         // A peer restart marks every cell toward the peer that has not left
-        // and starts its pair_seq again, before the take of this cycle
+        // and starts its pair and flow sequences again, before the take of
+        // this cycle
         for (int x = 0; x < NumCores; x++) begin
           if (!peer_restart[c][x]) continue;
           pair_cnt[c][x] = '0;
+          for (int v = 0; v < NumVoqs; v++) if (v / (NumVoqs / NumCores) == x) flow_cnt[c][v] = '0;
           for (int l = 0; l < NumLinks; l++) begin
             foreach (st_q[c][l][k])
             if (int'(st_q[c][l][k].tx.voq.om) == x) st_q[c][l][k].dead = 1'b1;
@@ -640,7 +662,7 @@ module tb_mqv_link;
                 end
                 send.data    = 1'b0;
                 send.restart = tx_restart[c][l];
-                send.image   = tx_restart[c][l] ? restart_image(c, l) : idle_image[c][l];
+                send.image   = tx_restart[c][l] ? restart_image(c, l) : idle_now(c, l);
                 if (tx_restart[c][l]) restart_sent++;
               end
               sends[c][l].push_back(send);
@@ -1173,16 +1195,10 @@ module tb_mqv_link;
       end
       reset_model(c);
       for (int l = 0; l < NumLinks; l++) begin
-        mqv_hdr_t hdr = '0;
-        drv_valid[c][l]  = 1'b0;
-        drv_cell[c][l]   = '0;
-        up_req[c][l]     = 1'b1;
-        in_index[c][l]   = '0;
-        hdr.dec_arbiter  = (c == ArbCore);
-        hdr.ctype        = CellIdle;
-        hdr.src          = core_id_t'(c);
-        hdr.dst          = core_id_t'((c + l) % NumCores);
-        idle_image[c][l] = make_image(hdr, '0);
+        drv_valid[c][l] = 1'b0;
+        drv_cell[c][l]  = '0;
+        up_req[c][l]    = 1'b1;
+        in_index[c][l]  = '0;
       end
     end
     /*verilator unroll_disable*/
