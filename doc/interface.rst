@@ -1636,9 +1636,13 @@ c.
 
 The resequencer must present no accepted cell of x from cycle c + 1 until
 the quiet period ends, and an assertion checks this. A repeated pulse in the
-quiet period finds the state of x at 0 and changes nothing. The grant field
-sent to x during its quiet period has no defined count, because x ignores
-it.
+quiet period finds the state of x at 0 and changes nothing.
+
+A cell that a core sends to x while the pair is in its restart or quiet
+period carries request and grant fields of all zero, valid 0 included. The
+fields are loaded into the cell at phase 0 of the slot before it leaves.
+Only a cell loaded before the procedure runs can still carry a count from
+before it, so the last such cell leaves at most one slot after the procedure.
 
 The expected flow_seq of 0 is exact only when the next cell of each VOQ of x
 toward this core carries flow_seq 0, which holds after a reset of x. A
@@ -1931,7 +1935,9 @@ after reset, a core accepts no DATA cell from x (counted in
 nothing to x and picks no cell for OM x. The procedure is counted once per
 quiet period in ``RSQ_RESTART`` of x, and each RESTART cell heard in
 ``LNK_RESTART_RX`` of x. A quiet period that starts in slot s runs to the end
-of slot s + Q. A restart inside a running period starts it again but never
+of slot s + Q. A link-up period runs one slot longer, and three slots longer
+on the arbiter core, because its RESTART cells start that much later than
+those of a core reset. A restart inside a running period starts it again but never
 shortens it, so a commit that lowers ``QUIET`` cannot end a period while
 RESTART cells toward the peer still go out. ``RSQ_RESTART`` counts a restart
 that finds no quiet period toward x running, so the core's own first quiet
@@ -1953,7 +1959,10 @@ a DATA cell to x only against a grant that x made after its own quiet period
 ended, so x then expects pair_seq 0 and every stale cell has arrived and been
 dropped. A cell sent just before a peer hears RESTART can arrive one latency
 later still, so the quiet period must exceed twice the maximum one-way
-latency plus the RX pipeline (finding R5). It must also exceed the RX sleep
+latency plus the RX pipeline (finding R5). The same holds for a request or
+grant field loaded before the peer heard RESTART. Applied by x after its
+quiet period, such a grant would give x a credit that the peer no longer
+reserves. It must also exceed the RX sleep
 limit of section 15.3. The quiet period is therefore the largest of
 ``QUIET``, 2 ``ARB_MAX_LAT`` + 4 and 81 slots, with the values in force when
 it starts. The reset value of 96 slots is the largest for the 40-slot
@@ -1991,8 +2000,13 @@ the hardware or by the testbench, as the table below shows.
      - ``RSQ_QUIET_DROP`` at x
    * - picked or staged at a peer toward x when it hears RESTART
      - ``LNK_STAGE_DROP`` at the peer
-   * - waiting in a peer's VOQs for OM x
+   * - waiting in a peer's VOQs for OM x, of packets that had sent no cell
+       before the restart
      - not lost; they leave against new grants after the quiet periods
+   * - of a packet that a peer had begun to send to x when it restarted the
+       pair, whatever was sent of it before or after
+     - ``EBM_DROP_GAP`` at x, for the open packet dropped after the quiet
+       period and for the run of cells without sop that follows it
    * - dropped by the fabric (a link held down by the testbench)
      - the testbench's fabric model
 
