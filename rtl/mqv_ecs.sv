@@ -779,11 +779,24 @@ module mqv_ecs
         >= (CellCountBits + 1)'(acc_src_q[x]) + (CellCountBits + 1)'(lost_q[x]));
   end
 
-  // The resequencer takes no cell of a source in its quiet period
+  // The resequencer takes no cell of a source from the cycle after its
+  // restart pulse until its quiet period ends. A cell accepted in the pulse
+  // cycle itself is counted as usual.
+  logic [NumCores-1:0] quiet_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_seen_q <= '1;
+    end else begin
+      quiet_seen_q <= peer_quiet_i;
+    end
+  end
+
   for (genvar l = 0; l < NumLinks; l++) begin : g_quiet
     a_quiet_accept :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        acc_valid_i[l] |-> !hold[acc_i[l].flow.src]);
+        acc_valid_i[l] |-> !restart_q[acc_i[l].flow.src]
+        && !(peer_quiet_i[acc_i[l].flow.src] && quiet_seen_q[acc_i[l].flow.src]));
   end
 
   // Accepts and gaps never run ahead of the cells charged per source
