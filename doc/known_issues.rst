@@ -18,16 +18,19 @@ complete in this release. The table gives the effect of each.
        14)
      - Wired into ``mqv_core`` and checked in every chassis test (credit
        conservation per pair and flow, no pick without a credit). Credits
-       bind in fault-free traffic, so first-stage delays exceed those of the
-       core without credits by up to a round trip, and ``make measure`` has
-       not been rerun with them. No register counts the reservations that a
-       restart releases. The mutant share of the new units has not been
-       drawn.
+       bind in fault-free traffic at the reset values, so first-stage delays
+       exceed those of the core without credits by up to a round trip, and
+       ``make measure`` has not been rerun with them. No register counts
+       the reservations that a restart releases. The small-buffer tests
+       do not sweep the load between 0.3 and 1.0, no test stalls a port on
+       the small build, and credit conservation is not checked across a
+       restart of a pair other than through ``CRD_FREE`` at rest.
    * - RESTART and the per-peer restart on link up (interface section 15.4)
      - Built in ``mqv_restart`` and wired to the links, the arbiter, the
        dispatcher, credit accounting, the egress credit scheduler, the
-       resequencer and reassembly. Interrupt status bit 10 is never set.
-       The mutant share of the new logic has not been drawn.
+       resequencer and reassembly. Four mutant rows are drawn from
+       ``mqv_restart``. The restart logic inside the other units has no
+       mutant row.
    * - link sleep (interface sections 15.1 to 15.3)
      - Every TX link is always awake and ``lnk_tx_sleep_o`` stays 0.
        ``PWR_CTRL.link_sleep``, ``SLEEP_IDLE``, ``WAKE_SLOTS`` and
@@ -227,11 +230,14 @@ design. None of them fails a test on main.
        dependence on the random initial values is suspected and was not
        analysed.
    * - chassis testbench, credits
-     - The testbench's credit monitor takes grant fields from every header
-       on the static path, including those that the cores ignore in a quiet
-       period. The reset tests void the pair's counts in the monitor
-       themselves, so a test that restarts a pair without doing so would
-       misjudge the counts.
+     - The credit monitor ignores request and grant fields while the
+       receiving core is quiet toward their sender, but does not model the
+       sender's own quiet period, which interface section 14.10 also names.
+   * - restart, specification
+     - A pair is restarted when its RX link goes down and held quiet until
+       the link is up, because a peer that resets during the outage is not
+       heard. The Murphi restart model covers data in one direction only
+       (interface section 15.9) and does not include this rule.
    * - Murphi models
      - The fabric message model does not cover the lent packet (S4). It
        takes about 220 seconds of its five minute limit, so S4 needs a model
@@ -289,68 +295,36 @@ reported as XPASS and must then be taken off the list.
 
    * - Test
      - Failure
-   * - ``chassis_reset_core``, ``chassis_reset_arb``,
-       ``chassis_dis_reset_arb``, ``chassis_pwr_reset``
-     - The assertion ``a_inflight_floor`` of ``mqv_ecs`` fires at a core
-       that keeps running after another core's reset alone. RESTART, which
-       resets the credit state of the pairs, is not built (section 1).
    * - ``chassis_link_down``
-     - Each of the four outages of the test ends in a link-up restart of
-       its pair at both ends (interface section 15.4), but the test checks
-       the pairs as if no restart ran: continuous flow_seq, the credit chain
-       of the pair, no ``LNK_STAGE_DROP`` and ``RSQ_LOST`` equal to the
-       cells lost on the way. The test must take the restart accounting of
-       the restart tests. The earlier finding below was not rerun.
-       Core 2 counts 21 cells of its own pair in ``RSQ_LOST`` where the
-       fabric lost 20 on the way. The extra cell is the one received just
-       before ``lnk_rx_up_i`` falls. ``mqv_link_rx`` checks it two cycles
-       after its last beat, when the flag is already low, and drops it,
-       while the fabric model counts it as forwarded. A probe of
-       ``mqv_link_rx`` alone shows the drop. The resequencer skips the cell
-       once (``RSQ_LATE`` and ``RSQ_DUP`` stay 0).
-   * - ``crd_small_bursty``
-     - The same refused commit on the small build, then packets never
-       delivered, reassembly timeouts and gaps at load 1.0. Handed to the
-       designer with ``crd_one_om``.
+     - Each of the four outages of the test ends in a restart of its pair
+       at both ends (interface section 15.4), but the test checks the pairs
+       as if no restart ran: continuous flow_seq, the credit balances of
+       the pair, no ``LNK_STAGE_DROP`` and ``RSQ_LOST`` equal to the cells
+       lost on the way. The first failure is the credit monitor's balance
+       of a VOQ whose credits the restart voided.
+   * - ``chassis_dis_reset_order``
+     - The peers of the arbiter core hear its RESTART cells after each
+       reset and drop the cells staged toward it, so a packet toward the
+       arbiter core is cut at TX and flow_seq restarts at 0. The test's TX
+       monitor runs without the restart accounting of the restart tests
+       and reports 25 cells of cut or unknown packets.
    * - ``chassis_pwr_regs``
      - A core reset sends 95 RESTART cells on each TX link, where interface
        section 15.4 gives one in each of slots S + 1 to S + Q (96 with the
        reset ``QUIET``), so every core counts 95 in ``LNK_RESTART_RX`` of
-       each source. The receivers count every cell that arrives. Handed to
-       the designer.
-   * - ``chassis_rst_core``, ``chassis_rst_arb``, ``chassis_rst_link_short``,
-       ``chassis_rst_crc_burst``, ``chassis_rst_quiet``,
-       ``chassis_rst_dis_drop``
-     - Interrupt status bit 10 stays 0 at every core whose ``RSQ_RESTART``
-       counts. Interface section 15.8 sets it when a restart runs, and
-       section 13 and section 1 above give it as not built. In
-       ``chassis_rst_core``, ``chassis_rst_arb``, ``chassis_rst_link_short``
-       and ``chassis_rst_crc_burst`` this is the only failure.
-   * - ``chassis_rst_quiet``
-     - After a link-up restart of the pair of cores 2 and 5 with the quiet
-       period at its floor of 84 slots, ``CRD_FREE`` of core 2 at rest is 4
-       cells above the egress buffer less the balances that the input
-       modules hold toward it. One VOQ of core 5 holds 8 credits toward
-       OM 2 where OM 2 reserves 4, so a grant was taken across the restart
-       of the pair. Handed to the designer.
+       each source. The receivers count every cell that arrives.
    * - ``chassis_rst_dis_drop``
      - RX link 5 of core 3 goes down across the arrival of a shift-0
        discharge slot, whose cells on that link are core 3's to itself. The
-       link-up restarts the pair of cores 3 and 6 as specified, but core 3
-       then drops 258 cells of its own pair as late and 254 as out of
-       window, loses 144 of its own packets and ends with 512 reservations
-       not released. Neither end restarted the pair of core 3 to itself, so
-       its resequencer went out of step alone after skipping the cells lost
-       on link 5. Handed to the designer.
-   * - ``chassis_rst_reset_down``
-     - The assertion ``a_inflight_floor`` of ``mqv_ecs`` fails at core 3
-       after its hot reset while the fabric holds the static link from core
-       3 to core 5 down. Core 5 hears no RESTART, keeps its old credits and
-       keeps sending to core 3, which after its quiet period takes the stale
-       cells as accepted cells against no grant. Interface section 15.4 has
-       no rule for a peer that cannot hear the RESTART cells of a reset
-       core while its own link toward that core is up. Handed to the
-       designer.
+       outage restarts the pair of cores 3 and 6 as specified, but core 3
+       then counts 261 cells of its own pair in ``RSQ_LATE`` and 251 in
+       ``RSQ_OUT_OF_WINDOW``, loses 144 of its own packets and ends with 512
+       egress cells not released (``CRD_FREE`` 2,560 at rest against
+       3,072). The sender's pair_seq and the head of the resequencer window
+       of source 3 at core 3 end about 256 apart after the skip of the
+       cells lost on link 5. The cause was not found by reading the
+       resequencer and the pair sequencer. It needs a traced run.
+   * - ``crd_small_bursty``
      - Every packet is delivered, but core 2 port 4 and core 0 port 6
        receive no cell in some 100-slot windows at load 1.0. The likely
        cause, found by reasoning from section 14.6 and not yet traced, is
@@ -360,20 +334,6 @@ reported as XPASS and must then be taken off the list.
        the 40 lent cells have drained to the host, because every decrease
        comes off the lent part first. That takes about 90 slots at 0.43
        cells a slot, and the round trip follows before a cell arrives.
-   * - ``chassis_pwr_banks``
-     - The bank-cycle target is met (24.63% of bank-cycles enabled against
-       at most 25%), but the lateness check fails with 2,067 cells over
-       the bound of interface section 15.6, most of them one credit round
-       trip late. The check runs the reference model without the credit
-       events, so cells that wait for a grant (section 14.11) count as
-       late. The delay comparison of the same run, which feeds the credit
-       events, matches 99.394% of the cells with a mean first-stage delay
-       0.0211 slots above the model's.
-     - Every cell leaves within the lateness bound of the model's slot with
-       bank sleep on (133 late, at most 8 slots against 10), but the test
-       checks the bank-cycle target of section 2 and reads 32.58% of
-       bank-cycles enabled against at most 25%, with credits at their reset
-       values.
 
 5 Waived mutants
 ================
