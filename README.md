@@ -75,8 +75,8 @@ AXI4-Stream masters. One clock of 384 MHz drives the whole core.
   go anyway and are taken only from the pair's static path. The overload row
   counts each VOQ's waiting cells only up to its balance.
 - RESTART: a core leaving reset sends RESTART cells on every link for one
-  quiet period, and an RX link that comes back up restarts its static pair at
-  both ends. A core that hears RESTART from a peer restarts the pair's
+  quiet period. An RX link that goes down holds its static pair quiet, and
+  when it comes back up both ends of the pair restart it. A core that hears RESTART from a peer restarts the pair's
   sequence numbers, drops cells staged toward it, voids its credits and
   reservations toward it, flushes its resequencer window with the missing
   cells counted as lost, drops its open packets, clears its row at the
