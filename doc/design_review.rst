@@ -138,14 +138,17 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        out of window until pair_seq wraps, and the lost cells are never
        counted or their reservations released.
      - critical
-     - When an RX link comes back up, both ends of its static pair run the
-       per-peer RESTART procedure.
+     - When an RX link goes down, its core restarts the static pair and
+       holds it quiet until the link is up. When the link comes back up,
+       both ends of the pair run the per-peer RESTART procedure.
      - Murphi restart model (``make model``), which also found that an
        outage starting while the receiver sleeps needs the keep-alive and RX
        sleep limit of interface section 15.3; ``unit_restart`` (link-up
        restart); ``chassis_rst_link_short``, ``chassis_rst_reset_down`` and
        ``chassis_rst_link_long`` (long list, more than 256 cells of one
-       pair lost)
+       pair lost), which now fails its scenario check because the pair is
+       held quiet from the start of the outage and credits stop the cells
+       toward the down link after 98 (``doc/known_issues.rst``)
    * - S3
      - A loss of exactly 64 cells of one flow keeps flow_seq in step, so
        reassembly splices two packets into one that looks good.

@@ -324,6 +324,14 @@ reported as XPASS and must then be taken off the list.
        of source 3 at core 3 end about 256 apart after the skip of the
        cells lost on link 5. The cause was not found by reading the
        resequencer and the pair sequencer. It needs a traced run.
+   * - ``chassis_rst_link_long`` (long list, ``make test_long``)
+     - The scenario check asks for more than 256 cells of one pair lost in
+       a 600-slot outage and finds 98. The core whose RX link is down holds
+       the pair quiet from the start of the outage and grants nothing, so
+       the peer sends toward the down link only against the credits that it
+       already holds. Every other check of the run passes. The test needs
+       more credits in flight toward the down link to reach the case of
+       finding S2.
    * - ``crd_small_bursty``
      - Every packet is delivered, but core 2 port 4 and core 0 port 6
        receive no cell in some 100-slot windows at load 1.0. The likely
