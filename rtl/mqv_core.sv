@@ -81,6 +81,19 @@ module mqv_core
       .sync_err_o  (sync_err)
   );
 
+  // The links see the cycle of the first sync pulse as phase 0 of slot 0. The
+  // slot timer is synced only from the next cycle, and the cell of slot 1 is
+  // taken in that pulse cycle.
+  logic        sync_first;
+  logic        link_synced;
+  slot_t       link_slot;
+  logic  [1:0] link_phase;
+
+  assign sync_first  = slot_sync_i && !synced;
+  assign link_synced = synced || sync_first;
+  assign link_slot   = sync_first ? '0 : slot;
+  assign link_phase  = sync_first ? 2'd0 : phase;
+
   // ==========================================================================
   // Registers
   // ==========================================================================
@@ -339,9 +352,9 @@ module mqv_core
       .rst_ni            (rst_n),
       .cfg_i             (rt_cfg),
       .core_id_i         (core_id_i),
-      .synced_i          (synced),
-      .slot_i            (slot),
-      .phase_i           (phase),
+      .synced_i          (link_synced),
+      .slot_i            (link_slot),
+      .phase_i           (link_phase),
       .row_i             (load_row),
       .tx_restart_i      (tx_restart),
       .peer_restart_i    (peer_restart),
