@@ -312,12 +312,6 @@ reported as XPASS and must then be taken off the list.
      - The same refused commit on the small build, then packets never
        delivered, reassembly timeouts and gaps at load 1.0. Handed to the
        designer with ``crd_one_om``.
-   * - ``chassis_pwr_regs``
-     - A core reset sends 95 RESTART cells on each TX link, where interface
-       section 15.4 gives one in each of slots S + 1 to S + Q (96 with the
-       reset ``QUIET``), so every core counts 95 in ``LNK_RESTART_RX`` of
-       each source. The receivers count every cell that arrives. Handed to
-       the designer.
    * - ``chassis_rst_core``, ``chassis_rst_arb``, ``chassis_rst_link_short``,
        ``chassis_rst_crc_burst``, ``chassis_rst_quiet``,
        ``chassis_rst_dis_drop``
