@@ -308,11 +308,6 @@ reported as XPASS and must then be taken off the list.
        arbiter core is cut at TX and flow_seq restarts at 0. The test's TX
        monitor runs without the restart accounting of the restart tests
        and reports 25 cells of cut or unknown packets.
-   * - ``chassis_pwr_regs``
-     - A core reset sends 95 RESTART cells on each TX link, where interface
-       section 15.4 gives one in each of slots S + 1 to S + Q (96 with the
-       reset ``QUIET``), so every core counts 95 in ``LNK_RESTART_RX`` of
-       each source. The receivers count every cell that arrives.
    * - ``chassis_rst_dis_drop``
      - RX link 5 of core 3 goes down across the arrival of a shift-0
        discharge slot, whose cells on that link are core 3's to itself. The
