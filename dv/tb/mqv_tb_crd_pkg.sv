@@ -62,6 +62,18 @@ package mqv_tb_crd_pkg;
   // Pairs [source][OM] left out after a reset of one core alone
   bit        pair_void      [NumCores][NumCores];
 
+  // Pairs [IM core][OM core] from a link outage until both ends have ended
+  // their quiet periods. The counts of each VOQ restart from im_base, the
+  // picks at the void, and the OM side is marked at its own void.
+  bit        pair_open      [NumCores][NumCores];
+  bit        pair_im_done   [NumCores][NumCores];
+  bit        pair_om_done   [NumCores][NumCores];
+  longint    im_base        [NumCores][NumVoqs];
+  longint    om_issue_mark  [NumCores][NumVoqs];
+  longint    om_req_mark    [NumCores][NumVoqs];
+  longint    om_req_base    [NumCores][NumVoqs];
+  longint    pair_restarts;
+
   // Quiet periods of each core toward each peer, [core][peer], as the cycle
   // in which they end, and the quiet length of each core in slots. A core
   // ignores the pair's request and grant fields until then.
@@ -100,7 +112,7 @@ package mqv_tb_crd_pkg;
   endfunction
 
   function automatic int crd_void(int src, int om);
-    return pair_void[src][om];
+    return pair_void[src][om] || pair_open[src][om];
   endfunction
 
   function automatic bit crd_quiet(int core, int peer, longint cycle);
@@ -149,6 +161,14 @@ package mqv_tb_crd_pkg;
       om_maybe[core][v]      = 0;
       om_request[core][v]    = 0;
       im_appended[core][v]   = 0;
+      im_base[core][v]       = 0;
+      om_issue_mark[core][v] = 0;
+      om_req_mark[core][v]   = 0;
+      om_req_base[core][v]   = 0;
+    end
+    for (int x = 0; x < NumCores; x++) begin
+      pair_open[core][x] = 0;
+      pair_open[x][core] = 0;
     end
     im_stale[core]      = 0;
     om_req_stale[core]  = 0;
@@ -171,6 +191,7 @@ package mqv_tb_crd_pkg;
     crd_samples     = 0;
     req_ahead_max   = 0;
     crd_window      = 48;
+    pair_restarts   = 0;
     for (int k = 0; k < CyclesPerSlot; k++) picks_by_phase[k] = 0;
     trc_core = -1;
     trc_line.delete();
@@ -261,7 +282,7 @@ package mqv_tb_crd_pkg;
     if (crd_quiet(core, om, cycle)) return;
     voq   = om * FlowsPerPair + entry;
     flow  = core * FlowsPerPair + entry;
-    held  = int'(im_granted[core][voq] % CountMod);
+    held  = int'((im_granted[core][voq] - im_base[core][voq]) % CountMod);
     ahead = (count - held + CountMod) % CountMod;
     if (ahead == 0) return;
     if (ahead > AheadMax) begin
@@ -305,7 +326,7 @@ package mqv_tb_crd_pkg;
     if (crd_quiet(om, src, cycle)) return;
     flow  = src * FlowsPerPair + entry;
     voq   = om * FlowsPerPair + entry;
-    held  = int'(om_request[om][flow] % CountMod);
+    held  = int'((om_request[om][flow] - om_req_base[om][flow]) % CountMod);
     ahead = (count - held + CountMod) % CountMod;
     if (ahead == 0) return;
     if (ahead > AheadMax) begin
@@ -416,6 +437,73 @@ package mqv_tb_crd_pkg;
   endfunction
 
   // ==========================================================================
+  // Link-down pair restarts
+  // ==========================================================================
+
+  // RX link of core goes down, so core restarts the pair toward peer now and
+  // again on link up, and peer restarts it when it hears RESTART
+  function automatic void crd_pair_down(int core, int peer);
+    if (core == peer) return;
+    pair_open[core][peer]    = 1;
+    pair_open[peer][core]    = 1;
+    pair_im_done[core][peer] = 0;
+    pair_im_done[peer][core] = 0;
+    pair_om_done[core][peer] = 0;
+    pair_om_done[peer][core] = 0;
+  endfunction
+
+  function automatic bit crd_quiet_last_slot(int core, int peer, longint cycle);
+    return crd_quiet(core, peer, cycle) && quiet_end[core][peer] - cycle <= CyclesPerSlot;
+  endfunction
+
+  // Once a slot. Neither end picks, grants or applies anything of the pair
+  // in its quiet period, so the counts taken in its last slot are those of
+  // the void. The IM side voids S and G, the OM side R, G and the field
+  // counts; once both are taken the OM counts move onto the IM's new base.
+  function automatic void crd_restart_step(longint cycle);
+    int v;
+    int flow;
+    for (int a = 0; a < NumCores; a++) begin
+      for (int b = 0; b < NumCores; b++) begin
+        if (!pair_open[a][b]) continue;
+
+        // IM side of a
+        if (!pair_im_done[a][b] && crd_quiet_last_slot(a, b, cycle)) begin
+          for (int e = 0; e < FlowsPerPair; e++) begin
+            v                = b * FlowsPerPair + e;
+            im_granted[a][v] = im_picked[a][v];
+            im_base[a][v]    = im_picked[a][v];
+          end
+          pair_im_done[a][b] = 1;
+        end
+
+        // OM side of b
+        if (!pair_om_done[a][b] && crd_quiet_last_slot(b, a, cycle)) begin
+          for (int e = 0; e < FlowsPerPair; e++) begin
+            flow                   = a * FlowsPerPair + e;
+            om_issue_mark[b][flow] = om_issued[b][flow];
+            om_req_mark[b][flow]   = om_request[b][flow];
+            om_req_base[b][flow]   = om_request[b][flow];
+          end
+          pair_om_done[a][b] = 1;
+        end
+
+        if (pair_im_done[a][b] && pair_om_done[a][b]) begin
+          for (int e = 0; e < FlowsPerPair; e++) begin
+            v                    = b * FlowsPerPair + e;
+            flow                 = a * FlowsPerPair + e;
+            om_issued[b][flow]   = im_base[a][v] + om_issued[b][flow] - om_issue_mark[b][flow];
+            om_request[b][flow]  = im_base[a][v] + om_request[b][flow] - om_req_mark[b][flow];
+            om_req_base[b][flow] = im_base[a][v];
+          end
+          pair_open[a][b] = 0;
+          pair_restarts++;
+        end
+      end
+    end
+  endfunction
+
+  // ==========================================================================
   // Sampled checks
   // ==========================================================================
 
@@ -508,6 +596,12 @@ package mqv_tb_crd_pkg;
     inflight    = 0;
     stale       = 0;
     shown       = 0;
+    for (int i = 0; i < NumCores; i++)
+    for (int peer = 0; peer < NumCores; peer++)
+    if (pair_open[i][peer] && !pair_void[i][peer])
+      $display("  credits: pair %0d to %0d still in a link-down restart at the end, not compared",
+               i, peer);
+    $display("  credits: %0d pair directions rebased after a link-down restart", pair_restarts);
     for (int i = 0; i < NumCores; i++) begin
       stale += im_stale[i];
       for (int v = 0; v < NumVoqs; v++) begin

@@ -76,6 +76,7 @@ module mqv_tb_credit_mon
       // Balance against the grants and picks, once a slot and at the end
       if (phase_i == 1) crd_balance_sample(core_i, cycle_i, balance_i);
       if (phase_i == 1) crd_trace_balance(core_i, cycle_i, balance_i);
+      if (core_i == 0 && phase_i == 2) crd_restart_step(cycle_i);
       if (core_i == 0 && phase_i == 2) crd_sample();
       if (balance_req[core_i]) begin
         for (int v = 0; v < NumVoqs; v++) balance_probe[core_i][v] = longint'(balance_i[v]);

@@ -9,6 +9,7 @@ module mqv_tb_fabric
   import mqv_tb_dis_pkg::*;
   import mqv_tb_crd_pkg::crd_arrive;
   import mqv_tb_crd_pkg::crd_quiet_start;
+  import mqv_tb_crd_pkg::crd_pair_down;
 (
     input  int                           link_i,
     input  logic                         clk_i,
@@ -197,7 +198,10 @@ module mqv_tb_fabric
     forward = 0;
     maybe = 0;
     if (!up_now[j]) begin
-      if (!link_down[j]) fe_down_events[link_i][j]++;
+      if (!link_down[j]) begin
+        fe_down_events[link_i][j]++;
+        if (core_rst_ni[j]) crd_pair_down(j, (j - link_i + NumCores) % NumCores);
+      end
       link_down[j] = 1;
       good_run[j]  = 0;
     end
@@ -212,6 +216,7 @@ module mqv_tb_fabric
         if (crc_run[j] >= rx_down_crc[j] && !link_down[j]) begin
           fe_down_events[link_i][j]++;
           link_down[j] = 1;
+          if (core_rst_ni[j]) crd_pair_down(j, (j - link_i + NumCores) % NumCores);
         end
       end else begin
         crc_run[j] = 0;

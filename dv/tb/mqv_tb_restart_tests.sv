@@ -93,15 +93,12 @@ function automatic void rst_expect(int d, int s, int low, int high);
 endfunction
 
 // RX link r of core j goes down and up, so both ends of its static pair
-// restart once. The credit chain of the testbench leaves the pair out,
-// because both ends rebase their counts.
+// restart once. The credit monitor rebases the pair's counts itself.
 function automatic void rst_link_up(int j, int r);
   int x;
   x = (j - r + NumCores) % NumCores;
   rst_expect(j, x, 1, 1);
   rst_expect(x, j, 1, 1);
-  pair_void[x][j] = 1;
-  pair_void[j][x] = 1;
 endfunction
 
 // Every link at the given one-way latency in slots, set in a chassis reset

@@ -828,7 +828,10 @@ module mqv_tb_test
     finish_checks(1, 7'h40, 7'h00);
   endtask
 
+  // Every outage restarts the static pair of its link at both ends, so the
+  // losses and counters are those of a link-up restart
   task automatic test_link_down();
+    rst_begin();
     set_sinks(80, 100);
     apb_write_all(RegReasmTimeout, 32'd300);
     commit_all();
@@ -837,6 +840,8 @@ module mqv_tb_test
     traffic_run(300);
 
     // PHY down on one output, a black hole on another, then a CRC burst
+    rst_link_up(6, 3);
+    rst_link_up(2, 0);
     fe_down_from[3][6] = slot_i + 20;
     fe_down_to[3][6]   = slot_i + 80;
     fe_drop_from[5][1] = slot_i + 30;
@@ -847,16 +852,28 @@ module mqv_tb_test
     fe_drop_to[0][2]   = slot_i + 100;
     traffic_run(200);
     // Six bad cells in a row take the link down on the fourth
+    rst_link_up(4, 2);
     fe_corrupt_cells[2][4] = 6;
     traffic_run(200);
+
+    // Good DATA cells between the bad IDLE cells may keep this link up, so
+    // its restart is expected only if the link went down
     fe_corrupt_idle[6][7] = 5;
     traffic_run(800);
     drain(6_000, 1_500);
+    if (fe_down_events[6][7] != 0) begin
+      rst_expect(7, 1, 1, 1);
+      rst_expect(1, 7, 1, 1);
+    end
+    $display("  link 6 of core 7 seen down %0d times", fe_down_events[6][7]);
     check_eq(fe_down_events[3][6], 1, "fabric: link 3 of core 6 seen down once");
     check_eq(fe_down_events[0][2], 1, "fabric: link 0 of core 2 seen down once");
     check_eq(fe_down_events[2][4], 1, "fabric: link 2 of core 4 seen down once");
     check_eq(fe_down_events[5][1], 0, "fabric: black hole on link 5 of core 1 keeps it up");
-    finish_checks(1, 7'h40, 7'h00);
+    rst_final();
+
+    // The delay and row models know no pair restart, so they only report
+    compare_with_model(0);
   endtask
 
   task automatic test_reset_chassis();
