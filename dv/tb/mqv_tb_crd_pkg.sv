@@ -441,9 +441,9 @@ package mqv_tb_crd_pkg;
   // ==========================================================================
 
   // RX link of core goes down, so core restarts the pair toward peer now and
-  // again on link up, and peer restarts it when it hears RESTART
+  // again on link up, and peer restarts it when it hears RESTART. Link 0
+  // restarts the internal pair of the core.
   function automatic void crd_pair_down(int core, int peer);
-    if (core == peer) return;
     pair_open[core][peer]    = 1;
     pair_open[peer][core]    = 1;
     pair_im_done[core][peer] = 0;

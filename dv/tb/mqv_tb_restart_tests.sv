@@ -93,12 +93,13 @@ function automatic void rst_expect(int d, int s, int low, int high);
 endfunction
 
 // RX link r of core j goes down and up, so both ends of its static pair
-// restart once. The credit monitor rebases the pair's counts itself.
+// restart once, and link 0 restarts the internal pair once. The credit
+// monitor rebases the pair's counts itself.
 function automatic void rst_link_up(int j, int r);
   int x;
   x = (j - r + NumCores) % NumCores;
   rst_expect(j, x, 1, 1);
-  rst_expect(x, j, 1, 1);
+  if (x != j) rst_expect(x, j, 1, 1);
 endfunction
 
 // Every link at the given one-way latency in slots, set in a chassis reset
