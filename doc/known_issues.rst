@@ -294,20 +294,6 @@ reported as XPASS and must then be taken off the list.
      - The assertion ``a_inflight_floor`` of ``mqv_ecs`` fires at a core
        that keeps running after another core's reset alone. RESTART, which
        resets the credit state of the pairs, is not built (section 1).
-   * - ``chassis_link_down``
-     - Each of the four outages of the test ends in a link-up restart of
-       its pair at both ends (interface section 15.4), but the test checks
-       the pairs as if no restart ran: continuous flow_seq, the credit chain
-       of the pair, no ``LNK_STAGE_DROP`` and ``RSQ_LOST`` equal to the
-       cells lost on the way. The test must take the restart accounting of
-       the restart tests. The earlier finding below was not rerun.
-       Core 2 counts 21 cells of its own pair in ``RSQ_LOST`` where the
-       fabric lost 20 on the way. The extra cell is the one received just
-       before ``lnk_rx_up_i`` falls. ``mqv_link_rx`` checks it two cycles
-       after its last beat, when the flag is already low, and drops it,
-       while the fabric model counts it as forwarded. A probe of
-       ``mqv_link_rx`` alone shows the drop. The resequencer skips the cell
-       once (``RSQ_LATE`` and ``RSQ_DUP`` stay 0).
    * - ``crd_small_bursty``
      - The same refused commit on the small build, then packets never
        delivered, reassembly timeouts and gaps at load 1.0. Handed to the
