@@ -229,6 +229,11 @@ design. None of them fails a test on main.
        pulse, while an unchanged copy built the same way passes. A
        dependence on the random initial values is suspected and was not
        analysed.
+   * - chassis testbench, restarts
+     - The reference model does not restart pairs, so in the restart tests
+       and in ``chassis_link_down`` the comparison of first-stage delays and
+       overload rows with the model only reports. In ``chassis_link_down``
+       it was a failing check before the pair restarts were built.
    * - chassis testbench, credits
      - The credit monitor ignores request and grant fields while the
        receiving core is quiet toward their sender, but does not model the
@@ -295,13 +300,6 @@ reported as XPASS and must then be taken off the list.
 
    * - Test
      - Failure
-   * - ``chassis_link_down``
-     - Each of the four outages of the test ends in a restart of its pair
-       at both ends (interface section 15.4), but the test checks the pairs
-       as if no restart ran: continuous flow_seq, the credit balances of
-       the pair, no ``LNK_STAGE_DROP`` and ``RSQ_LOST`` equal to the cells
-       lost on the way. The first failure is the credit monitor's balance
-       of a VOQ whose credits the restart voided.
    * - ``chassis_dis_reset_order``
      - The peers of the arbiter core hear its RESTART cells after each
        reset and drop the cells staged toward it, so a packet toward the
