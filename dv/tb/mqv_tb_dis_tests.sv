@@ -629,6 +629,7 @@ task automatic test_dis_reset_order();
 
   for (int k = 0; k < OrderResets; k++) begin
     dis_reset_after_order(k + 1, order_slot[k], reset_slot[k]);
+    if (k > 0) rst_lone_again(arb_core);
     traffic_run(4);
     release_at_safe_cycle(8'(1 << arb_core));
     while (slot_i < sync_base[arb_core] + 2) traffic_run(1);
@@ -888,7 +889,6 @@ task automatic dis_select(string name);
     "dis_link_drop":       test_dis_link_drop();
     "dis_stage_drop":      test_dis_stage_drop();
     "dis_reset_arbiter":   test_dis_reset_arbiter();
-    "dis_reset_order":     test_dis_reset_order();
     "dis_arb_link_off":    test_dis_arb_link_off();
     "dis_lead_change":     test_dis_lead_change();
     "dis_lead_refused":    test_dis_lead_refused();

@@ -343,6 +343,12 @@ task automatic rst_lone_begin(int victim);
   for (int d = 0; d < cores_n; d++) if (d != victim) rst_expect(d, victim, 1, 1);
 endtask
 
+// A further reset of the same core, one quiet period after the last
+function automatic void rst_lone_again(int victim);
+  rst_resets[victim]++;
+  for (int d = 0; d < cores_n; d++) if (d != victim) rst_expect(d, victim, 1, 1);
+endfunction
+
 // ============================================================================
 // Tests
 // ============================================================================
@@ -550,6 +556,7 @@ task automatic rst_select(string name);
     "reset_core":        victim = 3;
     "reset_arbiter":     victim = arb_core;
     "dis_reset_arbiter": victim = arb_core;
+    "dis_reset_order":   victim = arb_core;
     "pwr_reset":         victim = 5;
     default:             ;
   endcase
@@ -564,6 +571,10 @@ task automatic rst_select(string name);
     "dis_reset_arbiter": begin
       rst_misroute_ok = 1;
       test_dis_reset_arbiter();
+    end
+    "dis_reset_order": begin
+      rst_misroute_ok = 1;
+      test_dis_reset_order();
     end
     "pwr_reset":       test_pwr_reset(victim);
     "rst_quiet":       test_rst_quiet();
@@ -593,7 +604,7 @@ task automatic rst_select(string name);
   endcase
   if (hot) test_rst_hot(victim, down_slots, resets);
   if (name == "reset_core" || name == "reset_arbiter" || name == "dis_reset_arbiter" ||
-      name == "pwr_reset") begin
+      name == "dis_reset_order" || name == "pwr_reset") begin
     rst_check_restart_cells(victim, RstQuietReset, 1);
     rst_probe_mask = 1 << victim;
   end

@@ -1107,7 +1107,8 @@ module mqv_tb_test
       "dir_link_down":               test_link_down();
       "dir_registers":               test_registers();
       "reset_chassis":               test_reset_chassis();
-      "reset_core", "reset_arbiter", "dis_reset_arbiter", "rst_quiet", "rst_reserve",
+      "reset_core", "reset_arbiter", "dis_reset_arbiter", "dis_reset_order", "rst_quiet",
+          "rst_reserve",
           "rst_link_short", "rst_link_long", "rst_crc_rate", "rst_crc_burst", "rst_dis_drop",
           "rst_core", "rst_arb", "rst_reset_down", "rst_fabric", "pwr_reset":
       rst_select(test_name);
