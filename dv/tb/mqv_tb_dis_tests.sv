@@ -665,7 +665,9 @@ task automatic test_dis_reset_order();
   check_eq(n_dup, 0, "duplicated deliveries");
   check_eq(n_corrupt, 0, "corrupt or unknown deliveries");
   check_eq(n_order, 0, "out-of-order deliveries");
-  sb_final_accounting(1, 0);
+
+  // Packets lost to the pair restarts are classed by the restart accounting
+  sb_final_accounting(1, 1);
   apb_read(arb_core, RegId, value);
   check_eq(value, IdValue, "ID of the arbiter core after the run");
 endtask
