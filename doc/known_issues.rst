@@ -300,12 +300,6 @@ reported as XPASS and must then be taken off the list.
 
    * - Test
      - Failure
-   * - ``chassis_dis_reset_order``
-     - The peers of the arbiter core hear its RESTART cells after each
-       reset and drop the cells staged toward it, so a packet toward the
-       arbiter core is cut at TX and flow_seq restarts at 0. The test's TX
-       monitor runs without the restart accounting of the restart tests
-       and reports 25 cells of cut or unknown packets.
    * - ``chassis_rst_dis_drop``
      - RX link 5 of core 3 goes down across the arrival of a shift-0
        discharge slot, whose cells on that link are core 3's to itself. The
