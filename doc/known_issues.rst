@@ -127,7 +127,12 @@ make target that measured it.
        unit in 683 s of processor time, and a link mutant row takes 103 to
        181 s, of which 37 s are Verilator and the rest the recompile of
        every file of the changed module (``make unit``, ``make mutants``).
-       A whole ``.ci/run`` on two cores was not made.
+       On two cores the processor time of a run, 12,000 to 12,800 s with
+       the chassis test sequence built at ``-O0``, gives at least 100
+       minutes, where the target is under an hour. A run under
+       ``taskset -c 0,1`` on a loaded machine was stopped after 101 minutes
+       in the unit builds, so no two-core figure was measured
+       (``doc/test_plan.rst`` section 9.3).
 
 3 Weaknesses found by tests, probes and review
 ==============================================

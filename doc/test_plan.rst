@@ -1162,12 +1162,27 @@ a CI run may take, but not under an hour. The figures were taken under a
 load of 30 to 46 on eight cores and are likely high, so the run on two cores
 must be measured to confirm them.
 
-Two savings were measured but are not in the build yet. The test sequence
-file built at ``-O0`` saves over 590 s in each chassis build, about 19
-minutes of processor time in all, but its cost in the chassis tests was not
-measured. Verilating the egress buffer unit with ``-fno-dfg`` saves one
-whole-unit recompile among the mutant rows (``doc/known_issues.rst``
-section 5).
+The test sequence file of the chassis testbench, and any other generated
+file over 4 MiB in a chassis build, is now built at ``-O0``
+(``dv/scripts/big_files.mk``). It compiles in about 45 s instead of 720 to
+1,020 s of processor time, and the chassis tests showed no measurable cost
+(``chassis_uniform`` 64 and 62 s at ``-O0`` against 61 and 61 s at ``-O1``,
+``chassis_dis_td30`` 79 against 87 s, ``crd_td_free`` 80 against 86 s, on a
+machine at a load of 20 to 30). The unit test sequences stay at ``-O1``,
+because the sequence is the unit test's own hot loop: at ``-O0`` the
+sequence file of ``unit_ecs`` compiled in 21 s instead of 83 s, but the test
+took 80 s of processor time instead of 50 s. The small chassis is built
+after the full one, so that the 108 of its 111 testbench files that are the
+same come from the compiler cache (not yet seen in a CI run).
+
+With these changes the processor time of ``make ci`` is estimated at 12,000
+to 12,800 s, at least 100 minutes on two cores, so the target of an hour on
+two cores is missed (``doc/known_issues.rst`` section 2). A run under
+``taskset -c 0,1`` on a machine at a load of 20 to 30 had finished lint,
+elaboration, the full chassis and ten unit builds after 101 minutes and was
+stopped, so no two-core figure was measured. The remaining cost is the tests
+(about 3,400 s, mostly the core at ``-O2``), the mutant rows (about 5,600 s)
+and the unit builds (over 3,000 s).
 
 9.4 Results
 -----------
