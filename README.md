@@ -130,8 +130,10 @@ and shared by the eight instances, so the generated C++ shrinks from about
 ## Measured results
 
 The figures below were measured on main, each by the make target named. The
-build, test list, mutant and CI figures come from the latest run of
-`.ci/run` on a clean clone on an 8-core machine. The `make measure` figures
+test list and mutant figures come from runs of `dv/scripts/run_tests.sh` and
+`dv/scripts/mutants.py` on the merged tree that became this release, and the
+build and CI times from the last `.ci/run` on a clean clone on an 8-core
+machine, on the tree before credits and RESTART. The `make measure` figures
 were taken before credits and RESTART were wired into the core, and the
 runs have not been repeated since, so they describe the core without
 credit-based admission.
@@ -141,8 +143,8 @@ credit-based admission.
 | lint: Verilator `-Wall` and slang on `mqv_core` | clean | `make lint` |
 | elaboration of the core in Yosys | clean, 4 min 37 s (beside the builds) | `make elab` |
 | chassis model build (hierarchical, in one job pool with the unit builds) | 8 min 24 s | `make chassis` |
-| test list: 14 unit and model tests, 33 chassis tests | 47 pass, none listed as failing; chassis tests 5 to 110 s each, eight at a time | `make test` |
-| mutants: 40 rows | 36 killed, 2 proved equivalent by eqy, 2 waived; 721 s, 5,612 s of processor time | `make mutants` |
+| test list: 15 unit and model tests, 52 chassis tests (4 of them on the small egress buffer) | 64 pass; 3 listed as failing in `doc/known_issues.rst` (`chassis_rst_quiet`, `chassis_rst_dis_drop`, `crd_small_bursty`); chassis tests 20 to 220 s of processor time each | `make test` |
+| mutants: 41 rows | 37 killed, 2 proved equivalent by eqy, 2 waived | `make mutants` |
 | whole CI run | 26 min 39 s on a clean clone on an 8-core machine that also ran measurement and synthesis jobs at low priority (target under 15 min, missed); not measured on two cores | `.ci/run` |
 | trans-diagonal at 0.3, 0.6 and 0.9, 15,000 + 35,000 slots | 100.000% of offered delivered at each load, mean first-stage delay 13.79, 113.71 and 140.20 slots, equal to the reference model's; 0 out of order, 0 duplicated | `make measure` |
 | uniform at 0.3, 0.6 and 0.9 | 100.000% delivered, mean first-stage delay 9.24, 10.00 and 11.33 slots, equal to the model's; 0 out of order, 0 duplicated | `make measure` |
