@@ -27,24 +27,17 @@ complete in this release. The table gives the effect of each.
        the core leaves them unread. A wiring of both units and of RESTART
        into the core, with the model's credit rules and the credit and
        restart chassis tests, was built and run but is not in this release.
-       It is the second parent of the merge "Keep the credit and RESTART
-       integration in the history, not taken into the tree". With credits
-       binding, ``chassis_dis_td60``, ``chassis_dis_td90``,
-       ``chassis_dis_skew``, ``chassis_dis_one_voq``,
-       ``chassis_dis_link_drop`` and ``crd_dis_skew`` pass against the
-       model, and 27 of its 50 chassis and credit tests pass in its last
-       chassis run, which preceded its last four fixes.
-       Twelve tests that pass here fail with it: the lone-reset and link-down
-       tests (``chassis_reset_core``, ``chassis_reset_arb``,
-       ``chassis_dis_reset_arb``, ``chassis_dis_reset_order``,
-       ``chassis_pwr_reset``, ``chassis_link_down``), three discharge tests
-       on their scenario checks with credits binding
-       (``chassis_dis_stage_drop``, ``chassis_dis_lead``,
-       ``chassis_dis_late_copy``), the bank-sleep tests
-       (``chassis_pwr_regs``, ``chassis_pwr_banks``) and
-       ``chassis_latency``. Its nine new restart tests fail, and
-       ``crd_one_om`` and ``crd_small_bursty`` lose packets on the 512-cell
-       build.
+       It is the second parent of the merge "Keep the integration with its
+       restart fixes in the history, not taken into the tree" (branch
+       ``int3``). On that tree every test of this release passes except
+       ``chassis_dis_reset_order``, which stops at the testbench's cycle
+       watchdog (166,000 cycles) since the last three merges (the first
+       cell of every link in slot S + 1, the credit monitor's rebase at
+       link-down restarts, and the restart accounting of that test), with
+       the cause not found. Of its new tests, ``chassis_rst_quiet``,
+       ``chassis_rst_dis_drop`` and ``crd_small_bursty`` fail and the other
+       17 credit and restart tests pass (``dv/scripts/run_tests.sh`` and a
+       clean-clone ``.ci/run``).
    * - RESTART and the per-peer restart on link up (interface section 15.4)
      - A core reset alone, or an RX outage of more than 256 cells of one
        pair, leaves the peers' resequencers out of step until pair_seq wraps,
