@@ -36,8 +36,8 @@ complete in this release. The table gives the effect of each.
        link-down restarts, and the restart accounting of that test), with
        the cause not found. Of its new tests, ``chassis_rst_quiet``,
        ``chassis_rst_dis_drop`` and ``crd_small_bursty`` fail and the other
-       16 credit and restart chassis tests pass (``dv/scripts/run_tests.sh`` and a
-       clean-clone ``.ci/run``).
+       16 credit and restart chassis tests pass (``dv/scripts/run_tests.sh``
+       and a clean-clone ``.ci/run``).
    * - RESTART and the per-peer restart on link up (interface section 15.4)
      - A core reset alone, or an RX outage of more than 256 cells of one
        pair, leaves the peers' resequencers out of step until pair_seq wraps,
