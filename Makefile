@@ -34,7 +34,20 @@ SUB_JOBS   = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS))
 CHASSIS_FLAGS := --cc --exe --main --hierarchical dv/tb/mqv_tb_core_wrap.vlt
 CORE_WRAP     := Vmqv_tb_core_wrap
 
-.PHONY: all lint elab test unit chassis model sweep measure mutants synth pnr clean
+# The chassis testbench builds its files over 4 MiB, the test sequence, at
+# -O0, because the core takes nearly all of a chassis test's time. The unit
+# builds keep -O1, because there the sequence is the test's own hot loop.
+BIG_FILES     := --file=$(CURDIR)/dv/scripts/big_files.mk
+
+# Processor seconds (user and system) of a recipe's own commands, which the
+# CI summary adds up per step
+CPU_DIR    = $(BUILD)/cpu
+cpu_record = times >$(CPU_DIR)/$(1).times; awk 'NR == 2 { for (i = 1; i <= 2; i++) { split($$i, t, "m"); \
+               sub("s", "", t[2]); s[i] = t[1] * 60 + t[2] } printf "%s %.1f %.1f\n", "$(1)", s[1], s[2] }' \
+               $(CPU_DIR)/$(1).times >$(CPU_DIR)/$(1).cpu
+
+.PHONY: all lint elab test test_long unit chassis chassis_small model sweep measure mutants synth pnr clean \
+        ci test_chassis test_small test_unit
 
 all: lint elab test
 
@@ -43,13 +56,14 @@ all: lint elab test
 # ============================================================================
 
 lint:
-	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) --top-module $(TOP)
-	slang --top $(TOP) -Werror $$(grep -v '^#' $(RTL_F))
+	@mkdir -p $(CPU_DIR)
+	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) --top-module $(TOP) \
+	  && slang --top $(TOP) -Werror $$(grep -v '^#' $(RTL_F)); rc=$$?; $(call cpu_record,lint); exit $$rc
 	@echo "lint: clean"
 
 elab:
-	@mkdir -p $(BUILD)
-	yosys -q -l $(BUILD)/elab.log -s syn/elab.ys
+	@mkdir -p $(BUILD) $(CPU_DIR)
+	yosys -q -l $(BUILD)/elab.log -s syn/elab.ys; rc=$$?; $(call cpu_record,elab); exit $$rc
 	@echo "elab: clean"
 
 # ============================================================================
@@ -58,39 +72,81 @@ elab:
 
 # Unit builds keep one object per generated file, so that a mutant
 # recompiles only the files it changes.
+
 .SECONDEXPANSION:
 $(BUILD)/unit/%/sim: dv/unit/%/files.f $$(wildcard dv/unit/$$*/*.sv) $(wildcard rtl/*.sv)
-	@mkdir -p $(BUILD)/unit/$*
+	@mkdir -p $(BUILD)/unit/$* $(CPU_DIR)
 	+$(VERILATOR) $(SIM_FLAGS) --output-groups 0 --top-module tb_mqv_$* -f dv/unit/$*/files.f \
 	  dv/unit/$*/tb_mqv_$*.sv --Mdir $(BUILD)/unit/$* -o sim >$(BUILD)/unit_$*.build.log 2>&1 \
-	  || { tail -n 30 $(BUILD)/unit_$*.build.log; exit 1; }
+	  || { tail -n 30 $(BUILD)/unit_$*.build.log; exit 1; }; $(call cpu_record,build_unit_$*)
 
-$(BUILD)/chassis/sim: $(wildcard rtl/*.sv rtl/*.f dv/tb/* dv/model/*)
-	@mkdir -p $(BUILD)
-	{ $(VERILATOR) $(VL_FLAGS) $(CHASSIS_FLAGS) --top-module tb_mqv_chassis -f $(RTL_F) -f dv/tb/tb.f \
-	    --Mdir $(BUILD)/chassis -o sim \
-	  && $(MAKE) -C $(BUILD)/chassis/$(CORE_WRAP) -f $(CORE_WRAP).mk $(SUB_JOBS) \
+# The small build gives every core a 512-cell egress buffer
+CHASSIS_DEFS_chassis       :=
+CHASSIS_DEFS_chassis_small := +define+MQV_TB_SMALL_EBUF
+
+# The two builds differ in the core and in two testbench files, so in CI the
+# small one follows the full one and takes the other testbench objects from
+# the cache.
+ifneq ($(filter ci,$(MAKECMDGOALS)),)
+$(BUILD)/chassis_small/sim: | $(BUILD)/chassis/sim
+endif
+
+$(BUILD)/chassis/sim $(BUILD)/chassis_small/sim: $(BUILD)/%/sim: $(wildcard rtl/*.sv rtl/*.f dv/tb/* dv/model/*)
+	@mkdir -p $(BUILD) $(CPU_DIR)
+	{ $(VERILATOR) $(VL_FLAGS) $(CHASSIS_FLAGS) $(CHASSIS_DEFS_$*) --top-module tb_mqv_chassis \
+	    -f $(RTL_F) -f dv/tb/tb.f --Mdir $(BUILD)/$* -o sim \
+	  && $(MAKE) -C $(BUILD)/$*/$(CORE_WRAP) -f $(CORE_WRAP).mk $(SUB_JOBS) \
 	       VM_PREFIX=$(CORE_WRAP) OPT_FAST=$(RTL_OPT) OPT_GLOBAL=$(RTL_OPT) \
-	  && $(MAKE) -C $(BUILD)/chassis -f Vtb_mqv_chassis.mk $(SUB_JOBS) \
-	       OPT_FAST=$(TB_OPT) OPT_GLOBAL=$(RTL_OPT); } >$(BUILD)/chassis.build.log 2>&1 \
-	  || { tail -n 30 $(BUILD)/chassis.build.log; exit 1; }
+	  && $(MAKE) -C $(BUILD)/$* -f Vtb_mqv_chassis.mk $(BIG_FILES) $(SUB_JOBS) \
+	       OPT_FAST=$(TB_OPT) OPT_GLOBAL=$(RTL_OPT); } >$(BUILD)/$*.build.log 2>&1 \
+	  || { tail -n 30 $(BUILD)/$*.build.log; exit 1; }; $(call cpu_record,build_$*)
 
 $(BUILD)/model/sim: $(wildcard dv/model/*)
-	@mkdir -p $(BUILD)/model
-	$(VERILATOR) $(SIM_FLAGS) --top-module mqv_model_selftest -f dv/model/selftest.f \
+	@mkdir -p $(BUILD)/model $(CPU_DIR)
+	+$(VERILATOR) $(SIM_FLAGS) --top-module mqv_model_selftest -f dv/model/selftest.f \
 	  --Mdir $(BUILD)/model -o sim >$(BUILD)/model.build.log 2>&1 \
-	  || { tail -n 30 $(BUILD)/model.build.log; exit 1; }
+	  || { tail -n 30 $(BUILD)/model.build.log; exit 1; }; $(call cpu_record,build_model)
 
 unit: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/sim) $(BUILD)/model/sim
 
 chassis: $(BUILD)/chassis/sim
 
-test: unit chassis
+chassis_small: $(BUILD)/chassis_small/sim
+
+test: unit chassis chassis_small
 	dv/scripts/run_tests.sh $(BUILD)
+
+# One kind of test each
+test_chassis: chassis
+	@mkdir -p $(CPU_DIR)
+	TEST_KINDS=chassis dv/scripts/run_tests.sh $(BUILD); rc=$$?; $(call cpu_record,test_chassis); exit $$rc
+
+test_small: chassis_small
+	@mkdir -p $(CPU_DIR)
+	TEST_KINDS=chassis_small dv/scripts/run_tests.sh $(BUILD); rc=$$?; $(call cpu_record,test_small); exit $$rc
+
+test_unit: unit
+	@mkdir -p $(CPU_DIR)
+	TEST_KINDS="unit model" dv/scripts/run_tests.sh $(BUILD); rc=$$?; $(call cpu_record,test_unit); exit $$rc
+
+# Chassis tests too long for CI
+test_long: chassis
+	TEST_LIST=dv/tests/long.txt dv/scripts/run_tests.sh $(BUILD)
 
 # Each row of dv/mutants/table.tsv on a copy of the tree, against its unit test
 mutants: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/sim)
-	python3 dv/scripts/mutants.py --build $(BUILD) run --jobs $(JOBS)
+	@mkdir -p $(CPU_DIR)
+	python3 dv/scripts/mutants.py --build $(BUILD) run --jobs $(JOBS); rc=$$?; $(call cpu_record,mutants); exit $$rc
+
+# ============================================================================
+# CI
+# ============================================================================
+
+# Run under make -j, so that the builds, the tests and the mutant rows share
+# one pool. Make starts the prerequisites in the order given, so the chassis
+# builds, the longest chain, go first. Mutants do not wait for the unit
+# tests, so that a failed unit test still leaves every mutant row to run.
+ci: test_chassis test_small lint elab test_unit mutants
 
 # ============================================================================
 # Outside CI

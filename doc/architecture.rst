@@ -113,7 +113,8 @@ The dispatcher holds a visible, unpicked count for every VOQ in flops. Three
 join bins per VOQ age by one at each slot start, and the oldest joins the
 count, so cells stamped with arrival slot t become eligible at phase 0 of slot
 t + 3 exactly. In each slot every group registers an eligibility snapshot in
-phase 1, chooses in phase 2 by strict class priority and then the deficit
+phase 1, in which a VOQ needs a joined cell and a balance above its pick
+handshaken in phase 0, chooses in phase 2 by strict class priority and then the deficit
 round robin of the specification, and presents its dequeue request in phase
 3. The deficit and the count are updated at the end of phase 3. A per-link
 count of picked and not yet departed cells stops picking at the static queue
@@ -122,8 +123,10 @@ is released to its static link at the slot start three slots after the pick
 slot.
 
 When the decision view names a discharge for slot p + 6, the staging group
-loads, in the snapshot cycle, each VOQ's count saturated at nine and the
-ranks of the enabled links. It then makes one pick per cycle for eight cycles,
+loads, in the snapshot cycle, each VOQ's count and its credit (balance less
+the pick of phase 0), both saturated at nine, and the ranks of the enabled
+links. A VOQ drops out of the staging when either runs out, and only the
+count decides whether its deficit is cleared. It then makes one pick per cycle for eight cycles,
 from phase 2 of slot p to phase 1 of slot p + 2. A staging pick touches only
 the deficits of its class, so the credited value of every port of that class
 is formed beside the port search and the loop closes in one cycle. The picks
@@ -140,8 +143,8 @@ three registered stages, four VOQs per adder in phase 1, then halves and the
 total in phases 2 and 3. The comparison limits are ``LOAD_ON`` and
 ``LOAD_OFF`` plus eight times the held discharges plus the staging picks still
 to come, so N = W - 8H is never formed. The row is updated in phase 0 and
-copied for the headers at the end of that slot. The balance input is all ones
-until credit accounting is wired.
+copied for the headers at the end of that slot. The balance is the one that
+credit accounting presents to the dispatcher.
 
 2.6 Central arbiter
 -------------------
@@ -229,12 +232,16 @@ entries before it, and an accepted head cell cancels it.
 --------------------------------
 
 The egress buffer holds 4096 cells of 240 bytes in eight single-port banks
-of 512 cells. A write always wins its bank and lands one cycle after the
-resequencer issues it, because the eight tokens on offer are kept in eight
-different banks. A lane whose bank has no free cell while the other banks
-are held by tokens takes the token of a lane that has not written for seven
-cycles, so one receiving lane can fill every bank. Each bank's free list is a never-used counter, a RAM FIFO
-and a two-entry prefetch.
+of 512 cells. Each lane holds one token, drawn from a bank that no other
+token holds while there is one with free cells, and otherwise from a bank
+shared with other tokens. A bank carries at most four tokens and staged
+writes together. A write always wins its bank, and the oldest staged write
+of a bank goes first, so every write lands one to four cycles after the
+resequencer issues it and before the lane's next cell. Free cells are
+therefore usable by any lane whenever two banks hold them. A lane left
+without a token takes the token of a lane that has not written for seven
+cycles, so one receiving lane can fill every bank. Each bank's free list is
+a never-used counter, a RAM FIFO and a two-entry prefetch.
 
 Released cells pass a four-stage reassembly pipeline that keeps one open
 packet per flow (8 sources x 8 ports x 4 classes) in flops, with same-flow
@@ -248,7 +255,34 @@ masters keeps three cells in flight and shifts them in 16-byte steps onto
 free lists by two walkers, and a read of a cell is held while a write of its
 link entry is still queued.
 
-2.10 Registers
+2.10 Credit accounting
+----------------------
+
+Credit accounting keeps, per VOQ in flops, the waiting count E - S, the
+balance G - S, both in 14 bits, and the newest grant count mod 128. Appends,
+picks and grant fields are registered in the cycle they arrive and applied one
+cycle later, so the balance seen by the dispatcher and the load monitor counts
+events up to two cycles back. The dispatcher takes off the pick of the
+previous cycle itself. Each partner core has a request choice that snapshots
+the counts in phase 1, searches the 32 entries from its pointer in phase 2 and
+loads the field in phase 3. The link TX latches the field of its slot
+destination at phase 0, with the row and decision fields, and reports a sent
+message when the static link carries a cell of any type to its own OM. The
+pair from a core to itself is passed inside ``mqv_core``.
+
+2.11 Egress credit scheduler
+----------------------------
+
+The scheduler holds R_f, G_f, the sent counts, marks, expected flow_seq and
+open state of 256 flows, the reservations in flight per source and the
+charged and lent cells per port. Each ``mqv_ecs_port`` makes the two grant
+decisions of its port in phases 2 and 3 from the pacing level, the class and
+source weights and the space test. The free count of the egress buffer is
+sampled in phase 1. Grants are applied in phase 0 of the next slot and carried
+back to the sources in the grant fields, and the grant of the internal pair
+goes straight to credit accounting.
+
+2.12 Registers
 --------------
 
 The register block is an APB4 slave with no wait states, whose ``pready``
@@ -320,10 +354,15 @@ written to ``BUILD/syn/<unit>.rpt`` and lists its size, its worst path and
 the worst path of each of its ten worst register pairs.
 
 The table below gives every unit that ``make synth`` has finished, with the
-synthesis time of its flow step as wall time on a shared machine and, in
-parentheses, the processor time of its Yosys run. The machine carried a load
-of 25 to 30 on eight cores for all but ``mqv_link_rx``, so the wall times are
-up to five times the processor times.
+commit of the tree that it ran on and the synthesis time of its flow step as
+wall time on a shared machine and, in parentheses, the processor time of its
+Yosys run. The runs on ``6e8f07e`` and on the later commits named, which
+change only the documents, were made two at a time at a load of 13 to 30 on
+eight cores. ``mqv_link_rx``, ``mqv_reseq`` and ``mqv_ecs`` were not run
+again on that commit, so their figures predate the later changes to those
+units. ``mqv_ecs`` was run at a load of about 40, where its Yosys run got 15%
+of a core. Section 2 of ``doc/known_issues.rst`` lists the units that did not
+finish.
 
 .. list-table:: Synthesis at 384 MHz, slow corner (``make synth``)
    :header-rows: 1
@@ -334,61 +373,118 @@ up to five times the processor times.
      - Macros
      - Worst setup slack (ps)
      - Synthesis time
+     - Commit
+   * - ``mqv_host_ingress``
+     - 408,921
+     - 60,819
+     - 0
+     - -14,030
+     - 38 min 53 s (33 min 24 s)
+     - ``6e8f07e``
+   * - ``mqv_ibm``
+     - 588,214
+     - 14,321
+     - 384
+     - -3,024
+     - 47 min 35 s (41 min 31 s)
+     - ``d4d5e18``
+   * - ``mqv_credit``
+     - 170,855
+     - 13,826
+     - 0
+     - +390
+     - 21 min 35 s (17 min 16 s)
+     - ``6e8f07e``
    * - ``mqv_load_mon``
      - 45,154
      - 1,752
      - 0
      - +616
-     - 22 min 58 s (4 min 17 s)
-   * - ``mqv_link_tx``
-     - 108,382
-     - 22,742
+     - 4 min 33 s (4 min 02 s)
+     - ``6e8f07e``
+   * - ``mqv_dispatch``
+     - 229,895
+     - 17,967
      - 0
-     - +690
-     - 8 min 14 s (4 min 36 s)
+     - +31
+     - 37 min 04 s (31 min 42 s)
+     - ``6e8f07e``
+   * - ``mqv_arbiter``
+     - 71,507
+     - 1,796
+     - 0
+     - -3,460
+     - 37 min 08 s (33 min 42 s)
+     - ``9a9ef99``
+   * - ``mqv_link_tx``
+     - 111,260
+     - 22,772
+     - 0
+     - +611
+     - 6 min 31 s (5 min 27 s)
+     - ``6e8f07e``
+   * - ``mqv_pair_seq``
+     - 29,211
+     - 1,608
+     - 0
+     - +586
+     - 2 min 34 s (1 min 54 s)
+     - ``6e8f07e``
    * - ``mqv_link_rx``
      - 18,686
      - 4,119
      - 0
      - +1,531
      - 1 min 32 s (1 min 02 s)
-   * - ``mqv_pair_seq``
-     - 27,521
-     - 1,608
-     - 0
-     - +580
-     - 6 min 56 s (1 min 45 s)
+     - ``1f76fb3``
    * - ``mqv_reseq``
      - 120,482
      - 6,525
      - 32
      - +704
      - 67 min 59 s (14 min 59 s)
-   * - ``mqv_credit``
-     - 161,907
-     - 13,818
+     - ``fe276aa``
+   * - ``mqv_ecs``
+     - 126,937
+     - 11,443
      - 0
-     - +201
-     - 63 min 19 s (19 min 00 s)
-   * - ``mqv_dispatch``
-     - 203,517
-     - 16,895
+     - +312
+     - 71 min 30 s (10 min 25 s)
+     - ``555ef0e``
+   * - ``mqv_regs``
+     - 79,582
+     - 17,702
      - 0
-     - +307
-     - 49 min 11 s (not recorded)
-   * - ``mqv_arbiter``
-     - 70,665
-     - 1,788
-     - 0
-     - -3,441
-     - 55 min 48 s (not recorded)
+     - -49,846
+     - 12 min 48 s (10 min 27 s)
+     - ``6e8f07e``
 
-No logic path of these units fails. The two failing ends of ``mqv_arbiter``
-are in the engine's clock gate, which the flow built from the behavioural
-latch of ``mqv_clock_gate`` instead of the platform's clock-gate cell: the
-path from ``rst_ni`` into the latch (-3,441 ps) and the latch output into the
-gating AND (-28 ps). Its worst logic path keeps +557 ps. The worst paths are
-given in the table below.
+The ingress buffer manager fails on logic paths, with -3,024 ps on the worst
+of 68,546 failing ends over 69 cell levels. Its worst path starts at a
+dequeue request (``deq_i``), decodes the banks that the dequeues read in
+``mqv_ibm_deq``, picks the write banks around them in the allocator
+(``u_wr/u_alloc``), forms the write addresses of the link RAMs in
+``mqv_ibm_wr`` and ends in the compare of the link RAM's read-write
+forwarding (``fwd_hit_q``). The same chain ends in the free-list heads
+(-2,887 ps) and in the RAM address pins (-2,790 ps), and the power
+controller's load sum has -2,076 ps. The chain of dequeue, allocation and
+write in one cycle needs a pipeline stage between the dequeue decode and the
+allocator, which changes when a bank is known to be busy, so it is not a
+local register stage and is listed in ``doc/known_issues.rst`` section 2.
+
+Three more units fail, only on paths from the reset port. Before placement the
+reset port drives every asynchronous reset pin of a unit with no buffer tree,
+so the timer gives it a slew of tens of nanoseconds. In ``mqv_regs``,
+``pready`` is the synchronised reset, and the path to it has -49,846 ps. In
+``mqv_host_ingress`` the reset reaches the enables of the channel clock gates,
+``tready`` and the skid registers of the segmenters, with -14,030 ps on the
+worst of 9,504 failing ends. A separate run of the timer on the same netlist
+with ``rst_ni`` excluded, made by hand and not part of ``make synth``, gives
+host ingress +481 ps. In ``mqv_arbiter`` the reset reaches the enable of the
+engine's clock gate (-3,460 ps on one end). ``doc/known_issues.rst``
+section 2 lists all three. The synthesis of ``mqv_ebm`` did not finish
+(section 2 of the same document). The worst paths are given in the table
+below, with the worst logic path of each of the three units.
 
 .. list-table:: Worst setup path of each unit (``make synth``)
    :header-rows: 1
@@ -397,56 +493,107 @@ given in the table below.
      - Start point
      - End point
      - Cell levels
+   * - ``mqv_host_ingress``
+     - ``rst_ni``
+     - ``gen_chan[1].u_chan_gate/u_icg/ENA``
+     - 2
+   * - ``mqv_host_ingress`` (logic)
+     - ``cfg_i[289]``
+     - ``gen_chan[5].u_segmenter/end_q[51]``
+     - 34
+   * - ``mqv_ibm``
+     - ``deq_i[30]``
+     - ``fwd_hit_q[1]``
+     - 69
+   * - ``mqv_credit``
+     - ``core_id_i[0]``
+     - ``ev_o[2]``
+     - 15
    * - ``mqv_load_mon``
-     - ``voq_balance_i[1941]``
+     - ``voq_credit_i[1941]``
      - ``quad_q[558]``
      - 24
+   * - ``mqv_dispatch``
+     - ``g_group[1].u_group/avail_q[27]``
+     - ``g_group[1].u_group/u_join/g_voq[14].count_q[12]``
+     - 53
+   * - ``mqv_arbiter``
+     - ``rst_ni``
+     - ``u_engine_gate/u_icg/ENA``
+     - 2
+   * - ``mqv_arbiter`` (logic)
+     - ``phase_i[1]``
+     - ``u_follower/hdr_entry_o[3]``
+     - 27
    * - ``mqv_link_tx``
-     - ``depart_slot_i[5]``
-     - ``dis_depart_o``
-     - 10
+     - ``core_id_i[0]``
+     - ``crd_sent_o``
+     - 11
+   * - ``mqv_pair_seq``
+     - ``voq_i[17]``
+     - ``flow_seq_o[12]``
+     - 12
    * - ``mqv_link_rx``
      - ``core_id_i[2]``
      - ``rx_valid_o``
      - 8
-   * - ``mqv_pair_seq``
-     - ``voq_i[0]``
-     - ``flow_seq_o[0]``
-     - 13
    * - ``mqv_reseq``
      - ``cfg_i[83]``
      - ``find_vec_q[112]``
      - 25
-   * - ``mqv_credit``
-     - ``core_id_i[0]``
-     - ``ev_o[7]``
-     - 18
-   * - ``mqv_arbiter`` (logic)
-     - ``phase_i[1]``
-     - ``u_follower/view_o[8]``
-     - 24
-   * - ``mqv_dispatch``
-     - ``slot_i[0]``
-     - ``g_group[1].u_group/u_join/g_voq[23].count_q[13]``
-     - 28
+   * - ``mqv_ecs``
+     - ``acc_i[2]``
+     - ``refund_q[13]``
+     - 34
+   * - ``mqv_regs``
+     - ``rst_ni``
+     - ``apb_rsp_o[33]``
+     - 2
+   * - ``mqv_regs`` (logic)
+     - ``apb_req_i[45]``
+     - ``apb_rsp_o[8]``
+     - 20
 
-The worst path of ``mqv_link_rx`` runs from the ``core_id_i`` port through
-the destination check, and its CRC step has more slack than that. The worst
-path of ``mqv_pair_seq`` is a combinational path from an input port to an
-output port, which has 40% of the period. The load monitor's worst path takes
-a VOQ's balance through the minimum with its waiting count and the first
-four-input sum. The worst path of ``mqv_credit`` is also a combinational path
-from an input port to an output port, from ``core_id_i`` to the event output
-``ev_o``, and it keeps 201 ps of its 40% share of the period. The worst path of
-``mqv_link_tx`` runs from ``depart_slot_i`` to the discharge departure output
-``dis_depart_o``. The dispatcher's worst path runs from the slot number
-through the join bins' age compare into a VOQ's visible count, and most of its
+The dispatcher keeps the least slack. Its worst path starts at a staging
+availability bit (``avail_q``) of a dispatch group, runs through the class
+priority and the deficit round-robin search of the staging pick, whose result
+is buffered out to the 32 VOQs of the group, and ends in the decrement of a
+VOQ's visible count in the join bins (``count_q``). The next paths of the
+unit run from ``cfg_i`` into the DRR deficits (+173 ps) and
+from the staging credit counts into the staging total (+227 ps). Most of its
 flops are the join bins.
+
+The worst paths of ``mqv_credit``, ``mqv_link_tx`` and ``mqv_pair_seq`` are
+combinational paths from an input port to an output port, which have 40% of
+the period, and so is the worst logic path of ``mqv_regs``, from the APB
+address through the read data select to ``prdata`` (+161 ps). The worst
+logic path of host ingress runs from ``cfg_i`` through
+the admission check into the packet-end queue of a segmenter (``end_q``).
+The load monitor's worst path takes a VOQ's credit balance
+through the minimum with its waiting count and the first four-input sum. The
+worst path of ``mqv_link_rx`` runs from the ``core_id_i`` port through the
+destination check, and its CRC step has more slack than that. The worst path
+of ``mqv_ecs`` runs from the acceptance input ``acc_i`` through the refund
+sum into ``refund_q``, and its pool sum ahead of the first grant keeps more
+slack than that.
 
 The resequencer netlist contains the two-cycle release selection and skip
 search of section 2.8. Its worst path runs from the ``LOSS_TIMEOUT`` field of
 ``cfg_i`` through the timer compare and the source pick into the copied window
 of the skip search (``find_vec_q``). Its ports carry the payloads of eight
 lanes in and out (about 31,000 bits), which makes its timing step slow.
-Section 2 of ``doc/known_issues.rst`` lists the units whose synthesis or
-timing has not finished.
+
+The flow defines ``MQV_ASAP7_ICG``, so ``mqv_clock_gate`` is built from the
+platform's integrated clock-gate cell (``ICGx1_ASAP7_75t_R``) and the timer
+checks it as a clock gate. Without the define the wrapper falls back to its
+behavioural latch, which the timer treats as a data path.
+
+Two data crossbars are written as one-hot AND-OR selects to keep the mapped
+logic shallow. The egress write allocator registers, beside each staged
+write, which lane feeds each bank, so a bank's write data is an AND-OR over
+the eight staged lanes one cycle after the lane write. Each IBM TX lane is likewise an AND-OR
+over the eight banks' read data. The write data of each IBM bank is still an
+eight-to-one select of the channels' cells. These two crossbars of 1,920-bit
+cells are most of the logic of ``mqv_ibm``. Section 2 of
+``doc/known_issues.rst`` lists the units whose synthesis or timing has not
+finished.

@@ -54,15 +54,20 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
      - critical
      - Full-width enqueue and pick counts per VOQ. The request carries a
        bounded cumulative count.
-     - ``unit_ibm`` (VOQ past 128, 256 and 1000 cells, then drained); the
-       request encoding is not built yet
+     - ``unit_ibm`` (VOQ past 128, 256 and 1000 cells, then drained);
+       ``unit_credit`` (request count, wrap and acceptance window);
+       ``crd_deep_voq`` (a VOQ past 1,000 cells keeps its request within
+       W of its grants, then drains)
    * - R4
      - Copies of cumulative counts sent in a discharge slot arrive late on
        skewed links and move a grant backwards, so cells leave without credit.
      - critical
      - Request, grant and row are taken only from the pair's static path and
        only when ahead by 1 to 63.
-     - Murphi message model (``make model``); RTL not built yet (credits)
+     - Murphi message model (``make model``); ``unit_credit`` (values
+       taken only from the static path and only 1 to 63 ahead);
+       ``crd_dis_skew`` (discharge copies on slow links ignored, no pick
+       without a credit)
    * - R5
      - A RESTART quiet period shorter than twice the one-way latency accepts
        a stale cell and an old grant.
@@ -70,14 +75,19 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
      - The quiet period exceeds twice the maximum one-way latency plus the RX
        pipeline. Request and grant fields are ignored in either side's quiet
        period.
-     - Murphi message model; RTL not built yet (RESTART)
+     - Murphi restart model (fails with a quiet period of two slots);
+       ``unit_restart`` (quiet length from ``QUIET`` and ``ARB_MAX_LAT``);
+       ``chassis_rst_quiet`` and ``chassis_rst_core`` (stale cells dropped
+       in the quiet period)
    * - R6
      - Egress reservations in flight leak when a peer restarts, until the
        egress buffer is fully reserved.
      - critical
      - Reservations in flight are kept per source and released and counted
        on RESTART.
-     - Murphi message model; RTL not built yet (credits)
+     - Murphi message model; ``unit_ecs`` (reservations of a restarted
+       source released); ``chassis_reset_core`` and
+       ``chassis_rst_reserve`` (long list, ten resets, no leak)
    * - R7
      - Eight discharge cells in one single-port bank cannot all be read in
        one slot.
@@ -119,20 +129,26 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
      - A waiting grant wakes its link after CTRL_WAIT slots, and a repeated
        request makes the OM send its current grant again.
      - ``unit_credit`` and ``unit_ecs`` (repeat request resends the grant,
-       control wake after ``CTRL_WAIT``); not wired into the core, and link
-       sleep is not built
+       control wake after ``CTRL_WAIT``); ``crd_lost_grant`` (grants lost
+       for 300 slots, the wake count rises and the blocked VOQs drain, with
+       every link awake); the sleeping-link case waits for link sleep
    * - S2
      - An outage that loses more than 256 cells of one pair leaves the
        resequencer head behind the window. Later cells are dropped as late or
        out of window until pair_seq wraps, and the lost cells are never
        counted or their reservations released.
      - critical
-     - When an RX link comes back up, both ends of its static pair run the
-       per-peer RESTART procedure.
+     - When an RX link goes down, its core restarts the static pair and
+       holds it quiet until the link is up. When the link comes back up,
+       both ends of the pair run the per-peer RESTART procedure.
      - Murphi restart model (``make model``), which also found that an
        outage starting while the receiver sleeps needs the keep-alive and RX
-       sleep limit of interface section 15.3; RESTART is not built yet, and
-       the chassis cases are planned in the test plan
+       sleep limit of interface section 15.3; ``unit_restart`` (link-up
+       restart); ``chassis_rst_link_short``, ``chassis_rst_reset_down`` and
+       ``chassis_rst_link_long`` (long list, more than 256 cells of one
+       pair lost), which now fails its scenario check because the pair is
+       held quiet from the start of the outage and credits stop the cells
+       toward the down link after 98 (``doc/known_issues.rst``)
    * - S3
      - A loss of exactly 64 cells of one flow keeps flow_seq in step, so
        reassembly splices two packets into one that looks good.
@@ -148,18 +164,21 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
      - critical
      - One maximum-size packet of space per port is withheld from ordinary
        grants and lent to one open packet at a time.
-     - ``unit_ecs``; the scheduler is not wired into the core yet
+     - ``unit_ecs`` (lending); ``crd_one_om`` (20-cell packets of all 256
+       flows into one OM on the 512-cell build)
    * - S5
      - A host port that holds tready low gathers every egress cell and
        blocks the other seven ports.
      - major
      - Reserved plus stored cells per port are limited, and each port has a
        guaranteed share.
-     - ``unit_ecs``; the scheduler is not wired into the core yet
+     - ``unit_ecs`` (cap and share); ``crd_stall`` (long list, one port
+       stalled for 10,000 slots)
    * - S6
      - Pacing grants in cells holds two-cell 300-byte packets to 67% of line
        rate, and 64-byte packets need more than one grant per slot.
      - major
      - Pacing counts bytes with a refund on arrival, and a port may grant
        twice per slot.
-     - ``unit_ecs``; the scheduler is not wired into the core yet
+     - ``unit_ecs`` (pacing in bytes, two grants per slot);
+       ``crd_short_pkts`` (300-byte packets at line rate on every port)

@@ -300,11 +300,11 @@ the table below.
      - overload row (section 12.1)
    * - request
      - 58:46
-     - valid (46), VOQ {port, class} (51:47), count (58:52); 0 in this release
+     - valid (46), VOQ {port, class} (51:47), count (58:52) (section 14.4)
    * - grant
      - 71:59
-     - valid (59), flow {port, class} (64:60), count (71:65); 0 in this
-       release
+     - valid (59), flow {port, class} (64:60), count (71:65) (section
+       14.4)
    * - decision
      - 95:72
      - arbiter flag (72), target slot (79:73), four entries {discharge,
@@ -312,9 +312,10 @@ the table below.
 
 A DATA cell carries a packet segment. An IDLE cell has src set, dst set to the
 link's destination in its slot (section 12.5), the row and decision fields
-set as for every cell, every other field 0 and a zero payload. SLEEP and
-RESTART cells are not sent in this release, and a receiver drops them after
-its CRC and dst checks.
+set as for every cell, the request and grant fields of its destination
+(section 14.4), every other field 0 and a zero payload. RESTART cells are
+described in sections 15.3 and 15.4. SLEEP cells are not sent in this
+release, and a receiver drops them after its CRC and dst checks.
 
 pair_seq starts at 0 after reset for every destination and increases by one
 for each DATA cell sent to that destination. flow_seq starts at 0 after reset
@@ -349,8 +350,9 @@ Each complete cell is checked in this order:
 1. CRC. A bad CRC drops the cell and counts ``LNK_CRC_ERR``.
 2. dst. A cell whose dst is not ``core_id_i`` is dropped and counted in
    ``LNK_MISROUTE``.
-3. type. IDLE cells are counted in ``LNK_IDLE_RX`` and dropped. SLEEP and
-   RESTART cells are dropped. DATA cells are counted in ``LNK_CELLS_RX``.
+3. type. IDLE cells are counted in ``LNK_IDLE_RX`` and dropped. SLEEP cells
+   are dropped, and RESTART cells are dropped after the check of section
+   15.4. DATA cells are counted in ``LNK_CELLS_RX``.
 
 A link is down while ``lnk_rx_up_i`` is low, and from the ``DOWN_CRC``-th
 consecutive CRC error on. It is up again after ``UP_GOOD`` consecutive cells
@@ -406,7 +408,7 @@ The cells of a packet with arrival slot t join their VOQ at the start of slot
 t + 3, after the cells of packets that joined earlier. Packets of different
 channels with the same arrival slot and the same VOQ join in an order the core
 chooses. A VOQ is eligible in slot p when it holds a cell that has joined and
-has not been picked.
+has not been picked, and it holds a credit for it (section 14.8).
 
 In each slot p every group with an eligible VOQ picks exactly one cell, the
 oldest cell of one VOQ, by the rules below, except in the slots that section
@@ -435,8 +437,11 @@ Software must program every ``DRR_QUANTUM`` to at least 240. A smaller value
 still gives the port one cell per visit, so the ports alternate cell by cell.
 
 A group does not pick while its static link is disabled in ``TX_ENABLE`` or
-the core is unsynchronised, and its cells wait. Packets that arrive before the
-core is synchronised join at a slot the specification leaves open.
+the core is unsynchronised, and its cells wait. Group g makes no pick, static
+or staging, in the cycle that a restart toward core g is run or while core g
+is in its quiet period (section 14.10). A staging cut short this way makes no
+further picks. Packets that arrive before the core is synchronised join at a
+slot the specification leaves open.
 
 6.3 Departures
 --------------
@@ -479,7 +484,9 @@ offset is (q - H) mod 512, and the cell is treated as the table below shows.
 
 An accepted cell is given an egress buffer cell and written. When no egress
 cell is free it is kept in the window as a lost entry without data, counted
-in ``RSQ_NO_BUFFER``.
+in ``RSQ_NO_BUFFER``. Every cell that a core sends is granted against
+reserved egress space (section 14.6), so such a loss is an error that the
+count makes visible.
 
 Entries are released in pair_seq order from the head, up to eight per slot
 for the whole core. A lost entry is released as a loss notice to reassembly.
@@ -579,6 +586,45 @@ first beat, ``tkeep`` all ones but on the last beat, ``tlast`` on the last
 beat, ``tid`` = source core, ``tuser`` = class and ``tdest`` =
 {``core_id_i``, port}. It sends at most one beat per cycle and holds the beat
 while ``tready`` is low. Each packet sent is counted in ``EBM_PKT_OUT``.
+
+7.4 Restart of a peer
+---------------------
+
+The per-peer procedure of section 15.4 flushes the window of x. The flush
+starts in the cycle after the procedure runs. It releases the present entries
+in pair_seq order and skips each run of missing entries before a present
+entry as soon as the head reaches it, without the loss timer. It ends when no
+entry is left, and the head then becomes 0. Missing entries after the last
+present one are not counted. Each skip of a flush is counted in ``RSQ_LOST``
+and declared lost to the egress credit scheduler as a timeout skip is
+(section 14.6). A flushing source is served first on the release lanes. A
+flush of r runs of missing entries and p present entries ends within
+4 r + (p + r) / 2 + 8 cycles of the procedure while reassembly takes every
+release. That is at most 648 cycles (162 slots), for a window of 128 present
+entries that alternate with 128 missing ones.
+
+From the cycle after the procedure runs until both the quiet period of x and
+the flush have ended, every DATA cell of x is dropped before the window check
+and counted in ``RSQ_QUIET_DROP`` of x. Such a cell takes no egress cell and
+is neither accepted nor declared lost, so it releases no reservation.
+``RSQ_QUIET_DROP`` takes one drop of a source per cycle, so a burst of drops
+is counted over the following cycles. A procedure that runs again in the
+quiet period continues the flush, or finds the window empty.
+
+Reassembly applies the restart of x in the cycle after the quiet period of x
+ends. A flush shorter than the quiet period has then released every cell of
+the window. In that cycle every
+flow of x is marked as not seen, so that its next cell is taken whatever its
+flow_seq, and every flow of x without an open packet becomes idle. The cells
+of the flush have joined their packets under the old state, so a packet that
+they complete is delivered. The open packets of x are then dropped, one flow
+of x per cycle over 32 cycles, their stored cells are freed, and each is
+counted in ``EBM_DROP_GAP`` of its port. A flow whose drop meets a full queue
+of dropped packets is visited again in another round. The reassembly timeout
+scan waits while the flows are visited. Sources whose quiet periods end
+together are visited one after the other. No cell of x can reach reassembly
+in these cycles, because x sends again only against a grant made after its
+quiet period.
 
 8 Delivery identity
 ===================
@@ -808,16 +854,22 @@ the net count is
 
     N(p, j) = W(p, j) - 8 H(p, j)
 
-where W(p, j) is the number of cells in the 32 VOQs of OM j that have joined
-(section 6.2) and have not been picked, counted at the start of slot p before
-the picks of slot p, and H(p, j) is the number of discharge slots toward OM j
+where W(p, j) counts the waiting cells of the 32 VOQs of OM j, each VOQ
+limited to its balance, at the start of slot p before the picks of slot p,
+and H(p, j) is the number of discharge slots toward OM j
 (section 12.4) that the core has in its decision table at the start of slot p
 and whose staging slot T - 6 is p or later, that is with (T - p) mod 128 from
 6 to 64. The OM of a discharge with shift s is (i + s) mod 8 for core i. The
 picks that stage a discharge (section 12.5) count as picks of its staging slot
-T - 6, although some of them are made in slot T - 5, so W(T - 5, j) already
-excludes all of them. Once
-credit accounting is built, W counts min(waiting, balance) per VOQ instead.
+T - 6, although most of them are made in the two slots after it, so
+W(T - 5, j) already excludes all of them.
+
+Each VOQ v adds min(J_v, B_v) to W. J_v is the waiting count of v, the cells
+that have joined and have not been picked. B_v is the balance counted with the
+same picks: the grants that the balance of phase 1 of slot p holds (section
+14.8) less every pick of v of the slots before p, each staging pick in its
+staging slot. Cells appended but not yet joined do not count in W.
+
 Row bit j is updated once per slot. It becomes 1 when N(p, j) is at least
 ``LOAD_ON``, becomes 0 when N(p, j) is below ``LOAD_OFF``, and keeps its value
 otherwise, with the thresholds in force in slot p. When both hold, which needs
@@ -1058,10 +1110,10 @@ restarted in a running chassis. Its decision table lacks the discharges
 announced before the reset, and their targets lie before slot S + 64, where S
 is the slot of its first sync pulse. Such a core makes no static pick in slots
 S to S + 59, so no static cell departs before slot S + 64. In those slots its
-links send IDLE cells unless its table holds a discharge for the slot, which
-it stages and sends as usual. An IDLE cell sent in a slot that the fabric
-elements shift reaches another core, which drops it and counts it in
-``LNK_MISROUTE``. A core that receives no such cell before its first sync pulse
+links send RESTART cells (section 15.4) unless its table holds a discharge for
+the slot, which it stages and sends as usual. A RESTART cell sent in a slot
+that the fabric elements shift reaches another core, which drops it and
+counts it in ``LNK_MISROUTE``. A core that receives no such cell before its first sync pulse
 is not held. This is the case when the whole chassis leaves reset together,
 because no core sends before the sync pulse.
 
@@ -1109,18 +1161,14 @@ first sync pulse comes L slots or more after its reset.
 13 Parts not built yet
 ======================
 
-Credit accounting, the egress credit scheduler, link sleep, RESTART and the
-clock gates of the links and of the egress side of the host channels are not
-built in this release. The header fields that they use are sent as zero. Until the
-egress credit scheduler reserves space, a cell that finds no free egress cell
-is lost (section 7.1).
+Link sleep and the clock gates of the links and of the egress side of the
+host channels are not built in this release. SLEEP cells are not sent, and
+the control wake requests of section 14.7 are raised and counted but wake no
+link.
 
-They will follow the rules below, each settled from a review of the plan.
-
-* When an RX link comes back up, both ends of its static pair run the
-  per-peer RESTART procedure. Reservations for the lost cells are released
-  and counted, balances are voided and pair_seq restarts, so an outage longer
-  than the window cannot leak egress space.
+RESTART is built in the link layer, the arbiter, the dispatcher, credit
+accounting, the egress credit scheduler, the resequencer, reassembly and the
+restart unit ``mqv_restart`` (sections 7.4, 14.10 and 15.4).
 
 14 Credits
 ==========
@@ -1137,10 +1185,13 @@ scheduler the output side.
 ------------------------
 
 For each VOQ v credit accounting keeps three cumulative counts, all 0 after
-reset: E, the cells appended to v (counted when the IBM appends a packet), S,
-the cells picked from v, and G, the newest credit count granted to v by its
-OM. The waiting cells are E - S and the balance is G - S. The counts never
-wrap in the reference model. The hardware keeps E - S and G - S in 14 bits and
+reset: E, the cells appended to v (all cells of a packet at once, at the IBM's
+enqueue event), S, the cells picked from v, and G, the newest credit count granted to v by its
+OM. E - S is the number of cells held for v and G - S is its balance. The
+waiting cells of v, which the dispatcher and the load monitor use (sections
+6.2 and 12.1), are the cells that have joined and have not been picked. They
+are never more than E - S (section 14.8). The counts never wrap in the
+reference model. The hardware keeps E - S and G - S in 14 bits and
 G mod 128, which suffices because the ingress buffer holds 8192 cells and the
 balance never exceeds E - S + 63.
 
@@ -1233,9 +1284,11 @@ only then does the sender record the count as sent, clear the entry's mark if
 it was set when the entry was chosen, and set P to the index plus 1, before it
 chooses for slot d + 1. A mark set after the choice is kept. In a discharge
 slot with another shift, or while the static link is disabled or the core is
-unsynchronised, the message is not sent and the state is kept. The internal
-pair sends in every slot. A field is all zero until the first choice after
-reset.
+unsynchronised, the message is not sent and the state is kept. While the
+partner is in a restart or quiet period (section 14.10) the partner ignores
+the field, so the sender keeps its state as if the message had not been sent.
+The internal pair sends in every slot. A field is all zero until the first
+choice after reset.
 
 14.5 Grant decision
 -------------------
@@ -1376,21 +1429,24 @@ Credit accounting and the egress credit scheduler count an event presented
 to them in cycle c from cycle c + 2. An event presented in slot q (phases 0
 to 3) therefore counts for the choices and decisions made in slot q + 1 and
 later. The events and the cycle in which each is presented are given in the
-table below.
+table below. The names in parentheses are signals of ``mqv_core``.
 
 .. list-table:: Credit events
    :header-rows: 1
+   :widths: 45 55
 
    * - Event
      - Presented in
-   * - packet append (E increases by its cells)
-     - the cycle of the IBM's enqueue event
-   * - pick (S increases by 1)
-     - the cycle of the dequeue handshake
+   * - packet append, E increases by its cells
+     - the cycle of the IBM's enqueue event (``enq_valid``, ``enq``)
+   * - pick, S increases by 1
+     - the cycle of the dequeue handshake (``deq_fire``, ``deq``), static
+       and staging picks alike
    * - request or grant field of a forwarded header
-     - the cycle link RX forwards the header
+     - the cycle link RX forwards the header (``rx_hdr_valid``, ``rx_hdr``)
    * - field of the internal pair
-     - phase 0 of slot d - 1, for the field of slot d
+     - phase 0 of slot d - 1, for the field of slot d (``crd_int_gnt`` to
+       credit accounting, ``crd_int_req`` to the scheduler)
    * - cell accepted, with or without an egress cell
      - the cycle the resequencer classifies it
    * - cells declared lost
@@ -1402,17 +1458,49 @@ table below.
    * - egress buffer free count
      - the value in phase 1 of the deciding slot
 
+The dispatcher registers the same enqueue event and joins the cells no
+earlier than cycle c + 2 (at once when the append is late, otherwise at a
+later slot start, section 6.2). E therefore counts every cell from the cycle
+in which a late append joins, and before any other join, so E - S never
+falls below the joined cells not yet picked.
+
 Within slot q both units take their counts in phase 1, choose the message
 entries and the first grant of each port in phase 2, load the fields and
 choose the second grants in phase 3, and in phase 0 of slot q + 1 present the
 fields, take the sent reports and apply the grants of slot q. The grants are
 applied after the events presented up to phase 3 of slot q, so L_p and B_p
-see those events first.
+see those events first. The grants of slot q appear on ``ecs_grant`` in
+phase 0 of slot q + 1, one cycle.
 
-The balance that credit accounting presents to the dispatcher and the load
-monitor in cycle c counts the events presented up to cycle c - 2. A VOQ is
-eligible for a pick handshaken in cycle c only while that balance exceeds the
-number of its picks handshaken in cycle c - 1.
+The balance that credit accounting presents to the dispatcher
+(``crd_balance``) in cycle c counts the events presented up to cycle c - 2.
+The credit of a VOQ in cycle c is that balance less its picks that the
+balance does not count yet. These are the pick handshaken in cycle c - 1 and
+a pick whose dequeue request still waits for its handshake, at most two
+because a group holds one request and makes at most one handshake per cycle.
+A VOQ may be picked only while its credit is above 0. The dispatcher applies
+the rule at its snapshot in phase 1 of slot p, as follows.
+
+* Static pick. A VOQ is eligible in slot p when its credit in phase 1 is
+  above 0. The group makes no other pick between the snapshot and the
+  handshake, and balances only grow between picks, so the rule holds at the
+  handshake too.
+* Staging picks (section 12.5). At the staging snapshot each VOQ may give at
+  most its credit in phase 1, and at most the cells it holds. Grants that
+  count later do not add to the staging. A VOQ stopped by this credit limit
+  keeps its deficit, because the rule of section 6.2 step 4 looks only at the
+  cells it holds.
+* Static pick after a staging. The last staging cycle of a discharge in slot
+  T is phase 1 of slot T - 4, the cycle of that slot's snapshot. The snapshot
+  takes a staging pick of that cycle off the credit and the waiting count of
+  its VOQ, because it counts as a pick of slot T - 6.
+
+In slot terms the credit at the snapshot of slot p holds every grant field
+forwarded in slot p - 1 or earlier, the internal grant field of slot p, and
+every pick of the slots before p, each staging pick in its staging slot.
+
+A pick without a credit is caught by an assertion in every core. The check
+counts the balance at the handshake with the grants counted by then.
 
 14.9 Registers, counters and interrupts
 ---------------------------------------
@@ -1436,11 +1524,12 @@ are shadowed as in section 9.
    * - 0x0A4
      - ``CRD_WINDOW``
      - RW, shadow
-     - bits 5:0, request window W in cells, reset 32
+     - bits 5:0, request window W in cells, reset 48
    * - 0x0A8
      - ``CRD_ALLOW``
      - RW, shadow
-     - bits 8c + 5:8c, standing allowance A(c) of class c in cells, reset 4
+     - bits 8c + 5:8c, standing allowance A(c) of class c in cells, reset
+       section 14.11
    * - 0x0AC
      - ``CTRL_WAIT``
      - RW, shadow
@@ -1456,11 +1545,12 @@ are shadowed as in section 9.
    * - 0x0B8
      - ``EGR_PORT_MIN``
      - RW, shadow
-     - bits 12:0, share M of each port in cells, reset 64
+     - bits 12:0, share M of each port in cells, reset section 14.11
    * - 0x0BC
      - ``EGR_PORT_CAP``
      - RW, shadow
-     - bits 12:0, cap C on the cells charged to a port, reset 1024
+     - bits 12:0, cap C on the cells charged to a port, reset section
+       14.11
    * - 0x0C0 + 4p
      - ``EGR_RATE[p]``
      - RW, shadow
@@ -1483,25 +1573,140 @@ are shadowed as in section 9.
        wakes
 
 A commit is also refused, as in section 12.6, when W + A(c) is outside 1 to
-63 for a class or 8 (M + 40) exceeds 4096. Interrupt status bit 9 is set by
-every stale request or grant field.
+63 for a class or 8 (M + 40) exceeds the egress buffer's N cells. Interrupt
+status bit 9 is set by every stale request or grant field.
 
 14.10 RESTART
 -------------
 
-RESTART is not built. When it is, a core that first hears RESTART from core
-x will void its credits toward x and release x's reservations, as follows.
+A core that hears RESTART from core x voids its credits toward x and
+releases x's reservations, as follows. The input module side is built in
+credit accounting and the output module side in the egress credit scheduler,
+and both take the restart pulse and quiet level of the restart unit
+(section 15.4).
 
 * IM side: for every VOQ of OM x, S and G become 0 and E becomes the waiting
   count, so the balance is 0 and no cell leaves on an old credit. The
   request entries of the pair are marked.
 * OM side: R_f, G_f, the sent counts, the marks, the expected flow_seq and
-  the open state of x's flows become 0, F_x is released and counted, each
-  port's U_p loses the cells of x still charged to it (kept per source and
-  port for this), and a loan owned by a flow of x ends.
+  the open state of x's flows become 0, F_x is released, and each port's U_p
+  loses the cells of x still charged to it. A loan owned by a flow of x ends,
+  because the flow is no longer open. No register counts the released
+  reservations.
 * Either side ignores the pair's request and grant fields during its own or
   the peer's quiet period, and the OM grants nothing to x in it. Drops in the
   quiet period release nothing.
+
+For the OM side the scheduler keeps K(x, p), the cells of source x charged
+to port p, 0 after reset. K(x, p) increases by 1 for each grant of a flow of
+x and p, and decreases by 1 for each cell of x and p accepted (with or
+without an egress cell) and by g for each gap counted for a flow of x and p
+(section 14.6). A restart of x takes K(x, p) from U_p and sets it to 0. The
+cells of x that are stored therefore stay charged until they are freed, and
+the cells in flight or skipped are taken back at once. Like every decrease of
+U_p, this one comes off L_p first.
+
+The scheduler has one restart input per source (``peer_restart_i``, a pulse
+of one cycle) and one quiet input (``peer_quiet_i``, high during the quiet
+period toward x). The table below gives the timing of a pulse for x in cycle
+c.
+
+.. list-table:: Restart timing at the output module
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cycles
+     - Action
+   * - c
+     - Events of x presented in cycle c are counted as usual.
+   * - c + 1
+     - The state of x above is cleared, after the events of cycle c. The
+       result counts for decisions from cycle c + 2, as any event (section
+       14.8).
+   * - c + 1 to the end of the quiet period
+     - Request fields of x and the sent reports of the pair are ignored. A
+       grant of x decided earlier is dropped when it would be applied. It is
+       neither counted nor charged to B_p.
+   * - c + 1 to the first cell of x accepted after the quiet period
+     - Cells of x declared lost and releases of flows of x are ignored, up
+       to and including the cycle of that accept, because the flush of x's
+       window can outlast the quiet period.
+   * - while ``peer_quiet_i[x]`` is high
+     - Flows of x are not candidates.
+
+The resequencer must present no accepted cell of x from cycle c + 1 until
+the quiet period ends, and an assertion checks this. A repeated pulse in the
+quiet period finds the state of x at 0 and changes nothing.
+
+A cell that a core sends to x while the pair is in its restart or quiet
+period carries request and grant fields of all zero, valid 0 included. The
+fields are loaded into the cell at phase 0 of the slot before it leaves.
+Only a cell loaded before the procedure runs can still carry a count from
+before it, so the last such cell leaves at most one slot after the procedure.
+
+The expected flow_seq of 0 is exact only when the next cell of each VOQ of x
+toward this core carries flow_seq 0, which holds after a reset of x. A
+link-up restart must therefore restart the flow_seq of the pair's VOQs as it
+restarts pair_seq. Otherwise the first release of each flow of x counts a
+false gap, and U_p falls below the cells that it holds.
+
+14.11 Provisioning and reset values
+-----------------------------------
+
+A VOQ with a backlog has at most W + A(c) credits in flight. Its OM grants up
+to the request it last heard plus A(c), and the IM asks for at most W beyond
+the grants it holds. Its rate is therefore at most (W + A(c)) / T cells per
+slot, where T is the credit round trip. With one-way latencies L in slots, T
+is about 2 L + 10 slots, which is 90 slots at the 40-slot bound of section
+5.4. A full-size cell stream at host line rate is 0.54 cells per slot, so a
+single VOQ reaches line rate at that bound only with W + A(c) of at least 49.
+The reset values give 52.
+
+Each idle flow holds its standing allowance as reservations in flight, so all
+flows together hold 8 sum(A(c)) cells of every port. Ordinary grants must be
+left room beside them, or a flow with cells could wait for ever behind idle
+flows. A configuration is sound when
+
+    8 max(0, 8 sum(A(c)) - M) + 16 < N - 8 (M + 40)
+
+with N the egress buffer's cells, so that the standing allowances leave the
+pool at least one slot's grants. A build with a small egress buffer therefore
+resets A to 0, and its flows wait one round trip for their first grant. The
+reset values of the two builds are given in the table below.
+
+.. list-table:: Credit reset values
+   :header-rows: 1
+
+   * - Register
+     - N = 4096
+     - N = 512
+   * - ``CRD_WINDOW`` (W)
+     - 48
+     - 48
+   * - ``CRD_ALLOW`` (each A(c))
+     - 4
+     - 0
+   * - ``EGR_PORT_MIN`` (M)
+     - 64
+     - 16
+   * - ``EGR_PORT_CAP`` (C)
+     - 1024
+     - 128
+   * - ``EGR_RATE[p]``
+     - 2083
+     - 2083
+
+In general the reset A(c) is 4 when N is at least 2048 and 0 otherwise, M is
+the smaller of 64 and N / 8 - 48, and C is N / 4. With N = 4096 the standing
+allowances take 1024 cells and 512 cells of the pool of 3264, and the cap
+keeps a port whose host holds ``tready`` low to a quarter of the buffer. With
+N = 512 the pool is 64 cells, each port is guaranteed 16 ordinary cells and
+its held-back packet, and the buffer cannot overflow, but a port reaches line
+rate only while the round trip is short.
+
+Credits bind whenever a VOQ receives more than A(c) cells in a round trip.
+Those cells wait for their grant, so first-stage delays with credits exceed
+those of section 6 by up to a round trip.
 
 15 Power and recovery
 =====================
@@ -1510,11 +1715,11 @@ A core saves power in three ways. A TX link with nothing to send stops and
 lets its PHY power down, an ingress bank outside the active set powers its
 cell RAM down, and clock gates stop the clock of idle units. RESTART puts the
 pair state of two cores back in step after a core reset or a link outage.
-Bank sleep and the clock gates of the ingress banks, the ingress side of the
-host channels and the arbiter engine are built in this release. Link sleep,
-RESTART and the gates of the links and of the egress side of the host
-channels follow the rules of this section but are not built yet
-(section 13).
+Bank sleep, RESTART and the clock gates of the ingress banks, the ingress
+side of the host channels and the arbiter engine are built in this release,
+RESTART in part (section 13). Link sleep and the gates of the links and of
+the egress side of the host channels follow the rules of this section but
+are not built yet.
 
 15.1 TX link states
 -------------------
@@ -1537,7 +1742,7 @@ for slot s is set at phase 0 of slot s and holds for the slot.
      - 0
    * - RESTART
      - the link sends RESTART cells (section 15.4)
-     - RESTART
+     - RESTART in static slots, the cell of the slot in discharge slots
      - 0
    * - AWAKE
      - none of the others holds
@@ -1669,28 +1874,59 @@ A core restarts the pair state toward a peer x in two cases:
 
 * core reset: every TX link sends RESTART cells for one quiet period
   from the first sync pulse, and the core treats every peer as restarted;
-* link up: when RX link r goes from down to up (section 5.3), the core runs
-  the per-peer procedure below for x = (i - r) mod 8, and its static TX link
+* link outage: when RX link r goes from up to down (section 5.3), the core
+  runs the per-peer procedure below for x = (i - r) mod 8, and the quiet
+  period toward x does not end while the link is down. When the link comes
+  up again the core runs the procedure once more, and its static TX link
   toward x, link (x - i) mod 8, sends RESTART cells in its static slots for
   one quiet period. The peer hears them and runs the same procedure, so both
   ends of the pair restart (finding S2).
 
+The procedure runs at the start of an outage because the RESTART cells of a
+reset of x can be lost in it. The core would otherwise keep sending to x
+against credits that x has voided, and x would take those cells after its
+own quiet period as cells of the new pair state. Held in its quiet period,
+the core sends nothing to x until both ends of the pair have restarted.
+
+The RESTART cells of a core reset go out in slots S + 1 to S + Q on every
+link, where S is the slot of the first sync pulse and Q the quiet length
+given below. For a link-up detected in slot s they go out on the static link
+toward x in the static slots from s + 2 to s + Q. The arbiter core starts
+that run in slot s + 4 instead, so that the copies of an order made just
+before the link came up still leave on that link. In a discharge slot a
+link in the RESTART state sends the staged cell or the IDLE fill cell of the
+slot, as an AWAKE link does. A RESTART cell carries no request or grant
+field, so the pair's messages wait for the next static cell of another type.
+A restart heard from a peer does not start RESTART cells.
+
 A core hears RESTART from core x when it receives a RESTART cell with a good
 CRC, dst equal to ``core_id_i`` and src x on x's static path, while the link
-is up. RESTART cells on other links are dropped. Each RESTART cell heard
-runs the per-peer procedure for x, which does the following at once:
+is up. RESTART cells on other links are dropped without a count, and a
+RESTART cell with another dst is counted in ``LNK_MISROUTE`` as every
+misrouted cell is. Each RESTART cell heard runs the per-peer procedure for x,
+which does the following at once:
 
-* the next DATA cell to x carries pair_seq 0, and every cell picked or
+* the next DATA cell to x carries pair_seq 0, the next DATA cell of each VOQ
+  of OM x carries flow_seq 0 (section 14.10), and every cell picked or
   staged toward x that has not left is dropped and counted in
-  ``LNK_STAGE_DROP`` of its link;
+  ``LNK_STAGE_DROP`` of its link. A cell has left once its link has taken
+  it at phase 0 of the slot before its own. A dropped cell is counted in the
+  slot in which it would have left, and that slot carries the cell that it
+  would carry without it (IDLE, IDLE fill in a discharge slot, or RESTART).
+  A cell toward x that reaches a TX queue during the quiet period toward x
+  was picked before it and is dropped the same way. Dropped cells take no
+  pair_seq or flow_seq;
+* on the arbiter core, x's row is cleared in the row matrix and reads 0
+  until a header from x brings a new one;
 * the credit state toward x is voided and x's reservations released as
   section 14.10 gives;
 * the resequencer window of x is flushed: the entries present are released in
   order, the missing entries before the last present one are counted in
-  ``RSQ_LOST`` of x, and the head becomes 0;
+  ``RSQ_LOST`` of x, and the head becomes 0 (the flush takes the cycles that
+  section 7.4 gives);
 * the open packets of x's flows are dropped and counted in ``EBM_DROP_GAP``
   of their ports, and the next cell of each flow of x is taken whatever its
-  flow_seq;
+  flow_seq (when the quiet period ends, section 7.4);
 * the quiet period toward x starts again.
 
 During the quiet period toward x, and during its own first quiet period
@@ -1698,14 +1934,35 @@ after reset, a core accepts no DATA cell from x (counted in
 ``RSQ_QUIET_DROP`` of x), ignores x's request and grant fields, grants
 nothing to x and picks no cell for OM x. The procedure is counted once per
 quiet period in ``RSQ_RESTART`` of x, and each RESTART cell heard in
-``LNK_RESTART_RX`` of x.
+``LNK_RESTART_RX`` of x. A quiet period that starts in slot s runs to the end
+of slot s + Q. A link-up period runs one slot longer, and three slots longer
+on the arbiter core, because its RESTART cells start that much later than
+those of a core reset. A restart inside a running period starts it again but never
+shortens it, so a commit that lowers ``QUIET`` cannot end a period while
+RESTART cells toward the peer still go out. ``RSQ_RESTART`` counts a restart
+that finds no quiet period toward x running, so the core's own first quiet
+period is not counted, and a RESTART cell heard inside it adds only to
+``LNK_RESTART_RX``.
+
+The row of x is cleared because a peer that has reset sends RESTART cells,
+whose row field is 0, through its own first quiet period, in which it can
+stage nothing. No diagonal that needs x is full in that time, so no discharge
+slot is ordered that x would fill with IDLE cells. After a link-up restart
+the next cell from x brings its row back within a few slots. The engine
+orders nothing while a TX link of the arbiter core runs RESTART cells,
+counted from the link-up and including the three slots of delay, because a
+RESTART cell carries no decision field and the fabric element behind the
+link would miss the order (section 12.8).
 
 The new pair state needs no handshake, because credits order it. A core sends
 a DATA cell to x only against a grant that x made after its own quiet period
 ended, so x then expects pair_seq 0 and every stale cell has arrived and been
 dropped. A cell sent just before a peer hears RESTART can arrive one latency
 later still, so the quiet period must exceed twice the maximum one-way
-latency plus the RX pipeline (finding R5). It must also exceed the RX sleep
+latency plus the RX pipeline (finding R5). The same holds for a request or
+grant field loaded before the peer heard RESTART. Applied by x after its
+quiet period, such a grant would give x a credit that the peer no longer
+reserves. It must also exceed the RX sleep
 limit of section 15.3. The quiet period is therefore the largest of
 ``QUIET``, 2 ``ARB_MAX_LAT`` + 4 and 81 slots, with the values in force when
 it starts. The reset value of 96 slots is the largest for the 40-slot
@@ -1743,8 +2000,13 @@ the hardware or by the testbench, as the table below shows.
      - ``RSQ_QUIET_DROP`` at x
    * - picked or staged at a peer toward x when it hears RESTART
      - ``LNK_STAGE_DROP`` at the peer
-   * - waiting in a peer's VOQs for OM x
+   * - waiting in a peer's VOQs for OM x, of packets that had sent no cell
+       before the restart
      - not lost; they leave against new grants after the quiet periods
+   * - of a packet that a peer had begun to send to x when it restarted the
+       pair, whatever was sent of it before or after
+     - ``EBM_DROP_GAP`` at x, for the open packet dropped after the quiet
+       period and for the run of cells without sop that follows it
    * - dropped by the fabric (a link held down by the testbench)
      - the testbench's fabric model
 
@@ -1776,7 +2038,8 @@ below and changes A by the rules that follow it.
    * - D
      - in the last cycle of slot p - 1, the host channels that offer a cell to
        the buffer or have a packet open in it (cells written, packet end not
-       yet taken), plus the groups whose VOQs hold cells
+       yet taken), plus the groups with a VOQ eligible in slot p - 1
+       (section 6.2)
    * - N
      - bank reads and writes of all banks in slots p - 4 to p - 1
 
@@ -1791,7 +2054,9 @@ below and changes A by the rules that follow it.
 
 A channel at the full beat rate writes about one cell per slot, and a group
 picks at most one cell per slot, so D counts the bank accesses per slot that
-the traffic can ask for. The set is kept at no more than half of the budget
+the traffic can ask for. A group whose cells all wait for credits makes no
+pick, so it is left out of D. Cells held for a credit round trip (section
+14.11) count only in H. The set is kept at no more than half of the budget
 of four accesses per bank and slot, so the awake banks can take a rise of the
 demand while the added banks wake. Demand takes the set to its size in one
 step, while fill and access rate add one bank per slot. Writes are placed as
@@ -1955,8 +2220,8 @@ the links divided by eight times the slots. The fraction of bank-cycles
 enabled is the sum of ``BANK_EN_CYCLES`` divided by eight times the cycles.
 ``BANK_WAIT_CYCLES`` counts only while ``PWR_CTRL.bank_sleep`` is 1.
 
-Interrupt status bit 10 is set when a restart runs
-for any peer.
+Interrupt status bit 10 is set by every restart that ``RSQ_RESTART``
+counts, for any peer.
 
 The power counters keep their own HI capture, as the counters of section
 12.7 do.

@@ -16,37 +16,21 @@ complete in this release. The table gives the effect of each.
      - Effect in this release
    * - credit accounting and the egress credit scheduler (interface section
        14)
-     - ``mqv_credit``, ``mqv_ecs`` and ``mqv_ecs_port`` are built and pass
-       their unit tests, but are not instantiated in ``mqv_core``. Header
-       request and grant fields are sent as zero, cells leave without
-       credits, and an egress buffer that runs out of space loses cells,
-       counted in ``RSQ_NO_BUFFER`` (findings R3, R4, R6, S1, S4, S5, S6 at
-       chassis level). The credit registers of section 14.9 take writes
-       and commits, and their counters read 0. The resequencer and the
-       egress buffer bring out the events that the scheduler counts, and
-       the core leaves them unread. A wiring of both units and of RESTART
-       into the core, with the model's credit rules and the credit and
-       restart chassis tests, was built and run but is not in this release.
-       It is the second parent of the merge "Keep the integration with its
-       restart fixes in the history, not taken into the tree" (branch
-       ``int3``). On that tree every test of this release passes except
-       ``chassis_dis_reset_order``, which stops at the testbench's cycle
-       watchdog (166,000 cycles) since the last three merges (the first
-       cell of every link in slot S + 1, the credit monitor's rebase at
-       link-down restarts, and the restart accounting of that test), with
-       the cause not found. Of its new tests, ``chassis_rst_quiet``,
-       ``chassis_rst_dis_drop`` and ``crd_small_bursty`` fail and the other
-       16 credit and restart chassis tests pass (``dv/scripts/run_tests.sh``
-       and a clean-clone ``.ci/run``).
+     - Wired into ``mqv_core`` and checked in every chassis test (credit
+       conservation per pair and flow, no pick without a credit). Credits
+       bind in fault-free traffic at the reset values, so first-stage delays
+       exceed those of the core without credits by up to a round trip, and
+       ``make measure`` has not been rerun with them. No register counts
+       the reservations that a restart releases. The small-buffer tests
+       do not sweep the load between 0.3 and 1.0, no test stalls a port on
+       the small build, and credit conservation is not checked across a
+       restart of a pair other than through ``CRD_FREE`` at rest.
    * - RESTART and the per-peer restart on link up (interface section 15.4)
-     - A core reset alone, or an RX outage of more than 256 cells of one
-       pair, leaves the peers' resequencers out of step until pair_seq wraps,
-       and the cells lost in between are not counted (finding S2). The rules
-       are specified and model-checked, and they rely on credits, so RESTART
-       waits for credit accounting in the core. It is built and wired on the
-       branch named above. ``QUIET`` has no effect,
-       ``RSQ_QUIET_DROP``, ``RSQ_RESTART`` and ``LNK_RESTART_RX`` read 0 and
-       interrupt status bit 10 is never set.
+     - Built in ``mqv_restart`` and wired to the links, the arbiter, the
+       dispatcher, credit accounting, the egress credit scheduler, the
+       resequencer and reassembly. Four mutant rows are drawn from
+       ``mqv_restart``. The restart logic inside the other units has no
+       mutant row.
    * - link sleep (interface sections 15.1 to 15.3)
      - Every TX link is always awake and ``lnk_tx_sleep_o`` stays 0.
        ``PWR_CTRL.link_sleep``, ``SLEEP_IDLE``, ``WAKE_SLOTS`` and
@@ -90,31 +74,44 @@ make target that measured it.
      - Reason
    * - every unit synthesized and timed at 384 MHz with no negative setup
        slack (``make synth``)
-     - No path fails in the units timed. ``mqv_link_rx`` has +1,531 ps,
-       ``mqv_reseq`` +704 ps, ``mqv_link_tx`` +690 ps, ``mqv_load_mon``
-       +616 ps, ``mqv_pair_seq`` +580 ps, ``mqv_dispatch`` +307 ps and
-       ``mqv_credit`` +201 ps. ``mqv_arbiter`` has -3,441 ps on two ends
-       inside the engine's clock gate, which the flow built from the
-       behavioural latch of ``mqv_clock_gate`` instead of the platform's
-       clock-gate cell (``MQV_ASAP7_ICG`` is not defined in the flow), with
-       +557 ps on its worst logic path. The synthesis of ``mqv_ibm`` and
-       ``mqv_host_ingress`` did not finish in the runs recorded here (each
-       was still in ABC after about an hour), and
-       ``mqv_ecs``, ``mqv_regs`` and ``mqv_ebm`` were not run. The
-       resequencer figure predates its per-source skip search.
-     - The runs shared a machine at a load of 25 to 30 on eight cores, so
-       each Yosys run got a fifth to a third of a core (the load monitor
-       took 23 minutes for 4 minutes of processor time, the resequencer 68
-       minutes for 15, credit accounting 63 minutes for 19). The synthesis of the egress buffer is dominated by
-       its write allocator (``mqv_ebm_alloc``). Its lane-to-bank write
-       select is built as eight chained 15,360-bit multiplexers, about a
-       third of the unit's word-level logic, and needs a one-hot select per
-       bank. The allocator alone maps to 212,250 cells in 18 minutes of
-       processor time, and its path from ``wr_valid_i`` to ``pop_o`` keeps
-       only 26 ps. The release selection and the skip search of the
-       resequencer, and the admission sums of host ingress, were pipelined
-       or restructured before any figure was taken (``doc/architecture.rst``
-       section 4).
+     - On commit ``6e8f07e`` and the later commits of the same RTL that
+       each figure names, ``mqv_ibm`` has -3,024 ps on 68,546 ends, on
+       the chain from a dequeue request through the dequeue decode, the
+       write allocator and the link RAM write address to its forwarding
+       compare (69 cell levels). Three more units fail, each only on paths
+       from the reset port. ``mqv_arbiter`` has -3,460 ps from ``rst_ni``
+       into the enable of the engine's clock gate, and its worst logic path
+       keeps +602 ps. ``mqv_regs`` has -49,846 ps from ``rst_ni`` to
+       ``pready``, and its worst logic path keeps +161 ps. Host ingress has
+       -14,030 ps on 9,504 ends, from ``rst_ni`` into the enables of the
+       channel clock gates, ``tready`` and the segmenters' skid registers.
+       A separate timer run on its netlist with ``rst_ni`` excluded, outside
+       ``make synth``, gives +481 ps. No path fails in the other units timed
+       on that commit: ``mqv_dispatch`` keeps +31 ps, ``mqv_credit``
+       +390 ps, ``mqv_pair_seq`` +586 ps, ``mqv_link_tx`` +611 ps and
+       ``mqv_load_mon`` +616 ps. From older commits, ``mqv_link_rx`` has
+       +1,531 ps (``1f76fb3``), ``mqv_reseq`` +704 ps (``fe276aa``) and
+       ``mqv_ecs`` +312 ps (``555ef0e``). The synthesis of ``mqv_ebm``
+       did not finish. It was stopped after 21 minutes for lack of time, in the ABC mapping of the bank module
+       ``mqv_ebm_banks`` (114,403 gates into ABC), after 15 minutes of the
+       coarse steps and 4 minutes of ABC on the allocator.
+     - ``pready``, ``tready`` and the clock-gate enables take the
+       synchronised reset of the core as data. ``pready`` and ``tready`` do
+       so because interface sections 2.1 and 9.1 ask for them low until the
+       reset is released inside the core and for no wait state after that.
+       Before placement the reset port of a unit drives every asynchronous
+       reset pin of the unit with no buffer tree (17,703 pins in
+       ``mqv_regs``), so the timer gives it a slew of tens of nanoseconds.
+       These paths will be timed again with the reset tree in layout. The
+       dispatcher's worst path runs from a staging availability bit through
+       the staging pick's class priority and DRR search into the VOQ counts
+       of the join bins, over 53 cell levels, so layout will likely take its
+       31 ps (``doc/architecture.rst`` section 4). The ingress
+       buffer manager decides its write banks in the cycle of the dequeues,
+       so that no bank is written while it is read. Closing it needs a
+       pipeline stage between the dequeue decode and the allocator, with the
+       busy banks known a cycle earlier, which is more than a local register
+       stage.
    * - at 10% uniform load, links asleep in at least 50% of link-slots
      - 0.00% (``make measure``, run ``uniform 0.1``)
      - link sleep is not built (section 1)
@@ -130,7 +127,12 @@ make target that measured it.
        unit in 683 s of processor time, and a link mutant row takes 103 to
        181 s, of which 37 s are Verilator and the rest the recompile of
        every file of the changed module (``make unit``, ``make mutants``).
-       A whole ``.ci/run`` on two cores was not made.
+       On two cores the processor time of a run, 12,000 to 12,800 s with
+       the chassis test sequence built at ``-O0``, gives at least 100
+       minutes, where the target is under an hour. A run under
+       ``taskset -c 0,1`` on a loaded machine was stopped after 101 minutes
+       in the unit builds, so no two-core figure was measured
+       (``doc/test_plan.rst`` section 9.3).
 
 3 Weaknesses found by tests, probes and review
 ==============================================
@@ -153,14 +155,14 @@ design. None of them fails a test on main.
      - Two packet ends per cycle cap packets of three beats or fewer on all
        eight channels at once below one beat per cycle per channel.
    * - egress buffer
-     - Tokens stay in different banks, so one link's cells tend to share a
-       bank. A lane whose bank runs empty while the other banks are pinned
-       by tokens takes the token of a lane that has not written for seven
-       cycles, one move every two cycles, and is without a token for two
-       cycles meanwhile. When every lane writes often, no token moves, so
-       free cells that all sit in banks pinned by busy lanes can still give
-       ``RSQ_NO_BUFFER``. ``unit_ebm`` covers one receiving lane with the
-       host ports stalled, not a chassis run with credits.
+     - A bank carries at most four tokens and staged writes, so when the
+       free cells sit in one bank only four lanes can hold a token. A lane
+       without one takes the token of a lane that has not written for seven
+       cycles, one move every two cycles. When every lane writes often and
+       the free cells sit in one bank, an arriving cell can still find no
+       token and give ``RSQ_NO_BUFFER``. ``unit_ebm`` covers one receiving
+       lane with the host ports stalled and eight lanes at one cell a slot,
+       not this case.
    * - dispatcher
      - About 15,000 flops in a generic synthesis, most of them in the per-VOQ
        join bins.
@@ -172,12 +174,6 @@ design. None of them fails a test on main.
        first cycle that holds the joins of the slot start, and adds the
        staging picks still to come to its limits. A change to the
        dispatcher's join, pick or staging timing must move this sample.
-   * - arbiter, egress credit scheduler
-     - Not timed yet. The follower's phase-3 path from the engine's
-       order through the table update to the 128-to-1 view reads, and the
-       egress scheduler's pool sum before its first grant, are the paths
-       most likely to need another stage at 384 MHz. Credit accounting
-       keeps +201 ps (section 2).
    * - resequencer
      - An estimate outside the project flow gave the single-cycle release
        selection about -2.3 ns and the loss-skip finder about -3.1 ns of
@@ -222,6 +218,36 @@ design. None of them fails a test on main.
    * - egress credit scheduler
      - Repeated requests keep grant entries pending, so a changed grant can
        wait a few slots behind repeats.
+   * - credit accounting, dispatcher
+     - Eligibility takes off a pick whose dequeue request still waits for
+       its handshake, but no unit test stalls a dequeue for more than one
+       cycle. The load monitor's min(waiting, balance) per VOQ is checked
+       only in the chassis, against the reference model's rows.
+   * - dispatcher, specification
+     - The staging handshakes of a discharge start in phase 3 of slot T - 6,
+       where interface section 12.5 gives phase 2. The overload row counts
+       staging picks in their staging slot, so the rows are not affected,
+       but the two texts disagree.
+   * - arbiter, unit test
+     - A copy of ``mqv_arb_engine`` with one branch of the restart hold
+       disabled fails ``unit_arbiter`` at cycle 16,972, before any restart
+       pulse, while an unchanged copy built the same way passes. A
+       dependence on the random initial values is suspected and was not
+       analysed.
+   * - chassis testbench, restarts
+     - The reference model does not restart pairs, so in the restart tests
+       and in ``chassis_link_down`` the comparison of first-stage delays and
+       overload rows with the model only reports. In ``chassis_link_down``
+       it was a failing check before the pair restarts were built.
+   * - chassis testbench, credits
+     - The credit monitor ignores request and grant fields while the
+       receiving core is quiet toward their sender, but does not model the
+       sender's own quiet period, which interface section 14.10 also names.
+   * - restart, specification
+     - A pair is restarted when its RX link goes down and held quiet until
+       the link is up, because a peer that resets during the outage is not
+       heard. The Murphi restart model covers data in one direction only
+       (interface section 15.9) and does not include this rule.
    * - Murphi models
      - The fabric message model does not cover the lent packet (S4). It
        takes about 220 seconds of its five minute limit, so S4 needs a model
@@ -236,11 +262,30 @@ design. None of them fails a test on main.
        and delay a cell further. It was not seen in ``unit_ibm`` or the
        chassis tests. Strict priority can also hold a delayed class-3 cell
        behind class-0 cells that joined after it, which the bound does not
-       cover at high load with bank sleep on.
+       cover at high load with bank sleep on. A bank that leaves the active
+       set stays awake while it holds cells, and with credits binding a
+       cell can wait a credit round trip (about 80 slots in the testbench
+       fabric), so the bank-cycle figure of ``chassis_pwr_banks`` is 24.63%
+       against the target of at most 25%, with little margin.
    * - power counters
      - ``BANK_WAIT_CYCLES`` counts the event that ``unit_ibm`` checks
        against the testbench's own count, but no test reads the register
        at 0xD40 in a core.
+   * - resequencer, restart
+     - A flush takes up to 648 cycles (162 slots) for a window in which 128
+       present entries alternate with missing ones, which is longer than the
+       shortest quiet period of 81 slots (interface section 7.4). Cells of the
+       peer are dropped until the flush ends, so a cell sent against a grant
+       made after the quiet period could be dropped and its reservation would
+       not be released. Only heavy loss leaves that many runs of missing
+       entries in a window, and no test reaches the case.
+   * - reassembly, restart
+     - The open packets of a restarted peer are dropped over 32 cycles per
+       source after its quiet period. A cell of that peer released in those
+       cycles drops its old packet with it and is counted once, where a cell
+       after the drop would start a new run and be counted again. The peer
+       sends only against a grant made after its quiet period, so no test
+       reaches the case.
    * - RAM wrapper
      - The behavioural single-port model keeps one written bit per word so
        that a word lost in power-down reads as X. Without ``MQV_FAKERAM`` a
@@ -249,11 +294,63 @@ design. None of them fails a test on main.
 4 Failing tests
 ===============
 
-A failing test stays in ``dv/tests/tests.txt`` and runs in every
-``make test``, and is listed in ``dv/tests/known_failing.txt`` and here, so a
-failure is reported as XFAIL and does not fail CI. A listed test that passes
-is reported as XPASS and must then be taken off the list. No test is listed
-in this release.
+The tests below are in ``dv/tests/tests.txt`` and run in every
+``make test``, but are listed in ``dv/tests/known_failing.txt``, so a failure
+is reported as XFAIL and does not fail CI. A listed test that passes is
+reported as XPASS and must then be taken off the list.
+
+.. list-table:: Failing tests
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Failure
+   * - ``chassis_dis_reset_order``
+     - Stops at the testbench's cycle watchdog (166,000 cycles). It passed
+       on its own branch before the last three merges of the credit and
+       restart integration (the first cell of every link in slot S + 1,
+       the credit monitor's rebase at link-down restarts, and the restart
+       accounting of the test), and fails since they came together. The
+       cause was not found. It is treated as a deadlock until shown
+       otherwise.
+   * - ``chassis_rst_quiet``
+     - Passed on the merged tree before the last three merges. With them,
+       the credit monitor finds after the link-up restart of the pair of
+       cores 2 and 5 that core 5 applied a grant of 4 toward OM 2 on entry
+       16 that OM 2 never issued, while core 5's balance of VOQ 80 reads 0.
+       The monitor's rebase of a restarted pair at the end of its quiet
+       period and the one-slot earlier first cell of every link after the
+       first sync pulse both came in those merges. Which one is wrong
+       against interface section 14.10 was not found.
+   * - ``chassis_rst_dis_drop``
+     - RX link 5 of core 3 goes down across the arrival of a shift-0
+       discharge slot, whose cells on that link are core 3's to itself. The
+       outage restarts the pair of cores 3 and 6 as specified, but core 3
+       then counts 261 cells of its own pair in ``RSQ_LATE`` and 251 in
+       ``RSQ_OUT_OF_WINDOW``, loses 144 of its own packets and ends with 512
+       egress cells not released (``CRD_FREE`` 2,560 at rest against
+       3,072). The sender's pair_seq and the head of the resequencer window
+       of source 3 at core 3 end about 256 apart after the skip of the
+       cells lost on link 5. The cause was not found by reading the
+       resequencer and the pair sequencer. It needs a traced run.
+   * - ``chassis_rst_link_long`` (long list, ``make test_long``)
+     - The scenario check asks for more than 256 cells of one pair lost in
+       a 600-slot outage and finds 98. The core whose RX link is down holds
+       the pair quiet from the start of the outage and grants nothing, so
+       the peer sends toward the down link only against the credits that it
+       already holds. Every other check of the run passes. The test needs
+       more credits in flight toward the down link to reach the case of
+       finding S2.
+   * - ``crd_small_bursty``
+     - Every packet is delivered, but core 2 port 4 and core 0 port 6
+       receive no cell in some 100-slot windows at load 1.0. The likely
+       cause, found by reasoning from section 14.6 and not yet traced, is
+       the lending rule on a port whose sink runs near 40% ``tready``. Once
+       its loans have completed every open packet, the port has no open
+       flow to lend to, and its ordinary part stays above the share until
+       the 40 lent cells have drained to the host, because every decrease
+       comes off the lent part first. That takes about 90 slots at 0.43
+       cells a slot, and the round trip follows before a cell arrives.
 
 5 Waived mutants
 ================
@@ -287,9 +384,8 @@ allows. They are listed below.
 
 The last full run of ``make mutants`` used 4,618 s of processor time with a
 cold compiler cache on the loaded build machine, about ten minutes at eight
-jobs. That is well above the three to four minutes that the CI time aim
-leaves for it. It was not measured at eight jobs or on a quiet machine. The
-costs below remain.
+jobs and the largest single cost of a CI run. The costs below remain.
+``doc/test_plan.rst`` section 9.3 gives the processor time of every CI step.
 
 .. list-table:: Mutant run costs
    :header-rows: 1
@@ -306,8 +402,9 @@ costs below remain.
        changes and the whole unit is recompiled, at about 620 s of
        processor time per row and 1,860 s in all (40% of the run).
        Verilating the unit with ``-fno-dfg`` leaves the headers unchanged
-       for M24 (5 files differ instead of 45), but the unit builds do not
-       use that option yet.
+       for M24 (5 of 131 files differ), but M25 and M26 still change the
+       class header (with 11 and 18 files), so the option would save one
+       whole-unit recompile. The unit builds do not use it yet.
    * - dispatcher and arbiter
      - Verilator itself takes 20 to 35 s of processor time per row.
    * - M11

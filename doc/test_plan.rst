@@ -51,6 +51,12 @@ The checks below run in every chassis test.
        every slot against the model (interface 12.1 to 12.4)
    * - misrouted cells
      - ``LNK_MISROUTE`` is zero on every link
+   * - credits
+     - no cell picked or sent without a credit, the credit chain of every
+       pair and flow at every slot, the balance of every VOQ once a slot,
+       and the settled counts at the end (section 7)
+   * - egress space
+     - ``RSQ_NO_BUFFER`` is zero for every source
    * - watchdog
      - no test runs past its cycle budget
 
@@ -86,6 +92,13 @@ The cover points below must each be hit by at least one test of the list.
    * - RX link down by ``lnk_rx_up_i`` and by ``DOWN_CRC`` errors, up after
        ``UP_GOOD``
      - ``unit_link``, ``chassis_link_down``
+   * - RESTART cells on one link and on every link, RESTART heard and
+       reported, static and staged cells toward a restarted peer dropped in
+       their slots, cells offered toward a quiet peer, pair_seq from 0
+     - ``unit_link``
+   * - a row cleared by a peer restart, and orders held while a TX link of
+       the arbiter core runs RESTART cells
+     - ``unit_arbiter``
    * - resequencer reorder over 32 slots of skew, window edge, pair_seq wrap
      - ``unit_reseq``
    * - loss timeout one slot under and one over, a late cell after its skip
@@ -106,6 +119,28 @@ The cover points below must each be hit by at least one test of the list.
      - ``chassis_latency``
    * - CRC corruption on the fabric, every loss counted
      - ``chassis_crc``
+   * - a grant counted at the next snapshot from phase 3, and one slot later
+       from phase 0
+     - ``model_selftest``
+   * - credits binding in static and discharge traffic, the model exact
+     - every traffic and discharge test
+   * - a VOQ past 128, 256 and 1000 cells with credits, then drained
+     - ``crd_deep_voq``
+   * - the ingress buffer full with grants in flight
+     - ``crd_fill``
+   * - a 512-cell egress buffer at loads 0.3 and 1.0
+     - ``crd_small_uniform``, ``crd_small_bursty``, ``crd_small_transdiag``
+   * - a host port holding ``tready`` low for 10,000 slots
+     - ``crd_stall``
+   * - all 256 flows of one OM with open packets
+     - ``crd_one_om``
+   * - 300-byte packets at line rate on every port
+     - ``crd_short_pkts``
+   * - grants lost on the return path, repeated request after ``CTRL_WAIT``
+     - ``crd_lost_grant``
+   * - discharge copies of credit fields arriving 36 slots after the static
+       path
+     - ``crd_dis_skew``
 
 4 Cases for units not built yet
 ===============================
@@ -123,22 +158,14 @@ unit lands.
      - every core and fabric element applies the same shift in the same
        slot; zero misrouted cells (``chassis_dis_bursty`` runs the case with
        every link awake)
-   * - discharge slots with maximum skew on the non-static links
-     - credits conserved at every OM; no cell leaves without a credit
    * - hot reset of one core under traffic at maximum latency, ten times
      - no stale cell delivered; free plus reserved egress space returns to
        the full buffer at every other core
    * - one-way traffic at low load with the return link asleep, and a
        corrupted grant followed by sleep
      - the blocked VOQ drains; no hang
-   * - all 256 flows into one OM with 20-cell packets and equal weights
-     - packets complete; zero reassembly timeouts; the fabric drops nothing
-   * - one egress port holds tready low while the others are loaded
-     - the other seven ports keep their throughput
-   * - 300-byte and 64-byte packets at line rate on one port
+   * - 64-byte packets at line rate on one port
      - delivered rate reaches the line rate where the links can carry it
-   * - the buffer fills with credits outstanding
-     - no admitted packet is lost
    * - a late cell after its timeout skip
      - every cell delivered once or counted lost
    * - an RX outage that loses more than 256 cells of one pair
@@ -169,7 +196,10 @@ The fabric-element model takes the four entries of each cell that the
 arbiter core sends into it, by the table rules of interface section 12.4,
 and routes the cells sent in a slot by the shift it holds for that slot. A
 test can drop the cells that one core sends on chosen links in chosen TX
-slots.
+slots. A test that changes the fabric latencies does so in a chassis reset,
+and the new values take effect on a clock edge with the fabric in reset,
+after it has dropped every cell in flight, because a delay line that moves
+under a cell cuts it short.
 
 For a row that differs, the model prints the waiting count W, the held
 discharges H, the net count N and the row of one core and OM in every slot
@@ -195,12 +225,14 @@ without the load monitor and arbiter. The discharge tests require both.
        the counters of 12.7 equal the model's
    * - ``chassis_dis_one_voq``
      - three 40-cell packets of one VOQ per core on one channel, timed so
-       that the rows meet at the arbiter, for each of the eight shifts
+       that the rows meet at the arbiter, for each of the eight shifts, with
+       credits provisioned as in ``crd_td_free`` (section 7)
      - every shift discharged; discharge slots with eight consecutive cells
        of one VOQ leave whole (finding R7, as far as the host side can
        arrange it)
    * - ``chassis_dis_drain``
-     - one 16-cell packet per core, rows aligned, for each shift
+     - one 16-cell packet per core, rows aligned, for each shift, with
+       credits provisioned as in ``crd_td_free`` (section 7)
      - the VOQs drain before their discharge slots, which go out as IDLE
        fill; ``LNK_IDLE_FILL`` equals the model's; no cell lost
    * - ``chassis_dis_link_drop``
@@ -209,7 +241,8 @@ without the load monitor and arbiter. The discharge tests require both.
      - the lost cells are counted in ``RSQ_LOST`` by their receivers, their
        packets in ``EBM_DROP_GAP``; the scoreboard identity holds
    * - ``chassis_dis_stage_drop``
-     - trans-diagonal at 0.6 with 1200-byte packets; one core at a time
+     - trans-diagonal at 0.6 with 1200-byte packets and credits
+       provisioned as in ``crd_td_free`` (section 7); one core at a time
        stops sending on links 2 and 5 from two slots before a discharge slot
        to four slots after it, by ``TX_ENABLE`` commits, three times
      - the cells staged for those links are dropped and counted in
@@ -301,15 +334,19 @@ against that bound instead of the exact slot.
      - Expected
    * - ``unit_ibm``
      - bank sleep on: idle, a held bank, one 8-cell packet read back at one
-       request per cycle, light random traffic, heavy random traffic,
+       request per cycle, cells of four groups held with no group eligible
+       and then with all four eligible, light random traffic, heavy random
+       traffic,
        ``BANK_MIN`` 3 with a 3-cycle ``BANK_WAKE``, bank sleep off, 256
        slots of writes for the measured load, and a burst of all eight
        channels into the one-bank idle set
      - the active set equals a cycle-by-cycle rewrite of the rule of 15.6;
        writes only to awake banks of the set; a bank wakes in exactly
        ``BANK_WAKE`` cycles and sleeps only empty; every cell by its
-       deadline; the eight cells of one bank out within eight cycles; the
-       set reaches 8 under heavy traffic and falls back to 1; the measured
+       deadline; the eight cells of one bank out within eight cycles; held
+       cells of groups that are not eligible keep the set at 1, and four
+       eligible groups take it to 2; the set reaches 8 under heavy traffic
+       and falls back to 1; the measured
        load equals the writes of the period; cells held while banks wake
        are written in order within the bound, and the wait event matches the
        testbench's own count
@@ -323,30 +360,135 @@ against that bound instead of the exact slot.
        departure; no departure or discharge slot meets a quiet link; a
        keep-alive SLEEP cell every 67 slots; ``SLEEP_IDLE`` + 1 dedicated
        control cells per control wake; one link-down at the 80th silent slot
+   * - ``unit_restart``
+     - the restart unit with the power counters: core reset with RESTART
+       heard before the first sync pulse, the quiet length for seven
+       settings of ``QUIET`` and ``ARB_MAX_LAT``, 30 RESTART cells of one
+       peer, events in every phase, lower ``QUIET`` commits inside a period,
+       link-up on the arbiter core, 3,000 random events, a second reset
+     - quiet level, restart pulse, RESTART link selects and both counter
+       events cycle by cycle against a slot-level model of interface 15.4;
+       quiet periods of 96, 84, 81, 130, 200, 255 and 82 slots;
+       ``RSQ_RESTART`` and ``LNK_RESTART_RX`` read back equal to the
+       model's counts
    * - ``chassis_pwr_banks``
      - bank sleep on, uniform traffic at 0.1 for 3,000 slots
      - one awake bank in every idle core before and after; at most 25% of
        bank-cycles enabled; measured load between 40 and 221 cells; every
-       cell within the lateness bound
+       cell within the lateness bound of the model's slot, with the model
+       taking the grants and appends of the run
    * - ``chassis_pwr_regs``
      - reset values and fields of every power register, the bank-cycle
        counter, a bank hold, bank sleep on and off around traffic
-     - values of interface 15.8; the counters of the unbuilt functions read 0
+     - values of interface 15.8; the link sleep counters read 0; after the
+       chassis reset each TX link has sent 96 RESTART cells (slots S + 1 to
+       S + Q of 15.4), and core 4 counts 96 in ``LNK_RESTART_RX`` of every
+       source and 0 in ``RSQ_RESTART`` and ``RSQ_QUIET_DROP``
    * - ``chassis_pwr_reset``
      - bank sleep on in every core, uniform traffic at 0.15, core 5 reset in
        mid-traffic with a ``PWR_CTRL`` write held through the reset
      - the write completes in the first cycle after release; the reset core
-       has every bank awake until its next commit; no duplicated, corrupt or
-       out-of-order delivery
+       has every bank awake until its next commit; the losses of interface
+       15.5 (restart tests below)
    * - ``make measure``, uniform at 0.1
      - bank and link sleep on, 15,000 warm-up and 35,000 measured slots
      - links asleep in at least 50% of link-slots and at most 25% of
        bank-cycles enabled; every measurement run prints both figures, and
        only this one turns sleep on
 
+The restart tests run the per-peer procedure of interface section 15.4 and
+check the losses of section 15.5 at the end. A packet that is not delivered
+must be held inside a reset core, sent toward a core before its first sync
+pulse, dropped whole at TX, hit by the fabric model or dropped at TX in
+part, or else be covered by the ``RSQ_LOST``, ``RSQ_QUIET_DROP`` and
+``LNK_CRC_ERR`` counts of its pair at the receiver and the
+``EBM_DROP_GAP`` and ``EBM_DROP_TIMEOUT`` counts of the receiver. A
+restart drops the open packets of the peer, so a packet whose tail still
+waited in its VOQ is lost although none of its cells is. Every test also
+checks the points listed below.
+
+* No delivery is duplicated, corrupt or out of order, and ``RSQ_LATE``,
+  ``RSQ_DUP``, ``RSQ_OUT_OF_WINDOW`` and ``RSQ_NO_BUFFER`` read 0.
+* ``RSQ_RESTART`` at every core that was not reset, the internal pair
+  included, counts one restart per quiet period after the start of the
+  run, and interrupt status bit 10 follows it. The RESTART cells of the
+  chassis reset at the start are all heard inside a running quiet period,
+  so they count in no ``RSQ_RESTART``.
+* ``LNK_RESTART_RX`` of every source equals the RESTART cells that the
+  fabric model delivers with a good CRC on the source's static path while
+  the link is up.
+* ``LNK_STAGE_DROP``, summed over the chassis, equals the cells that the
+  testbench finds missing at TX, and in each core it equals the cells
+  picked (``deq_fire``) and never sent.
+* At rest, ``CRD_FREE`` of every core equals the egress buffer less the
+  balances that the input modules hold toward it, so no reservation leaks
+  (finding R6).
+* Packets offered to and from each restarted core after its quiet periods
+  are delivered.
+
+The tests are listed in the table below. The two marked long are in
+``dv/tests/long.txt``.
+
+.. list-table:: Restart tests
+   :header-rows: 1
+   :widths: 24 44 32
+
+   * - Test
+     - Stimulus
+     - Expected
+   * - ``chassis_reset_core``, ``chassis_reset_arb``,
+       ``chassis_dis_reset_arb``, ``chassis_pwr_reset``
+     - a reset of core 3, of the arbiter core alone, of the arbiter core
+       under trans-diagonal traffic, and of core 5 with bank sleep on
+     - the reset core sends RESTART on every link for 96 slots; each peer
+       restarts it once; the losses of 15.5
+   * - ``chassis_rst_core``
+     - a hot reset of core 5 under uniform traffic at 0.5, every link at the
+       40-slot latency, the peers' ``QUIET`` at 10
+     - as above, and a ``QUIET`` write held over the release completes in
+       the first cycle after reset
+   * - ``chassis_rst_arb``
+     - a hot reset of the arbiter core under trans-diagonal traffic at 0.5
+     - as above, with misrouted IDLE cells allowed (interface 12.8)
+   * - ``chassis_rst_reset_down``
+     - a hot reset of core 3 while the fabric holds its static link to core
+       5 down for 300 slots
+     - core 5 restarts core 3 once, on link up (case S2)
+   * - ``chassis_rst_quiet``
+     - every link at the 40-slot latency, ``QUIET`` at 10, RX link 3 of core
+       5 down for 30 slots under uniform traffic at 0.4
+     - core 5 sends 84 RESTART cells on its static link to core 2, less its
+       discharge slots, and drops stale cells of core 2 in its quiet period
+       (finding R5)
+   * - ``chassis_rst_reserve`` (long)
+     - ten hot resets of core 4 under uniform traffic at 0.4
+     - ten restarts of core 4 at each peer and no reservation leak (finding
+       R6)
+   * - ``chassis_rst_link_short``
+     - RX link 2 of core 6 down for 23 slots under uniform traffic at 0.3
+     - both ends of the pair restart once (case S2)
+   * - ``chassis_rst_link_long`` (long)
+     - the same link down for 598 slots with 896 cells queued for the pair
+     - more than 256 cells of the pair lost, then as above (case S2)
+   * - ``chassis_rst_crc_rate``
+     - CRC errors at 2,000 per million cells for 1,000 slots
+     - no restart; ``RSQ_LOST`` of each pair equals its corrupted DATA cells
+   * - ``chassis_rst_crc_burst``
+     - three bursts of six bad cells on different links
+     - each link goes down once, and both ends of each pair restart once
+   * - ``chassis_rst_dis_drop``
+     - RX link 5 of one core down for 13 slots around the arrival of a
+       discharge slot's cells, trans-diagonal traffic at 0.6
+     - the static pair of the link restarts; the discharge cells of other
+       sources are counted lost
+   * - ``chassis_rst_fabric``
+     - a 20-slot reset of every fabric element under uniform traffic at 0.3
+     - no restart; cells inside the elements are counted lost; each core
+       completes a ``STATUS`` read issued as the reset ends
+
 Each counterexample of the RESTART and sleep model (interface section 15.9)
-is a chassis case, given in the table below. They wait for link sleep and
-RESTART.
+is a chassis case, given in the table below. The cases that need link sleep
+wait for it.
 
 .. list-table:: Cases from the protocol model
    :header-rows: 1
@@ -362,16 +504,162 @@ RESTART.
      - zero ``LNK_DOWN`` and zero ``RSQ_RESTART`` on every core
    * - a core reset while the fabric holds its static link to one peer down
        for longer than the quiet period
-     - the peer restarts on link up; no stale or misordered delivery; the
-       loss identity of interface 15.5 holds (case S2)
+     - ``chassis_rst_reset_down`` (case S2)
    * - the same with the peer's RX link asleep when the outage starts
      - the peer takes the link down after 80 slots of silence and restarts
        on link up
-   * - hot reset of one core at the 40-slot latency with discharge copies on
-       the slow links, ``QUIET`` at its floor of 84 slots
-     - no stale cell is delivered and credits are conserved (finding R5)
+   * - hot reset of one core at the 40-slot latency, ``QUIET`` below its
+       floor of 84 slots
+     - ``chassis_rst_core`` and ``chassis_rst_quiet`` (finding R5)
 
-7 Model sweep
+7 Credits
+=========
+
+The testbench follows the credits of interface section 14 from the ports
+and from the signals of ``mqv_core`` that section 14.8 names, brought out by
+the chassis wrapper. It takes the grant field of every header that link RX
+forwards on a static path, and the internal pair's field in phase 0, and
+applies the rule of section 14.3 itself, so it holds G of every VOQ apart
+from the core. It counts the grants of every flow on ``ecs_grant``, the
+picks on ``deq_fire``, the DATA cells sent, and the cells that reach each
+receiver or are lost on the way.
+
+The grants that an IM applies and the IBM's enqueue events (``enq_valid``,
+``enq``) are input streams of the reference model, as packet arrivals are.
+The model makes a VOQ eligible at the dispatcher's snapshot in phase 1 of
+slot p while the grants presented up to phase 3 of slot p - 1 exceed its
+picks, and limits a staging to the balance of its snapshot. It adds
+min(joined cells not picked, G - S) per VOQ to W, with G and S counted up to
+phase 3 of slot p - 1, as the balance presented in phase 1 (interface
+sections 12.1 and 14.8). A static pick counts in S from its own slot. Staging
+pick k counts in S from its handshake in phase 2 of the staging slot plus k
+cycles (interface section 12.5), so the last picks of a staging still count in
+the balance of the next two slots, while the joined cells drop all of them at
+the staging slot. The model's trace (``+trace_core``, ``+trace_om``) shows W,
+also with E - S in place of the joined cells, and for every busy VOQ of the
+OM the joined cells and the balance of the model beside ``crd_balance`` in
+phase 1 and the enqueue, dequeue and grant events of the core in each slot.
+Every departure slot and every row are then compared exactly, whether credits
+bind or not. The model runs without credit rules until a credit field or
+grant is seen.
+
+The credit checks below run in every chassis test. A restarted pair is
+left out from its restart on, because both ends rebase their counts at
+different times, and the egress space check of the restart tests stands for
+it. A core takes no request or grant field of a peer toward which it is
+quiet (interface sections 14.10 and 15.4), and the testbench follows the
+same periods: the core's own first quiet period from its first sync pulse,
+and Q slots from each RESTART cell heard and each link-up. It does not
+model the peer's quiet period, which 14.10 also names, because the spec
+does not say how a core knows it.
+
+.. list-table:: Credit checks
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Check
+     - Rule
+   * - no cell without a credit
+     - the picks of a VOQ and its DATA cells sent never exceed the grants
+       applied, checked at every pick and every departure
+   * - credit chain
+     - for every pair and flow at every slot, the grants issued by the OM are
+       at least those applied by the IM, which are at least the picks, which
+       are at least the cells sent plus the cells dropped at TX, which are at
+       least the cells arrived plus the cells lost, so the credits in flight
+       are never negative and no grant is created on the way
+   * - balance
+     - once a slot, ``crd_balance`` of every VOQ without an event in the two
+       cycles before equals the grants applied less the picks
+   * - requests
+     - every request field of a static path or the internal pair is ahead of
+       the OM's R by 0 to 63, and R never exceeds the cells appended to the
+       VOQ or the grants applied plus W, however deep the VOQ (finding R3);
+       no stale request field in a run without faults
+   * - settled counts
+     - once no grant has been issued or applied for 128 slots after the
+       drain, every flow has its grants issued equal to those applied, its
+       picks equal to the cells sent and dropped, its cells sent equal to
+       those arrived plus those lost, and its balance equal to the grants
+       issued less the cells arrived and lost, which is the allowance A(c)
+       of its class; no stale grant field in a run without faults
+   * - delay and rows
+     - every departure slot and row against the model with credit rules
+       (sections 2 and 5)
+
+The credit tests are listed in the table below. The ``crd_small_*`` and
+``crd_one_om`` tests run on the small chassis build (``make
+chassis_small``), in which every core has a 512-cell egress buffer and the
+credit reset values of that size. ``crd_stall`` runs about 12,500 slots, far
+past the three minutes that a test of ``make test`` may take, so it is listed
+in ``dv/tests/long.txt`` and run by ``make test_long`` outside CI.
+
+.. list-table:: Credit tests
+   :header-rows: 1
+   :widths: 22 42 36
+
+   * - Test
+     - Stimulus
+     - Expected
+   * - ``crd_small_uniform``, ``crd_small_bursty``, ``crd_small_transdiag``
+     - 600 slots at load 0.3, then 600 at 1.0, host ``tready`` random at 40
+       to 100%, 512-cell egress buffer
+     - every packet delivered or refused at admission; zero
+       ``RSQ_NO_BUFFER``; every port of every core receives cells in each
+       100-slot window of the load 1.0 phase after its first; the model
+       exact
+   * - ``crd_one_om``
+     - one 20-cell packet of each class from every channel of every core to
+       its own port of OM 3, so all 256 flows of that OM hold a packet
+       (case S4), 512-cell egress buffer
+     - every packet completes; zero reassembly timeouts and
+       ``RSQ_NO_BUFFER``; ``ECS_GRANTS`` equals the grants seen
+   * - ``crd_stall``
+     - uniform 0.3; port 2 of core 5 holds ``tready`` low for 10,000 slots
+       (case S5)
+     - the other seven ports of core 5 deliver at least 95% of the bytes
+       sent to them during the stall; the stalled port then delivers every
+       packet
+   * - ``crd_short_pkts``
+     - 300-byte packets at line rate on every channel, channel ch of core c
+       to port ch of OM (c + ch) mod 8 (case S6)
+     - every port delivers at least 98% of line rate over 1000 slots after
+       400 of warm-up
+   * - ``crd_deep_voq``
+     - 32 packets of 9600 bytes from all channels of core 2 into one VOQ,
+       on a 3-slot fabric with the port's rate raised (finding R3)
+     - the VOQ passes 1000 cells, drains, and its counts settle to the
+       allowance
+   * - ``crd_dis_skew``
+     - link 3 at 4 slots and every other link at 40; each core sends a
+       40-cell packet to every port of OM x + 3 three times (finding R4)
+     - discharge slots of shift 3; copies on the slow links ignored; no cell
+       without a credit; the model exact
+   * - ``crd_fill``
+     - core 4 fills 400 cells of ingress buffer toward OM 6 while OM 6
+       grants at a sixteenth of line rate, then the rate returns
+     - packets refused at admission with grants in flight; every admitted
+       packet delivered; no credit lost or duplicated
+   * - ``crd_lost_grant``
+     - A(c) = 0; core 1 sends to OM 6 while every cell from core 6 to core 1
+       is dropped for 300 slots (case S1, with every link awake)
+     - ``CRD_WAKE`` of OM 6 at core 1 above 0; the blocked VOQs drain
+   * - ``crd_td_free``
+     - trans-diagonal 0.3 with W = 48, A(c) = 14 and ``EGR_RATE`` 65535, so
+       credits do not bind
+     - delivered at least 99% of offered; mean first-stage delay within 10%
+       of the model without credit rules
+
+The trans-diagonal target is measured with the same provisioning by
+``make measure MEASURE_RUNS="transdiag_free:0.3 transdiag_free:0.6
+transdiag_free:0.9"``, which runs the measurement of section 5 and adds the
+comparison with the model without credit rules. Every measurement run also
+reads ``LNK_CTRL_TX`` of the 64 links at its end and requires zero above load
+0.3. Link sleep is not built, so no link can send a dedicated control cell and
+the zero holds by construction. It becomes a real check once links sleep
+below the sleep level.
+
+8 Model sweep
 =============
 
 ``make sweep`` runs the model over the documents' experiment: C(8,8,8),
@@ -660,7 +948,7 @@ discharge shares of 0.004, 0.135 and 0.299 (``make sweep``). Without the
 first-copy rule the model gave 13.4, 63.3 and 124.0 slots at the same
 points.
 
-8 Mutants
+9 Mutants
 =========
 
 A mutant is a one-line fault placed in a copy of the RTL. Each row of
@@ -668,7 +956,7 @@ A mutant is a one-line fault placed in a copy of the RTL. Each row of
 the unit test that must fail on it. ``make mutants`` applies every row to its
 own copy of the tree, rebuilds the unit testbench and runs that test.
 
-8.1 Drawing rows
+9.1 Drawing rows
 ----------------
 
 ``dv/scripts/mutants.py draw`` takes the lines of logic in the given files,
@@ -712,7 +1000,7 @@ A row leaves the table only when its line is gone or it no longer builds,
 and the reason is kept in the table's notes. A later draw only adds rows and
 never reuses an id. Rows follow their old text when lines move.
 
-8.2 Outcomes
+9.2 Outcomes
 ------------
 
 Every row must end in one of the first three outcomes below, or the run
@@ -759,7 +1047,7 @@ start from their reset values, and the partitions that hold them are proved
 from there by PDR. Note that M31 needs this, because it changes only a reset
 value that no output can see before the first slot start reloads it.
 
-8.3 Run time
+9.3 Run time
 ------------
 
 Unit testbenches are built with one object file per generated C++ file. A
@@ -767,19 +1055,136 @@ row copies its unit build, with the precompiled headers linked rather than
 copied, verilates the mutated tree on one thread and gives every generated
 file that came out unchanged its old time stamp. Make then recompiles only
 the files that the mutant changed, often one to ten, and relinks. All rows
-share one make jobserver of ``JOBS`` slots. The eqy proofs start first and
-take up to four free slots each, but never more than half of them together.
-The C++ compiler runs through ccache when it is installed, which helps a
-rerun but not a fresh clone. ``.ci/run`` runs ``make mutants`` after
-``make test`` with one slot per core.
+share one make jobserver of ``JOBS`` slots. Under ``make ci`` that is the job
+pool of the calling make, and the slot that make gave the script counts as
+one more. The eqy proofs start first and take up to four free slots each,
+but never more than half of them together. The C++ compiler runs through
+ccache when it is installed. On a fresh clone it serves only the runtime
+library of Verilator, which every build compiles with the same flags, so
+each unit build after the first takes three objects from the cache.
 
-The last full run took 2,022 s at three jobs and used 4,618 s of processor
-time with a cold compiler cache, on the shared eight-core build machine at a
-load average of 14 to 38. The same work spread over eight jobs would take
-about 10 minutes. The costs behind this are listed in
-``doc/known_issues.rst`` section 5.
+``.ci/run`` runs ``make ci``, which starts the steps in this order: the
+chassis build and its tests, the small chassis build and its tests, lint,
+elaboration, the unit builds and unit tests, and the mutant rows. The test
+script and the mutant script take their slots from the same job pool, so a
+core is idle only when no step has work ready. The mutant script does not
+wait for the unit tests. Where ``make test`` has not yet logged a pass of a
+unit's test, the script runs the unmutated test itself (4 s of processor
+time for the arbiter unit), so a failed unit test stops only that unit's
+rows.
 
-8.4 Results
+9.3.1 Processor time of each step
+.................................
+
+The table below gives the processor time (user and system) of each CI step,
+measured before the restart unit and its tests were added. Each step was timed on its own with ``JOBS=2`` under ``nice -n 10``
+and a cold compiler cache, on the shared eight-core machine at a load
+average of 30 to 46, so wall times are not given.
+
+.. list-table:: Processor time of the CI steps
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Step
+     - Processor time
+     - Make target
+   * - lint
+     - 43 s
+     - ``make lint``
+   * - elaboration
+     - 364 s
+     - ``make elab``
+   * - chassis, Verilator for the core block and the testbench
+     - 135 s
+     - ``make chassis``
+   * - chassis, core at ``-O2`` (120 files)
+     - 485 s
+     - ``make chassis``
+   * - chassis, testbench at ``-O1`` without the test sequence (85 files)
+     - 282 s
+     - ``make chassis``
+   * - chassis, test sequence file (10 MB, one coroutine) at ``-O1``
+     - over 634 s, not finished
+     - ``make chassis``
+   * - the same file at ``-O0``
+     - 39 s
+     - gcc alone
+   * - small chassis, Verilator
+     - 132 s
+     - ``make chassis_small``
+   * - small chassis, core at ``-O2``
+     - over 193 s for 30 of 120 files, not finished
+     - ``make chassis_small``
+   * - unit builds of arbiter, clkgate, credit, dispatch, ingress, link,
+       link_pm, regs, reseq and segmenter
+     - 176, 258, 45, 473, 84, 355, 10, 178, 130 and 27 s
+     - ``make unit``
+   * - unit build of ebm
+     - over 941 s for 100 of 121 files, not finished
+     - ``make unit``
+   * - unit builds of ecs, ibm and restart
+     - not run
+     - ``make unit``
+   * - model self-test, build and run
+     - 58 s
+     - Verilator with the flags of ``make unit``
+   * - ``unit_arbiter``
+     - 5 s
+     - ``make test``
+   * - other unit tests, chassis tests and mutant rows
+     - not run
+     - ``make test``, ``make mutants``
+
+The small chassis build takes nothing of its core from the cache of the
+full build, because the egress buffer size changes every generated file of
+the core. Its ``EbufCells`` is a field of the core's configuration struct,
+so the two builds cannot share one verilated core without a change to the
+RTL's parameters.
+
+The generated code of the arbiter unit was also built at ``-O0``. It took
+112 s against 146 s at ``-O1``, but the test took 28 s against 5 s. A mutant
+row recompiles only a few files and runs the test once, so the unit builds
+stay at ``-O1``.
+
+The two-core wall time of ``make ci`` was estimated from these figures.
+Because every step draws from one pool, both cores stay busy while two jobs
+are ready, and the run takes at least half the total processor time and at
+most that plus half the longest chain of dependent jobs. The longest chain is
+the chassis build and its longest test: 135 s of Verilator, half of 485 s
+for the core, over 634 s for the test sequence file and up to 110 s for a
+chassis test (the longest on main), about 18 minutes in all. That is well
+below half the total, so the total decides. The measured builds, lint and
+elaboration come to at least 6,210 s, counting the small chassis as equal to
+the full one. With 5,612 s for the mutant rows on main, the total is at
+least 197 minutes before the tests and three unit builds are counted, which
+gives at least 98 minutes on two cores. That is inside the 120 minutes that
+a CI run may take, but not under an hour. The figures were taken under a
+load of 30 to 46 on eight cores and are likely high, so the run on two cores
+must be measured to confirm them.
+
+The test sequence file of the chassis testbench, and any other generated
+file over 4 MiB in a chassis build, is now built at ``-O0``
+(``dv/scripts/big_files.mk``). It compiles in about 45 s instead of 720 to
+1,020 s of processor time, and the chassis tests showed no measurable cost
+(``chassis_uniform`` 64 and 62 s at ``-O0`` against 61 and 61 s at ``-O1``,
+``chassis_dis_td30`` 79 against 87 s, ``crd_td_free`` 80 against 86 s, on a
+machine at a load of 20 to 30). The unit test sequences stay at ``-O1``,
+because the sequence is the unit test's own hot loop: at ``-O0`` the
+sequence file of ``unit_ecs`` compiled in 21 s instead of 83 s, but the test
+took 80 s of processor time instead of 50 s. The small chassis is built
+after the full one, so that the 108 of its 111 testbench files that are the
+same come from the compiler cache (not yet seen in a CI run).
+
+With these changes the processor time of ``make ci`` is estimated at 12,000
+to 12,800 s, at least 100 minutes on two cores, so the target of an hour on
+two cores is missed (``doc/known_issues.rst`` section 2). A run under
+``taskset -c 0,1`` on a machine at a load of 20 to 30 had finished lint,
+elaboration, the full chassis and ten unit builds after 101 minutes and was
+stopped, so no two-core figure was measured. The remaining cost is the tests
+(about 3,400 s, mostly the core at ``-O2``), the mutant rows (about 5,600 s)
+and the unit builds (over 3,000 s).
+
+9.4 Results
 -----------
 
 The table below gives the outcome of every row, with the check that caught

@@ -23,6 +23,8 @@ module mqv_arb_engine
     input  logic           [Cfg.NumLinks-1:0]      rx_up_i,
     input  logic           [Cfg.NumCores-1:0]      row_i,
     input  logic           [Cfg.NumLinks-1:0]      tx_enable_i,
+    input  logic                                   tx_restart_i,
+    input  logic           [Cfg.NumLinks-1:0]      row_clear_i,
     input  logic                                   copy_dis_i,
     output logic                                   own_valid_o,
     output target_t                                own_target_o,
@@ -87,7 +89,8 @@ module mqv_arb_engine
 
   // Link r carries core (a - r) on its static path, so link 0 is the core's
   // own loop and is never used. A row is held until the slot end after its
-  // arrival slot and read from the slot after that.
+  // arrival slot and read from the slot after that. A restart of the peer
+  // forgets its row until a new header brings one.
   row_t [NumLinks-1:0] pend_row_q;
   logic [NumLinks-1:0] pend_valid_q;
   row_t [NumLinks-1:0] link_row_q;
@@ -101,7 +104,9 @@ module mqv_arb_engine
       pend_valid_q <= '0;
     end else begin
       for (int r = 1; r < NumLinks; r++) begin
-        if (hdr_valid_i[r] && hdr_src_i[r] == core_id_t'(core_id_i - core_id_t'(r))) begin
+        if (row_clear_i[r]) begin
+          pend_valid_q[r] <= 1'b0;
+        end else if (hdr_valid_i[r] && hdr_src_i[r] == core_id_t'(core_id_i - core_id_t'(r))) begin
           pend_row_q[r]   <= hdr_row_i[r];
           pend_valid_q[r] <= 1'b1;
         end else if (slot_end) begin
@@ -117,17 +122,21 @@ module mqv_arb_engine
       link_have_q <= '0;
       link_age_q  <= '0;
       own_row_q   <= '0;
-    end else if (slot_end) begin
+    end else begin
       for (int r = 1; r < NumLinks; r++) begin
-        if (pend_valid_q[r]) begin
+        if (row_clear_i[r]) begin
+          link_have_q[r] <= 1'b0;
+        end else if (slot_end && pend_valid_q[r]) begin
           link_row_q[r]  <= pend_row_q[r];
           link_have_q[r] <= 1'b1;
           link_age_q[r]  <= age_t'(TakeSlots);
-        end else if (link_age_q[r] != '1) begin
+        end else if (slot_end && link_age_q[r] != '1) begin
           link_age_q[r] <= link_age_q[r] + age_t'(1);
         end
       end
-      own_row_q <= row_i;
+      if (slot_end) begin
+        own_row_q <= row_i;
+      end
     end
   end
 
@@ -185,12 +194,13 @@ module mqv_arb_engine
 
   // Phase 1 takes the matrix and the target, phase 2 screens the shifts and
   // phase 3 picks by round robin. Nothing is ordered while a TX link of this
-  // core is disabled, because the fabric element behind it would never hear
-  // the decision. Nothing is ordered either when slot t + 2 is a discharge
-  // slot, so that the first copy reaches every core and fabric element and a
-  // reset of this core never leaves a decision with the elements alone. The
-  // own table and the history take the decision at the end of phase 3, so it
-  // is in the table from slot t + 1.
+  // core is disabled or runs RESTART cells, which carry no decision fields,
+  // because the fabric element behind it would never hear the decision.
+  // Nothing is ordered either when slot t + 2 is a discharge slot, so that
+  // the first copy reaches every core and fabric element and a reset of this
+  // core never leaves a decision with the elements alone. The own table and
+  // the history take the decision at the end of phase 3, so it is in the
+  // table from slot t + 1.
   row_t      [ NumCores-1:0] matrix_q;
   slot_t                     target_q;
   logic                      decide_q;
@@ -222,13 +232,20 @@ module mqv_arb_engine
         r = link_id_t'(core_id_i - core_id_t'(x));
         if (r == '0) begin
           matrix_q[x] <= own_row_q;
-        end else if (link_have_q[r] && rx_up_i[r] && link_age_q[r] <= age_t'(row_age_i)) begin
+        end else if (link_have_q[r] && !row_clear_i[r] && rx_up_i[r] &&
+                     link_age_q[r] <= age_t'(row_age_i)) begin
           matrix_q[x] <= link_row_q[r];
         end else begin
           matrix_q[x] <= '0;
         end
       end
       target_q <= slot_i + slot_t'(lead_i);
+    end else begin
+      for (int r = 1; r < NumLinks; r++) begin
+        if (row_clear_i[r]) begin
+          matrix_q[core_id_t'(core_id_i-core_id_t'(r))] <= '0;
+        end
+      end
     end
   end
 
@@ -253,7 +270,7 @@ module mqv_arb_engine
       cand_q <= '0;
     end else if (screen) begin
       if (decide_q && enabled_q && quiet_q == '0 && !three_in_row && (&tx_enable_i) &&
-          !copy_dis_i) begin
+          !tx_restart_i && !copy_dis_i) begin
         cand_q <= full & ~spaced_out;
       end else begin
         cand_q <= '0;

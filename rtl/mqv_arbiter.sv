@@ -27,6 +27,8 @@ module mqv_arbiter
     // verilator lint_on UNUSEDSIGNAL
     input  logic          [Cfg.NumLinks-1:0]               rx_up_i,
     input  logic          [Cfg.NumCores-1:0]               row_i,
+    input  logic          [Cfg.NumCores-1:0]               peer_restart_i,
+    input  logic                                           tx_restart_busy_i,
     output mqv_dec_view_t                                  dec_view_o,
     output mqv_hdr_dec_t                                   hdr_dec_o,
     output logic          [Cfg.NumCores-1:0][HeldBits-1:0] held_o,
@@ -124,6 +126,32 @@ module mqv_arbiter
   );
 
   // ==========================================================================
+  // Peer restarts
+  // ==========================================================================
+
+  // The row of peer x sits on link (i - x) mod 8. A pulse is held for one
+  // more cycle because the gated engine clocks only in phases 1 and 3.
+  logic [NumLinks-1:0] row_clear;
+  logic [NumLinks-1:0] row_clear_q;
+  logic [NumLinks-1:0] row_clear_any;
+
+  always_comb begin
+    for (int r = 0; r < NumLinks; r++) begin
+      row_clear[r] = peer_restart_i[core_id_t'(core_id_i-core_id_t'(r))];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_clear_q <= '0;
+    end else begin
+      row_clear_q <= row_clear;
+    end
+  end
+
+  assign row_clear_any = row_clear | row_clear_q;
+
+  // ==========================================================================
   // Engine and follower
   // ==========================================================================
 
@@ -154,6 +182,8 @@ module mqv_arbiter
       .rx_up_i      (rx_up_i),
       .row_i        (row_i),
       .tx_enable_i  (cfg_i.tx_enable),
+      .tx_restart_i (tx_restart_busy_i),
+      .row_clear_i  (row_clear_any),
       .copy_dis_i   (copy_dis),
       .own_valid_o  (own_valid),
       .own_target_o (own_target),

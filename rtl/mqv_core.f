@@ -30,6 +30,7 @@ rtl/mqv_pair_seq.sv
 rtl/mqv_link_tx.sv
 rtl/mqv_link_rx.sv
 rtl/mqv_link.sv
+rtl/mqv_restart.sv
 rtl/mqv_load_mon.sv
 rtl/mqv_arb_follower.sv
 rtl/mqv_arb_engine.sv
@@ -47,4 +48,7 @@ rtl/mqv_ebm_reasm.sv
 rtl/mqv_ebm_pktq.sv
 rtl/mqv_ebm_master.sv
 rtl/mqv_ebm.sv
+rtl/mqv_credit.sv
+rtl/mqv_ecs_port.sv
+rtl/mqv_ecs.sv
 rtl/mqv_core.sv

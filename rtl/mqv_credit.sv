@@ -34,6 +34,9 @@ module mqv_credit
     input  mqv_hdr_t        [NumLinks-1:0]                rx_hdr_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  mqv_credit_msg_t                               int_gnt_i,
+    // Per-peer restart
+    input  logic            [NumCores-1:0]                peer_restart_i,
+    input  logic            [NumCores-1:0]                peer_quiet_i,
     // Request fields, one per destination
     output mqv_credit_msg_t [NumCores-1:0]                req_o,
     input  logic            [NumCores-1:0]                tx_sent_i,
@@ -81,7 +84,21 @@ module mqv_credit
   msg_count_t [NumCores-1:0]                gnt_delta_d;
 
   // Group g hears its OM on the static path, RX link (i - g) mod 8, or
-  // internally when g is this core.
+  // internally when g is this core. Nothing is heard from a peer in its
+  // restart or quiet period.
+  logic       [NumCores-1:0]                peer_held;
+  logic       [NumCores-1:0]                held_q;
+
+  assign peer_held = peer_restart_i | peer_quiet_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      held_q <= peer_held;
+    end
+  end
+
   always_comb begin
     for (int unsigned g = 0; g < NumCores; g++) begin
       link_id_t link;
@@ -96,6 +113,7 @@ module mqv_credit
         gnt_entry_d[g] = rx_hdr_i[link].gnt_flow;
         gnt_count_d[g] = rx_hdr_i[link].gnt_count;
       end
+      gnt_valid_d[g] = gnt_valid_d[g] && !peer_held[g];
       // A group takes at most one grant in four cycles, so the table already
       // holds the previous one when this difference is formed.
       gnt_delta_d[g] = gnt_count_d[g] - granted_q[{core_id_t'(g), gnt_entry_d[g]}];
@@ -161,9 +179,17 @@ module mqv_credit
       waiting_d[v] = waiting_q[v] + added - count_t'(picked);
       balance_d[v] = balance_q[v] + (taken ? count_t'(gnt_delta_q[g]) : '0) - count_t'(picked);
       granted_d[v] = taken ? gnt_count_q[g] : granted_q[v];
+
+      // A restart voids the credits toward the peer one cycle later, with the
+      // events counted by then, and the balance stays 0 through the quiet
+      // period even when a pick made before it completes
+      if (held_q[g]) begin
+        balance_d[v] = '0;
+        granted_d[v] = '0;
+      end
       wrap[v]      = ({1'b0, waiting_q[v]} + {1'b0, added} > {1'b0, {CountBits{1'b1}}})
-          || ({1'b0, balance_q[v]} + (taken ? (CountBits + 1)'(gnt_delta_q[g]) : '0)
-          > {1'b0, {CountBits{1'b1}}});
+          || (!held_q[g] && ({1'b0, balance_q[v]} + (taken ? (CountBits + 1)'(gnt_delta_q[g])
+          : '0) > {1'b0, {CountBits{1'b1}}}));
     end
   end
 
@@ -321,7 +347,8 @@ module mqv_credit
 
   always_comb begin
     for (int unsigned g = 0; g < NumCores; g++) begin
-      sent[g] = slot_start_i && loaded_q && ((core_id_t'(g) == core_id_i) || tx_sent_i[g]);
+      sent[g] = slot_start_i && loaded_q && !peer_held[g]
+          && ((core_id_t'(g) == core_id_i) || tx_sent_i[g]);
     end
   end
 
@@ -349,6 +376,9 @@ module mqv_credit
           end
         end else if (sent[g]) begin
           wake_q[g] <= 1'b0;
+        end
+        if (peer_restart_i[g]) begin
+          mark_q[g*PairEntries+:PairEntries] <= '1;
         end
       end
     end
@@ -378,11 +408,17 @@ module mqv_credit
   end
 
   for (genvar g = 0; g < NumCores; g++) begin : g_check
-    // A pick needs credit and a waiting cell (section 14.8)
+    // A pick needs credit and a waiting cell (section 14.8). A pick made
+    // before a restart may complete in the quiet period that follows it.
     a_pick_credit :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        pick_valid_q[g] |-> balance_q[{core_id_t'(g), pick_entry_q[g]}] != '0
+        pick_valid_q[g] && !held_q[g] |-> balance_q[{core_id_t'(g), pick_entry_q[g]}] != '0
         || (gnt_take_q[g] && gnt_entry_q[g] == pick_entry_q[g]));
+
+    a_void_balance :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        held_q[g] |=> balance_q[g*PairEntries+:PairEntries] == '0
+        && granted_q[g*PairEntries+:PairEntries] == '0);
 
     a_pick_waiting :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

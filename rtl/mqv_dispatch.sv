@@ -35,7 +35,12 @@ module mqv_dispatch
     input  mqv_dec_view_t                                dec_view_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                         pick_hold_i,
+    input  logic          [NumGroups-1:0]                peer_restart_i,
+    input  logic          [NumGroups-1:0]                peer_quiet_i,
+    input  logic          [  NumVoqs-1:0][CountBits-1:0] voq_balance_i,
     output logic          [  NumVoqs-1:0][CountBits-1:0] voq_waiting_o,
+    output logic          [  NumVoqs-1:0][CountBits-1:0] voq_credit_o,
+    output logic          [NumGroups-1:0]                group_eligible_o,
     output logic          [NumGroups-1:0][ OwedBits-1:0] stage_owed_o
 );
 
@@ -156,6 +161,7 @@ module mqv_dispatch
         .join_shift_i  (slot_start_i),
         .snapshot_i    (snapshot_q),
         .select_i      (select_q && cfg_i.tx_enable[link] && !pick_blocked && !pick_hold_i),
+        .hold_i        (peer_restart_i[g] || peer_quiet_i[g]),
         .stage_i       (stage_start && stage_group == core_id_t'(g)),
         .stage_target_i(stage_target),
         .stage_links_i (cfg_i.tx_enable),
@@ -163,6 +169,7 @@ module mqv_dispatch
         .lane_voq_i    (lane_voq),
         .lane_cells_i  (lane_cells),
         .lane_age_i    (lane_age),
+        .balance_i     (voq_balance_i[g*32+:32]),
         .depart_i      (tx_static_depart_i[link]),
         .due_o         (group_due[g]),
         .deq_valid_o   (deq_valid_o[g]),
@@ -173,6 +180,8 @@ module mqv_dispatch
         .deq_link_o    (dis_link),
         .deq_target_o  (target),
         .waiting_o     (voq_waiting_o[g*32+:32]),
+        .credit_o      (voq_credit_o[g*32+:32]),
+        .eligible_o    (group_eligible_o[g]),
         .stage_owed_o  (stage_owed_o[g])
     );
 

@@ -19,6 +19,7 @@ module mqv_dispatch_group
     input  logic                                                 join_shift_i,
     input  logic                                                 snapshot_i,
     input  logic                                                 select_i,
+    input  logic                                                 hold_i,
     input  logic                                                 stage_i,
     input  target_t                                              stage_target_i,
     input  logic     [          Cfg.NumLinks-1:0]                stage_links_i,
@@ -26,6 +27,7 @@ module mqv_dispatch_group
     input  logic     [              EnqLanes-1:0][  VoqBits-1:0] lane_voq_i,
     input  logic     [              EnqLanes-1:0][CellsBits-1:0] lane_cells_i,
     input  logic     [              EnqLanes-1:0][  AgeBits-1:0] lane_age_i,
+    input  logic     [             GroupVoqs-1:0][CountBits-1:0] balance_i,
     input  logic                                                 depart_i,
     output logic                                                 due_o,
     output logic                                                 deq_valid_o,
@@ -36,6 +38,8 @@ module mqv_dispatch_group
     output link_id_t                                             deq_link_o,
     output target_t                                              deq_target_o,
     output logic     [             GroupVoqs-1:0][CountBits-1:0] waiting_o,
+    output logic     [             GroupVoqs-1:0][CountBits-1:0] credit_o,
+    output logic                                                 eligible_o,
     output logic     [$clog2(Cfg.NumLinks+1)-1:0]                stage_owed_o
 );
 
@@ -105,21 +109,81 @@ module mqv_dispatch_group
   );
 
   // ==========================================================================
+  // Credit
+  // ==========================================================================
+
+  // The balance counts a pick two cycles after its handshake, while the
+  // visible count drops one cycle after the pick. The pick handshaken in the
+  // previous cycle and a request still waiting for its handshake are taken
+  // off the balance, so that both counts leave out the same picks. A static
+  // request is in the visible count only in its first cycle.
+  logic                                fired_q;
+  logic [  VoqBits-1:0]                fired_voq_q;
+  logic                                held_off;
+  logic [GroupVoqs-1:0][CountBits-1:0] credit;
+  logic [GroupVoqs-1:0]                credit_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fired_q     <= 1'b0;
+      fired_voq_q <= '0;
+    end else begin
+      fired_q     <= deq_valid_o && deq_ready_i;
+      fired_voq_q <= {deq_port_o, deq_cls_o};
+    end
+  end
+
+  assign held_off = deq_valid_o && !pick_valid_q;
+
+  always_comb begin
+    for (int v = 0; v < GroupVoqs; v++) begin
+      logic [1:0] uncounted;
+      uncounted = 2'(fired_q && fired_voq_q == VoqBits'(v))
+          + 2'(held_off && {deq_port_o, deq_cls_o} == VoqBits'(v));
+      credit[v] = (balance_i[v] > CountBits'(uncounted)) ? balance_i[v] - CountBits'(uncounted)
+                                                         : '0;
+      credit_ok[v] = (credit[v] != '0);
+    end
+  end
+
+  assign credit_o = credit;
+
+  // ==========================================================================
   // Eligibility snapshot (phase 1)
   // ==========================================================================
 
+  // The last staging pick of a discharge two slots ahead falls in the
+  // snapshot cycle. It counts in the staging slot, so it is taken off here.
   logic [GroupVoqs-1:0] elig_q;
   logic [GroupVoqs-1:0] single_q;
+  logic [GroupVoqs-1:0] stage_hit;
+  logic [GroupVoqs-1:0] elig_now;
+  logic [GroupVoqs-1:0] single_now;
+
+  always_comb begin
+    for (int v = 0; v < GroupVoqs; v++) begin
+      stage_hit[v] = stage_pick && ({stage_port, stage_cls} == VoqBits'(v));
+      if (stage_hit[v]) begin
+        elig_now[v]   = (waiting_o[v] > CountBits'(1)) && (credit[v] > CountBits'(1));
+        single_now[v] = (waiting_o[v] == CountBits'(2));
+      end else begin
+        elig_now[v]   = nonzero[v] && credit_ok[v];
+        single_now[v] = single[v];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       elig_q   <= '0;
       single_q <= '0;
     end else if (snapshot_i) begin
-      elig_q   <= nonzero;
-      single_q <= single;
+      elig_q   <= elig_now;
+      single_q <= single_now;
     end
   end
+
+  assign eligible_o = |elig_q;
 
   // ==========================================================================
   // Class and port selection (phase 2)
@@ -175,8 +239,9 @@ module mqv_dispatch_group
     sel_port = sel_keep ? sel_ptr : sel_next;
   end
 
-  assign room     = (outstanding_q < OutBits'(Cfg.TxStaticDepth));
-  assign can_pick = select_i && !staging && (|class_any) && room && !deq_valid_q;
+  assign room = (outstanding_q < OutBits'(Cfg.TxStaticDepth));
+  assign can_pick = select_i && !hold_i && !staging && (|class_any) && room &&
+      (!deq_valid_q || deq_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -327,6 +392,7 @@ module mqv_dispatch_group
   // deficit of the chosen class, so the eight credited values of that class
   // are formed beside the port search and the loop closes in one cycle.
   logic     [GroupVoqs-1:0][RemBits-1:0] rem_q;
+  logic     [GroupVoqs-1:0][RemBits-1:0] crem_q;
   logic     [GroupVoqs-1:0]              avail_q;
   link_id_t [ NumLinks-1:0]              rank_link_q;
   logic     [ RankBits-1:0]              links_q;
@@ -358,6 +424,7 @@ module mqv_dispatch_group
   logic                                    stage_found;
 
   logic                                    stage_last;
+  logic                                    stage_spent;
   wide_t    [  NumPorts-1:0]               stage_sum;
   deficit_t [  NumPorts-1:0]               stage_renewed;
   deficit_t                                stage_kept;
@@ -389,8 +456,9 @@ module mqv_dispatch_group
         stage_next  = stage_ptr + port_id_t'(k);
       end
     end
-    stage_port = stage_keep ? stage_ptr : stage_next;
-    stage_last = (rem_q[{stage_port, stage_cls}] == RemBits'(1));
+    stage_port  = stage_keep ? stage_ptr : stage_next;
+    stage_last  = (rem_q[{stage_port, stage_cls}] == RemBits'(1));
+    stage_spent = (crem_q[{stage_port, stage_cls}] == RemBits'(1));
 
     // Deficit after the pick for every port of the class, chosen at the end.
     // The credit saturates before the charge, as in the static pick, which
@@ -414,34 +482,40 @@ module mqv_dispatch_group
   end
 
   assign stage_link = rank_link_q[picks_q[$clog2(NumLinks)-1:0]];
-  assign stage_pick = staging && (|stage_any) && (picks_q < links_q) &&
+  assign stage_pick = staging && !hold_i && (|stage_any) && (picks_q < links_q) &&
       (!deq_valid_q || deq_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rem_q          <= '0;
+      crem_q         <= '0;
       avail_q        <= '0;
       rank_link_q    <= '0;
       links_q        <= '0;
       picks_q        <= '0;
       cycles_q       <= '0;
       stage_target_q <= '0;
-    end else if (stage_i) begin
+    end else if (stage_i && !hold_i) begin
       for (int v = 0; v < GroupVoqs; v++) begin
         rem_q[v]   <= (waiting_o[v] > CountBits'(StageCells)) ? RemBits'(StageCells + 1) :
             RemBits'(waiting_o[v]);
-        avail_q[v] <= nonzero[v];
+        crem_q[v]  <= (credit[v] > CountBits'(StageCells)) ? RemBits'(StageCells + 1) :
+            RemBits'(credit[v]);
+        avail_q[v] <= nonzero[v] && credit_ok[v];
       end
       rank_link_q    <= rank_link;
       links_q        <= (rank_count > RankBits'(StageCells)) ? RankBits'(StageCells) : rank_count;
       picks_q        <= '0;
       cycles_q       <= RemBits'(StageCells);
       stage_target_q <= stage_target_i;
+    end else if (staging && hold_i) begin
+      cycles_q <= '0;
     end else if (staging) begin
       cycles_q <= cycles_q - RemBits'(1);
       if (stage_pick) begin
         rem_q[{stage_port, stage_cls}]   <= rem_q[{stage_port, stage_cls}] - RemBits'(1);
-        avail_q[{stage_port, stage_cls}] <= !stage_last;
+        crem_q[{stage_port, stage_cls}]  <= crem_q[{stage_port, stage_cls}] - RemBits'(1);
+        avail_q[{stage_port, stage_cls}] <= !stage_last && !stage_spent;
         picks_q                          <= picks_q + RankBits'(1);
       end
     end
@@ -454,8 +528,8 @@ module mqv_dispatch_group
   // The row counts every pick of a discharge in its staging slot, but the
   // picks run into the next two slots. The number still to come is reported
   // so that the load monitor can take it off its sample. Picks stop only at
-  // the link count or when the snapshot runs dry, so the total is known from
-  // the first staging cycle.
+  // the link count or when the snapshot runs out of cells or credit, so the
+  // total is known from the first staging cycle.
   localparam int unsigned RemSumBits = $clog2(GroupVoqs * (StageCells + 1) + 1);
 
   logic [RemSumBits-1:0] rem_sum;
@@ -464,15 +538,19 @@ module mqv_dispatch_group
   always_comb begin
     rem_sum = '0;
     for (int v = 0; v < GroupVoqs; v++) begin
-      rem_sum = rem_sum + RemSumBits'(rem_q[v]);
+      if (avail_q[v]) begin
+        rem_sum = rem_sum + RemSumBits'((crem_q[v] < rem_q[v]) ? crem_q[v] : rem_q[v]);
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_total_q <= '0;
-    end else if (stage_i) begin
+    end else if (stage_i && !hold_i) begin
       stage_total_q <= '0;
+    end else if (staging && hold_i) begin
+      stage_total_q <= picks_q;
     end else if (staging && cycles_q == RemBits'(StageCells)) begin
       stage_total_q <= (rem_sum < RemSumBits'(links_q)) ? RankBits'(rem_sum) : links_q;
     end
@@ -510,6 +588,9 @@ module mqv_dispatch_group
   assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid_q |-> nonzero[{
     pick_port_q, pick_cls_q
   }]);
+
+  a_no_pick_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> !can_pick && !stage_pick);
 
   a_one_pick :
   assert property (@(posedge clk_i) disable iff (!rst_ni) can_pick |=> !can_pick);

@@ -16,6 +16,8 @@ module mqv_ebm
     input  mqv_rt_cfg_t                            cfg_i,
     input  core_id_t                               core_id_i,
     input  logic                                   slot_start_i,
+    input  logic          [Cfg.NumCores-1:0]       peer_restart_i,
+    input  logic          [Cfg.NumCores-1:0]       peer_quiet_i,
     // Egress cell tokens and payload writes
     output logic          [Cfg.NumLinks-1:0]       alloc_valid_o,
     output logic          [Cfg.NumLinks-1:0][11:0] alloc_addr_o,
@@ -113,8 +115,8 @@ module mqv_ebm
   ebm_done_t    [1:0] done;
   logic         [2:0] drop_valid;
   ebm_drop_t    [2:0] drop;
-  logic         [1:0] gap_valid;
-  port_id_t     [1:0] gap_port;
+  logic         [2:0] gap_valid;
+  port_id_t     [2:0] gap_port;
   logic               timeout_valid;
   port_id_t           timeout_port;
   logic               link_busy;
@@ -129,6 +131,8 @@ module mqv_ebm
       .rst_ni         (rst_ni),
       .cfg_i          (cfg_i),
       .slot_start_i   (slot_start_i),
+      .peer_restart_i (peer_restart_i),
+      .peer_quiet_i   (peer_quiet_i),
       .rel_valid_i    (rel_valid_i),
       .rel_i          (rel_i),
       .rel_ready_o    (rel_ready_o),
@@ -339,14 +343,14 @@ module mqv_ebm
   // Counter events
   // ==========================================================================
 
-  // Two gap drops of one port can come in one cycle
+  // Three gap drops of one port can come in one cycle
   logic        [Ports-1:0][1:0] gap_add;
   mqv_ebm_ev_t                  ev_q;
 
   always_comb begin
     gap_add = '0;
     for (int unsigned p = 0; p < Ports; p++) begin
-      for (int unsigned k = 0; k < 2; k++) begin
+      for (int unsigned k = 0; k < 3; k++) begin
         if (gap_valid[k] && (gap_port[k] == port_id_t'(p))) begin
           gap_add[p] = gap_add[p] + 1'b1;
         end

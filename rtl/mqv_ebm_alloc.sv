@@ -25,7 +25,7 @@ module mqv_ebm_alloc
     input  logic     [Lanes-1:0]                   wr_valid_i,
     input  logic     [Lanes-1:0][CellAddrBits-1:0] wr_addr_i,
     input  payload_t [Lanes-1:0]                   wr_data_i,
-    // Bank writes, one cycle after the lane write
+    // Bank writes, one to four cycles after the lane write
     output logic     [Banks-1:0]                   bank_we_o,
     output logic     [Banks-1:0][   IndexBits-1:0] bank_windex_o,
     output payload_t [Banks-1:0]                   bank_wdata_o,
@@ -40,42 +40,56 @@ module mqv_ebm_alloc
   localparam int unsigned RankBits = $clog2(Banks) + 1;
   localparam int unsigned IdleBits = 3;
   localparam int unsigned IdleCycles = 7;
+  localparam int unsigned BankLoad = 4;
+  localparam int unsigned BankLoadBits = $clog2(Lanes * 2 + 2);
+  localparam int unsigned AgeBits = $clog2(BankLoad);
 
   // ==========================================================================
   // Token registers
   // ==========================================================================
 
-  // Every offered token sits in a bank of its own, so the writes of one cycle
-  // never meet in a bank and each lands exactly one cycle after its lane write.
-  logic     [   Lanes-1:0]                   tok_valid_q;
-  logic     [   Lanes-1:0][CellAddrBits-1:0] tok_addr_q;
-  logic     [   Lanes-1:0]                   stage_valid_q;
-  logic     [   Lanes-1:0][CellAddrBits-1:0] stage_addr_q;
-  payload_t [   Lanes-1:0]                   stage_data_q;
-  logic     [BankBits-1:0]                   rot_q;
-  logic     [   Lanes-1:0][    IdleBits-1:0] idle_q;
+  // Tokens may share a bank. A bank holds at most BankLoad tokens and staged
+  // writes together, the oldest staged write of a bank goes first, and a lane
+  // writes at most once in BankLoad cycles, so every staged write lands within
+  // BankLoad cycles of its lane write, before the lane's next one.
+  logic     [       Lanes-1:0]                   tok_valid_q;
+  logic     [       Lanes-1:0][CellAddrBits-1:0] tok_addr_q;
+  logic     [       Lanes-1:0]                   stage_valid_q;
+  logic     [       Lanes-1:0][CellAddrBits-1:0] stage_addr_q;
+  payload_t [       Lanes-1:0]                   stage_data_q;
+  logic     [       Lanes-1:0][     AgeBits-1:0] stage_age_q;
+  logic     [       Banks-1:0][       Lanes-1:0] bank_lane_q;
+  logic     [       Lanes-1:0][CellAddrBits-1:0] stage_addr_d;
+  logic     [       Lanes-1:0]                   stage_valid_d;
+  logic     [       Lanes-1:0][     AgeBits-1:0] stage_age_d;
+  logic     [       Lanes-1:0]                   serve;
+  logic     [       Banks-1:0][       Lanes-1:0] next_pick;
+  logic     [    BankBits-1:0]                   rot_q;
+  logic     [       Lanes-1:0][    IdleBits-1:0] idle_q;
 
   // Token handed from an idle lane to a lane without one
-  logic                                      move_valid_q;
-  logic     [LaneBits-1:0]                   move_from_q;
-  logic     [LaneBits-1:0]                   move_to_q;
-  logic     [CellAddrBits-1:0]               move_addr_q;
+  logic                                          move_valid_q;
+  logic     [    LaneBits-1:0]                   move_from_q;
+  logic     [    LaneBits-1:0]                   move_to_q;
+  logic     [CellAddrBits-1:0]                   move_addr_q;
 
-  logic     [   Lanes-1:0]                   consume;
-  logic     [   Lanes-1:0]                   move_write;
-  logic                                      move_land;
-  logic     [   Lanes-1:0]                   short;
-  logic     [   Lanes-1:0]                   donor;
-  logic                                      move_start;
-  logic     [LaneBits-1:0]                   move_from;
-  logic     [LaneBits-1:0]                   move_to;
-  logic     [   Lanes-1:0]                   need;
-  logic     [   Banks-1:0]                   held;
-  logic     [   Banks-1:0]                   avail;
-  logic     [   Lanes-1:0][    RankBits-1:0] lane_rank;
-  logic     [   Banks-1:0][    RankBits-1:0] bank_rank;
-  logic     [   Lanes-1:0]                   got;
-  logic     [   Lanes-1:0][    BankBits-1:0] got_bank;
+  logic     [       Lanes-1:0]                   consume;
+  logic     [       Lanes-1:0]                   move_write;
+  logic                                          move_land;
+  logic     [       Lanes-1:0]                   short;
+  logic     [       Lanes-1:0]                   donor;
+  logic                                          move_start;
+  logic     [    LaneBits-1:0]                   move_from;
+  logic     [    LaneBits-1:0]                   move_to;
+  logic     [       Lanes-1:0]                   need;
+  logic     [       Banks-1:0][BankLoadBits-1:0] load;
+  logic     [       Banks-1:0]                   held;
+  logic     [       Banks-1:0]                   avail;
+  logic     [       Banks-1:0]                   avail_unheld;
+  logic     [       Lanes-1:0][    RankBits-1:0] lane_rank;
+  logic     [       Banks-1:0][    RankBits-1:0] bank_rank;
+  logic     [       Lanes-1:0]                   got;
+  logic     [       Lanes-1:0][    BankBits-1:0] got_bank;
 
   function automatic logic [BankBits-1:0] bank_of(logic [CellAddrBits-1:0] addr);
     return BankBits'(addr >> IndexBits);
@@ -102,17 +116,31 @@ module mqv_ebm_alloc
     end
   end
 
+  // Bank load: tokens held or consumed this cycle, the moving token, and
+  // staged writes that stay past this cycle. A bank is held while a token
+  // that is not consumed this cycle sits in it.
   always_comb begin
+    load = '0;
     held = '0;
     for (int unsigned l = 0; l < Lanes; l++) begin
-      if (tok_valid_q[l] && !consume[l]) begin
-        held[bank_of(tok_addr_q[l])] = 1'b1;
+      if (tok_valid_q[l]) begin
+        load[bank_of(tok_addr_q[l])] += BankLoadBits'(1);
+        if (!consume[l]) begin
+          held[bank_of(tok_addr_q[l])] = 1'b1;
+        end
+      end
+      if (stage_valid_q[l] && !serve[l]) begin
+        load[bank_of(stage_addr_q[l])] += BankLoadBits'(1);
       end
     end
     if (move_valid_q) begin
+      load[bank_of(move_addr_q)] += BankLoadBits'(1);
       held[bank_of(move_addr_q)] = 1'b1;
     end
-    avail = ~held & head_valid_i;
+    for (int unsigned b = 0; b < Banks; b++) begin
+      avail[b]        = head_valid_i[b] && load[b] < BankLoadBits'(BankLoad);
+      avail_unheld[b] = avail[b] && !held[b];
+    end
   end
 
   // ==========================================================================
@@ -120,7 +148,8 @@ module mqv_ebm_alloc
   // ==========================================================================
 
   // The k-th lane that needs a token, counted from a rotating start, gets the
-  // k-th bank that can give one, counted from the same start
+  // k-th bank that can give one. Banks that no token holds are counted
+  // first, so tokens share a bank only when the others are held or empty.
   always_comb begin
     logic [RankBits-1:0] count;
     // Defaults keep synthesis from feeding the rotated writes back on themselves
@@ -138,10 +167,18 @@ module mqv_ebm_alloc
     count = '0;
     for (int unsigned k = 0; k < Banks; k++) begin
       logic [BankBits-1:0] bank;
-      bank            = BankBits'(32'(rot_q) + k);
-      bank_rank[bank] = count;
-      if (avail[bank]) begin
-        count = count + 1'b1;
+      bank = BankBits'(32'(rot_q) + k);
+      if (avail_unheld[bank]) begin
+        bank_rank[bank] = count;
+        count           = count + 1'b1;
+      end
+    end
+    for (int unsigned k = 0; k < Banks; k++) begin
+      logic [BankBits-1:0] bank;
+      bank = BankBits'(32'(rot_q) + k);
+      if (avail[bank] && !avail_unheld[bank]) begin
+        bank_rank[bank] = count;
+        count           = count + 1'b1;
       end
     end
   end
@@ -175,8 +212,8 @@ module mqv_ebm_alloc
       short[l] = need[l] && !got[l] && (consume[l] || idle_q[l] != IdleBits'(IdleCycles));
       donor[l] = tok_valid_q[l] && !consume[l] && idle_q[l] == IdleBits'(IdleCycles);
     end
-    move_from  = '0;
-    move_to    = '0;
+    move_from = '0;
+    move_to   = '0;
     for (int unsigned k = Lanes; k > 0; k--) begin
       logic [LaneBits-1:0] lane;
       lane = LaneBits'(32'(rot_q) + k - 1);
@@ -254,39 +291,96 @@ module mqv_ebm_alloc
   // Write stage
   // ==========================================================================
 
+  always_comb begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      stage_addr_d[l] = move_write[l] ? move_addr_q : tok_addr_q[l];
+    end
+  end
+
+  // Staged writes wait for their bank, oldest first and then by lane. The
+  // lane feeding each bank is decided a cycle ahead from the next stage
+  // state, so the bank write below is a one-hot AND-OR per bank rather than
+  // a chain of lane-indexed writes across the whole data width.
+  always_comb begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      serve[l] = 1'b0;
+      for (int unsigned b = 0; b < Banks; b++) begin
+        serve[l] |= bank_lane_q[b][l];
+      end
+      stage_valid_d[l] = consume[l] || (stage_valid_q[l] && !serve[l]);
+      if (consume[l]) begin
+        stage_age_d[l] = '0;
+      end else if (stage_valid_q[l] && stage_age_q[l] != '1) begin
+        stage_age_d[l] = stage_age_q[l] + 1'b1;
+      end else begin
+        stage_age_d[l] = stage_age_q[l];
+      end
+    end
+  end
+
+  always_comb begin
+    logic [Lanes-1:0][CellAddrBits-1:0] next_addr;
+    next_pick = '0;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      next_addr[l] = consume[l] ? stage_addr_d[l] : stage_addr_q[l];
+    end
+    for (int unsigned b = 0; b < Banks; b++) begin
+      logic                found;
+      logic [ AgeBits-1:0] best_age;
+      logic [LaneBits-1:0] best_lane;
+      found     = 1'b0;
+      best_age  = '0;
+      best_lane = '0;
+      for (int unsigned l = 0; l < Lanes; l++) begin
+        if (stage_valid_d[l] && bank_of(
+                next_addr[l]
+            ) == BankBits'(b) && (!found || stage_age_d[l] > best_age)) begin
+          found     = 1'b1;
+          best_age  = stage_age_d[l];
+          best_lane = LaneBits'(l);
+        end
+      end
+      if (found) begin
+        next_pick[b][best_lane] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= '0;
+      stage_age_q   <= '0;
+      bank_lane_q   <= '0;
     end else begin
-      stage_valid_q <= consume;
+      stage_valid_q <= stage_valid_d;
+      stage_age_q   <= stage_age_d;
+      bank_lane_q   <= next_pick;
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < Lanes; l++) begin
       if (consume[l]) begin
-        stage_addr_q[l] <= move_write[l] ? move_addr_q : tok_addr_q[l];
+        stage_addr_q[l] <= stage_addr_d[l];
         stage_data_q[l] <= wr_data_i[l];
       end
     end
   end
 
+  // Bank write select
   always_comb begin
-    bank_we_o     = '0;
-    bank_windex_o = '0;
     for (int unsigned b = 0; b < Banks; b++) begin
-      bank_wdata_o[b] = '0;
-    end
-    for (int unsigned l = 0; l < Lanes; l++) begin
-      if (stage_valid_q[l]) begin
-        bank_we_o[bank_of(stage_addr_q[l])]     = 1'b1;
-        bank_windex_o[bank_of(stage_addr_q[l])] = stage_addr_q[l][IndexBits-1:0];
-        bank_wdata_o[bank_of(stage_addr_q[l])]  = stage_data_q[l];
+      bank_we_o[b]     = |bank_lane_q[b];
+      bank_windex_o[b] = '0;
+      bank_wdata_o[b]  = '0;
+      for (int unsigned l = 0; l < Lanes; l++) begin
+        bank_windex_o[b] |= stage_addr_q[l][IndexBits-1:0] & {IndexBits{bank_lane_q[b][l]}};
+        bank_wdata_o[b] |= stage_data_q[l] & {PayloadBits{bank_lane_q[b][l]}};
       end
     end
   end
 
-  assign stage_valid_o = stage_valid_q;
+  assign stage_valid_o = serve;
   assign stage_addr_o  = stage_addr_q;
 
   // ==========================================================================
@@ -297,6 +391,11 @@ module mqv_ebm_alloc
   initial begin
     assert (Banks >= Lanes && (Banks & (Banks - 1)) == 0 && (Lanes & (Lanes - 1)) == 0)
     else $error("bank and lane counts must be powers of two with banks >= lanes");
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank_sva
+    a_bank_one_lane :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(bank_lane_q[b]));
   end
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane_sva
@@ -320,29 +419,32 @@ module mqv_ebm_alloc
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         move_start && move_from == LaneBits'(l) |-> alloc_valid_o[l] && !wr_valid_i[l]);
 
-    a_move_bank_apart :
+    // The resequencer brings at most one cell a slot on each lane
+    a_lane_rate :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_i[l] |-> !$past(
+        wr_valid_i[l], 1
+    ) && !$past(
+        wr_valid_i[l], 2
+    ) && !$past(
+        wr_valid_i[l], 3
+    ));
+
+    a_stage_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        move_valid_q && alloc_valid_o[l] |-> bank_of(alloc_addr_o[l]) != bank_of(move_addr_q));
+        consume[l] |-> !stage_valid_q[l] || serve[l]);
 
-    for (genvar m = l + 1; m < Lanes; m++) begin : g_pair
-      a_token_banks_differ :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          alloc_valid_o[l] && alloc_valid_o[m]
-          |-> bank_of(
-          alloc_addr_o[l]
-      ) != bank_of(
-          alloc_addr_o[m]
-      ));
+    a_stage_lands :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        stage_valid_q[l] && stage_age_q[l] == AgeBits'(BankLoad - 1) |-> serve[l]);
 
-      a_stage_banks_differ :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          stage_valid_q[l] && stage_valid_q[m]
-          |-> bank_of(
-          stage_addr_q[l]
-      ) != bank_of(
-          stage_addr_q[m]
-      ));
-    end
+    a_serve_staged :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) serve[l] |-> stage_valid_q[l]);
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : g_load_sva
+    a_bank_load :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        load[b] + BankLoadBits'(pop_o[b]) <= BankLoadBits'(BankLoad));
   end
 `endif
 

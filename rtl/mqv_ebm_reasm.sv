@@ -15,6 +15,9 @@ module mqv_ebm_reasm
     input  mqv_rt_cfg_t         cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                slot_start_i,
+    // Per-peer restart and quiet period
+    input  logic          [Cfg.NumCores-1:0] peer_restart_i,
+    input  logic          [Cfg.NumCores-1:0] peer_quiet_i,
     // Released cells, lane 0 older
     input  logic          [1:0] rel_valid_i,
     input  mqv_rel_cell_t [1:0] rel_i,
@@ -31,9 +34,9 @@ module mqv_ebm_reasm
     // Dropped chains: lanes 0 and 1, then the timeout scan
     output logic          [2:0] drop_valid_o,
     output ebm_drop_t     [2:0] drop_o,
-    // Counter events
-    output logic          [1:0] gap_valid_o,
-    output port_id_t      [1:0] gap_port_o,
+    // Counter events: lanes 0 and 1, then the restart walk
+    output logic          [2:0] gap_valid_o,
+    output port_id_t      [2:0] gap_port_o,
     output logic                timeout_valid_o,
     output port_id_t            timeout_port_o,
     // No release in flight
@@ -44,15 +47,19 @@ module mqv_ebm_reasm
   localparam int unsigned Flows = 2 ** FlowBits;
   localparam int unsigned SkipGap = 64;
   localparam int unsigned NumSrc = 2 ** $bits(core_id_t);
+  localparam int unsigned SrcFlows = Flows / NumSrc;
+  localparam int unsigned WalkBits = $clog2(SrcFlows);
 
   // ==========================================================================
   // Flow state
   // ==========================================================================
 
+  // FlowRestart is an open packet of a restarted peer, waiting for its drop
   typedef enum logic [1:0] {
     FlowIdle    = 2'd0,
     FlowOpen    = 2'd1,
-    FlowDiscard = 2'd2
+    FlowDiscard = 2'd2,
+    FlowRestart = 2'd3
   } flow_mode_e;
 
   typedef struct packed {
@@ -100,6 +107,8 @@ module mqv_ebm_reasm
                                        stamp_t now);
     step_t      result;
     pkt_cells_t grown;
+    logic       open;
+    open                          = state.ctl.mode == FlowOpen || state.ctl.mode == FlowRestart;
     result                        = '0;
     grown                         = state.data.cells + 1'b1;
     result.state                  = state;
@@ -122,11 +131,11 @@ module mqv_ebm_reasm
 
     if (rel.lost) begin
       // Loss notice, no buffer behind it
-      if (state.ctl.mode == FlowOpen) begin
+      if (open) begin
         result.drop_valid = 1'b1;
         result.gap        = 1'b1;
       end
-      if (rel.sop || rel.eop) begin
+      if (rel.sop || rel.eop || state.ctl.mode == FlowRestart) begin
         result.state.ctl.mode = FlowIdle;
       end else if (state.ctl.mode == FlowOpen) begin
         result.state.ctl.mode = FlowDiscard;
@@ -134,7 +143,7 @@ module mqv_ebm_reasm
 
     end else if (rel.sop) begin
       // New packet, dropping one left open
-      if (state.ctl.mode == FlowOpen) begin
+      if (open) begin
         result.drop_valid = 1'b1;
         result.gap        = 1'b1;
       end
@@ -150,10 +159,11 @@ module mqv_ebm_reasm
         result.state.ctl.mode = FlowOpen;
       end
 
-    end else if (state.ctl.mode == FlowOpen) begin
-      // Append to the open packet. A gap drops it with this cell linked in.
+    end else if (open) begin
+      // Append to the open packet. A gap drops it with this cell linked in,
+      // and so does the restart of its peer.
       result.link_valid = 1'b1;
-      if (gap_in) begin
+      if (gap_in || state.ctl.mode == FlowRestart) begin
         result.drop_valid     = 1'b1;
         result.drop.cells     = grown;
         result.gap            = 1'b1;
@@ -221,6 +231,17 @@ module mqv_ebm_reasm
   mqv_flow_t                    scan_flow;
   logic          [  NumSrc-1:0][SkipBits-1:0] src_skip_q;
 
+  // restart walk through the flows of one source, in the scan slot
+  logic          [  NumSrc-1:0] restart_fire;
+  logic          [  NumSrc-1:0] walk_pending_q;
+  logic          [  NumSrc-1:0] walk_start;
+  logic          [  NumSrc-1:0] walk_retry;
+  logic                         walk_active_q;
+  core_id_t                     walk_src_q;
+  logic          [WalkBits-1:0] walk_index_q;
+  logic                         s1_walk_q;
+  logic                         walk_hit;
+
   // ==========================================================================
   // S2 update
   // ==========================================================================
@@ -241,12 +262,20 @@ module mqv_ebm_reasm
                  || (s1_valid_q[1] && (s1_cell_q[1].flow == s1_scan_flow_q));
     scan_age = now_q - s1_scan_state_q.data.stamp;
     scan_lost = s1_scan_skip_q != s1_scan_state_q.data.last_skip;
-    scan_hit      = (s1_scan_state_q.ctl.mode == FlowOpen) && scan_lost
+    scan_hit      = !s1_walk_q && (s1_scan_state_q.ctl.mode == FlowOpen) && scan_lost
                  && (scan_age >= StampBits'(cfg_i.reasm_timeout))
                  && !scan_conflict && !drop_busy_i;
-    scan_refresh  = (s1_scan_state_q.ctl.mode == FlowOpen) && !scan_lost && !scan_conflict;
+    scan_refresh  = !s1_walk_q && (s1_scan_state_q.ctl.mode == FlowOpen) && !scan_lost
+                 && !scan_conflict;
+    walk_hit      = s1_walk_q && (s1_scan_state_q.ctl.mode == FlowRestart) && !scan_conflict
+                 && !drop_busy_i;
+    walk_retry    = '0;
+    if (s1_walk_q && (s1_scan_state_q.ctl.mode == FlowRestart) && !scan_conflict && drop_busy_i)
+    begin
+      walk_retry[s1_scan_flow_q.src] = 1'b1;
+    end
     scan_next = s1_scan_state_q;
-    if (scan_hit) begin
+    if (scan_hit || walk_hit) begin
       scan_next.ctl.mode = FlowIdle;
     end
     if (scan_refresh) begin
@@ -287,8 +316,8 @@ module mqv_ebm_reasm
   ebm_done_t    [1:0] done_q;
   logic         [2:0] drop_valid_q;
   ebm_drop_t    [2:0] drop_q;
-  logic         [1:0] gap_valid_q;
-  port_id_t     [1:0] gap_port_q;
+  logic         [2:0] gap_valid_q;
+  port_id_t     [2:0] gap_port_q;
   logic               timeout_valid_q;
   port_id_t           timeout_port_q;
 
@@ -306,7 +335,8 @@ module mqv_ebm_reasm
         drop_valid_q[k] <= s1_valid_q[k] && step[k].drop_valid;
         gap_valid_q[k]  <= s1_valid_q[k] && step[k].gap;
       end
-      drop_valid_q[2] <= scan_hit;
+      drop_valid_q[2] <= scan_hit || walk_hit;
+      gap_valid_q[2]  <= walk_hit;
       timeout_valid_q <= scan_hit;
     end
   end
@@ -321,6 +351,7 @@ module mqv_ebm_reasm
     drop_q[2].port  <= s1_scan_flow_q.port;
     drop_q[2].head  <= s1_scan_state_q.data.head;
     drop_q[2].cells <= s1_scan_state_q.data.cells;
+    gap_port_q[2]   <= s1_scan_flow_q.port;
     timeout_port_q  <= s1_scan_flow_q.port;
   end
 
@@ -345,7 +376,7 @@ module mqv_ebm_reasm
       state = step[1].state;
     end else if (s1_valid_q[0] && (s1_cell_q[0].flow == flow)) begin
       state = step[0].state;
-    end else if ((scan_hit || scan_refresh) && (s1_scan_flow_q == flow)) begin
+    end else if ((scan_hit || scan_refresh || walk_hit) && (s1_scan_flow_q == flow)) begin
       state = scan_next;
     end else begin
       state = {ctl_q[flow], data_q[flow]};
@@ -353,19 +384,25 @@ module mqv_ebm_reasm
     return state;
   endfunction
 
-  assign scan_flow = mqv_flow_t'(scan_index_q);
+  // The restart walk takes the scan slot and the timeout scan waits
+  assign scan_flow = walk_active_q ? mqv_flow_t'({walk_src_q, walk_index_q}) :
+      mqv_flow_t'(scan_index_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s0_valid_q   <= '0;
       s1_valid_q   <= '0;
+      s1_walk_q    <= 1'b0;
       scan_index_q <= '0;
       now_q        <= '0;
       ready_q      <= 1'b0;
     end else begin
       s0_valid_q   <= rel_valid_i & {2{ready_q}};
       s1_valid_q   <= s0_valid_q;
-      scan_index_q <= scan_index_q + 1'b1;
+      s1_walk_q    <= walk_active_q;
+      if (!walk_active_q) begin
+        scan_index_q <= scan_index_q + 1'b1;
+      end
       if (slot_start_i) begin
         now_q <= now_q + 1'b1;
       end
@@ -404,8 +441,79 @@ module mqv_ebm_reasm
       if (s1_valid_q[1]) begin
         ctl_q[s1_cell_q[1].flow] <= step[1].state.ctl;
       end
-      if (scan_hit) begin
+      if (scan_hit || walk_hit) begin
         ctl_q[s1_scan_flow_q] <= scan_next.ctl;
+      end
+
+      // A restart clears every flow of its source at once and marks the
+      // open ones for the walk
+      for (int unsigned f = 0; f < Flows; f++) begin
+        if (restart_fire[f/SrcFlows]) begin
+          ctl_q[f].seen <= 1'b0;
+          ctl_q[f].mode <= (ctl_q[f].mode == FlowOpen || ctl_q[f].mode == FlowRestart) ?
+              FlowRestart : FlowIdle;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Peer restart
+  // ==========================================================================
+
+  // A restart of peer x is applied when x's quiet period ends. The flush of
+  // x's window is released before then, so its cells still complete or drop
+  // their packets under the old state.
+  logic [Cfg.NumCores-1:0] restart_seen_q;
+  logic [Cfg.NumCores-1:0] restart_q;
+
+  always_comb begin
+    restart_fire = '0;
+    for (int unsigned x = 0; x < Cfg.NumCores; x++) begin
+      restart_fire[x] = restart_seen_q[x] && !restart_q[x] && !peer_restart_i[x] && !peer_quiet_i[x];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_seen_q <= '0;
+      restart_q      <= '0;
+    end else begin
+      restart_seen_q <= (restart_seen_q & ~restart_fire[Cfg.NumCores-1:0]) | peer_restart_i;
+      restart_q      <= peer_restart_i;
+    end
+  end
+
+  // One source is walked at a time, one flow per cycle
+  always_comb begin
+    walk_start = '0;
+    for (int x = NumSrc - 1; x >= 0; x--) begin
+      if (walk_pending_q[x]) begin
+        walk_start = '0;
+        walk_start[x] = !walk_active_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_pending_q <= '0;
+      walk_active_q  <= 1'b0;
+      walk_src_q     <= '0;
+      walk_index_q   <= '0;
+    end else begin
+      walk_pending_q <= (walk_pending_q & ~walk_start) | restart_fire | walk_retry;
+      if (walk_active_q) begin
+        walk_index_q <= walk_index_q + 1'b1;
+        if (walk_index_q == '1) begin
+          walk_active_q <= 1'b0;
+        end
+      end else if (walk_start != '0) begin
+        walk_active_q <= 1'b1;
+        walk_index_q  <= '0;
+        for (int unsigned x = 0; x < NumSrc; x++) begin
+          if (walk_start[x]) walk_src_q <= core_id_t'(x);
+        end
       end
     end
   end

@@ -20,6 +20,9 @@ module mqv_ecs
     input  mqv_credit_cfg_t                                        ccfg_i,
     input  core_id_t                                               core_id_i,
     input  logic                                                   slot_start_i,
+    // Per-peer restart
+    input  logic            [     NumCores-1:0]                    peer_restart_i,
+    input  logic            [     NumCores-1:0]                    peer_quiet_i,
     // Request intake
     input  logic            [     NumLinks-1:0]                    rx_hdr_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -105,6 +108,48 @@ module mqv_ecs
   end
 
   // ==========================================================================
+  // Per-peer restart
+  // ==========================================================================
+
+  // A pulse clears the source's state one cycle later, after the events of
+  // the pulse cycle. Requests, sent reports and grants of the source are
+  // ignored from the cycle after the pulse until its quiet period ends.
+  // Losses and releases of the source are ignored until the cycle of its
+  // first cell accepted after the quiet period, because the resequencer's flush of the
+  // old window can outlast the quiet period.
+  logic [NumCores-1:0] restart_q;
+  logic [NumCores-1:0] flushing_q;
+  logic [NumCores-1:0] hold;
+  logic [NumCores-1:0] hold_old;
+  logic [NumCores-1:0] accepted_any;
+
+  always_comb begin
+    accepted_any = '0;
+    for (int unsigned l = 0; l < NumLinks; l++) begin
+      accepted_any[acc_i[l].flow.src] = accepted_any[acc_i[l].flow.src] | acc_valid_i[l];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_q  <= '0;
+      flushing_q <= '0;
+    end else begin
+      restart_q <= peer_restart_i;
+      for (int unsigned x = 0; x < NumCores; x++) begin
+        if (peer_restart_i[x]) begin
+          flushing_q[x] <= 1'b1;
+        end else if (accepted_any[x] && !hold[x]) begin
+          flushing_q[x] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign hold     = peer_quiet_i | restart_q;
+  assign hold_old = hold | (flushing_q & ~(accepted_any & ~hold));
+
+  // ==========================================================================
   // Request intake
   // ==========================================================================
 
@@ -126,12 +171,12 @@ module mqv_ecs
       link_id_t link;
       link = link_id_t'(core_id_i - core_id_t'(x));
       if (core_id_t'(x) == core_id_i) begin
-        req_valid_d[x] = slot_start_i && int_req_i.valid;
+        req_valid_d[x] = slot_start_i && int_req_i.valid && !hold[x];
         req_entry_d[x] = int_req_i.entry;
         req_count_d[x] = int_req_i.count;
       end else begin
         req_valid_d[x] = rx_hdr_valid_i[link] && rx_hdr_i[link].req_valid
-            && (rx_hdr_i[link].src == core_id_t'(x));
+            && (rx_hdr_i[link].src == core_id_t'(x)) && !hold[x];
         req_entry_d[x] = rx_hdr_i[link].req_voq;
         req_count_d[x] = rx_hdr_i[link].req_count;
       end
@@ -161,12 +206,13 @@ module mqv_ecs
   // Accepts, losses and frees
   // ==========================================================================
 
-  logic [ NumPorts-1:0][         3:0] nobuf_q;
-  logic [ NumPorts-1:0][        14:0] refund_q;
-  logic [ NumPorts-1:0][         1:0] freed_q;
-  logic [ NumCores-1:0][         3:0] acc_src_q;
-  logic [ NumCores-1:0][LostBits-1:0] lost_q;
-  logic [TotalBits-1:0]               resolved_q;
+  logic [ NumPorts-1:0][         3:0]      nobuf_q;
+  logic [ NumPorts-1:0][        14:0]      refund_q;
+  logic [ NumPorts-1:0][         1:0]      freed_q;
+  logic [ NumCores-1:0][         3:0]      acc_src_q;
+  logic [ NumCores-1:0][NumPorts-1:0][3:0] acc_pair_q;
+  logic [ NumCores-1:0][LostBits-1:0]      lost_q;
+  logic [TotalBits-1:0]                    resolved_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -174,6 +220,7 @@ module mqv_ecs
       refund_q   <= '0;
       freed_q    <= '0;
       acc_src_q  <= '0;
+      acc_pair_q <= '0;
       lost_q     <= '0;
       resolved_q <= '0;
     end else begin
@@ -205,9 +252,19 @@ module mqv_ecs
         for (int unsigned l = 0; l < NumLinks; l++) begin
           accepted = accepted + 4'(acc_valid_i[l] && acc_i[l].flow.src == core_id_t'(x));
         end
+        for (int unsigned p = 0; p < NumPorts; p++) begin
+          logic [3:0] pair;
+          pair = '0;
+          for (int unsigned l = 0; l < NumLinks; l++) begin
+            pair = pair + 4'(acc_valid_i[l] && acc_i[l].flow.src == core_id_t'(x)
+                && acc_i[l].flow.port == port_id_t'(p));
+          end
+          acc_pair_q[x][p] <= pair;
+        end
         acc_src_q[x] <= accepted;
-        lost_q[x]    <= lost_valid_i[x] ? lost_cells_i[x] : '0;
-        resolved = resolved + TotalBits'(accepted) + (lost_valid_i[x] ? TotalBits'(lost_cells_i[x]) : '0);
+        lost_q[x]    <= (lost_valid_i[x] && !hold_old[x]) ? lost_cells_i[x] : '0;
+        resolved = resolved + TotalBits'(accepted)
+            + ((lost_valid_i[x] && !hold_old[x]) ? TotalBits'(lost_cells_i[x]) : '0);
       end
       resolved_q <= resolved;
     end
@@ -220,6 +277,7 @@ module mqv_ecs
   // Lane results are formed from the table with the writes of the lanes one
   // stage ahead forwarded, and a second lane of the same flow follows the
   // first. The later lane wins the table write.
+  logic      [RelLanes-1:0] rel_live;
   logic      [RelLanes-1:0] rel_valid_q;
   flow_idx_t [RelLanes-1:0] rel_flow_q;
   flow_seq_t [RelLanes-1:0] rel_gap_q;
@@ -247,6 +305,7 @@ module mqv_ecs
 
   always_comb begin
     for (int unsigned l = 0; l < RelLanes; l++) begin
+      rel_live[l]      = rel_valid_i[l] && !hold_old[rel_i[l].flow.src];
       rel_flow_d[l]    = rel_i[l].flow;
       expect_before[l] = expect_q[rel_flow_d[l]];
       open_before[l]   = open_q[rel_flow_d[l]];
@@ -261,7 +320,7 @@ module mqv_ecs
     rel_expect_d[0] = rel_i[0].flow_seq + flow_seq_t'(1);
     rel_open_d[0] =
         open_after(rel_i[0].lost, rel_i[0].sop, rel_i[0].eop, open_before[0], rel_gap_d[0]);
-    if (rel_valid_i[0] && rel_flow_d[0] == rel_flow_d[1]) begin
+    if (rel_live[0] && rel_flow_d[0] == rel_flow_d[1]) begin
       rel_gap_d[1] = rel_i[1].flow_seq - rel_expect_d[0];
       rel_open_d[1] =
           open_after(rel_i[1].lost, rel_i[1].sop, rel_i[1].eop, rel_open_d[0], rel_gap_d[1]);
@@ -281,7 +340,7 @@ module mqv_ecs
       rel_expect_q <= '0;
       rel_open_q   <= '0;
     end else begin
-      rel_valid_q  <= rel_valid_i;
+      rel_valid_q  <= rel_live;
       rel_flow_q   <= rel_flow_d;
       rel_gap_q    <= rel_gap_d;
       rel_expect_q <= rel_expect_d;
@@ -293,39 +352,84 @@ module mqv_ecs
   // Ports
   // ==========================================================================
 
-  logic       [ NumFlows-1:0]      cand;
-  logic       [ NumFlows-1:0]      cand2;
-  logic       [ NumPorts-1:0][7:0] release_d;
-  mqv_grant_t [ NumPorts-1:0][1:0] grant;
-  cells_t     [ NumPorts-1:0]      excess;
-  logic       [ NumPorts-1:0]      no_space;
-  logic                            pool_ok;
-  logic                            free_ok;
-  logic       [TotalBits-1:0]      inflight_total_q;
+  logic       [ NumFlows-1:0]               cand;
+  logic       [ NumFlows-1:0]               cand2;
+  cells_t     [ NumPorts-1:0]               release_d;
+  mqv_grant_t [ NumPorts-1:0][         1:0] grant;
+  cells_t     [ NumPorts-1:0]               excess;
+  logic       [ NumPorts-1:0]               no_space;
+  logic                                     pool_ok;
+  logic                                     pool_ok_q;
+  logic                                     free_ok;
+  logic       [TotalBits-1:0]               inflight_total_q;
+  cells_t     [ NumCores-1:0][NumPorts-1:0] charged_q;
+  cells_t     [ NumCores-1:0][NumPorts-1:0] charged_next;
+  cells_t     [ NumPorts-1:0]               restart_cut;
 
   // Room for one and for two grants, D = (R + A - G) mod 128 in 1..63
   always_comb begin
     for (int unsigned f = 0; f < NumFlows; f++) begin
       msg_count_t room;
       room     = heard_q[f] + msg_count_t'(ccfg_i.allow[f%4]) - granted_q[f];
-      cand[f]  = (room != '0) && !room[6];
-      cand2[f] = (room > 7'd1) && !room[6];
+      cand[f]  = (room != '0) && !room[6] && !hold[f/PairEntries];
+      cand2[f] = (room > 7'd1) && !room[6] && !hold[f/PairEntries];
     end
   end
 
+  // Cells charged to each port per source, so that a restart of the source
+  // can take back those that will never arrive or be counted as a gap
   always_comb begin
+    for (int unsigned x = 0; x < NumCores; x++) begin
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        charged_next[x][p] = charged_q[x][p] - cells_t'(acc_pair_q[x][p]);
+        for (int unsigned k = 0; k < 2; k++) begin
+          charged_next[x][p] = charged_next[x][p]
+              + cells_t'(grant[p][k].valid && grant[p][k].src == core_id_t'(x));
+        end
+        for (int unsigned l = 0; l < RelLanes; l++) begin
+          if (rel_valid_q[l] && rel_flow_q[l][7:5] == core_id_t'(x)
+              && rel_flow_q[l][4:2] == port_id_t'(p)) begin
+            charged_next[x][p] = charged_next[x][p] - cells_t'(rel_gap_q[l]);
+          end
+        end
+      end
+    end
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      release_d[p] = 8'(nobuf_q[p]) + 8'(freed_q[p]);
-      for (int unsigned l = 0; l < RelLanes; l++) begin
-        if (rel_valid_q[l] && rel_flow_q[l][4:2] == port_id_t'(p)) begin
-          release_d[p] = release_d[p] + 8'(rel_gap_q[l]);
+      restart_cut[p] = '0;
+      for (int unsigned x = 0; x < NumCores; x++) begin
+        if (restart_q[x]) begin
+          restart_cut[p] = restart_cut[p] + charged_next[x][p];
         end
       end
     end
   end
 
-  // Pool use is the sum of the ports' excess over their share, taken from
-  // the snapshot one cycle after it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      charged_q <= '0;
+    end else begin
+      for (int unsigned x = 0; x < NumCores; x++) begin
+        for (int unsigned p = 0; p < NumPorts; p++) begin
+          charged_q[x][p] <= restart_q[x] ? '0 : charged_next[x][p];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      release_d[p] = cells_t'(nobuf_q[p]) + cells_t'(freed_q[p]) + restart_cut[p];
+      for (int unsigned l = 0; l < RelLanes; l++) begin
+        if (rel_valid_q[l] && rel_flow_q[l][4:2] == port_id_t'(p)) begin
+          release_d[p] = release_d[p] + cells_t'(rel_gap_q[l]);
+        end
+      end
+    end
+  end
+
+  // Pool use is the sum of the ports' excess over their share. The excess is
+  // taken from the phase 1 snapshot in phase 2 and the sum is registered for
+  // the grants of phase 3, to keep the eight-way add off the grant path.
   always_comb begin
     logic signed [TotalBits+1:0] pool_size;
     logic        [TotalBits-1:0] pool_used;
@@ -340,6 +444,14 @@ module mqv_ecs
     pool_ok   = $signed({2'b00, pool_used}) + (TotalBits + 2)'(GrantMargin) <= pool_size;
     free_left = $signed({2'b00, TotalBits'(ebuf_free_i)}) - $signed({2'b00, inflight_total_q});
     free_ok   = free_left >= (TotalBits + 2)'(GrantMargin);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pool_ok_q <= 1'b0;
+    end else begin
+      pool_ok_q <= pool_ok;
+    end
   end
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
@@ -370,7 +482,8 @@ module mqv_ecs
         .cand2_i   (port_cand2),
         .open_i    (port_open),
         .free_ok_i (free_ok),
-        .pool_ok_i (pool_ok),
+        .pool_ok_i (pool_ok_q),
+        .hold_i    (hold),
         .release_i (release_d[p]),
         .refund_i  (refund_q[p]),
         .grant_o   (grant[p]),
@@ -388,6 +501,8 @@ module mqv_ecs
   // ==========================================================================
 
   cells_t [     NumCores-1:0]      inflight_q;
+  cells_t [     NumCores-1:0]      inflight_next;
+  logic   [    TotalBits-1:0]      inflight_cut;
   logic   [     NumCores-1:0][4:0] granted_src;
   logic   [              4:0]      granted_total;
   logic   [CellCountBits-1:0]      free_q;
@@ -403,6 +518,14 @@ module mqv_ecs
       end
       granted_total = granted_total + granted_src[x];
     end
+    inflight_cut = '0;
+    for (int unsigned x = 0; x < NumCores; x++) begin
+      inflight_next[x] = inflight_q[x] + cells_t'(granted_src[x]) - cells_t'(acc_src_q[x])
+          - cells_t'(lost_q[x]);
+      if (restart_q[x]) begin
+        inflight_cut = inflight_cut + TotalBits'(inflight_next[x]);
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -411,11 +534,11 @@ module mqv_ecs
       inflight_total_q <= '0;
       free_q           <= '0;
     end else begin
+      // A restart releases the source's reservations in flight
       for (int unsigned x = 0; x < NumCores; x++) begin
-        inflight_q[x] <= inflight_q[x] + cells_t'(granted_src[x]) - cells_t'(acc_src_q[x])
-            - cells_t'(lost_q[x]);
+        inflight_q[x] <= restart_q[x] ? '0 : inflight_next[x];
       end
-      inflight_total_q <= inflight_total_q + TotalBits'(granted_total) - resolved_q;
+      inflight_total_q <= inflight_total_q + TotalBits'(granted_total) - resolved_q - inflight_cut;
       if (take_q) begin
         free_q <= (ebuf_free_i > CellCountBits'(inflight_total_q)) ?
             ebuf_free_i - CellCountBits'(inflight_total_q) : '0;
@@ -490,7 +613,8 @@ module mqv_ecs
   end
 
   // Grant counts change only when grants are applied in phase 0, so the
-  // count read in phase 3 is the one of the phase 1 snapshot.
+  // count read in phase 3 is the one of the phase 1 snapshot. A restart may
+  // clear them in between, and its source ignores the field meanwhile.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chosen_q <= '0;
@@ -513,7 +637,8 @@ module mqv_ecs
 
   always_comb begin
     for (int unsigned x = 0; x < NumCores; x++) begin
-      sent[x] = slot_start_i && loaded_q && ((core_id_t'(x) == core_id_i) || tx_sent_i[x]);
+      sent[x] = slot_start_i && loaded_q && ((core_id_t'(x) == core_id_i) || tx_sent_i[x])
+          && !hold[x];
     end
   end
 
@@ -573,6 +698,19 @@ module mqv_ecs
         if (rel_valid_q[l]) begin
           expect_q[rel_flow_q[l]] <= rel_expect_q[l];
           open_q[rel_flow_q[l]]   <= rel_open_q[l];
+        end
+      end
+
+      // Restart of a source, after every other write of the cycle
+      for (int unsigned f = 0; f < NumFlows; f++) begin
+        if (restart_q[f/PairEntries]) begin
+          heard_q[f]    <= '0;
+          granted_q[f]  <= '0;
+          sent_q[f]     <= '0;
+          mark_old_q[f] <= 1'b0;
+          mark_new_q[f] <= 1'b0;
+          expect_q[f]   <= '0;
+          open_q[f]     <= 1'b0;
         end
       end
       for (int unsigned x = 0; x < NumCores; x++) begin
@@ -639,6 +777,35 @@ module mqv_ecs
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         {1'b0, inflight_q[x]} + (CellCountBits + 1)'(granted_src[x])
         >= (CellCountBits + 1)'(acc_src_q[x]) + (CellCountBits + 1)'(lost_q[x]));
+  end
+
+  // The resequencer takes no cell of a source from the cycle after its
+  // restart pulse until its quiet period ends. A cell accepted in the pulse
+  // cycle itself is counted as usual.
+  logic [NumCores-1:0] quiet_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_seen_q <= '1;
+    end else begin
+      quiet_seen_q <= peer_quiet_i;
+    end
+  end
+
+  for (genvar l = 0; l < NumLinks; l++) begin : g_quiet
+    a_quiet_accept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        acc_valid_i[l] |-> !restart_q[acc_i[l].flow.src]
+        && !(peer_quiet_i[acc_i[l].flow.src] && quiet_seen_q[acc_i[l].flow.src]));
+  end
+
+  // Accepts and gaps never run ahead of the cells charged per source
+  for (genvar x = 0; x < NumCores; x++) begin : g_charged
+    for (genvar p = 0; p < NumPorts; p++) begin : g_port
+      a_charged_floor :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          {1'b0, charged_next[x][p]} <= {1'b0, charged_q[x][p]} + (CellCountBits + 1)'(2));
+    end
   end
 
   // Grants sit in the cycle after phase 3

@@ -6,6 +6,7 @@ module mqv_ecs_port
   import mqv_pkg::*;
 #(
     parameter mqv_cfg_t Cfg = MqvDefaultCfg,
+    localparam int unsigned NumCores = Cfg.NumCores,
     localparam int unsigned CellCountBits = $clog2(Cfg.EbufCells + 1),
     localparam int unsigned LentBits = $clog2(LendCells + 1)
 ) (
@@ -26,10 +27,12 @@ module mqv_ecs_port
     input  logic            [  PairEntries-1:0] cand2_i,
     input  logic            [  PairEntries-1:0] open_i,
     input  logic                                free_ok_i,
-    // Pool state, valid with choose_i
+    // Pool state, valid with second_i
     input  logic                                pool_ok_i,
+    // Sources whose grants are dropped at apply
+    input  logic            [     NumCores-1:0] hold_i,
     // Cells taken off the port and refunds, every cycle
-    input  logic            [              7:0] release_i,
+    input  logic            [CellCountBits-1:0] release_i,
     input  logic            [             14:0] refund_i,
     // Grants of the slot, valid with apply_i
     output mqv_grant_t      [              1:0] grant_o,
@@ -209,122 +212,135 @@ module mqv_ecs_port
   assign excess_o = excess_q;
 
   // ==========================================================================
-  // First grant, phase 2
+  // Ordinary pick and lend candidate, phase 2
   // ==========================================================================
 
-  logic                       any;
-  logic                       ord1;
-  logic                       lending;
-  logic                       keep_owner;
-  logic   [CreditEntryBits:0] new_owner;
-  pick_t                      pick1;
-  logic                       grant1_valid_q;
-  logic                       grant1_lent_q;
-  entry_t                     grant1_entry_q;
-  wrr_t                       wrr1_q;
-  logic                       owner_valid1_q;
-  entry_t                     owner1_q;
-  entry_t                     lend_ptr1_q;
-  logic                       ord2_q;
-  logic                       no_space_q;
+  logic                      any;
+  logic                      keep_owner;
+  logic  [CreditEntryBits:0] new_owner;
+  pick_t                     pick1;
+  pick_t                     pick1_q;
+  logic                      keep_owner_q;
+  logic  [CreditEntryBits:0] new_owner_q;
 
   assign any        = |cand_q;
-  assign ord1       = cap1_q && (own1_q || pool_ok_i) && free_ok_q;
-  assign lending    = any && pace1_q && !ord1;
   assign keep_owner = owner_valid_q && open_q[owner_q] && cand_q[owner_q];
   assign new_owner  = first_from(open_q & cand_q, lend_ptr_q);
   assign pick1      = weighted_pick(cand_q, wrr_q, ccfg_i.class_weight, ccfg_i.src_weight);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      grant1_valid_q <= 1'b0;
-      grant1_lent_q  <= 1'b0;
-      grant1_entry_q <= '0;
-      wrr1_q         <= '0;
-      owner_valid1_q <= 1'b0;
-      owner1_q       <= '0;
-      lend_ptr1_q    <= '0;
-      ord2_q         <= 1'b0;
-      no_space_q     <= 1'b0;
-    end else begin
-      no_space_q <= 1'b0;
-      if (choose_i) begin
-        ord2_q         <= cap2_q && (own2_q || pool_ok_i);
-        wrr1_q         <= wrr_q;
-        owner_valid1_q <= owner_valid_q;
-        owner1_q       <= owner_q;
-        lend_ptr1_q    <= lend_ptr_q;
-        grant1_valid_q <= 1'b0;
-        grant1_lent_q  <= lending;
-        grant1_entry_q <= pick1.entry;
-        if (pick1.valid && pace1_q && ord1) begin
-          grant1_valid_q <= 1'b1;
-          wrr1_q         <= pick1.next;
-        end else if (lending) begin
-          if (keep_owner) begin
-            grant1_valid_q <= lend1_q && free_ok_q;
-            grant1_entry_q <= owner_q;
-          end else begin
-            owner_valid1_q <= new_owner[CreditEntryBits];
-            owner1_q       <= new_owner[CreditEntryBits-1:0];
-            grant1_entry_q <= new_owner[CreditEntryBits-1:0];
-            grant1_valid_q <= new_owner[CreditEntryBits] && lend1_q && free_ok_q;
-            if (new_owner[CreditEntryBits]) begin
-              lend_ptr1_q <= new_owner[CreditEntryBits-1:0] + entry_t'(1);
-            end
-          end
-        end
-        no_space_q <= any && pace1_q && !(ord1 || (lending && lend1_q && free_ok_q
-            && (keep_owner || new_owner[CreditEntryBits])));
-      end
+      pick1_q      <= '0;
+      keep_owner_q <= 1'b0;
+      new_owner_q  <= '0;
+    end else if (choose_i) begin
+      pick1_q      <= pick1;
+      keep_owner_q <= keep_owner;
+      new_owner_q  <= new_owner;
     end
   end
 
-  assign no_space_o = no_space_q;
-
   // ==========================================================================
-  // Second grant, phase 3
+  // Both grants, phase 3
   // ==========================================================================
 
+  // The pool sum arrives registered in this phase, so the space checks and
+  // the choice between an ordinary grant and a loan are made here.
+  logic                     ord1;
+  logic                     ord2;
+  logic                     lending;
+  logic                     lend_any;
+  entry_t                   lend_entry;
   logic   [PairEntries-1:0] cand_left;
   pick_t                    pick2;
+  logic                     grant1_valid_q;
+  logic                     grant1_lent_q;
+  entry_t                   grant1_entry_q;
   logic                     grant2_valid_q;
   logic                     grant2_lent_q;
   entry_t                   grant2_entry_q;
   wrr_t                     wrr2_q;
+  logic                     owner_valid2_q;
+  entry_t                   owner2_q;
+  entry_t                   lend_ptr2_q;
+
+  assign ord1       = cap1_q && (own1_q || pool_ok_i) && free_ok_q;
+  assign ord2       = cap2_q && (own2_q || pool_ok_i);
+  assign lending    = any && pace1_q && !ord1;
+  assign lend_any   = keep_owner_q || new_owner_q[CreditEntryBits];
+  assign lend_entry = keep_owner_q ? owner_q : new_owner_q[CreditEntryBits-1:0];
 
   always_comb begin
-    cand_left                 = cand_q;
-    cand_left[grant1_entry_q] = cand2_q[grant1_entry_q];
+    cand_left                = cand_q;
+    cand_left[pick1_q.entry] = cand2_q[pick1_q.entry];
   end
 
-  assign pick2 = weighted_pick(cand_left, wrr1_q, ccfg_i.class_weight, ccfg_i.src_weight);
+  assign pick2 = weighted_pick(cand_left, pick1_q.next, ccfg_i.class_weight, ccfg_i.src_weight);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      grant1_valid_q <= 1'b0;
+      grant1_lent_q  <= 1'b0;
+      grant1_entry_q <= '0;
       grant2_valid_q <= 1'b0;
       grant2_lent_q  <= 1'b0;
       grant2_entry_q <= '0;
       wrr2_q         <= '0;
+      owner_valid2_q <= 1'b0;
+      owner2_q       <= '0;
+      lend_ptr2_q    <= '0;
     end else if (second_i) begin
-      wrr2_q         <= wrr1_q;
-      grant2_lent_q  <= grant1_lent_q;
-      grant2_entry_q <= grant1_entry_q;
+      grant1_valid_q <= 1'b0;
+      grant1_lent_q  <= 1'b0;
+      grant1_entry_q <= pick1_q.entry;
       grant2_valid_q <= 1'b0;
-      if (grant1_valid_q && grant1_lent_q) begin
-        grant2_valid_q <= lend2_q && pace2_q && cand2_q[grant1_entry_q];
-      end else if (grant1_valid_q && ord2_q && pace2_q && pick2.valid) begin
-        grant2_valid_q <= 1'b1;
-        grant2_entry_q <= pick2.entry;
-        wrr2_q         <= pick2.next;
+      grant2_lent_q  <= 1'b0;
+      grant2_entry_q <= pick1_q.entry;
+      wrr2_q         <= wrr_q;
+      owner_valid2_q <= owner_valid_q;
+      owner2_q       <= owner_q;
+      lend_ptr2_q    <= lend_ptr_q;
+
+      // Ordinary grants
+      if (pick1_q.valid && pace1_q && ord1) begin
+        grant1_valid_q <= 1'b1;
+        wrr2_q         <= pick1_q.next;
+        if (ord2 && pace2_q && pick2.valid) begin
+          grant2_valid_q <= 1'b1;
+          grant2_entry_q <= pick2.entry;
+          wrr2_q         <= pick2.next;
+        end
+      end
+
+      // Loans to the owner
+      if (lending) begin
+        grant1_lent_q <= 1'b1;
+        grant2_lent_q <= 1'b1;
+        grant1_entry_q <= lend_entry;
+        grant2_entry_q <= lend_entry;
+        grant1_valid_q <= lend_any && lend1_q && free_ok_q;
+        grant2_valid_q <= lend_any && lend1_q && free_ok_q && lend2_q && pace2_q
+            && cand2_q[lend_entry];
+        if (!keep_owner_q) begin
+          owner_valid2_q <= new_owner_q[CreditEntryBits];
+          owner2_q       <= new_owner_q[CreditEntryBits-1:0];
+          if (new_owner_q[CreditEntryBits]) begin
+            lend_ptr2_q <= new_owner_q[CreditEntryBits-1:0] + entry_t'(1);
+          end
+        end
       end
     end
   end
+
+  assign no_space_o = second_i && any && pace1_q && !(ord1 || (lending && lend_any && lend1_q
+      && free_ok_q));
 
   // ==========================================================================
   // Apply, phase 0 of the next slot
   // ==========================================================================
 
+  logic             grant1_live;
+  logic             grant2_live;
   logic      [ 1:0] ord_grants;
   logic      [ 1:0] lent_grants;
   lent_t            lent_taken;
@@ -333,14 +349,14 @@ module mqv_ecs_port
   pace_sum_t        pace_sum;
   logic      [18:0] refund_sum;
 
+  // A grant to a source that restarted during the decision is dropped
+  assign grant1_live = apply_i && grant1_valid_q && !hold_i[grant1_entry_q[4:2]];
+  assign grant2_live = apply_i && grant2_valid_q && !hold_i[grant2_entry_q[4:2]];
+
   always_comb begin
-    ord_grants  = '0;
-    lent_grants = '0;
-    if (apply_i) begin
-      ord_grants  = 2'(grant1_valid_q && !grant1_lent_q) + 2'(grant2_valid_q && !grant2_lent_q);
-      lent_grants = 2'(grant1_valid_q && grant1_lent_q) + 2'(grant2_valid_q && grant2_lent_q);
-    end
-    lent_taken = ({1'b0, release_i} > 9'(lent_q)) ? lent_q : lent_t'(release_i);
+    ord_grants = 2'(grant1_live && !grant1_lent_q) + 2'(grant2_live && !grant2_lent_q);
+    lent_grants = 2'(grant1_live && grant1_lent_q) + 2'(grant2_live && grant2_lent_q);
+    lent_taken = (release_i > cells_t'(lent_q)) ? lent_q : lent_t'(release_i);
     refund_sum = {1'b0, refund_acc_q} + 19'(refund_i);
     // The refill stops at the cap, refunds count in full
     refill = pace_sum_t'(PaceCap) - pace_sum_t'(pace_q);
@@ -367,15 +383,15 @@ module mqv_ecs_port
     end else begin
       // The level moves only on apply, so the refill is ready a cycle ahead
       refill_q <= refill;
-      ord_q <= ord_q - (cells_t'(release_i) - cells_t'(lent_taken)) + cells_t'(ord_grants);
+      ord_q <= ord_q - (release_i - cells_t'(lent_taken)) + cells_t'(ord_grants);
       lent_q <= lent_q - lent_taken + lent_t'(lent_grants);
       if (apply_i) begin
         pace_q        <= (pace_sum > pace_sum_t'(PaceMax)) ? pace_t'(PaceMax) : pace_t'(pace_sum);
         refund_acc_q  <= '0;
         wrr_q         <= wrr2_q;
-        owner_valid_q <= owner_valid1_q;
-        owner_q       <= owner1_q;
-        lend_ptr_q    <= lend_ptr1_q;
+        owner_valid_q <= owner_valid2_q;
+        owner_q       <= owner2_q;
+        lend_ptr_q    <= lend_ptr2_q;
       end else begin
         // Refunds of one slot fit; only a core that runs no slots saturates
         refund_acc_q <= refund_sum[18] ? '1 : refund_sum[17:0];
@@ -384,11 +400,11 @@ module mqv_ecs_port
   end
 
   always_comb begin
-    grant_o[0].valid = apply_i && grant1_valid_q;
+    grant_o[0].valid = grant1_live;
     grant_o[0].src   = grant1_entry_q[4:2];
     grant_o[0].cls   = grant1_entry_q[1:0];
     grant_o[0].lent  = grant1_lent_q;
-    grant_o[1].valid = apply_i && grant2_valid_q;
+    grant_o[1].valid = grant2_live;
     grant_o[1].src   = grant2_entry_q[4:2];
     grant_o[1].cls   = grant2_entry_q[1:0];
     grant_o[1].lent  = grant2_lent_q;
@@ -404,7 +420,7 @@ module mqv_ecs_port
 `ifndef SYNTHESIS
   a_release_covered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cells_t'(release_i) - cells_t'(lent_taken) <= ord_q);
+      release_i - cells_t'(lent_taken) <= ord_q);
 
   a_lent_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(lent_q) <= LendCells);
@@ -416,7 +432,7 @@ module mqv_ecs_port
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({take_i, choose_i, second_i}));
 
   a_second_after_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_o[1].valid |-> grant_o[0].valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant2_valid_q |-> grant1_valid_q);
 `endif
 
 endmodule

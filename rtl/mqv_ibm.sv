@@ -27,6 +27,7 @@ module mqv_ibm
     input  logic         [ Cfg.NumCores-1:0] deq_valid_i,
     output logic         [ Cfg.NumCores-1:0] deq_ready_o,
     input  mqv_deq_req_t [ Cfg.NumCores-1:0] deq_i,
+    input  logic         [ Cfg.NumCores-1:0] group_eligible_i,
     // Cells to the TX queues per link
     output logic         [ Cfg.NumLinks-1:0] tx_valid_o,
     input  logic         [ Cfg.NumLinks-1:0] tx_ready_i,
@@ -85,7 +86,6 @@ module mqv_ibm
   logic     [          NumBanks-1:0]                cell_clk;
   logic     [$clog2(NumBanks+1)-1:0]                bank_set;
   logic     [          NumChans-1:0]                chan_open;
-  logic     [         NumGroups-1:0]                group_held;
   logic                                             set_waking;
 
   // ==========================================================================
@@ -253,8 +253,7 @@ module mqv_ibm
       .link_waddr_o(app_waddr),
       .link_wdata_o(app_wdata),
       .enq_valid_o (enq_valid_o),
-      .enq_o       (enq_o),
-      .group_held_o(group_held)
+      .enq_o       (enq_o)
   );
 
   // A read frees its cell at once. The payload is already in the RAM output
@@ -290,7 +289,7 @@ module mqv_ibm
       .access_i    (cell_en),
       .write_i     (wr_v),
       .chan_busy_i (chan_open | cell_valid_i),
-      .group_busy_i(group_held),
+      .group_busy_i(group_eligible_i),
       .write_ok_o  (bank_active),
       .ram_pd_o    (bank_pd),
       .bank_en_o   (bank_en_o),
@@ -424,22 +423,32 @@ module mqv_ibm
   // ==========================================================================
 
   // A bank's read data goes to the lane named in its request. The issue
-  // arbitration gives each lane at most one bank per cycle.
+  // arbitration gives each lane at most one bank per cycle, so each lane is
+  // a one-hot AND-OR over the banks.
+  logic         [NumLanes-1:0][NumBanks-1:0] lane_bank;
+  mqv_tx_cell_t [NumBanks-1:0]               bank_out;
+
   always_comb begin
-    tx_valid_o = '0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      bank_out[b].data      = cell_rdata[b];
+      bank_out[b].voq       = out_voq[b];
+      bank_out[b].len       = desc_rdata[b][MetaBits-1:2];
+      bank_out[b].sop       = desc_rdata[b][1];
+      bank_out[b].eop       = desc_rdata[b][0];
+      bank_out[b].discharge = out_dis[b];
+      bank_out[b].target    = out_target[b];
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        lane_bank[l][b] = out_v[b] && out_lane[b] == link_id_t'(l);
+      end
+    end
+  end
+
+  always_comb begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      tx_o[l] = '0;
+      tx_valid_o[l] = |lane_bank[l];
+      tx_o[l]       = '0;
       for (int unsigned b = 0; b < NumBanks; b++) begin
-        if (out_v[b] && out_lane[b] == link_id_t'(l)) begin
-          tx_valid_o[l]     = 1'b1;
-          tx_o[l].data      = tx_o[l].data | cell_rdata[b];
-          tx_o[l].voq       = tx_o[l].voq | out_voq[b];
-          tx_o[l].len       = tx_o[l].len | desc_rdata[b][MetaBits-1:2];
-          tx_o[l].sop       = tx_o[l].sop | desc_rdata[b][1];
-          tx_o[l].eop       = tx_o[l].eop | desc_rdata[b][0];
-          tx_o[l].discharge = tx_o[l].discharge | out_dis[b];
-          tx_o[l].target    = tx_o[l].target | out_target[b];
-        end
+        tx_o[l] = tx_o[l] | (bank_out[b] & {$bits(mqv_tx_cell_t) {lane_bank[l][b]}});
       end
     end
   end

@@ -42,8 +42,7 @@ module mqv_ibm_voq
     output logic        [   NumEnq-1:0][ AddrBits-1:0] link_wdata_o,
     // Enqueue events
     output logic        [   NumEnq-1:0]                enq_valid_o,
-    output mqv_enq_ev_t [   NumEnq-1:0]                enq_o,
-    output logic        [NumGroups-1:0]                group_held_o
+    output mqv_enq_ev_t [   NumEnq-1:0]                enq_o
 );
 
   // ==========================================================================
@@ -76,10 +75,6 @@ module mqv_ibm_voq
 
   for (genvar v = 0; v < NumVoqs; v++) begin : g_nz
     assign count_nz[v] = (count_q[v] != '0);
-  end
-
-  for (genvar g = 0; g < NumGroups; g++) begin : g_group
-    assign group_held_o[g] = |count_nz[g*(NumVoqs/NumGroups)+:(NumVoqs/NumGroups)];
   end
 
   // ==========================================================================

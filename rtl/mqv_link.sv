@@ -13,46 +13,56 @@ module mqv_link
 #(
     parameter mqv_pkg::mqv_cfg_t Cfg = mqv_pkg::MqvDefaultCfg
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
     // verilator lint_off UNUSEDSIGNAL
     // Only the link fields of the configuration are read
-    input  mqv_rt_cfg_t                      cfg_i,
-    input  core_id_t                         core_id_i,
-    input  logic                             synced_i,
-    input  slot_t                            slot_i,
+    input  mqv_rt_cfg_t                        cfg_i,
+    input  core_id_t                           core_id_i,
+    input  logic                               synced_i,
+    input  slot_t                              slot_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic          [             1:0] phase_i,
-    input  logic          [Cfg.NumCores-1:0] row_i,
-    input  mqv_hdr_dec_t                     hdr_dec_i,
+    input  logic            [             1:0] phase_i,
+    input  logic            [Cfg.NumCores-1:0] row_i,
+    input  logic            [Cfg.NumLinks-1:0] tx_restart_i,
+    input  logic            [Cfg.NumCores-1:0] peer_restart_i,
+    input  logic            [Cfg.NumCores-1:0] peer_quiet_i,
+    input  mqv_hdr_dec_t                       hdr_dec_i,
     // verilator lint_off UNUSEDSIGNAL
     // Only the depart view is read here
-    input  mqv_dec_view_t                    dec_view_i,
+    input  mqv_dec_view_t                      dec_view_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic          [Cfg.NumLinks-1:0] tx_valid_i,
-    output logic          [Cfg.NumLinks-1:0] tx_ready_o,
-    input  mqv_tx_cell_t  [Cfg.NumLinks-1:0] tx_i,
-    input  logic          [Cfg.NumLinks-1:0] tx_static_due_i,
-    output logic          [Cfg.NumLinks-1:0] tx_static_depart_o,
-    output logic          [Cfg.NumLinks-1:0] tx_dis_depart_o,
-    output beat_t         [Cfg.NumLinks-1:0] lnk_tx_data_o,
-    output logic          [Cfg.NumLinks-1:0] lnk_tx_sof_o,
-    output logic          [Cfg.NumLinks-1:0] lnk_tx_valid_o,
-    output logic          [Cfg.NumLinks-1:0] lnk_tx_sleep_o,
-    input  beat_t         [Cfg.NumLinks-1:0] lnk_rx_data_i,
-    input  logic          [Cfg.NumLinks-1:0] lnk_rx_sof_i,
-    input  logic          [Cfg.NumLinks-1:0] lnk_rx_valid_i,
-    input  logic          [Cfg.NumLinks-1:0] lnk_rx_up_i,
-    output logic          [Cfg.NumLinks-1:0] rx_valid_o,
-    output mqv_rx_cell_t  [Cfg.NumLinks-1:0] rx_o,
-    output logic          [Cfg.NumLinks-1:0] rx_hdr_valid_o,
-    output mqv_hdr_t      [Cfg.NumLinks-1:0] rx_hdr_o,
-    output logic          [Cfg.NumLinks-1:0] rx_up_o,
-    output mqv_link_ev_t                     ev_o,
-    output logic          [Cfg.NumLinks-1:0] idle_fill_o
+    input  logic            [Cfg.NumLinks-1:0] tx_valid_i,
+    output logic            [Cfg.NumLinks-1:0] tx_ready_o,
+    input  mqv_tx_cell_t    [Cfg.NumLinks-1:0] tx_i,
+    input  logic            [Cfg.NumLinks-1:0] tx_static_due_i,
+    output logic            [Cfg.NumLinks-1:0] tx_static_depart_o,
+    output logic            [Cfg.NumLinks-1:0] tx_dis_depart_o,
+    output beat_t           [Cfg.NumLinks-1:0] lnk_tx_data_o,
+    output logic            [Cfg.NumLinks-1:0] lnk_tx_sof_o,
+    output logic            [Cfg.NumLinks-1:0] lnk_tx_valid_o,
+    output logic            [Cfg.NumLinks-1:0] lnk_tx_sleep_o,
+    input  beat_t           [Cfg.NumLinks-1:0] lnk_rx_data_i,
+    input  logic            [Cfg.NumLinks-1:0] lnk_rx_sof_i,
+    input  logic            [Cfg.NumLinks-1:0] lnk_rx_valid_i,
+    input  logic            [Cfg.NumLinks-1:0] lnk_rx_up_i,
+    output logic            [Cfg.NumLinks-1:0] rx_valid_o,
+    output mqv_rx_cell_t    [Cfg.NumLinks-1:0] rx_o,
+    output logic            [Cfg.NumLinks-1:0] rx_hdr_valid_o,
+    output mqv_hdr_t        [Cfg.NumLinks-1:0] rx_hdr_o,
+    output logic            [Cfg.NumLinks-1:0] rx_up_o,
+    output logic            [Cfg.NumLinks-1:0] restart_rx_o,
+    output logic            [Cfg.NumLinks-1:0] rx_up_rise_o,
+    output mqv_link_ev_t                       ev_o,
+    output logic            [Cfg.NumLinks-1:0] idle_fill_o,
+    input  mqv_credit_msg_t [Cfg.NumCores-1:0] crd_req_i,
+    input  mqv_credit_msg_t [Cfg.NumCores-1:0] crd_gnt_i,
+    output logic            [Cfg.NumCores-1:0] crd_sent_o
 );
 
   localparam int unsigned NumLinks = Cfg.NumLinks;
+
+  logic      [NumLinks-1:0] link_sent;
 
   logic      [NumLinks-1:0] stamp;
   mqv_voq_t  [NumLinks-1:0] stamp_voq;
@@ -109,9 +119,11 @@ module mqv_link
   // Pair sequencer
   // ==========================================================================
 
+  // Cells toward a quiet peer are dropped at the link and take no number
   always_comb begin
     for (int unsigned l = 0; l < NumLinks; l++) begin
-      stamp[l]     = tx_valid_i[l] && tx_ready_o[l];
+      stamp[l] = tx_valid_i[l] && tx_ready_o[l] && !peer_restart_i[tx_i[l].voq.om] &&
+          !peer_quiet_i[tx_i[l].voq.om];
       stamp_voq[l] = tx_i[l].voq;
     end
   end
@@ -121,6 +133,7 @@ module mqv_link
   ) u_pair_seq (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
+      .restart_i (peer_restart_i),
       .stamp_i   (stamp),
       .voq_i     (stamp_voq),
       .pair_seq_o(pair_seq),
@@ -140,12 +153,18 @@ module mqv_link
         .core_id_i      (core_id_i),
         .link_i         (link_id_t'(l)),
         .enable_i       (tx_enable[l]),
+        .restart_i      (tx_restart_i[l]),
+        .peer_restart_i (peer_restart_i),
+        .peer_quiet_i   (peer_quiet_i),
         .synced_i       (synced_i),
         .phase_i        (phase_i),
         .dis_slot_i     (dec_view_i.depart.discharge),
         .dis_shift_i    (dec_view_i.depart.shift),
         .depart_slot_i  (depart_slot),
         .slot_hdr_i     (slot_hdr),
+        .crd_req_i      (crd_req_i),
+        .crd_gnt_i      (crd_gnt_i),
+        .crd_sent_o     (link_sent[l]),
         .tx_valid_i     (tx_valid_i[l]),
         .tx_ready_o     (tx_ready_o[l]),
         .tx_i           (tx_i[l]),
@@ -170,6 +189,7 @@ module mqv_link
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .core_id_i     (core_id_i),
+        .link_i        (link_id_t'(l)),
         .down_crc_i    (cfg_i.down_crc),
         .up_good_i     (cfg_i.up_good),
         .lnk_data_i    (lnk_rx_data_i[l]),
@@ -184,10 +204,19 @@ module mqv_link
         .idle_rx_o     (ev_o.idle_rx[l]),
         .crc_err_o     (ev_o.crc_err[l]),
         .misroute_o    (ev_o.misroute[l]),
-        .down_o        (ev_o.down[l])
+        .down_o        (ev_o.down[l]),
+        .restart_o     (restart_rx_o[l]),
+        .up_rise_o     (rx_up_rise_o[l])
     );
 
     assign rx_hdr_o[l] = rx_o[l].hdr;
+  end
+
+  // Core j is reached on static link (j - i) mod 8
+  always_comb begin
+    for (int unsigned j = 0; j < Cfg.NumCores; j++) begin
+      crd_sent_o[j] = link_sent[link_id_t'(core_id_t'(j)-core_id_i)];
+    end
   end
 
   // ==========================================================================

@@ -10,6 +10,7 @@ module mqv_link_rx
     input  logic               clk_i,
     input  logic               rst_ni,
     input  core_id_t           core_id_i,
+    input  link_id_t           link_i,
     input  logic         [3:0] down_crc_i,
     input  logic         [3:0] up_good_i,
     input  beat_t              lnk_data_i,
@@ -24,7 +25,9 @@ module mqv_link_rx
     output logic               idle_rx_o,
     output logic               crc_err_o,
     output logic               misroute_o,
-    output logic               down_o
+    output logic               down_o,
+    output logic               restart_o,
+    output logic               up_rise_o
 );
 
   // ==========================================================================
@@ -69,6 +72,7 @@ module mqv_link_rx
   beat_t        [SlotBeats-2:0] head_q;
   body_t                        body_q;
   logic                         check_q;
+  logic                         cell_up_q;
 
   mqv_rx_cell_t                 rx_cell;
   logic                         crc_ok;
@@ -76,6 +80,7 @@ module mqv_link_rx
   logic                         crc_bad;
   logic                         crc_good;
   logic                         forward;
+  logic                         static_src;
 
   logic                         up_q;
   logic                         up_d;
@@ -93,6 +98,8 @@ module mqv_link_rx
   logic                         crc_err_q;
   logic                         misroute_q;
   logic                         down_q;
+  logic                         restart_q;
+  logic                         up_rise_q;
 
   function automatic run_t run_inc(run_t run);
     return (run == '1) ? run : run + run_t'(1);
@@ -173,10 +180,11 @@ module mqv_link_rx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      crc_q   <= '0;
-      head_q  <= '0;
-      body_q  <= '0;
-      check_q <= 1'b0;
+      crc_q     <= '0;
+      head_q    <= '0;
+      body_q    <= '0;
+      check_q   <= 1'b0;
+      cell_up_q <= 1'b1;
     end else begin
       check_q <= last;
       if (accept) begin
@@ -186,7 +194,8 @@ module mqv_link_rx
         end
       end
       if (last) begin
-        body_q <= {in_data_q[TailBits-1:0], head_q};
+        body_q    <= {in_data_q[TailBits-1:0], head_q};
+        cell_up_q <= in_up_q;
       end
     end
   end
@@ -201,7 +210,13 @@ module mqv_link_rx
   assign dst_ok    = (rx_cell.hdr.dst == core_id_i);
   assign crc_bad  = (check_q && !crc_ok) || frame_err;
   assign crc_good = check_q && crc_ok;
-  assign forward  = crc_good && dst_ok && up_q && in_up_q;
+
+  // The PHY flag is the one of the cell's last beat, because the check comes
+  // two cycles later, when the flag may already belong to the next cell
+  assign forward  = crc_good && dst_ok && up_q && cell_up_q;
+
+  // A RESTART cell counts only from the core on this link's static path
+  assign static_src = (rx_cell.hdr.src == core_id_t'(core_id_i - core_id_t'(link_i)));
 
   // ==========================================================================
   // Link state
@@ -256,6 +271,8 @@ module mqv_link_rx
       crc_err_q      <= 1'b0;
       misroute_q     <= 1'b0;
       down_q         <= 1'b0;
+      restart_q      <= 1'b0;
+      up_rise_q      <= 1'b0;
     end else begin
       rx_valid_q     <= forward && (rx_cell.hdr.ctype == CellData);
       rx_hdr_valid_q <= forward;
@@ -264,6 +281,8 @@ module mqv_link_rx
       crc_err_q      <= crc_bad;
       misroute_q     <= crc_good && !dst_ok;
       down_q         <= up_q && !up_d;
+      restart_q      <= forward && static_src && (rx_cell.hdr.ctype == CellRestart);
+      up_rise_q      <= !up_q && up_d;
     end
   end
 
@@ -276,6 +295,8 @@ module mqv_link_rx
   assign crc_err_o      = crc_err_q;
   assign misroute_o     = misroute_q;
   assign down_o         = down_q;
+  assign restart_o      = restart_q;
+  assign up_rise_o      = up_rise_q;
 
   // ==========================================================================
   // Assertions
@@ -306,6 +327,13 @@ module mqv_link_rx
   a_hdr_rate :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rx_hdr_valid_o |=> !rx_hdr_valid_o ##1 !rx_hdr_valid_o ##1 !rx_hdr_valid_o);
+
+  a_restart_heard :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    restart_o |-> rx_hdr_valid_o && rx_o.hdr.ctype == CellRestart);
+
+  a_rise_to_up :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) up_rise_o |-> up_o);
 
   a_down_from_up :
   assert property (@(posedge clk_i) disable iff (!rst_ni) down_o |-> !up_o);

@@ -7,33 +7,39 @@ module mqv_link_tx
 #(
     parameter mqv_pkg::mqv_cfg_t Cfg = mqv_pkg::MqvDefaultCfg
 ) (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  core_id_t           core_id_i,
-    input  link_id_t           link_i,
-    input  logic               enable_i,
-    input  logic               synced_i,
-    input  logic         [1:0] phase_i,
-    input  logic               dis_slot_i,
-    input  logic         [2:0] dis_shift_i,
-    input  target_t            depart_slot_i,
-    input  mqv_hdr_t           slot_hdr_i,
-    input  logic               tx_valid_i,
-    output logic               tx_ready_o,
-    input  mqv_tx_cell_t       tx_i,
-    input  pair_seq_t          pair_seq_i,
-    input  flow_seq_t          flow_seq_i,
-    input  logic               static_due_i,
-    output logic               static_depart_o,
-    output logic               dis_depart_o,
-    output beat_t              lnk_data_o,
-    output logic               lnk_sof_o,
-    output logic               lnk_valid_o,
-    output logic               lnk_sleep_o,
-    output logic               cells_tx_o,
-    output logic               idle_tx_o,
-    output logic               idle_fill_o,
-    output logic               stage_drop_o
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  core_id_t                           core_id_i,
+    input  link_id_t                           link_i,
+    input  logic                               enable_i,
+    input  logic                               restart_i,
+    input  logic            [Cfg.NumCores-1:0] peer_restart_i,
+    input  logic            [Cfg.NumCores-1:0] peer_quiet_i,
+    input  logic                               synced_i,
+    input  logic            [             1:0] phase_i,
+    input  logic                               dis_slot_i,
+    input  logic            [             2:0] dis_shift_i,
+    input  target_t                            depart_slot_i,
+    input  mqv_hdr_t                           slot_hdr_i,
+    input  mqv_credit_msg_t [Cfg.NumCores-1:0] crd_req_i,
+    input  mqv_credit_msg_t [Cfg.NumCores-1:0] crd_gnt_i,
+    output logic                               crd_sent_o,
+    input  logic                               tx_valid_i,
+    output logic                               tx_ready_o,
+    input  mqv_tx_cell_t                       tx_i,
+    input  pair_seq_t                          pair_seq_i,
+    input  flow_seq_t                          flow_seq_i,
+    input  logic                               static_due_i,
+    output logic                               static_depart_o,
+    output logic                               dis_depart_o,
+    output beat_t                              lnk_data_o,
+    output logic                               lnk_sof_o,
+    output logic                               lnk_valid_o,
+    output logic                               lnk_sleep_o,
+    output logic                               cells_tx_o,
+    output logic                               idle_tx_o,
+    output logic                               idle_fill_o,
+    output logic                               stage_drop_o
 );
 
   // ==========================================================================
@@ -111,6 +117,8 @@ module mqv_link_tx
 
   tx_state_e                state_q;
   tx_state_e                state_d;
+  logic                     restart_slot;
+  logic                     restart_q;
   logic                     alive_q;
   logic                     synced_q;
   logic      [         1:0] phase_q;
@@ -134,6 +142,15 @@ module mqv_link_tx
   payload_t                 keep_mask;
 
   target_t   [DisDepth-1:0] dis_target_q;
+  core_id_t  [DisDepth-1:0] dis_om_q;
+  logic      [DisDepth-1:0] dis_dead_q;
+  logic      [ StDepth-1:0] st_dead_q;
+  logic                     push_dead;
+  logic                     st_live;
+  logic                     dis_live;
+  logic                     take_st_live;
+  logic                     take_dis_live;
+  logic                     dead_drop;
   logic                     dis_due;
   logic                     dis_stale;
   logic                     drop_dis;
@@ -142,7 +159,9 @@ module mqv_link_tx
   core_id_t                 slot_dst_q;
   logic                     fill_q;
   logic                     build_fill_q;
+  logic                     restart_cell_q;
   logic                     tail_fill_q;
+  logic                     tail_restart_q;
   logic                     fill_out_q;
 
   logic                     sending;
@@ -157,6 +176,7 @@ module mqv_link_tx
   logic                     take_q;
   logic                     take_data_q;
   mqv_hdr_t                 piggy_q;
+  mqv_hdr_t                 slot_piggy;
 
   core_id_t                 static_dst;
   mqv_hdr_t                 build_hdr;
@@ -199,16 +219,24 @@ module mqv_link_tx
   assign slip       = synced_i && synced_q && (phase_i != phase_q + 2'd1);
   assign kill       = !synced_i || slip;
 
-  // RESTART, SLEEP and WAKE belong to the power and recovery work
+  // SLEEP and WAKE belong to link sleep, which does not drive this link
   always_comb begin
     state_d = state_q;
     if (!synced_i) begin
       state_d = TxDown;
     end else if (slot_edge) begin
       case (state_q)
-        TxDown, TxAwake:            state_d = enable_i ? TxAwake : TxDown;
-        TxRestart, TxSleep, TxWake: state_d = TxDown;
-        default:                    state_d = TxDown;
+        TxDown, TxRestart, TxAwake: begin
+          if (!enable_i) begin
+            state_d = TxDown;
+          end else if (restart_i) begin
+            state_d = TxRestart;
+          end else begin
+            state_d = TxAwake;
+          end
+        end
+        TxSleep, TxWake: state_d = TxDown;
+        default:         state_d = TxDown;
       endcase
     end
   end
@@ -237,6 +265,9 @@ module mqv_link_tx
   assign push       = tx_valid_i && tx_ready_o;
   assign push_st    = push && !tx_i.discharge;
   assign push_dis   = push && tx_i.discharge;
+
+  // A cell toward a quiet peer was picked before the restart and never leaves
+  assign push_dead  = peer_restart_i[tx_i.voq.om] || peer_quiet_i[tx_i.voq.om];
 
   // Bytes past the length go out as zero whatever the buffer held
   always_comb begin
@@ -317,12 +348,44 @@ module mqv_link_tx
     end
   end
 
-  // Discharge slot of each staged cell, kept beside the RAM for the head test
+  // Discharge slot and OM of each staged cell, kept beside the RAM
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dis_target_q <= '0;
+      dis_om_q     <= '0;
     end else if (push_dis) begin
       dis_target_q[dis_wr_q] <= tx_i.target;
+      dis_om_q[dis_wr_q]     <= tx_i.voq.om;
+    end
+  end
+
+  // ==========================================================================
+  // Drops toward a restarted peer
+  // ==========================================================================
+
+  // Cells toward the peer are marked, not removed, so that the static
+  // releases and the staged slots keep their order. A marked cell is taken
+  // as usual and replaced by the cell that the slot would carry without it.
+  // Every static cell goes to the link's own destination.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_dead_q  <= '0;
+      dis_dead_q <= '0;
+    end else begin
+      if (peer_restart_i[static_dst]) begin
+        st_dead_q <= '1;
+      end
+      if (push_st) begin
+        st_dead_q[st_wr_q] <= push_dead;
+      end
+      for (int unsigned k = 0; k < DisDepth; k++) begin
+        if (peer_restart_i[dis_om_q[k]]) begin
+          dis_dead_q[k] <= 1'b1;
+        end
+      end
+      if (push_dis) begin
+        dis_dead_q[dis_wr_q] <= push_dead;
+      end
     end
   end
 
@@ -341,17 +404,47 @@ module mqv_link_tx
   assign dis_stale = (dis_cnt_q != '0) &&
       (target_t'(depart_slot_i - dis_target_q[dis_rd_q]) < target_t'(1 << (TargetBits - 1))) &&
       !dis_due;
-  assign sending = slot_edge && (state_d == TxAwake);
+  assign sending = slot_edge && (state_d == TxAwake || state_d == TxRestart);
+  assign restart_slot = (state_d == TxRestart) && !dis_slot_i;
   assign take_dis = sending && dis_slot_i && dis_due;
   assign take_st = sending && !dis_slot_i && owed && (st_cnt_q != '0);
-  assign take_data = take_st || take_dis;
+  assign st_live = !st_dead_q[st_rd_q] && !peer_restart_i[static_dst] && !restart_slot;
+  assign dis_live = !dis_dead_q[dis_rd_q] && !peer_restart_i[dis_om_q[dis_rd_q]];
+  assign take_st_live = take_st && st_live;
+  assign take_dis_live = take_dis && dis_live;
+  assign take_data = take_st_live || take_dis_live;
+  assign dead_drop = (take_st && !st_live) || (take_dis && !dis_live);
   assign drop_dis = slot_edge && (dis_due || dis_stale) && !take_dis;
   assign pop_dis = take_dis || drop_dis;
-  assign fill = dis_slot_i && !take_dis;
+  assign fill = dis_slot_i && !take_dis_live;
   assign slot_dst = dis_slot_i ? core_id_i + core_id_t'(dis_shift_i) : static_dst;
   assign raddr = take_dis ? addr_t'(StDepth) + addr_t'(dis_rd_q) : addr_t'(st_rd_q);
 
   assign static_depart_o = take_st;
+
+  // The pair's messages go with the static cell of the slot, except RESTART
+  assign crd_sent_o = sending && (slot_dst == static_dst) && !restart_slot;
+
+  // A pair in its restart or quiet period gets empty credit fields. A field
+  // chosen before the restart would otherwise carry a count from before it,
+  // and could reach the peer after the peer's own quiet period has ended.
+  always_comb begin
+    slot_piggy           = slot_hdr_i & PiggyMask;
+    slot_piggy.req_valid = 1'b0;
+    slot_piggy.req_voq   = '0;
+    slot_piggy.req_count = '0;
+    slot_piggy.gnt_valid = 1'b0;
+    slot_piggy.gnt_flow  = '0;
+    slot_piggy.gnt_count = '0;
+    if (!peer_restart_i[slot_dst] && !peer_quiet_i[slot_dst]) begin
+      slot_piggy.req_valid = crd_req_i[slot_dst].valid;
+      slot_piggy.req_voq   = crd_req_i[slot_dst].entry;
+      slot_piggy.req_count = crd_req_i[slot_dst].count;
+      slot_piggy.gnt_valid = crd_gnt_i[slot_dst].valid;
+      slot_piggy.gnt_flow  = crd_gnt_i[slot_dst].entry;
+      slot_piggy.gnt_count = crd_gnt_i[slot_dst].count;
+    end
+  end
   assign dis_depart_o = pop_dis;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -366,15 +459,17 @@ module mqv_link_tx
     if (!rst_ni) begin
       take_q      <= 1'b0;
       take_data_q <= 1'b0;
+      restart_q   <= 1'b0;
       piggy_q     <= '0;
       fill_q      <= 1'b0;
       slot_dst_q  <= '0;
     end else begin
       take_q      <= sending;
       take_data_q <= take_data;
+      restart_q   <= sending && restart_slot;
       fill_q      <= sending && fill;
       if (slot_edge) begin
-        piggy_q    <= slot_hdr_i & PiggyMask;
+        piggy_q    <= slot_piggy;
         slot_dst_q <= slot_dst;
       end
     end
@@ -390,7 +485,12 @@ module mqv_link_tx
     build_hdr.dst   = slot_dst_q;
     build_hdr.ctype = CellIdle;
     build_pay       = '0;
-    if (take_data_q) begin
+    if (restart_q) begin
+      build_hdr       = '0;
+      build_hdr.src   = core_id_i;
+      build_hdr.dst   = slot_dst_q;
+      build_hdr.ctype = CellRestart;
+    end else if (take_data_q) begin
       build_hdr.ctype    = CellData;
       build_hdr.dst      = rentry.voq.om;
       build_hdr.port     = rentry.voq.port;
@@ -406,21 +506,23 @@ module mqv_link_tx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      build_hdr_q   <= '0;
-      build_pay_q   <= '0;
-      build_valid_q <= 1'b0;
-      build_data_q  <= 1'b0;
-      build_fill_q  <= 1'b0;
-      crc_start_q   <= 1'b0;
+      build_hdr_q    <= '0;
+      build_pay_q    <= '0;
+      build_valid_q  <= 1'b0;
+      build_data_q   <= 1'b0;
+      build_fill_q   <= 1'b0;
+      crc_start_q    <= 1'b0;
+      restart_cell_q <= 1'b0;
     end else begin
       crc_start_q <= 1'b0;
       if (kill) begin
         build_valid_q <= 1'b0;
       end else if (phase_i == 2'd1) begin
-        build_valid_q <= take_q;
-        build_data_q  <= take_data_q;
-        build_fill_q  <= fill_q;
-        crc_start_q   <= take_q;
+        build_valid_q  <= take_q;
+        build_data_q   <= take_data_q;
+        build_fill_q   <= fill_q;
+        crc_start_q    <= take_q;
+        restart_cell_q <= restart_q;
         if (take_q) begin
           build_hdr_q <= build_hdr;
           build_pay_q <= build_pay;
@@ -476,30 +578,32 @@ module mqv_link_tx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tail_q       <= '0;
-      tail_valid_q <= 1'b0;
-      tail_data_q  <= 1'b0;
-      tail_fill_q  <= 1'b0;
-      fill_out_q   <= 1'b0;
-      beat_q       <= '0;
-      valid_q      <= 1'b0;
-      sof_q        <= 1'b0;
-      cells_q      <= 1'b0;
-      idle_q       <= 1'b0;
+      tail_q         <= '0;
+      tail_valid_q   <= 1'b0;
+      tail_data_q    <= 1'b0;
+      tail_fill_q    <= 1'b0;
+      tail_restart_q <= 1'b0;
+      fill_out_q     <= 1'b0;
+      beat_q         <= '0;
+      valid_q        <= 1'b0;
+      sof_q          <= 1'b0;
+      cells_q        <= 1'b0;
+      idle_q         <= 1'b0;
     end else begin
       if (kill || phase_i == 2'd3) begin
         tail_valid_q <= 1'b0;
       end else if (phase_i == 2'd1) begin
-        tail_q       <= body[(SlotBeats-1)*BeatBits+:TailBits];
-        tail_valid_q <= build_valid_q;
-        tail_data_q  <= build_data_q;
-        tail_fill_q  <= build_fill_q;
+        tail_q         <= body[(SlotBeats-1)*BeatBits+:TailBits];
+        tail_valid_q   <= build_valid_q;
+        tail_data_q    <= build_data_q;
+        tail_fill_q    <= build_fill_q;
+        tail_restart_q <= restart_cell_q;
       end
       beat_q <= beat_d;
       valid_q <= valid_d && !kill;
       sof_q <= sof_d && !kill;
       cells_q <= (phase_i == 2'd2) && tail_valid_q && tail_data_q && !kill;
-      idle_q <= (phase_i == 2'd2) && tail_valid_q && !tail_data_q && !kill;
+      idle_q <= (phase_i == 2'd2) && tail_valid_q && !tail_data_q && !tail_restart_q && !kill;
       fill_out_q <= (phase_i == 2'd2) && tail_valid_q && !tail_data_q && tail_fill_q && !kill;
     end
   end
@@ -522,7 +626,7 @@ module mqv_link_tx
       killed = DropCntW'(take_q && take_data_q) + DropCntW'(build_valid_q && build_data_q) +
           DropCntW'(tail_valid_q && tail_data_q);
     end
-    killed = killed + DropCntW'(drop_dis);
+    killed = killed + DropCntW'(drop_dis) + DropCntW'(dead_drop);
     drop_pend_d = drop_pend_q + killed - DropCntW'(drop_pend_q != '0);
   end
 
@@ -596,6 +700,11 @@ module mqv_link_tx
 
   // A released cell is in the queue when its slot comes, so every static
   // cell departs exactly in its due slot while the link is enabled
+  // A RESTART slot toward the static peer never drops a live cell
+  a_restart_slot_dead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take_st && restart_slot |-> st_dead_q[st_rd_q] || peer_restart_i[static_dst]);
+
   a_static_on_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sending && !dis_slot_i && owed |-> st_cnt_q != '0);

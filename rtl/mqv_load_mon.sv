@@ -17,7 +17,7 @@ module mqv_load_mon
     input  logic [            13:0]                load_on_i,
     input  logic [            13:0]                load_off_i,
     input  logic [     NumVoqs-1:0][CountBits-1:0] voq_waiting_i,
-    input  logic [     NumVoqs-1:0][CountBits-1:0] voq_balance_i,
+    input  logic [     NumVoqs-1:0][CountBits-1:0] voq_credit_i,
     input  logic [Cfg.NumCores-1:0][ HeldBits-1:0] held_i,
     input  logic [Cfg.NumCores-1:0][ OwedBits-1:0] stage_owed_i,
     output logic [Cfg.NumCores-1:0]                row_o
@@ -47,13 +47,12 @@ module mqv_load_mon
   // Counted cells per VOQ
   // ==========================================================================
 
-  // Credit accounting will drive the balance. Until then it is all ones and
-  // the minimum passes the waiting count through.
+  // The dispatcher's credit leaves out the same picks as its waiting count
   count_t [NumVoqs-1:0] counted;
 
   always_comb begin
     for (int v = 0; v < NumVoqs; v++) begin
-      counted[v] = (voq_balance_i[v] < voq_waiting_i[v]) ? voq_balance_i[v] : voq_waiting_i[v];
+      counted[v] = (voq_credit_i[v] < voq_waiting_i[v]) ? voq_credit_i[v] : voq_waiting_i[v];
     end
   end
 

@@ -9,6 +9,7 @@ module mqv_pair_seq
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
+    input  logic      [Cfg.NumCores-1:0] restart_i,
     input  logic      [Cfg.NumLinks-1:0] stamp_i,
     input  mqv_voq_t  [Cfg.NumLinks-1:0] voq_i,
     output pair_seq_t [Cfg.NumLinks-1:0] pair_seq_o,
@@ -39,7 +40,8 @@ module mqv_pair_seq
   // ==========================================================================
 
   // One cell per group per cycle over all lanes, so no counter sees two
-  // increments in one cycle.
+  // increments in one cycle. A restarted pair starts its pair and flow
+  // sequences again at 0, and the link stamps no cell toward it in that cycle.
   always_comb begin
     pair_inc = '0;
     flow_inc = '0;
@@ -56,7 +58,9 @@ module mqv_pair_seq
       pair_q <= '0;
     end else begin
       for (int unsigned d = 0; d < NumDst; d++) begin
-        if (pair_inc[d]) begin
+        if (restart_i[d]) begin
+          pair_q[d] <= '0;
+        end else if (pair_inc[d]) begin
           pair_q[d] <= pair_q[d] + pair_seq_t'(1);
         end
       end
@@ -68,7 +72,9 @@ module mqv_pair_seq
       flow_q <= '0;
     end else begin
       for (int unsigned v = 0; v < NumVoqs; v++) begin
-        if (flow_inc[v]) begin
+        if (restart_i[v/(NumVoqs/NumDst)]) begin
+          flow_q[v] <= '0;
+        end else if (flow_inc[v]) begin
           flow_q[v] <= flow_q[v] + flow_seq_t'(1);
         end
       end
@@ -92,6 +98,8 @@ module mqv_pair_seq
         stamp_i[a] && stamp_i[b] |-> voq_i[a].om != voq_i[b].om);
     end
   end
+  a_no_stamp_on_restart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pair_inc & restart_i) == '0);
 `endif
 
 endmodule

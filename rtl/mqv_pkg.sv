@@ -463,16 +463,22 @@ package mqv_pkg;
     logic [7:0][15:0] rate;
   } mqv_credit_cfg_t;
 
-  localparam mqv_credit_cfg_t MqvCreditCfgReset = '{
-      window:       6'd32,
-      allow:        {4{6'd4}},
-      ctrl_wait:    8'd16,
-      class_weight: {4{4'd1}},
-      src_weight:   {8{4'd1}},
-      port_min:     13'd64,
-      port_cap:     13'd1024,
-      rate:         {8{16'd2083}}
-  };
+  // Reset values of a build. A small egress buffer cannot hold the standing
+  // allowance of every flow beside the held-back packets, so it resets A to 0.
+  function automatic mqv_credit_cfg_t mqv_credit_cfg_reset(int unsigned ebuf_cells);
+    mqv_credit_cfg_t reset;
+    reset.window       = 6'd48;
+    reset.allow        = (ebuf_cells >= 2048) ? {4{6'd4}} : '0;
+    reset.ctrl_wait    = 8'd16;
+    reset.class_weight = {4{4'd1}};
+    reset.src_weight   = {8{4'd1}};
+    reset.port_min     = (ebuf_cells >= 896) ? 13'd64 : 13'(ebuf_cells / 8 - 48);
+    reset.port_cap     = 13'(ebuf_cells / 4);
+    reset.rate         = {8{16'd2083}};
+    return reset;
+  endfunction
+
+  localparam mqv_credit_cfg_t MqvCreditCfgReset = mqv_credit_cfg_reset(MqvDefaultCfg.EbufCells);
 
   // Resequencer to egress scheduler, a cell taken into the window
   typedef struct packed {

@@ -103,7 +103,7 @@ module mqv_regs
   localparam int unsigned PortBits = $clog2(Cfg.NumPorts);
 
   // Interrupt status bits
-  localparam int unsigned IrqBits = 10;
+  localparam int unsigned IrqBits = 11;
   localparam int unsigned IrqSyncErr = 0;
   localparam int unsigned IrqLinkDown = 1;
   localparam int unsigned IrqCrcErr = 2;
@@ -114,6 +114,7 @@ module mqv_regs
   localparam int unsigned IrqCommitRefused = 7;
   localparam int unsigned IrqDisLate = 8;
   localparam int unsigned IrqCrdStale = 9;
+  localparam int unsigned IrqRestart = 10;
 
   // ==========================================================================
   // Access decode
@@ -342,6 +343,7 @@ module mqv_regs
     irq_set[IrqIngDrop]   = |{ing_ev_i.drop_admit, ing_ev_i.drop_tkeep, ing_ev_i.drop_oversize};
     irq_set[IrqCommit]    = commit_apply && !commit_refused;
     irq_set[IrqCrdStale]  = |{crd_ev_i.stale_rx, ecs_ev_i.stale_rx};
+    irq_set[IrqRestart]   = |pwr_ev_i.restart;
   end
 
   // A bit raised in the cycle that software clears it stays set

@@ -97,12 +97,15 @@ module mqv_regs_crd
   // Shadow and active copy
   // ==========================================================================
 
+  // Reset values follow this build's egress buffer, not the default one
+  localparam mqv_credit_cfg_t ResetCfg = mqv_credit_cfg_reset(Cfg.EbufCells);
+
   mqv_credit_cfg_t shadow_q;
   mqv_credit_cfg_t active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shadow_q <= MqvCreditCfgReset;
+      shadow_q <= ResetCfg;
     end else if (write_i) begin
       if (sel_window) begin
         shadow_q.window <= wdata_i[WindowBits-1:0];
@@ -135,7 +138,7 @@ module mqv_regs_crd
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q <= MqvCreditCfgReset;
+      active_q <= ResetCfg;
     end else if (apply_i) begin
       active_q <= shadow_q;
     end

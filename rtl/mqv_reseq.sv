@@ -18,6 +18,9 @@ module mqv_reseq
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        slot_start_i,
 
+    input logic [NumSrc-1:0] peer_restart_i,
+    input logic [NumSrc-1:0] peer_quiet_i,
+
     // the payload is read two cycles after the valid
     input logic         [NumLanes-1:0] rx_valid_i,
     input mqv_rx_cell_t [NumLanes-1:0] rx_i,
@@ -39,7 +42,8 @@ module mqv_reseq
     output logic        [  NumSrc-1:0]               lost_valid_o,
     output logic        [  NumSrc-1:0][LostBits-1:0] lost_cells_o,
 
-    output mqv_reseq_ev_t ev_o
+    output mqv_reseq_ev_t              ev_o,
+    output logic          [NumSrc-1:0] quiet_drop_o
 );
 
   // ==========================================================================
@@ -54,6 +58,7 @@ module mqv_reseq
   localparam int unsigned OutDepth = 8;
   localparam int unsigned OutCntBits = $clog2(OutDepth + 1);
   localparam int unsigned BankBits = 2;
+  localparam int unsigned QuietBits = 12;
 
   typedef logic [SeqBits-1:0] seq_t;
   typedef logic [IdxBits-1:0] idx_t;
@@ -95,6 +100,11 @@ module mqv_reseq
   seq_t     [NumLanes-1:0]                acc_off_q;
   logic     [NumLanes-1:0][NumLanes-1:0]  acc_before_q;
 
+  // window flushes of restarted peers
+  logic     [  NumSrc-1:0]                flush_q;
+  logic     [  NumSrc-1:0]                flush_done;
+  logic     [  NumSrc-1:0]                quiet_q;
+
   // ==========================================================================
   // Arrival check
   // ==========================================================================
@@ -107,6 +117,7 @@ module mqv_reseq
   logic     [NumLanes-1:0]                is_late;
   logic     [NumLanes-1:0]                is_dup;
   logic     [NumLanes-1:0]                is_oow;
+  logic     [NumLanes-1:0]                is_quiet;
   desc_t    [NumLanes-1:0]                rx_desc;
   logic     [         1:0]                rd_valid;
   src_t     [         1:0]                rd_src;
@@ -124,6 +135,7 @@ module mqv_reseq
       .rx_i         (rx_i),
       .present_i    (present_q),
       .head_i       (head_q),
+      .quiet_i      (quiet_q),
       .clear_i      (rd_valid),
       .clear_src_i  (rd_src),
       .clear_idx_i  (rd_idx),
@@ -140,6 +152,7 @@ module mqv_reseq
       .late_o       (is_late),
       .dup_o        (is_dup),
       .oow_o        (is_oow),
+      .quiet_o      (is_quiet),
       .wr_valid_o   (wr_valid_o),
       .wr_addr_o    (wr_addr_o),
       .wr_data_o    (wr_data_o)
@@ -300,6 +313,15 @@ module mqv_reseq
         sel_a       = s;
       end
     end
+
+    // A flushing source goes first, so that its flush ends within its bound.
+    for (int k = NumSrc - 1; k >= 0; k--) begin
+      automatic src_t s = src_t'((int'(rr_q) + k) % NumSrc);
+      if (head_ok[s] && flush_q[s]) begin
+        sel_a_valid = issue_room;
+        sel_a       = s;
+      end
+    end
     if (sel_a_valid && next_ok[sel_a]) begin
       sel_two = 1'b1;
     end else if (sel_a_valid) begin
@@ -441,8 +463,8 @@ module mqv_reseq
   // its timer expires.
   always_comb begin
     for (int s = 0; s < NumSrc; s++) begin
-      due[s]  = expired_q[s] || (slot_tick_q && (timer_q[s] + TimerBits'(1) >= cfg_i.loss_timeout
-                                                 || timer_q[s] == '1));
+      due[s]  = expired_q[s] || flush_q[s] ||
+          (slot_tick_q && (timer_q[s] + TimerBits'(1) >= cfg_i.loss_timeout || timer_q[s] == '1));
       pick[s] = due[s] && hole[s] && !find_valid_q[s] && !skip_valid_q[s];
     end
   end
@@ -548,8 +570,32 @@ module mqv_reseq
 
   always_comb begin
     // A released head was present, so its hole flag already restarts the
-    // timer. Only a skip moves the head past a missing entry.
-    moved = skip_apply;
+    // timer. Only a skip or the end of a flush moves the head otherwise.
+    moved = skip_apply | flush_done;
+  end
+
+  // ==========================================================================
+  // Flush on a peer restart
+  // ==========================================================================
+
+  // A flush releases the present entries and skips the missing ones before
+  // them at once, without the timer. It ends when the window is empty, and
+  // the head then returns to 0. Cells of the source are dropped from the
+  // cycle after the pulse until the flush and the quiet period have ended.
+  always_comb begin
+    for (int s = 0; s < NumSrc; s++) begin
+      flush_done[s] = flush_q[s] && present_q[s] == '0 && !find_valid_q[s] && !skip_valid_q[s];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= '0;
+      quiet_q <= '0;
+    end else begin
+      flush_q <= peer_restart_i | (flush_q & ~flush_done);
+      quiet_q <= peer_quiet_i | peer_restart_i | (flush_q & ~flush_done);
+    end
   end
 
   // Accepts set entries through a row per lane and source and a column per
@@ -610,6 +656,13 @@ module mqv_reseq
         end
       end
 
+      // flushed windows
+      for (int s = 0; s < NumSrc; s++) begin
+        if (flush_done[s]) begin
+          head_q[s] <= '0;
+        end
+      end
+
       // loss timers count slot starts while a hole stays open
       for (int s = 0; s < NumSrc; s++) begin
         if (moved[s] || !hole[s]) begin
@@ -644,6 +697,8 @@ module mqv_reseq
   logic          [  NumLanes-1:0] dup_q;
   logic          [  NumLanes-1:0] oow_q;
   logic          [  NumLanes-1:0] nobuf_q;
+  logic          [  NumLanes-1:0] quiet_lane_q;
+  logic          [    NumSrc-1:0][ QuietBits-1:0] quiet_pend_q;
   src_t          [  NumLanes-1:0] ev_src_q;
   logic          [    NumSrc-1:0]                 lost_valid_q;
   logic          [    NumSrc-1:0][EvLostBits-1:0] lost_q;
@@ -656,12 +711,14 @@ module mqv_reseq
       dup_q        <= '0;
       oow_q        <= '0;
       nobuf_q      <= '0;
+      quiet_lane_q <= '0;
       lost_valid_q <= '0;
     end else begin
       late_q       <= is_late;
       dup_q        <= is_dup;
       oow_q        <= is_oow;
       nobuf_q      <= accept & ~alloc_valid_i;
+      quiet_lane_q <= is_quiet;
       lost_valid_q <= skip_apply;
     end
   end
@@ -702,6 +759,28 @@ module mqv_reseq
 
   assign ev_o = ev_q;
 
+  // Quiet drops feed a counter that takes one event per cycle, so a burst of
+  // up to eight in a cycle is kept as a backlog and drained one per cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_pend_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSrc; s++) begin
+        automatic ev_count_t dropped = '0;
+        for (int l = 0; l < NumLanes; l++) begin
+          dropped = dropped + ev_count_t'(quiet_lane_q[l] && ev_src_q[l] == src_t'(s));
+        end
+        quiet_pend_q[s] <= quiet_pend_q[s] + QuietBits'(dropped) - QuietBits'(quiet_drop_o[s]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumSrc; s++) begin
+      quiet_drop_o[s] = quiet_pend_q[s] != '0;
+    end
+  end
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -710,6 +789,14 @@ module mqv_reseq
   // next pair_seq each source must release, kept apart from the heads
   seq_t [NumSrc-1:0] expect_q;
   logic [NumSrc-1:0] skip_clear;
+  logic [NumSrc-1:0] accept_src;
+
+  always_comb begin
+    accept_src = '0;
+    for (int l = 0; l < NumLanes; l++) begin
+      accept_src = accept_src | set_row[l];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -719,6 +806,7 @@ module mqv_reseq
       if (sel_b_valid) expect_q[sel_b] <= expect_q[sel_b] + seq_t'(1);
       for (int s = 0; s < NumSrc; s++) begin
         if (skip_apply[s]) expect_q[s] <= expect_q[s] + skip_dist[s];
+        if (flush_done[s]) expect_q[s] <= '0;
       end
     end
   end
@@ -756,7 +844,13 @@ module mqv_reseq
 
     a_skip_lands_in_phase_two :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        skip_valid_q[s] |-> $past(slot_tick_q, 2) || $past(expired_q[s], 2));
+        skip_valid_q[s] |-> $past(slot_tick_q, 2) || $past(expired_q[s], 2) || $past(flush_q[s], 2));
+
+    a_flush_no_accept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) flush_q[s] |-> !accept_src[s]);
+
+    a_quiet_backlog :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_pend_q[s] <= QuietBits'(4000));
   end
 
   a_rel_room :

@@ -23,6 +23,9 @@ module mqv_reseq_check
     input logic      [NumSrc-1:0][Window-1:0] present_i,
     input pair_seq_t [NumSrc-1:0]             head_i,
 
+    // sources whose cells are dropped in the decision cycle
+    input logic [NumSrc-1:0] quiet_i,
+
     // entries released in this cycle
     input logic [1:0]              clear_i,
     input logic [1:0][SrcBits-1:0] clear_src_i,
@@ -45,6 +48,7 @@ module mqv_reseq_check
     output logic      [NumLanes-1:0]              late_o,
     output logic      [NumLanes-1:0]              dup_o,
     output logic      [NumLanes-1:0]              oow_o,
+    output logic      [NumLanes-1:0]              quiet_o,
 
     // egress writes, one cycle after the decision
     output logic     [NumLanes-1:0]       wr_valid_o,
@@ -167,6 +171,7 @@ module mqv_reseq_check
   logic      [NumLanes-1:0] is_late;
   logic      [NumLanes-1:0] is_oow;
   logic      [NumLanes-1:0] is_dup;
+  logic      [NumLanes-1:0] is_quiet;
 
   // A skip and a cell of the skipped range in one cycle: the skip wins and
   // the cell is late. Offsets are taken from the head after the skip.
@@ -202,15 +207,19 @@ module mqv_reseq_check
           filled = 1'b1;
         end
       end
-      taken[l]   = (taken_q[l] && !released) || filled;
+      taken[l] = (taken_q[l] && !released) || filled;
 
-      in_window  = !behind_skip && 32'(eff_off) < Window;
-      is_late[l] = valid_q[l] && (behind_skip || 32'(eff_off) >= LateStart);
-      is_oow[l]  = valid_q[l] && !behind_skip && 32'(eff_off) >= Window && 32'(eff_off) < LateStart;
+      // a quiet source takes no other outcome
+      is_quiet[l] = valid_q[l] && quiet_i[src[l]];
+
+      in_window = !behind_skip && 32'(eff_off) < Window;
+      is_late[l] = valid_q[l] && !is_quiet[l] && (behind_skip || 32'(eff_off) >= LateStart);
+      is_oow[l]   = valid_q[l] && !is_quiet[l] && !behind_skip && 32'(eff_off) >= Window &&
+          32'(eff_off) < LateStart;
 
       // the lower lane wins between two copies in one cycle
-      is_dup[l]  = valid_q[l] && in_window && (taken[l] || twin_q[l]);
-      accept[l]  = valid_q[l] && in_window && !is_dup[l];
+      is_dup[l] = valid_q[l] && !is_quiet[l] && in_window && (taken[l] || twin_q[l]);
+      accept[l] = valid_q[l] && !is_quiet[l] && in_window && !is_dup[l];
     end
   end
 
@@ -222,6 +231,7 @@ module mqv_reseq_check
   assign late_o   = is_late;
   assign dup_o    = is_dup;
   assign oow_o    = is_oow;
+  assign quiet_o  = is_quiet;
 
   // ==========================================================================
   // Egress write
@@ -285,7 +295,7 @@ module mqv_reseq_check
 
     a_one_outcome :
     assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[l] |-> $onehot(
-        {accept[l], is_dup[l], is_late[l], is_oow[l]}
+        {accept[l], is_dup[l], is_late[l], is_oow[l], is_quiet[l]}
     ));
 
     a_token_used :

@@ -55,7 +55,8 @@
 #define MQV_IRQ_COMMIT_REFUSED          0x80u
 #define MQV_IRQ_DIS_LATE                0x100u
 #define MQV_IRQ_CRD_STALE               0x200u
-#define MQV_IRQ_ALL                     0x3FFu
+#define MQV_IRQ_RESTART                 0x400u
+#define MQV_IRQ_ALL                     0x7FFu
 
 #define MQV_CLK_HOLD_OFFSET             0x014u
 #define MQV_CLK_HOLD_RESET              0x00000000u
@@ -164,7 +165,7 @@
 #define MQV_CRD_FREE_CELLS_MASK         0x1FFFu
 
 #define MQV_CRD_WINDOW_OFFSET           0x0A4u
-#define MQV_CRD_WINDOW_RESET            32u
+#define MQV_CRD_WINDOW_RESET            48u
 #define MQV_CRD_WINDOW_CELLS_SHIFT      0u
 #define MQV_CRD_WINDOW_CELLS_MASK       0x3Fu
 #define MQV_CRD_WINDOW_ALLOW_MIN        1u

@@ -14,7 +14,10 @@ CORE_FILES = $(addprefix $(TOP_DIR)/,$(shell grep -v '^\#' $(TOP_DIR)/rtl/mqv_co
 UNIT_FILES = $(filter-out $(CORE_FILES),$(wildcard $(TOP_DIR)/rtl/mqv_*.sv))
 
 export VERILOG_FILES   = $(CORE_FILES) $(UNIT_FILES)
-export VERILOG_DEFINES = -D MQV_FAKERAM
+# MQV_ASAP7_ICG puts the platform's integrated clock gate cell in
+# mqv_clock_gate, which the timer checks as a gate, where the behavioural latch
+# would be timed as a data path through the latch
+export VERILOG_DEFINES = -D MQV_FAKERAM -D MQV_ASAP7_ICG
 export SDC_FILE        = $(SYN_DIR)/constraints.sdc
 
 # ============================================================================

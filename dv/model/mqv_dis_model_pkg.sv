@@ -32,6 +32,8 @@ package mqv_dis_model_pkg;
   localparam int DefaultLoadOn  = 8;
   localparam int DefaultLoadOff = 4;
   localparam int StaticShift    = -1;
+  localparam int SlotCycles     = 4;
+  localparam int SnapPhase      = 1;
   // verilog_format: on
 
   // One cell in a TX queue
@@ -152,6 +154,9 @@ package mqv_dis_model_pkg;
     bit             [6:0] sent_target;
     bit             [15:0] sent_entries;
 
+    // Input-side credits, off until a test feeds grants
+    mqv_credit_in         credit;
+
     // Departures and measurement window [window_first, window_end)
     dep_t                 departures         [                $];
     bit                   keep_departures;
@@ -199,6 +204,7 @@ package mqv_dis_model_pkg;
       rr_ptr          = 0;
       arb_orders      = 0;
       contradictions  = 0;
+      credit          = new();
       trace_core      = -1;
       sent_slot       = -1;
       copy_first      = 0;
@@ -368,6 +374,8 @@ package mqv_dis_model_pkg;
       pushed_static[core] = 0;
       full_discharges[core] = 0;
       for (int port = 0; port < NumPorts; port++) quantum[core][port] = DefaultQuantum;
+      for (int v = voq_index(core, 0, 0, 0); v < voq_index(core + 1, 0, 0, 0); v++)
+        credit.clear_voq(v);
       for (int k = 0; k < HistSlots; k++) begin
         row_hist[core][k]     = '0;
         staged_shift[core][k] = StaticShift;
@@ -424,7 +432,7 @@ package mqv_dis_model_pkg;
       return value;
     endfunction
 
-    function cell_t pick(int core, int om);
+    function cell_t pick(int core, int om, longint cycle, longint taken);
       int         cls;
       int         drr;
       int         ptr;
@@ -436,10 +444,15 @@ package mqv_dis_model_pkg;
 
       // Strict priority
       cls = 0;
-      while (cls < NumClasses && elig_ports[drr_index(core, om, cls)] == '0) cls++;
+      while (cls < NumClasses && (elig_ports[drr_index(
+                 core, om, cls
+             )] & credited_ports(
+                 core, om, cls, cycle
+             )) == '0)
+        cls++;
       drr   = drr_index(core, om, cls);
       ptr   = drr_ptr[drr];
-      ports = elig_ports[drr];
+      ports = elig_ports[drr] & credited_ports(core, om, cls, cycle);
 
       // Deficit round robin
       if (ports[ptr] && deficit[drr*NumPorts+ptr] > 0) begin
@@ -468,6 +481,7 @@ package mqv_dis_model_pkg;
       else voq_q[voq][0].next_cell = head.next_cell + 1;
       voq_cells[voq]--;
       waiting_cells[core][om]--;
+      credit.take(voq, taken);
       deficit[drr*NumPorts+port] = clamp_deficit(deficit[drr*NumPorts+port] - CellPayload);
 
       if (voq_cells[voq] == 0) begin
@@ -478,6 +492,88 @@ package mqv_dis_model_pkg;
           busy_groups[core][om] = 1'b0;
       end
       return item;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Credits (section 14): eligibility by balance and the credited load
+    // ------------------------------------------------------------------------
+
+    // A VOQ's grants, as the IM applied them in cycle (testbench numbering)
+    function void credit_grant(int core, int om, int port, int cls, longint cycle, int amount);
+      credit.grant(voq_index(core, om, port, cls), cycle, amount);
+    endfunction
+
+    // A packet appended to a VOQ by the IBM's enqueue event in cycle
+    function void credit_append(int core, int om, int port, int cls, longint cycle, int cells);
+      credit.append(voq_index(core, om, port, cls), cycle, cells);
+    endfunction
+
+    // Every pick of a slot is judged at the dispatcher's snapshot in phase 1
+    // and booked there. A static pick is handshaken by the end of the slot,
+    // which is all the load monitor of the next slot can see. Staging picks
+    // count as picks of the staging slot for W, in the balance as in the
+    // joined cells, although some are handshaken in the slot after.
+    function longint snap_cycle(int slot);
+      return longint'(slot) * SlotCycles + SnapPhase;
+    endfunction
+
+    function bit [7:0] credited_ports(int core, int om, int cls, longint cycle);
+      bit [7:0] ports;
+      if (!credit.enabled) return '1;
+      for (int port = 0; port < NumPorts; port++)
+        ports[port] = credit.may_pick(voq_index(core, om, port, cls), cycle);
+      return ports;
+    endfunction
+
+    function bit group_ready(int core, int om, longint cycle);
+      if (!busy_groups[core][om]) return 0;
+      if (!credit.enabled) return 1;
+      for (int cls = 0; cls < NumClasses; cls++)
+        if ((elig_ports[drr_index(core, om, cls)] & credited_ports(core, om, cls, cycle)) != '0)
+          return 1;
+      return 0;
+    endfunction
+
+    // W of section 12.1: cells joined and not picked, each VOQ limited to
+    // its balance. The cores match this count. With the waiting cells E - S
+    // of section 14.1 in place of the joined cells, which count a packet
+    // from its enqueue event, rows differ from the cores' in every loaded
+    // discharge test, so that reading is only shown in the trace.
+    function int load_count(int core, int om, int slot);
+      int     total;
+      int     voq;
+      longint limit;
+      if (!credit.enabled) return waiting_cells[core][om];
+      total = 0;
+      for (int port = 0; port < NumPorts; port++) begin
+        for (int cls = 0; cls < NumClasses; cls++) begin
+          voq = voq_index(core, om, port, cls);
+          if (voq_cells[voq] == 0) continue;
+          limit = credit.balance_at(voq, snap_cycle(slot));
+          if (limit < 0) limit = 0;
+          total += int'((voq_cells[voq] < limit) ? voq_cells[voq] : limit);
+        end
+      end
+      return total;
+    endfunction
+
+    // The same sum with E - S as the waiting cells
+    function int appended_load(int core, int om, int slot);
+      int     total;
+      int     voq;
+      longint waiting;
+      longint limit;
+      total = 0;
+      for (int port = 0; port < NumPorts; port++) begin
+        for (int cls = 0; cls < NumClasses; cls++) begin
+          voq     = voq_index(core, om, port, cls);
+          waiting = credit.waiting_at(voq, snap_cycle(slot));
+          limit   = credit.balance_at(voq, snap_cycle(slot));
+          if (waiting <= 0 || limit <= 0) continue;
+          total += int'((waiting < limit) ? waiting : limit);
+        end
+      end
+      return total;
     endfunction
 
     // ------------------------------------------------------------------------
@@ -577,14 +673,34 @@ package mqv_dis_model_pkg;
         table_counted[core][index] = 0;
       end
       for (int om = 0; om < cores; om++) begin
-        net = waiting_cells[core][om] - DischargeCells * held_toward[core][om];
+        net = load_count(core, om, slot) - DischargeCells * held_toward[core][om];
         if (net >= load_on) row_reg[core][om] = 1'b1;
         else if (net < load_off) row_reg[core][om] = 1'b0;
         if (core == trace_core && om == trace_om && slot >= trace_from && slot <= trace_to)
-          $display("  model trace slot %0d core %0d OM %0d: W %0d, H %0d, N %0d, row %02h", slot,
-                   core, om, waiting_cells[core][om], held_toward[core][om], net, row_reg[core]);
+          $display("  model trace slot %0d core %0d OM %0d: W %0d (%0d with E - S), H %0d, N %0d, row %02h",
+                   slot, core, om, load_count(core, om, slot), appended_load(core, om, slot),
+                   held_toward[core][om], net, row_reg[core]);
+        if (core == trace_core && om == trace_om && slot >= trace_from && slot <= trace_to)
+          trace_voqs(core, om, slot);
       end
       row_hist[core][mod_of(slot, HistSlots)] = row_reg[core];
+    endfunction
+
+    // Joined cells not picked and balance of every busy VOQ of the trace
+    function void trace_voqs(int core, int om, int slot);
+      int     voq;
+      longint limit;
+      string  line;
+      line = "";
+      for (int port = 0; port < NumPorts; port++) begin
+        for (int cls = 0; cls < NumClasses; cls++) begin
+          voq   = voq_index(core, om, port, cls);
+          limit = credit.balance_at(voq, snap_cycle(slot));
+          if (voq_cells[voq] == 0 && limit == 0) continue;
+          line = {line, $sformatf(" %0d.%0d:%0d/%0d", port, cls, voq_cells[voq], limit)};
+        end
+      end
+      $display("  model trace slot %0d core %0d OM %0d joined/balance:%s", slot, core, om, line);
     endfunction
 
     function void stage(int core, int slot, int target, int shift);
@@ -600,8 +716,8 @@ package mqv_dis_model_pkg;
       mask                                          = tx_mask(core, slot);
       for (int k = 0; k < DischargeCells; k++) begin
         while (link < cores && !mask[link]) link++;
-        if (link >= cores || !busy_groups[core][group]) break;
-        item     = pick(core, group);
+        if (link >= cores || !group_ready(core, group, snap_cycle(slot))) break;
+        item     = pick(core, group, snap_cycle(slot), snap_cycle(slot));
         item.due = target;
         staged_q[core][link].push_back(item);
         link++;
@@ -635,11 +751,11 @@ package mqv_dis_model_pkg;
       // Static picks
       if (held_shift(core, slot + PickLead) >= 0 || busy_groups[core] == '0) return;
       for (int om = 0; om < cores; om++) begin
-        if (busy_groups[core][om] && stage_busy_to[core][om] < slot &&
+        if (group_ready(core, om, snap_cycle(slot)) && stage_busy_to[core][om] < slot &&
             tx_enable[core][link_of(core, om)] &&
             static_behind(core, link_of(core, om), slot) < StaticHeld) begin
           cell_t item;
-          item     = pick(core, om);
+          item     = pick(core, om, snap_cycle(slot), snap_cycle(slot));
           item.due = slot + PickLead;
           static_q[core][link_of(core, om)].push_back(item);
         end

@@ -322,6 +322,30 @@ package mqv_dis_selftest_pkg;
       check("shift 0 orders unchanged", m.arb_decision(125) == 0 && m.arb_decision(134) == 0);
     endfunction
 
+    // Credits without an arbiter: five one-cell packets of core 1 for OM 2
+    // join in slot 103. Grants of 2 (phase 3 of slot 104), 1 (phase 3 of
+    // 106) and 5 (phase 0 of 111) count at the snapshots of 105, 107 and 112,
+    // so the picks are made in 105, 106, 107, 112 and 113 (section 14.8).
+    function void case_credit();
+      mqv_dis_model m;
+      m = new(8);
+      for (int l = 0; l < 8; l++) for (int c = 0; c < 8; c++) m.set_latency(l, c, 4);
+      m.credit.enabled = 1;
+      for (int n = 0; n < 5; n++) begin
+        m.packet_arrival(make_pkt(500 + n, 1, 2, 3, 240, 100));
+        m.credit_append(1, 2, 3, 0, 4 * 101 + 2, 1);
+      end
+      m.credit_grant(1, 2, 3, 0, 4 * 104 + 3, 2);
+      m.credit_grant(1, 2, 3, 0, 4 * 106 + 3, 1);
+      m.credit_grant(1, 2, 3, 0, 4 * 111, 5);
+      run(m, 95, 130);
+      expect_dep("credit, first grant", 500, 0, 109, 1);
+      expect_dep("credit, first grant", 501, 0, 110, 1);
+      expect_dep("credit, grant in phase 3", 502, 0, 111, 1);
+      expect_dep("credit, grant in phase 0 waits a slot", 503, 0, 116, 1);
+      expect_dep("credit, grant in phase 0 waits a slot", 504, 0, 117, 1);
+    endfunction
+
     function void run_all();
       case_static_equivalence();
       case_in_time();
@@ -332,6 +356,7 @@ package mqv_dis_selftest_pkg;
       case_round_robin();
       case_quiet();
       case_first_copy();
+      case_credit();
     endfunction
   endclass
 

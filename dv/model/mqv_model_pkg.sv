@@ -619,4 +619,122 @@ package mqv_model_pkg;
     endfunction
   endclass
 
+  // ==========================================================================
+  // Input-side credits (interface section 14)
+  // ==========================================================================
+
+  // Grants are an input stream of the model, as packet arrivals are. Each
+  // event is the amount by which a VOQ's G grew when the IM applied a grant
+  // field, with the cycle in which the field was presented.
+  typedef struct {
+    longint cycle;
+    int     amount;
+  } credit_ev_t;
+
+  // verilog_format: off
+  localparam int CreditLagCycles = 2;
+  localparam int FoldLagCycles   = 64;
+  // verilog_format: on
+
+  class mqv_credit_in;
+    bit         enabled;
+    longint     granted    [MaxVoqs];
+    longint     picked     [MaxVoqs];
+    longint     appended   [MaxVoqs];
+    credit_ev_t grant_q    [MaxVoqs] [$];
+    credit_ev_t append_q   [MaxVoqs] [$];
+    longint     pick_q     [MaxVoqs] [$];
+
+    function new();
+      enabled = 0;
+      for (int v = 0; v < MaxVoqs; v++) clear_voq(v);
+    endfunction
+
+    function void clear_voq(int voq);
+      granted[voq]  = 0;
+      picked[voq]   = 0;
+      appended[voq] = 0;
+      grant_q[voq].delete();
+      append_q[voq].delete();
+      pick_q[voq].delete();
+    endfunction
+
+    // Events of one VOQ arrive in cycle order
+    function void grant(int voq, longint cycle, int amount);
+      credit_ev_t ev;
+      ev.cycle  = cycle;
+      ev.amount = amount;
+      grant_q[voq].push_back(ev);
+    endfunction
+
+    // Grants presented up to cycle, older events folded into the total
+    function longint granted_by(int voq, longint cycle);
+      longint total;
+      while (grant_q[voq].size() > 0 && grant_q[voq][0].cycle + FoldLagCycles < cycle) begin
+        granted[voq] += grant_q[voq][0].amount;
+        void'(grant_q[voq].pop_front());
+      end
+      total = granted[voq];
+      foreach (grant_q[voq][k]) if (grant_q[voq][k].cycle <= cycle) total += grant_q[voq][k].amount;
+      return total;
+    endfunction
+
+    // Appends are a stream too: the IBM's enqueue events, E of section 14.1
+    function void append(int voq, longint cycle, int cells);
+      credit_ev_t ev;
+      ev.cycle  = cycle;
+      ev.amount = cells;
+      append_q[voq].push_back(ev);
+    endfunction
+
+    function longint appended_by(int voq, longint cycle);
+      longint total;
+      while (append_q[voq].size() > 0 && append_q[voq][0].cycle + FoldLagCycles < cycle) begin
+        appended[voq] += append_q[voq][0].amount;
+        void'(append_q[voq].pop_front());
+      end
+      total = appended[voq];
+      foreach (append_q[voq][k])
+      if (append_q[voq][k].cycle <= cycle) total += append_q[voq][k].amount;
+      return total;
+    endfunction
+
+    function longint picked_by(int voq, longint cycle);
+      longint total;
+      while (pick_q[voq].size() > 0 && pick_q[voq][0] + FoldLagCycles < cycle) begin
+        picked[voq]++;
+        void'(pick_q[voq].pop_front());
+      end
+      total = picked[voq];
+      foreach (pick_q[voq][k]) if (pick_q[voq][k] <= cycle) total++;
+      return total;
+    endfunction
+
+    function longint picks_all(int voq);
+      return picked[voq] + longint'(pick_q[voq].size());
+    endfunction
+
+    // A pick handshaken in cycle needs the balance of cycle - 2 to exceed
+    // the picks of cycle - 1, that is every earlier pick against the grants
+    // presented up to cycle - 2
+    function bit may_pick(int voq, longint cycle);
+      if (!enabled) return 1;
+      return granted_by(voq, cycle - CreditLagCycles) > picks_all(voq);
+    endfunction
+
+    function void take(int voq, longint cycle);
+      pick_q[voq].push_back(cycle);
+    endfunction
+
+    // Balance presented in cycle, counting the events up to cycle - 2
+    function longint balance_at(int voq, longint cycle);
+      return granted_by(voq, cycle - CreditLagCycles) - picked_by(voq, cycle - CreditLagCycles);
+    endfunction
+
+    // Waiting cells E - S presented in cycle, with the same lag
+    function longint waiting_at(int voq, longint cycle);
+      return appended_by(voq, cycle - CreditLagCycles) - picked_by(voq, cycle - CreditLagCycles);
+    endfunction
+  endclass
+
 endpackage

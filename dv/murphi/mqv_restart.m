@@ -23,7 +23,8 @@ const
   WAIT_MAX   : 2;     -- cells waiting in A's VOQ
   LOSS_TO    : 2;     -- loss timeout in slots, exceeds the skew
   LAT_MAX    : 2;     -- discharge link latency, the static links take 1
-  QUIET      : 5;     -- quiet period, above twice LAT_MAX
+  QUIET_REG  : 5;     -- QUIET register
+  RX_PIPE    : 1;     -- slots from a cell's arrival to its resequencer check
   GEN_MOD    : 4;     -- ghost incarnation of A's pair sequence
   CTRL_WAIT  : 1;
   SLEEP_IDLE : 1;
@@ -41,6 +42,14 @@ const
   RX_SLEEP       : true;   -- silence after SLEEP is not a fault
   RESTART_ON_UP  : true;   -- per-peer restart on link up (case S2)
   KEEPALIVE      : true;   -- sleeping links renew the sleep, receivers time it
+  QUIET_FLOOR    : true;   -- quiet period at least twice the latency (R5)
+
+  -- The quiet period is the largest of the register, twice the latency plus
+  -- the RX pipeline, and the RX sleep limit plus one, fixed at reset here.
+  LAT_FLOOR   : 2 * LAT_MAX + RX_PIPE;
+  QUIET_SPAN  : (QUIET_REG > LAT_FLOOR) ? QUIET_REG : LAT_FLOOR;
+  QUIET_LIMIT : (QUIET_SPAN > SILENT_MAX + 1) ? QUIET_SPAN : SILENT_MAX + 1;
+  QUIET       : QUIET_FLOOR ? QUIET_LIMIT : QUIET_REG;
 
 -- ============================================================================
 -- Types

@@ -10,8 +10,10 @@ import re
 import shlex
 import shutil
 import signal
+import stat
 import subprocess
 import sys
+import threading
 import time
 
 TABLE = "dv/mutants/table.tsv"
@@ -275,20 +277,42 @@ def draw(args):
 # ============================================================================
 
 class Jobserver:
-    """Each running row holds one token, and its make takes more from the same fifo."""
+    """Each running row holds one token, and its make takes more from the same fifo.
+
+    Under make -j the tokens come from make's own pool. The slot that make gave
+    this script counts as one more token, so that no core waits for a row.
+    """
+
+    OWN = b"own"
 
     def __init__(self, folder, jobs):
-        self.path = os.path.join(folder, "jobserver.fifo")
-        if os.path.exists(self.path):
-            os.unlink(self.path)
-        os.mkfifo(self.path)
+        inherited = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        self.own = threading.Lock() if inherited else None
+        if inherited:
+            self.path = inherited.group(1)
+            if not stat.S_ISFIFO(os.stat(self.path).st_mode):
+                sys.exit("make's job pool %s is not a fifo" % self.path)
+        else:
+            self.path = os.path.join(folder, "jobserver.fifo")
+            if os.path.exists(self.path):
+                os.unlink(self.path)
+            os.mkfifo(self.path)
         self.fd = os.open(self.path, os.O_RDWR)
         self.poll_fd = os.open(self.path, os.O_RDWR | os.O_NONBLOCK)
-        os.write(self.fd, b"+" * jobs)
+        if not inherited:
+            os.write(self.fd, b"+" * jobs)
         self.makeflags = "-j%d --jobserver-auth=fifo:%s" % (jobs, self.path)
 
     def acquire(self):
-        return os.read(self.fd, 1)
+        if self.own is None:
+            return os.read(self.fd, 1)
+        while True:
+            if self.own.acquire(blocking=False):
+                return self.OWN
+            token = self.try_acquire()
+            if token:
+                return token
+            time.sleep(0.2)
 
     def try_acquire(self):
         try:
@@ -297,7 +321,16 @@ class Jobserver:
             return b""
 
     def release(self, token):
-        os.write(self.fd, token)
+        if token == self.OWN:
+            self.own.release()
+        else:
+            os.write(self.fd, token)
+
+    def close(self):
+        os.close(self.fd)
+        os.close(self.poll_fd)
+        if self.own is None:
+            os.unlink(self.path)
 
 
 # ============================================================================
@@ -507,7 +540,7 @@ class Runner:
         log = os.path.join(self.args.build, "logs", test + ".log")
         try:
             with open(log + ".rc") as f:
-                rc, seconds = f.read().split()
+                rc, seconds = f.read().split()[:2]
             if os.path.getmtime(log + ".rc") < os.path.getmtime(os.path.join(source, "sim")):
                 return None
         except (OSError, ValueError):
@@ -737,9 +770,7 @@ class Runner:
             futures.update({row["id"]: pool.submit(self.run_row, row) for row in order
                             if row["id"] not in futures})
             results = {row["id"]: futures[row["id"]].result() for row in rows}
-        os.close(self.jobserver.fd)
-        os.close(self.jobserver.poll_fd)
-        os.unlink(self.jobserver.path)
+        self.jobserver.close()
         return results
 
 

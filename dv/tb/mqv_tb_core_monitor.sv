@@ -7,6 +7,7 @@ module mqv_tb_core_monitor
   import mqv_tb_pkg::*;
   import mqv_tb_sb_pkg::*;
   import mqv_tb_dis_pkg::fe_src_hit;
+  import mqv_tb_crd_pkg::crd_sent;
 (
     input int                                  core_i,
     input logic                                clk_i,
@@ -105,14 +106,16 @@ module mqv_tb_core_monitor
               "%s: CRC %08h, expected %08h", cell_where(link, slot), bits[8*CrcByteOffset+:32], crc)
       );
 
-    // dst, row and decision fields are checked by mqv_tb_shift_check
-    ok = (int'(hdr.src) == core_i) && !hdr.req_valid && hdr.req_voq == '0 && hdr.req_count == '0 &&
-        !hdr.gnt_valid && hdr.gnt_flow == '0 && hdr.gnt_count == '0;
+    // dst, row and decision fields are checked by mqv_tb_shift_check. A
+    // request or grant field is all zero until its first choice, then valid.
+    ok = (int'(hdr.src) == core_i) && (hdr.req_valid || (hdr.req_voq == '0 && hdr.req_count == '0)) &&
+        (hdr.gnt_valid || (hdr.gnt_flow == '0 && hdr.gnt_count == '0));
     if (!ok)
       shown[link] = fail_few(
           shown[link],
           $sformatf(
-              "%s: header %024h has wrong src or a field that must be 0", cell_where(link, slot), bits[95:0])
+              "%s: header %024h has wrong src or a credit field not valid and not 0",
+              cell_where(link, slot), bits[95:0])
       );
 
     case (hdr.ctype)
@@ -130,7 +133,13 @@ module mqv_tb_core_monitor
       CellData: begin
         voq = int'({hdr.dst, hdr.port, hdr.cls});
         gap = (int'(hdr.pair_seq) - exp_pair[hdr.dst] + 512) % 512;
-        if (gap != 0 && tx_gaps_ok && gap < 64) begin
+        // A pair restart sends pair_seq 0 next, with the staged cells dropped,
+        // and restarts the flow_seq of every VOQ of the pair
+        if (gap != 0 && hdr.pair_seq == '0) begin
+          sb_rst_pair_zero(core_i, int'(hdr.dst));
+          for (int e = 0; e < NumVoqs / NumCores; e++)
+          exp_flow[int'(hdr.dst)*(NumVoqs/NumCores)+e] = 0;
+        end else if (gap != 0 && tx_gaps_ok && gap < 64) begin
           tx_gap_cells[core_i][hdr.dst] += gap;
           fe_src_hit[core_i][hdr.dst] += gap;
         end else if (gap != 0)
@@ -164,6 +173,18 @@ module mqv_tb_core_monitor
           );
         else sb_tx_cell(core_i, link, slot, bits);
         tx_data_cnt[core_i][link]++;
+        crd_sent(core_i, voq, slot);
+      end
+      CellRestart: begin
+        ok = hdr.port == '0 && hdr.cls == '0 && hdr.pair_seq == '0 && hdr.flow_seq == '0 &&
+            !hdr.sop && !hdr.eop && hdr.len == '0 && bits[8*CrcByteOffset-1:8*HdrBytes] == '0;
+        if (!ok)
+          shown[link] = fail_few(
+              shown[link],
+              $sformatf(
+                  "%s: RESTART cell with a DATA field or payload not 0", cell_where(link, slot))
+          );
+        sb_rst_restart_cell(core_i, link);
       end
       default:
       shown[link] = fail_few(

@@ -4,6 +4,7 @@
 
 // The hierarchical build cannot pass type parameters to a hier_block, so this
 // shell fixes the core's default types and is verilated as the block instead.
+// It also brings out the credit signals that the testbench follows.
 module mqv_tb_core_wrap
   import mqv_pkg::*;
 (
@@ -26,10 +27,35 @@ module mqv_tb_core_wrap
     input  logic          [MqvDefaultCfg.NumLinks-1:0]               lnk_rx_up_i,
     input  mqv_apb_req_t                                             apb_req_i,
     output mqv_apb_rsp_t                                             apb_rsp_o,
-    output logic                                                     irq_o
+    output logic                                                     irq_o,
+    // Probes of the credit path (doc/interface.rst section 14.8)
+    output logic          [MqvDefaultCfg.NumLinks-1:0]               rx_hdr_valid_o,
+    output mqv_hdr_t      [MqvDefaultCfg.NumLinks-1:0]               rx_hdr_o,
+    output mqv_credit_msg_t                                          crd_int_gnt_o,
+    output mqv_credit_msg_t                                          crd_int_req_o,
+    output mqv_grant_t    [MqvDefaultCfg.NumPorts-1:0][1:0]          ecs_grant_o,
+    output logic          [NumVoqs-1:0][$clog2(MqvDefaultCfg.IbufCells+1)-1:0] crd_balance_o,
+    output logic          [MqvDefaultCfg.NumCores-1:0]               deq_fire_o,
+    output mqv_deq_req_t  [MqvDefaultCfg.NumCores-1:0]               deq_o,
+    output logic          [1:0]                                      enq_valid_o,
+    output mqv_enq_ev_t   [1:0]                                      enq_o
 );
 
-  mqv_core u_core (
+  // The small chassis build gives every core a 512-cell egress buffer
+  function automatic mqv_cfg_t core_cfg();
+    mqv_cfg_t cfg;
+    cfg = MqvDefaultCfg;
+`ifdef MQV_TB_SMALL_EBUF
+    cfg.EbufCells = 512;
+`endif
+    return cfg;
+  endfunction
+
+  localparam mqv_cfg_t CoreCfg = core_cfg();
+
+  mqv_core #(
+      .Cfg(CoreCfg)
+  ) u_core (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .core_id_i     (core_id_i),
@@ -51,5 +77,17 @@ module mqv_tb_core_wrap
       .apb_rsp_o     (apb_rsp_o),
       .irq_o         (irq_o)
   );
+
+  // Probes
+  assign rx_hdr_valid_o = u_core.rx_hdr_valid;
+  assign rx_hdr_o       = u_core.rx_hdr;
+  assign crd_int_gnt_o  = u_core.crd_int_gnt;
+  assign crd_int_req_o  = u_core.crd_int_req;
+  assign ecs_grant_o    = u_core.ecs_grant;
+  assign crd_balance_o  = u_core.crd_balance;
+  assign deq_fire_o     = u_core.deq_fire;
+  assign deq_o          = u_core.deq;
+  assign enq_valid_o    = u_core.enq_valid;
+  assign enq_o          = u_core.enq;
 
 endmodule

@@ -7,6 +7,9 @@ module mqv_tb_fabric
   import mqv_tb_pkg::*;
   import mqv_tb_sb_pkg::*;
   import mqv_tb_dis_pkg::*;
+  import mqv_tb_crd_pkg::crd_arrive;
+  import mqv_tb_crd_pkg::crd_quiet_start;
+  import mqv_tb_crd_pkg::crd_pair_down;
 (
     input  int                           link_i,
     input  logic                         clk_i,
@@ -67,10 +70,7 @@ module mqv_tb_fabric
   int    slot7;
 
   function automatic void fe_slot_start(int slot);
-    mqv_hdr_t hdr;
-    int       target;
-    int       ahead;
-    int       index;
+    int index;
 
     if (slot_sync_i) begin
       if (fe_synced) fe_table[link_i][slot7] = StaticRoute;
@@ -84,18 +84,45 @@ module mqv_tb_fabric
     index                         = slot % ShiftRing;
     fe_route[link_i][index]       = fe_synced ? fe_table[link_i][slot7] : StaticRoute;
     fe_route_tag[link_i][index]   = slot;
+  endfunction
 
-    if (fe_synced && tx_valid_i[arb_core] && tx_sof_i[arb_core]) begin
-      hdr = mqv_hdr_t'(tx_data_i[arb_core][8*HdrBytes-1:0]);
-      if (hdr.dec_arbiter) begin
-        for (int e = 0; e < 4; e++) begin
-          target = (int'(hdr.dec_target) - 3 + e + FeTableSlots) % FeTableSlots;
-          ahead  = (target - slot7 + FeTableSlots) % FeTableSlots;
-          if (ahead >= 1 && ahead <= FeWindowSlots && hdr.dec_entry[e].discharge &&
-              fe_table[link_i][target] == StaticRoute)
-            fe_table[link_i][target] = int'(hdr.dec_entry[e].shift);
-        end
-      end
+  // Decision fields are taken, as the cores take them, only from a whole
+  // cell of the arbiter core with a good CRC, after its last beat
+  cell_bits_t arb_cell;
+  int         arb_beats;
+  bit         arb_open;
+
+  function automatic void fe_take_decisions(cell_bits_t bits);
+    mqv_hdr_t hdr;
+    int       target;
+    int       ahead;
+    if (!fe_synced || bits[8*CrcByteOffset+:32] != cell_crc(bits)) return;
+    hdr = cell_hdr(bits);
+    if (!hdr.dec_arbiter) return;
+    for (int e = 0; e < 4; e++) begin
+      target = (int'(hdr.dec_target) - 3 + e + FeTableSlots) % FeTableSlots;
+      ahead  = (target - slot7 + FeTableSlots) % FeTableSlots;
+      if (ahead >= 1 && ahead <= FeWindowSlots && hdr.dec_entry[e].discharge &&
+          fe_table[link_i][target] == StaticRoute)
+        fe_table[link_i][target] = int'(hdr.dec_entry[e].shift);
+    end
+  endfunction
+
+  function automatic void fe_arb_beat();
+    if (!tx_valid_i[arb_core]) begin
+      arb_open = 0;
+      return;
+    end
+    if (tx_sof_i[arb_core]) begin
+      arb_open  = 1;
+      arb_beats = 0;
+    end
+    if (!arb_open) return;
+    arb_cell[BeatBits*arb_beats+:BeatBits] = tx_data_i[arb_core];
+    arb_beats++;
+    if (arb_beats == SlotBeats) begin
+      arb_open = 0;
+      fe_take_decisions(arb_cell);
     end
   endfunction
 
@@ -171,7 +198,10 @@ module mqv_tb_fabric
     forward = 0;
     maybe = 0;
     if (!up_now[j]) begin
-      if (!link_down[j]) fe_down_events[link_i][j]++;
+      if (!link_down[j]) begin
+        fe_down_events[link_i][j]++;
+        if (core_rst_ni[j]) crd_pair_down(j, (j - link_i + NumCores) % NumCores);
+      end
       link_down[j] = 1;
       good_run[j]  = 0;
     end
@@ -186,6 +216,7 @@ module mqv_tb_fabric
         if (crc_run[j] >= rx_down_crc[j] && !link_down[j]) begin
           fe_down_events[link_i][j]++;
           link_down[j] = 1;
+          if (core_rst_ni[j]) crd_pair_down(j, (j - link_i + NumCores) % NumCores);
         end
       end else begin
         crc_run[j] = 0;
@@ -194,6 +225,8 @@ module mqv_tb_fabric
           if (good_run[j] >= rx_up_good[j]) begin
             link_down[j] = 0;
             maybe        = 1;
+            if (core_rst_ni[j])
+              crd_quiet_start(j, (j - link_i + NumCores) % NumCores, cycle_i + SlotBeats);
           end
         end else begin
           forward = !misrouted;
@@ -203,7 +236,19 @@ module mqv_tb_fabric
       if (crc_ok && !misrouted && !is_data && hdr.ctype == CellIdle) fe_idle_out[link_i][j]++;
     end
 
+    // RESTART is heard only on the sender's static path while the link is up
+    if (hdr.ctype == CellRestart && !misrouted &&
+        int'(hdr.src) == (j - link_i + NumCores) % NumCores) begin
+      if (forward) begin
+        fe_restart_heard[int'(hdr.src)][j]++;
+        if (core_rst_ni[j]) crd_quiet_start(j, int'(hdr.src), cycle_i + SlotBeats);
+      end else if (maybe) begin
+        fe_restart_maybe[int'(hdr.src)][j]++;
+      end
+    end
+
     if (is_data) begin
+      crd_arrive(src, dest, int'(hdr.port), int'(hdr.cls), forward, maybe && !misrouted);
       if (forward) fe_data_fwd[link_i][j]++;
       else if (maybe && !misrouted) begin
         fe_cells_maybe[link_i][j]++;
@@ -225,6 +270,8 @@ module mqv_tb_fabric
     for (int j = 0; j < NumCores; j++) clear_output(j);
     fe_synced = 0;
     slot7     = 0;
+    arb_open  = 0;
+    arb_beats = 0;
   end
 
   always @(posedge clk_i) begin
@@ -239,9 +286,11 @@ module mqv_tb_fabric
 
     if (!fe_rst_ni) begin
       fe_synced = 0;
+      arb_open  = 0;
       for (int k = 0; k < FeTableSlots; k++) fe_table[link_i][k] = StaticRoute;
-    end else if (cycle_i % CyclesPerSlot == 0) begin
-      fe_slot_start(int'(cycle_i / CyclesPerSlot));
+    end else begin
+      if (cycle_i % CyclesPerSlot == 0) fe_slot_start(int'(cycle_i / CyclesPerSlot));
+      fe_arb_beat();
     end
 
     wr = int'(cycle_i % FabricDepth);
@@ -274,8 +323,10 @@ module mqv_tb_fabric
         fe_cells_hit[link_i][j]   = 0;
         fe_cells_maybe[link_i][j] = 0;
         for (int i = 0; i < NumCores; i++) begin
-          fe_src_hit[i][j]   = 0;
-          fe_src_maybe[i][j] = 0;
+          fe_src_hit[i][j]       = 0;
+          fe_src_maybe[i][j]     = 0;
+          fe_restart_heard[i][j] = 0;
+          fe_restart_maybe[i][j] = 0;
         end
       end
 

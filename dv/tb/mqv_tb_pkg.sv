@@ -21,6 +21,13 @@ package mqv_tb_pkg;
   localparam int MaxOneWay = 40;
   localparam int MaxSkew = 32;
 
+  // Egress buffer of every core, 512 cells in the small chassis build
+`ifdef MQV_TB_SMALL_EBUF
+  localparam int EbufCells = 512;
+`else
+  localparam int EbufCells = 4096;
+`endif
+
   typedef logic [CellBits-1:0] cell_bits_t;
 
   // ==========================================================================
@@ -366,6 +373,11 @@ package mqv_tb_pkg;
   longint fe_cells_hit[NumLinks][NumCores];
   longint fe_cells_maybe[NumLinks][NumCores];
 
+  // RESTART cells that the receiver hears on the static path, per (source,
+  // receiving core), and those that arrive as its link comes back up
+  longint fe_restart_heard[NumCores][NumCores];
+  longint fe_restart_maybe[NumCores][NumCores];
+
   // TX tallies per (core, link), from that core's reset
   longint tx_data_cnt[NumCores][NumLinks];
   longint tx_idle_cnt[NumCores][NumLinks];
@@ -424,6 +436,10 @@ package mqv_tb_pkg;
       fe_cells_maybe[r][core] = 0;
       tx_data_cnt[core][r]    = 0;
       tx_idle_cnt[core][r]    = 0;
+    end
+    for (int s = 0; s < NumCores; s++) begin
+      fe_restart_heard[s][core] = 0;
+      fe_restart_maybe[s][core] = 0;
     end
     tx_enable_cfg[core] = 8'hFF;
     tx_enable_changes[core].delete();

@@ -6,6 +6,7 @@ package mqv_tb_sb_pkg;
 
   import mqv_pkg::*;
   import mqv_tb_pkg::*;
+  import mqv_tb_crd_pkg::*;
   import mqv_model_pkg::pkt_t;
   import mqv_model_pkg::dep_t;
   import mqv_dis_model_pkg::mqv_dis_model;
@@ -97,6 +98,12 @@ package mqv_tb_sb_pkg;
   longint ing_keep_err[NumCores][NumChans];
   longint ing_over_err[NumCores][NumChans];
   longint deliv_cnt[NumCores][NumChans];
+  longint deliv_bytes[NumCores][NumChans];
+
+  // Good packets accepted at ingress, bytes per destination port and cells
+  // per source VOQ, for the rate and depth figures of the credit tests
+  longint dest_bytes[NumCores][NumChans];
+  longint voq_in_cells[NumCores][NumVoqs];
 
   bit core_reset_seen[NumCores];
 
@@ -153,8 +160,11 @@ package mqv_tb_sb_pkg;
       ing_keep_err[core][c] = 0;
       ing_over_err[core][c] = 0;
       deliv_cnt[core][c]    = 0;
+      deliv_bytes[core][c]  = 0;
+      dest_bytes[core][c]   = 0;
     end
     for (int v = 0; v < NumVoqs; v++) begin
+      voq_in_cells[core][v] = 0;
       tx_open_id[core][v]   = 0;
       tx_open_next[core][v] = 0;
     end
@@ -183,6 +193,7 @@ package mqv_tb_sb_pkg;
     win_offered_bytes    = 0;
     win_delivered_bytes  = 0;
     acc_excluded         = 0;
+    crd_init();
     for (int s = 0; s < NumCores; s++) begin
       core_reset_seen[s] = 0;
       sb_clear_core(s);
@@ -257,6 +268,9 @@ package mqv_tb_sb_pkg;
     else if (pkts[id].err == ErrOversize) ing_over_err[pkts[id].src][pkts[id].chan] += 1;
     else ing_keep_err[pkts[id].src][pkts[id].chan] += 1;
     if (pkts[id].err != ErrNone) return;
+    dest_bytes[pkts[id].om][pkts[id].port] += pkts[id].bytes;
+    voq_in_cells[pkts[id].src][voq_flat(pkts[id].om, pkts[id].port, pkts[id].cls)] +=
+        pkts[id].cells;
     if (pkts[id].bytes < 4) begin
       key = pkts[id].src * NumVoqs + voq_flat(pkts[id].om, pkts[id].port, pkts[id].cls);
       tiny_tx[key].push_back(id);
@@ -300,6 +314,7 @@ package mqv_tb_sb_pkg;
     end
     core_reset_seen[core] = 1;
     model_valid           = 0;
+    crd_core_reset(core);
     drop_tiny(tiny_tx, core, 0);
     drop_tiny(tiny_rx, core, 0);
     sb_clear_core(core);
@@ -309,6 +324,7 @@ package mqv_tb_sb_pkg;
   function automatic void sb_chassis_reset();
     foreach (pkts[id]) if (pkts[id].state != PktQueued) pkts[id].excluded = 1;
     model_valid = 0;
+    crd_chassis_reset();
     drop_tiny(tiny_tx, 0, 1);
     drop_tiny(tiny_rx, 0, 1);
     for (int c = 0; c < NumCores; c++) sb_clear_core(c);
@@ -461,6 +477,7 @@ package mqv_tb_sb_pkg;
       tx_open_id[core][voq]   = id;
       tx_open_next[core][voq] = index + 1;
     end
+    sb_rst_tx_cell(core, link, int'(hdr.dst), slot, id);
     pair_id[core][hdr.dst][hdr.pair_seq]   = id;
     pair_cell[core][hdr.dst][hdr.pair_seq] = index;
 
@@ -482,6 +499,7 @@ package mqv_tb_sb_pkg;
     pkts[id].cells_tx += cells;
     pkts[id].cells_hit += cells;
     tx_drop_found += cells;
+    crd_tx_drop(pkts[id].src, voq_flat(pkts[id].om, pkts[id].port, pkts[id].cls), cells);
   endfunction
 
   // Closes the open packet of a VOQ that cell index of packet id skips
@@ -605,6 +623,7 @@ package mqv_tb_sb_pkg;
     if (pkts[id].excluded) n_excluded_delivered++;
     n_delivered++;
     deliv_cnt[core][port]++;
+    deliv_bytes[core][port] += bytes;
     if (pkts[id].arrival_slot >= win_first && pkts[id].arrival_slot < win_end)
       win_delivered_bytes += bytes;
     pkts.delete(id);
@@ -740,7 +759,7 @@ package mqv_tb_sb_pkg;
   // cell and the mean first-stage delay over the window. Packets of one core,
   // VOQ and arrival slot may trade places, so such a swap counts as a match.
   function automatic void sb_model_compare(int quantum[NumCores][NumChans], int first_slot,
-                                           int last_slot);
+                                           int last_slot, bit credit_rules = 1);
     mqv_dis_model model;
     dep_t         d;
     obs_cell_t    pred_q       [NumCores][NumLinks][$];
@@ -751,6 +770,8 @@ package mqv_tb_sb_pkg;
     longint       model_sum;
     longint       model_count;
     int           shown;
+    int           next_grant   [NumCores];
+    int           next_append  [NumCores];
 
     cmp_strict   = 0;
     cmp_tie      = 0;
@@ -768,6 +789,14 @@ package mqv_tb_sb_pkg;
     for (int p = 0; p < NumChans; p++) model.set_quantum(c, p, quantum[c][p]);
     dis_model_setup(model);
 
+    // Grants heard by each IM and the appends are inputs of the model once
+    // credits run
+    model.credit.enabled = crd_built && credit_rules;
+    for (int c = 0; c < NumCores; c++) begin
+      next_grant[c]  = 0;
+      next_append[c] = 0;
+    end
+
     next_arrival = 0;
     for (int slot = first_slot; slot <= last_slot; slot++) begin
       while (next_arrival < arrival_list.size() && arrival_list[next_arrival].pkt.arrival_slot <= slot)
@@ -776,7 +805,26 @@ package mqv_tb_sb_pkg;
           model.packet_arrival(arrival_list[next_arrival].pkt);
         next_arrival++;
       end
+      for (int c = 0; c < NumCores; c++) begin
+        while (next_grant[c] < grant_log[c].size() &&
+               grant_log[c][next_grant[c]].cycle < longint'(slot + 1) * CyclesPerSlot) begin
+          grant_ev_t ev;
+          ev = grant_log[c][next_grant[c]];
+          model.credit_grant(c, ev.voq / 32, (ev.voq / NumCls) % NumChans, ev.voq % NumCls, ev.cycle,
+                             ev.amount);
+          next_grant[c]++;
+        end
+        while (next_append[c] < append_log[c].size() &&
+               append_log[c][next_append[c]].cycle < longint'(slot + 1) * CyclesPerSlot) begin
+          grant_ev_t ev;
+          ev = append_log[c][next_append[c]];
+          model.credit_append(c, ev.voq / 32, (ev.voq / NumCls) % NumChans, ev.voq % NumCls,
+                              ev.cycle, ev.amount);
+          next_append[c]++;
+        end
+      end
       model.step(slot);
+      crd_trace_show(slot);
       dis_model_slot(model, slot);
       while (model.pop_departure(
           d
@@ -890,6 +938,8 @@ package mqv_tb_sb_pkg;
     int           seen         [longint][$];
     int           next_arrival;
     int           shown;
+    int           next_grant   [NumCores];
+    int           next_append  [NumCores];
 
     late  = 0;
     over  = 0;
@@ -900,6 +950,14 @@ package mqv_tb_sb_pkg;
     for (int p = 0; p < NumChans; p++) model.set_quantum(c, p, quantum[c][p]);
     dis_model_setup(model);
 
+    // A VOQ is eligible only with a credit, so the model takes the same
+    // grants and appends as in the departure comparison
+    model.credit.enabled = crd_built;
+    for (int c = 0; c < NumCores; c++) begin
+      next_grant[c]  = 0;
+      next_append[c] = 0;
+    end
+
     next_arrival = 0;
     for (int slot = first_slot; slot <= last_slot; slot++) begin
       while (next_arrival < arrival_list.size() && arrival_list[next_arrival].pkt.arrival_slot <= slot)
@@ -907,6 +965,24 @@ package mqv_tb_sb_pkg;
         if (admitted.exists(arrival_list[next_arrival].id))
           model.packet_arrival(arrival_list[next_arrival].pkt);
         next_arrival++;
+      end
+      for (int c = 0; c < NumCores; c++) begin
+        while (next_grant[c] < grant_log[c].size() &&
+               grant_log[c][next_grant[c]].cycle < longint'(slot + 1) * CyclesPerSlot) begin
+          grant_ev_t ev;
+          ev = grant_log[c][next_grant[c]];
+          model.credit_grant(c, ev.voq / 32, (ev.voq / NumCls) % NumChans, ev.voq % NumCls, ev.cycle,
+                             ev.amount);
+          next_grant[c]++;
+        end
+        while (next_append[c] < append_log[c].size() &&
+               append_log[c][next_append[c]].cycle < longint'(slot + 1) * CyclesPerSlot) begin
+          grant_ev_t ev;
+          ev = append_log[c][next_append[c]];
+          model.credit_append(c, ev.voq / 32, (ev.voq / NumCls) % NumChans, ev.voq % NumCls,
+                              ev.cycle, ev.amount);
+          next_append[c]++;
+        end
       end
       model.step(slot);
       while (model.pop_departure(
@@ -963,6 +1039,187 @@ package mqv_tb_sb_pkg;
     longint total;
     total = (cmp_obs > cmp_pred) ? cmp_obs : cmp_pred;
     return (total == 0) ? 100.0 : 100.0 * real'(cmp_strict + cmp_tie) / real'(total);
+  endfunction
+
+  // ==========================================================================
+  // Losses on a restart
+  // ==========================================================================
+
+  // A packet that is not delivered after a restart falls in one of these
+  // classes, in the order given: held inside the reset core, sent toward a
+  // core before its first sync pulse, dropped whole at TX, refused at
+  // admission, hit by the fabric model or a TX drop, or left to the
+  // resequencer's counters of its pair.
+  typedef enum int {
+    RstHeld,
+    RstEarly,
+    RstWhole,
+    RstRefused,
+    RstHit,
+    RstCounted,
+    RstStuck,
+    NumRstClasses
+  } rst_class_e;
+
+  typedef struct {
+    longint from_cycle;
+    longint to_cycle;
+  } rst_window_t;
+
+  bit          rst_on;
+  bit          rst_held       [int unsigned];
+  longint      rst_arrive_min [int unsigned];
+  longint      rst_arrive_max [int unsigned];
+  rst_window_t rst_blind      [NumCores][$];
+  longint      rst_restart_tx [NumCores][NumLinks];
+  longint      rst_pair_zero  [NumCores][NumCores];
+  longint      rst_class_n    [NumRstClasses];
+  longint      rst_pair_lost  [NumCores][NumCores];
+  longint      rst_whole_cells;
+
+  function automatic void sb_rst_init();
+    rst_on = 1;
+    rst_held.delete();
+    rst_arrive_min.delete();
+    rst_arrive_max.delete();
+    for (int c = 0; c < NumCores; c++) begin
+      rst_blind[c].delete();
+      for (int l = 0; l < NumLinks; l++) rst_restart_tx[c][l] = 0;
+      for (int d = 0; d < NumCores; d++) rst_pair_zero[c][d] = 0;
+    end
+  endfunction
+
+  // Called after sb_core_reset. Packets with cells inside the core are left
+  // to the testbench. The others, and packets offered later, are checked in
+  // full, so they count as outstanding again.
+  function automatic void sb_rst_core_reset(int core, longint cycle);
+    rst_window_t window;
+    if (!rst_on) return;
+    foreach (pkts[id]) begin
+      if (pkts[id].src != core && pkts[id].om != core) continue;
+      if (pkts[id].src == core && pkts[id].state != PktQueued &&
+          pkts[id].cells_tx < pkts[id].cells)
+        rst_held[id] = 1;
+      if (pkts[id].om == core && pkts[id].cells_tx > 0) rst_held[id] = 1;
+      if (!rst_held.exists(id) && pkts[id].state != PktAborted) pkts[id].excluded = 0;
+    end
+    core_reset_seen[core] = 0;
+    window.from_cycle = cycle;
+    window.to_cycle   = 64'h7fff_ffff_ffff_ffff;
+    rst_blind[core].push_back(window);
+    for (int l = 0; l < NumLinks; l++) rst_restart_tx[core][l] = 0;
+    for (int d = 0; d < NumCores; d++) rst_pair_zero[core][d] = 0;
+  endfunction
+
+  // First sync pulse of the core after its last reset
+  function automatic void sb_rst_synced(int core, longint cycle);
+    int last;
+    last = rst_blind[core].size() - 1;
+    if (last >= 0 && rst_blind[core][last].to_cycle > cycle)
+      rst_blind[core][last].to_cycle = cycle;
+  endfunction
+
+  // Arrival of every DATA cell at its destination, from the fabric latency
+  function automatic void sb_rst_tx_cell(int core, int link, int dst, int slot, int unsigned id);
+    longint arrive;
+    if (!rst_on) return;
+    arrive = longint'(slot + fe_first_hop_slots) * CyclesPerSlot + fe_second_hop[link][dst] +
+        CyclesPerSlot;
+    if (!rst_arrive_min.exists(id) || arrive < rst_arrive_min[id]) rst_arrive_min[id] = arrive;
+    if (!rst_arrive_max.exists(id) || arrive > rst_arrive_max[id]) rst_arrive_max[id] = arrive;
+  endfunction
+
+  function automatic void sb_rst_restart_cell(int core, int link);
+    rst_restart_tx[core][link]++;
+  endfunction
+
+  function automatic void sb_rst_pair_zero(int core, int dst);
+    rst_pair_zero[core][dst]++;
+  endfunction
+
+  function automatic bit rst_early(int unsigned id, int om);
+    if (!rst_arrive_min.exists(id)) return 0;
+    foreach (rst_blind[om][k])
+    if (rst_arrive_max[id] >= rst_blind[om][k].from_cycle &&
+        rst_arrive_min[id] <= rst_blind[om][k].to_cycle + 2 * CyclesPerSlot)
+      return 1;
+    return 0;
+  endfunction
+
+  // Every packet is delivered once and in order, or each one lost is
+  // explained by a class of the table. Counted losses of pair (s, d) must
+  // not exceed the cells that d counted lost or dropped from s plus the
+  // packets that d dropped in reassembly. A restart drops the open packets
+  // of the peer, so a packet whose tail still waited in its VOQ is lost
+  // with no cell lost.
+  function automatic void sb_rst_accounting(const ref longint rsq_lost[NumCores][NumCores],
+                                            const ref longint quiet_drop[NumCores][NumCores],
+                                            const ref longint crc_err[NumCores],
+                                            const ref longint pkt_drops[NumCores],
+                                            input longint admit_drops);
+    longint whole_left[NumCores][NumVoqs];
+    for (int k = 0; k < NumRstClasses; k++) rst_class_n[k] = 0;
+    for (int s = 0; s < NumCores; s++)
+    for (int d = 0; d < NumCores; d++) rst_pair_lost[s][d] = 0;
+
+    // A pair restart drops the cells picked toward the peer that have not
+    // left, and they take no sequence numbers. A packet dropped whole leaves
+    // no hole in the tags, so it is found as picks of its VOQ that neither
+    // left nor fell in a hole.
+    rst_whole_cells = 0;
+    for (int c = 0; c < NumCores; c++)
+    for (int v = 0; v < NumVoqs; v++) begin
+      whole_left[c][v] = im_picked[c][v] - im_sent[c][v] - im_dropped[c][v];
+      if (whole_left[c][v] < 0) whole_left[c][v] = 0;
+    end
+
+    foreach (pkts[id]) begin
+      pkt_rec_t   rec;
+      rst_class_e what;
+      rec = pkts[id];
+      if (rec.err != ErrNone || rec.state == PktAborted) continue;
+      if (rst_held.exists(id)) what = RstHeld;
+      else if (rec.state == PktQueued || rec.state == PktSending) what = RstStuck;
+      else if (rst_early(id, rec.om)) what = RstEarly;
+      else if (!admitted.exists(id) &&
+               whole_left[rec.src][voq_flat(rec.om, rec.port, rec.cls)] >= rec.cells) begin
+        what = RstWhole;
+        whole_left[rec.src][voq_flat(rec.om, rec.port, rec.cls)] -= rec.cells;
+        rst_whole_cells += rec.cells;
+      end else if (!admitted.exists(id)) what = RstRefused;
+      else if (rec.cells_tx < rec.cells) what = RstStuck;
+      else if (rec.cells_hit + rec.cells_maybe > 0) what = RstHit;
+      else what = RstCounted;
+      rst_class_n[what]++;
+      if (what == RstCounted) rst_pair_lost[rec.src][rec.om]++;
+      if (what == RstStuck && rst_class_n[what] <= 5)
+        fail($sformatf(
+             "restart: packet %0d from %0d.%0d to %0d.%0d (state %0d, %0d of %0d cells sent) never left its core",
+             id, rec.src, rec.chan, rec.om, rec.port, rec.state, rec.cells_tx, rec.cells));
+    end
+
+    for (int s = 0; s < NumCores; s++) begin
+      for (int d = 0; d < NumCores; d++) begin
+        if (rst_pair_lost[s][d] == 0) continue;
+        check(rst_pair_lost[s][d] <= rsq_lost[d][s] + quiet_drop[d][s] + crc_err[d] + pkt_drops[d],
+              $sformatf(
+              "restart: %0d packets from %0d to %0d lost with no fabric hit, core %0d counts RSQ_LOST %0d, RSQ_QUIET_DROP %0d, LNK_CRC_ERR %0d, EBM_DROP_GAP and EBM_DROP_TIMEOUT %0d",
+              rst_pair_lost[s][d], s, d, d, rsq_lost[d][s], quiet_drop[d][s], crc_err[d],
+              pkt_drops[d]));
+      end
+    end
+    $display(
+        "  restart losses: %0d packets held in a reset core, %0d sent before its first sync, %0d dropped whole at TX, %0d refused, %0d hit by the fabric or TX, %0d left to the counters, %0d never sent",
+        rst_class_n[RstHeld], rst_class_n[RstEarly], rst_class_n[RstWhole],
+        rst_class_n[RstRefused], rst_class_n[RstHit], rst_class_n[RstCounted],
+        rst_class_n[RstStuck]);
+    check(rst_class_n[RstRefused] <= admit_drops, $sformatf(
+          "restart: %0d packets never left, ING_DROP_ADMIT counts %0d", rst_class_n[RstRefused],
+          admit_drops));
+    check_eq(rst_class_n[RstStuck], 0, "restart: packets that never left their core");
+    check_eq(n_dup, 0, "duplicated deliveries");
+    check_eq(n_order, 0, "out-of-order deliveries");
+    check_eq(n_corrupt, 0, "corrupt or unknown deliveries");
   endfunction
 
 endpackage

@@ -81,6 +81,9 @@ module mqv_tb_shift_check
                            slot, c, l, hdr[c][l].dst, l, expected));
         end
         if (int'(hdr[c][l].dst) != (c + l) % NumCores) all_static = 0;
+
+        // A RESTART cell carries no row or decision fields
+        if (hdr[c][l].ctype == CellRestart) continue;
         if (count == 0) begin
           first_shift = (int'(hdr[c][l].dst) - c + NumCores) % NumCores;
           row         = hdr[c][l].row;

@@ -12,6 +12,7 @@ module mqv_tb_test
   import mqv_model_pkg::PatBursty;
   import mqv_model_pkg::PatTransDiag;
   import mqv_tb_dis_pkg::*;
+  import mqv_tb_crd_pkg::*;
 (
     input  logic                  clk_i,
     input  longint                cycle_i,
@@ -30,6 +31,8 @@ module mqv_tb_test
 
   localparam int WarmSlots = 15_000;
   localparam int MeasureSlots = 35_000;
+  localparam int CreditQuietSlots = 128;
+  localparam int StartQuietSlots = 2 * 96 + MaxOneWay + 4;
 
   string            test_name;
   int               seed;
@@ -272,6 +275,13 @@ module mqv_tb_test
       check(status[0] && status[1] == (c == 0) && int'(status[6:4]) == c, $sformatf(
             "core %0d: STATUS %08h after sync", c, status));
     end
+
+    // Every core sends RESTART for one quiet period from its first sync
+    // pulse, and each peer runs its quiet period again from the last RESTART
+    // cell it hears, so traffic waits for two periods and the latency
+    while (slot_i < sync_base[0] + StartQuietSlots ||
+           slot_i < sync_base[NumCores-1] + StartQuietSlots)
+      @(posedge clk_i);
   endtask
 
   task automatic set_quanta_random(int low, int high);
@@ -491,8 +501,32 @@ module mqv_tb_test
     final_must_match   = must_match;
   endfunction
 
+  // Grants go on until every flow holds its allowance, so the credit counts
+  // are compared once none has been issued or applied for a while
+  task automatic credit_settle();
+    longint last;
+    longint now;
+    int     still;
+    if (!crd_built) return;
+    last  = -1;
+    still = 0;
+    for (int s = 0; s < 2000 && still < CreditQuietSlots; s++) begin
+      next_slot();
+      now = 0;
+      for (int c = 0; c < cores_n; c++) now += om_grants[c] + im_applied[c];
+      if (now != last) still = 0;
+      else still++;
+      last = now;
+    end
+    check(still >= CreditQuietSlots, "credits: grants still issued 2000 slots after the drain");
+    for (int c = 0; c < cores_n; c++) balance_req[c] = 1;
+    wait_cycles(2 * CyclesPerSlot);
+  endtask
+
   task automatic run_final_checks();
+    credit_settle();
     sb_final_accounting(final_faults);
+    crd_final(final_faults);
     check_counters(final_faults, final_irq_allowed, final_irq_required);
     compare_with_model(final_must_match);
     $display(
@@ -521,19 +555,23 @@ module mqv_tb_test
   endfunction
 
   // Sends one packet on an idle chassis and checks its cells leave 7 slots
-  // after its arrival, one per slot
+  // after its arrival, one per slot. With credits only the cells within the
+  // allowance held at rest are checked here; the model times the others.
   task automatic lone_packet(int src, int chan, int om, int port, int cls, int bytes);
     int unsigned id;
     int          link;
+    int          timed;
     obs_cell_t   obs;
-    id   = sb_offer(src, chan, om, port, cls, bytes);
+    id    = sb_offer(src, chan, om, port, cls, bytes);
+    timed = cells_of(bytes);
+    if (crd_built && crd_allow[cls] < timed) timed = crd_allow[cls];
     link = (om - src + NumCores) % NumCores;
     wait_slots(20 + cells_of(bytes) + beats_of(bytes) / 4);
     if (pkts.exists(id) && pkts[id].state != PktArrived) begin
       fail($sformatf("lone packet %0d not accepted at ingress", id));
       return;
     end
-    for (int c = 0; c < cells_of(bytes); c++) begin
+    for (int c = 0; c < timed; c++) begin
       obs = find_cell(src, link, id, c);
       if (obs.slot < 0)
         fail($sformatf(
@@ -622,6 +660,7 @@ module mqv_tb_test
     $display(
         "  measured: offered %0d bytes, delivered %0.3f%%, mean first-stage delay %0.4f slots against model %0.4f, %0d out of order, %0d duplicated",
         win_offered_bytes, offered_pct, cmp_obs_mean, cmp_model_mean, n_order, n_dup);
+    crd_ctrl_report();
     check(offered_pct >= 99.0, $sformatf(
           "target: delivered %0.3f%% of offered, need 99%%", offered_pct));
     check(cmp_obs_mean <= 1.1 * cmp_model_mean && cmp_obs_mean >= 0.9 * cmp_model_mean, $sformatf(
@@ -634,6 +673,7 @@ module mqv_tb_test
 
   task automatic test_latency();
     set_sinks(100, 100);
+    credit_settle();
     for (int s = 0; s < cores_n; s++) begin
       for (int k = 0; k < cores_n; k++)
       lone_packet(s, (s + k) % NumChans, (s + k) % NumCores, k, k % NumCls, 64 + 37 * k);
@@ -740,7 +780,9 @@ module mqv_tb_test
     wait_cycles(40);
     void'(sb_offer(6, 1, 2, 5, 3, 2000));
     void'(sb_offer(6, 2, 2, 5, 3, 700));
-    wait_slots(100);
+    // The 40-cell packet leaves at the pace of its grants, so the last packet
+    // waits until the VOQ is empty again
+    drain(2_000, 500);
     void'(sb_offer(6, 1, 2, 5, 3, 480));
     drain(2_000, 500);
     sb_final_accounting(0);
@@ -786,7 +828,10 @@ module mqv_tb_test
     finish_checks(1, 7'h40, 7'h00);
   endtask
 
+  // Every outage restarts the static pair of its link at both ends, so the
+  // losses and counters are those of a link-up restart
   task automatic test_link_down();
+    rst_begin();
     set_sinks(80, 100);
     apb_write_all(RegReasmTimeout, 32'd300);
     commit_all();
@@ -795,6 +840,8 @@ module mqv_tb_test
     traffic_run(300);
 
     // PHY down on one output, a black hole on another, then a CRC burst
+    rst_link_up(6, 3);
+    rst_link_up(2, 0);
     fe_down_from[3][6] = slot_i + 20;
     fe_down_to[3][6]   = slot_i + 80;
     fe_drop_from[5][1] = slot_i + 30;
@@ -805,16 +852,28 @@ module mqv_tb_test
     fe_drop_to[0][2]   = slot_i + 100;
     traffic_run(200);
     // Six bad cells in a row take the link down on the fourth
+    rst_link_up(4, 2);
     fe_corrupt_cells[2][4] = 6;
     traffic_run(200);
+
+    // Good DATA cells between the bad IDLE cells may keep this link up, so
+    // its restart is expected only if the link went down
     fe_corrupt_idle[6][7] = 5;
     traffic_run(800);
     drain(6_000, 1_500);
+    if (fe_down_events[6][7] != 0) begin
+      rst_expect(7, 1, 1, 1);
+      rst_expect(1, 7, 1, 1);
+    end
+    $display("  link 6 of core 7 seen down %0d times", fe_down_events[6][7]);
     check_eq(fe_down_events[3][6], 1, "fabric: link 3 of core 6 seen down once");
     check_eq(fe_down_events[0][2], 1, "fabric: link 0 of core 2 seen down once");
     check_eq(fe_down_events[2][4], 1, "fabric: link 2 of core 4 seen down once");
     check_eq(fe_down_events[5][1], 0, "fabric: black hole on link 5 of core 1 keeps it up");
-    finish_checks(1, 7'h40, 7'h00);
+    rst_final();
+
+    // The delay and row models know no pair restart, so they only report
+    compare_with_model(0);
   endtask
 
   task automatic test_reset_chassis();
@@ -971,6 +1030,8 @@ module mqv_tb_test
   // Discharge tests
   `include "dv/tb/mqv_tb_dis_tests.sv"
   `include "dv/tb/mqv_tb_power_tests.sv"
+  `include "dv/tb/mqv_tb_credit_tests.sv"
+  `include "dv/tb/mqv_tb_restart_tests.sv"
 
   // ==========================================================================
   // Main
@@ -1046,12 +1107,15 @@ module mqv_tb_test
         if (!$value$plusargs("load=%f", load)) load = 0.5;
         $display("measure: %s traffic at load %0.2f, %0d warm-up and %0d measured slots", pattern,
                  load, WarmSlots, MeasureSlots);
-        if (pattern == "transdiag") begin
-          run_slots = WarmSlots + MeasureSlots;
+        // transdiag_free provisions credits so that they never bind
+        if (pattern == "transdiag" || pattern == "transdiag_free") begin
+          run_slots    = WarmSlots + MeasureSlots;
+          dis_crd_free = pattern == "transdiag_free";
           test_dis_transdiag(load, WarmSlots);
         end else begin
           test_measure(pattern == "bursty" ? PatBursty : PatUniform, load);
         end
+        crd_read_ctrl_cells(load);
       end
       "dir_latency":                 test_latency();
       "dir_lengths":                 test_lengths();
@@ -1060,8 +1124,16 @@ module mqv_tb_test
       "dir_link_down":               test_link_down();
       "dir_registers":               test_registers();
       "reset_chassis":               test_reset_chassis();
-      "reset_core", "reset_arbiter": test_reset_core((test_name == "reset_core") ? 3 : 0);
-      "pwr_banks", "pwr_regs", "pwr_reset": pwr_select(test_name);
+      "reset_core", "reset_arbiter", "dis_reset_arbiter", "dis_reset_order", "rst_quiet",
+          "rst_reserve",
+          "rst_link_short", "rst_link_long", "rst_crc_rate", "rst_crc_burst", "rst_dis_drop",
+          "rst_core", "rst_arb", "rst_reset_down", "rst_fabric", "pwr_reset":
+      rst_select(test_name);
+      "pwr_banks", "pwr_regs": pwr_select(test_name);
+      "crd_small_uniform", "crd_small_bursty", "crd_small_transdiag", "crd_stall", "crd_one_om",
+          "crd_short_pkts", "crd_deep_voq", "crd_dis_skew", "crd_fill", "crd_lost_grant",
+          "crd_td_free":
+      crd_select(test_name);
       default:                       dis_select(test_name);
     endcase
     if (final_run) run_final_checks();

@@ -6,6 +6,7 @@ module tb_mqv_chassis;
 
   import mqv_pkg::*;
   import mqv_tb_pkg::*;
+  import mqv_tb_crd_pkg::BalanceBits;
 
   localparam int HalfPeriodPs = 1302;
 
@@ -64,6 +65,18 @@ module tb_mqv_chassis;
   logic          [NumCores-1:0][NumLinks-1:0]        rx_valid;
   logic          [NumCores-1:0][NumLinks-1:0]        rx_up;
 
+  // Credit probes, indexed [core]
+  logic            [NumCores-1:0][NumLinks-1:0]                  rx_hdr_valid;
+  mqv_hdr_t        [NumCores-1:0][NumLinks-1:0]                  rx_hdr;
+  mqv_credit_msg_t [NumCores-1:0]                                int_gnt;
+  mqv_credit_msg_t [NumCores-1:0]                                int_req;
+  mqv_grant_t      [NumCores-1:0][NumChans-1:0][1:0]             ecs_grant;
+  logic            [NumCores-1:0][NumVoqs-1:0][BalanceBits-1:0]  crd_balance;
+  logic            [NumCores-1:0][NumCores-1:0]                  deq_fire;
+  mqv_deq_req_t    [NumCores-1:0][NumCores-1:0]                  deq;
+  logic            [NumCores-1:0][1:0]                           enq_valid;
+  mqv_enq_ev_t     [NumCores-1:0][1:0]                           enq;
+
   // Fabric side, indexed [link][core]
   logic          [NumLinks-1:0][NumCores-1:0][511:0] fe_tx_data;
   logic          [NumLinks-1:0][NumCores-1:0]        fe_tx_sof;
@@ -99,7 +112,35 @@ module tb_mqv_chassis;
         .lnk_rx_up_i   (rx_up[c]),
         .apb_req_i     (apb_req[c]),
         .apb_rsp_o     (apb_rsp[c]),
-        .irq_o         (irq[c])
+        .irq_o         (irq[c]),
+        .rx_hdr_valid_o(rx_hdr_valid[c]),
+        .rx_hdr_o      (rx_hdr[c]),
+        .crd_int_gnt_o (int_gnt[c]),
+        .crd_int_req_o (int_req[c]),
+        .ecs_grant_o   (ecs_grant[c]),
+        .crd_balance_o (crd_balance[c]),
+        .deq_fire_o    (deq_fire[c]),
+        .deq_o         (deq[c]),
+        .enq_valid_o   (enq_valid[c]),
+        .enq_o         (enq[c])
+    );
+
+    mqv_tb_credit_mon u_credit_mon (
+        .core_i        (c),
+        .clk_i         (clk),
+        .core_rst_ni   (core_rst_n[c]),
+        .cycle_i       (cycle),
+        .phase_i       (phase),
+        .rx_hdr_valid_i(rx_hdr_valid[c]),
+        .rx_hdr_i      (rx_hdr[c]),
+        .int_gnt_i     (int_gnt[c]),
+        .int_req_i     (int_req[c]),
+        .grant_i       (ecs_grant[c]),
+        .balance_i     (crd_balance[c]),
+        .deq_fire_i    (deq_fire[c]),
+        .deq_i         (deq[c]),
+        .enq_valid_i   (enq_valid[c]),
+        .enq_i         (enq[c])
     );
 
     mqv_tb_apb_bfm u_apb (

@@ -45,6 +45,7 @@ module tb_mqv_arbiter;
     int           src;
     logic [7:0]   row;
     mqv_hdr_dec_t dec;
+    bit           no_row;
   } cell_t;
 
   typedef struct {
@@ -113,6 +114,8 @@ module tb_mqv_arbiter;
     int                  quiet_from          [  $];
     int                  quiet_to            [  $];
     bit                  row_have            [  8];
+    longint              clear_until         [  8];
+    bit                  busy_of[int];
     int                  row_slot            [  8];
     logic          [7:0] row_val             [  8];
 
@@ -165,10 +168,12 @@ module tb_mqv_arbiter;
       quiet_from.delete();
       quiet_to.delete();
       for (int r = 0; r < 8; r++) begin
-        row_have[r] = 0;
-        row_slot[r] = 0;
-        row_val[r]  = '0;
+        row_have[r]    = 0;
+        row_slot[r]    = 0;
+        row_val[r]     = '0;
+        clear_until[r] = -1;
       end
+      busy_of.delete();
       rows.delete();
       held_of.delete();
       view = '0;
@@ -192,7 +197,19 @@ module tb_mqv_arbiter;
         rejoin = 1;
         return;
       end
+      if (rec.last + HdrLagCycles <= clear_until[rec.link]) rec.no_row = 1;
       arrived.push_back(rec);
+    endfunction
+
+    // A restart of the peer on link r in cycle c forgets its row, and the
+    // rows of headers seen in that cycle and the next
+    function void clear_row(int r, longint c);
+      row_have[r]    = 0;
+      clear_until[r] = c + 1;
+      foreach (arrived[i]) begin
+        if (arrived[i].link == r && arrived[i].last + HdrLagCycles <= c + 1) arrived[i].no_row = 1;
+      end
+      bump("row_cleared");
     endfunction
 
     function int lead_at(int slot);
@@ -255,6 +272,10 @@ module tb_mqv_arbiter;
       end
       if (txen_of[t] != 8'hFF) begin
         if (any_full) bump("link_disabled_blocked");
+        return;
+      end
+      if (busy_of.exists(t) && busy_of[t]) begin
+        if (any_full) bump("restart_blocked");
         return;
       end
       target = t + lead_of[t];
@@ -332,7 +353,7 @@ module tb_mqv_arbiter;
     // Entries and row of one cell taken at the start of slot u
     function void take(cell_t rec, int u);
       int r = rec.link;
-      if (r != 0 && rec.src == m8(core - r)) begin
+      if (r != 0 && rec.src == m8(core - r) && !rec.no_row) begin
         row_have[r] = 1;
         row_slot[r] = u - 2;
         row_val[r]  = rec.row;
@@ -451,6 +472,8 @@ module tb_mqv_arbiter;
   logic                                        dis_late    [NumDuts];
   logic                                        order       [NumDuts];
   logic                                        pick_hold   [NumDuts];
+  logic          [NumCores-1:0]                peer_restart[NumDuts];
+  logic                                        restart_busy[NumDuts];
 
   for (genvar k = 0; k < NumDuts; k++) begin : g_dut
     logic slot_start;
@@ -479,7 +502,7 @@ module tb_mqv_arbiter;
         .load_on_i    (cfg[k].load_on),
         .load_off_i   (cfg[k].load_off),
         .voq_waiting_i(waiting[k]),
-        .voq_balance_i(balance[k]),
+        .voq_credit_i (balance[k]),
         .held_i       (held[k]),
         .stage_owed_i ('0),
         .row_o        (row[k])
@@ -489,26 +512,28 @@ module tb_mqv_arbiter;
         .Cfg     (MqvDefaultCfg),
         .HeldBits(HeldBits)
     ) u_arbiter (
-        .clk_i         (clk),
-        .rst_ni        (rst_n[k]),
-        .clk_hold_i    ('0),
-        .cfg_i         (cfg[k]),
-        .core_id_i     (core_id_t'((k == Arb) ? ArbCore : FolCore)),
-        .arbiter_en_i  (arbiter_en[k]),
-        .synced_i      (synced[k]),
-        .slot_i        (slot[k]),
-        .phase_i       (phase[k]),
-        .rx_hdr_valid_i(rx_hdr_valid[k]),
-        .rx_hdr_i      (rx_hdr[k]),
-        .rx_up_i       (rx_up[k]),
-        .row_i         (row[k]),
-        .dec_view_o    (view[k]),
-        .hdr_dec_o     (hdr_dec[k]),
-        .held_o        (held[k]),
-        .dis_slot_o    (dis_slot[k]),
-        .dis_late_o    (dis_late[k]),
-        .order_o       (order[k]),
-        .pick_hold_o   (pick_hold[k])
+        .clk_i            (clk),
+        .rst_ni           (rst_n[k]),
+        .clk_hold_i       ('0),
+        .cfg_i            (cfg[k]),
+        .core_id_i        (core_id_t'((k == Arb) ? ArbCore : FolCore)),
+        .arbiter_en_i     (arbiter_en[k]),
+        .synced_i         (synced[k]),
+        .slot_i           (slot[k]),
+        .phase_i          (phase[k]),
+        .rx_hdr_valid_i   (rx_hdr_valid[k]),
+        .rx_hdr_i         (rx_hdr[k]),
+        .rx_up_i          (rx_up[k]),
+        .row_i            (row[k]),
+        .peer_restart_i   (peer_restart[k]),
+        .tx_restart_busy_i(restart_busy[k]),
+        .dec_view_o       (view[k]),
+        .hdr_dec_o        (hdr_dec[k]),
+        .held_o           (held[k]),
+        .dis_slot_o       (dis_slot[k]),
+        .dis_late_o       (dis_late[k]),
+        .order_o          (order[k]),
+        .pick_hold_o      (pick_hold[k])
     );
   end
 
@@ -567,6 +592,8 @@ module tb_mqv_arbiter;
   bit                order_seen       [ NumDuts];
   int                dut_orders       [int];
   int                first_order_slot;
+  bit                restart_on;
+  int                busy_left        [ NumDuts];
 
   // ==========================================================================
   // Per-cycle driver, model and checks
@@ -655,6 +682,24 @@ module tb_mqv_arbiter;
         arbiter_en[k] = en_set[k];
         rx_up[k]      = up_set[k];
       end
+
+      // Peer restarts at phase 0, and RESTART runs of the core's own links
+      // that hold the engine for whole slots
+      peer_restart[k] = '0;
+      if (ph == 0 && restart_on && rst_n[k] && model[k].synced && c > model[k].sync_cycle) begin
+        if (busy_left[k] > 0) busy_left[k]--;
+        else if ($urandom_range(39) == 0) busy_left[k] = $urandom_range(3, 20);
+        if ($urandom_range(5) == 0) begin
+          int x = $urandom_range(NumCores - 1);
+          peer_restart[k][x] = 1'b1;
+          model[k].clear_row(m8(model[k].core - x), c);
+        end
+      end
+      if (!restart_on) busy_left[k] = 0;
+      restart_busy[k] = (busy_left[k] > 0);
+      if (ph == 0 && rst_n[k] && model[k].synced && c > model[k].sync_cycle) begin
+        model[k].busy_of[model[k].local_slot(c)] = restart_busy[k];
+      end
       if (rst_n[k] && model[k].synced && c > model[k].sync_cycle) begin
         p = model[k].local_slot(c);
         if (ph == 0) begin
@@ -698,6 +743,7 @@ module tb_mqv_arbiter;
               rec.src            = int'(item.hdr.src);
               rec.row            = item.hdr.row;
               rec.dec            = {item.hdr.dec_entry, item.hdr.dec_target, item.hdr.dec_arbiter};
+              rec.no_row         = 0;
               model[k].add_cell(rec);
             end else begin
               model[k].bump("dropped_link_down");
@@ -1285,6 +1331,7 @@ module tb_mqv_arbiter;
     row_density      = 90;
     pattern_on       = 0;
     first_order_slot = -1;
+    restart_on       = 0;
     for (int k = 0; k < NumDuts; k++) begin
       model[k]          = new((k == Arb) ? ArbCore : FolCore);
       reset_hold[k]     = 1;
@@ -1301,6 +1348,9 @@ module tb_mqv_arbiter;
       rx_hdr[k]         = '0;
       wmode[k]          = 1;
       order_seen[k]     = 0;
+      peer_restart[k]   = '0;
+      restart_busy[k]   = 1'b0;
+      busy_left[k]      = 0;
       for (int j = 0; j < NumCores; j++) begin
         wsum_set[k][j] = 0;
         wdelta[k][j]   = 0;
@@ -1335,6 +1385,12 @@ module tb_mqv_arbiter;
     test_reset_mid_run(Arb);
     test_reset_mid_run(Fol);
 
+    // Peer restarts clear rows, and RESTART runs hold the engine
+    restart_on = 1;
+    test_random(600);
+    restart_on = 0;
+    test_random(100);
+
     // Every rule was exercised
     for (int s = 0; s < 8; s++) begin
       check(model[Arb].count($sformatf("order_shift%0d", s)) > 20, $sformatf(
@@ -1349,6 +1405,8 @@ module tb_mqv_arbiter;
     check(model[Arb].count("restart_hold") >= 2 * (RestartHoldSlots - 1) && model[Fol].count(
           "restart_hold") >= 2 * (RestartHoldSlots - 1), "static picks held after a restart");
     check(model[Arb].count("row_aged") > 10, "rows aged out");
+    check(model[Arb].count("row_cleared") > 50, "rows cleared by peer restarts");
+    check(model[Arb].count("restart_blocked") > 10, "RESTART runs blocked orders");
     check(model[Arb].count("row_link_down") > 10, "rows read zero on a link down");
     check(model[Arb].count("row_other_source") > 10, "non-static copies left out of the matrix");
     check(model[Fol].count("late_slot") > 0, "late discharges classified");

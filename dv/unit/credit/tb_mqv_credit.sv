@@ -33,6 +33,8 @@ module tb_mqv_credit;
   logic            [   NumGroups-1:0]   rx_hdr_valid;
   mqv_hdr_t        [   NumGroups-1:0]   rx_hdr;
   mqv_credit_msg_t                      int_gnt;
+  logic            [   NumGroups-1:0]   peer_restart;
+  logic            [   NumGroups-1:0]   peer_quiet;
   mqv_credit_msg_t [   NumGroups-1:0]   req;
   logic            [   NumGroups-1:0]   tx_sent;
   logic            [   NumGroups-1:0]   wake;
@@ -54,6 +56,8 @@ module tb_mqv_credit;
       .rx_hdr_valid_i(rx_hdr_valid),
       .rx_hdr_i      (rx_hdr),
       .int_gnt_i     (int_gnt),
+      .peer_restart_i(peer_restart),
+      .peer_quiet_i  (peer_quiet),
       .req_o         (req),
       .tx_sent_i     (tx_sent),
       .wake_o        (wake),
@@ -127,6 +131,14 @@ module tb_mqv_credit;
   int     dut_stale   [NumGroups];
   int     dut_wake    [NumGroups];
 
+  // Restart toward one OM: pulse in a phase 2, then a quiet period
+  bit     peer_held   [NumGroups];
+  int     restart_om;
+  bit     restart_due;
+  int     quiet_slots;
+  longint restart_cycle;
+  longint quiet_end;
+
   int     grant_hist  [4][NumGroups];
   int     stale_hist  [4][NumGroups];
 
@@ -182,6 +194,7 @@ module tb_mqv_credit;
   function automatic void model_grant(int g, int e, int count);
     int v;
     int d;
+    if (peer_held[g]) return;
     v = vidx(g, e);
     d = (count - mod128(G[v]) + 128) % 128;
     if (d >= 1 && d <= 63) begin
@@ -196,7 +209,7 @@ module tb_mqv_credit;
   // Sent reports of phase 0 for the fields shown now
   function automatic void model_sent(int g, bit sent);
     int v;
-    if (!field_now[g].valid || !sent) return;
+    if (!field_now[g].valid || !sent || peer_held[g]) return;
     v = vidx(g, int'(field_now[g].entry));
     sent_count[v] = int'(field_now[g].count);
     if (snap_mark[v]) mark[v] = 0;
@@ -335,6 +348,23 @@ module tb_mqv_credit;
     end
   endfunction
 
+  // Credits toward the OM are void: S and G become 0, E the cells held, and
+  // the pair's request entries are marked. The OM side does the same.
+  function automatic void model_restart(int g);
+    for (int e = 0; e < Entries; e++) begin
+      int v;
+      v       = vidx(g, e);
+      E[v]    = E[v] - S[v];
+      S[v]    = 0;
+      G[v]    = 0;
+      mark[v] = 1;
+      om_R[v]    = 0;
+      om_G[v]    = 0;
+      om_sent[v] = 0;
+      om_echo[v] = 0;
+    end
+  endfunction
+
   // ==========================================================================
   // Stimulus
   // ==========================================================================
@@ -358,7 +388,7 @@ module tb_mqv_credit;
       sent = (g == int'(CoreId)) || ($urandom_range(99) < sent_percent);
       tx_sent[g] = sent;
       model_sent(g, sent);
-      if (sent && field_now[g].valid) om_hear(g, field_now[g]);
+      if (sent && field_now[g].valid && !peer_held[g]) om_hear(g, field_now[g]);
     end
 
     model_choose();
@@ -366,7 +396,7 @@ module tb_mqv_credit;
     // Grants of the environment and their messages for this slot
     for (int g = 0; g < NumGroups; g++) begin
       int link;
-      if (!grants_on || om_hold[g]) continue;
+      if (!grants_on || om_hold[g] || peer_held[g]) continue;
       om_grant(g);
       msg  = om_message(g);
       link = (int'(CoreId) - g + NumGroups) % NumGroups;
@@ -456,6 +486,8 @@ module tb_mqv_credit;
     for (int g = 0; g < NumGroups; g++) begin
       int start;
       if (!picks_on || $urandom_range(99) >= pick_percent) continue;
+      // Only a pick made before the pulse completes after it
+      if (peer_quiet[g] && cycle != restart_cycle + 1) continue;
       start = $urandom_range(Entries - 1);
       for (int t = 0; t < Entries; t++) begin
         int v;
@@ -467,7 +499,8 @@ module tb_mqv_credit;
           pick[g].port    = port_id_t'((v % Entries) / 4);
           pick[g].cls     = cls_t'(v % 4);
           picked_at[now][v] = 1;
-          S[v]++;
+          if (peer_quiet[g]) E[v]--;
+          else S[v]++;
           break;
         end
       end
@@ -491,10 +524,24 @@ module tb_mqv_credit;
     pick_valid   = '0;
     rx_hdr_valid = '0;
     tx_sent      = '0;
+    peer_restart = '0;
+    peer_quiet   = '0;
+    if (restart_due && phase == 2'd2) begin
+      peer_restart[restart_om] = 1'b1;
+      restart_due   = 0;
+      restart_cycle = cycle;
+      quiet_end     = cycle + 4 * quiet_slots;
+    end else if (restart_om >= 0 && cycle > restart_cycle && cycle < quiet_end) begin
+      peer_quiet[restart_om] = 1'b1;
+    end
+    foreach (peer_held[g]) peer_held[g] = peer_restart[g] || peer_quiet[g];
     if (slot_start) slot_boundary();
     drive_appends();
     drive_picks();
     drive_headers();
+    for (int g = 0; g < NumGroups; g++) begin
+      if (peer_restart[g]) model_restart(g);
+    end
     now = int'(cycle % 4);
     for (int g = 0; g < NumGroups; g++) begin
       grant_hist[now][g] = cnt_grant[g];
@@ -610,6 +657,14 @@ module tb_mqv_credit;
     int_gnt         = '0;
     int_next        = '0;
     tx_sent         = '0;
+    peer_restart    = '0;
+    peer_quiet      = '0;
+    restart_om      = -1;
+    restart_due     = 0;
+    quiet_slots     = 0;
+    restart_cycle   = 0;
+    quiet_end       = 0;
+    foreach (peer_held[g]) peer_held[g] = 0;
     traffic_on      = 0;
     picks_on        = 0;
     grants_on       = 0;
@@ -723,6 +778,34 @@ module tb_mqv_credit;
     run_cycles(4 * 100);
     drain("control wake");
     check(om_repeats > 0, "repeated requests heard");
+
+    $display("@%0d restart", cycle);
+    // Restart toward OM 2 under traffic with a second pulse in its quiet
+    // period, then toward OM 6 with a backlog past the window
+    traffic_on  = 1;
+    run_cycles(4 * 100);
+    restart_om  = 2;
+    quiet_slots = 40;
+    restart_due = 1;
+    run_cycles(4 * 12);
+    check(!restart_due, "first restart pulse");
+    for (int e = 0; e < Entries; e++) begin
+      check(balance[vidx(2, e)] == '0, $sformatf("voq %0d void in the quiet period", vidx(2, e)));
+    end
+    restart_due = 1;
+    run_cycles(4 * 60);
+    hot_voq      = vidx(6, 13);
+    hot_percent  = 50;
+    long_percent = 20;
+    run_cycles(4 * 20);
+    restart_om  = 6;
+    quiet_slots = 30;
+    restart_due = 1;
+    run_cycles(4 * 200);
+    hot_percent  = 0;
+    long_percent = 5;
+    drain("restart");
+    restart_om = -1;
 
     $display("@%0d reset", cycle);
     // Reset in mid-traffic, then traffic from the first cycle after it

@@ -42,6 +42,9 @@ module tb_mqv_dispatch;
   mqv_dec_view_t                      dec_view;
   logic          [NumGroups-1:0]      static_due;
   logic          [NumGroups-1:0][3:0] stage_owed;
+  logic          [  NumVoqs-1:0][13:0] balance;
+  logic          [NumGroups-1:0]      quiet;
+  logic          [NumGroups-1:0]      group_eligible;
 
   mqv_dispatch #(
       .Cfg(MqvDefaultCfg)
@@ -63,7 +66,12 @@ module tb_mqv_dispatch;
       .tx_dis_depart_i   (dis_depart),
       .dec_view_i        (dec_view),
       .pick_hold_i       (1'b0),
+      .peer_restart_i    ('0),
+      .peer_quiet_i      (quiet),
+      .voq_balance_i     (balance),
       .voq_waiting_o     (),
+      .voq_credit_o      (),
+      .group_eligible_o  (group_eligible),
       .stage_owed_o      (stage_owed)
   );
 
@@ -155,6 +163,8 @@ module tb_mqv_dispatch;
   logic     [NumGroups-1:0] expect_due;
   int                       dues_seen;
   bit                       expect_valid  [NumGroups];
+  bit                       expect_elig   [NumGroups];
+  int                       elig_seen;
   int                       expect_port   [NumGroups];
   int                       expect_cls    [NumGroups];
   bit                       hold_link     [NumGroups];
@@ -163,6 +173,17 @@ module tb_mqv_dispatch;
   longint                   cells_out;
   int                       picks_renewed;
   int                       picks_kept;
+
+  // Credit: the model holds the credit of each VOQ, the DUT sees the balance
+  // of the events presented up to two cycles back
+  int                       credit        [NumGroups] [  NumPorts] [NumClasses];
+  int                       credit_new    [NumGroups] [  NumPorts] [NumClasses];
+  int                       bal_acc       [  NumVoqs];
+  int                       bal_late      [  NumVoqs];
+  int                       bal_event     [  NumVoqs];
+  int                       credit_mode;
+  int                       credit_blocked;
+  longint                   credit_granted;
 
   function automatic int clamp(int value);
     if (value > DeficitMax) return DeficitMax;
@@ -188,6 +209,42 @@ module tb_mqv_dispatch;
     end
     cells_in  = 0;
     cells_out = 0;
+    foreach (credit[g, p, c]) begin
+      credit[g][p][c]     = 0;
+      credit_new[g][p][c] = 0;
+    end
+    foreach (bal_acc[v]) begin
+      bal_acc[v]   = 0;
+      bal_late[v]  = 0;
+      bal_event[v] = 0;
+    end
+    credit_granted = 0;
+  endfunction
+
+  function automatic int voq_flat(int g, int p, int c);
+    return g * NumPorts * NumClasses + p * NumClasses + c;
+  endfunction
+
+  // Grants of slot abs_slot, presented in its phase 0, count for the picks of
+  // the next slot. Mode 0 keeps every VOQ well supplied, mode 1 gives single
+  // credits now and then, mode 2 gives none.
+  function automatic void model_grants();
+    foreach (credit[g, p, c]) begin
+      int amount;
+      amount = 0;
+      case (credit_mode)
+        0: if (credit[g][p][c] + credit_new[g][p][c] < 64) amount = 64 - credit[g][p][c] - credit_new[g][p][c];
+        1: if ($urandom_range(99) < 4) amount = $urandom_range(1, 3);
+        default: amount = 0;
+      endcase
+      credit_new[g][p][c] += amount;
+      bal_event[voq_flat(g, p, c)] += amount;
+      credit_granted += amount;
+    end
+  endfunction
+
+  function automatic bit has_cells(int g, int p, int c);
+    return waiting[g][p][c] > 0;
   endfunction
 
   // A discharge slot t that the table holds at the start of slot abs_slot
@@ -201,7 +258,7 @@ module tb_mqv_dispatch;
   endfunction
 
   function automatic bit eligible(int g, int p, int c);
-    return waiting[g][p][c] > 0;
+    return waiting[g][p][c] > 0 && credit[g][p][c] > 0;
   endfunction
 
   // One pick of group g by class priority and DRR; the VOQ must be eligible
@@ -229,8 +286,9 @@ module tb_mqv_dispatch;
       picks_renewed++;
     end
     waiting[g][q][c]--;
+    credit[g][q][c]--;
     deficit[g][c][q] = clamp(deficit[g][c][q] - CellCost);
-    if (!eligible(g, q, c)) deficit[g][c][q] = 0;
+    if (!has_cells(g, q, c)) deficit[g][c][q] = 0;
     cells_out++;
     return 1;
   endfunction
@@ -240,6 +298,7 @@ module tb_mqv_dispatch;
     int q;
     int c;
     expect_valid[g] = 0;
+    if (quiet[g]) return;
     if (outstanding[g] >= Depth) return;
     if (!cfg.tx_enable[(g-int'(CoreId)+NumGroups)%NumGroups]) return;
     if (dis_known(abs_slot + 4)) return;
@@ -297,6 +356,18 @@ module tb_mqv_dispatch;
         static_depart[link] = 1'b1;
       end
     end
+    foreach (credit[g, p, c]) begin
+      credit[g][p][c] += credit_new[g][p][c];
+      credit_new[g][p][c] = 0;
+    end
+    for (int g = 0; g < NumGroups; g++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int c = 0; c < NumClasses; c++) begin
+          if (waiting[g][p][c] > 0 && credit[g][p][c] == 0) credit_blocked++;
+        end
+      end
+    end
+    model_grants();
     for (int i = pending.size() - 1; i >= 0; i--) begin
       if (pending[i].join_slot <= abs_slot) begin
         waiting[pending[i].group][pending[i].port][pending[i].cls] += pending[i].cells;
@@ -314,6 +385,12 @@ module tb_mqv_dispatch;
     dec_view.depart_late = dis_known(abs_slot + 1) && dis_from[abs_slot+1] > abs_slot - 5;
     dec_view.pick        = dis_entry(abs_slot + 4);
     dec_view.stage       = dis_entry(abs_slot + 6);
+    for (int g = 0; g < NumGroups; g++) begin
+      expect_elig[g] = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int c = 0; c < NumClasses; c++) expect_elig[g] |= eligible(g, p, c);
+      end
+    end
     if (dis_known(abs_slot + 6)) model_stage(abs_slot + 6);
     for (int g = 0; g < NumGroups; g++) model_pick(g);
   endtask
@@ -424,6 +501,12 @@ module tb_mqv_dispatch;
     repeat (cycles) begin
       @(posedge clk);
       #1;
+      foreach (bal_acc[v]) begin
+        bal_acc[v] += bal_late[v];
+        bal_late[v]  = bal_event[v];
+        bal_event[v] = 0;
+        check(bal_acc[v] >= 0, $sformatf("VOQ %0d picked without credit", v));
+      end
       abs_slot      = int'(slot);
       static_depart = '0;
       dis_depart    = '0;
@@ -453,7 +536,13 @@ module tb_mqv_dispatch;
       for (int g = 0; g < NumGroups; g++) begin
         deq_ready[g] = (ready_random && phase == 2'd3) ? 1'($urandom_range(1)) : 1'b1;
       end
+      foreach (bal_acc[v]) balance[v] = (bal_acc[v] < 0) ? '0 : 14'(bal_acc[v]);
       @(negedge clk);
+      for (int g = 0; g < NumGroups; g++) begin
+        if (deq_valid[g] && deq_ready[g]) begin
+          bal_event[voq_flat(g, int'(deq[g].voq.port), int'(deq[g].voq.cls))]--;
+        end
+      end
       if (phase == 2'd2) begin
         for (int g = 0; g < NumGroups; g++) valid_phase2[g] = deq_valid[g] && !deq[g].discharge;
       end
@@ -501,6 +590,17 @@ module tb_mqv_dispatch;
               "releases %02h, expected %02h", static_due, expect_due));
         dues_seen += $countones(static_due);
       end
+      // A group's eligible flag follows its snapshot, except while its
+      // staging picks run between snapshots
+      if (phase == 2'd3 && synced) begin
+        for (int g = 0; g < NumGroups; g++) begin
+          if (stage_busy[g] < abs_slot - 2) begin
+            check(group_eligible[g] == expect_elig[g], $sformatf(
+                  "group %0d eligible %0b, expected %0b", g, group_eligible[g], expect_elig[g]));
+            elig_seen += int'(expect_elig[g]);
+          end
+        end
+      end
       if (phase == 2'd3 && synced) begin
         for (int g = 0; g < NumGroups; g++) begin
           if (expect_valid[g]) begin
@@ -532,6 +632,12 @@ module tb_mqv_dispatch;
     while (phase != 2'd3) run_cycles(1);
     cfg.tx_enable      = mask;
     cfg_next.tx_enable = mask;
+  endtask
+
+  // A peer's quiet period likewise starts and ends between slots
+  task automatic set_quiet(input logic [7:0] mask);
+    while (phase != 2'd3) run_cycles(1);
+    quiet = mask;
   endtask
 
   function automatic longint model_waiting();
@@ -566,6 +672,10 @@ module tb_mqv_dispatch;
     cfg_next         = MqvRtCfgReset;
     cfg_due          = 0;
     valid_phase2     = '0;
+    balance          = '0;
+    quiet            = '0;
+    credit_mode      = 0;
+    credit_blocked   = 0;
     abs_slot         = 0;
     traffic_on       = 0;
     narrow           = 0;
@@ -583,6 +693,10 @@ module tb_mqv_dispatch;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
+
+    // Credits held before sync, so that a pick before the first slot start
+    // would be seen
+    model_grants();
 
     // Appends before sync are visible at the first slot start
     enq_percent = 30;
@@ -626,6 +740,12 @@ module tb_mqv_dispatch;
     narrow       = 0;
     hot_percent  = 40;
 
+    // Groups of quiet peers make no picks, and their cells wait
+    set_quiet(8'b0010_0100);
+    run_cycles(4 * 60);
+    set_quiet('0);
+    run_cycles(4 * 100);
+
     // Late appends (stamp three or more slots back)
     late_percent = 20;
     run_cycles(4 * 150);
@@ -646,6 +766,16 @@ module tb_mqv_dispatch;
     set_enable(8'b1011_0110);
     run_cycles(4 * 300);
     set_enable(8'hff);
+    run_cycles(4 * 100);
+
+    // Scarce credit under discharge slots: picks and stagings stop at the
+    // balance, then no credit at all, then plenty again
+    credit_mode = 2;
+    run_cycles(4 * 150);
+    credit_mode = 1;
+    run_cycles(4 * 600);
+    credit_mode = 0;
+    check(credit_blocked > 500, $sformatf("VOQs held by credit: %0d", credit_blocked));
     run_cycles(4 * 100);
     dis_percent      = 0;
     late_dis_percent = 0;
@@ -697,6 +827,8 @@ module tb_mqv_dispatch;
     run_cycles(4 * 60);
     check(model_waiting() == 0, $sformatf("model drained, %0d cells left", model_waiting()));
     check(cells_out == cells_in, $sformatf("cells picked %0d of %0d", cells_out, cells_in));
+    check(cells_out <= credit_granted, $sformatf("cells picked %0d, credits %0d", cells_out,
+                                                 credit_granted));
 
     // Reset in mid-traffic, then run again from a fresh sync
     traffic_on  = 1;
@@ -725,9 +857,10 @@ module tb_mqv_dispatch;
     check(cells_out == cells_in, $sformatf(
           "after reset: cells picked %0d of %0d", cells_out, cells_in));
     check(dues_seen > 0, "releases seen");
+    check(elig_seen > 0, "eligible groups seen");
 
-    $display("picks with pointer kept %0d, renewed %0d, releases %0d", picks_kept, picks_renewed,
-             dues_seen);
+    $display("picks with pointer kept %0d, renewed %0d, releases %0d, eligible group-slots %0d",
+             picks_kept, picks_renewed, dues_seen, elig_seen);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "dispatcher test failed");

@@ -93,6 +93,8 @@ module tb_mqv_ebm #(
   logic          [      1:0]       drop_free;
   port_id_t      [      1:0]       drop_port;
   logic          [CellCountBits-1:0] free_cells;
+  logic          [      7:0]       peer_restart = '0;
+  logic          [      7:0]       peer_quiet = '0;
 
   always #1 clk = ~clk;
 
@@ -106,6 +108,8 @@ module tb_mqv_ebm #(
       .cfg_i        (cfg),
       .core_id_i    (CoreId),
       .slot_start_i (slot_start),
+      .peer_restart_i(peer_restart),
+      .peer_quiet_i (peer_quiet),
       .alloc_valid_o(alloc_valid),
       .alloc_addr_o (alloc_addr),
       .wr_valid_i   (wr_valid),
@@ -147,6 +151,7 @@ module tb_mqv_ebm #(
   flow_seq_t            tx_seq              [Flows];
   logic          [11:0] src_skip            [    8];
   int                   err_pct;
+  int                   blocked_src = -1;
   int                   max_len;
   int                   max_active;
 
@@ -379,6 +384,17 @@ module tb_mqv_ebm #(
     end
   endtask
 
+  // A restart of source x, applied when its quiet period ends
+  task automatic model_restart(int x);
+    for (int f = 0; f < Flows; f++) begin
+      if ((f >> 5) == x) begin
+        if (mflow[f].mode == ModeOpen) model_drop_count((f >> 2) & 7);
+        mflow[f].mode = ModeIdle;
+        mflow[f].seen = 0;
+      end
+    end
+  endtask
+
   task automatic model_timeout_all();
     for (int f = 0; f < Flows; f++) begin
       if (mflow[f].mode == ModeOpen) begin
@@ -434,8 +450,8 @@ module tb_mqv_ebm #(
       flow = mqv_flow_t'($urandom_range(Flows - 1));
       if (only_port >= 0) flow.port = port_id_t'(only_port);
       tries++;
-    end while (flow_busy[flow] && tries < 64);
-    if (flow_busy[flow]) return;
+    end while ((flow_busy[flow] || int'(flow.src) == blocked_src) && tries < 64);
+    if (flow_busy[flow] || int'(flow.src) == blocked_src) return;
     t           = new();
     t.flow      = flow;
     t.remaining = random_length();
@@ -597,6 +613,9 @@ module tb_mqv_ebm #(
     end
   endtask
 
+  // A lane writes at most once a slot, as an RX link delivers
+  longint lane_last_write[Lanes];
+
   task automatic drive_writes();
     int order[Lanes];
     if (one_lane) begin
@@ -613,7 +632,9 @@ module tb_mqv_ebm #(
         stream[wr_index].wcycle = cycle - 1;
         wr_index++;
       end
-      if (wr_index < stream.size() && alloc_valid[l] && $urandom_range(99) < write_pct) begin
+      if (wr_index < stream.size() && alloc_valid[l] && cycle - lane_last_write[l] >= 4
+          && $urandom_range(99) < write_pct) begin
+        lane_last_write[l] = cycle;
         wr_valid[l] = 1'b1;
         wr_addr[l] = alloc_addr[l];
         wr_data[l] = stream[wr_index].data;
@@ -1230,7 +1251,7 @@ module tb_mqv_ebm #(
       flow = mqv_flow_t'($urandom_range(Flows - 1));
       push_packet(flow, $urandom_range(1, 240));
     end
-    for (int i = 0; i < 2000; i++) step();
+    for (int i = 0; i < 3000; i++) step();
     written = 0;
     for (int a = 0; a < Cells; a++) written += (fill_addr_seen[a] != 0);
     check(written == Cells && wr_index == Cells, $sformatf(
@@ -1275,6 +1296,80 @@ module tb_mqv_ebm #(
     ready_pct    = 100;
     close_and_compare("one lane");
     check(total_rx() == Cells + 16, $sformatf("one lane: %0d packets delivered", total_rx()));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Peer restart under traffic
+  // --------------------------------------------------------------------------
+
+  function automatic int cells_of_source(int x);
+    int n;
+    n = 0;
+    foreach (stream[i]) n += int'(int'(stream[i].flow.src) == x);
+    foreach (shown[i]) n += int'(int'(shown[i].flow.src) == x);
+    return n;
+  endfunction
+
+  // The far end of source x drops its packets in progress when the pulse
+  // comes. The cells of x already on the way are released in the quiet
+  // period, as a flush does. A second pulse comes in the same quiet period.
+  // After it the flows of x start again at random flow_seq values.
+  int restart_open_drops;
+
+  task automatic run_restart(int x);
+    int     open_before;
+    int     waited;
+    longint fired;
+    zero_counts();
+    err_pct   = 3;
+    ready_pct = 70;
+    generated = 0;
+    while (generated < 4000) step(2);
+
+    blocked_src = x;
+    for (int i = active.size() - 1; i >= 0; i--) begin
+      if (int'(active[i].flow.src) == x) begin
+        flow_busy[active[i].flow] = 0;
+        active.delete(i);
+      end
+    end
+    peer_restart[x] = 1'b1;
+    peer_quiet[x]   = 1'b1;
+    step(2);
+    peer_restart[x] = 1'b0;
+    for (int i = 0; i < 100; i++) step(2);
+    peer_restart[x] = 1'b1;
+    step(2);
+    peer_restart[x] = 1'b0;
+    waited = 0;
+    while ((cells_of_source(x) != 0 || waited < 300) && waited < 20000) begin
+      step(2);
+      waited++;
+    end
+    check(cells_of_source(x) == 0, "restart: cells of the source released in the quiet period");
+
+    open_before = 0;
+    for (int f = 0; f < Flows; f++) begin
+      if ((f >> 5) == x && mflow[f].mode == ModeOpen) open_before++;
+    end
+    model_restart(x);
+    peer_quiet[x] = 1'b0;
+    fired = 0;
+    for (int i = 0; i < 60; i++) begin
+      step(2);
+      if (fired == 0 && dut.u_reasm.walk_active_q) fired = cycle;
+    end
+    check(fired != 0 && !dut.u_reasm.walk_active_q, "restart: flows walked after the quiet period");
+
+    for (int f = 0; f < Flows; f++) begin
+      if ((f >> 5) == x) tx_seq[f] = flow_seq_t'($urandom);
+    end
+    blocked_src = -1;
+    generated   = 0;
+    while (generated < 4000) step(2);
+    close_and_compare($sformatf("restart of source %0d", x));
+    restart_open_drops += open_before;
+    $display("restart of source %0d: %0d open packets dropped", x, open_before);
   endtask
 
   // --------------------------------------------------------------------------
@@ -1375,6 +1470,15 @@ module tb_mqv_ebm #(
     run_timeout();
     run_long_wait();
     run_scan_race();
+    restart_open_drops = 0;
+    run_restart(2);
+    max_len    = 700;
+    max_active = 40;
+    run_restart(7);
+    check(restart_open_drops > 0, $sformatf(
+          "restart: %0d open packets dropped in all", restart_open_drops));
+    max_len    = 9600;
+    max_active = 12;
     run_rate();
     run_reset();
     run_fill();

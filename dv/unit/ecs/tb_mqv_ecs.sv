@@ -35,6 +35,8 @@ module tb_mqv_ecs;
   logic            [              1:0]    phase;
   logic                                   synced;
   logic                                   slot_start;
+  logic            [     NumCores-1:0]    peer_restart;
+  logic            [     NumCores-1:0]    peer_quiet;
   logic            [     NumCores-1:0]    rx_hdr_valid;
   mqv_hdr_t        [     NumCores-1:0]    rx_hdr;
   mqv_credit_msg_t                        int_req;
@@ -66,6 +68,8 @@ module tb_mqv_ecs;
       .ccfg_i        (ccfg),
       .core_id_i     (CoreId),
       .slot_start_i  (slot_start),
+      .peer_restart_i(peer_restart),
+      .peer_quiet_i  (peer_quiet),
       .rx_hdr_valid_i(rx_hdr_valid),
       .rx_hdr_i      (rx_hdr),
       .int_req_i     (int_req),
@@ -188,6 +192,31 @@ module tb_mqv_ecs;
   int     m_cnt_nospace[NumPorts];
   int     m_cnt_stale  [NumCores];
   int     m_cnt_wake   [NumCores];
+  longint m_K          [NumCores][NumPorts];
+
+  // Restart schedule of each source: pulse cycles and one quiet period
+  bit     rs_pulse     [NumCores][longint];
+  longint rs_quiet_from[NumCores];
+  longint rs_quiet_to  [NumCores];
+  longint released_n   [NumCores];
+
+  function automatic bit quiet_at(int x, longint t);
+    return t >= rs_quiet_from[x] && t < rs_quiet_to[x];
+  endfunction
+
+  // Events of x are ignored while it is quiet and in the cycle after a pulse
+  function automatic bit ignored(int x, longint t);
+    return quiet_at(x, t) || rs_pulse[x].exists(t - 1);
+  endfunction
+
+  // Losses and releases of x stay ignored until its first cell accepted
+  // after the quiet period
+  bit     m_flushing   [NumCores];
+  bit     flush_done   [NumCores];
+
+  function automatic bit ignored_old(int x, longint t);
+    return ignored(x, t) || (m_flushing[x] && !flush_done[x]);
+  endfunction
 
   function automatic void model_reset();
     foreach (m_R[f]) begin
@@ -198,6 +227,11 @@ module tb_mqv_ecs;
       m_mark_new[f] = 0;
       m_expect[f] = 0;
       m_open[f] = 0;
+    end
+    foreach (m_K[x, p]) m_K[x][p] = 0;
+    foreach (m_flushing[x]) begin
+      m_flushing[x] = 0;
+      flush_done[x] = 0;
     end
     foreach (m_pointer[x]) begin
       m_pointer[x] = 0;
@@ -250,6 +284,7 @@ module tb_mqv_ecs;
     int f;
     int d;
     f = x * 32 + e;
+    if (ignored(x, cycle)) return;
     d = (count - m_R[f] + 128) % 128;
     if (d >= 1 && d <= 63) m_R[f] = count;
     else if (d == 0) m_mark_new[f] = 1;
@@ -262,12 +297,36 @@ module tb_mqv_ecs;
     x = int'(a.flow.src);
     p = int'(a.flow.port);
     m_F[x]--;
+    m_K[x][p]--;
     if (!a.stored) model_release(p, 1);
     m_refund[p] += 16 * (240 - int'(a.len));
   endfunction
 
   function automatic void model_lost(int x, int cells);
     m_F[x] -= cells;
+  endfunction
+
+  // Restart of source x, after the other events of the cycle
+  function automatic void model_restart(int x);
+    for (int e = 0; e < Entries; e++) begin
+      int f;
+      f = x * 32 + e;
+      m_R[f] = 0;
+      m_G[f] = 0;
+      m_sent[f] = 0;
+      m_mark_old[f] = 0;
+      m_mark_new[f] = 0;
+      m_expect[f] = 0;
+      m_open[f] = 0;
+    end
+    released_n[x] += m_F[x];
+    m_F[x] = 0;
+    m_flushing[x] = 1;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (m_K[x][p] < 0) $display("model: source %0d port %0d charge below zero", x, p);
+      model_release(p, m_K[x][p]);
+      m_K[x][p] = 0;
+    end
   endfunction
 
   function automatic void model_free(int p);
@@ -278,7 +337,9 @@ module tb_mqv_ecs;
     int f;
     int gap;
     f = int'({r.flow.src, r.flow.port, r.flow.cls});
+    if (ignored_old(int'(r.flow.src), cycle)) return;
     gap = mod64(int'(r.flow_seq) - m_expect[f]);
+    m_K[int'(r.flow.src)][int'(r.flow.port)] -= gap;
     if (gap != 0) model_release(int'(r.flow.port), gap);
     if (r.lost) m_open[f] = 0;
     else if (r.sop) m_open[f] = !r.eop;
@@ -339,9 +400,11 @@ module tb_mqv_ecs;
       for (int k = 0; k < 2; k++) begin
         mqv_grant_t g;
         g = m_grant_next[p][k];
+        if (ignored(int'(g.src), cycle)) g.valid = 1'b0;
         m_grant_now[p][k] = g;
         if (!g.valid) continue;
         n++;
+        m_K[int'(g.src)][p]++;
         m_G[fidx(int'(g.src), p, int'(g.cls))]++;
         m_F[int'(g.src)]++;
         m_U[p]++;
@@ -364,7 +427,7 @@ module tb_mqv_ecs;
   function automatic void model_sent(int x, bit sent);
     int f;
     m_sent_seen[x] = 0;
-    if (!m_field_now[x].valid || !sent) return;
+    if (!m_field_now[x].valid || !sent || ignored(x, cycle)) return;
     f = x * 32 + int'(m_field_now[x].entry);
     m_sent[f] = int'(m_field_now[x].count);
     m_mark_old[f] = 0;
@@ -440,8 +503,8 @@ module tb_mqv_ecs;
         for (int c = 0; c < 4; c++) begin
           int room;
           room = room_of(fidx(x, p, c));
-          cand[x][c]  = room >= 1 && room <= 63;
-          cand2[x][c] = room >= 2 && room <= 63;
+          cand[x][c]  = room >= 1 && room <= 63 && !ignored(x, cycle + 1);
+          cand2[x][c] = room >= 2 && room <= 63 && !ignored(x, cycle + 1);
           any |= cand[x][c];
         end
       end
@@ -532,6 +595,8 @@ module tb_mqv_ecs;
   cell_t  fabric      [NumCores][$];
   entry_t window      [NumCores][$];
   mqv_rel_cell_t rel_q [$];
+  bit     rel_flush   [$];
+  int     flush_lost  [NumCores];
   int     drop_q      [$];
   int     port_pkts   [NumPorts][$];
   int     open_cells  [NumF];
@@ -588,6 +653,11 @@ module tb_mqv_ecs;
       eb_seen[f] = 0;
     end
     foreach (im_pointer[x]) begin
+      rs_pulse[x].delete();
+      rs_quiet_from[x] = -1;
+      rs_quiet_to[x] = -1;
+      released_n[x] = 0;
+      flush_lost[x] = 0;
       im_pointer[x] = 0;
       im_rr[x] = 0;
       im_last_due[x] = 0;
@@ -609,6 +679,7 @@ module tb_mqv_ecs;
       pkts_out[p] = 0;
     end
     rel_q.delete();
+    rel_flush.delete();
     drop_q.delete();
     allocated = 0;
   endfunction
@@ -632,7 +703,7 @@ module tb_mqv_ecs;
   function automatic void im_hear_grant(int x, mqv_credit_msg_t field);
     int f;
     int d;
-    if (im_deaf[x]) return;
+    if (im_deaf[x] || ignored(x, cycle)) return;
     f = x * 32 + int'(field.entry);
     d = (int'(field.count) - mod128(im_G[f]) + 128) % 128;
     if (d >= 1 && d <= 63) im_G[f] += d;
@@ -686,6 +757,85 @@ module tb_mqv_ecs;
       end
     end
   endfunction
+
+  // Source x restarts: its input module voids its credits toward this OM,
+  // its cells on the way are dropped, its window is flushed (present
+  // entries released and freed, missing ones before the last present one
+  // reported lost) and its open packets are freed. Its flow_seq toward
+  // this OM starts again at 0.
+  int owner_restarts;
+
+  function automatic void world_restart(int x);
+    int run;
+    for (int e = 0; e < Entries; e++) begin
+      int f;
+      f = x * 32 + e;
+      im_E[f] -= im_S[f];
+      im_S[f] = 0;
+      im_G[f] = 0;
+      im_sent[f] = -1;
+      for (int k = 0; k < open_cells[f]; k++) drop_q.push_back(e / 4);
+      open_cells[f] = 0;
+      open_pkt[f] = 0;
+      eb_seen[f] = 0;
+    end
+    fabric[x].delete();
+    im_last_due[x] = cycle;
+    // Releases of x still queued go first, flushed, then the window
+    begin
+      mqv_rel_cell_t keep [$];
+      mqv_rel_cell_t own [$];
+      foreach (rel_q[k]) begin
+        if (int'(rel_q[k].flow.src) == x) own.push_back(rel_q[k]);
+        else keep.push_back(rel_q[k]);
+      end
+      rel_q.delete();
+      rel_flush.delete();
+      foreach (own[k]) begin
+        rel_q.push_back(own[k]);
+        rel_flush.push_back(1'b1);
+      end
+      foreach (window[x][k]) begin
+        if (!window[x][k].missing) begin
+          mqv_rel_cell_t r;
+          r = '0;
+          r.flow.src = core_id_t'(x);
+          r.flow.port = port_id_t'(window[x][k].fcell.p);
+          r.flow.cls = cls_t'(window[x][k].fcell.c);
+          r.flow_seq = flow_seq_t'(window[x][k].fcell.seq);
+          r.sop = window[x][k].fcell.sop;
+          r.eop = window[x][k].fcell.eop;
+          r.len = 8'(window[x][k].fcell.len);
+          r.lost = window[x][k].fcell.nobuf;
+          rel_q.push_back(r);
+          rel_flush.push_back(1'b1);
+        end
+      end
+      foreach (keep[k]) begin
+        rel_q.push_back(keep[k]);
+        rel_flush.push_back(1'b0);
+      end
+    end
+    run = 0;
+    foreach (window[x][k]) begin
+      if (window[x][k].missing) begin
+        run++;
+      end else begin
+        flush_lost[x] += run;
+        run = 0;
+      end
+    end
+    window[x].delete();
+  endfunction
+
+  task automatic restart_source(input int x, input int quiet_slots);
+    longint t;
+    t = longint'(cycle) + 2 + $urandom_range(3);
+    rs_pulse[x][t] = 1;
+    rs_pulse[x][t+4*(quiet_slots/2)+$urandom_range(3)] = 1;
+    rs_quiet_from[x] = t + $urandom_range(1);
+    rs_quiet_to[x] = t + 4 * quiet_slots + $urandom_range(3);
+  endtask
 
   task automatic new_traffic();
     if (!traffic_on) return;
@@ -808,6 +958,7 @@ module tb_mqv_ecs;
     int lane;
     lane = 0;
     for (int x = 0; x < NumCores; x++) begin
+      if (ignored(x, cycle)) continue;
       while (lane < NumCores && fabric[x].size() > 0 && fabric[x][0].due <= cycle) begin
         cell_t  fcell;
         entry_t entry;
@@ -824,6 +975,7 @@ module tb_mqv_ecs;
         acc[lane].len         = 8'(fcell.len);
         acc[lane].stored      = !fcell.nobuf;
         model_accept(acc[lane]);
+        flush_done[x] = 1;
         accepted_n[x]++;
         port_bytes[fcell.p] += fcell.len;
         if (!fcell.nobuf) begin
@@ -861,13 +1013,18 @@ module tb_mqv_ecs;
           r.len      = 8'(entry.fcell.len);
           r.lost     = entry.fcell.nobuf;
           rel_q.push_back(r);
+          rel_flush.push_back(1'b0);
         end
       end
+      run += flush_lost[x];
+      flush_lost[x] = 0;
       if (run > 0) begin
         lost_valid[x] = 1'b1;
         lost_cells[x] = 9'(run);
-        model_lost(x, run);
-        lost_n[x] += run;
+        if (!ignored_old(x, cycle)) begin
+          model_lost(x, run);
+          lost_n[x] += run;
+        end
       end
     end
 
@@ -877,11 +1034,18 @@ module tb_mqv_ecs;
       int f;
       int p;
       bit gap;
+      bit flushed;
       r = rel_q.pop_front();
+      flushed = rel_flush.pop_front();
       rel_valid[taken] = 1'b1;
       rel[taken] = r;
       taken++;
       model_release_cell(r);
+      if (flushed) begin
+        check(ignored_old(int'(r.flow.src), cycle), "flushed cell released before the source's new cells");
+        if (!r.lost) drop_q.push_back(int'(r.flow.port));
+        continue;
+      end
       f = int'({r.flow.src, r.flow.port, r.flow.cls});
       p = int'(r.flow.port);
       gap = eb_seen[f] && int'(r.flow_seq) != eb_expect[f];
@@ -945,6 +1109,10 @@ module tb_mqv_ecs;
   task automatic drive_cycle();
     int now;
     rx_hdr_valid = '0;
+    for (int x = 0; x < NumCores; x++) begin
+      peer_restart[x] = rs_pulse[x].exists(cycle);
+      peer_quiet[x]   = quiet_at(x, cycle);
+    end
     tx_sent      = '0;
     acc_valid    = '0;
     lost_valid   = '0;
@@ -956,9 +1124,20 @@ module tb_mqv_ecs;
     drive_headers();
     drive_arrivals();
     drive_egress();
+    for (int x = 0; x < NumCores; x++) begin
+      if (flush_done[x]) m_flushing[x] = 0;
+      flush_done[x] = 0;
+      if (peer_restart[x]) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          if (m_owner_ok[p] && m_owner[p] / 4 == x && m_L[p] > 0) owner_restarts++;
+        end
+        model_restart(x);
+        world_restart(x);
+      end
+    end
     now = int'(cycle % 4);
     for (int x = 0; x < NumCores; x++) begin
-      resolved_hist[now][x] = accepted_n[x] + lost_n[x];
+      resolved_hist[now][x] = accepted_n[x] + lost_n[x] + released_n[x];
       m_stale_hist[now][x]  = m_cnt_stale[x];
     end
   endtask
@@ -971,7 +1150,6 @@ module tb_mqv_ecs;
   always @(negedge clk) begin
     if (driving) check_outputs();
   end
-
   task automatic run_cycles(input int cycles);
     repeat (cycles) @(negedge clk);
     #1;
@@ -1014,9 +1192,9 @@ module tb_mqv_ecs;
       for (int e = 0; e < Entries; e++) world += im_G[x*32+e] - im_S[x*32+e];
       world += fabric[x].size();
       foreach (window[x][k]) if (window[x][k].missing) world++;
-      check(world <= issued[x] - accepted_n[x] - lost_n[x], $sformatf(
+      check(world <= issued[x] - accepted_n[x] - lost_n[x] - released_n[x], $sformatf(
             "source %0d: credits held and cells in flight %0d exceed reservations %0d", x, world,
-            issued[x] - accepted_n[x] - lost_n[x]));
+            issued[x] - accepted_n[x] - lost_n[x] - released_n[x]));
     end
     check(overflow_n == 0, "egress buffer overflow");
 
@@ -1032,6 +1210,8 @@ module tb_mqv_ecs;
         end
       end
       for (int x = 0; x < NumCores; x++) begin
+        // The field toward a source around its restart is not defined
+        if (quiet_at(x, cycle) || quiet_at(x, longint'(cycle) - 8)) continue;
         check(gnt[x] == m_field_now[x], $sformatf(
               "grant field to %0d: %0d/%0d/%0d, model %0d/%0d/%0d", x, gnt[x].valid, gnt[x].entry,
               gnt[x].count, m_field_now[x].valid, m_field_now[x].entry, m_field_now[x].count));
@@ -1127,6 +1307,7 @@ module tb_mqv_ecs;
   longint bytes  [NumPorts];
   longint grants [NumPorts];
   longint class_grants[4];
+  longint src_grants[NumCores];
 
   initial begin
     void'($urandom(32'd23));
@@ -1135,6 +1316,8 @@ module tb_mqv_ecs;
     ccfg              = MqvCreditCfgReset;
     ccfg.allow        = '0;
     rx_hdr_valid      = '0;
+    peer_restart      = '0;
+    peer_quiet        = '0;
     rx_hdr            = '0;
     int_req           = '0;
     tx_sent           = '0;
@@ -1166,6 +1349,7 @@ module tb_mqv_ecs;
     host_period       = 7;
     lent_seen         = 0;
     overflow_n        = 0;
+    owner_restarts    = 0;
     foreach (link_offset[r]) link_offset[r] = (r * 3) % 4;
     foreach (im_latency[x]) im_latency[x] = 40 + 17 * x;
     foreach (host_stall[p]) host_stall[p] = 0;
@@ -1256,16 +1440,24 @@ module tb_mqv_ecs;
     traffic_on        = 1;
     run_cycles(4 * 300);
     for (int c = 0; c < 4; c++) class_grants[c] = 0;
+    for (int x = 0; x < NumCores; x++) src_grants[x] = 0;
     for (int k = 0; k < 400; k++) begin
       run_cycles(4);
       for (int j = 0; j < 2; j++) begin
         if (m_grant_now[5][j].valid) class_grants[int'(m_grant_now[5][j].cls)]++;
+        if (m_grant_now[5][j].valid && m_grant_now[5][j].cls == 2'd0) begin
+          src_grants[int'(m_grant_now[5][j].src)]++;
+        end
       end
     end
-    $display("class grants %0d %0d %0d %0d", class_grants[0], class_grants[1], class_grants[2],
-             class_grants[3]);
+    $display("class grants %0d %0d %0d %0d, class 0 by source %0d %0d %0d", class_grants[0],
+             class_grants[1], class_grants[2], class_grants[3], src_grants[0], src_grants[1],
+             src_grants[2]);
     check(class_grants[0] > 2 * class_grants[1] && class_grants[1] > 0,
           "class 0 weighted above class 1");
+    check(src_grants[0] > 2 * src_grants[2] && src_grants[1] > 0
+          && src_grants[1] <= src_grants[2] + src_grants[2] / 2 + 2,
+          "source 0 weighted above source 2, and a weight of 0 acts as 1");
     drain("weights");
     ccfg.class_weight = MqvCreditCfgReset.class_weight;
     ccfg.src_weight   = MqvCreditCfgReset.src_weight;
@@ -1405,6 +1597,70 @@ module tb_mqv_ecs;
       check(room_of(f) == 0, $sformatf("window granted up to R + A, room %0d", room_of(f)));
     end
 
+    // Hot restarts of sources under traffic with losses and cells without a
+    // buffer (R6)
+    traffic_percent = 40;
+    pkt_min         = 64;
+    pkt_max         = 4000;
+    host_period     = 7;
+    lose_percent    = 10;
+    nobuf_percent   = 5;
+    traffic_on      = 1;
+    run_cycles(4 * 200);
+    for (int n = 0; n < 12; n++) begin
+      restart_source((int'(CoreId) + 1 + n % 7) % NumCores, 30);
+      run_cycles(4 * (8 + $urandom_range(30)));
+    end
+
+    // Restarts of loan owners while partial packets fill the buffer (S4)
+    ccfg.port_min   = 13'd0;
+    pkt_min         = 9600;
+    pkt_max         = 9600;
+    traffic_percent = 1000;
+    host_period     = 3;
+    lose_percent    = 0;
+    nobuf_percent   = 0;
+    run_cycles(4 * 1200);
+    for (int n = 0; n < 6; n++) begin
+      int x;
+      x = -1;
+      for (int k = 0; k < 2000 && x < 0; k++) begin
+        run_cycles(4);
+        for (int p = 0; p < NumPorts; p++) begin
+          if (m_owner_ok[p] && m_L[p] > 0 && m_owner[p] / 4 != int'(CoreId)
+              && !quiet_at(m_owner[p] / 4, cycle)) begin
+            x = m_owner[p] / 4;
+          end
+        end
+      end
+      if (x < 0) continue;
+      restart_source(x, 30);
+      run_cycles(4 * 80);
+    end
+    run_cycles(4 * 40);
+    $display("restarts: %0d of them with a loan of the source open", owner_restarts);
+    check(owner_restarts > 0, "a restart ends an open loan");
+    drain("restarts");
+    ccfg.port_min = MqvCreditCfgReset.port_min;
+    run_cycles(4 * 50);
+    for (int x = 0; x < NumCores; x++) begin
+      longint unused;
+      unused = 0;
+      for (int e = 0; e < Entries; e++) unused += m_G[x*32+e] - im_S[x*32+e];
+      check(longint'(inflight[x]) == unused, $sformatf(
+            "after restarts: source %0d reservations %0d, unused credit %0d", x, inflight[x],
+            unused));
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      longint unused;
+      unused = 0;
+      for (int x = 0; x < NumCores; x++) begin
+        for (int c = 0; c < 4; c++) unused += m_G[fidx(x, p, c)] - im_S[fidx(x, p, c)];
+      end
+      check(longint'(port_used[p]) == unused && port_lent[p] == '0, $sformatf(
+            "after restarts: port %0d charged %0d, unused credit %0d", p, port_used[p], unused));
+    end
+
     // Reset in mid-traffic, then a request in the first cycle after it
     traffic_on = 1;
     run_cycles(4 * 300 + 2);
@@ -1419,6 +1675,10 @@ module tb_mqv_ecs;
     world_reset();
     reset_counts();
     rx_hdr_valid = '0;
+    for (int x = 0; x < NumCores; x++) begin
+      peer_restart[x] = rs_pulse[x].exists(cycle);
+      peer_quiet[x]   = quiet_at(x, cycle);
+    end
     tx_sent      = '0;
     acc_valid    = '0;
     lost_valid   = '0;

@@ -42,6 +42,7 @@ module tb_mqv_ibm;
   logic         [NumGroups-1:0] deq_valid;
   logic         [NumGroups-1:0] deq_ready;
   mqv_deq_req_t [NumGroups-1:0] deq;
+  logic         [NumGroups-1:0] group_eligible;
   logic         [ NumLanes-1:0] tx_valid;
   logic         [ NumLanes-1:0] tx_ready;
   mqv_tx_cell_t [ NumLanes-1:0] tx_cell;
@@ -73,6 +74,7 @@ module tb_mqv_ibm;
       .deq_valid_i (deq_valid),
       .deq_ready_o (deq_ready),
       .deq_i       (deq),
+      .group_eligible_i(group_eligible),
       .tx_valid_o  (tx_valid),
       .tx_ready_i  (tx_ready),
       .tx_o        (tx_cell),
@@ -196,6 +198,16 @@ module tb_mqv_ibm;
   bit rd_pref_on;
   logic [NumGroups-1:0] rd_burst;
   int rd_pref[NumGroups];
+
+  // A group can pick while reads of it run and it holds cells
+  always_comb begin
+    for (int g = 0; g < NumGroups; g++) begin
+      group_eligible[g] = 1'b0;
+      for (int v = g * GroupVoqs; v < (g + 1) * GroupVoqs; v++) begin
+        if (dut.u_voq.count_q[v] != 0) group_eligible[g] = (rd_mode != 0) && rd_groups[g];
+      end
+    end
+  end
 
   // Statistics
   int deq_full_slots;
@@ -947,18 +959,10 @@ module tb_mqv_ibm;
       foreach (ref_hist[k]) rate += ref_hist[k];
       fill = int'(pwr_cfg.bank_fill);
 
-      // Channels with a cell offered or a packet open, groups with cells
-      demand_now = 0;
+      // Channels with a cell offered or a packet open, groups that can pick
+      demand_now = $countones(group_eligible);
       for (int c = 0; c < NumChans; c++) begin
         if (cell_valid[c] || dut.u_wr.chain_cells_q[c] != 0) demand_now++;
-      end
-      for (int g = 0; g < NumGroups; g++) begin
-        bit held;
-        held = 0;
-        for (int v = g * GroupVoqs; v < (g + 1) * GroupVoqs; v++) begin
-          if (dut.u_voq.count_q[v] != 0) held = 1;
-        end
-        if (held) demand_now++;
       end
 
       if (!pwr_cfg.bank_sleep) begin
@@ -1078,6 +1082,21 @@ module tb_mqv_ibm;
     check(last_tx_cyc - first_deq_cyc <= 8, $sformatf(
           "eight cells of the one active bank took %0d cycles", last_tx_cyc - first_deq_cyc));
     idle_knobs();
+
+    // Cells of four groups that cannot pick ask for no bank, and the set
+    // grows to two once the groups may pick
+    one = new[4];
+    foreach (one[k]) one[k] = (2 * k + 1) * GroupVoqs + 3;
+    fill_one_bank(0, one, 1);
+    repeat (4 * (int'(pwr_cfg.bank_hold) + 4)) @(negedge clk);
+    check(dut.u_pwr.size_q == 1, "cells of four groups without a pick keep the idle set");
+    rd_pct  = 0;
+    rd_mode = 1;
+    repeat (8) @(negedge clk);
+    check(dut.u_pwr.size_q == 2, $sformatf(
+          "four groups that may pick: set %0d, expected 2", dut.u_pwr.size_q));
+    idle_knobs();
+    drain_all("held cells of four groups");
 
     // Light traffic
     stats_clear();

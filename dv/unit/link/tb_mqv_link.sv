@@ -40,9 +40,11 @@ module tb_mqv_link;
     EvCrcErr    = 5,
     EvMisroute  = 6,
     EvDown      = 7,
-    EvIdleFill  = 8
+    EvIdleFill  = 8,
+    EvRestartRx = 9,
+    EvUpRise    = 10
   } ev_kind_e;
-  localparam int NumKinds = 9;
+  localparam int NumKinds = 11;
 
   typedef enum int {
     FaultNone    = 0,
@@ -57,6 +59,7 @@ module tb_mqv_link;
     mqv_tx_cell_t tx;
     pair_seq_t    pair_seq;
     flow_seq_t    flow_seq;
+    logic         dead;
   } qcell_t;
 
   // Cell expected on a TX link
@@ -64,6 +67,7 @@ module tb_mqv_link;
     logic [63:0] start;
     logic        data;
     logic        fill;
+    logic        restart;
     image_t      image;
   } send_t;
 
@@ -132,8 +136,65 @@ module tb_mqv_link;
     return ~state;
   endfunction
 
-  function automatic image_t make_image(mqv_hdr_t hdr, payload_t payload);
-    body_t body = {payload, hdr};
+  // Restart controls of each core, read by the header model
+  logic [NumCores-1:0] peer_restart[NumCores];
+  logic [NumCores-1:0] peer_quiet  [NumCores];
+
+  // Fixed credit fields per pair, so that every cell shows which pair's
+  // fields it carries
+  function automatic mqv_credit_msg_t req_msg(int src, int dst);
+    return '{count: 7'(16 * src + dst + 1), entry: 5'(3 * src + dst), valid: 1'b1};
+  endfunction
+
+  function automatic mqv_credit_msg_t gnt_msg(int src, int dst);
+    return
+    '{count: 7'(64 + 8 * dst + src), entry: 5'(31 - src - dst), valid: (src + dst) % 3 != 0}
+    ;
+  endfunction
+
+  // The fields follow the slot's destination. A staged cell of this test
+  // may name another OM than its discharge, which the core never does.
+  function automatic image_t make_image(mqv_hdr_t hdr, payload_t payload, int slot_dst = -1);
+    body_t body;
+    int    dst;
+    dst           = (slot_dst < 0) ? int'(hdr.dst) : slot_dst;
+    hdr.req_valid = req_msg(int'(hdr.src), dst).valid;
+    hdr.req_voq   = req_msg(int'(hdr.src), dst).entry;
+    hdr.req_count = req_msg(int'(hdr.src), dst).count;
+    hdr.gnt_valid = gnt_msg(int'(hdr.src), dst).valid;
+    hdr.gnt_flow  = gnt_msg(int'(hdr.src), dst).entry;
+    hdr.gnt_count = gnt_msg(int'(hdr.src), dst).count;
+    // A pair in its restart or quiet period gets empty credit fields
+    if (peer_restart[hdr.src][dst] || peer_quiet[hdr.src][dst]) begin
+      hdr.req_valid = 1'b0;
+      hdr.req_voq   = '0;
+      hdr.req_count = '0;
+      hdr.gnt_valid = 1'b0;
+      hdr.gnt_flow  = '0;
+      hdr.gnt_count = '0;
+    end
+    body = {payload, hdr};
+    return {zlib_crc(body), body};
+  endfunction
+
+  // The IDLE cell of a static slot, with the credit fields of the moment
+  function automatic image_t idle_now(int c, int l);
+    mqv_hdr_t hdr = '0;
+    hdr.dec_arbiter = (c == ArbCore);
+    hdr.ctype       = CellIdle;
+    hdr.src         = core_id_t'(c);
+    hdr.dst         = core_id_t'((c + l) % NumCores);
+    return make_image(hdr, '0);
+  endfunction
+
+  // A RESTART cell carries src, dst and type only
+  function automatic image_t restart_image(int c, int l);
+    mqv_hdr_t hdr = '0;
+    body_t    body;
+    hdr.ctype = CellRestart;
+    hdr.src   = core_id_t'(c);
+    hdr.dst   = core_id_t'((c + l) % NumCores);
+    body      = {payload_t'(0), hdr};
     return {zlib_crc(body), body};
   endfunction
 
@@ -153,33 +214,39 @@ module tb_mqv_link;
   // Devices under test
   // ==========================================================================
 
-  logic                         rst_n       [NumCores];
-  mqv_rt_cfg_t                  cfg         [NumCores];
-  logic                         synced      [NumCores];
-  slot_t                        slot        [NumCores];
-  logic          [         1:0] phase       [NumCores];
-  logic          [NumLinks-1:0] tx_valid    [NumCores];
-  logic          [NumLinks-1:0] tx_ready    [NumCores];
-  mqv_tx_cell_t  [NumLinks-1:0] tx_cell     [NumCores];
-  logic          [NumLinks-1:0] st_due      [NumCores];
-  logic          [NumLinks-1:0] st_depart   [NumCores];
-  logic          [NumLinks-1:0] dis_depart  [NumCores];
-  beat_t         [NumLinks-1:0] tx_data     [NumCores];
-  logic          [NumLinks-1:0] tx_sof      [NumCores];
-  logic          [NumLinks-1:0] tx_lvalid   [NumCores];
-  logic          [NumLinks-1:0] tx_sleep    [NumCores];
-  beat_t         [NumLinks-1:0] rx_data     [NumCores];
-  logic          [NumLinks-1:0] rx_sof      [NumCores];
-  logic          [NumLinks-1:0] rx_lvalid   [NumCores];
-  logic          [NumLinks-1:0] rx_up_in    [NumCores];
-  logic          [NumLinks-1:0] rx_valid    [NumCores];
-  mqv_rx_cell_t  [NumLinks-1:0] rx_cell     [NumCores];
-  logic          [NumLinks-1:0] rx_hdr_valid[NumCores];
-  mqv_hdr_t      [NumLinks-1:0] rx_hdr      [NumCores];
-  logic          [NumLinks-1:0] rx_up       [NumCores];
-  mqv_link_ev_t                 ev          [NumCores];
-  logic          [NumLinks-1:0] idle_fill   [NumCores];
-  mqv_dec_view_t                dec_view    [NumCores];
+  logic                           rst_n       [NumCores];
+  mqv_rt_cfg_t                    cfg         [NumCores];
+  logic                           synced      [NumCores];
+  slot_t                          slot        [NumCores];
+  logic            [         1:0] phase       [NumCores];
+  logic            [NumLinks-1:0] tx_valid    [NumCores];
+  logic            [NumLinks-1:0] tx_ready    [NumCores];
+  mqv_tx_cell_t    [NumLinks-1:0] tx_cell     [NumCores];
+  logic            [NumLinks-1:0] st_due      [NumCores];
+  logic            [NumLinks-1:0] st_depart   [NumCores];
+  logic            [NumLinks-1:0] dis_depart  [NumCores];
+  beat_t           [NumLinks-1:0] tx_data     [NumCores];
+  logic            [NumLinks-1:0] tx_sof      [NumCores];
+  logic            [NumLinks-1:0] tx_lvalid   [NumCores];
+  logic            [NumLinks-1:0] tx_sleep    [NumCores];
+  beat_t           [NumLinks-1:0] rx_data     [NumCores];
+  logic            [NumLinks-1:0] rx_sof      [NumCores];
+  logic            [NumLinks-1:0] rx_lvalid   [NumCores];
+  logic            [NumLinks-1:0] rx_up_in    [NumCores];
+  logic            [NumLinks-1:0] rx_valid    [NumCores];
+  mqv_rx_cell_t    [NumLinks-1:0] rx_cell     [NumCores];
+  logic            [NumLinks-1:0] rx_hdr_valid[NumCores];
+  mqv_hdr_t        [NumLinks-1:0] rx_hdr      [NumCores];
+  logic            [NumLinks-1:0] rx_up       [NumCores];
+  mqv_link_ev_t                   ev          [NumCores];
+  logic            [NumLinks-1:0] idle_fill   [NumCores];
+  mqv_dec_view_t                  dec_view    [NumCores];
+  mqv_credit_msg_t [NumCores-1:0] crd_req     [NumCores];
+  mqv_credit_msg_t [NumCores-1:0] crd_gnt     [NumCores];
+  logic            [NumCores-1:0] crd_sent    [NumCores];
+  logic            [NumLinks-1:0] tx_restart  [NumCores];
+  logic            [NumLinks-1:0] restart_rx  [NumCores];
+  logic            [NumLinks-1:0] up_rise     [NumCores];
 
   for (genvar c = 0; c < NumCores; c++) begin : g_core
     mqv_link #(
@@ -193,6 +260,9 @@ module tb_mqv_link;
         .slot_i            (slot[c]),
         .phase_i           (phase[c]),
         .row_i             ('0),
+        .tx_restart_i      (tx_restart[c]),
+        .peer_restart_i    (peer_restart[c]),
+        .peer_quiet_i      (peer_quiet[c]),
         .hdr_dec_i         ((c == ArbCore) ? ArbFlag : '0),
         .dec_view_i        (dec_view[c]),
         .tx_valid_i        (tx_valid[c]),
@@ -214,9 +284,19 @@ module tb_mqv_link;
         .rx_hdr_valid_o    (rx_hdr_valid[c]),
         .rx_hdr_o          (rx_hdr[c]),
         .rx_up_o           (rx_up[c]),
+        .restart_rx_o      (restart_rx[c]),
+        .rx_up_rise_o      (up_rise[c]),
         .ev_o              (ev[c]),
-        .idle_fill_o       (idle_fill[c])
+        .idle_fill_o       (idle_fill[c]),
+        .crd_req_i         (crd_req[c]),
+        .crd_gnt_i         (crd_gnt[c]),
+        .crd_sent_o        (crd_sent[c])
     );
+
+    for (genvar j = 0; j < NumCores; j++) begin : g_pair
+      assign crd_req[c][j] = req_msg(c, j);
+      assign crd_gnt[c][j] = gnt_msg(c, j);
+    end
   end
 
   // CRC units on their own for the vector test
@@ -268,6 +348,9 @@ module tb_mqv_link;
   int                 fault_count    [NumLinks] [NumCores];
   logic               dark_req       [NumLinks] [NumCores];
   int                 due_pct        [NumCores];
+  logic               restart_req    [NumCores] [NumCores];
+  int                 quiet_left     [NumCores] [NumCores];
+  int                 send_left      [NumCores] [NumLinks];
 
   // ==========================================================================
   // Stimulus and fabric state
@@ -299,7 +382,6 @@ module tb_mqv_link;
   send_t              sends          [NumCores] [NumLinks] [        $];
   pair_seq_t          pair_cnt       [NumCores] [NumCores];
   flow_seq_t          flow_cnt       [NumCores] [ NumVoqs];
-  image_t             idle_image     [NumCores] [NumLinks];
   logic               alive          [NumCores];
   logic               prev_synced    [NumCores];
   logic         [1:0] prev_phase     [NumCores];
@@ -333,12 +415,17 @@ module tb_mqv_link;
   int unsigned        deferred_sends;
   logic         [2:0] en_hist        [NumCores] [NumLinks];
   int unsigned        dis_discarded;
+  int unsigned        sent_reports;
+  int unsigned        restart_sent;
+  int unsigned        dead_static;
+  int unsigned        dead_staged;
+  int unsigned        dead_pushed;
 
   // ==========================================================================
   // Model helpers
   // ==========================================================================
 
-  function automatic image_t data_image(int c, qcell_t q);
+  function automatic image_t data_image(int c, qcell_t q, int slot_dst = -1);
     mqv_hdr_t hdr = '0;
     hdr.dec_arbiter = (c == ArbCore);
     hdr.ctype       = CellData;
@@ -351,7 +438,7 @@ module tb_mqv_link;
     hdr.sop         = q.tx.sop;
     hdr.eop         = q.tx.eop;
     hdr.len         = q.tx.len;
-    return make_image(hdr, mask_payload(q.tx.data, q.tx.len));
+    return make_image(hdr, mask_payload(q.tx.data, q.tx.len), slot_dst);
   endfunction
 
   function automatic void push_ev(int c, int l, ev_kind_e kind);
@@ -421,6 +508,9 @@ module tb_mqv_link;
     if (hdr.dst != core_id_t'(j)) push_ev(j, r, EvMisroute);
     else if (hdr.ctype == CellData) push_ev(j, r, EvCellsRx);
     else if (hdr.ctype == CellIdle) push_ev(j, r, EvIdleRx);
+    if (forward && hdr.ctype == CellRestart && int'(hdr.src) == (j - r + NumCores) % NumCores) begin
+      push_ev(j, r, EvRestartRx);
+    end
     if (forward) begin
       exp_hdr[j][r].push_back('{stamp: cyc, rx: '{hdr: hdr, data: image[CellBits-33:96]}});
       if (hdr.ctype == CellData) begin
@@ -430,6 +520,7 @@ module tb_mqv_link;
     if (rx_up_in[j][r] && !rxm_up[j][r] && rxm_good_run[j][r] >= thresh(cfg[j].up_good)) begin
       rxm_up[j][r]      = 1'b1;
       rxm_changed[j][r] = cyc;
+      push_ev(j, r, EvUpRise);
     end
   endfunction
 
@@ -454,6 +545,22 @@ module tb_mqv_link;
       begin
         logic kill;
         kill = !synced[c] || (prev_synced[c] && phase[c] != prev_phase[c] + 2'd1);
+
+        // A peer restart marks every cell toward the peer that has not left
+        // and starts its pair and flow sequences again, before the take of
+        // this cycle
+        for (int x = 0; x < NumCores; x++) begin
+          if (!peer_restart[c][x]) continue;
+          pair_cnt[c][x] = '0;
+          for (int v = 0; v < NumVoqs; v++) if (v / (NumVoqs / NumCores) == x) flow_cnt[c][v] = '0;
+          for (int l = 0; l < NumLinks; l++) begin
+            foreach (st_q[c][l][k])
+            if (int'(st_q[c][l][k].tx.voq.om) == x) st_q[c][l][k].dead = 1'b1;
+            foreach (dis_q[c][l][k])
+            if (int'(dis_q[c][l][k].tx.voq.om) == x) dis_q[c][l][k].dead = 1'b1;
+          end
+        end
+
         for (int l = 0; l < NumLinks; l++) begin
           logic  exp_ready;
           logic  take_data;
@@ -501,16 +608,30 @@ module tb_mqv_link;
             link_on = cfg[c].tx_enable[l] || (c == ArbCore && en_hist[c][l] != '0);
             if (link_on && !cfg[c].tx_enable[l]) deferred_sends++;
             en_hist[c][l] = {en_hist[c][l][1:0], cfg[c].tx_enable[l]};
+            // The pair's fields go when the static link sends to its own OM,
+            // and never with a RESTART cell
+            `CHECK(crd_sent[c][(c+l)%NumCores] == (link_on && (dis_tab[c].exists(depart
+                       ) ? dis_tab[c][depart] == l : !tx_restart[c][l])),
+                       ("core %0d link %0d sent report %0b", c, l, crd_sent[c][(c+l)%NumCores]))
+            if (crd_sent[c][(c+l)%NumCores]) sent_reports++;
             if (link_on) begin
-              send.start = 64'(cyc + SlotBeats);
-              send.fill  = 1'b0;
+              send.start   = 64'(cyc + SlotBeats);
+              send.fill    = 1'b0;
+              send.restart = 1'b0;
               if (dis_tab[c].exists(depart)) begin
-                if (due) begin
-                  send.data  = 1'b1;
-                  send.image = data_image(c, dis_q[c][l].pop_front());
-                  take_dis   = 1'b1;
+                if (due && !dis_q[c][l][0].dead) begin
+                  send.data = 1'b1;
+                  send.image =
+                      data_image(c, dis_q[c][l].pop_front(), (c + dis_tab[c][depart]) % NumCores);
+                  take_dis = 1'b1;
                 end else begin
                   mqv_hdr_t hdr = '0;
+                  if (due) begin
+                    void'(dis_q[c][l].pop_front());
+                    push_ev(c, l, EvStageDrop);
+                    take_dis = 1'b1;
+                    dead_staged++;
+                  end
                   hdr.dec_arbiter = (c == ArbCore);
                   hdr.ctype  = CellIdle;
                   hdr.src    = core_id_t'(c);
@@ -520,15 +641,29 @@ module tb_mqv_link;
                   send.image = make_image(hdr, '0);
                 end
                 if (st_q[c][l].size() != 0 && owed[c][l] != 0) held_static++;
-              end else if (st_q[c][l].size() != 0 && owed[c][l] != 0) begin
+              end else if (st_q[c][l].size() != 0 && owed[c][l] != 0 &&
+                           !st_q[c][l][0].dead && !tx_restart[c][l]) begin
                 owed[c][l]--;
                 taken_cyc[c][l] = cyc;
                 send.data = 1'b1;
                 send.image = data_image(c, st_q[c][l].pop_front());
                 take_data = 1'b1;
               end else begin
-                send.data  = 1'b0;
-                send.image = idle_image[c][l];
+                // A cell toward a restarted peer leaves the queue in its
+                // slot and is counted, and the slot carries what it would
+                // carry without it
+                if (st_q[c][l].size() != 0 && owed[c][l] != 0) begin
+                  owed[c][l]--;
+                  taken_cyc[c][l] = cyc;
+                  void'(st_q[c][l].pop_front());
+                  push_ev(c, l, EvStageDrop);
+                  take_data = 1'b1;
+                  dead_static++;
+                end
+                send.data    = 1'b0;
+                send.restart = tx_restart[c][l];
+                send.image   = tx_restart[c][l] ? restart_image(c, l) : idle_now(c, l);
+                if (tx_restart[c][l]) restart_sent++;
               end
               sends[c][l].push_back(send);
             end
@@ -546,11 +681,16 @@ module tb_mqv_link;
           // Handshake, stamped in the model
           if (tx_valid[c][l] && tx_ready[c][l]) begin
             qcell_t q;
-            q.tx       = tx_cell[c][l];
+            q.tx = tx_cell[c][l];
             q.pair_seq = pair_cnt[c][tx_cell[c][l].voq.om];
             q.flow_seq = flow_cnt[c][voq_index(tx_cell[c][l].voq)];
-            pair_cnt[c][tx_cell[c][l].voq.om]++;
-            flow_cnt[c][voq_index(tx_cell[c][l].voq)]++;
+            q.dead = peer_restart[c][tx_cell[c][l].voq.om] || peer_quiet[c][tx_cell[c][l].voq.om];
+            if (q.dead) begin
+              dead_pushed++;
+            end else begin
+              pair_cnt[c][tx_cell[c][l].voq.om]++;
+              flow_cnt[c][voq_index(tx_cell[c][l].voq)]++;
+            end
             if (q.tx.discharge) begin
               int lead;
               lead = (int'(q.tx.target) - int'(slot[c] + 1) + 128) % 128;
@@ -573,7 +713,9 @@ module tb_mqv_link;
                 tx_lvalid[c][l] && tx_sof[c][l] == (b == 0) && phase[c] == 2'(b) && tx_data[c][l] == sends[c][l][0].image[BeatBits*b+:BeatBits],
                 ("core %0d link %0d beat %0d wrong (valid %0b sof %0b)", c, l, b, tx_lvalid[c][l], tx_sof[c][l]))
             if (b == SlotBeats - 1) begin
-              push_ev(c, l, sends[c][l][0].data ? EvCellsTx : EvIdleTx);
+              if (!sends[c][l][0].restart) begin
+                push_ev(c, l, sends[c][l][0].data ? EvCellsTx : EvIdleTx);
+              end
               if (sends[c][l][0].fill) push_ev(c, l, EvIdleFill);
               void'(sends[c][l].pop_front());
             end
@@ -694,6 +836,8 @@ module tb_mqv_link;
       for (int l = 0; l < NumLinks; l++) begin
         logic [NumKinds-1:0] pulse;
         pulse = {
+          up_rise[c][l],
+          restart_rx[c][l],
           idle_fill[c][l],
           ev[c].down[l],
           ev[c].misroute[l],
@@ -795,6 +939,18 @@ module tb_mqv_link;
       if (dis_tab[c].exists(int'(core_slot[c] + 1) % 128)) begin
         dec_view[c].depart.discharge = 1'b1;
         dec_view[c].depart.shift = 3'(dis_tab[c][int'(core_slot[c]+1)%128]);
+      end
+
+      // Peer restart controls: a pulse, a quiet level and RESTART links
+      for (int x = 0; x < NumCores; x++) begin
+        peer_restart[c][x] = rst_n[c] && restart_req[c][x];
+        restart_req[c][x]  = 1'b0;
+        peer_quiet[c][x]   = quiet_left[c][x] != 0;
+        if (quiet_left[c][x] != 0) quiet_left[c][x]--;
+      end
+      for (int l = 0; l < NumLinks; l++) begin
+        tx_restart[c][l] = send_left[c][l] != 0;
+        if (send_left[c][l] != 0) send_left[c][l]--;
       end
 
       // Releases of queued static cells come at slot starts, one per slot at
@@ -918,6 +1074,14 @@ module tb_mqv_link;
     fault_count[r][j] = count;
   endtask
 
+  // Restart toward peer x as the restart unit drives it, with RESTART cells
+  // on the static link toward x for part of the quiet period when asked
+  task automatic restart_peer(int c, int x, int quiet_slots, int send_slots);
+    restart_req[c][x] = 1'b1;
+    if (quiet_left[c][x] < quiet_slots * SlotBeats) quiet_left[c][x] = quiet_slots * SlotBeats;
+    if (send_slots > 0) send_left[c][(x-c+NumCores)%NumCores] = send_slots * SlotBeats;
+  endtask
+
   task automatic wait_chassis_pulse();
     @(posedge clk);
     while (((cyc - SyncStart) % SyncEvery) != 1) @(posedge clk);
@@ -1021,18 +1185,20 @@ module tb_mqv_link;
       rx_sof[c]         = '0;
       rx_data[c]        = '0;
       rx_up_in[c]       = '1;
+      tx_restart[c]     = '0;
+      peer_restart[c]   = '0;
+      peer_quiet[c]     = '0;
+      for (int x = 0; x < NumCores; x++) begin
+        restart_req[c][x] = 1'b0;
+        quiet_left[c][x]  = 0;
+        send_left[c][x]   = 0;
+      end
       reset_model(c);
       for (int l = 0; l < NumLinks; l++) begin
-        mqv_hdr_t hdr = '0;
-        drv_valid[c][l]  = 1'b0;
-        drv_cell[c][l]   = '0;
-        up_req[c][l]     = 1'b1;
-        in_index[c][l]   = '0;
-        hdr.dec_arbiter  = (c == ArbCore);
-        hdr.ctype        = CellIdle;
-        hdr.src          = core_id_t'(c);
-        hdr.dst          = core_id_t'((c + l) % NumCores);
-        idle_image[c][l] = make_image(hdr, '0);
+        drv_valid[c][l] = 1'b0;
+        drv_cell[c][l]  = '0;
+        up_req[c][l]    = 1'b1;
+        in_index[c][l]  = '0;
       end
     end
     /*verilator unroll_disable*/
@@ -1061,6 +1227,11 @@ module tb_mqv_link;
     held_static         = 0;
     deferred_sends      = 0;
     dis_discarded       = 0;
+    sent_reports        = 0;
+    restart_sent        = 0;
+    dead_static         = 0;
+    dead_staged         = 0;
+    dead_pushed         = 0;
 
     // Link thresholds differ per core, including the zero settings
     cfg_req[2].down_crc = 4'd2;
@@ -1267,6 +1438,7 @@ module tb_mqv_link;
       $display("[%0d] discharge: idle fill %0d, stage drops %0d, static cells held %0d, late %0d",
                cyc, tally[EvIdleFill], tally[EvStageDrop], held_static, dis_discarded);
     end
+    `CHECK(sent_reports > 1000, ("pair sent reports %0d", sent_reports))
 
     // Slot timer realign under traffic
     $display("[%0d] phase: realign", cyc);
@@ -1296,6 +1468,66 @@ module tb_mqv_link;
     `CHECK(rst_n[3] && first_sof_link[3] >= 0, ("core 3 reset not released on a sof"))
     wait_chassis_pulse();
     wait_slots(150);
+
+    // Link-up restart of core 2 toward core 5 under traffic, RESTART heard
+    // again, and a core restart of core 6 (every link, every peer quiet)
+    $display("[%0d] phase: restart", cyc);
+    set_load(60);
+    begin
+      int mark_drop;
+      int mark_heard;
+      int mark_sent;
+      mark_drop  = tally[EvStageDrop];
+      mark_heard = tally[EvRestartRx];
+      mark_sent  = restart_sent;
+      restart_peer(2, 5, 40, 30);
+      wait_slots(9);
+      restart_peer(2, 5, 40, 0);
+      wait_cycles(3);
+      restart_peer(2, 5, 40, 0);
+      for (int x = 0; x < NumCores; x++) restart_peer(6, x, 30, 0);
+      for (int l = 0; l < NumLinks; l++) send_left[6][l] = 25 * SlotBeats;
+      wait_slots(60);
+      `CHECK(tally[EvStageDrop] > mark_drop, ("no cell dropped toward a restarted peer"))
+      `CHECK(restart_sent - mark_sent >= 30 + 8 * 24,
+             ("only %0d RESTART cells sent", restart_sent - mark_sent))
+      `CHECK(tally[EvRestartRx] - mark_heard >= 30 + 8 * 24,
+             ("only %0d RESTART cells heard", tally[EvRestartRx] - mark_heard))
+
+      // Restarts under discharge slots drop staged cells of the peer
+      for (int n = 0; n < 120; n++) begin
+        int c;
+        int t;
+        c = $urandom_range(NumCores - 1);
+        if (phase[c] == 2'd1 && n % 3 == 0) begin
+          t = (int'(slot[c]) + 4) % 128;
+          if (!dis_tab[c].exists(
+                  t
+              ) && !dis_tab[c].exists(
+                  (t + 1) % 128
+              ) && !dis_tab[c].exists(
+                  (t + 127) % 128
+              )) begin
+            dis_tab[c][t] = $urandom_range(NumCores - 1);
+            for (int l = 0; l < NumLinks; l++) begin
+              if (dis_todo[c][l].size() == 0 &&
+                  (dis_q[c][l].size() == 0 || int'(dis_q[c][l][$].tx.target) != t)) begin
+                dis_todo[c][l].push_back(t);
+              end
+            end
+            if ($urandom_range(1) == 0) restart_peer(c, $urandom_range(NumCores - 1), 2, 0);
+          end
+        end
+        if ($urandom_range(7) == 0) restart_peer(c, $urandom_range(NumCores - 1), 3, 0);
+        wait_cycles($urandom_range(1, 8));
+      end
+      wait_slots(20);
+      `CHECK(dead_staged > 0 && dead_static > 0 && dead_pushed > 0,
+             ("dead cells: %0d staged, %0d static, %0d offered", dead_staged, dead_static,
+              dead_pushed))
+      $display("[%0d] restart: RESTART sent %0d, dropped %0d static, %0d staged, %0d offered", cyc,
+               restart_sent, dead_static, dead_staged, dead_pushed);
+    end
 
     // Mixed faults at moderate load
     $display("[%0d] phase: mixed", cyc);
@@ -1330,6 +1562,7 @@ module tb_mqv_link;
     `CHECK(backpressure > 100, ("only %0d cycles of backpressure", backpressure))
     `CHECK(dis_refused > 0, ("full discharge queue never refused a cell"))
     `CHECK(first_sof_seen > 0, ("no cell taken from the first cycle after reset"))
+    `CHECK(tally[EvUpRise] > 4, ("only %0d link-up events", tally[EvUpRise]))
 
     $display("[%0d] events: cells_tx %0d idle_tx %0d stage_drop %0d cells_rx %0d idle_rx %0d", cyc,
              tally[EvCellsTx], tally[EvIdleTx], tally[EvStageDrop], tally[EvCellsRx],

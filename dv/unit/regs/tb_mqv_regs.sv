@@ -1180,7 +1180,7 @@ module tb_mqv_regs;
       check(data[h("MQV_COMMIT_REFUSED_SHIFT")], "bit 30 held until the next COMMIT write");
     end
     check(h("MQV_IRQ_COMMIT_REFUSED") == 32'h80 && h("MQV_IRQ_DIS_LATE") == 32'h100 && h(
-          "MQV_IRQ_ALL") == 32'h3FF, "header discharge IRQ bits");
+          "MQV_IRQ_ALL") == 32'h7FF, "header discharge IRQ bits");
 
     // The bound's edges are accepted, and the write clears bit 30 at once
     for (int n = 0; n < 3; n++) begin
@@ -1297,14 +1297,14 @@ module tb_mqv_regs;
   // ==========================================================================
 
   // Reset values of the credit register table
-  function automatic mqv_credit_cfg_t spec_crd_reset();
+  function automatic mqv_credit_cfg_t spec_crd_reset(int unsigned cells = 4096);
     mqv_credit_cfg_t value;
-    value.window    = 6'd32;
+    value.window    = 6'd48;
     value.ctrl_wait = 8'd16;
-    value.port_min  = 13'd64;
-    value.port_cap  = 13'd1024;
+    value.port_min  = 13'((cells / 8 - 48 < 64) ? cells / 8 - 48 : 64);
+    value.port_cap  = 13'(cells / 4);
     for (int c = 0; c < 4; c++) begin
-      value.allow[c]        = 6'd4;
+      value.allow[c]        = (cells >= 2048) ? 6'd4 : 6'd0;
       value.class_weight[c] = 4'd1;
     end
     for (int x = 0; x < 8; x++) begin
@@ -1363,7 +1363,7 @@ module tb_mqv_regs;
   task automatic test_crd_reset_values();
     mqv_credit_cfg_t reset_cfg = spec_crd_reset();
     check(crd_cfg == reset_cfg, "active credit configuration at reset");
-    rd_check(h("MQV_CRD_WINDOW_OFFSET"), 32'd32, "CRD_WINDOW reset");
+    rd_check(h("MQV_CRD_WINDOW_OFFSET"), 32'd48, "CRD_WINDOW reset");
     rd_check(h("MQV_CRD_ALLOW_OFFSET"), 32'h0404_0404, "CRD_ALLOW reset");
     rd_check(h("MQV_CTRL_WAIT_OFFSET"), 32'd16, "CTRL_WAIT reset");
     rd_check(h("MQV_EGR_CLASS_WEIGHT_OFFSET"), 32'h0000_1111, "EGR_CLASS_WEIGHT reset");
@@ -1374,7 +1374,7 @@ module tb_mqv_regs;
       rd_check(h("MQV_EGR_RATE_BASE") + h("MQV_EGR_RATE_STRIDE") * p, 32'd2083, $sformatf(
                "EGR_RATE[%0d] reset", p));
     end
-    check(h("MQV_CRD_WINDOW_RESET") == 32 && h("MQV_CRD_ALLOW_RESET") == 32'h0404_0404 && h(
+    check(h("MQV_CRD_WINDOW_RESET") == 48 && h("MQV_CRD_ALLOW_RESET") == 32'h0404_0404 && h(
           "MQV_CTRL_WAIT_RESET") == 16 && h("MQV_EGR_CLASS_WEIGHT_RESET") == 32'h1111 && h(
           "MQV_EGR_SRC_WEIGHT_RESET") == 32'h1111_1111 && h("MQV_EGR_PORT_MIN_RESET") == 64 && h(
           "MQV_EGR_PORT_CAP_RESET") == 1024 && h("MQV_EGR_RATE_RESET") == 2083 && h(
@@ -1665,16 +1665,16 @@ module tb_mqv_regs;
     wr(h("MQV_IRQ_ENABLE_OFFSET"), 32'h0);
   endtask
 
-  // With 512 cells the share may be at most 512 / 8 - 40 = 24, so the reset
-  // share of 64 is refused
+  // With 512 cells the share may be at most 512 / 8 - 40 = 24. The build
+  // resets it to 16 and A to 0, so its reset values commit.
   task automatic test_crd_small_buffer();
     int shares [4] = '{0, 24, 25, 64};
     bit refused[4] = '{0, 0, 1, 1};
     small_addr  = 12'(h("MQV_EGR_PORT_MIN_OFFSET"));
     small_write = 1'b0;
     step(1);
-    check(small_refuse && small_cfg == spec_crd_reset(), "small buffer: reset share refused");
-    check(small_hit && small_rdata == 32'd64, "small buffer: EGR_PORT_MIN reads 64");
+    check(!small_refuse && small_cfg == spec_crd_reset(512), "small buffer: reset values accepted");
+    check(small_hit && small_rdata == 32'd16, "small buffer: EGR_PORT_MIN reads 16");
     foreach (shares[n]) begin
       small_wdata = 32'(shares[n]);
       small_write = 1'b1;
@@ -1714,7 +1714,7 @@ module tb_mqv_regs;
     check(crd_cfg == spec_crd_reset(), "credit configuration resets");
     release_reset("CTRL_WAIT write in the first cycle after reset");
     rd_check(h("MQV_CTRL_WAIT_OFFSET"), 32'd77, "CTRL_WAIT written in the first cycle");
-    rd_check(h("MQV_CRD_WINDOW_OFFSET"), 32'd32, "CRD_WINDOW shadow reset");
+    rd_check(h("MQV_CRD_WINDOW_OFFSET"), 32'd48, "CRD_WINDOW shadow reset");
     rd_check(h("MQV_EGR_RATE_BASE"), 32'd2083, "EGR_RATE shadow reset");
     rd_check(ctr_addr(6, 2, 0), 32'h0, "ECS_GRANTS reset");
     rd_check(ctr_addr(7, 5, 1), 32'h0, "ECS_WAKE reset");

@@ -67,6 +67,9 @@ module tb_mqv_reseq #(
   mqv_acc_ev_t   [NumLanes-1:0]       acc;
   logic          [  NumSrc-1:0]       lost_valid;
   logic          [  NumSrc-1:0][LostBits-1:0] lost_cells;
+  logic          [  NumSrc-1:0]       peer_restart;
+  logic          [  NumSrc-1:0]       peer_quiet;
+  logic          [  NumSrc-1:0]       quiet_drop;
 
   mqv_reseq #(
       .Cfg(Cfg)
@@ -75,6 +78,8 @@ module tb_mqv_reseq #(
       .rst_ni       (rst_n),
       .cfg_i        (cfg),
       .slot_start_i (slot_start),
+      .peer_restart_i(peer_restart),
+      .peer_quiet_i (peer_quiet),
       .rx_valid_i   (rx_valid),
       .rx_i         (rx),
       .alloc_valid_i(alloc_valid),
@@ -89,7 +94,8 @@ module tb_mqv_reseq #(
       .acc_o        (acc),
       .lost_valid_o (lost_valid),
       .lost_cells_o (lost_cells),
-      .ev_o         (ev)
+      .ev_o         (ev),
+      .quiet_drop_o (quiet_drop)
   );
 
   // counters read back over APB
@@ -98,6 +104,12 @@ module tb_mqv_reseq #(
   mqv_rt_cfg_t        regs_cfg;
   logic               irq;
   logic         [7:0] clk_hold;
+  mqv_pwr_ev_t        pwr_ev;
+
+  always_comb begin
+    pwr_ev            = '0;
+    pwr_ev.quiet_drop = quiet_drop;
+  end
 
   mqv_regs #(
       .Cfg(Cfg)
@@ -117,6 +129,7 @@ module tb_mqv_reseq #(
       .link_ev_i   ('0),
       .reseq_ev_i  (ev),
       .ebm_ev_i    ('0),
+      .pwr_ev_i    (pwr_ev),
       .clk_hold_o  (clk_hold),
       .irq_o       (irq)
   );
@@ -210,6 +223,74 @@ module tb_mqv_reseq #(
   end
 
   // ==========================================================================
+  // Peer restarts and quiet periods
+  // ==========================================================================
+
+  // A pulse due in cycle c is seen by the edge that ends cycle c, and the
+  // quiet period follows from the next cycle
+  longint restart_cycle[NumSrc][$];
+  longint quiet_from   [NumSrc][$];
+  longint quiet_to     [NumSrc][$];
+
+  always @(negedge clk) begin
+    for (int s = 0; s < NumSrc; s++) begin
+      peer_restart[s] <= 1'b0;
+      if (restart_cycle[s].size() != 0 && restart_cycle[s][0] <= cycle) begin
+        peer_restart[s] <= 1'b1;
+        void'(restart_cycle[s].pop_front());
+      end
+      while (quiet_to[s].size() != 0 && quiet_to[s][0] <= cycle) begin
+        void'(quiet_from[s].pop_front());
+        void'(quiet_to[s].pop_front());
+      end
+      peer_quiet[s] <= quiet_from[s].size() != 0 && cycle >= quiet_from[s][0];
+    end
+  end
+
+  // Pulses of one source are scheduled in order. A pulse inside a quiet
+  // period extends it.
+  task automatic restart_at(input int src, input longint at, input int quiet_cycles);
+    restart_cycle[src].push_back(at);
+    if (quiet_to[src].size() != 0 && quiet_to[src][$] > at) begin
+      quiet_to[src][$] = at + 1 + quiet_cycles;
+    end else begin
+      quiet_from[src].push_back(at + 1);
+      quiet_to[src].push_back(at + 1 + quiet_cycles);
+    end
+  endtask
+
+  function automatic longint quiet_end(input int src);
+    return quiet_to[src].size() != 0 ? quiet_to[src][$] : -1;
+  endfunction
+
+  task automatic restart_clear();
+    for (int s = 0; s < NumSrc; s++) begin
+      restart_cycle[s].delete();
+      quiet_from[s].delete();
+      quiet_to[s].delete();
+    end
+  endtask
+
+  // Cycles from each pulse to the end of its flush inside the unit
+  longint flush_start[NumSrc];
+  longint flush_longest = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < NumSrc; s++) begin
+        if (peer_restart[s]) flush_start[s] = cycle;
+        if (dut.flush_done[s] && cycle - flush_start[s] > flush_longest)
+          flush_longest = cycle - flush_start[s];
+        if ($test$plusargs("trace_flush") && dut.flush_q[s])
+          $display("FLUSH cyc %0d src %0d head %0d hole %0b pick %0b find %0b skip %0b dist %0d sel %0b/%0d %0b/%0d",
+                   cycle, s, dut.head_q[s], dut.hole[s], dut.pick[s], dut.find_valid_q[s],
+                   dut.skip_apply[s], dut.skip_dist[s], dut.sel_a_valid, dut.sel_a,
+                   dut.sel_b_valid, dut.sel_b);
+      end
+    end
+  end
+
+  // ==========================================================================
   // Egress buffer tokens
   // ==========================================================================
 
@@ -273,7 +354,9 @@ module tb_mqv_reseq #(
   expect_t m_rel       [NumSrc] [     $];
   int m_late[NumSrc], m_dup[NumSrc], m_oow[NumSrc], m_nobuf[NumSrc], m_lost[NumSrc];
   int d_late[NumSrc], d_dup[NumSrc], d_oow[NumSrc], d_nobuf[NumSrc], d_lost[NumSrc];
+  int m_quiet[NumSrc], d_quiet[NumSrc];
   int rel_count;
+  int m_flushes;
 
   // Accepts and skips of the model, due at the unit's outputs one cycle later
   typedef struct {
@@ -310,6 +393,8 @@ module tb_mqv_reseq #(
       d_oow[s]   = 0;
       d_nobuf[s] = 0;
       d_lost[s]  = 0;
+      m_quiet[s] = 0;
+      d_quiet[s] = 0;
       m_acc[s]        = 0;
       m_stored[s]     = 0;
       d_acc[s]        = 0;
@@ -321,6 +406,7 @@ module tb_mqv_reseq #(
     end
     for (int l = 0; l < NumLanes; l++) acc_due[l].valid = 0;
     rel_count = 0;
+    m_flushes = 0;
   endtask
 
   function automatic bit m_hole(input int s);
@@ -341,8 +427,9 @@ module tb_mqv_reseq #(
       // scheduler events of the cells and skips of the previous edge
       for (int l = 0; l < NumLanes; l++) begin
         check(acc_valid[l] == acc_due[l].valid && (!acc_valid[l] || acc[l] == acc_due[l].ev),
-              $sformatf("lane %0d accept event %0b %p, expected %0b %p", l, acc_valid[l], acc[l],
-                        acc_due[l].valid, acc_due[l].ev));
+              $sformatf("lane %0d accept event %0b %p, expected %0b %p (quiet %b flush %b)", l,
+                        acc_valid[l], acc[l], acc_due[l].valid, acc_due[l].ev, dut.quiet_q,
+                        dut.flush_q));
         if (acc_valid[l]) begin
           d_acc[int'(acc[l].flow.src)]++;
           if (acc[l].stored) d_stored[int'(acc[l].flow.src)]++;
@@ -379,7 +466,10 @@ module tb_mqv_reseq #(
 
       // arrivals in lane order
       for (int l = 0; l < NumLanes; l++) begin
-        if (rx_valid[l]) begin
+        if (rx_valid[l] && (peer_quiet[int'(rx[l].hdr.src)] || peer_restart[int'(rx[l].hdr.src)]))
+        begin
+          m_quiet[int'(rx[l].hdr.src)]++;
+        end else if (rx_valid[l]) begin
           automatic int s = int'(rx[l].hdr.src);
           automatic int q = int'(rx[l].hdr.pair_seq);
           automatic int off = (q - m_head[s] + SeqSpace) % SeqSpace;
@@ -430,6 +520,37 @@ module tb_mqv_reseq #(
           end else begin
             m_timer[s] = 0;
           end
+        end
+      end
+
+      // A restart flushes the window: present entries are released in
+      // order, each run of missing entries before one is skipped, and the
+      // head returns to 0.
+      for (int s = 0; s < NumSrc; s++) begin
+        if (peer_restart[s]) begin
+          while (m_hole(s) || m_win[s][m_head[s]%Window].present) begin
+            if (m_win[s][m_head[s]%Window].present) begin
+              expect_t e;
+              e.tag = m_win[s][m_head[s]%Window].tag;
+              e.lost = m_win[s][m_head[s]%Window].lost;
+              e.skip_total = m_skip_total[s];
+              e.seq = m_head[s];
+              m_rel[s].push_back(e);
+              m_win[s][m_head[s]%Window].present = 0;
+              m_head[s] = (m_head[s] + 1) % SeqSpace;
+            end else begin
+              automatic int gap = 0;
+              while (!m_win[s][(m_head[s]+gap)%Window].present) gap++;
+              m_head[s]       = (m_head[s] + gap) % SeqSpace;
+              m_skip_total[s] = (m_skip_total[s] + gap) % 4096;
+              m_lost[s] += gap;
+              lost_due[s].push_back(gap);
+            end
+          end
+          m_head[s]    = 0;
+          m_timer[s]   = 0;
+          m_skip_at[s] = -1;
+          m_flushes++;
         end
       end
 
@@ -521,6 +642,7 @@ module tb_mqv_reseq #(
         d_oow[s] += int'(ev.out_of_window[s]);
         d_nobuf[s] += int'(ev.no_buffer[s]);
         d_lost[s] += int'(ev.lost[s]);
+        d_quiet[s] += int'(quiet_drop[s]);
       end
     end
   end
@@ -533,6 +655,8 @@ module tb_mqv_reseq #(
   localparam int RsqBase = 'h600;
   localparam int RsqStride = 'h40;
   localparam int RsqStep = 'h08;
+  localparam int QuietBase = 'hC40;
+  localparam int QuietStride = 'h20;
 
   task automatic apb_read(input int addr, output logic [31:0] data);
     @(negedge clk);
@@ -563,6 +687,12 @@ module tb_mqv_reseq #(
         check(int'(value) == expected[f], $sformatf(
               "APB %s of source %0d reads %0d, expected %0d", names[f], s, value, expected[f]));
       end
+      begin
+        logic [31:0] value;
+        apb_read(QuietBase + QuietStride * s, value);
+        check(int'(value) == m_quiet[s], $sformatf(
+              "APB RSQ_QUIET_DROP of source %0d reads %0d, expected %0d", s, value, m_quiet[s]));
+      end
     end
   endtask
 
@@ -577,6 +707,8 @@ module tb_mqv_reseq #(
       lane_last[l] = -100;
     end
     ready_random = 0;
+    restart_clear();
+    flush_longest = 0;
     cfg = MqvRtCfgReset;
     cfg.loss_timeout = 10'(loss_timeout);
     ebm_reset();
@@ -598,7 +730,10 @@ module tb_mqv_reseq #(
     int n = 0;
     while (n < max_cycles) begin
       bit busy = !lanes_idle();
-      for (int s = 0; s < NumSrc; s++) if (m_rel[s].size() != 0) busy = 1;
+      for (int s = 0; s < NumSrc; s++) begin
+        if (m_rel[s].size() != 0 || restart_cycle[s].size() != 0 || cycle < quiet_end(s)) busy = 1;
+      end
+      if (dut.flush_q != '0) busy = 1;
       if (!busy) break;
       @(posedge clk);
       n++;
@@ -627,6 +762,8 @@ module tb_mqv_reseq #(
             d_stored[s], m_acc[s], m_stored[s]));
       check(d_lost_cells[s] == m_lost[s], $sformatf(
             "src %0d cells declared lost %0d expected %0d", s, d_lost_cells[s], m_lost[s]));
+      check(d_quiet[s] == m_quiet[s], $sformatf(
+            "src %0d RSQ_QUIET_DROP %0d expected %0d", s, d_quiet[s], m_quiet[s]));
     end
   endtask
 
@@ -935,6 +1072,81 @@ module tb_mqv_reseq #(
     end
   end
 
+  // Flush with holes, drops in the quiet period and a second pulse in it,
+  // then the source starts again from pair_seq 0
+  localparam int QuietCycles = 4 * 96;
+  // 4 r + (p + r) / 2 + 8 cycles for r runs of missing entries and p present
+  localparam int FlushBound = 4 * Window / 2 + Window / 2 + 8;
+
+  task automatic t_flush(input int src);
+    longint c = slot_cycle(1);
+    int present[5] = '{2, 3, 5, 9, 10};
+    foreach (present[i]) void'(send(i, src, present[i], c));
+    restart_at(src, c + 40, QuietCycles);
+    void'(send(5, src, 11, c + 60));
+    void'(send(6, src, 12, c + 60));
+    for (int q = 0; q < 4; q++) void'(send(q, (src + 1) % NumSrc, q, c + 64));
+    restart_at(src, c + 200, QuietCycles);
+    void'(send(7, src, 0, c + 220));
+    c += 200 + QuietCycles + 8;
+    for (int q = 0; q < 24; q++) void'(send(q % NumLanes, src, q, c + 4 * (q / NumLanes)));
+  endtask
+
+  // Every other entry of a full window present: 128 runs of missing entries
+  task automatic t_flush_sparse(input int src);
+    longint c = slot_cycle(1);
+    for (int n = 0; n < Window / 2; n++) begin
+      void'(send(n % NumLanes, src, 2 * n + 1, c + 4 * (n / NumLanes)));
+    end
+    restart_at(src, c + 4 * (Window / 2 / NumLanes) + 40, QuietCycles * 2);
+  endtask
+
+  // Traffic as in t_reorder, with restarts of random sources. A restarted
+  // source sends nothing new until its quiet period has ended, then starts
+  // from pair_seq 0; its cells already on the way are dropped or flushed.
+  task automatic t_restart_traffic(input int slots, input int drop_pct);
+    int     lat      [NumLanes];
+    int     next_seq [  NumSrc];
+    int     resume   [  NumSrc];
+    longint base;
+    for (int l = 0; l < NumLanes; l++) lat[l] = $urandom_range(32 * 4);
+    for (int s = 0; s < NumSrc; s++) begin
+      next_seq[s] = 0;
+      resume[s]   = 0;
+    end
+    base = slot_cycle(1);
+    for (int t = 0; t < slots; t++) begin
+      if ($urandom_range(999) < 4) begin
+        int s = $urandom_range(NumSrc - 1);
+        if (t >= resume[s]) begin
+          int pulse = 4 * t + $urandom_range(160);
+          restart_at(s, base + pulse, QuietCycles);
+          if ($urandom_range(1)) restart_at(s, base + pulse + $urandom_range(200), QuietCycles);
+          resume[s]   = (pulse + 200 + QuietCycles + 8) / 4;
+          next_seq[s] = 0;
+        end
+      end
+      if ($urandom_range(99) < 10) begin
+        int s = $urandom_range(NumSrc - 1);
+        int picks = $urandom_range(NumLanes);
+        if (t >= resume[s]) begin
+          for (int l = 0; l < picks; l++) begin
+            if ($urandom_range(99) >= drop_pct) void'(send(l, s, next_seq[s], base + 4 * t + lat[l]));
+            next_seq[s]++;
+          end
+        end
+      end else begin
+        for (int l = 0; l < NumLanes; l++) begin
+          if (t >= resume[l] && $urandom_range(99) < 45) begin
+            if ($urandom_range(99) >= drop_pct)
+              void'(send(l, l, next_seq[l], base + 4 * t + lat[l]));
+            next_seq[l]++;
+          end
+        end
+      end
+    end
+  endtask
+
   // eight entries per cycle without a token
   task automatic t_no_buffer_burst(input int slots);
     longint base = slot_cycle(1);
@@ -1128,6 +1340,40 @@ module tb_mqv_reseq #(
       apb_read(rsq_addr(2, 4), value);
       check(value == 256, $sformatf("RSQ_NO_BUFFER after 32 slots of eight reads %0d", value));
     end
+
+    begin_test("restart flush and quiet drops", 1000);
+    t_flush(3);
+    end_test(10_000);
+    check(m_lost[3] == 6 && m_quiet[3] == 3 && m_quiet[4] == 0 && m_flushes == 2 &&
+          rel_count == 5 + 4 + 24, $sformatf(
+          "flush: lost %0d, quiet drops %0d, flushes %0d, releases %0d", m_lost[3], m_quiet[3],
+          m_flushes, rel_count));
+
+    begin_test("restart flush of a sparse window", 1000);
+    t_flush_sparse(6);
+    end_test(10_000);
+    check(m_lost[6] == Window / 2 && rel_count == Window / 2, $sformatf(
+          "sparse flush: lost %0d, releases %0d", m_lost[6], rel_count));
+    check(flush_longest <= FlushBound, $sformatf(
+          "sparse flush took %0d cycles, bound %0d", flush_longest, FlushBound));
+    $display("sparse flush of %0d runs took %0d cycles", Window / 2, flush_longest);
+
+    begin_test("restarts under traffic", 48);
+    t_restart_traffic(4000, 2);
+    end_test(200_000);
+    $display("restarts under traffic: %0d flushes, %0d quiet drops, %0d lost", m_flushes,
+             m_quiet.sum(), m_lost.sum());
+
+    check(m_flushes >= 5 && m_quiet.sum() > 0, $sformatf(
+          "restarts under traffic: %0d flushes, %0d quiet drops", m_flushes, m_quiet.sum()));
+
+    begin_test("restarts under traffic with backpressure", 48);
+    ready_random = 1;
+    ready_pct = 70;
+    t_restart_traffic(3000, 1);
+    end_test(200_000);
+    check(m_flushes >= 5 && m_quiet.sum() > 0, $sformatf(
+          "restarts with backpressure: %0d flushes, %0d quiet drops", m_flushes, m_quiet.sum()));
 
     begin_test("latency", 48);
     void'(send(0, 0, 0, slot_cycle(1)));

@@ -63,13 +63,29 @@ AXI4-Stream masters. One clock of 384 MHz drives the whole core.
   ingress banks, the ingress side of each host channel and the arbiter
   engine, each held open by a register bit.
 
-Built as units with their own tests but not yet working in the core: credit
-accounting (`mqv_credit`) and the egress credit scheduler (`mqv_ecs`), which
-are not instantiated (their registers take writes and have no effect yet),
-and the sleep state machine of one link (`mqv_link_pm`), which is not
-instantiated. RESTART is specified and
-model-checked but not built. `doc/known_issues.rst` lists
-these with every open problem.
+- Credit-based admission across the fabric. Credit accounting keeps per-VOQ
+  cumulative counts of cells enqueued, picked and granted, so a VOQ is picked
+  only against a positive balance and its request stays within reach of the
+  OM's count however deep the VOQ. The egress credit scheduler of each OM
+  grants per flow with a standing allowance, paces each port in bytes with a
+  refund on arrival and up to two grants per slot, weights classes and
+  sources, reserves an egress cell for every grant, caps each port and
+  guarantees it a share, and lends one maximum-size packet of space to one
+  open packet at a time. Requests and grants ride the headers of cells that
+  go anyway and are taken only from the pair's static path. The overload row
+  counts each VOQ's waiting cells only up to its balance.
+- RESTART: a core leaving reset sends RESTART cells on every link for one
+  quiet period. An RX link that goes down holds its static pair quiet, and
+  when it comes back up both ends of the pair restart it. A core that hears RESTART from a peer restarts the pair's
+  sequence numbers, drops cells staged toward it, voids its credits and
+  reservations toward it, flushes its resequencer window with the missing
+  cells counted as lost, drops its open packets, clears its row at the
+  arbiter, and for the quiet period grants nothing to the peer and accepts
+  nothing from it.
+
+The sleep state machine of one link (`mqv_link_pm`) is built with its own
+unit test but is not instantiated, so links never sleep.
+`doc/known_issues.rst` lists this with every open problem.
 
 ## Layout
 
@@ -96,8 +112,10 @@ The tools are Verilator 5.052, Yosys with slang, slang, Python 3 and, for
 | `make mutants` | runs the deliberate test bugs of `dv/mutants/table.tsv` on copies |
 | `make synth` | OpenROAD flow synthesis of each unit on ASAP7, timed at 384 MHz at the slow corner (outside CI) |
 
-`.ci/run` runs `make lint`, `make elab`, `make test` and `make mutants`.
-Its builds share one pool of jobs and compile through ccache, which it
+`.ci/run` runs `make ci`, which is `make lint`, `make elab`, `make test`
+and `make mutants` in one make with one job per core. The builds, the tests
+and the mutant rows all take their slots from that one pool, the chassis
+builds start first, and every compile goes through ccache, which `.ci/run`
 installs when missing and keeps in `build/ccache`.
 `make mutants` applies each row of the mutant table to a copy of the tree and
 runs its test. `make measure` runs the chassis at 15,000 warm-up and 35,000
@@ -112,16 +130,21 @@ and shared by the eight instances, so the generated C++ shrinks from about
 ## Measured results
 
 The figures below were measured on main, each by the make target named. The
-build, test list, mutant and CI figures come from the latest run of
-`.ci/run` on a clean clone on an 8-core machine.
+test list and mutant figures come from runs of `dv/scripts/run_tests.sh` and
+`dv/scripts/mutants.py` on the merged tree that became this release, and the
+build and CI times from the last `.ci/run` on a clean clone on an 8-core
+machine, on the tree before credits and RESTART. The `make measure` figures
+were taken before credits and RESTART were wired into the core, and the
+runs have not been repeated since, so they describe the core without
+credit-based admission.
 
 | Measurement | Figure | Target |
 |---|---|---|
 | lint: Verilator `-Wall` and slang on `mqv_core` | clean | `make lint` |
 | elaboration of the core in Yosys | clean, 4 min 37 s (beside the builds) | `make elab` |
 | chassis model build (hierarchical, in one job pool with the unit builds) | 8 min 24 s | `make chassis` |
-| test list: 14 unit and model tests, 33 chassis tests | 47 pass, none listed as failing; chassis tests 5 to 110 s each, eight at a time | `make test` |
-| mutants: 40 rows | 36 killed, 2 proved equivalent by eqy, 2 waived; 721 s, 5,612 s of processor time | `make mutants` |
+| test list: 15 unit and model tests, 52 chassis tests (4 of them on the small egress buffer) | 63 pass; 4 listed as failing in `doc/known_issues.rst` (`chassis_dis_reset_order`, `chassis_rst_quiet`, `chassis_rst_dis_drop`, `crd_small_bursty`); chassis tests 20 to 220 s of processor time each | `make test` |
+| mutants: 41 rows | 37 killed, 2 proved equivalent by eqy, 2 waived | `make mutants` |
 | whole CI run | 26 min 39 s on a clean clone on an 8-core machine that also ran measurement and synthesis jobs at low priority (target under 15 min, missed); not measured on two cores | `.ci/run` |
 | trans-diagonal at 0.3, 0.6 and 0.9, 15,000 + 35,000 slots | 100.000% of offered delivered at each load, mean first-stage delay 13.79, 113.71 and 140.20 slots, equal to the reference model's; 0 out of order, 0 duplicated | `make measure` |
 | uniform at 0.3, 0.6 and 0.9 | 100.000% delivered, mean first-stage delay 9.24, 10.00 and 11.33 slots, equal to the model's; 0 out of order, 0 duplicated | `make measure` |
@@ -137,14 +160,19 @@ build, test list, mutant and CI figures come from the latest run of
 | reference model, trans-diagonal, documents' normalisation, static dispatch only | saturated from 0.25 (0.236 delivered) | `make sweep` |
 | reference model beside the figures of Kleban and Weclewski, section 4 (documents' normalisation) | 103 agreements, 11 disagreements: uniform with discharge delivers 96.4% and 92.2% at 0.95 and 1.0 (documents 100%), and trans-diagonal with discharge saturates from 0.65 at a discharge share of 0.333 (documents near 50 slots and 100%); reasons in `doc/test_plan.rst` section 7 | `make sweep` |
 | reference model, trans-diagonal target points, 64 to 1500-byte packets | 100.0%, 99.7% and 100.0% delivered at 0.3, 0.6 and 0.9, mean first-stage delay 13.4, 63.2 and 126.4 slots | `make sweep` |
-| `mqv_load_mon` synthesized and timed at 384 MHz, slow corner | 45,154 cells, 1,752 flops, no macro, worst setup slack +616 ps, synthesis 22 min 58 s wall (4 min 17 s of Yosys processor time) | `make synth` |
-| `mqv_link_tx` synthesized and timed at 384 MHz, slow corner | 108,382 cells, 22,742 flops, no macro, worst setup slack +690 ps, synthesis 8 min 14 s wall (4 min 36 s of Yosys processor time) | `make synth` |
-| `mqv_link_rx` synthesized and timed at 384 MHz, slow corner | 18,686 cells, 4,119 flops, no macro, worst setup slack +1,531 ps, synthesis 1 min 32 s wall (1 min 02 s of Yosys processor time) | `make synth` |
-| `mqv_pair_seq` synthesized and timed at 384 MHz, slow corner | 27,521 cells, 1,608 flops, no macro, worst setup slack +580 ps, synthesis 6 min 56 s wall (1 min 45 s of Yosys processor time) | `make synth` |
-| `mqv_reseq` synthesized and timed at 384 MHz, slow corner | 120,482 cells, 6,525 flops, 32 `fakeregfile_128x64` macros, worst setup slack +704 ps, synthesis 67 min 59 s wall (14 min 59 s of Yosys processor time) | `make synth` |
-| `mqv_credit` synthesized and timed at 384 MHz, slow corner | 161,907 cells, 13,818 flops, no macro, worst setup slack +201 ps, synthesis 63 min 19 s wall (19 min 00 s of Yosys processor time) | `make synth` |
-| `mqv_dispatch` synthesized and timed at 384 MHz, slow corner | 203,517 cells, 16,895 flops, no macro, worst setup slack +307 ps, synthesis 49 min 11 s wall | `make synth` |
-| `mqv_arbiter` synthesized and timed at 384 MHz, slow corner | 70,665 cells, 1,788 flops, no macro, worst setup slack -3,441 ps on two ends inside the engine's clock gate, built from the behavioural latch instead of the clock-gate cell (listed); worst logic path +557 ps; synthesis 55 min 48 s wall | `make synth` |
+| `mqv_host_ingress` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 408,921 cells, 60,819 flops, no macro, worst setup slack -14,030 ps on 9,504 ends, every one in the top 5,000 reached from `rst_ni` through the unbuffered reset net (listed); with `rst_ni` excluded, a separate timer run gives +481 ps, synthesis 38 min 53 s wall (33 min 24 s of Yosys processor time) | `make synth` |
+| `mqv_ibm` synthesized and timed at 384 MHz, slow corner, on commit d4d5e18 | 588,214 cells, 14,321 flops, 384 macros (256 `fakeram7_256x256`, 128 `fakeregfile_128x64`), worst setup slack -3,024 ps on 68,546 ends, from the dequeue requests through the write allocator (listed), synthesis 47 min 35 s wall (41 min 31 s of Yosys processor time) | `make synth` |
+| `mqv_credit` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 170,855 cells, 13,826 flops, no macro, worst setup slack +390 ps, synthesis 21 min 35 s wall (17 min 16 s of Yosys processor time) | `make synth` |
+| `mqv_load_mon` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 45,154 cells, 1,752 flops, no macro, worst setup slack +616 ps, synthesis 4 min 33 s wall (4 min 02 s of Yosys processor time) | `make synth` |
+| `mqv_dispatch` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 229,895 cells, 17,967 flops, no macro, worst setup slack +31 ps, synthesis 37 min 04 s wall (31 min 42 s of Yosys processor time) | `make synth` |
+| `mqv_arbiter` synthesized and timed at 384 MHz, slow corner, on commit 9a9ef99 | 71,507 cells, 1,796 flops, no macro, worst setup slack -3,460 ps on one end, from `rst_ni` into the enable of the engine's clock gate through the unbuffered reset net (listed); worst logic path +602 ps, synthesis 37 min 08 s wall (33 min 42 s of Yosys processor time) | `make synth` |
+| `mqv_link_tx` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 111,260 cells, 22,772 flops, no macro, worst setup slack +611 ps, synthesis 6 min 31 s wall (5 min 27 s of Yosys processor time) | `make synth` |
+| `mqv_pair_seq` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 29,211 cells, 1,608 flops, no macro, worst setup slack +586 ps, synthesis 2 min 34 s wall (1 min 54 s of Yosys processor time) | `make synth` |
+| `mqv_link_rx` synthesized and timed at 384 MHz, slow corner, on commit 1f76fb3 | 18,686 cells, 4,119 flops, no macro, worst setup slack +1,531 ps, synthesis 1 min 32 s wall (1 min 02 s of Yosys processor time) | `make synth` |
+| `mqv_reseq` synthesized and timed at 384 MHz, slow corner, on commit fe276aa | 120,482 cells, 6,525 flops, 32 `fakeregfile_128x64` macros, worst setup slack +704 ps, synthesis 67 min 59 s wall (14 min 59 s of Yosys processor time) | `make synth` |
+| `mqv_ebm` synthesized at 384 MHz, slow corner, on commit 40aa8e7 | did not finish: stopped after 21 min of synthesis for lack of time, in the ABC mapping of the bank module `mqv_ebm_banks` (114,403 gates into ABC), after 15 min of coarse steps and 4 min of ABC on the allocator (listed) | `make synth` |
+| `mqv_ecs` synthesized and timed at 384 MHz, slow corner, on commit 555ef0e | 126,937 cells, 11,443 flops, no macro, worst setup slack +312 ps, synthesis 71 min 30 s wall (10 min 25 s of Yosys processor time) | `make synth` |
+| `mqv_regs` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 79,582 cells, 17,702 flops, no macro, worst setup slack -49,846 ps from `rst_ni` to `pready` through the unbuffered reset net (listed); worst logic path +161 ps, synthesis 12 min 48 s wall (10 min 27 s of Yosys processor time) | `make synth` |
 
 In the first `make measure` run the final counter checks of the uniform runs
 and of bursty 0.3 and 0.9 failed, because the power window's register reads
@@ -154,11 +182,14 @@ check, with the figures above. Bursty 0.6 passed every check in the first
 run. Bursty 0.9 and the three trans-diagonal runs were run again after the
 reassembly timeout and first-copy rules changed, and pass every check.
 
-The synthesis figures were taken on a machine shared at a load of 25 to 30
-on eight cores, so the wall times are up to five times the processor times.
-The units whose synthesis did not finish are listed in `doc/known_issues.rst`,
-and `doc/architecture.rst` section 4 gives the synthesis settings and the
-worst paths. The link sleep target is not
+Each synthesis figure names the commit that it was taken on. The runs on
+6e8f07e and on the later commits named, which change only the documents,
+shared the machine with simulation builds at a load of 13 to 30 on eight
+cores, and the older runs at a load of 25 to 45, where the wall times
+are up to seven times the processor times. The units whose synthesis did not
+finish or was not run are listed in `doc/known_issues.rst`, and
+`doc/architecture.rst` section 4 gives the synthesis settings and the worst
+paths. The link sleep target is not
 met, because link sleep is not wired (`doc/known_issues.rst`). The uniform
 0.1 figure comes from a separate `make measure` run of that entry alone, on a
 loaded machine.
