@@ -2,6 +2,7 @@ rtl/mqv_pkg.sv
 rtl/mqv_ebm_pkg.sv
 rtl/mqv_ram_sp.sv
 rtl/mqv_ram_1r1w.sv
+rtl/mqv_onehot_mux.sv
 rtl/mqv_sync.sv
 rtl/mqv_reset_sync.sv
 rtl/mqv_clock_gate.sv

@@ -367,17 +367,27 @@ module mqv_ebm_alloc
     end
   end
 
-  // Bank write select
+  // Bank write select. The payload select sits in a module of its own, one
+  // per bank, so that synthesis maps each as a small netlist.
   always_comb begin
     for (int unsigned b = 0; b < Banks; b++) begin
       bank_we_o[b]     = |bank_lane_q[b];
       bank_windex_o[b] = '0;
-      bank_wdata_o[b]  = '0;
       for (int unsigned l = 0; l < Lanes; l++) begin
         bank_windex_o[b] |= stage_addr_q[l][IndexBits-1:0] & {IndexBits{bank_lane_q[b][l]}};
-        bank_wdata_o[b] |= stage_data_q[l] & {PayloadBits{bank_lane_q[b][l]}};
       end
     end
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : g_wdata
+    mqv_onehot_mux #(
+        .Ways (Lanes),
+        .Width(PayloadBits)
+    ) u_wdata_sel (
+        .sel_i (bank_lane_q[b]),
+        .data_i(stage_data_q),
+        .data_o(bank_wdata_o[b])
+    );
   end
 
   assign stage_valid_o = serve;

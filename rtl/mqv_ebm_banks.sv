@@ -57,7 +57,7 @@ module mqv_ebm_banks
   logic      [     Banks-1:0][ IndexBits-1:0] bank_rindex;
   logic      [     Banks-1:0][   ReqBits-1:0] rr_q;
 
-  logic      [Requesters-1:0][  BankBits-1:0] gnt_bank_q;
+  logic      [Requesters-1:0][     Banks-1:0] gnt_bank_q;
 
   payload_t  [     Banks-1:0]                 cell_rdata;
   ebm_link_t [     Banks-1:0]                 link_rdata;
@@ -121,10 +121,13 @@ module mqv_ebm_banks
     end
   end
 
+  // The bank of each grant is kept one-hot for the read data select
   always_ff @(posedge clk_i) begin
     for (int unsigned r = 0; r < Requesters; r++) begin
       if (gnt_o[r]) begin
-        gnt_bank_q[r] <= bank_of(req_addr_i[r]);
+        for (int unsigned b = 0; b < Banks; b++) begin
+          gnt_bank_q[r][b] <= bank_gnt[b][r];
+        end
       end
     end
   end
@@ -168,13 +171,27 @@ module mqv_ebm_banks
   // Read data return
   // ==========================================================================
 
-  always_comb begin
-    for (int unsigned r = 0; r < Requesters; r++) begin
-      link_rdata_o[r] = link_rdata[gnt_bank_q[r]];
-    end
-    for (int unsigned r = 0; r < Readers; r++) begin
-      cell_rdata_o[r] = cell_rdata[gnt_bank_q[r]];
-    end
+  // One select module per requester, so that synthesis maps each alone
+  for (genvar r = 0; r < Requesters; r++) begin : g_link_rdata
+    mqv_onehot_mux #(
+        .Ways (Banks),
+        .Width($bits(ebm_link_t))
+    ) u_link_sel (
+        .sel_i (gnt_bank_q[r]),
+        .data_i(link_rdata),
+        .data_o(link_rdata_o[r])
+    );
+  end
+
+  for (genvar r = 0; r < Readers; r++) begin : g_cell_rdata
+    mqv_onehot_mux #(
+        .Ways (Banks),
+        .Width(PayloadBits)
+    ) u_cell_sel (
+        .sel_i (gnt_bank_q[r]),
+        .data_i(cell_rdata),
+        .data_o(cell_rdata_o[r])
+    );
   end
 
   // ==========================================================================

@@ -2,6 +2,7 @@ rtl/mqv_pkg.sv
 rtl/mqv_ebm_pkg.sv
 rtl/mqv_ram_sp.sv
 rtl/mqv_ram_1r1w.sv
+rtl/mqv_onehot_mux.sv
 rtl/mqv_ebm_free.sv
 rtl/mqv_ebm_alloc.sv
 rtl/mqv_ebm_banks.sv
