@@ -313,15 +313,6 @@ reported as XPASS and must then be taken off the list.
        accounting of the test), and fails since they came together. The
        cause was not found. It is treated as a deadlock until shown
        otherwise.
-   * - ``chassis_rst_quiet``
-     - Passed on the merged tree before the last three merges. With them,
-       the credit monitor finds after the link-up restart of the pair of
-       cores 2 and 5 that core 5 applied a grant of 4 toward OM 2 on entry
-       16 that OM 2 never issued, while core 5's balance of VOQ 80 reads 0.
-       The monitor's rebase of a restarted pair at the end of its quiet
-       period and the one-slot earlier first cell of every link after the
-       first sync pulse both came in those merges. Which one is wrong
-       against interface section 14.10 was not found.
    * - ``chassis_rst_dis_drop``
      - RX link 5 of core 3 goes down across the arrival of a shift-0
        discharge slot, whose cells on that link are core 3's to itself. The

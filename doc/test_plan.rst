@@ -543,13 +543,16 @@ Every departure slot and every row are then compared exactly, whether credits
 bind or not. The model runs without credit rules until a credit field or
 grant is seen.
 
-The credit checks below run in every chassis test. A restarted pair is
-left out from its restart on, because both ends rebase their counts at
-different times, and the egress space check of the restart tests stands for
-it. A core takes no request or grant field of a peer toward which it is
-quiet (interface sections 14.10 and 15.4), and the testbench follows the
-same periods: the core's own first quiet period from its first sync pulse,
-and Q slots from each RESTART cell heard and each link-up. It does not
+The credit checks below run in every chassis test. A pair restarted by a
+core reset is left out from its restart on, because both ends rebase their
+counts at different times, and the egress space check of the restart tests
+stands for it. A pair restarted by a link outage is left out until both ends
+have ended their quiet periods, and its counts then restart from the picks
+at the void. A core takes no request or grant field of a peer toward which
+it is quiet (interface sections 14.10 and 15.4), and the testbench follows
+the same periods: the core's own first quiet period from its first sync
+pulse, Q slots from each RESTART cell heard, and Q + 1 slots from each
+link-up, Q + 3 on the arbiter core. It does not
 model the peer's quiet period, which 14.10 also names, because the spec
 does not say how a core knows it.
 

@@ -12,10 +12,12 @@ package mqv_tb_crd_pkg;
   // ==========================================================================
 
   // verilog_format: off
-  localparam int CountMod      = 128;
-  localparam int AheadMax      = 63;
-  localparam int FlowsPerPair  = 32;
-  localparam int BalanceBits   = 14;
+  localparam int CountMod       = 128;
+  localparam int AheadMax       = 63;
+  localparam int FlowsPerPair   = 32;
+  localparam int BalanceBits    = 14;
+  localparam int LinkUpSlots    = 1;
+  localparam int LinkUpArbSlots = 3;
   // verilog_format: on
 
   // One grant applied at an IM, for the reference model
@@ -125,10 +127,17 @@ package mqv_tb_crd_pkg;
 
   // A period started in slot s runs to the end of slot s + Q and is never
   // shortened by a later start
-  function automatic void crd_quiet_start(int core, int peer, longint cycle);
+  function automatic void crd_quiet_start(int core, int peer, longint cycle, int extra_slots = 0);
     longint last;
-    last = (cycle / CyclesPerSlot + quiet_slots[core] + 1) * CyclesPerSlot;
+    last = (cycle / CyclesPerSlot + quiet_slots[core] + extra_slots + 1) * CyclesPerSlot;
     if (last > quiet_end[core][peer]) quiet_end[core][peer] = last;
+  endfunction
+
+  // A link-up period runs one slot longer, three on the arbiter core, as its
+  // RESTART cells start that much later. A stale field of the peer can still
+  // arrive in that last slot.
+  function automatic void crd_quiet_link_up(int core, int peer, longint cycle, bit arbiter);
+    crd_quiet_start(core, peer, cycle, arbiter ? LinkUpArbSlots : LinkUpSlots);
   endfunction
 
   // A core in reset is quiet toward every peer until its first quiet period

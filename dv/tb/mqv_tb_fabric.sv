@@ -9,6 +9,7 @@ module mqv_tb_fabric
   import mqv_tb_dis_pkg::*;
   import mqv_tb_crd_pkg::crd_arrive;
   import mqv_tb_crd_pkg::crd_quiet_start;
+  import mqv_tb_crd_pkg::crd_quiet_link_up;
   import mqv_tb_crd_pkg::crd_pair_down;
 (
     input  int                           link_i,
@@ -226,7 +227,8 @@ module mqv_tb_fabric
             link_down[j] = 0;
             maybe        = 1;
             if (core_rst_ni[j])
-              crd_quiet_start(j, (j - link_i + NumCores) % NumCores, cycle_i + SlotBeats);
+              crd_quiet_link_up(j, (j - link_i + NumCores) % NumCores, cycle_i + SlotBeats,
+                                j == arb_core);
           end
         end else begin
           forward = !misrouted;
