@@ -637,6 +637,63 @@ module tb_mqv_credit;
     check_counters(when);
   endtask
 
+  // Grant field of OM om for entry e with the given count, on the OM's static
+  // link in the next cycle of the link's phase
+  task automatic send_grant(int om, int e, int count);
+    int link;
+    link                     = (int'(CoreId) - om + NumGroups) % NumGroups;
+    link_hdr[link]           = '0;
+    link_hdr[link].ctype     = CellIdle;
+    link_hdr[link].src       = core_id_t'(om);
+    link_hdr[link].dst       = CoreId;
+    link_hdr[link].gnt_valid = 1'b1;
+    link_hdr[link].gnt_flow  = 5'(e);
+    link_hdr[link].gnt_count = 7'(count);
+    link_due[link]           = 1;
+  endtask
+
+  // Restart toward OM om with its own messages held, then a field of the
+  // given count in the last held cycle and again in the first free cycle of
+  // the link's phase
+  task automatic quiet_edge_grant(int om, int e, int count);
+    int v;
+    int link;
+    v           = vidx(om, e);
+    link        = (int'(CoreId) - om + NumGroups) % NumGroups;
+    traffic_on  = 0;
+    picks_on    = 0;
+    om_hold[om] = 1;
+    run_cycles(4 * 4);
+    restart_om  = om;
+    quiet_slots = 12;
+    restart_due = 1;
+    while (restart_due) run_cycles(1);
+
+    // Presented in cycle quiet_end - 1, the last one held, which falls in
+    // phase 1 because the pulse came in phase 2
+    while (longint'(cycle) < quiet_end - 4) run_cycles(1);
+    send_grant(om, e, count);
+    while (longint'(cycle) < quiet_end - 1) run_cycles(1);
+    check(peer_quiet[om] && !link_due[link] && int'(phase) == link_offset[link],
+          "quiet edge: field presented in the last held cycle");
+    run_cycles(3);
+    check(balance[v] == '0 && G[v] == 0, $sformatf(
+          "quiet edge: field in the quiet period applied, balance %0d", balance[v]));
+
+    // The OM makes its allowance after its own quiet period, one slot later
+    om_G[v]    = count;
+    om_sent[v] = count;
+    send_grant(om, e, count);
+    while (link_due[link]) run_cycles(1);
+    check(!peer_quiet[om], "quiet edge: second field after the quiet period");
+    run_cycles(3);
+    check(balance[v] == 14'(count) && G[v] == count, $sformatf(
+          "quiet edge: field after the quiet period, balance %0d, expected %0d", balance[v],
+          count));
+    om_hold[om] = 0;
+    restart_om  = -1;
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -806,6 +863,13 @@ module tb_mqv_credit;
     long_percent = 5;
     drain("restart");
     restart_om = -1;
+
+    $display("@%0d grant fields at the end of a quiet period", cycle);
+    // A field from before the peer's restart that arrives in the last cycle
+    // of the quiet period is ignored, and the same count one slot later is
+    // applied (14.10)
+    quiet_edge_grant(4, 21, 4);
+    drain("quiet edge");
 
     $display("@%0d reset", cycle);
     // Reset in mid-traffic, then traffic from the first cycle after it
