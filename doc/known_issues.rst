@@ -243,6 +243,14 @@ design. None of them fails a test on main.
      - The credit monitor ignores request and grant fields while the
        receiving core is quiet toward their sender, but does not model the
        sender's own quiet period, which interface section 14.10 also names.
+   * - restart, credit accounting
+     - At the 40-slot latency and a quiet period at its floor of
+       2 ``ARB_MAX_LAT`` + 4 slots, the last grant field that the peer loaded
+       before it heard RESTART reaches the core in phase 2 of the last slot
+       of its link-up period (``chassis_rst_quiet``), and the peer loaded
+       its next field one cycle after its restart pulse. The rule holds, but
+       two more cycles on the path of RESTART to the peer, or on the path of
+       the field back, would let an old grant be applied after the period.
    * - restart, specification
      - A pair is restarted when its RX link goes down and held quiet until
        the link is up, because a peer that resets during the outage is not
