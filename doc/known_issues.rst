@@ -243,6 +243,14 @@ design. None of them fails a test on main.
      - The credit monitor ignores request and grant fields while the
        receiving core is quiet toward their sender, but does not model the
        sender's own quiet period, which interface section 14.10 also names.
+   * - restart, credit accounting
+     - At the 40-slot latency and a quiet period at its floor of
+       2 ``ARB_MAX_LAT`` + 4 slots, the last grant field that the peer loaded
+       before it heard RESTART reaches the core in phase 2 of the last slot
+       of its link-up period (``chassis_rst_quiet``), and the peer loaded
+       its next field one cycle after its restart pulse. The rule holds, but
+       two more cycles on the path of RESTART to the peer, or on the path of
+       the field back, would let an old grant be applied after the period.
    * - restart, specification
      - A pair is restarted when its RX link goes down and held quiet until
        the link is up, because a peer that resets during the outage is not
@@ -313,15 +321,6 @@ reported as XPASS and must then be taken off the list.
        accounting of the test), and fails since they came together. The
        cause was not found. It is treated as a deadlock until shown
        otherwise.
-   * - ``chassis_rst_quiet``
-     - Passed on the merged tree before the last three merges. With them,
-       the credit monitor finds after the link-up restart of the pair of
-       cores 2 and 5 that core 5 applied a grant of 4 toward OM 2 on entry
-       16 that OM 2 never issued, while core 5's balance of VOQ 80 reads 0.
-       The monitor's rebase of a restarted pair at the end of its quiet
-       period and the one-slot earlier first cell of every link after the
-       first sync pulse both came in those merges. Which one is wrong
-       against interface section 14.10 was not found.
    * - ``chassis_rst_dis_drop``
      - RX link 5 of core 3 goes down across the arrival of a shift-0
        discharge slot, whose cells on that link are core 3's to itself. The
