@@ -605,9 +605,9 @@ in ``dv/tests/long.txt`` and run by ``make test_long`` outside CI.
      - 600 slots at load 0.3, then 600 at 1.0, host ``tready`` random at 40
        to 100%, 512-cell egress buffer
      - every packet delivered or refused at admission; zero
-       ``RSQ_NO_BUFFER``; every port of every core receives cells in each
-       100-slot window of the load 1.0 phase after its first; the model
-       exact
+       ``RSQ_NO_BUFFER``; every port with cells waiting at an input module
+       when a 100-slot window of the load 1.0 phase starts receives cells in
+       that window, after the first window; the model exact
    * - ``crd_one_om``
      - one 20-cell packet of each class from every channel of every core to
        its own port of OM 3, so all 256 flows of that OM hold a packet

@@ -123,23 +123,55 @@ function automatic longint crd_port_arrived(int om, int port);
   return total;
 endfunction
 
-// Every port must receive cells in every window of the run after the
-// first, because at full load each port always has flows with cells
-// waiting. Packets are not counted, because a port that interleaves the
-// grants of many flows can complete none of them for a while.
+// Cells of a port appended at the input modules and not yet at its OM
+function automatic longint crd_port_waiting(int om, int port);
+  longint total;
+  total = 0;
+  for (int x = 0; x < cores_n; x++) begin
+    for (int c = 0; c < NumCls; c++) begin
+      int voq;
+      int flow;
+      voq  = crd_index(om, port, c);
+      flow = crd_index(x, port, c);
+      total += im_appended[x][voq] - im_dropped[x][voq];
+      total -= om_arrived[om][flow] + om_lost[om][flow] + om_maybe[om][flow];
+    end
+  end
+  return total;
+endfunction
+
+// A port with cells waiting at an input module when a window starts must
+// receive cells in that window, in every window of the run after the first.
+// Bursty traffic leaves some ports without any offered packet for hundreds
+// of slots at full load, so a port with nothing waiting is not checked.
+// Packets are not counted, because a port that interleaves the grants of
+// many flows can complete none of them for a while.
 task automatic crd_progress_run(int slots);
   longint arrived_before[NumCores][NumChans];
+  bit     waiting_before[NumCores][NumChans];
+  int     windows;
+  windows = 0;
   for (int n = 0; n < slots / CrdProgressSlots; n++) begin
-    for (int c = 0; c < cores_n; c++)
-      for (int p = 0; p < ports_n; p++) arrived_before[c][p] = crd_port_arrived(c, p);
+    for (int c = 0; c < cores_n; c++) begin
+      for (int p = 0; p < ports_n; p++) begin
+        arrived_before[c][p] = crd_port_arrived(c, p);
+        waiting_before[c][p] = crd_port_waiting(c, p) > 0;
+      end
+    end
     traffic_run(CrdProgressSlots);
     if (n == 0) continue;
-    for (int c = 0; c < cores_n; c++)
-      for (int p = 0; p < ports_n; p++)
+    for (int c = 0; c < cores_n; c++) begin
+      for (int p = 0; p < ports_n; p++) begin
+        if (!waiting_before[c][p]) continue;
+        windows++;
         check(crd_port_arrived(c, p) > arrived_before[c][p], $sformatf(
-              "core %0d port %0d: no cell received in slots %0d to %0d at full load", c, p,
+              "core %0d port %0d: cells waiting but none received in slots %0d to %0d", c, p,
               slot_i - CrdProgressSlots, slot_i));
+      end
+    end
   end
+  $display("progress: %0d windows of a port with cells waiting checked", windows);
+  check(windows > 0, "progress: no window of a port with cells waiting");
 endtask
 
 // ============================================================================
