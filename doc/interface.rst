@@ -1358,7 +1358,11 @@ never below the port's stored cells plus its cells in flight.
 
 U_p is split into a lent part L_p, 0 after reset, and an ordinary part
 O_p = U_p - L_p. Every decrease of U_p is taken from L_p first, down to 0, and
-the rest from O_p. The buffer of N cells (4096) is divided into a share of
+the rest from O_p. This holds also while the port has no flow to lend to,
+although its ordinary grants may then wait until the lent cells have drained.
+Taking the decreases off O_p first would let ordinary grants place cells of
+open packets in the space that L_p still counts, and a later loan could then
+find too little room to complete any of them (section 15.9). The buffer of N cells (4096) is divided into a share of
 M cells (``EGR_PORT_MIN``) and a held-back packet of 40 cells for each port,
 and a pool of N - 8 (M + 40) cells shared by all ports. The pool use is the
 sum over the ports of max(0, O_p - M).
@@ -2273,3 +2277,47 @@ arbiter wakes and the load level (sleep is always allowed in the model),
 counts of ``DOWN_CRC`` and ``UP_GOOD`` above 1, the loss of every RESTART
 cell of a period without a link-down, ``WAKE_SLOTS`` and ``CTRL_WAIT``
 above 1, and a link-down of the B to A direction.
+
+The Murphi model ``dv/murphi/mqv_lend.m`` checks the egress space and the
+loans of section 14.6 at one host port. Two flows of different sources share
+the port, which has a share M of 1 cell and a held-back packet of 3 cells,
+and each input module queues up to two packets of 1 to 3 cells. Requests,
+grants and cells are messages with any delay, the cells of a flow arrive in
+order, and the host takes the cells of complete packets at any time. The
+port decides a grant at any time between the messages. A cell that its
+reservation or its packet state does not expect is an error. The model
+checks that O_p stays within the share, that L_p stays within the held-back
+packet and within U_p, that U_p equals the cells in flight and stored, that
+a loan goes only to an open flow, and that every state can drain with every
+packet complete (no deadlock of reassembly). With the sizes of the file it
+explores 850,596 states in under a minute. Packets of 3 cells are the
+smallest at which the second counterexample below appears.
+
+Each rule was changed in turn and the model produced the counterexample
+given in the table below.
+
+.. list-table:: Lending model counterexamples
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rule changed
+     - Counterexample
+   * - no loans
+     - the first cell of a packet fills the share and the packet never
+       completes (case S4)
+   * - decreases off O_p first while no flow can borrow
+     - after a loan completes a packet and ends, ordinary grants open a
+       3-cell packet on each flow while the lent cells drain. U_p reaches 4
+       with two cells of each packet stored, O_p at the share and L_p at 3,
+       so neither packet can get its last cell.
+   * - L_p folded into O_p when no flow can borrow
+     - a new loan starts while the folded cells are still held, and U_p
+       passes M + 3, so the port takes space that it does not own
+
+The model leaves out the following, which the unit and chassis tests cover
+instead: the pool and the other ports, the cap C and the free cell condition
+(the port owns the whole buffer of M + 3 cells), pacing and the second grant
+of a slot, class and source weights (the ordinary choice is plain round
+robin), the request window W (every appended cell is requested at once, so
+an open flow stays a candidate until its packet is granted), losses, gaps,
+RESTART and the resequencer.

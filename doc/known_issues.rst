@@ -249,10 +249,10 @@ design. None of them fails a test on main.
        heard. The Murphi restart model covers data in one direction only
        (interface section 15.9) and does not include this rule.
    * - Murphi models
-     - The fabric message model does not cover the lent packet (S4). It
-       takes about 220 seconds of its five minute limit, so S4 needs a model
-       of its own. The control wake (S1) is covered by the restart model,
-       within the limits listed in interface section 15.9.
+     - The lent packet (S4) is checked by a model of one port of its own
+       (interface section 15.9), which leaves out the request window. The
+       control wake (S1) is covered by the restart model, within the limits
+       listed in the same section.
    * - ingress buffer manager, bank sleep
      - The lateness bound of interface section 15.6 rests on the write wait
        of a burst into a small set. The demand rule does not bound the cells
@@ -286,6 +286,18 @@ design. None of them fails a test on main.
        after the drop would start a new run and be counted again. The peer
        sends only against a grant made after its quiet period, so no test
        reaches the case.
+   * - egress credit scheduler
+     - A loan that ends with no flow left to lend to keeps its cells in the
+       lent part L_p until they are freed, because every decrease of U_p
+       comes off L_p first (interface section 14.6). While O_p is at or
+       above the share and the pool is used up, the port's ordinary grants
+       then wait for up to 40 cells to drain, about 93 slots on a host port
+       at 40% ``tready``. A trace of ``crd_small_bursty`` on two such ports
+       found the state only in single slots. Taking decreases off O_p first
+       while the port has no owner would end the wait, but the ordinary
+       cells granted meanwhile can then open packets in the space that
+       L_p still counts, and a later loan would find too little room to
+       complete one of them. The rule is therefore kept.
    * - RAM wrapper
      - The behavioural single-port model keeps one written bit per word so
        that a word lost in power-down reads as X. Without ``MQV_FAKERAM`` a
@@ -341,16 +353,6 @@ reported as XPASS and must then be taken off the list.
        already holds. Every other check of the run passes. The test needs
        more credits in flight toward the down link to reach the case of
        finding S2.
-   * - ``crd_small_bursty``
-     - Every packet is delivered, but core 2 port 4 and core 0 port 6
-       receive no cell in some 100-slot windows at load 1.0. The likely
-       cause, found by reasoning from section 14.6 and not yet traced, is
-       the lending rule on a port whose sink runs near 40% ``tready``. Once
-       its loans have completed every open packet, the port has no open
-       flow to lend to, and its ordinary part stays above the share until
-       the 40 lent cells have drained to the host, because every decrease
-       comes off the lent part first. That takes about 90 slots at 0.43
-       cells a slot, and the round trip follows before a cell arrives.
 
 5 Waived mutants
 ================
