@@ -2290,7 +2290,7 @@ checks that O_p stays within the share, that L_p stays within the held-back
 packet and within U_p, that U_p equals the cells in flight and stored, that
 a loan goes only to an open flow, and that every state can drain with every
 packet complete (no deadlock of reassembly). With the sizes of the file it
-explores 850,596 states in under a minute. Packets of 3 cells are the
+explores 850,596 states in under a minute (``make model``). Packets of 3 cells are the
 smallest at which the second counterexample below appears.
 
 Each rule was changed in turn and the model produced the counterexample
@@ -2312,10 +2312,12 @@ given in the table below.
        so neither packet can get its last cell.
    * - L_p folded into O_p when no flow can borrow
      - a new loan starts while the folded cells are still held, and U_p
-       passes M + 3, so the port takes space that it does not own
+       passes M + 3, so the port takes space that it does not own (the
+       check of O_p against the share is left out for this case, because
+       folding breaks it at once)
 
-The model leaves out the following, which the unit and chassis tests cover
-instead: the pool and the other ports, the cap C and the free cell condition
+The model leaves out the following, which the unit and chassis tests
+exercise instead: the pool and the other ports, the cap C and the free cell condition
 (the port owns the whole buffer of M + 3 cells), pacing and the second grant
 of a slot, class and source weights (the ordinary choice is plain round
 robin), the request window W (every appended cell is requested at once, so

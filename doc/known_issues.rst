@@ -297,7 +297,11 @@ design. None of them fails a test on main.
        while the port has no owner would end the wait, but the ordinary
        cells granted meanwhile can then open packets in the space that
        L_p still counts, and a later loan would find too little room to
-       complete one of them. The rule is therefore kept.
+       complete one of them. The lending model of interface section 15.9
+       shows this deadlock, so the rule is kept. Taking decreases off O_p
+       first only while L_p stays within the port's stored cells passes
+       that model, but the stored cells would have to exclude cells that the
+       resequencer holds back, which can open packets, and it is not built.
    * - RAM wrapper
      - The behavioural single-port model keeps one written bit per word so
        that a word lost in power-down reads as X. Without ``MQV_FAKERAM`` a
