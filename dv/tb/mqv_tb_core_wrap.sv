@@ -38,7 +38,8 @@ module mqv_tb_core_wrap
     output logic          [MqvDefaultCfg.NumCores-1:0]               deq_fire_o,
     output mqv_deq_req_t  [MqvDefaultCfg.NumCores-1:0]               deq_o,
     output logic          [1:0]                                      enq_valid_o,
-    output mqv_enq_ev_t   [1:0]                                      enq_o
+    output mqv_enq_ev_t   [1:0]                                      enq_o,
+    output logic          [1:0]                                      rel_fire_o
 );
 
   // The small chassis build gives every core a 512-cell egress buffer
@@ -89,5 +90,6 @@ module mqv_tb_core_wrap
   assign deq_o          = u_core.deq;
   assign enq_valid_o    = u_core.enq_valid;
   assign enq_o          = u_core.enq;
+  assign rel_fire_o     = u_core.rel_fire;
 
 endmodule

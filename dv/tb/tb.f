@@ -11,6 +11,7 @@ dv/tb/mqv_tb_fabric.sv
 dv/tb/mqv_tb_core_monitor.sv
 dv/tb/mqv_tb_credit_mon.sv
 dv/tb/mqv_tb_shift_check.sv
+dv/tb/mqv_tb_progress.sv
 dv/tb/mqv_tb_test.sv
 dv/tb/mqv_tb_core_wrap.sv
 dv/tb/tb_mqv_chassis.sv

@@ -76,6 +76,7 @@ module tb_mqv_chassis;
   mqv_deq_req_t    [NumCores-1:0][NumCores-1:0]                  deq;
   logic            [NumCores-1:0][1:0]                           enq_valid;
   mqv_enq_ev_t     [NumCores-1:0][1:0]                           enq;
+  logic            [NumCores-1:0][1:0]                           rel_fire;
 
   // Fabric side, indexed [link][core]
   logic          [NumLinks-1:0][NumCores-1:0][511:0] fe_tx_data;
@@ -122,7 +123,8 @@ module tb_mqv_chassis;
         .deq_fire_o    (deq_fire[c]),
         .deq_o         (deq[c]),
         .enq_valid_o   (enq_valid[c]),
-        .enq_o         (enq[c])
+        .enq_o         (enq[c]),
+        .rel_fire_o    (rel_fire[c])
     );
 
     mqv_tb_credit_mon u_credit_mon (
@@ -239,6 +241,27 @@ module tb_mqv_chassis;
       .tx_data_i  (tx_data),
       .tx_sof_i   (tx_sof),
       .tx_valid_i (tx_valid)
+  );
+
+  // ==========================================================================
+  // Progress counts, reported at the watchdog
+  // ==========================================================================
+
+  mqv_tb_progress u_progress (
+      .clk_i            (clk),
+      .cycle_i          (cycle),
+      .watchdog_cycles_i(u_test.watchdog_cycles),
+      .core_rst_ni      (core_rst_n),
+      .axis_in_req_i    (in_req),
+      .axis_in_rsp_i    (in_rsp),
+      .deq_fire_i       (deq_fire),
+      .tx_sof_i         (tx_sof),
+      .tx_valid_i       (tx_valid),
+      .rx_sof_i         (rx_sof),
+      .rx_valid_i       (rx_valid),
+      .rel_fire_i       (rel_fire),
+      .axis_out_req_i   (out_req),
+      .axis_out_rsp_i   (out_rsp)
   );
 
   // ==========================================================================
