@@ -305,14 +305,6 @@ reported as XPASS and must then be taken off the list.
 
    * - Test
      - Failure
-   * - ``chassis_dis_reset_order``
-     - Stops at the testbench's cycle watchdog (166,000 cycles). It passed
-       on its own branch before the last three merges of the credit and
-       restart integration (the first cell of every link in slot S + 1,
-       the credit monitor's rebase at link-down restarts, and the restart
-       accounting of the test), and fails since they came together. The
-       cause was not found. It is treated as a deadlock until shown
-       otherwise.
    * - ``chassis_rst_quiet``
      - Passed on the merged tree before the last three merges. With them,
        the credit monitor finds after the link-up restart of the pair of

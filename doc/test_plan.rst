@@ -58,7 +58,11 @@ The checks below run in every chassis test.
    * - egress space
      - ``RSQ_NO_BUFFER`` is zero for every source
    * - watchdog
-     - no test runs past its cycle budget
+     - no test runs past its cycle budget. When it stops a test, the
+       testbench lists, for every core, which of its progress counts (host
+       ingress beats, dispatcher picks, cells sent and received per link,
+       resequencer releases and host output beats) have not changed for 500
+       slots, and the cycle of their last change
 
 3 Cover points
 ==============
@@ -262,7 +266,8 @@ without the load monitor and arbiter. The discharge tests require both.
        its cells), then in phase 0 of slot t + 2, t + 3, t + 4 and t + 5,
        one reset per order, each released while the others run. Orders are
        taken from slots 8 to 48 of a 128-slot sync period and not in the
-       slot after another order
+       slot after another order. An order that the reads show only after
+       the slot of its reset is passed over
      - the fabric elements discharge the target exactly when one copy or
        more had left (resets in t + 3 to t + 5); the same-shift check finds
        no slot in which the elements disagree or a cell is sent against

@@ -551,12 +551,18 @@ endfunction
 
 // ARB_ORDERS of the arbiter core is read back to back, three cycles a read,
 // and each read samples the count in the cycle that res.cycle names. An
-// order made in slot t counts at the end of its phase 3, so the first read
-// to show it names a cycle in slot t + 1 and the order slot is exact. The
-// loop runs on the falling edge so that it alone reads the results, offers
-// the traffic of each slot and asserts the reset. Resets at offset 1 fall
-// in the slot of the detection, after the first beat of its cells; the
-// others fall in phase 0 of slot t + offset, before any beat of it leaves.
+// order made in slot t shows from phase 1 of slot t + 1, because the counter
+// registers its events, so the first read to show it names a cycle in slot
+// t + 1 and the order slot is exact. The loop runs on the falling edge so
+// that it alone reads the results, offers the traffic of each slot and
+// asserts the reset. Resets at offset 1 fall in the slot of the detection,
+// after the first beat of its cells; the others fall in phase 0 of slot
+// t + offset, before any beat of it leaves.
+//
+// A read in phase 3 of slot t + 1 is seen in slot t + 2, too late for
+// offset 1, and one read in three slots falls there. Such an order is passed
+// over and the search goes on, because the loop would otherwise wait for a
+// slot that has gone.
 task automatic dis_reset_after_order(int offset, output int order_slot, output int reset_slot);
   apb_cmd_t    cmd;
   apb_res_t    res;
@@ -602,6 +608,12 @@ task automatic dis_reset_after_order(int offset, output int order_slot, output i
       order_slot = found;
       reset_slot = slot_i;
       dis_arb_reset();
+    end else if (found >= 0 && (slot_i > found + offset ||
+                                (slot_i == found + offset && phase_i != 0))) begin
+      $display("  order in slot %0d seen in slot %0d, too late for a reset in slot t + %0d",
+               found, slot_i, offset);
+      found = -1;
+      apb_cmd_q[arb_core].push_back(cmd);
     end
   end
 endtask
@@ -629,6 +641,8 @@ task automatic test_dis_reset_order();
 
   for (int k = 0; k < OrderResets; k++) begin
     dis_reset_after_order(k + 1, order_slot[k], reset_slot[k]);
+    $display("  reset %0d: order in slot %0d, arbiter reset in slot %0d", k, order_slot[k],
+             reset_slot[k]);
     if (k > 0) rst_lone_again(arb_core);
     traffic_run(4);
     release_at_safe_cycle(8'(1 << arb_core));
