@@ -290,6 +290,14 @@ design. None of them fails a test on main.
      - The behavioural single-port model keeps one written bit per word so
        that a word lost in power-down reads as X. Without ``MQV_FAKERAM`` a
        synthesis of it keeps these bits as flops.
+   * - chassis testbench
+     - The test list runs every chassis test with ``+verilator+seed+1``.
+       With seeds 2, 3 and 4, ``chassis_dis_reset_order`` stops at time 0,
+       before the reset falls, on segmenter assertions (packet longer than
+       the cell limit, end offered ahead of its cells). Not investigated
+       further. The run of one ``+seed`` also changes with the build:
+       ``+seed=1`` of ``chassis_dis_reset_order`` hung on the chassis build
+       before the progress counts and passes on the build with them.
 
 4 Failing tests
 ===============
