@@ -167,9 +167,10 @@ module mqv_tb_progress
           $display("  core %0d: %s stopped at %0d %s", c, name[u], count[c][u], since(last[c][u]));
         end
       end
-      if (last[c][UnitIngress] < limit)
-        $display("  core %0d: ingress last offered at cycle %0d, refused %s", c, offer_last[c],
-                 held_since[c] < 0 ? "in no cycle now" : since(held_since[c]));
+      if (last[c][UnitIngress] < limit && held_since[c] >= 0)
+        $display("  core %0d: host ingress beat refused %s", c, since(held_since[c]));
+      else if (last[c][UnitIngress] < limit)
+        $display("  core %0d: host ingress last offered at cycle %0d", c, offer_last[c]);
       if (last[c][UnitOutput] < limit && sink_since[c] >= 0)
         $display("  core %0d: host output held by the sink %s", c, since(sink_since[c]));
       for (int l = 0; l < NumLinks; l++) begin
