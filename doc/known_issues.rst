@@ -314,6 +314,14 @@ design. None of them fails a test on main.
      - The behavioural single-port model keeps one written bit per word so
        that a word lost in power-down reads as X. Without ``MQV_FAKERAM`` a
        synthesis of it keeps these bits as flops.
+   * - chassis testbench
+     - The test list runs every chassis test with ``+verilator+seed+1``.
+       With seeds 2, 3 and 4, ``chassis_dis_reset_order`` stops at time 0,
+       before the reset falls, on segmenter assertions (packet longer than
+       the cell limit, end offered ahead of its cells). Not investigated
+       further. The run of one ``+seed`` also changes with the build:
+       ``+seed=1`` of ``chassis_dis_reset_order`` hung on the chassis build
+       before the progress counts and passes on the build with them.
 
 4 Failing tests
 ===============
@@ -329,14 +337,6 @@ reported as XPASS and must then be taken off the list.
 
    * - Test
      - Failure
-   * - ``chassis_dis_reset_order``
-     - Stops at the testbench's cycle watchdog (166,000 cycles). It passed
-       on its own branch before the last three merges of the credit and
-       restart integration (the first cell of every link in slot S + 1,
-       the credit monitor's rebase at link-down restarts, and the restart
-       accounting of the test), and fails since they came together. The
-       cause was not found. It is treated as a deadlock until shown
-       otherwise.
    * - ``chassis_rst_dis_drop``
      - RX link 5 of core 3 goes down across the arrival of a shift-0
        discharge slot, whose cells on that link are core 3's to itself. The
