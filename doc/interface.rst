@@ -43,17 +43,19 @@ synchroniser.
 The following hold while ``rst_ni`` is low and for the first two rising edges
 of ``clk_i`` after it rises:
 
-* every host ``tready`` is low and every host ``tvalid`` out is low;
-* APB ``pready`` is low;
+* every host ``tvalid`` out is low;
 * every ``lnk_tx_valid_o`` is low and ``lnk_tx_sleep_o`` is low;
 * ``irq_o`` is low.
 
-From the third rising edge after ``rst_ni`` rises the core accepts transfers.
-A master may present a transfer while the core is in reset. It completes in
-the first cycle in which the core raises ready, which for APB is the third
-cycle after release. Every counter, configuration register, queue and buffer
-returns to its reset value. Cells and packets held inside the core are lost
-without being counted.
+Every host ``tready`` and APB ``pready`` stay low for one edge more, through
+the third rising edge, because each is raised by a run flag that is set at
+the first edge after the synchronised release. From the fourth rising edge
+after ``rst_ni`` rises the core accepts transfers. A master may present a
+transfer while the core is in reset. It completes in the first cycle in which
+the core raises ready, which for APB and for a host beat held through reset
+is the fourth cycle after release. Every counter, configuration register,
+queue and buffer returns to its reset value. Cells and packets held inside the
+core are lost without being counted.
 
 2.2 Slots
 ---------
@@ -647,8 +649,8 @@ the receiver). No packet is delivered twice or with corrupted bytes.
 ----------
 
 The APB4 slave is 32 bits wide with 12-bit byte addresses. Accesses complete
-with ``pready`` high in the access phase, with no wait states once out of
-reset. ``pstrb`` must be all ones on writes. ``pslverr`` is raised for an
+with ``pready`` high in the access phase, with no wait states from the fourth
+rising edge after the release of ``rst_ni`` (section 2.1). ``pstrb`` must be all ones on writes. ``pslverr`` is raised for an
 address outside the map below. Writes to read-only registers are ignored.
 
 Configuration registers are shadowed. A write changes the shadow copy, and a

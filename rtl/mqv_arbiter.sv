@@ -115,8 +115,10 @@ module mqv_arbiter
     end
   end
 
-  assign engine_gate_en = !rst_ni || clk_hold_i || arbiter_en_i || lead_moved ||
-      (settle_q != '0) || phase_i[0];
+  // settle_q is reset to SettleSlots, so it also holds the gate open through
+  // reset without the reset net reaching the gate enable
+  assign engine_gate_en = clk_hold_i || arbiter_en_i || lead_moved || (settle_q != '0) ||
+      phase_i[0];
 
   mqv_clock_gate u_engine_gate (
       .clk_i    (clk_i),

@@ -65,11 +65,21 @@ module mqv_host_ingress
   logic         [NumChannels-1:0] chan_idle;
   logic         [NumChannels-1:0] chan_gate_en;
   logic         [NumChannels-1:0] chan_clk;
+  logic                           run_q;
+
+  // Run flag, set at the first edge after the release
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
 
   for (genvar c = 0; c < NumChannels; c++) begin : gen_chan
     // Clocked while a beat is offered or anything is held inside, and
-    // through reset
-    assign chan_gate_en[c] = !rst_ni || clk_hold_i[c] || axis_req_i[c].tvalid || !chan_idle[c];
+    // until the run flag is set
+    assign chan_gate_en[c] = !run_q || clk_hold_i[c] || axis_req_i[c].tvalid || !chan_idle[c];
 
     mqv_clock_gate u_chan_gate (
         .clk_i    (clk_i),
@@ -85,6 +95,7 @@ module mqv_host_ingress
     ) u_segmenter (
         .clk_i             (chan_clk[c]),
         .rst_ni            (rst_ni),
+        .run_i             (run_q),
         .slot_i            (slot_i),
         .axis_req_i        (axis_req_i[c]),
         .axis_rsp_o        (axis_rsp_o[c]),

@@ -120,6 +120,7 @@ module mqv_regs
   // Access decode
   // ==========================================================================
 
+  logic                 run_q;
   logic                 access;
   logic                 write_en;
   logic                 read_en;
@@ -145,8 +146,17 @@ module mqv_regs
   logic                 ctr_hit;
   logic [ DataBits-1:0] ctr_rdata;
 
-  // Access phase completes at once because pready is high out of reset
-  assign access = apb_req_i.psel && apb_req_i.penable;
+  // Run flag, set at the first edge after the release
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  // An access phase completes in its first cycle once the run flag is set
+  assign access = apb_req_i.psel && apb_req_i.penable && run_q;
   assign write_en = access && apb_req_i.pwrite;
   assign read_en = access && !apb_req_i.pwrite;
   assign addr = apb_req_i.paddr;
@@ -679,11 +689,9 @@ module mqv_regs
     end
   end
 
-  // pready follows the synchronised reset, so a transfer presented during
-  // reset completes in the first cycle after release
   always_comb begin
     apb_rsp_o         = '0;
-    apb_rsp_o.pready  = rst_ni;
+    apb_rsp_o.pready  = run_q;
     apb_rsp_o.pslverr = access && !(reg_hit || ctr_hit || arb_hit || pwr_hit || crd_hit);
     apb_rsp_o.prdata  = read_en ? (reg_rdata | ctr_rdata | arb_rdata | pwr_rdata | crd_rdata) : '0;
   end
@@ -752,8 +760,8 @@ module mqv_regs
       active_q
   ));
 
-  a_ready_out_of_reset :
-  assert property (@(posedge clk_i) apb_rsp_o.pready == rst_ni);
+  a_ready_after_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_rsp_o.pready == $past(rst_ni));
 `endif
 
 endmodule

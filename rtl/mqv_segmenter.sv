@@ -12,6 +12,7 @@ module mqv_segmenter
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
+    input  logic                         run_i,
     /* verilator lint_off UNUSEDSIGNAL */  // only the chassis-common low bits are stamped
     input  slot_t                        slot_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -113,9 +114,7 @@ module mqv_segmenter
     beat_in.slot     = slot_i[TargetBits-1:0];
   end
 
-  // tready follows the released reset directly, because a flop behind that
-  // reset would first rise one edge after the core is to accept a beat
-  assign tready = rst_ni && !skid_valid_q;
+  assign tready = run_i && !skid_valid_q;
   assign accept = axis_req_i.tvalid && tready;
   assign skid_valid_d = skid_valid_q ? !fire : (accept && beat_valid_q && !fire);
 
@@ -542,13 +541,11 @@ module mqv_segmenter
   assert property (@(posedge clk_i) reset_edges_q == 2'd3 && !rst_ni |-> !axis_rsp_o.tready)
   else $error("tready high in reset");
 
-  // The first edge after the release takes a beat held through reset
-  logic released_q;
-  initial released_q = 1'b1;
-  always @(posedge clk_i) released_q <= rst_ni;
-
-  assert property (@(posedge clk_i) rst_ni && !released_q |-> axis_rsp_o.tready)
-  else $error("tready low in the first cycle after reset");
+  // The second edge after the release takes a beat held through reset
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      rst_ni
+  ) |-> !axis_rsp_o.tready ##1 axis_rsp_o.tready)
+  else $error("tready not raised in the second cycle after reset");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       axis_req_i.tvalid && !axis_rsp_o.tready |=> axis_req_i.tvalid && $stable(

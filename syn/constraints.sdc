@@ -38,3 +38,14 @@ set_output_delay -min $out_min -clock core_clk [all_outputs]
 # Inputs are driven by a small buffer and outputs load four buffer inputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
+
+# ============================================================================
+# Reset
+# ============================================================================
+
+# Before placement the reset net has no buffer tree, so the timer sees one
+# cell driving every asynchronous reset pin and gives the net a slew of tens
+# of nanoseconds. Paths into those pins are therefore cut, and a layout run
+# must replace this exception with recovery and removal checks on the
+# buffered net. A path from the reset into a data pin or a port is timed.
+set_false_path -to [all_registers -async_pins]

@@ -5,10 +5,6 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-# The reset net has no buffer tree before placement, so the recovery and
-# removal checks on asynchronous reset pins are left to layout
-set sta_recovery_removal_checks_enabled 0
-
 set design      $::env(DESIGN_NAME)
 set report_file $::env(REPORTS_DIR)/timing.rpt
 set paths_file  $::env(REPORTS_DIR)/timing_paths.rpt

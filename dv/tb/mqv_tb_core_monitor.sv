@@ -202,8 +202,9 @@ module mqv_tb_core_monitor
   always @(posedge clk_i) begin
     bit quiet;
 
-    // Reset and the two edges after it. The edge that ends the cycle in
-    // which reset fell is not checked, because that cycle began before it.
+    // Reset and the two edges after it, three for tready and pready. The
+    // edge that ends the cycle in which reset fell is not checked, because
+    // that cycle began before it.
     if (!core_rst_ni) begin
       if (since_release != 0 || resets_seen == 0) begin
         resets_seen++;
@@ -218,15 +219,16 @@ module mqv_tb_core_monitor
       since_release = (since_release < 1_000_000) ? since_release + 1 : since_release;
     end
 
-    if ((!core_rst_ni && reset_edges > 1) || (core_rst_ni && since_release <= 2 && reset_edges > 0)) begin
+    if ((!core_rst_ni && reset_edges > 1) || (core_rst_ni && since_release <= 3 && reset_edges > 0)) begin
       quiet = 1;
       for (int c = 0; c < NumChans; c++)
-      if (axis_in_rsp_i[c].tready || axis_out_req_i[c].tvalid) quiet = 0;
-      if (apb_rsp_i.pready || tx_valid_i != '0 || tx_sleep_i != '0 || irq_i) quiet = 0;
+      if (axis_in_rsp_i[c].tready || (since_release <= 2 && axis_out_req_i[c].tvalid)) quiet = 0;
+      if (apb_rsp_i.pready) quiet = 0;
+      if (since_release <= 2 && (tx_valid_i != '0 || tx_sleep_i != '0 || irq_i)) quiet = 0;
       if (!quiet && quiet_ok) begin
         quiet_ok = 0;
         fail($sformatf(
-             "core %0d: tready, tvalid, pready, TX valid, sleep or irq high in reset or within two edges after it (edge %0d)",
+             "core %0d: tready or pready high in reset or within three edges after it, or tvalid, TX valid, sleep or irq within two (edge %0d)",
              core_i,
              since_release
              ));
@@ -234,26 +236,26 @@ module mqv_tb_core_monitor
     end
 
     // First edge that may accept: a transfer held through reset completes now
-    if (since_release == 3) begin
+    if (since_release == 4) begin
       if (quiet_ok) n_pass++;
       held_beat = '0;
       for (int c = 0; c < NumChans; c++) begin
         if (axis_in_req_i[c].tvalid) begin
           check(
               axis_in_rsp_i[c].tready, $sformatf(
-              "core %0d channel %0d: beat held through reset not taken on the third edge", core_i, c
+              "core %0d channel %0d: beat held through reset not taken on the fourth edge", core_i, c
               ));
           held_beat[c] = !axis_in_rsp_i[c].tready;
         end
       end
       if (apb_req_i.psel && apb_req_i.penable) begin
         check(apb_rsp_i.pready, $sformatf(
-              "core %0d: APB access held through reset not completed on the third edge", core_i));
+              "core %0d: APB access held through reset not completed on the fourth edge", core_i));
       end
     end
 
     // How late a refused held beat is taken
-    if (core_rst_ni && since_release > 3 && held_beat != '0) begin
+    if (core_rst_ni && since_release > 4 && held_beat != '0) begin
       for (int c = 0; c < NumChans; c++) begin
         if (held_beat[c] && axis_in_req_i[c].tvalid && axis_in_rsp_i[c].tready) begin
           $display(

@@ -709,8 +709,12 @@ module tb_mqv_ingress;
     clear_counters();
     @(posedge clk);
     #0.1;
+    check(pkt_q[0].size() == 1 && drv_beat[3] == 0,
+          "after reset: no beat taken on the first edge, while the run flag is clear");
+    @(posedge clk);
+    #0.1;
     check(pkt_q[0].size() == 0 && drv_beat[3] == 1,
-          "after reset: beats held through reset taken on the first edge");
+          "after reset: beats held through reset taken on the second edge");
     @(posedge clk);
     #0.1;
     check(pkt_q[0].size() == 0,

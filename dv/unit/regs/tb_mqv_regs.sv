@@ -266,10 +266,13 @@ module tb_mqv_regs;
     #1;
   endtask
 
-  // Releases reset after three cycles; the held write completes at once
+  // Releases reset after three cycles; the held write completes one cycle later
   task automatic release_reset(input string what);
     step(3);
     rst_n = 1'b1;
+    @(negedge clk);
+    check(!apb_rsp.pready, "pready low in the first cycle after reset");
+    step(1);
     @(negedge clk);
     check(apb_rsp.pready && !apb_rsp.pslverr, what);
     step(1);
@@ -549,7 +552,7 @@ module tb_mqv_regs;
   // Test cases
   // ==========================================================================
 
-  // A read presented during reset completes in the first cycle after release
+  // A read presented during reset completes in the second cycle after release
   task automatic test_access_at_release();
     apb_req       = '0;
     apb_req.psel  = 1'b1;
@@ -564,8 +567,11 @@ module tb_mqv_regs;
     end
     rst_n = 1'b1;
     @(negedge clk);
+    check(!apb_rsp.pready, "pready low in the first cycle after reset");
+    step(1);
+    @(negedge clk);
     check(apb_rsp.pready && !apb_rsp.pslverr && apb_rsp.prdata == SpecId,
-          "read completes in the first cycle after reset");
+          "read completes in the second cycle after reset");
     step(1);
     apb_req = '0;
     step(1);
@@ -1054,7 +1060,7 @@ module tb_mqv_regs;
   endtask
 
   // Reset during an access phase with state everywhere, then an access in
-  // the first cycle after release
+  // the second cycle after release
   task automatic test_reset_mid_operation();
     logic [31:0] data;
     write_shadows(random_cfg());
@@ -1076,8 +1082,8 @@ module tb_mqv_regs;
     check(!irq, "irq_o falls with reset");
     check(cfg == spec_reset_cfg(), "configuration resets");
     check(clk_hold == 8'h00, "clk_hold resets");
-    release_reset("write completes in the first cycle after reset");
-    check(clk_hold == 8'h3C, "write in the first cycle after reset applies");
+    release_reset("write completes in the second cycle after reset");
+    check(clk_hold == 8'h3C, "write in the second cycle after reset applies");
     rd_check(h("MQV_COMMIT_OFFSET"), 32'h0, "commit cleared by reset");
     rd_check(h("MQV_IRQ_ENABLE_OFFSET"), 32'h0, "IRQ_ENABLE cleared by reset");
     rd_check(h("MQV_LNK_BASE") + 3 * h("MQV_LNK_STRIDE") + h("MQV_LNK_CRC_ERR"), 32'h0,
@@ -1272,7 +1278,7 @@ module tb_mqv_regs;
   endtask
 
   // Reset with the refusal flag, discharge counts and shadows set, then a
-  // write in the first cycle after release
+  // write in the second cycle after release
   task automatic test_arb_reset();
     mqv_rt_cfg_t value = cfg;
     value.arb_lead = 7'd10;
@@ -1285,8 +1291,8 @@ module tb_mqv_regs;
     clear_events();
     reset_in_write(h("MQV_ARB_SPACING_OFFSET"), 32'd9);
     check(cfg == spec_reset_cfg(), "discharge configuration resets");
-    release_reset("ARB_SPACING write in the first cycle after reset");
-    rd_check(h("MQV_ARB_SPACING_OFFSET"), 32'd9, "ARB_SPACING written in the first cycle");
+    release_reset("ARB_SPACING write in the second cycle after reset");
+    rd_check(h("MQV_ARB_SPACING_OFFSET"), 32'd9, "ARB_SPACING written in the second cycle");
     rd_check(h("MQV_ARB_LEAD_OFFSET"), 32'd64, "ARB_LEAD shadow reset");
     rd_check(h("MQV_COMMIT_OFFSET"), 32'h0, "refusal flag reset");
     rd_check(h("MQV_ARB_ORDERS_OFFSET"), 32'h0, "ARB_ORDERS reset");
@@ -1697,7 +1703,7 @@ module tb_mqv_regs;
   endtask
 
   // Reset with credit shadows, active values and counts set, then a credit
-  // write in the first cycle after release
+  // write in the second cycle after release
   task automatic test_crd_reset();
     mqv_credit_cfg_t value = random_crd_cfg();
     write_crd_shadows(value);
@@ -1712,8 +1718,8 @@ module tb_mqv_regs;
     clear_events();
     reset_in_write(h("MQV_CTRL_WAIT_OFFSET"), 32'd77);
     check(crd_cfg == spec_crd_reset(), "credit configuration resets");
-    release_reset("CTRL_WAIT write in the first cycle after reset");
-    rd_check(h("MQV_CTRL_WAIT_OFFSET"), 32'd77, "CTRL_WAIT written in the first cycle");
+    release_reset("CTRL_WAIT write in the second cycle after reset");
+    rd_check(h("MQV_CTRL_WAIT_OFFSET"), 32'd77, "CTRL_WAIT written in the second cycle");
     rd_check(h("MQV_CRD_WINDOW_OFFSET"), 32'd48, "CRD_WINDOW shadow reset");
     rd_check(h("MQV_EGR_RATE_BASE"), 32'd2083, "EGR_RATE shadow reset");
     rd_check(ctr_addr(6, 2, 0), 32'h0, "ECS_GRANTS reset");

@@ -26,6 +26,13 @@ module tb_mqv_segmenter;
 
   always #1.302 clk = ~clk;
 
+  // Run flag of the host ingress, set at the first edge after the release
+  logic run = 1'b0;
+
+  always @(posedge clk or negedge rst_ni) begin
+    run <= rst_ni;
+  end
+
   slot_t               slot_q = '0;
   mqv_axis_req_t       axis_req;
   mqv_axis_rsp_t       axis_rsp;
@@ -53,6 +60,7 @@ module tb_mqv_segmenter;
   mqv_segmenter u_dut (
       .clk_i             (clk),
       .rst_ni            (rst_ni),
+      .run_i             (run),
       .slot_i            (slot_q),
       .axis_req_i        (axis_req),
       .axis_rsp_o        (axis_rsp),
@@ -322,8 +330,8 @@ module tb_mqv_segmenter;
           expect_packet(drv_pkt);
           if (drv_pkt == first_after_reset) begin
             check(cycle - release_cycle <= 2, "first beat after reset not taken at once");
-            check(cycle == release_cycle, $sformatf(
-                  "beat held through reset taken %0d edges late", cycle - release_cycle));
+            check(cycle == release_cycle + 1, $sformatf(
+                  "beat held through reset taken %0d edges late", cycle - release_cycle - 1));
             held_taken++;
             first_after_reset <= -1;
           end
