@@ -51,13 +51,21 @@ next cycle. An off-schedule pulse realigns the count and raises
 ----------------
 
 Each host channel has a two-entry input register. Its ``tready`` is high while
-the second entry is free and the synchronised reset is released, so a beat
-held through reset is taken on the first edge after the release. A merge stage
-places chunk k (16 bytes) of beat j at cell chunk (4j + k) mod 15, so cell c
-starts at packet byte 240c and the offsets in the beat run 0, 48, 32 and 16.
-Cells are built in place in a three-entry buffer, and a last beat may complete
-two cells. Bytes past ``tkeep`` are zeroed, and the arrival slot is the low
-seven bits of the slot of the last beat.
+the second entry is free and the unit's run flag is set. The flag is a flop
+that is cleared by the reset and set at the first edge after the release, so
+a beat held through reset is taken on the second edge after the release. A
+merge stage places chunk k (16 bytes) of beat j at cell chunk (4j + k) mod 15,
+so cell c starts at packet byte 240c and the offsets in the beat run 0, 48, 32
+and 16. Cells are built in place in a three-entry buffer, and a last beat may
+complete two cells. The buffer is held in one RAM column of three 16-byte
+words per chunk position, so the end of one cell and the start of the next
+are written in one cycle at two entries. Every cycle the columns read the
+entry that will be at the head in the next cycle, and the chunks written in
+the cycle of that read are taken from a copy of the beat, so a cell is
+offered in the cycle after its last chunk is written, as from flops. Bytes
+past ``tkeep`` are zeroed, chunks past the cell's length are zeroed on the
+read, and the arrival slot is the low seven bits of the slot of the last
+beat.
 
 Admission is decided in the cycle in which the first beat leaves the input
 register. The committed count of the packet's VOQ plus the cells written by

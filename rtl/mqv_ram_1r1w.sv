@@ -5,6 +5,11 @@
 module mqv_ram_1r1w #(
     parameter int unsigned Depth = 1024,
     parameter int unsigned Width = 32,
+    // Set where a shallow array is one column of a table that is over the
+    // flop limit as a whole
+    /* verilator lint_off UNUSEDPARAM */  // read by the macro tiling only
+    parameter bit ForceMacro = 1'b0,
+    /* verilator lint_on UNUSEDPARAM */
     localparam int unsigned AddrBits = $clog2(Depth)
 ) (
     input  logic                clk_i,
@@ -28,7 +33,7 @@ module mqv_ram_1r1w #(
   localparam int unsigned MacroWidth = 64;
   localparam int unsigned MacroAddrBits = $clog2(MacroDepth);
   localparam int unsigned FlopBitsMax = 4096;
-  localparam bit UseMacro = (Depth >= MacroDepth) && (Depth * Width > FlopBitsMax);
+  localparam bit UseMacro = ForceMacro || ((Depth >= MacroDepth) && (Depth * Width > FlopBitsMax));
 
   if (UseMacro) begin : g_macro
     localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
@@ -38,8 +43,13 @@ module mqv_ram_1r1w #(
     logic [           Rows-1:0][Cols*MacroWidth-1:0] row_rdata;
     logic [        RowBits-1:0]                      row_sel_q;
     logic [Cols*MacroWidth-1:0]                      wdata_wide;
+    logic [  MacroAddrBits-1:0]                      macro_waddr;
+    logic [  MacroAddrBits-1:0]                      macro_raddr;
 
-    assign wdata_wide = (Cols * MacroWidth)'(wdata_i);
+    // A shallow array takes the low words of the macro
+    assign wdata_wide  = (Cols * MacroWidth)'(wdata_i);
+    assign macro_waddr = MacroAddrBits'(waddr_i);
+    assign macro_raddr = MacroAddrBits'(raddr_i);
 
     for (genvar r = 0; r < Rows; r++) begin : g_row
       logic row_we;
@@ -55,12 +65,12 @@ module mqv_ram_1r1w #(
         fakeregfile_128x64 u_macro (
             .wclk     (clk_i),
             .wen_in   (row_we),
-            .waddr_in (waddr_i[MacroAddrBits-1:0]),
+            .waddr_in (macro_waddr),
             .wdata_in (wdata_wide[c*MacroWidth+:MacroWidth]),
             .wmask_in ({MacroWidth{1'b1}}),
             .rclk     (clk_i),
             .ren_in   (row_re),
-            .raddr_in (raddr_i[MacroAddrBits-1:0]),
+            .raddr_in (macro_raddr),
             .rdata_out(row_rdata[r][c*MacroWidth+:MacroWidth])
         );
       end

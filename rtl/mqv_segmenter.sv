@@ -226,8 +226,6 @@ module mqv_segmenter
   // Cell buffer
   // ==========================================================================
 
-  cell_data_t   [CellEntries-1:0] cell_data_q;
-  cell_tag_t    [CellEntries-1:0] cell_tag_q;
   entry_idx_t                     head_q;
   logic         [   FillBits-1:0] fill_q;
   logic         [   FillBits-1:0] fill_d;
@@ -286,13 +284,29 @@ module mqv_segmenter
     end
   end
 
-  // Per-entry write enables keep the buffer writes free of indexed shifts
-  logic       [CellEntries-1:0][CellChunks-1:0] chunk_we;
-  cell_data_t [CellEntries-1:0]                 chunk_wdata;
-  logic       [CellEntries-1:0]                 tag_we;
-  cell_tag_t  [CellEntries-1:0]                 tag_wdata;
+  // Each chunk position is a RAM column of its own, so the part of a beat
+  // that ends one cell and the part that starts the next are written in the
+  // same cycle at two entries. Chunks past a cell's length are not cleared
+  // on the write, and the read masks them by the length instead.
+  localparam bit ColumnMacro = CellEntries * CellChunks * ChunkBits > 4096;
+
+  logic       [ CellChunks-1:0]                chunk_we;
+  entry_idx_t [ CellChunks-1:0]                chunk_waddr;
+  cell_tag_t  [CellEntries-1:0]                cell_tag_q;
+  logic       [CellEntries-1:0]                tag_we;
+  cell_tag_t  [CellEntries-1:0]                tag_wdata;
+  logic       [ CellChunks-1:0][ChunkBits-1:0] column_rdata;
+  entry_idx_t                                  head_next;
 
   always_comb begin
+    for (int i = 0; i < CellChunks; i++) begin
+      chunk_we[i]    = write_tail && in_window[i];
+      chunk_waddr[i] = tail;
+      if (write_spill && (pos_t'(i) < spill)) begin
+        chunk_we[i]    = 1'b1;
+        chunk_waddr[i] = tail_next;
+      end
+    end
     for (int e = 0; e < CellEntries; e++) begin
       tag_we[e] = 1'b0;
       tag_wdata[e] = '{
@@ -301,37 +315,79 @@ module mqv_segmenter
           eop: beat_q.last && !two_cells,
           voq: cur_voq
       };
-      for (int i = 0; i < CellChunks; i++) begin
-        chunk_we[e][i]    = 1'b0;
-        chunk_wdata[e][i] = in_window[i] ? rotated[i] : '0;
-      end
       if (write_tail && (tail == entry_idx_t'(e))) begin
         tag_we[e] = ncells != 2'd0;
-        for (int i = 0; i < CellChunks; i++) begin
-          chunk_we[e][i] = in_window[i] || (pos == '0);
-        end
       end
       if (write_spill && (tail_next == entry_idx_t'(e))) begin
         tag_we[e]    = two_cells;
         tag_wdata[e] = '{len: len_second, sop: 1'b0, eop: 1'b1, voq: cur_voq};
-        for (int i = 0; i < CellChunks; i++) begin
-          chunk_we[e][i]    = 1'b1;
-          chunk_wdata[e][i] = (pos_t'(i) < spill) ? rotated[i] : '0;
-        end
+      end
+    end
+  end
+
+  // The head of the next cycle is read, so the cell at the head is on the
+  // RAM outputs in the cycle it is offered
+  for (genvar i = 0; i < CellChunks; i++) begin : gen_column
+    mqv_ram_1r1w #(
+        .Depth     (CellEntries),
+        .Width     (ChunkBits),
+        .ForceMacro(ColumnMacro)
+    ) u_column (
+        .clk_i  (clk_i),
+        .we_i   (chunk_we[i]),
+        .waddr_i(chunk_waddr[i]),
+        .wdata_i(rotated[i]),
+        .re_i   (1'b1),
+        .raddr_i(head_next),
+        .rdata_o(column_rdata[i])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < CellEntries; e++) begin
+      if (tag_we[e]) begin
+        cell_tag_q[e] <= tag_wdata[e];
+      end
+    end
+  end
+
+  // Write forwarding
+  //
+  // A column read in the cycle of its write returns the old chunk. The beat
+  // is kept for one cycle with, per column, the chunk that was written into
+  // the entry being read.
+  localparam int unsigned BeatChunkBits = $clog2(BeatChunks);
+
+  beat_chunks_t                                     fwd_chunks_q;
+  logic         [CellChunks-1:0]                    fwd_hit_q;
+  logic         [CellChunks-1:0][BeatChunkBits-1:0] fwd_sel_q;
+  logic         [CellChunks-1:0][BeatChunkBits-1:0] fwd_sel;
+
+  // Beat chunk that lands on each cell chunk
+  always_comb begin
+    for (int i = 0; i < CellChunks; i++) begin
+      if (pos_t'(i) >= pos) begin
+        fwd_sel[i] = BeatChunkBits'(pos_t'(i) - pos);
+      end else begin
+        fwd_sel[i] = BeatChunkBits'(pos_t'(i) + pos_t'(CellChunks) - pos);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_hit_q <= '0;
+    end else begin
+      for (int i = 0; i < CellChunks; i++) begin
+        fwd_hit_q[i] <= chunk_we[i] && (chunk_waddr[i] == head_next);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int e = 0; e < CellEntries; e++) begin
-      for (int i = 0; i < CellChunks; i++) begin
-        if (chunk_we[e][i]) begin
-          cell_data_q[e][i] <= chunk_wdata[e][i];
-        end
-      end
-      if (tag_we[e]) begin
-        cell_tag_q[e] <= tag_wdata[e];
-      end
+    if (write_tail) begin
+      fwd_chunks_q <= chunks;
+      fwd_sel_q    <= fwd_sel;
     end
   end
 
@@ -370,7 +426,7 @@ module mqv_segmenter
           beat_idx_q <= beat_idx_q + BeatIdxBits'(1);
         end
       end
-      head_q <= entry_step(head_q, FillBits'(pop));
+      head_q <= head_next;
       fill_q <= fill_d;
     end
   end
@@ -462,17 +518,30 @@ module mqv_segmenter
   // Cell output and written-cell count
   // ==========================================================================
 
-  cell_tag_t head_tag;
-  count_t    open_cells_q;
-  mqv_voq_t  open_voq_q;
+  cell_tag_t  head_tag;
+  cell_data_t head_data;
+  count_t     open_cells_q;
+  mqv_voq_t   open_voq_q;
 
   assign head_tag     = cell_tag_q[head_q];
   assign cell_valid_o = (fill_q != '0) && !(end_due_q && !end_valid_q);
   assign pop          = cell_valid_o && cell_ready_i;
-  assign cell_o.data  = cell_data_q[head_q];
-  assign cell_o.len   = head_tag.len;
-  assign cell_o.sop   = head_tag.sop;
-  assign cell_o.eop   = head_tag.eop;
+  assign head_next    = entry_step(head_q, FillBits'(pop));
+
+  // Forwarded chunks, and zero past the length
+  always_comb begin
+    for (int i = 0; i < CellChunks; i++) begin
+      head_data[i] = fwd_hit_q[i] ? fwd_chunks_q[fwd_sel_q[i]] : column_rdata[i];
+      if (cell_len_t'(i * ChunkBytes) >= head_tag.len) begin
+        head_data[i] = '0;
+      end
+    end
+  end
+
+  assign cell_o.data = head_data;
+  assign cell_o.len  = head_tag.len;
+  assign cell_o.sop  = head_tag.sop;
+  assign cell_o.eop  = head_tag.eop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -507,7 +507,7 @@ module tb_mqv_segmenter;
     #0.1 rst_ni = 1'b0;
     set_load(100, 100, 100, 0);
     repeat (5) @(posedge clk);
-    rst_ni = 1'b1;
+    @(negedge clk) rst_ni = 1'b1;
     repeat (3) @(posedge clk);
 
     // Every length at full rate, all admitted, no backpressure
