@@ -288,7 +288,8 @@ module mqv_segmenter
   // that ends one cell and the part that starts the next are written in the
   // same cycle at two entries. Chunks past a cell's length are not cleared
   // on the write, and the read masks them by the length instead.
-  localparam bit ColumnMacro = CellEntries * CellChunks * ChunkBits > 4096;
+  localparam int unsigned FlopBitsMax = 4096;
+  localparam bit ColumnMacro = CellEntries * CellChunks * ChunkBits > FlopBitsMax;
 
   logic       [ CellChunks-1:0]                chunk_we;
   entry_idx_t [ CellChunks-1:0]                chunk_waddr;
