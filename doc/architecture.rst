@@ -357,9 +357,13 @@ Each netlist is timed at 384 MHz (2,604 ps), for setup at the slow corner (WC)
 and for hold at the fast corner (BC). Clocks are ideal and the netlist has no
 wire load, so the figures are a bound that layout can only worsen. Every unit
 port is given 30% of the period as input and output delay, which leaves 70%
-of the period to a path from a port to a flop. The report of a unit is
-written to ``BUILD/syn/<unit>.rpt`` and lists its size, its worst path and
-the worst path of each of its ten worst register pairs.
+of the period to a path from a port to a flop. Before placement the reset
+port drives every asynchronous reset pin of a unit with no buffer tree, so
+the constraints file cuts the paths into those pins, and a path from the
+reset into a data pin, a clock-gate enable or a port is timed like any other.
+The report of a unit is written to ``BUILD/syn/<unit>.rpt`` and lists its
+size, its worst path and the worst path of each of its ten worst register
+pairs.
 
 The table below gives every unit that ``make synth`` has finished, with the
 commit of the tree that it ran on and the synthesis time of its flow step as
@@ -369,8 +373,12 @@ change only the documents, were made two at a time at a load of 13 to 30 on
 eight cores. ``mqv_link_rx``, ``mqv_reseq`` and ``mqv_ecs`` were not run
 again on that commit, so their figures predate the later changes to those
 units. ``mqv_ecs`` was run at a load of about 40, where its Yosys run got 15%
-of a core. Section 2 of ``doc/known_issues.rst`` lists the units that did not
-finish.
+of a core. The last rows give ``mqv_regs`` and ``mqv_host_ingress`` again after the
+run flags of section 2 and the RAM columns of the segmenter staging (section
+2.2), beside their earlier rows. They were run under ``nice`` at a load of 20
+to 28 on eight cores. The later run of ``mqv_arbiter`` had not finished when
+this was written. Section 2 of ``doc/known_issues.rst`` lists the
+units that did not finish.
 
 .. list-table:: Synthesis at 384 MHz, slow corner (``make synth``)
    :header-rows: 1
@@ -466,6 +474,20 @@ finish.
      - -49,846
      - 12 min 48 s (10 min 27 s)
      - ``6e8f07e``
+   * - ``mqv_regs``, run flag
+     - 79,511
+     - 17,705
+     - 0
+     - +161
+     - 26 min 29 s (5 min 16 s)
+     - ``5ef0713``
+   * - ``mqv_host_ingress``, run flag and RAM staging
+     - 352,734
+     - 19,436
+     - 240
+     - +251
+     - 30 min 29 s (12 min 44 s)
+     - ``90a2d0f``
 
 The ingress buffer manager fails on logic paths, with -3,024 ps on the worst
 of 68,546 failing ends over 69 cell levels. Its worst path starts at a
@@ -480,19 +502,33 @@ write in one cycle needs a pipeline stage between the dequeue decode and the
 allocator, which changes when a bank is known to be busy, so it is not a
 local register stage and is listed in ``doc/known_issues.rst`` section 2.
 
-Three more units fail, only on paths from the reset port. Before placement the
-reset port drives every asynchronous reset pin of a unit with no buffer tree,
-so the timer gives it a slew of tens of nanoseconds. In ``mqv_regs``,
-``pready`` is the synchronised reset, and the path to it has -49,846 ps. In
-``mqv_host_ingress`` the reset reaches the enables of the channel clock gates,
-``tready`` and the skid registers of the segmenters, with -14,030 ps on the
-worst of 9,504 failing ends. A separate run of the timer on the same netlist
-with ``rst_ni`` excluded, made by hand and not part of ``make synth``, gives
-host ingress +481 ps. In ``mqv_arbiter`` the reset reaches the enable of the
-engine's clock gate (-3,460 ps on one end). ``doc/known_issues.rst``
-section 2 lists all three. The synthesis of ``mqv_ebm`` did not finish
-(section 2 of the same document). The worst paths are given in the table
-below, with the worst logic path of each of the three units.
+In the earlier runs three more units failed, only on paths from the reset
+port, which reached data pins through the unbuffered reset net. In
+``mqv_regs`` ``pready`` was the synchronised reset (-49,846 ps). In
+``mqv_host_ingress`` the reset reached the enables of the channel clock gates,
+``tready`` and the skid registers of the segmenters (-14,030 ps on the worst
+of 9,504 failing ends). In ``mqv_arbiter`` it reached the enable of the
+engine's clock gate (-3,460 ps on one end). Each of these signals now comes
+from a run flag of its unit, a flop that is cleared by the reset and set at
+the first edge after the release, and the arbiter's gate enable takes only
+its settle counter, which is reset to a nonzero count. In the later runs no
+path of the three units starts at ``rst_ni``, and every figure is a logic
+figure. ``mqv_regs`` keeps +161 ps, on the path from the APB address
+through the read data select to ``prdata``, the same path as before.
+
+Host ingress keeps +251 ps. Its worst path runs from ``cell_ready_i``
+through the head advance of a segmenter into the compare of the forwarding
+flags (``fwd_hit_q``), and the same advance reaches the read address pins of
+the staging macros with +624 ps. The staging of each channel is 15 RAM
+columns of three 128-bit words on two ``fakeregfile_128x64`` macros each, so
+the unit has 240 macros and 19,436 flops, against 60,819 flops before. Of
+its 352,734 cells the eight segmenters hold about 31,200 each, mostly the
+beat rotation, the read forwarding and the length mask, and the admission
+counts about 96,000. The macros take 66,045 um2 of the 105,880 um2 that the
+synthesis gives the unit (section 3 of ``doc/known_issues.rst``). The
+synthesis of ``mqv_ebm`` did not finish (section 2 of the same document).
+The worst paths are given in the table below, with the worst logic path of
+each of the three units in the earlier runs.
 
 .. list-table:: Worst setup path of each unit (``make synth``)
    :header-rows: 1
@@ -561,6 +597,14 @@ below, with the worst logic path of each of the three units.
      - ``apb_req_i[45]``
      - ``apb_rsp_o[8]``
      - 20
+   * - ``mqv_regs``, run flag
+     - ``apb_req_i[46]``
+     - ``apb_rsp_o[7]``
+     - 21
+   * - ``mqv_host_ingress``, run flag and RAM staging
+     - ``cell_ready_i[7]``
+     - ``gen_chan[7].u_segmenter/fwd_hit_q[2]``
+     - 7
 
 The dispatcher keeps the least slack. Its worst path starts at a staging
 availability bit (``avail_q``) of a dispatch group, runs through the class
@@ -575,8 +619,9 @@ The worst paths of ``mqv_credit``, ``mqv_link_tx`` and ``mqv_pair_seq`` are
 combinational paths from an input port to an output port, which have 40% of
 the period, and so is the worst logic path of ``mqv_regs``, from the APB
 address through the read data select to ``prdata`` (+161 ps). The worst
-logic path of host ingress runs from ``cfg_i`` through
-the admission check into the packet-end queue of a segmenter (``end_q``).
+logic path of host ingress in the earlier run went from ``cfg_i`` through
+the admission check into the packet-end queue of a segmenter (``end_q``),
+and it keeps +498 ps in the later run.
 The load monitor's worst path takes a VOQ's credit balance
 through the minimum with its waiting count and the first four-input sum. The
 worst path of ``mqv_link_rx`` runs from the ``core_id_i`` port through the

@@ -78,15 +78,12 @@ make target that measured it.
        each figure names, ``mqv_ibm`` has -3,024 ps on 68,546 ends, on
        the chain from a dequeue request through the dequeue decode, the
        write allocator and the link RAM write address to its forwarding
-       compare (69 cell levels). Three more units fail, each only on paths
-       from the reset port. ``mqv_arbiter`` has -3,460 ps from ``rst_ni``
-       into the enable of the engine's clock gate, and its worst logic path
-       keeps +602 ps. ``mqv_regs`` has -49,846 ps from ``rst_ni`` to
-       ``pready``, and its worst logic path keeps +161 ps. Host ingress has
-       -14,030 ps on 9,504 ends, from ``rst_ni`` into the enables of the
-       channel clock gates, ``tready`` and the segmenters' skid registers.
-       A separate timer run on its netlist with ``rst_ni`` excluded, outside
-       ``make synth``, gives +481 ps. No path fails in the other units timed
+       compare (69 cell levels). ``mqv_regs`` keeps +161 ps on
+       ``5ef0713`` and ``mqv_host_ingress`` +251 ps on ``90a2d0f``, where
+       neither is reached from the reset port any longer. ``mqv_arbiter``
+       had -3,460 ps from ``rst_ni`` into the enable of the engine's clock
+       gate on ``9a9ef99``, and its run on ``90a2d0f``, where the reset no
+       longer reaches the enable, has not finished. No path fails in the other units timed
        on that commit: ``mqv_dispatch`` keeps +31 ps, ``mqv_credit``
        +390 ps, ``mqv_pair_seq`` +586 ps, ``mqv_link_tx`` +611 ps and
        ``mqv_load_mon`` +616 ps. From older commits, ``mqv_link_rx`` has
@@ -95,15 +92,7 @@ make target that measured it.
        did not finish. It was stopped after 21 minutes for lack of time, in the ABC mapping of the bank module
        ``mqv_ebm_banks`` (114,403 gates into ABC), after 15 minutes of the
        coarse steps and 4 minutes of ABC on the allocator.
-     - ``pready``, ``tready`` and the clock-gate enables take the
-       synchronised reset of the core as data. ``pready`` and ``tready`` do
-       so because interface sections 2.1 and 9.1 ask for them low until the
-       reset is released inside the core and for no wait state after that.
-       Before placement the reset port of a unit drives every asynchronous
-       reset pin of the unit with no buffer tree (17,703 pins in
-       ``mqv_regs``), so the timer gives it a slew of tens of nanoseconds.
-       These paths will be timed again with the reset tree in layout. The
-       dispatcher's worst path runs from a staging availability bit through
+     - The dispatcher's worst path runs from a staging availability bit through
        the staging pick's class priority and DRR search into the VOQ counts
        of the join bins, over 53 cell levels, so layout will likely take its
        31 ps (``doc/architecture.rst`` section 4). The ingress
@@ -154,6 +143,16 @@ design. None of them fails a test on main.
    * - host ingress, ingress buffer manager
      - Two packet ends per cycle cap packets of three beats or fewer on all
        eight channels at once below one beat per cycle per channel.
+   * - host ingress
+     - The cell staging of each channel is 15 RAM columns of three 128-bit
+       words, and each column takes two ``fakeregfile_128x64`` macros of
+       which it uses 3 of 128 words. The 240 macros take 66,045 um2 of the
+       unit's 105,880 um2 in the synthesis of ``90a2d0f`` (``make synth``),
+       where the 46,080 flops they replace would take about 13,400 um2 as
+       ``DFFHQNx1`` cells by their LEF size, before their write and read
+       selects. A 32-word register file (``fakeregfile_32x46``, three per
+       column) would take about 37,000 um2 by its LEF size. Layout has not
+       been run on the unit.
    * - egress buffer
      - A bank carries at most four tokens and staged writes, so when the
        free cells sit in one bank only four lanes can hold a token. A lane
