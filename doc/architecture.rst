@@ -373,11 +373,11 @@ change only the documents, were made two at a time at a load of 13 to 30 on
 eight cores. ``mqv_link_rx``, ``mqv_reseq`` and ``mqv_ecs`` were not run
 again on that commit, so their figures predate the later changes to those
 units. ``mqv_ecs`` was run at a load of about 40, where its Yosys run got 15%
-of a core. The last rows give ``mqv_regs`` and ``mqv_host_ingress`` again after the
-run flags of section 2 and the RAM columns of the segmenter staging (section
-2.2), beside their earlier rows. They were run under ``nice`` at a load of 20
-to 28 on eight cores. The later run of ``mqv_arbiter`` had not finished when
-this was written. Section 2 of ``doc/known_issues.rst`` lists the
+of a core. The last rows give ``mqv_regs``, ``mqv_host_ingress`` and
+``mqv_arbiter`` again after the run flags of section 2 and the RAM columns of
+the segmenter staging (section 2.2), beside their earlier rows. They were
+run under ``nice`` at a load of 20 to 28 on eight cores, host ingress and the
+arbiter at the same time. Section 2 of ``doc/known_issues.rst`` lists the
 units that did not finish.
 
 .. list-table:: Synthesis at 384 MHz, slow corner (``make synth``)
@@ -488,6 +488,13 @@ units that did not finish.
      - +251
      - 30 min 29 s (12 min 44 s)
      - ``90a2d0f``
+   * - ``mqv_arbiter``, gate enable without reset
+     - 70,010
+     - 1,796
+     - 0
+     - +587
+     - 36 min 47 s (18 min 12 s)
+     - ``90a2d0f``
 
 The ingress buffer manager fails on logic paths, with -3,024 ps on the worst
 of 68,546 failing ends over 69 cell levels. Its worst path starts at a
@@ -515,6 +522,9 @@ its settle counter, which is reset to a nonzero count. In the later runs no
 path of the three units starts at ``rst_ni``, and every figure is a logic
 figure. ``mqv_regs`` keeps +161 ps, on the path from the APB address
 through the read data select to ``prdata``, the same path as before.
+``mqv_arbiter`` keeps +587 ps, from the slot phase through the follower's
+decision table into the header entry, against +602 ps for its worst logic
+path before.
 
 Host ingress keeps +251 ps. Its worst path runs from ``cell_ready_i``
 through the head advance of a segmenter into the compare of the forwarding
@@ -605,6 +615,10 @@ each of the three units in the earlier runs.
      - ``cell_ready_i[7]``
      - ``gen_chan[7].u_segmenter/fwd_hit_q[2]``
      - 7
+   * - ``mqv_arbiter``, gate enable without reset
+     - ``phase_i[1]``
+     - ``u_follower/hdr_entry_o[9]``
+     - 27
 
 The dispatcher keeps the least slack. Its worst path starts at a staging
 availability bit (``avail_q``) of a dispatch group, runs through the class

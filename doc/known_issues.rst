@@ -79,11 +79,9 @@ make target that measured it.
        the chain from a dequeue request through the dequeue decode, the
        write allocator and the link RAM write address to its forwarding
        compare (69 cell levels). ``mqv_regs`` keeps +161 ps on
-       ``5ef0713`` and ``mqv_host_ingress`` +251 ps on ``90a2d0f``, where
-       neither is reached from the reset port any longer. ``mqv_arbiter``
-       had -3,460 ps from ``rst_ni`` into the enable of the engine's clock
-       gate on ``9a9ef99``, and its run on ``90a2d0f``, where the reset no
-       longer reaches the enable, has not finished. No path fails in the other units timed
+       ``5ef0713``, and ``mqv_host_ingress`` +251 ps and ``mqv_arbiter``
+       +587 ps on ``90a2d0f``, where none of them is reached from the reset
+       port any longer. No path fails in the other units timed
        on that commit: ``mqv_dispatch`` keeps +31 ps, ``mqv_credit``
        +390 ps, ``mqv_pair_seq`` +586 ps, ``mqv_link_tx`` +611 ps and
        ``mqv_load_mon`` +616 ps. From older commits, ``mqv_link_rx`` has
