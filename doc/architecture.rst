@@ -522,9 +522,9 @@ its settle counter, which is reset to a nonzero count. In the later runs no
 path of the three units starts at ``rst_ni``, and every figure is a logic
 figure. ``mqv_regs`` keeps +161 ps, on the path from the APB address
 through the read data select to ``prdata``, the same path as before.
-``mqv_arbiter`` keeps +587 ps, from the slot phase through the follower's
-decision table into the header entry, against +602 ps for its worst logic
-path before.
+``mqv_arbiter`` keeps +587 ps, from the slot phase (``phase_i``) into the
+follower's header entry (``hdr_entry_o``) over 27 cell levels, against
++602 ps for its worst logic path before.
 
 Host ingress keeps +251 ps. Its worst path runs from ``cell_ready_i``
 through the head advance of a segmenter into the compare of the forwarding
