@@ -96,16 +96,17 @@ module mqv_ibm
   logic     [          NumBanks-1:0]                rd_v;
   logic     [          NumBanks-1:0][  IdxBits-1:0] rd_idx;
   logic     [          NumBanks-1:0]                rd_want;
+  logic     [          NumBanks-1:0]                rd_pend;
   logic     [         NumGroups-1:0]                issue_v;
   logic     [         NumGroups-1:0][LocalBits-1:0] issue_voq;
   logic     [         NumGroups-1:0]                ret_v;
   logic     [         NumGroups-1:0][LocalBits-1:0] ret_voq;
   logic     [         NumGroups-1:0][ AddrBits-1:0] ret_next;
-  logic     [          NumBanks-1:0]                out_v;
-  link_id_t [          NumBanks-1:0]                out_lane;
-  mqv_voq_t [          NumBanks-1:0]                out_voq;
-  logic     [          NumBanks-1:0]                out_dis;
-  target_t  [          NumBanks-1:0]                out_target;
+  logic     [          NumLanes-1:0]                out_v;
+  logic     [          NumLanes-1:0][ BankBits-1:0] out_bank;
+  mqv_voq_t [          NumLanes-1:0]                out_voq;
+  logic     [          NumLanes-1:0]                out_dis;
+  target_t  [          NumLanes-1:0]                out_target;
 
   // Bank writes and drain
   logic     [          NumBanks-1:0]                bank_ok;
@@ -178,22 +179,25 @@ module mqv_ibm
       .rd_v_o      (rd_v),
       .rd_idx_o    (rd_idx),
       .rd_want_o   (rd_want),
+      .rd_pend_o   (rd_pend),
       .issue_v_o   (issue_v),
       .issue_voq_o (issue_voq),
       .ret_v_o     (ret_v),
       .ret_voq_o   (ret_voq),
       .ret_next_o  (ret_next),
       .out_v_o     (out_v),
-      .out_lane_o  (out_lane),
+      .out_bank_o  (out_bank),
       .out_voq_o   (out_voq),
       .out_dis_o   (out_dis),
       .out_target_o(out_target)
   );
 
-  // Writes are steered away from every bank that a dequeue wants in this
-  // cycle. A request that loses its bank to an older one still holds it
-  // off, which costs nothing because the bank is read anyway.
-  assign bank_ok = bank_active & free_avail & ~rd_want;
+  // Writes are planned around the banks that dequeues waited for in the
+  // cycle before, and a planned write gives way to every bank that a
+  // dequeue wants in this cycle. A request that loses its bank to an older
+  // one still holds it off, which costs nothing because the bank is read
+  // anyway.
+  assign bank_ok = bank_active & free_avail & ~rd_pend;
 
   mqv_ibm_wr #(
       .Cfg(Cfg)
@@ -207,6 +211,7 @@ module mqv_ibm
       .end_ready_o (end_ready_o),
       .end_i       (end_i),
       .bank_ok_i   (bank_ok),
+      .bank_busy_i (rd_want),
       .pop_idx_i   (pop_idx),
       .bank_rd_i   (rd_v),
       .link_i      (link_fwd),
@@ -288,6 +293,7 @@ module mqv_ibm
       .used_i      (bank_used),
       .access_i    (cell_en),
       .write_i     (wr_v),
+      .free_i      (push),
       .chan_busy_i (chan_open | cell_valid_i),
       .group_busy_i(group_eligible_i),
       .write_ok_o  (bank_active),
@@ -349,24 +355,37 @@ module mqv_ibm
 
   // A link read of the address written in the same cycle returns the new
   // link. This covers a dequeue of a VOQ's last cell in the cycle that a
-  // packet is linked behind it.
-  logic [NumBanks-1:0]               fwd_hit_q;
+  // packet is linked behind it. The compare runs in the cycle after, beside
+  // the RAM access, because the write address comes out of the allocator.
+  logic [NumBanks-1:0]               fwd_we_q;
+  logic [NumBanks-1:0]               fwd_re_q;
+  logic [NumBanks-1:0][ IdxBits-1:0] fwd_waddr_q;
+  logic [NumBanks-1:0][ IdxBits-1:0] fwd_raddr_q;
   logic [NumBanks-1:0][AddrBits-1:0] fwd_data_q;
+  logic [NumBanks-1:0]               fwd_hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fwd_hit_q  <= '0;
-      fwd_data_q <= '0;
+      fwd_we_q    <= '0;
+      fwd_re_q    <= '0;
+      fwd_waddr_q <= '0;
+      fwd_raddr_q <= '0;
+      fwd_data_q  <= '0;
     end else begin
-      for (int unsigned b = 0; b < NumBanks; b++) begin
-        fwd_hit_q[b]  <= link_we[b] && link_re[b] && (link_waddr[b] == link_raddr[b]);
-        fwd_data_q[b] <= link_wdata[b];
-      end
+      fwd_we_q    <= link_we;
+      fwd_re_q    <= link_re;
+      fwd_waddr_q <= link_waddr;
+      fwd_raddr_q <= link_raddr;
+      fwd_data_q  <= link_wdata;
     end
   end
 
+  for (genvar b = 0; b < NumBanks; b++) begin : g_fwd
+    assign fwd_hit[b] = fwd_we_q[b] && fwd_re_q[b] && (fwd_waddr_q[b] == fwd_raddr_q[b]);
+  end
+
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-    assign link_fwd[b] = fwd_hit_q[b] ? fwd_data_q[b] : link_rdata[b];
+    assign link_fwd[b] = fwd_hit[b] ? fwd_data_q[b] : link_rdata[b];
 
     // The cell RAM is clocked only in the cycles that access it
     assign cell_gate_en[b] = cell_en[b] || bank_hold_i[b];
@@ -422,34 +441,17 @@ module mqv_ibm
   // TX lanes
   // ==========================================================================
 
-  // A bank's read data goes to the lane named in its request. The issue
-  // arbitration gives each lane at most one bank per cycle, so each lane is
-  // a one-hot AND-OR over the banks.
-  logic         [NumLanes-1:0][NumBanks-1:0] lane_bank;
-  mqv_tx_cell_t [NumBanks-1:0]               bank_out;
-
-  always_comb begin
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      bank_out[b].data      = cell_rdata[b];
-      bank_out[b].voq       = out_voq[b];
-      bank_out[b].len       = desc_rdata[b][MetaBits-1:2];
-      bank_out[b].sop       = desc_rdata[b][1];
-      bank_out[b].eop       = desc_rdata[b][0];
-      bank_out[b].discharge = out_dis[b];
-      bank_out[b].target    = out_target[b];
-      for (int unsigned l = 0; l < NumLanes; l++) begin
-        lane_bank[l][b] = out_v[b] && out_lane[b] == link_id_t'(l);
-      end
-    end
-  end
-
+  // A lane takes the read data of the bank named in its lane register
   always_comb begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      tx_valid_o[l] = |lane_bank[l];
-      tx_o[l]       = '0;
-      for (int unsigned b = 0; b < NumBanks; b++) begin
-        tx_o[l] = tx_o[l] | (bank_out[b] & {$bits(mqv_tx_cell_t) {lane_bank[l][b]}});
-      end
+      tx_valid_o[l]     = out_v[l];
+      tx_o[l].data      = cell_rdata[out_bank[l]];
+      tx_o[l].voq       = out_voq[l];
+      tx_o[l].len       = desc_rdata[out_bank[l]][MetaBits-1:2];
+      tx_o[l].sop       = desc_rdata[out_bank[l]][1];
+      tx_o[l].eop       = desc_rdata[out_bank[l]][0];
+      tx_o[l].discharge = out_dis[l];
+      tx_o[l].target    = out_target[l];
     end
   end
 
@@ -467,17 +469,9 @@ module mqv_ibm
   end
 
   for (genvar l = 0; l < NumLanes; l++) begin : g_sva_lane
-    logic [NumBanks-1:0] lane_banks;
-    always_comb begin
-      for (int unsigned b = 0; b < NumBanks; b++) begin
-        lane_banks[b] = out_v[b] && (int'(out_lane[b]) == l);
-      end
-    end
     // The dispatcher keeps within the TX queue depth, so no cell waits
     a_tx_ready :
     assert property (@(posedge clk_i) disable iff (!rst_ni) tx_valid_o[l] |-> tx_ready_i[l]);
-    a_tx_one_bank :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lane_banks));
   end
 
   for (genvar g = 0; g < NumGroups; g++) begin : g_sva_group
@@ -502,6 +496,8 @@ module mqv_ibm
     ));
     a_write_has_cell :
     assert property (@(posedge clk_i) disable iff (!rst_ni) wr_v[b] |-> free_avail[b]);
+    a_write_not_wanted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wr_v[b] |-> !rd_want[b]);
   end
 
   // Every cell is free, in a channel's pending packet, waiting for its

@@ -31,13 +31,28 @@ module mqv_ibm_alloc #(
   // taken. The bank pointer moves past the last bank used, which stripes
   // consecutive cells over the banks. Packing into an active set later only
   // changes bank_ok_i and holds bank_start_q at the first active bank.
-  logic [ChanBits-1:0]                   chan_start_q;
-  logic [BankBits-1:0]                   bank_start_q;
-  logic [BankBits-1:0]                   bank_start_d;
+  logic [ChanBits-1:0] chan_start_q;
+  logic [BankBits-1:0] bank_start_q;
+  logic [BankBits-1:0] bank_start_d;
 
   // ==========================================================================
   // Rank matching
   // ==========================================================================
+
+  // Every rank is its own balanced count, so the channel side, which starts
+  // at the ports late in the cycle, has no adder chain across the channels
+  function automatic logic [RankBits-1:0] count_ones(input logic [NumBanks-1:0] bits);
+    logic [NumBanks-1:0][RankBits-1:0] level;
+    for (int unsigned k = 0; k < NumBanks; k++) begin
+      level[k] = RankBits'(bits[k]);
+    end
+    for (int unsigned span = 1; span < NumBanks; span = span * 2) begin
+      for (int unsigned k = 0; k + span < NumBanks; k = k + 2 * span) begin
+        level[k] = level[k] + level[k+span];
+      end
+    end
+    return level[0];
+  endfunction
 
   logic [NumChans-1:0]                   req_rot;
   logic [NumBanks-1:0]                   ok_rot;
@@ -46,21 +61,18 @@ module mqv_ibm_alloc #(
   logic [NumChans-1:0][    NumBanks-1:0] match_rot;
 
   always_comb begin
-    logic [ChanRankBits-1:0] chan_count;
-    logic [    RankBits-1:0] bank_count;
-
-    chan_count = '0;
     for (int unsigned i = 0; i < NumChans; i++) begin
-      req_rot[i]   = req_i[ChanBits'(i)+chan_start_q];
-      chan_rank[i] = chan_count;
-      chan_count   = chan_count + ChanRankBits'(req_rot[i]);
+      req_rot[i] = req_i[ChanBits'(i)+chan_start_q];
+    end
+    for (int unsigned j = 0; j < NumBanks; j++) begin
+      ok_rot[j] = bank_ok_i[BankBits'(j)+bank_start_q];
     end
 
-    bank_count = '0;
+    for (int unsigned i = 0; i < NumChans; i++) begin
+      chan_rank[i] = ChanRankBits'(count_ones(NumBanks'(req_rot & ((NumChans'(1) << i) - 1'b1))));
+    end
     for (int unsigned j = 0; j < NumBanks; j++) begin
-      ok_rot[j]    = bank_ok_i[BankBits'(j)+bank_start_q];
-      bank_rank[j] = bank_count;
-      bank_count   = bank_count + RankBits'(ok_rot[j]);
+      bank_rank[j] = count_ones(ok_rot & ((NumBanks'(1) << j) - 1'b1));
     end
 
     for (int unsigned i = 0; i < NumChans; i++) begin
@@ -74,28 +86,47 @@ module mqv_ibm_alloc #(
   // Outputs in channel and bank order
   // ==========================================================================
 
-  always_comb begin
-    logic [ChanBits-1:0] chan;
-    logic [BankBits-1:0] bank;
+  // Matches are gathered in the rotated order and turned back with the
+  // rotation registers, so no output waits on a dynamic write index
+  logic [NumChans-1:0]               grant_rot;
+  logic [NumChans-1:0][BankBits-1:0] bank_of_rot;
+  logic [NumBanks-1:0]               used_rot;
+  logic [NumBanks-1:0][ChanBits-1:0] chan_of_rot;
 
-    chan         = '0;
-    bank         = '0;
-    grant_o      = '0;
-    grant_bank_o = '0;
-    bank_v_o     = '0;
-    bank_chan_o  = '0;
-    bank_start_d = bank_start_q;
+  always_comb begin
+    grant_rot   = '0;
+    bank_of_rot = '0;
+    used_rot    = '0;
+    chan_of_rot = '0;
     for (int unsigned i = 0; i < NumChans; i++) begin
       for (int unsigned j = 0; j < NumBanks; j++) begin
         if (match_rot[i][j]) begin
-          chan               = ChanBits'(i) + chan_start_q;
-          bank               = BankBits'(j) + bank_start_q;
-          grant_o[chan]      = 1'b1;
-          grant_bank_o[chan] = bank;
-          bank_v_o[bank]     = 1'b1;
-          bank_chan_o[bank]  = chan;
-          bank_start_d       = bank + BankBits'(1'b1);
+          grant_rot[i]   = 1'b1;
+          bank_of_rot[i] = bank_of_rot[i] | BankBits'(j);
+          used_rot[j]    = 1'b1;
+          chan_of_rot[j] = chan_of_rot[j] | ChanBits'(i);
         end
+      end
+    end
+
+    for (int unsigned c = 0; c < NumChans; c++) begin
+      logic [ChanBits-1:0] i;
+      i               = ChanBits'(c) - chan_start_q;
+      grant_o[c]      = grant_rot[i];
+      grant_bank_o[c] = bank_of_rot[i] + bank_start_q;
+    end
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      logic [BankBits-1:0] j;
+      j              = BankBits'(b) - bank_start_q;
+      bank_v_o[b]    = used_rot[j];
+      bank_chan_o[b] = chan_of_rot[j] + chan_start_q;
+    end
+
+    // The pointer moves past the highest bank used
+    bank_start_d = bank_start_q;
+    for (int unsigned j = 0; j < NumBanks; j++) begin
+      if (used_rot[j]) begin
+        bank_start_d = BankBits'(j) + bank_start_q + BankBits'(1'b1);
       end
     end
   end

@@ -8,6 +8,7 @@ module mqv_ibm_deq
     parameter mqv_pkg::mqv_cfg_t Cfg = mqv_pkg::MqvDefaultCfg,
     localparam int unsigned NumGroups = Cfg.NumCores,
     localparam int unsigned NumBanks = Cfg.IbufBanks,
+    localparam int unsigned NumLanes = Cfg.NumLinks,
     localparam int unsigned BankBits = $clog2(NumBanks),
     localparam int unsigned IdxBits = $clog2(Cfg.IbufCells / Cfg.IbufBanks),
     localparam int unsigned AddrBits = BankBits + IdxBits,
@@ -27,18 +28,19 @@ module mqv_ibm_deq
     output logic         [ NumBanks-1:0]                rd_v_o,
     output logic         [ NumBanks-1:0][  IdxBits-1:0] rd_idx_o,
     output logic         [ NumBanks-1:0]                rd_want_o,
+    output logic         [ NumBanks-1:0]                rd_pend_o,
     // VOQ updates
     output logic         [NumGroups-1:0]                issue_v_o,
     output logic         [NumGroups-1:0][LocalBits-1:0] issue_voq_o,
     output logic         [NumGroups-1:0]                ret_v_o,
     output logic         [NumGroups-1:0][LocalBits-1:0] ret_voq_o,
     output logic         [NumGroups-1:0][ AddrBits-1:0] ret_next_o,
-    // Read data routing, one cycle after the read
-    output logic         [ NumBanks-1:0]                out_v_o,
-    output link_id_t     [ NumBanks-1:0]                out_lane_o,
-    output mqv_voq_t     [ NumBanks-1:0]                out_voq_o,
-    output logic         [ NumBanks-1:0]                out_dis_o,
-    output target_t      [ NumBanks-1:0]                out_target_o
+    // Read data routing per lane, one cycle after the read
+    output logic         [ NumLanes-1:0]                out_v_o,
+    output logic         [ NumLanes-1:0][ BankBits-1:0] out_bank_o,
+    output mqv_voq_t     [ NumLanes-1:0]                out_voq_o,
+    output logic         [ NumLanes-1:0]                out_dis_o,
+    output target_t      [ NumLanes-1:0]                out_target_o
 );
 
   // ==========================================================================
@@ -155,6 +157,19 @@ module mqv_ibm_deq
     end
   end
 
+  // Banks that a request waits for, which the write allocator leaves out in
+  // the next cycle
+  logic [NumBanks-1:0] pend;
+
+  always_comb begin
+    pend = '0;
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      if (req_v[g] && !grant[g]) begin
+        pend[req_bank[g]] = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     rd_v_o   = '0;
     rd_idx_o = '0;
@@ -183,11 +198,12 @@ module mqv_ibm_deq
   assign pop  = grant & queued;
   assign push = accept & (queued | ~grant);
 
-  logic     [NumBanks-1:0] out_v_q;
-  link_id_t [NumBanks-1:0] out_lane_q;
-  mqv_voq_t [NumBanks-1:0] out_voq_q;
-  logic     [NumBanks-1:0] out_dis_q;
-  target_t  [NumBanks-1:0] out_target_q;
+  logic     [NumLanes-1:0]               out_v_q;
+  logic     [NumLanes-1:0][BankBits-1:0] out_bank_q;
+  mqv_voq_t [NumLanes-1:0]               out_voq_q;
+  logic     [NumLanes-1:0]               out_dis_q;
+  target_t  [NumLanes-1:0]               out_target_q;
+  logic     [NumBanks-1:0]               pend_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -200,12 +216,14 @@ module mqv_ibm_deq
       ret_voq_q    <= '0;
       ret_bank_q   <= '0;
       out_v_q      <= '0;
-      out_lane_q   <= '0;
+      out_bank_q   <= '0;
       out_voq_q    <= '0;
       out_dis_q    <= '0;
       out_target_q <= '0;
+      pend_q       <= '0;
     end else begin
       stamp_q <= stamp_q + StampBits'(1'b1);
+      pend_q  <= pend;
       for (int unsigned g = 0; g < NumGroups; g++) begin
         if (push[g]) begin
           fifo_q[g][wr_ptr_q[g]].voq       <= deq_i[g].voq;
@@ -224,23 +242,27 @@ module mqv_ibm_deq
         ret_bank_q[g] <= req_bank[g];
       end
 
+      // Each lane takes at most one grant, so the lane registers hold the
+      // bank that feeds the lane and a binary select replaces a per-bank
+      // AND-OR on the wide read data
       out_v_q <= '0;
       for (int unsigned g = 0; g < NumGroups; g++) begin
         if (grant[g]) begin
-          out_v_q[req_bank[g]]    <= 1'b1;
-          out_lane_q[req_bank[g]] <= req[g].link;
-          out_voq_q[req_bank[g]]  <= req[g].voq;
-          out_dis_q[req_bank[g]]  <= req[g].discharge;
-          out_target_q[req_bank[g]] <= req[g].target;
+          out_v_q[req[g].link]      <= 1'b1;
+          out_bank_q[req[g].link]   <= req_bank[g];
+          out_voq_q[req[g].link]    <= req[g].voq;
+          out_dis_q[req[g].link]    <= req[g].discharge;
+          out_target_q[req[g].link] <= req[g].target;
         end
       end
     end
   end
 
-  assign out_v_o    = out_v_q;
-  assign out_lane_o = out_lane_q;
-  assign out_voq_o  = out_voq_q;
-  assign out_dis_o  = out_dis_q;
+  assign rd_pend_o    = pend_q;
+  assign out_v_o      = out_v_q;
+  assign out_bank_o   = out_bank_q;
+  assign out_voq_o    = out_voq_q;
+  assign out_dis_o    = out_dis_q;
   assign out_target_o = out_target_q;
 
   // ==========================================================================
@@ -293,6 +315,18 @@ module mqv_ibm_deq
     end
     a_one_read :
     assert property (@(posedge clk_i) disable iff (!rst_ni) bank_grants <= 1);
+  end
+
+  for (genvar l = 0; l < NumLanes; l++) begin : g_sva_lane
+    logic [GroupBits:0] lane_grants;
+    always_comb begin
+      lane_grants = '0;
+      for (int unsigned g = 0; g < NumGroups; g++) begin
+        lane_grants = lane_grants + (GroupBits + 1)'(grant[g] && int'(req[g].link) == l);
+      end
+    end
+    a_one_lane :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lane_grants <= 1);
   end
 `endif
 

@@ -20,6 +20,7 @@ module mqv_ibm_pwr
     input  logic         [ NumBanks-1:0][IdxBits:0] used_i,
     input  logic         [ NumBanks-1:0]            access_i,
     input  logic         [ NumBanks-1:0]            write_i,
+    input  logic         [ NumBanks-1:0]            free_i,
     input  logic         [ NumChans-1:0]            chan_busy_i,
     input  logic         [NumGroups-1:0]            group_busy_i,
     output logic         [ NumBanks-1:0]            write_ok_o,
@@ -69,7 +70,7 @@ module mqv_ibm_pwr
   // ==========================================================================
 
   logic [    SetBits-1:0]                  size_q;
-  logic [   HeldBits-1:0]                  held_q;
+  logic [   HeldBits-1:0]                  held;
   logic [   NumBanks-1:0]                  in_set;
   logic [SlotAccBits-1:0]                  slot_acc_q;
   logic [  HistSlots-1:0][SlotAccBits-1:0] hist_q;
@@ -81,39 +82,66 @@ module mqv_ibm_pwr
     end
   end
 
-  // The sum is registered, so a slot start sees the banks as they were in
-  // the last cycle of the slot before
+  // Bank writes and frees are registered before they are counted, which
+  // keeps the counts off the allocator's path. Each running count then
+  // lags by one cycle, and its sum with the registered vector gives the
+  // count up to the cycle before, as a slot start wants it.
+  logic [   NumBanks-1:0]               write_q;
+  logic [   NumBanks-1:0]               free_q;
+  logic [   NumBanks-1:0]               access_q;
+  logic [    SetBits-1:0]               size_prev_q;
+  logic [   NumBanks-1:0][HeldBits-1:0] prefix_q;
+  logic [SlotAccBits-1:0]               slot_total;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q <= '0;
+      write_q     <= '0;
+      free_q      <= '0;
+      access_q    <= '0;
+      size_prev_q <= SetBits'(NumBanks);
     end else begin
-      logic [HeldBits-1:0] sum;
-      sum = '0;
-      for (int unsigned b = 0; b < NumBanks; b++) begin
-        sum = sum + (in_set[b] ? HeldBits'(used_i[b]) : '0);
-      end
-      held_q <= sum;
+      write_q     <= write_i;
+      free_q      <= free_i;
+      access_q    <= access_i;
+      size_prev_q <= size_q;
     end
   end
+
+  // Cells held in banks 0 to k, one running count per set size, so a slot
+  // start sees the banks as they were in the last cycle of the slot before
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefix_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < NumBanks; k++) begin
+        logic [NumBanks-1:0] mask;
+        mask = NumBanks'((NumBanks + 1)'(2) << k) - NumBanks'(1);
+        prefix_q[k] <= prefix_q[k] + HeldBits'($countones(
+            write_q & mask
+        )) - HeldBits'($countones(
+            free_q & mask
+        ));
+      end
+    end
+  end
+
+  assign held = prefix_q[size_prev_q-SetBits'(1)];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_acc_q <= '0;
       hist_q     <= '0;
     end else begin
-      logic [SlotAccBits-1:0] now;
-      now = '0;
-      for (int unsigned b = 0; b < NumBanks; b++) begin
-        now = now + SlotAccBits'(access_i[b]);
-      end
       if (slot_start_i) begin
-        hist_q     <= {hist_q[HistSlots-2:0], slot_acc_q};
-        slot_acc_q <= now;
+        hist_q     <= {hist_q[HistSlots-2:0], slot_total};
+        slot_acc_q <= '0;
       end else begin
-        slot_acc_q <= slot_acc_q + now;
+        slot_acc_q <= slot_total;
       end
     end
   end
+
+  assign slot_total = slot_acc_q + SlotAccBits'($countones(access_q));
 
   always_comb begin
     rate = '0;
@@ -170,7 +198,7 @@ module mqv_ibm_pwr
       size_demand = SetBits'((demand_q + DemandBits'(1)) >> 1);
     end
     size_grow = size_q;
-    if ((32'(held_q) >= 32'(grow_bound)) || (32'(rate) > GrowRate * 32'(size_q))) begin
+    if ((32'(held) >= 32'(grow_bound)) || (32'(rate) > GrowRate * 32'(size_q))) begin
       size_grow = size_q + SetBits'(1);
     end
     if (size_demand > size_grow) begin
@@ -186,7 +214,7 @@ module mqv_ibm_pwr
 
     // Below the bound less half a bank of fill, so the set does not flap
     shrink_ok = (size_q > size_min) &&
-        (32'(held_q) + 32'(cfg_i.bank_fill >> 1) < 32'(shrink_bound)) &&
+        (32'(held) + 32'(cfg_i.bank_fill >> 1) < 32'(shrink_bound)) &&
         (32'(rate) <= ShrinkRate * 32'(size_less)) &&
         (32'(demand_q) <= DemandPerBank * 32'(size_less));
   end
@@ -219,15 +247,12 @@ module mqv_ibm_pwr
 
   bank_state_e [NumBanks-1:0]               state_q;
   logic        [NumBanks-1:0][WakeBits-1:0] wake_q;
-  logic        [NumBanks-1:0]               access_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q  <= {NumBanks{BankAwake}};
-      wake_q   <= '0;
-      access_q <= '0;
+      state_q <= {NumBanks{BankAwake}};
+      wake_q  <= '0;
     end else begin
-      access_q <= access_i;
       for (int unsigned b = 0; b < NumBanks; b++) begin
         unique case (state_q[b])
           BankAwake: begin
@@ -287,24 +312,19 @@ module mqv_ibm_pwr
       load_acc_q <= '0;
       load_q     <= '0;
     end else begin
-      logic [LoadAccBits-1:0] now;
-      logic [LoadAccBits-1:0] next;
-      now = '0;
-      for (int unsigned b = 0; b < NumBanks; b++) begin
-        now = now + LoadAccBits'(write_i[b]);
-      end
-      next = load_acc_q + now;
-      if (next[LoadAccBits-1]) begin
-        next = {1'b0, {LoadBits{1'b1}}};
+      logic [LoadAccBits-1:0] total;
+      total = load_acc_q + LoadAccBits'($countones(write_q));
+      if (total[LoadAccBits-1]) begin
+        total = {1'b0, {LoadBits{1'b1}}};
       end
       if (slot_start_i) begin
         period_q <= period_q + PeriodBits'(1);
       end
       if (slot_start_i && period_q == '1) begin
-        load_q     <= load_acc_q[LoadBits-1:0];
-        load_acc_q <= now;
+        load_q     <= total[LoadBits-1:0];
+        load_acc_q <= '0;
       end else begin
-        load_acc_q <= next;
+        load_acc_q <= total;
       end
     end
   end
@@ -316,6 +336,24 @@ module mqv_ibm_pwr
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // The running counts give exactly the sum over the set of the cycle before
+  logic [HeldBits-1:0] held_sum_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_sum_q <= '0;
+    end else begin
+      logic [HeldBits-1:0] sum;
+      sum = '0;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        sum = sum + (in_set[b] ? HeldBits'(used_i[b]) : '0);
+      end
+      held_sum_q <= sum;
+    end
+  end
+
+  a_held_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held == held_sum_q);
+
   a_size_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       size_q >= SetBits'(1) && 32'(size_q) <= NumBanks);
