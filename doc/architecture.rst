@@ -89,20 +89,31 @@ link together and frees the cell at once, and the cell reaches its TX lane
 one cycle later. Each group issues in request order, the oldest request first
 across groups, at most one per bank and one per lane per cycle. A dequeue of
 the same VOQ in the next cycle takes its address straight from the link being
-read.
+read. The read cannot move to a later cycle, because eight static picks of
+one slot from one bank, handshaken in phase 3, put the last cell in its TX
+queue in phase 3 of slot p + 2, the last cycle before the link takes it.
+Each lane registers the bank that feeds it and takes that bank's read data
+through an eight-to-one select.
 
 Writes are allocated by rank matching over the banks that are awake, have a
-free cell and are not wanted by a dequeue in that cycle, so the k-th
-requesting channel gets the k-th usable bank. Each bank's free list hands out
-indices from a fill counter first and then from a LIFO chained through the
-descriptor RAM, so no initialisation loop runs after reset. Restricting the
-usable bank set and holding the rotation start is how cells will be packed
-into an active bank set for bank sleep.
+free cell and were not waited for by a dequeue in the cycle before, so the
+k-th requesting channel gets the k-th usable bank. The allocator therefore
+sees only registered bank state and runs beside the dequeue decode rather
+than after it. A planned write whose bank a dequeue wants in the same cycle
+is dropped, and its cell waits for the next cycle, so a read is never
+delayed by a write. Each bank's free list hands out indices from a fill
+counter first and then from a LIFO chained through the descriptor RAM, so no
+initialisation loop runs after reset. The active bank set of bank sleep only
+restricts the usable banks and holds the rotation start.
 
 Each channel links its packet as the cells arrive. At packet end the whole
 chain joins its VOQ in one step, two packets per cycle, and a link write is
-forwarded to a read of the same address in the same cycle. An aborted chain
-is walked back onto the free lists in idle bank cycles. The head, tail and
+forwarded to a read of the same address in the same cycle. The address
+compare of the forwarding runs in the cycle after the access, beside the
+link RAM read. An aborted chain is walked back onto the free lists in idle
+bank cycles. The power controller registers the write, free and access
+vectors of the banks before it counts them, and keeps one running count of
+held cells for each set size, so its sums start at flops. The head, tail and
 14-bit count of every VOQ are held in flops, and an assertion checks in every
 cycle that all 8192 cells are accounted for.
 

@@ -293,12 +293,14 @@ module mqv_ibm_wr
 
   // A drain step reads the link of its cell and pushes the cell on its
   // bank's free list, so it needs a bank that is neither read nor written.
+  // It skips every bank that a dequeue wants or a write is planned for,
+  // which keeps the issue arbitration and the write cancel off its path.
   logic [NumChans-1:0] drain_step;
 
   always_comb begin
     logic [NumBanks-1:0] taken;
 
-    taken       = bank_rd_i | plan_bank;
+    taken       = bank_busy_i | plan_bank;
     drain_step  = '0;
     drain_v_o   = '0;
     drain_idx_o = '0;
