@@ -29,19 +29,32 @@ module mqv_ibm_alloc #(
   // The k-th requesting channel from chan_start_q gets the k-th usable bank
   // from bank_start_q, so a request waits only when every usable bank is
   // taken. The bank pointer moves past the last bank used, which stripes
-  // consecutive cells over the banks. Packing into an active set later only
+  // consecutive cells over the banks. The active set of bank sleep only
   // changes bank_ok_i and holds bank_start_q at the first active bank.
   logic [ChanBits-1:0] chan_start_q;
   logic [BankBits-1:0] bank_start_q;
   logic [BankBits-1:0] bank_start_d;
 
   // ==========================================================================
-  // Rank matching
+  // Ranks
   // ==========================================================================
 
-  // Every rank is its own balanced count, so the channel side, which starts
-  // at the ports late in the cycle, has no adder chain across the channels
-  function automatic logic [RankBits-1:0] count_ones(input logic [NumBanks-1:0] bits);
+  // Counts are balanced trees, and the masks of the channels or banks ahead
+  // in rotation order come from the rotation registers alone
+  function automatic logic [ChanRankBits-1:0] count_chans(input logic [NumChans-1:0] bits);
+    logic [NumChans-1:0][ChanRankBits-1:0] level;
+    for (int unsigned k = 0; k < NumChans; k++) begin
+      level[k] = ChanRankBits'(bits[k]);
+    end
+    for (int unsigned span = 1; span < NumChans; span = span * 2) begin
+      for (int unsigned k = 0; k + span < NumChans; k = k + 2 * span) begin
+        level[k] = level[k] + level[k+span];
+      end
+    end
+    return level[0];
+  endfunction
+
+  function automatic logic [RankBits-1:0] count_banks(input logic [NumBanks-1:0] bits);
     logic [NumBanks-1:0][RankBits-1:0] level;
     for (int unsigned k = 0; k < NumBanks; k++) begin
       level[k] = RankBits'(bits[k]);
@@ -54,80 +67,74 @@ module mqv_ibm_alloc #(
     return level[0];
   endfunction
 
-  logic [NumChans-1:0]                   req_rot;
-  logic [NumBanks-1:0]                   ok_rot;
-  logic [NumChans-1:0][ChanRankBits-1:0] chan_rank;
-  logic [NumBanks-1:0][    RankBits-1:0] bank_rank;
-  logic [NumChans-1:0][    NumBanks-1:0] match_rot;
+  logic [    NumChans-1:0][    NumChans-1:0] chan_ahead;
+  logic [    NumBanks-1:0][    NumBanks-1:0] bank_ahead;
+  logic [    NumChans-1:0][ChanRankBits-1:0] chan_rank;
+  logic [    NumBanks-1:0][    RankBits-1:0] bank_rank;
+  logic [ChanRankBits-1:0]                   req_count;
+  logic [    RankBits-1:0]                   ok_count;
 
   always_comb begin
-    for (int unsigned i = 0; i < NumChans; i++) begin
-      req_rot[i] = req_i[ChanBits'(i)+chan_start_q];
-    end
-    for (int unsigned j = 0; j < NumBanks; j++) begin
-      ok_rot[j] = bank_ok_i[BankBits'(j)+bank_start_q];
-    end
-
-    for (int unsigned i = 0; i < NumChans; i++) begin
-      chan_rank[i] = ChanRankBits'(count_ones(NumBanks'(req_rot & ((NumChans'(1) << i) - 1'b1))));
-    end
-    for (int unsigned j = 0; j < NumBanks; j++) begin
-      bank_rank[j] = count_ones(ok_rot & ((NumBanks'(1) << j) - 1'b1));
-    end
-
-    for (int unsigned i = 0; i < NumChans; i++) begin
-      for (int unsigned j = 0; j < NumBanks; j++) begin
-        match_rot[i][j] = req_rot[i] && ok_rot[j] && (int'(chan_rank[i]) == int'(bank_rank[j]));
+    for (int unsigned c = 0; c < NumChans; c++) begin
+      for (int unsigned k = 0; k < NumChans; k++) begin
+        chan_ahead[c][k] = (ChanBits'(k) - chan_start_q) < (ChanBits'(c) - chan_start_q);
       end
+      chan_rank[c] = count_chans(req_i & chan_ahead[c]);
     end
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      for (int unsigned k = 0; k < NumBanks; k++) begin
+        bank_ahead[b][k] = (BankBits'(k) - bank_start_q) < (BankBits'(b) - bank_start_q);
+      end
+      bank_rank[b] = count_banks(bank_ok_i & bank_ahead[b]);
+    end
+    req_count = count_chans(req_i);
+    ok_count  = count_banks(bank_ok_i);
   end
 
   // ==========================================================================
-  // Outputs in channel and bank order
+  // Matching by rank
   // ==========================================================================
 
-  // Matches are gathered in the rotated order and turned back with the
-  // rotation registers, so no output waits on a dynamic write index
-  logic [NumChans-1:0]               grant_rot;
-  logic [NumChans-1:0][BankBits-1:0] bank_of_rot;
-  logic [NumBanks-1:0]               used_rot;
-  logic [NumBanks-1:0][ChanBits-1:0] chan_of_rot;
+  // A channel is granted when its rank is below the number of usable banks,
+  // so the grant waits on one count and one compare. The bank of each rank
+  // comes from registered state and is ready early.
+  logic [NumBanks-1:0][BankBits-1:0] bank_of_rank;
+  logic [NumChans-1:0][ChanBits-1:0] chan_of_rank;
+  logic [RankBits-1:0]               used_count;
 
   always_comb begin
-    grant_rot   = '0;
-    bank_of_rot = '0;
-    used_rot    = '0;
-    chan_of_rot = '0;
-    for (int unsigned i = 0; i < NumChans; i++) begin
-      for (int unsigned j = 0; j < NumBanks; j++) begin
-        if (match_rot[i][j]) begin
-          grant_rot[i]   = 1'b1;
-          bank_of_rot[i] = bank_of_rot[i] | BankBits'(j);
-          used_rot[j]    = 1'b1;
-          chan_of_rot[j] = chan_of_rot[j] | ChanBits'(i);
+    bank_of_rank = '0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      for (int unsigned r = 0; r < NumBanks; r++) begin
+        if (bank_ok_i[b] && int'(bank_rank[b]) == r) begin
+          bank_of_rank[r] = bank_of_rank[r] | BankBits'(b);
+        end
+      end
+    end
+    chan_of_rank = '0;
+    for (int unsigned c = 0; c < NumChans; c++) begin
+      for (int unsigned r = 0; r < NumChans; r++) begin
+        if (req_i[c] && int'(chan_rank[c]) == r) begin
+          chan_of_rank[r] = chan_of_rank[r] | ChanBits'(c);
         end
       end
     end
 
     for (int unsigned c = 0; c < NumChans; c++) begin
-      logic [ChanBits-1:0] i;
-      i               = ChanBits'(c) - chan_start_q;
-      grant_o[c]      = grant_rot[i];
-      grant_bank_o[c] = bank_of_rot[i] + bank_start_q;
+      grant_o[c]      = req_i[c] && (int'(chan_rank[c]) < int'(ok_count));
+      grant_bank_o[c] = bank_of_rank[chan_rank[c][ChanBits-1:0]];
     end
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      logic [BankBits-1:0] j;
-      j              = BankBits'(b) - bank_start_q;
-      bank_v_o[b]    = used_rot[j];
-      bank_chan_o[b] = chan_of_rot[j] + chan_start_q;
+      bank_v_o[b]    = bank_ok_i[b] && (int'(bank_rank[b]) < int'(req_count));
+      bank_chan_o[b] = chan_of_rank[bank_rank[b][BankBits-1:0]];
     end
 
     // The pointer moves past the highest bank used
-    bank_start_d = bank_start_q;
-    for (int unsigned j = 0; j < NumBanks; j++) begin
-      if (used_rot[j]) begin
-        bank_start_d = BankBits'(j) + bank_start_q + BankBits'(1'b1);
-      end
+    used_count = (int'(req_count) < int'(ok_count)) ? RankBits'(req_count) : ok_count;
+    if (used_count == '0) begin
+      bank_start_d = bank_start_q;
+    end else begin
+      bank_start_d = bank_of_rank[used_count-RankBits'(1)] + BankBits'(1'b1);
     end
   end
 
@@ -146,27 +153,27 @@ module mqv_ibm_alloc #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic [ChanRankBits-1:0] req_count;
-  logic [ChanRankBits-1:0] grant_count;
-  logic [    RankBits-1:0] ok_count;
+  logic [ChanRankBits-1:0] sum_req;
+  logic [ChanRankBits-1:0] sum_grant;
+  logic [    RankBits-1:0] sum_ok;
 
   always_comb begin
-    req_count   = '0;
-    grant_count = '0;
-    ok_count    = '0;
+    sum_req   = '0;
+    sum_grant = '0;
+    sum_ok    = '0;
     for (int unsigned i = 0; i < NumChans; i++) begin
-      req_count   = req_count + ChanRankBits'(req_i[i]);
-      grant_count = grant_count + ChanRankBits'(grant_o[i]);
+      sum_req   = sum_req + ChanRankBits'(req_i[i]);
+      sum_grant = sum_grant + ChanRankBits'(grant_o[i]);
     end
     for (int unsigned j = 0; j < NumBanks; j++) begin
-      ok_count = ok_count + RankBits'(bank_ok_i[j]);
+      sum_ok = sum_ok + RankBits'(bank_ok_i[j]);
     end
   end
 
   // A request waits only when every usable bank is taken
   a_work_conserving :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      int'(grant_count) == ((int'(req_count) < int'(ok_count)) ? int'(req_count) : int'(ok_count)));
+      int'(sum_grant) == ((int'(sum_req) < int'(sum_ok)) ? int'(sum_req) : int'(sum_ok)));
   a_grant_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_o & ~req_i) == '0);
   a_bank_ok :

@@ -147,36 +147,26 @@ module mqv_ibm_deq
     end
   end
 
-  // Banks that some request wants in this cycle, whether it wins or not
+  // Banks that some request wants in this cycle, whether it wins or not, and
+  // the banks that a request waits for, which the write allocator leaves out
+  // in the next cycle. A bank has at most one grant, so its read index is an
+  // AND-OR over the groups.
+  logic [NumBanks-1:0][NumGroups-1:0] bank_hit;
+  logic [NumBanks-1:0]                pend;
+
   always_comb begin
-    rd_want_o = '0;
-    for (int unsigned g = 0; g < NumGroups; g++) begin
-      if (req_v[g]) begin
-        rd_want_o[req_bank[g]] = 1'b1;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      for (int unsigned g = 0; g < NumGroups; g++) begin
+        bank_hit[b][g] = req_v[g] && (int'(req_bank[g]) == b);
       end
-    end
-  end
-
-  // Banks that a request waits for, which the write allocator leaves out in
-  // the next cycle
-  logic [NumBanks-1:0] pend;
-
-  always_comb begin
-    pend = '0;
-    for (int unsigned g = 0; g < NumGroups; g++) begin
-      if (req_v[g] && !grant[g]) begin
-        pend[req_bank[g]] = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    rd_v_o   = '0;
-    rd_idx_o = '0;
-    for (int unsigned g = 0; g < NumGroups; g++) begin
-      if (grant[g]) begin
-        rd_v_o[req_bank[g]]   = 1'b1;
-        rd_idx_o[req_bank[g]] = req_addr[g][IdxBits-1:0];
+      rd_want_o[b] = |bank_hit[b];
+      pend[b]      = |(bank_hit[b] & ~grant);
+      rd_v_o[b]    = |(bank_hit[b] & grant);
+      rd_idx_o[b]  = '0;
+      for (int unsigned g = 0; g < NumGroups; g++) begin
+        if (bank_hit[b][g] && grant[g]) begin
+          rd_idx_o[b] = rd_idx_o[b] | req_addr[g][IdxBits-1:0];
+        end
       end
     end
   end

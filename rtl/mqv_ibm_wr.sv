@@ -98,25 +98,45 @@ module mqv_ibm_wr
   logic     [NumChans-1:0]               req;
   logic     [NumChans-1:0]               link_now;
 
+  // A parked link goes unless an append claims its bank or a parked link
+  // earlier in rotation order wants the same bank. All channels are decided
+  // side by side, since a chain over the channels would feed the allocator.
+  logic     [NumBanks-1:0]               app_claimed;
+  logic     [NumChans-1:0][BankBits-1:0] lpend_bank;
+
   always_comb begin
-    // Every entry is written below, but through a rotated index, so a default
-    // keeps synthesis from feeding the old value back into the loop
-    claimed  = '0;
-    lpend_go = '0;
+    app_claimed = '0;
     for (int unsigned k = 0; k < NumEnq; k++) begin
       if (claim_v_i[k]) begin
-        claimed[claim_bank_i[k]] = 1'b1;
+        app_claimed[claim_bank_i[k]] = 1'b1;
       end
     end
 
-    for (int unsigned i = 0; i < NumChans; i++) begin
-      logic [ChanBits-1:0] c;
-      logic [BankBits-1:0] bank;
-      c           = ChanBits'(i) + link_first_q;
-      bank        = lpend_addr_q[c][AddrBits-1:IdxBits];
-      lpend_go[c] = lpend_v_q[c] && !claimed[bank];
-      if (lpend_go[c]) begin
-        claimed[bank] = 1'b1;
+    for (int unsigned c = 0; c < NumChans; c++) begin
+      lpend_bank[c] = lpend_addr_q[c][AddrBits-1:IdxBits];
+    end
+
+    for (int unsigned c = 0; c < NumChans; c++) begin
+      logic                blocked;
+      logic [ChanBits-1:0] prio_c;
+
+      prio_c  = ChanBits'(c) - link_first_q;
+      blocked = app_claimed[lpend_bank[c]];
+      for (int unsigned d = 0; d < NumChans; d++) begin
+        if (d != c && lpend_v_q[d] && lpend_bank[d] == lpend_bank[c] &&
+            (ChanBits'(d) - link_first_q) < prio_c) begin
+          blocked = 1'b1;
+        end
+      end
+      lpend_go[c] = lpend_v_q[c] && !blocked;
+    end
+
+    claimed = app_claimed;
+    for (int unsigned c = 0; c < NumChans; c++) begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        if (lpend_go[c] && int'(lpend_bank[c]) == b) begin
+          claimed[b] = 1'b1;
+        end
       end
     end
   end
@@ -295,24 +315,40 @@ module mqv_ibm_wr
   // bank's free list, so it needs a bank that is neither read nor written.
   // It skips every bank that a dequeue wants or a write is planned for,
   // which keeps the issue arbitration and the write cancel off its path.
-  logic [NumChans-1:0] drain_step;
+  logic [NumChans-1:0]               drain_step;
+
+  // The lowest channel wins a bank that several drains want
+  logic [NumChans-1:0]               drain_want;
+  logic [NumChans-1:0][BankBits-1:0] drain_bank;
 
   always_comb begin
     logic [NumBanks-1:0] taken;
 
-    taken       = bank_busy_i | plan_bank;
+    taken = bank_busy_i | plan_bank;
+    for (int unsigned c = 0; c < NumChans; c++) begin
+      drain_want[c] = drain_busy_q[c] && drain_ready_q[c];
+      drain_bank[c] = drain_addr_q[c][AddrBits-1:IdxBits];
+    end
+
     drain_step  = '0;
     drain_v_o   = '0;
     drain_idx_o = '0;
     for (int unsigned c = 0; c < NumChans; c++) begin
-      logic [BankBits-1:0] bank;
-
-      bank = drain_addr_q[c][AddrBits-1:IdxBits];
-      if (drain_busy_q[c] && drain_ready_q[c] && !taken[bank]) begin
-        taken[bank]       = 1'b1;
-        drain_step[c]     = 1'b1;
-        drain_v_o[bank]   = 1'b1;
-        drain_idx_o[bank] = drain_addr_q[c][IdxBits-1:0];
+      logic first;
+      first = 1'b1;
+      for (int unsigned d = 0; d < c; d++) begin
+        if (drain_want[d] && drain_bank[d] == drain_bank[c]) begin
+          first = 1'b0;
+        end
+      end
+      drain_step[c] = drain_want[c] && first && !taken[drain_bank[c]];
+    end
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      for (int unsigned c = 0; c < NumChans; c++) begin
+        if (drain_step[c] && int'(drain_bank[c]) == b) begin
+          drain_v_o[b]   = 1'b1;
+          drain_idx_o[b] = drain_idx_o[b] | drain_addr_q[c][IdxBits-1:0];
+        end
       end
     end
   end
