@@ -96,7 +96,6 @@ module mqv_ibm
   logic     [          NumBanks-1:0]                rd_v;
   logic     [          NumBanks-1:0][  IdxBits-1:0] rd_idx;
   logic     [          NumBanks-1:0]                rd_want;
-  logic     [          NumBanks-1:0]                rd_pend;
   logic     [         NumGroups-1:0]                issue_v;
   logic     [         NumGroups-1:0][LocalBits-1:0] issue_voq;
   logic     [         NumGroups-1:0]                ret_v;
@@ -179,7 +178,6 @@ module mqv_ibm
       .rd_v_o      (rd_v),
       .rd_idx_o    (rd_idx),
       .rd_want_o   (rd_want),
-      .rd_pend_o   (rd_pend),
       .issue_v_o   (issue_v),
       .issue_voq_o (issue_voq),
       .ret_v_o     (ret_v),
@@ -192,12 +190,10 @@ module mqv_ibm
       .out_target_o(out_target)
   );
 
-  // Writes are planned around the banks that dequeues waited for in the
-  // cycle before, and a planned write gives way to every bank that a
-  // dequeue wants in this cycle. A request that loses its bank to an older
-  // one still holds it off, which costs nothing because the bank is read
-  // anyway.
-  assign bank_ok = bank_active & free_avail & ~rd_pend;
+  // Writes are steered away from every bank that a dequeue wants in this
+  // cycle. A request that loses its bank to an older one still holds it
+  // off, which costs nothing because the bank is read anyway.
+  assign bank_ok = bank_active & free_avail & ~rd_want;
 
   mqv_ibm_wr #(
       .Cfg(Cfg)
@@ -211,7 +207,6 @@ module mqv_ibm
       .end_ready_o (end_ready_o),
       .end_i       (end_i),
       .bank_ok_i   (bank_ok),
-      .bank_busy_i (rd_want),
       .pop_idx_i   (pop_idx),
       .bank_rd_i   (rd_v),
       .link_i      (link_fwd),

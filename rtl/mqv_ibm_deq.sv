@@ -28,7 +28,6 @@ module mqv_ibm_deq
     output logic         [ NumBanks-1:0]                rd_v_o,
     output logic         [ NumBanks-1:0][  IdxBits-1:0] rd_idx_o,
     output logic         [ NumBanks-1:0]                rd_want_o,
-    output logic         [ NumBanks-1:0]                rd_pend_o,
     // VOQ updates
     output logic         [NumGroups-1:0]                issue_v_o,
     output logic         [NumGroups-1:0][LocalBits-1:0] issue_voq_o,
@@ -147,12 +146,10 @@ module mqv_ibm_deq
     end
   end
 
-  // Banks that some request wants in this cycle, whether it wins or not, and
-  // the banks that a request waits for, which the write allocator leaves out
-  // in the next cycle. A bank has at most one grant, so its read index is an
-  // AND-OR over the groups.
+  // Banks that some request wants in this cycle, whether it wins or not. A
+  // bank has at most one grant, so its read index is an AND-OR over the
+  // groups.
   logic [NumBanks-1:0][NumGroups-1:0] bank_hit;
-  logic [NumBanks-1:0]                pend;
 
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
@@ -160,7 +157,6 @@ module mqv_ibm_deq
         bank_hit[b][g] = req_v[g] && (int'(req_bank[g]) == b);
       end
       rd_want_o[b] = |bank_hit[b];
-      pend[b]      = |(bank_hit[b] & ~grant);
       rd_v_o[b]    = |(bank_hit[b] & grant);
       rd_idx_o[b]  = '0;
       for (int unsigned g = 0; g < NumGroups; g++) begin
@@ -193,7 +189,6 @@ module mqv_ibm_deq
   mqv_voq_t [NumLanes-1:0]               out_voq_q;
   logic     [NumLanes-1:0]               out_dis_q;
   target_t  [NumLanes-1:0]               out_target_q;
-  logic     [NumBanks-1:0]               pend_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -210,10 +205,8 @@ module mqv_ibm_deq
       out_voq_q    <= '0;
       out_dis_q    <= '0;
       out_target_q <= '0;
-      pend_q       <= '0;
     end else begin
       stamp_q <= stamp_q + StampBits'(1'b1);
-      pend_q  <= pend;
       for (int unsigned g = 0; g < NumGroups; g++) begin
         if (push[g]) begin
           fifo_q[g][wr_ptr_q[g]].voq       <= deq_i[g].voq;
@@ -248,7 +241,6 @@ module mqv_ibm_deq
     end
   end
 
-  assign rd_pend_o    = pend_q;
   assign out_v_o      = out_v_q;
   assign out_bank_o   = out_bank_q;
   assign out_voq_o    = out_voq_q;

@@ -26,7 +26,6 @@ module mqv_ibm_wr
     input  mqv_pkt_end_t [NumChans-1:0]               end_i,
     // Bank state
     input  logic         [NumBanks-1:0]               bank_ok_i,
-    input  logic         [NumBanks-1:0]               bank_busy_i,
     input  logic         [NumBanks-1:0][ IdxBits-1:0] pop_idx_i,
     input  logic         [NumBanks-1:0]               bank_rd_i,
     input  logic         [NumBanks-1:0][AddrBits-1:0] link_i,
@@ -170,16 +169,12 @@ module mqv_ibm_wr
   // ==========================================================================
 
   logic [NumBanks-1:0][ChanBits-1:0] plan_chan;
-  logic [NumBanks-1:0]               plan_bank;
-  logic [NumChans-1:0]               plan;
   logic [NumChans-1:0]               commit;
   logic [NumChans-1:0][BankBits-1:0] commit_bank;
   logic [NumChans-1:0][AddrBits-1:0] new_addr;
 
-  // The allocator sees only registered bank state, so its depth runs beside
-  // the dequeue decode rather than after it. A planned write whose bank a
-  // dequeue wants in the same cycle is dropped and its cell waits, which
-  // keeps every read on time.
+  // Banks that a dequeue wants are already left out of bank_ok_i, so a
+  // grant is a write
   mqv_ibm_alloc #(
       .Cfg(Cfg)
   ) u_alloc (
@@ -187,17 +182,14 @@ module mqv_ibm_wr
       .rst_ni      (rst_ni),
       .req_i       (req),
       .bank_ok_i   (bank_ok_i),
-      .grant_o     (plan),
+      .grant_o     (commit),
       .grant_bank_o(commit_bank),
-      .bank_v_o    (plan_bank),
+      .bank_v_o    (wr_v_o),
       .bank_chan_o (plan_chan)
   );
 
-  assign wr_v_o = plan_bank & ~bank_busy_i;
-
   always_comb begin
     for (int unsigned c = 0; c < NumChans; c++) begin
-      commit[c]   = plan[c] && !bank_busy_i[commit_bank[c]];
       new_addr[c] = {commit_bank[c], pop_idx_i[commit_bank[c]]};
     end
   end
@@ -313,8 +305,6 @@ module mqv_ibm_wr
 
   // A drain step reads the link of its cell and pushes the cell on its
   // bank's free list, so it needs a bank that is neither read nor written.
-  // It skips every bank that a dequeue wants or a write is planned for,
-  // which keeps the issue arbitration and the write cancel off its path.
   logic [NumChans-1:0]               drain_step;
 
   // The lowest channel wins a bank that several drains want
@@ -324,7 +314,7 @@ module mqv_ibm_wr
   always_comb begin
     logic [NumBanks-1:0] taken;
 
-    taken = bank_busy_i | plan_bank;
+    taken = bank_rd_i | wr_v_o;
     for (int unsigned c = 0; c < NumChans; c++) begin
       drain_want[c] = drain_busy_q[c] && drain_ready_q[c];
       drain_bank[c] = drain_addr_q[c][AddrBits-1:IdxBits];

@@ -217,13 +217,6 @@ module tb_mqv_ibm;
   longint last_wait_max;
   longint cell_wait_max;
   longint held_cycles;
-  longint write_yields;
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      write_yields += $countones(dut.u_wr.plan & ~dut.u_wr.commit);
-    end
-  end
   longint wait_events;
   int tx_cells;
   int enq_events;
@@ -1259,7 +1252,6 @@ module tb_mqv_ibm;
     ref_mismatch = 0;
     stats_clear();
     // A real falling edge, so the flops reset before the first clock edge
-    write_yields = 0;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     repeat (5) @(negedge clk);
@@ -1281,10 +1273,8 @@ module tb_mqv_ibm;
     run_load();
 
     check(late_cells == 0, $sformatf("%0d cells missed their slot", late_cells));
-    // Planned writes that gave their bank to a dequeue of the same cycle
-    check(write_yields > 100, $sformatf("%0d planned writes gave way to a read", write_yields));
-    $display("%0d cells, %0d enqueue events, %0d aborts, %0d full dequeue slots, %0d write yields",
-             tx_cells, enq_events, aborts, deq_full_slots, write_yields);
+    $display("%0d cells, %0d enqueue events, %0d aborts, %0d full dequeue slots", tx_cells,
+             enq_events, aborts, deq_full_slots);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_mqv_ibm failed");
