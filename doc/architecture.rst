@@ -96,15 +96,23 @@ Each lane registers the bank that feeds it and takes that bank's read data
 through an eight-to-one select.
 
 Writes are allocated by rank matching over the banks that are awake, have a
-free cell and were not waited for by a dequeue in the cycle before, so the
-k-th requesting channel gets the k-th usable bank. The allocator therefore
-sees only registered bank state and runs beside the dequeue decode rather
-than after it. A planned write whose bank a dequeue wants in the same cycle
-is dropped, and its cell waits for the next cycle, so a read is never
-delayed by a write. Each bank's free list hands out indices from a fill
-counter first and then from a LIFO chained through the descriptor RAM, so no
-initialisation loop runs after reset. The active bank set of bank sleep only
-restricts the usable banks and holds the rotation start.
+free cell and are not wanted by a dequeue in that cycle, so the k-th
+requesting channel gets the k-th usable bank. A channel is granted when its
+rank among the requesting channels is below the count of usable banks, and
+the bank of each rank is formed beside it, so the allocator adds only a few
+balanced counts and compares after the dequeue decode. The parked links,
+the drain steps and the read index of each bank are decided for all
+channels or groups side by side. Each bank's free list hands out indices
+from a fill counter first and then from a LIFO chained through the
+descriptor RAM, so no initialisation loop runs after reset. The active bank
+set of bank sleep only restricts the usable banks and holds the rotation
+start.
+
+The allocator cannot work from the read banks of the cycle before. A write
+planned that way must give way to a new read of its bank, and about a
+quarter of the writes then wait a cycle, which moves some packet joins past
+their slot start. Nor can the read move a cycle later, for the reason given
+above.
 
 Each channel links its packet as the cells arrive. At packet end the whole
 chain joins its VOQ in one step, two packets per cycle, and a link write is

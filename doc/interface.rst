@@ -828,11 +828,10 @@ below.
    * - a pick and a packet join on one VOQ in one slot
      - the pick sees only cells that joined before the slot (section 6.2)
    * - reads and writes on one ingress bank in one cycle
-     - the read goes first; writes are steered away from the banks that
-       reads waited for in the cycle before, and wait, lowering ``tready``,
-       when no bank can take them, for one cycle when a read takes the bank
-       planned for them, or, for one cycle, while the link to the channel's
-       previous cell waits for a link RAM port
+     - the read goes first; writes are steered to other banks and wait,
+       lowering ``tready``, when no bank can take them or, for one cycle,
+       while the link to the channel's previous cell waits for a link RAM
+       port
    * - two cells of one source with one pair_seq
      - the first accepted, the second dropped as a duplicate
    * - a cell and the loss timeout on the same head entry in one cycle
