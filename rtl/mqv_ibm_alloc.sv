@@ -15,6 +15,7 @@ module mqv_ibm_alloc #(
     input  logic [NumBanks-1:0]               bank_ok_i,
     output logic [NumChans-1:0]               grant_o,
     output logic [NumChans-1:0][BankBits-1:0] grant_bank_o,
+    output logic [NumChans-1:0][NumBanks-1:0] grant_onehot_o,
     output logic [NumBanks-1:0]               bank_v_o,
     output logic [NumBanks-1:0][ChanBits-1:0] bank_chan_o
 );
@@ -124,6 +125,14 @@ module mqv_ibm_alloc #(
       grant_o[c]      = req_i[c] && (int'(chan_rank[c]) < int'(ok_count));
       grant_bank_o[c] = bank_of_rank[chan_rank[c][ChanBits-1:0]];
     end
+
+    // The same match as one bit per bank, for the write address, which
+    // then needs no select by rank
+    for (int unsigned c = 0; c < NumChans; c++) begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        grant_onehot_o[c][b] = req_i[c] && bank_ok_i[b] && (int'(chan_rank[c]) == int'(bank_rank[b]));
+      end
+    end
     for (int unsigned b = 0; b < NumBanks; b++) begin
       bank_v_o[b]    = bank_ok_i[b] && (int'(bank_rank[b]) < int'(req_count));
       bank_chan_o[b] = chan_of_rank[bank_rank[b][BankBits-1:0]];
@@ -180,6 +189,9 @@ module mqv_ibm_alloc #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (bank_v_o & ~bank_ok_i) == '0);
 
   for (genvar c = 0; c < NumChans; c++) begin : g_sva_chan
+    a_grant_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        grant_onehot_o[c] == (grant_o[c] ? (NumBanks'(1) << grant_bank_o[c]) : '0));
     a_grant_bank :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         grant_o[c] |-> bank_v_o[grant_bank_o[c]] && (int'(bank_chan_o[grant_bank_o[c]]) == c));

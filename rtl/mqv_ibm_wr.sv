@@ -171,6 +171,7 @@ module mqv_ibm_wr
   logic [NumBanks-1:0][ChanBits-1:0] plan_chan;
   logic [NumChans-1:0]               commit;
   logic [NumChans-1:0][BankBits-1:0] commit_bank;
+  logic [NumChans-1:0][NumBanks-1:0] commit_onehot;
   logic [NumChans-1:0][AddrBits-1:0] new_addr;
 
   // Banks that a dequeue wants are already left out of bank_ok_i, so a
@@ -178,19 +179,27 @@ module mqv_ibm_wr
   mqv_ibm_alloc #(
       .Cfg(Cfg)
   ) u_alloc (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .req_i       (req),
-      .bank_ok_i   (bank_ok_i),
-      .grant_o     (commit),
-      .grant_bank_o(commit_bank),
-      .bank_v_o    (wr_v_o),
-      .bank_chan_o (plan_chan)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .req_i         (req),
+      .bank_ok_i     (bank_ok_i),
+      .grant_o       (commit),
+      .grant_bank_o  (commit_bank),
+      .grant_onehot_o(commit_onehot),
+      .bank_v_o      (wr_v_o),
+      .bank_chan_o   (plan_chan)
   );
 
+  // The new cell's address is an AND-OR over the banks, which keeps the
+  // rank select out of the link write data
   always_comb begin
     for (int unsigned c = 0; c < NumChans; c++) begin
-      new_addr[c] = {commit_bank[c], pop_idx_i[commit_bank[c]]};
+      new_addr[c] = '0;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        if (commit_onehot[c][b]) begin
+          new_addr[c] = new_addr[c] | {BankBits'(b), pop_idx_i[b]};
+        end
+      end
     end
   end
 
@@ -394,6 +403,9 @@ module mqv_ibm_wr
     a_chain_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         chain_cells_q[c] <= PktBits'(Cfg.MaxPktCells));
+    a_new_addr_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        commit[c] |-> new_addr[c][AddrBits-1:IdxBits] == commit_bank[c]);
     a_ready_needs_run :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !run_i |-> !cell_ready_o[c] && !end_ready_o[c]);
