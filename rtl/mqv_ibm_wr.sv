@@ -206,21 +206,28 @@ module mqv_ibm_wr
   assign wr_chan_o    = plan_chan;
   assign cell_ready_o = commit;
 
-  // Chain links
+  // Chain links. A bank takes at most one, a parked link or a new one, so
+  // each port is an AND-OR over the channels.
+  logic [NumChans-1:0] link_new;
+
+  assign link_new = commit & link_now;
+
   always_comb begin
-    link_we_o    = '0;
-    link_waddr_o = '0;
-    link_wdata_o = '0;
-    for (int unsigned c = 0; c < NumChans; c++) begin
-      if (lpend_go[c]) begin
-        link_we_o[lpend_addr_q[c][AddrBits-1:IdxBits]]    = 1'b1;
-        link_waddr_o[lpend_addr_q[c][AddrBits-1:IdxBits]] = lpend_addr_q[c][IdxBits-1:0];
-        link_wdata_o[lpend_addr_q[c][AddrBits-1:IdxBits]] = lpend_data_q[c];
-      end
-      if (commit[c] && link_now[c]) begin
-        link_we_o[tail_bank[c]]    = 1'b1;
-        link_waddr_o[tail_bank[c]] = chain_tail_q[c][IdxBits-1:0];
-        link_wdata_o[tail_bank[c]] = new_addr[c];
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      link_we_o[b]    = 1'b0;
+      link_waddr_o[b] = '0;
+      link_wdata_o[b] = '0;
+      for (int unsigned c = 0; c < NumChans; c++) begin
+        if (lpend_go[c] && int'(lpend_bank[c]) == b) begin
+          link_we_o[b]    = 1'b1;
+          link_waddr_o[b] = link_waddr_o[b] | lpend_addr_q[c][IdxBits-1:0];
+          link_wdata_o[b] = link_wdata_o[b] | lpend_data_q[c];
+        end
+        if (link_new[c] && int'(tail_bank[c]) == b) begin
+          link_we_o[b]    = 1'b1;
+          link_waddr_o[b] = link_waddr_o[b] | chain_tail_q[c][IdxBits-1:0];
+          link_wdata_o[b] = link_wdata_o[b] | new_addr[c];
+        end
       end
     end
   end
@@ -415,6 +422,15 @@ module mqv_ibm_wr
   end
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_sva_bank
+    logic [NumChans-1:0] link_writers;
+    always_comb begin
+      for (int unsigned c = 0; c < NumChans; c++) begin
+        link_writers[c] = (lpend_go[c] && int'(lpend_bank[c]) == b) ||
+            (link_new[c] && int'(tail_bank[c]) == b);
+      end
+    end
+    a_one_link_writer :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(link_writers));
     a_bank_excl :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
         {bank_rd_i[b], wr_v_o[b], drain_v_o[b]}
