@@ -104,21 +104,29 @@ module mqv_ibm_alloc #(
   logic [RankBits-1:0]               used_count;
 
   always_comb begin
-    bank_of_rank = '0;
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      for (int unsigned r = 0; r < NumBanks; r++) begin
-        if (bank_ok_i[b] && int'(bank_rank[b]) == r) begin
-          bank_of_rank[r] = bank_of_rank[r] | BankBits'(b);
+    for (int unsigned r = 0; r < NumBanks; r++) begin
+      logic [NumBanks-1:0][BankBits-1:0] level;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        level[b] = BankBits'(b) & {BankBits{bank_ok_i[b] && int'(bank_rank[b]) == r}};
+      end
+      for (int unsigned span = 1; span < NumBanks; span = span * 2) begin
+        for (int unsigned k = 0; k + span < NumBanks; k = k + 2 * span) begin
+          level[k] = level[k] | level[k+span];
         end
       end
+      bank_of_rank[r] = level[0];
     end
-    chan_of_rank = '0;
-    for (int unsigned c = 0; c < NumChans; c++) begin
-      for (int unsigned r = 0; r < NumChans; r++) begin
-        if (req_i[c] && int'(chan_rank[c]) == r) begin
-          chan_of_rank[r] = chan_of_rank[r] | ChanBits'(c);
+    for (int unsigned r = 0; r < NumChans; r++) begin
+      logic [NumChans-1:0][ChanBits-1:0] level;
+      for (int unsigned c = 0; c < NumChans; c++) begin
+        level[c] = ChanBits'(c) & {ChanBits{req_i[c] && int'(chan_rank[c]) == r}};
+      end
+      for (int unsigned span = 1; span < NumChans; span = span * 2) begin
+        for (int unsigned k = 0; k + span < NumChans; k = k + 2 * span) begin
+          level[k] = level[k] | level[k+span];
         end
       end
+      chan_of_rank[r] = level[0];
     end
 
     for (int unsigned c = 0; c < NumChans; c++) begin

@@ -146,6 +146,21 @@ module mqv_ibm_deq
     end
   end
 
+  // Index of the one selected group, as a balanced OR tree
+  function automatic logic [IdxBits-1:0] merge_idx(input logic [NumGroups-1:0] sel,
+                                                   input logic [NumGroups-1:0][AddrBits-1:0] addr);
+    logic [NumGroups-1:0][IdxBits-1:0] level;
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      level[g] = addr[g][IdxBits-1:0] & {IdxBits{sel[g]}};
+    end
+    for (int unsigned span = 1; span < NumGroups; span = span * 2) begin
+      for (int unsigned k = 0; k + span < NumGroups; k = k + 2 * span) begin
+        level[k] = level[k] | level[k+span];
+      end
+    end
+    return level[0];
+  endfunction
+
   // Banks that some request wants in this cycle, whether it wins or not. A
   // bank has at most one grant, so its read index is an AND-OR over the
   // groups.
@@ -158,12 +173,7 @@ module mqv_ibm_deq
       end
       rd_want_o[b] = |bank_hit[b];
       rd_v_o[b]    = |(bank_hit[b] & grant);
-      rd_idx_o[b]  = '0;
-      for (int unsigned g = 0; g < NumGroups; g++) begin
-        if (bank_hit[b][g] && grant[g]) begin
-          rd_idx_o[b] = rd_idx_o[b] | req_addr[g][IdxBits-1:0];
-        end
-      end
+      rd_idx_o[b]  = merge_idx(bank_hit[b] & grant, req_addr);
     end
   end
 

@@ -82,6 +82,25 @@ module mqv_ibm_wr
   logic     [ChanBits-1:0]               link_first_q;
 
   // ==========================================================================
+  // Word merge
+  // ==========================================================================
+
+  // OR of the words that at most one condition selects, as a balanced tree
+  localparam int unsigned MergeWords = 2 * NumChans;
+  localparam int unsigned MergeBits = IdxBits + AddrBits;
+
+  function automatic logic [MergeBits-1:0] merge(input logic [MergeWords-1:0][MergeBits-1:0] words);
+    logic [MergeWords-1:0][MergeBits-1:0] level;
+    level = words;
+    for (int unsigned span = 1; span < MergeWords; span = span * 2) begin
+      for (int unsigned k = 0; k + span < MergeWords; k = k + 2 * span) begin
+        level[k] = level[k] | level[k+span];
+      end
+    end
+    return level[0];
+  endfunction
+
+  // ==========================================================================
   // Link ports
   // ==========================================================================
 
@@ -90,18 +109,18 @@ module mqv_ibm_wr
   // links come next, and one new link per bank after that. A link that
   // finds its port taken is parked, so the cell write itself never waits
   // for a link port.
-  logic     [NumBanks-1:0]               claimed;
-  logic     [NumChans-1:0]               lpend_go;
-  logic     [NumChans-1:0]               need_link;
-  logic     [NumChans-1:0][BankBits-1:0] tail_bank;
-  logic     [NumChans-1:0]               req;
-  logic     [NumChans-1:0]               link_now;
+  logic [NumBanks-1:0]               claimed;
+  logic [NumChans-1:0]               lpend_go;
+  logic [NumChans-1:0]               need_link;
+  logic [NumChans-1:0][BankBits-1:0] tail_bank;
+  logic [NumChans-1:0]               req;
+  logic [NumChans-1:0]               link_now;
 
   // A parked link goes unless an append claims its bank or a parked link
   // earlier in rotation order wants the same bank. All channels are decided
   // side by side, since a chain over the channels would feed the allocator.
-  logic     [NumBanks-1:0]               app_claimed;
-  logic     [NumChans-1:0][BankBits-1:0] lpend_bank;
+  logic [NumBanks-1:0]               app_claimed;
+  logic [NumChans-1:0][BankBits-1:0] lpend_bank;
 
   always_comb begin
     app_claimed = '0;
@@ -194,12 +213,12 @@ module mqv_ibm_wr
   // rank select out of the link write data
   always_comb begin
     for (int unsigned c = 0; c < NumChans; c++) begin
-      new_addr[c] = '0;
+      logic [MergeWords-1:0][MergeBits-1:0] words;
+      words = '0;
       for (int unsigned b = 0; b < NumBanks; b++) begin
-        if (commit_onehot[c][b]) begin
-          new_addr[c] = new_addr[c] | {BankBits'(b), pop_idx_i[b]};
-        end
+        words[b] = MergeBits'({BankBits'(b), pop_idx_i[b]} & {AddrBits{commit_onehot[c][b]}});
       end
+      new_addr[c] = AddrBits'(merge(words));
     end
   end
 
@@ -214,21 +233,19 @@ module mqv_ibm_wr
 
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      link_we_o[b]    = 1'b0;
-      link_waddr_o[b] = '0;
-      link_wdata_o[b] = '0;
+      logic [MergeWords-1:0][MergeBits-1:0] words;
+      logic [MergeWords-1:0]                hit;
+      logic [ MergeBits-1:0]                port;
       for (int unsigned c = 0; c < NumChans; c++) begin
-        if (lpend_go[c] && int'(lpend_bank[c]) == b) begin
-          link_we_o[b]    = 1'b1;
-          link_waddr_o[b] = link_waddr_o[b] | lpend_addr_q[c][IdxBits-1:0];
-          link_wdata_o[b] = link_wdata_o[b] | lpend_data_q[c];
-        end
-        if (link_new[c] && int'(tail_bank[c]) == b) begin
-          link_we_o[b]    = 1'b1;
-          link_waddr_o[b] = link_waddr_o[b] | chain_tail_q[c][IdxBits-1:0];
-          link_wdata_o[b] = link_wdata_o[b] | new_addr[c];
-        end
+        hit[2*c]     = lpend_go[c] && (int'(lpend_bank[c]) == b);
+        hit[2*c+1]   = link_new[c] && (int'(tail_bank[c]) == b);
+        words[2*c]   = {lpend_addr_q[c][IdxBits-1:0], lpend_data_q[c]} & {MergeBits{hit[2*c]}};
+        words[2*c+1] = {chain_tail_q[c][IdxBits-1:0], new_addr[c]} & {MergeBits{hit[2*c+1]}};
       end
+      port            = merge(words);
+      link_we_o[b]    = |hit;
+      link_waddr_o[b] = port[MergeBits-1:AddrBits];
+      link_wdata_o[b] = port[AddrBits-1:0];
     end
   end
 
@@ -336,9 +353,7 @@ module mqv_ibm_wr
       drain_bank[c] = drain_addr_q[c][AddrBits-1:IdxBits];
     end
 
-    drain_step  = '0;
-    drain_v_o   = '0;
-    drain_idx_o = '0;
+    drain_step = '0;
     for (int unsigned c = 0; c < NumChans; c++) begin
       logic first;
       first = 1'b1;
@@ -350,12 +365,15 @@ module mqv_ibm_wr
       drain_step[c] = drain_want[c] && first && !taken[drain_bank[c]];
     end
     for (int unsigned b = 0; b < NumBanks; b++) begin
+      logic [MergeWords-1:0][MergeBits-1:0] words;
+      logic [  NumChans-1:0]                hit;
+      words = '0;
       for (int unsigned c = 0; c < NumChans; c++) begin
-        if (drain_step[c] && int'(drain_bank[c]) == b) begin
-          drain_v_o[b]   = 1'b1;
-          drain_idx_o[b] = drain_idx_o[b] | drain_addr_q[c][IdxBits-1:0];
-        end
+        hit[c]   = drain_step[c] && (int'(drain_bank[c]) == b);
+        words[c] = MergeBits'(drain_addr_q[c][IdxBits-1:0] & {IdxBits{hit[c]}});
       end
+      drain_v_o[b]   = |hit;
+      drain_idx_o[b] = IdxBits'(merge(words));
     end
   end
 
