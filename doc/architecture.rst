@@ -487,9 +487,57 @@ dequeue request (``deq_i``), decodes the banks that the dequeues read in
 forwarding (``fwd_hit_q``). The same chain ends in the free-list heads
 (-2,887 ps) and in the RAM address pins (-2,790 ps), and the power
 controller's load sum has -2,076 ps. The chain of dequeue, allocation and
-write in one cycle needs a pipeline stage between the dequeue decode and the
-allocator, which changes when a bank is known to be busy, so it is not a
-local register stage and is listed in ``doc/known_issues.rst`` section 2.
+write in one cycle is listed in ``doc/known_issues.rst`` section 2.
+
+The unit was then restructured, up to commit ``d88712e``. The dequeue decode
+and the write allocation still share a cycle, for the reasons given in
+section 2.3, so the chain was shortened rather than cut. The allocator grants
+by rank against the count of usable banks, the parked links, drain steps,
+read indices and link write ports are decided for all channels or groups
+side by side and merged by balanced OR trees, the forwarding compare runs in
+the cycle after the access, and the power controller counts from registered
+vectors. Its ``make synth`` run was started at a machine load of about 30 and
+had not finished when this was written, so the table above keeps the figures
+of ``d4d5e18``. A generic synthesis made by hand (Yosys ``synth -noabc`` of
+``mqv_ibm`` with the RAM macros as black boxes, not part of ``make synth``)
+gives the cell counts in the table below.
+
+.. list-table:: Generic cells of ``mqv_ibm`` by part (Yosys ``synth -noabc``, by hand)
+   :header-rows: 1
+
+   * - Part
+     - ``47d80c2``
+     - ``d88712e``
+   * - ``mqv_ibm`` in all
+     - 513,080
+     - 382,443
+   * - ``mqv_ibm_voq``
+     - 80,037
+     - 80,037
+   * - ``mqv_ibm_wr`` with the allocator
+     - 22,098
+     - 16,130
+   * - ``mqv_ibm_deq``
+     - 14,367
+     - 14,591
+   * - ``mqv_ibm_pwr``
+     - 2,456
+     - 3,259
+   * - ``mqv_ibm_free``
+     - 2,032
+     - 2,032
+
+The rest is the top level, whose cell crossbars and RAM row selects were
+about 392,000 cells before and about 266,000 after, the saving being the TX
+lane select. In the same generic netlist, flattened and with each RAM macro
+modelled as a register (Yosys ``ltp -noff``), the longest path was 276
+cells on ``47d80c2``, from the append stage through the parked-link chain,
+the allocator and the drain chain into the link RAM read enable. On
+``d88712e`` it is 68 cells, from ``pwr_cfg_i`` through the set-size choice
+of the power controller at a slot start (``BANK_FILL`` times the set size,
+compared with the held cells) into ``size_q``, and the dequeue chain is
+shorter than that. Generic cells are not timed, so these counts only rank
+the paths.
 
 Three more units fail, only on paths from the reset port. Before placement the
 reset port drives every asynchronous reset pin of a unit with no buffer tree,
@@ -607,12 +655,14 @@ platform's integrated clock-gate cell (``ICGx1_ASAP7_75t_R``) and the timer
 checks it as a clock gate. Without the define the wrapper falls back to its
 behavioural latch, which the timer treats as a data path.
 
-Two data crossbars are written as one-hot AND-OR selects to keep the mapped
-logic shallow. The egress write allocator registers, beside each staged
-write, which lane feeds each bank, so a bank's write data is an AND-OR over
-the eight staged lanes one cycle after the lane write. Each IBM TX lane is likewise an AND-OR
-over the eight banks' read data. The write data of each IBM bank is still an
-eight-to-one select of the channels' cells. These two crossbars of 1,920-bit
-cells are most of the logic of ``mqv_ibm``. Section 2 of
+The egress write allocator registers, beside each staged write, which lane
+feeds each bank, so a bank's write data is a one-hot AND-OR over the eight
+staged lanes one cycle after the lane write. Each IBM TX lane registers the
+bank that feeds it and takes that bank's read data through an eight-to-one
+select, which needs half the gates of the one-hot AND-OR that it replaced.
+The write data of each IBM bank is an eight-to-one select of the channels'
+cells. These two crossbars of 1,920-bit cells and the four-to-one row select
+in each bank's RAM wrapper are most of the logic of ``mqv_ibm``, ahead of
+the VOQ tables. Section 2 of
 ``doc/known_issues.rst`` lists the units whose synthesis or timing has not
 finished.

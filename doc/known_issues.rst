@@ -78,7 +78,9 @@ make target that measured it.
        each figure names, ``mqv_ibm`` has -3,024 ps on 68,546 ends, on
        the chain from a dequeue request through the dequeue decode, the
        write allocator and the link RAM write address to its forwarding
-       compare (69 cell levels). Three more units fail, each only on paths
+       compare (69 cell levels). The restructured ``mqv_ibm`` of commit
+       ``d88712e`` has no ``make synth`` figure, because its run did not
+       finish in the time available. Three more units fail, each only on paths
        from the reset port. ``mqv_arbiter`` has -3,460 ps from ``rst_ni``
        into the enable of the engine's clock gate, and its worst logic path
        keeps +602 ps. ``mqv_regs`` has -49,846 ps from ``rst_ni`` to
@@ -108,10 +110,15 @@ make target that measured it.
        of the join bins, over 53 cell levels, so layout will likely take its
        31 ps (``doc/architecture.rst`` section 4). The ingress
        buffer manager decides its write banks in the cycle of the dequeues,
-       so that no bank is written while it is read. Closing it needs a
-       pipeline stage between the dequeue decode and the allocator, with the
-       busy banks known a cycle earlier, which is more than a local register
-       stage.
+       so that no bank is written while it is read. Neither half can move
+       by a cycle. Eight static reads of one bank handshaken in phase 3 fill
+       the last cycle before the TX link takes its cell, and writes planned
+       from the reads of the cycle before made about a quarter of the writes
+       wait a cycle, which moved 20 cells of ``chassis_dis_td90`` to another
+       slot. The chain was shortened instead (``doc/architecture.rst``
+       section 4). It still runs from a dequeue request through the decode
+       and the allocator into the link RAM write data, and from the ports
+       through both into ``cell_ready_o``, which has only 40% of the period.
    * - at 10% uniform load, links asleep in at least 50% of link-slots
      - 0.00% (``make measure``, run ``uniform 0.1``)
      - link sleep is not built (section 1)
