@@ -153,6 +153,17 @@ design. None of them fails a test on main.
 
    * - Unit
      - Weakness
+   * - ingress buffer manager, timing
+     - The dequeue read and the write allocation have no cycle to spare
+       between them. Eight static reads of one bank handshaken in phase 3
+       put the last cell in its TX queue in the last cycle before the link
+       takes it, and a packet whose last cell waits one cycle for a bank can
+       join its VOQ a slot late. The read therefore issues in the cycle of
+       its handshake and the allocator leaves out the banks read in that
+       cycle, so the path from a dequeue request into the write address and
+       ``cell_ready_o`` stays in one cycle. A pipeline stage between them
+       needs the TX link to take its cell a cycle later or the dequeue
+       request a cycle earlier.
    * - ingress buffer manager
      - The seven-slot first-stage latency holds when no bank is asked for
        more than 4k + 4 reads over any k consecutive slots. Striped
