@@ -157,8 +157,11 @@ design. None of them fails a test on main.
      - The dequeue read and the write allocation have no cycle to spare
        between them. Eight static reads of one bank handshaken in phase 3
        put the last cell in its TX queue in the last cycle before the link
-       takes it, and a packet whose last cell waits one cycle for a bank can
-       join its VOQ a slot late. The read therefore issues in the cycle of
+       takes it. With writes planned from the reads of the cycle before,
+       about a quarter of the writes waited a cycle for a new read of their
+       bank, and 20 cells of ``chassis_dis_td90`` left a slot away from the
+       reference model (a late join is the likely cause, not traced). The
+       read therefore issues in the cycle of
        its handshake and the allocator leaves out the banks read in that
        cycle, so the path from a dequeue request into the write address and
        ``cell_ready_o`` stays in one cycle. A pipeline stage between them
