@@ -529,7 +529,7 @@ gives the cell counts in the table below.
 
 The rest is the top level, whose cell crossbars and RAM row selects were
 about 392,000 cells before and about 266,000 after, the saving being the TX
-lane select. In the same generic netlist, flattened and with each RAM macro
+lane select. In a second generic netlist, flattened and with each RAM macro
 modelled as a register (Yosys ``ltp -noff``), the longest path was 276
 cells on ``47d80c2``, from the append stage through the parked-link chain,
 the allocator and the drain chain into the link RAM read enable. On
