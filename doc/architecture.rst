@@ -97,20 +97,39 @@ link together and frees the cell at once, and the cell reaches its TX lane
 one cycle later. Each group issues in request order, the oldest request first
 across groups, at most one per bank and one per lane per cycle. A dequeue of
 the same VOQ in the next cycle takes its address straight from the link being
-read.
+read. The read cannot move to a later cycle, because eight static picks of
+one slot from one bank, handshaken in phase 3, put the last cell in its TX
+queue in phase 3 of slot p + 2, the last cycle before the link takes it.
+Each lane registers the bank that feeds it and takes that bank's read data
+through an eight-to-one select.
 
 Writes are allocated by rank matching over the banks that are awake, have a
 free cell and are not wanted by a dequeue in that cycle, so the k-th
-requesting channel gets the k-th usable bank. Each bank's free list hands out
-indices from a fill counter first and then from a LIFO chained through the
-descriptor RAM, so no initialisation loop runs after reset. Restricting the
-usable bank set and holding the rotation start is how cells will be packed
-into an active bank set for bank sleep.
+requesting channel gets the k-th usable bank. A channel is granted when its
+rank among the requesting channels is below the count of usable banks, and
+the bank of each rank is formed beside it, so the allocator adds only a few
+balanced counts and compares after the dequeue decode. The parked links,
+the drain steps and the read index of each bank are decided for all
+channels or groups side by side. Each bank's free list hands out indices
+from a fill counter first and then from a LIFO chained through the
+descriptor RAM, so no initialisation loop runs after reset. The active bank
+set of bank sleep only restricts the usable banks and holds the rotation
+start.
+
+The allocator cannot work from the read banks of the cycle before. A write
+planned that way must give way to a new read of its bank, and about a
+quarter of the writes then wait a cycle, which moves some packet joins past
+their slot start. Nor can the read move a cycle later, for the reason given
+above.
 
 Each channel links its packet as the cells arrive. At packet end the whole
 chain joins its VOQ in one step, two packets per cycle, and a link write is
-forwarded to a read of the same address in the same cycle. An aborted chain
-is walked back onto the free lists in idle bank cycles. The head, tail and
+forwarded to a read of the same address in the same cycle. The address
+compare of the forwarding runs in the cycle after the access, beside the
+link RAM read. An aborted chain is walked back onto the free lists in idle
+bank cycles. The power controller registers the write, free and access
+vectors of the banks before it counts them, and keeps one running count of
+held cells for each set size, so its sums start at flops. The head, tail and
 14-bit count of every VOQ are held in flops, and an assertion checks in every
 cycle that all 8192 cells are accounted for.
 
@@ -505,9 +524,57 @@ dequeue request (``deq_i``), decodes the banks that the dequeues read in
 forwarding (``fwd_hit_q``). The same chain ends in the free-list heads
 (-2,887 ps) and in the RAM address pins (-2,790 ps), and the power
 controller's load sum has -2,076 ps. The chain of dequeue, allocation and
-write in one cycle needs a pipeline stage between the dequeue decode and the
-allocator, which changes when a bank is known to be busy, so it is not a
-local register stage and is listed in ``doc/known_issues.rst`` section 2.
+write in one cycle is listed in ``doc/known_issues.rst`` section 2.
+
+The unit was then restructured, up to commit ``d88712e``. The dequeue decode
+and the write allocation still share a cycle, for the reasons given in
+section 2.3, so the chain was shortened rather than cut. The allocator grants
+by rank against the count of usable banks, the parked links, drain steps,
+read indices and link write ports are decided for all channels or groups
+side by side and merged by balanced OR trees, the forwarding compare runs in
+the cycle after the access, and the power controller counts from registered
+vectors. Its ``make synth`` run was started at a machine load of about 30 and
+had not finished when this was written, so the table above keeps the figures
+of ``d4d5e18``. A generic synthesis made by hand (Yosys ``synth -noabc`` of
+``mqv_ibm`` with the RAM macros as black boxes, not part of ``make synth``)
+gives the cell counts in the table below.
+
+.. list-table:: Generic cells of ``mqv_ibm`` by part (Yosys ``synth -noabc``, by hand)
+   :header-rows: 1
+
+   * - Part
+     - ``47d80c2``
+     - ``d88712e``
+   * - ``mqv_ibm`` in all
+     - 513,080
+     - 382,443
+   * - ``mqv_ibm_voq``
+     - 80,037
+     - 80,037
+   * - ``mqv_ibm_wr`` with the allocator
+     - 22,098
+     - 16,130
+   * - ``mqv_ibm_deq``
+     - 14,367
+     - 14,591
+   * - ``mqv_ibm_pwr``
+     - 2,456
+     - 3,259
+   * - ``mqv_ibm_free``
+     - 2,032
+     - 2,032
+
+The rest is the top level, whose cell crossbars and RAM row selects were
+about 392,000 cells before and about 266,000 after, the saving being the TX
+lane select. In a second generic netlist, flattened and with each RAM macro
+modelled as a register (Yosys ``ltp -noff``), the longest path was 276
+cells on ``47d80c2``, from the append stage through the parked-link chain,
+the allocator and the drain chain into the link RAM read enable. On
+``d88712e`` it is 68 cells, from ``pwr_cfg_i`` through the set-size choice
+of the power controller at a slot start (``BANK_FILL`` times the set size,
+compared with the held cells) into ``size_q``, and the dequeue chain is
+shorter than that. Generic cells are not timed, so these counts only rank
+the paths.
 
 In the earlier runs three more units failed, only on paths from the reset
 port, which reached data pins through the unbuffered reset net. In
@@ -655,12 +722,14 @@ platform's integrated clock-gate cell (``ICGx1_ASAP7_75t_R``) and the timer
 checks it as a clock gate. Without the define the wrapper falls back to its
 behavioural latch, which the timer treats as a data path.
 
-Two data crossbars are written as one-hot AND-OR selects to keep the mapped
-logic shallow. The egress write allocator registers, beside each staged
-write, which lane feeds each bank, so a bank's write data is an AND-OR over
-the eight staged lanes one cycle after the lane write. Each IBM TX lane is likewise an AND-OR
-over the eight banks' read data. The write data of each IBM bank is still an
-eight-to-one select of the channels' cells. These two crossbars of 1,920-bit
-cells are most of the logic of ``mqv_ibm``. Section 2 of
+The egress write allocator registers, beside each staged write, which lane
+feeds each bank, so a bank's write data is a one-hot AND-OR over the eight
+staged lanes one cycle after the lane write. Each IBM TX lane registers the
+bank that feeds it and takes that bank's read data through an eight-to-one
+select, which needs half the gates of the one-hot AND-OR that it replaced.
+The write data of each IBM bank is an eight-to-one select of the channels'
+cells. These two crossbars of 1,920-bit cells and the four-to-one row select
+in each bank's RAM wrapper are most of the logic of ``mqv_ibm``, ahead of
+the VOQ tables. Section 2 of
 ``doc/known_issues.rst`` lists the units whose synthesis or timing has not
 finished.

@@ -78,7 +78,9 @@ make target that measured it.
        each figure names, ``mqv_ibm`` has -3,024 ps on 68,546 ends, on
        the chain from a dequeue request through the dequeue decode, the
        write allocator and the link RAM write address to its forwarding
-       compare (69 cell levels). ``mqv_regs`` keeps +161 ps on
+       compare (69 cell levels). The restructured ``mqv_ibm`` of commit
+       ``d88712e`` has no ``make synth`` figure, because its run did not
+       finish in the time available. ``mqv_regs`` keeps +161 ps on
        ``5ef0713``, and ``mqv_host_ingress`` +251 ps and ``mqv_arbiter``
        +587 ps on ``90a2d0f``, where none of them is reached from the reset
        port any longer. No path fails in the other units timed
@@ -95,10 +97,15 @@ make target that measured it.
        of the join bins, over 53 cell levels, so layout will likely take its
        31 ps (``doc/architecture.rst`` section 4). The ingress
        buffer manager decides its write banks in the cycle of the dequeues,
-       so that no bank is written while it is read. Closing it needs a
-       pipeline stage between the dequeue decode and the allocator, with the
-       busy banks known a cycle earlier, which is more than a local register
-       stage.
+       so that no bank is written while it is read. Neither half can move
+       by a cycle. Eight static reads of one bank handshaken in phase 3 fill
+       the last cycle before the TX link takes its cell, and writes planned
+       from the reads of the cycle before made about a quarter of the writes
+       wait a cycle, which moved 20 cells of ``chassis_dis_td90`` to another
+       slot. The chain was shortened instead (``doc/architecture.rst``
+       section 4). It still runs from a dequeue request through the decode
+       and the allocator into the link RAM write data, and from the ports
+       through both into ``cell_ready_o``, which has only 40% of the period.
    * - at 10% uniform load, links asleep in at least 50% of link-slots
      - 0.00% (``make measure``, run ``uniform 0.1``)
      - link sleep is not built (section 1)
@@ -133,6 +140,20 @@ design. None of them fails a test on main.
 
    * - Unit
      - Weakness
+   * - ingress buffer manager, timing
+     - The dequeue read and the write allocation have no cycle to spare
+       between them. Eight static reads of one bank handshaken in phase 3
+       put the last cell in its TX queue in the last cycle before the link
+       takes it. With writes planned from the reads of the cycle before,
+       about a quarter of the writes waited a cycle for a new read of their
+       bank, and 20 cells of ``chassis_dis_td90`` left a slot away from the
+       reference model (a late join is the likely cause, not traced). The
+       read therefore issues in the cycle of
+       its handshake and the allocator leaves out the banks read in that
+       cycle, so the path from a dequeue request into the write address and
+       ``cell_ready_o`` stays in one cycle. A pipeline stage between them
+       needs the TX link to take its cell a cycle later or the dequeue
+       request a cycle earlier.
    * - ingress buffer manager
      - The seven-slot first-stage latency holds when no bank is asked for
        more than 4k + 4 reads over any k consecutive slots. Striped

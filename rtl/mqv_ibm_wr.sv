@@ -82,6 +82,25 @@ module mqv_ibm_wr
   logic     [ChanBits-1:0]               link_first_q;
 
   // ==========================================================================
+  // Word merge
+  // ==========================================================================
+
+  // OR of the words that at most one condition selects, as a balanced tree
+  localparam int unsigned MergeWords = 2 * NumChans;
+  localparam int unsigned MergeBits = IdxBits + AddrBits;
+
+  function automatic logic [MergeBits-1:0] merge(input logic [MergeWords-1:0][MergeBits-1:0] words);
+    logic [MergeWords-1:0][MergeBits-1:0] level;
+    level = words;
+    for (int unsigned span = 1; span < MergeWords; span = span * 2) begin
+      for (int unsigned k = 0; k + span < MergeWords; k = k + 2 * span) begin
+        level[k] = level[k] | level[k+span];
+      end
+    end
+    return level[0];
+  endfunction
+
+  // ==========================================================================
   // Link ports
   // ==========================================================================
 
@@ -90,32 +109,52 @@ module mqv_ibm_wr
   // links come next, and one new link per bank after that. A link that
   // finds its port taken is parked, so the cell write itself never waits
   // for a link port.
-  logic     [NumBanks-1:0]               claimed;
-  logic     [NumChans-1:0]               lpend_go;
-  logic     [NumChans-1:0]               need_link;
-  logic     [NumChans-1:0][BankBits-1:0] tail_bank;
-  logic     [NumChans-1:0]               req;
-  logic     [NumChans-1:0]               link_now;
+  logic [NumBanks-1:0]               claimed;
+  logic [NumChans-1:0]               lpend_go;
+  logic [NumChans-1:0]               need_link;
+  logic [NumChans-1:0][BankBits-1:0] tail_bank;
+  logic [NumChans-1:0]               req;
+  logic [NumChans-1:0]               link_now;
+
+  // A parked link goes unless an append claims its bank or a parked link
+  // earlier in rotation order wants the same bank. All channels are decided
+  // side by side, since a chain over the channels would feed the allocator.
+  logic [NumBanks-1:0]               app_claimed;
+  logic [NumChans-1:0][BankBits-1:0] lpend_bank;
 
   always_comb begin
-    // Every entry is written below, but through a rotated index, so a default
-    // keeps synthesis from feeding the old value back into the loop
-    claimed  = '0;
-    lpend_go = '0;
+    app_claimed = '0;
     for (int unsigned k = 0; k < NumEnq; k++) begin
       if (claim_v_i[k]) begin
-        claimed[claim_bank_i[k]] = 1'b1;
+        app_claimed[claim_bank_i[k]] = 1'b1;
       end
     end
 
-    for (int unsigned i = 0; i < NumChans; i++) begin
-      logic [ChanBits-1:0] c;
-      logic [BankBits-1:0] bank;
-      c           = ChanBits'(i) + link_first_q;
-      bank        = lpend_addr_q[c][AddrBits-1:IdxBits];
-      lpend_go[c] = lpend_v_q[c] && !claimed[bank];
-      if (lpend_go[c]) begin
-        claimed[bank] = 1'b1;
+    for (int unsigned c = 0; c < NumChans; c++) begin
+      lpend_bank[c] = lpend_addr_q[c][AddrBits-1:IdxBits];
+    end
+
+    for (int unsigned c = 0; c < NumChans; c++) begin
+      logic                blocked;
+      logic [ChanBits-1:0] prio_c;
+
+      prio_c  = ChanBits'(c) - link_first_q;
+      blocked = app_claimed[lpend_bank[c]];
+      for (int unsigned d = 0; d < NumChans; d++) begin
+        if (d != c && lpend_v_q[d] && lpend_bank[d] == lpend_bank[c] &&
+            (ChanBits'(d) - link_first_q) < prio_c) begin
+          blocked = 1'b1;
+        end
+      end
+      lpend_go[c] = lpend_v_q[c] && !blocked;
+    end
+
+    claimed = app_claimed;
+    for (int unsigned c = 0; c < NumChans; c++) begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        if (lpend_go[c] && int'(lpend_bank[c]) == b) begin
+          claimed[b] = 1'b1;
+        end
       end
     end
   end
@@ -151,6 +190,7 @@ module mqv_ibm_wr
   logic [NumBanks-1:0][ChanBits-1:0] plan_chan;
   logic [NumChans-1:0]               commit;
   logic [NumChans-1:0][BankBits-1:0] commit_bank;
+  logic [NumChans-1:0][NumBanks-1:0] commit_onehot;
   logic [NumChans-1:0][AddrBits-1:0] new_addr;
 
   // Banks that a dequeue wants are already left out of bank_ok_i, so a
@@ -158,41 +198,54 @@ module mqv_ibm_wr
   mqv_ibm_alloc #(
       .Cfg(Cfg)
   ) u_alloc (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .req_i       (req),
-      .bank_ok_i   (bank_ok_i),
-      .grant_o     (commit),
-      .grant_bank_o(commit_bank),
-      .bank_v_o    (wr_v_o),
-      .bank_chan_o (plan_chan)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .req_i         (req),
+      .bank_ok_i     (bank_ok_i),
+      .grant_o       (commit),
+      .grant_bank_o  (commit_bank),
+      .grant_onehot_o(commit_onehot),
+      .bank_v_o      (wr_v_o),
+      .bank_chan_o   (plan_chan)
   );
 
+  // The new cell's address is an AND-OR over the banks, which keeps the
+  // rank select out of the link write data
   always_comb begin
     for (int unsigned c = 0; c < NumChans; c++) begin
-      new_addr[c] = {commit_bank[c], pop_idx_i[commit_bank[c]]};
+      logic [MergeWords-1:0][MergeBits-1:0] words;
+      words = '0;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        words[b] = MergeBits'({BankBits'(b), pop_idx_i[b]} & {AddrBits{commit_onehot[c][b]}});
+      end
+      new_addr[c] = AddrBits'(merge(words));
     end
   end
 
   assign wr_chan_o    = plan_chan;
   assign cell_ready_o = commit;
 
-  // Chain links
+  // Chain links. A bank takes at most one, a parked link or a new one, so
+  // each port is an AND-OR over the channels.
+  logic [NumChans-1:0] link_new;
+
+  assign link_new = commit & link_now;
+
   always_comb begin
-    link_we_o    = '0;
-    link_waddr_o = '0;
-    link_wdata_o = '0;
-    for (int unsigned c = 0; c < NumChans; c++) begin
-      if (lpend_go[c]) begin
-        link_we_o[lpend_addr_q[c][AddrBits-1:IdxBits]]    = 1'b1;
-        link_waddr_o[lpend_addr_q[c][AddrBits-1:IdxBits]] = lpend_addr_q[c][IdxBits-1:0];
-        link_wdata_o[lpend_addr_q[c][AddrBits-1:IdxBits]] = lpend_data_q[c];
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      logic [MergeWords-1:0][MergeBits-1:0] words;
+      logic [MergeWords-1:0]                hit;
+      logic [ MergeBits-1:0]                port;
+      for (int unsigned c = 0; c < NumChans; c++) begin
+        hit[2*c]     = lpend_go[c] && (int'(lpend_bank[c]) == b);
+        hit[2*c+1]   = link_new[c] && (int'(tail_bank[c]) == b);
+        words[2*c]   = {lpend_addr_q[c][IdxBits-1:0], lpend_data_q[c]} & {MergeBits{hit[2*c]}};
+        words[2*c+1] = {chain_tail_q[c][IdxBits-1:0], new_addr[c]} & {MergeBits{hit[2*c+1]}};
       end
-      if (commit[c] && link_now[c]) begin
-        link_we_o[tail_bank[c]]    = 1'b1;
-        link_waddr_o[tail_bank[c]] = chain_tail_q[c][IdxBits-1:0];
-        link_wdata_o[tail_bank[c]] = new_addr[c];
-      end
+      port            = merge(words);
+      link_we_o[b]    = |hit;
+      link_waddr_o[b] = port[MergeBits-1:AddrBits];
+      link_wdata_o[b] = port[AddrBits-1:0];
     end
   end
 
@@ -285,25 +338,42 @@ module mqv_ibm_wr
 
   // A drain step reads the link of its cell and pushes the cell on its
   // bank's free list, so it needs a bank that is neither read nor written.
-  logic [NumChans-1:0] drain_step;
+  logic [NumChans-1:0]               drain_step;
+
+  // The lowest channel wins a bank that several drains want
+  logic [NumChans-1:0]               drain_want;
+  logic [NumChans-1:0][BankBits-1:0] drain_bank;
 
   always_comb begin
     logic [NumBanks-1:0] taken;
 
-    taken       = bank_rd_i | wr_v_o;
-    drain_step  = '0;
-    drain_v_o   = '0;
-    drain_idx_o = '0;
+    taken = bank_rd_i | wr_v_o;
     for (int unsigned c = 0; c < NumChans; c++) begin
-      logic [BankBits-1:0] bank;
+      drain_want[c] = drain_busy_q[c] && drain_ready_q[c];
+      drain_bank[c] = drain_addr_q[c][AddrBits-1:IdxBits];
+    end
 
-      bank = drain_addr_q[c][AddrBits-1:IdxBits];
-      if (drain_busy_q[c] && drain_ready_q[c] && !taken[bank]) begin
-        taken[bank]       = 1'b1;
-        drain_step[c]     = 1'b1;
-        drain_v_o[bank]   = 1'b1;
-        drain_idx_o[bank] = drain_addr_q[c][IdxBits-1:0];
+    drain_step = '0;
+    for (int unsigned c = 0; c < NumChans; c++) begin
+      logic first;
+      first = 1'b1;
+      for (int unsigned d = 0; d < c; d++) begin
+        if (drain_want[d] && drain_bank[d] == drain_bank[c]) begin
+          first = 1'b0;
+        end
       end
+      drain_step[c] = drain_want[c] && first && !taken[drain_bank[c]];
+    end
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      logic [MergeWords-1:0][MergeBits-1:0] words;
+      logic [  NumChans-1:0]                hit;
+      words = '0;
+      for (int unsigned c = 0; c < NumChans; c++) begin
+        hit[c]   = drain_step[c] && (int'(drain_bank[c]) == b);
+        words[c] = MergeBits'(drain_addr_q[c][IdxBits-1:0] & {IdxBits{hit[c]}});
+      end
+      drain_v_o[b]   = |hit;
+      drain_idx_o[b] = IdxBits'(merge(words));
     end
   end
 
@@ -358,6 +428,9 @@ module mqv_ibm_wr
     a_chain_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         chain_cells_q[c] <= PktBits'(Cfg.MaxPktCells));
+    a_new_addr_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        commit[c] |-> new_addr[c][AddrBits-1:IdxBits] == commit_bank[c]);
     a_ready_needs_run :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !run_i |-> !cell_ready_o[c] && !end_ready_o[c]);
@@ -367,6 +440,15 @@ module mqv_ibm_wr
   end
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_sva_bank
+    logic [NumChans-1:0] link_writers;
+    always_comb begin
+      for (int unsigned c = 0; c < NumChans; c++) begin
+        link_writers[c] = (lpend_go[c] && int'(lpend_bank[c]) == b) ||
+            (link_new[c] && int'(tail_bank[c]) == b);
+      end
+    end
+    a_one_link_writer :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(link_writers));
     a_bank_excl :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
         {bank_rd_i[b], wr_v_o[b], drain_v_o[b]}
