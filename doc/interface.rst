@@ -506,6 +506,33 @@ status bit 3. The timer restarts from zero whenever the head advances.
 resequencer also keeps a 12-bit count of the cells it has skipped for each
 source, wrapping.
 
+An entry accepted in slot k has aged from the start of slot k +
+``LOSS_TIMEOUT``. A fault-free cell trails a later cell of its source by less
+than the timeout, so every missing entry before an aged one is lost. The
+head is therefore skipped, as above, whenever it is missing and an aged entry
+is present, without waiting for the timer:
+
+* at the slot start at which an entry ages, the skip takes effect in phase 2
+  of that slot, as a timer skip does;
+* when a release or a skip brings the head to a missing entry while an aged
+  entry is present, the skip takes effect at most eight cycles later. The
+  rules above for cells that arrive before the skip takes effect apply to
+  it as well.
+
+The cells of one source lost together (one per link of a discharge slot, for
+example) leave runs of missing entries between present ones. They are
+skipped one after another within a few cycles, not one timeout each, so the
+head waits one timeout for all of them. With a timeout
+for each run, a few runs would hold the head back long enough for the
+source's next cells to fall 256 or more beyond it, out of the window.
+
+Entries age only for a ``LOSS_TIMEOUT`` of 1 to 255 slots. Above 255 slots
+the timer alone skips, one run per timeout. After a change of
+``LOSS_TIMEOUT``, an entry that had aged stays aged, and an entry accepted in
+slot k that had not ages at the start of slot k plus the new value if that
+slot start comes after the change. Otherwise only the timer skips before
+it.
+
 Every ``RSQ_*`` event is counted, up to eight of one kind for one source in
 one cycle. A counter shows a cell's event from the eighth cycle after the
 cell's last beat on its RX link, and a skip from the fifth cycle after the

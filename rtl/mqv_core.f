@@ -37,6 +37,7 @@ rtl/mqv_arb_engine.sv
 rtl/mqv_arbiter.sv
 rtl/mqv_reseq_store.sv
 rtl/mqv_reseq_out.sv
+rtl/mqv_reseq_age.sv
 rtl/mqv_reseq_check.sv
 rtl/mqv_reseq.sv
 rtl/mqv_ebm_free.sv

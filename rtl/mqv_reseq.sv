@@ -98,7 +98,7 @@ module mqv_reseq
   logic     [NumLanes-1:0]                acc_q;
   src_t     [NumLanes-1:0]                acc_src_q;
   seq_t     [NumLanes-1:0]                acc_off_q;
-  logic     [NumLanes-1:0][NumLanes-1:0]  acc_before_q;
+  logic     [NumLanes-1:0][ NumLanes-1:0] acc_before_q;
 
   // window flushes of restarted peers
   logic     [  NumSrc-1:0]                flush_q;
@@ -442,12 +442,12 @@ module mqv_reseq
     return {found[0], pos[0]};
   endfunction
 
-  logic [NumSrc-1:0]               hole;
-  logic [NumSrc-1:0]               due;
-  logic [NumSrc-1:0]               pick;
-  logic [NumSrc-1:0]               find_valid_q;
-  seq_t [NumSrc-1:0]               find_dist;
-  logic [NumSrc-1:0][NumLanes-1:0] in_range;
+  logic [  NumSrc-1:0]               hole;
+  logic [  NumSrc-1:0]               due;
+  logic [  NumSrc-1:0]               pick;
+  logic [  NumSrc-1:0]               find_valid_q;
+  seq_t [  NumSrc-1:0]               find_dist;
+  logic [  NumSrc-1:0][NumLanes-1:0] in_range;
   logic [NumLanes-1:0][NumLanes-1:0] acc_before;
 
   // a hole is a missing head with a later entry present
@@ -457,13 +457,34 @@ module mqv_reseq
     end
   end
 
+  // A missing head is also due once an entry after it has aged, so that
+  // runs of missing entries between present ones need no timeout each.
+  logic [NumSrc-1:0] aged;
+
+  mqv_reseq_age #(
+      .Cfg      (Cfg),
+      .TimerBits(TimerBits)
+  ) u_age (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .slot_start_i  (slot_start_i),
+      .slot_tick_i   (slot_tick_q),
+      .loss_timeout_i(cfg_i.loss_timeout),
+      .head_i        (head_q),
+      .clear_i       (quiet_q),
+      .accept_i      (accept),
+      .src_i         (rx_src),
+      .off_i         (rx_off),
+      .aged_o        (aged)
+  );
+
   // Every source has a search of its own, so the skips of all sources whose
   // timers expire at one slot start land together in phase 2. The search
   // takes two cycles, so a source is picked in the slot-start cycle in which
   // its timer expires.
   always_comb begin
     for (int s = 0; s < NumSrc; s++) begin
-      due[s]  = expired_q[s] || flush_q[s] ||
+      due[s]  = expired_q[s] || flush_q[s] || aged[s] ||
           (slot_tick_q && (timer_q[s] + TimerBits'(1) >= cfg_i.loss_timeout || timer_q[s] == '1));
       pick[s] = due[s] && hole[s] && !find_valid_q[s] && !skip_valid_q[s];
     end
@@ -693,17 +714,17 @@ module mqv_reseq
 
   // Lane outcomes are registered before they are counted per source, so the
   // count adders stay off the accept path.
-  logic          [  NumLanes-1:0] late_q;
-  logic          [  NumLanes-1:0] dup_q;
-  logic          [  NumLanes-1:0] oow_q;
-  logic          [  NumLanes-1:0] nobuf_q;
-  logic          [  NumLanes-1:0] quiet_lane_q;
-  logic          [    NumSrc-1:0][ QuietBits-1:0] quiet_pend_q;
-  src_t          [  NumLanes-1:0] ev_src_q;
-  logic          [    NumSrc-1:0]                 lost_valid_q;
-  logic          [    NumSrc-1:0][EvLostBits-1:0] lost_q;
-  mqv_reseq_ev_t                  ev_d;
-  mqv_reseq_ev_t                  ev_q;
+  logic          [NumLanes-1:0]                 late_q;
+  logic          [NumLanes-1:0]                 dup_q;
+  logic          [NumLanes-1:0]                 oow_q;
+  logic          [NumLanes-1:0]                 nobuf_q;
+  logic          [NumLanes-1:0]                 quiet_lane_q;
+  logic          [  NumSrc-1:0][ QuietBits-1:0] quiet_pend_q;
+  src_t          [NumLanes-1:0]                 ev_src_q;
+  logic          [  NumSrc-1:0]                 lost_valid_q;
+  logic          [  NumSrc-1:0][EvLostBits-1:0] lost_q;
+  mqv_reseq_ev_t                                ev_d;
+  mqv_reseq_ev_t                                ev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -724,7 +745,7 @@ module mqv_reseq
   end
 
   always_ff @(posedge clk_i) begin
-    ev_src_q   <= rx_src;
+    ev_src_q <= rx_src;
     for (int s = 0; s < NumSrc; s++) begin
       lost_q[s] <= EvLostBits'(skip_dist[s]);
     end
@@ -843,8 +864,15 @@ module mqv_reseq
         !(sel_a_valid && sel_a == src_t'(s)) && !(sel_b_valid && sel_b == src_t'(s)));
 
     a_skip_lands_in_phase_two :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        skip_valid_q[s] |-> $past(slot_tick_q, 2) || $past(expired_q[s], 2) || $past(flush_q[s], 2));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) skip_valid_q[s] |-> $past(
+        slot_tick_q, 2
+    ) || $past(
+        expired_q[s], 2
+    ) || $past(
+        flush_q[s], 2
+    ) || $past(
+        aged[s], 2
+    ));
 
     a_flush_no_accept :
     assert property (@(posedge clk_i) disable iff (!rst_ni) flush_q[s] |-> !accept_src[s]);

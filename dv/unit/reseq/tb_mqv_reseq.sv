@@ -337,6 +337,7 @@ module tb_mqv_reseq #(
     int seq;
     int tag;
     bit lost;
+    int slot;
   } entry_t;
 
   typedef struct {
@@ -357,6 +358,7 @@ module tb_mqv_reseq #(
   int m_quiet[NumSrc], d_quiet[NumSrc];
   int rel_count;
   int m_flushes;
+  int m_slot;
 
   // Accepts and skips of the model, due at the unit's outputs one cycle later
   typedef struct {
@@ -407,6 +409,7 @@ module tb_mqv_reseq #(
     for (int l = 0; l < NumLanes; l++) acc_due[l].valid = 0;
     rel_count = 0;
     m_flushes = 0;
+    m_slot    = 0;
   endtask
 
   function automatic bit m_hole(input int s);
@@ -415,9 +418,22 @@ module tb_mqv_reseq #(
     return !m_win[s][m_head[s]%Window].present && any;
   endfunction
 
+  // An entry accepted in slot k has aged from the start of slot k +
+  // LOSS_TIMEOUT, for a timeout of 1 to 255 slots
+  function automatic bit m_aged(input int s);
+    int lt = int'(cfg.loss_timeout);
+    if (lt < 1 || lt > 255) return 0;
+    for (int i = 0; i < Window; i++)
+    if (m_win[s][i].present && m_win[s][i].slot <= m_slot - lt) return 1;
+    return 0;
+  endfunction
+
   // The skip lands in phase 2 of the slot whose start completes the
-  // timeout: the unit finds the first present entry in phase 1.
+  // timeout: the unit finds the first present entry in phase 1. A hole
+  // uncovered by a release in mid-slot behind an aged entry is skipped a
+  // few cycles after the unit's own release, which trails the model's.
   localparam int SkipLag = 2;
+  localparam int AgedLag = 5;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -490,6 +506,7 @@ module tb_mqv_reseq #(
               m_win[s][q%Window].seq = q;
               m_win[s][q%Window].tag = int'(rx[l].data[31:0]);
               m_win[s][q%Window].lost = !alloc_valid[l];
+              m_win[s][q%Window].slot = m_slot + int'(slot_start);
               if (!alloc_valid[l]) m_nobuf[s]++;
               m_acc[s]++;
               if (alloc_valid[l]) m_stored[s]++;
@@ -510,12 +527,13 @@ module tb_mqv_reseq #(
 
       // loss timers at the slot start, from the state before the arrivals
       if (slot_start) begin
+        m_slot++;
         for (int s = 0; s < NumSrc; s++) begin
           if (hole_before[s]) begin
             m_timer[s]++;
             if ($test$plusargs("trace") && s == 5)
               $display("TICK cyc %0d src %0d timer %0d", cycle, s, m_timer[s]);
-            if (m_timer[s] >= int'(cfg.loss_timeout) && m_skip_at[s] < 0)
+            if ((m_timer[s] >= int'(cfg.loss_timeout) || m_aged(s)) && m_skip_at[s] < 0)
               m_skip_at[s] = cycle + SkipLag;
           end else begin
             m_timer[s] = 0;
@@ -568,6 +586,7 @@ module tb_mqv_reseq #(
           m_timer[s] = 0;
           m_skip_at[s] = -1;
         end
+        if (m_skip_at[s] < 0 && m_hole(s) && m_aged(s)) m_skip_at[s] = cycle + AgedLag;
       end
     end
   end
@@ -893,16 +912,30 @@ module tb_mqv_reseq #(
   endtask
 
   // Source 1 waits near its timeout behind a hole, then its head is released
-  // on release lane 1 beside source 0 and the next entry is missing too. The
-  // second hole must get a whole timeout of its own from the head advance.
+  // on release lane 1 beside source 0 and the next entry is missing too,
+  // behind an entry that has just arrived. The second hole must get a whole
+  // timeout of its own from the head advance.
   task automatic t_lane1_restart(input int lt, input int refill_slots);
     longint c = slot_cycle(1);
-    void'(send(2, 1, 2, c));
+    void'(send(2, 1, 1, c));
     c += 4 * (lt - 2);
     void'(send(0, 0, 0, c));
     void'(send(1, 1, 0, c));
-    void'(send(3, 1, 1, c + 4 * refill_slots));
-    void'(send(4, 1, 3, c + 4 * (refill_slots + 2)));
+    void'(send(5, 1, 3, c));
+    void'(send(3, 1, 2, c + 4 * refill_slots));
+    void'(send(4, 1, 4, c + 4 * (refill_slots + 2)));
+  endtask
+
+  // Runs of missing entries between entries that arrived together. Once the
+  // first run is skipped, the others are skipped as soon as the head reaches
+  // them, because the entries behind them have aged. A cell of the second
+  // run that arrives a slot later is late.
+  task automatic t_aged_holes(input int lt, input int src);
+    longint c = slot_cycle(1);
+    int     seqs[NumLanes] = '{1, 2, 3, 5, 6, 7, 9, 10};
+    for (int l = 0; l < NumLanes; l++) void'(send(l, src, seqs[l], c));
+    void'(send(0, src, 4, c + 4 * (lt + 2)));
+    void'(send(1, src, 11, c + 4 * (lt + 3)));
   endtask
 
   // releases of one source on lane 1 beside another on lane 0
@@ -986,9 +1019,9 @@ module tb_mqv_reseq #(
   task automatic t_skip_inside(input int lt, input int src);
     longint c = slot_cycle(1);
     void'(send(0, src, 3, c));
+    void'(send(3, src, 2, c));
     void'(send(1, src, 1, c + 4 * lt + 1));
     void'(send(2, src, 0, c + 4 * lt + 3));
-    void'(send(3, src, 2, c + 4 * (lt + 2)));
   endtask
 
   // Holes of several sources that open in one cycle expire at one slot start
@@ -1272,6 +1305,17 @@ module tb_mqv_reseq #(
     end_test(10_000);
     check(lane1_pairs == 1, "source 1 head released on lane 1 beside source 0");
     check(m_lost[1] == 1 && m_late[1] == 1, "second hole skipped after its own timeout");
+
+    // Three runs of one cell each, all behind entries of one slot. Each
+    // skip follows the previous one within eight cycles.
+    begin_test("runs behind aged entries", 8);
+    t_aged_holes(8, 2);
+    end_test(10_000);
+    check(m_lost[2] == 3 && m_late[2] == 1 && d_skip_cycle[2].size() == 3 &&
+          d_skip_cycle[2][1] - d_skip_cycle[2][0] <= 8 &&
+          d_skip_cycle[2][2] - d_skip_cycle[2][1] <= 8, $sformatf(
+          "runs behind aged entries skipped in one slot: lost %0d, late %0d, skips at %p",
+          m_lost[2], m_late[2], d_skip_cycle[2]));
 
     begin_test("token starvation", 48);
     t_no_buffer();
