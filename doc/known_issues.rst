@@ -279,6 +279,25 @@ design. None of them fails a test on main.
        made after the quiet period could be dropped and its reservation would
        not be released. Only heavy loss leaves that many runs of missing
        entries in a window, and no test reaches the case.
+   * - resequencer
+     - Nothing holds a source back while its cells run ahead of its window.
+       Cells 256 to 511 beyond the head are dropped as out of window or
+       late, and are declared lost only when the head later skips their
+       entries. If no entry of the window is
+       present, the head cannot move, and the source's cells of the next lap
+       of pair_seq are then taken into the window in place of those dropped.
+       The dropped cells are never declared lost and their reservations
+       leak. One timeout holds the head back for ``LOSS_TIMEOUT`` slots, so
+       the case needs a source that sends more than 256 cells to one core in
+       that time (5.3 cells a slot at the reset value of 48). Found by
+       reasoning while tracing ``chassis_rst_dis_drop``, in which one timeout
+       per run of lost cells held the head back until this happened.
+   * - resequencer
+     - The entry ages of interface section 7.1 keep one RAM row of 104 bits
+       per slot for 256 slots (``mqv_reseq_age``), written and read once a
+       slot. At a ``LOSS_TIMEOUT`` of 1 the row being closed is used in the
+       same cycle, a path through the newest-accept compare of eight lanes
+       into the skip pick. The unit has not been synthesized since.
    * - reassembly, restart
      - The open packets of a restarted peer are dropped over 32 cycles per
        source after its quiet period. A cell of that peer released in those
@@ -322,17 +341,6 @@ reported as XPASS and must then be taken off the list.
        period and the one-slot earlier first cell of every link after the
        first sync pulse both came in those merges. Which one is wrong
        against interface section 14.10 was not found.
-   * - ``chassis_rst_dis_drop``
-     - RX link 5 of core 3 goes down across the arrival of a shift-0
-       discharge slot, whose cells on that link are core 3's to itself. The
-       outage restarts the pair of cores 3 and 6 as specified, but core 3
-       then counts 261 cells of its own pair in ``RSQ_LATE`` and 251 in
-       ``RSQ_OUT_OF_WINDOW``, loses 144 of its own packets and ends with 512
-       egress cells not released (``CRD_FREE`` 2,560 at rest against
-       3,072). The sender's pair_seq and the head of the resequencer window
-       of source 3 at core 3 end about 256 apart after the skip of the
-       cells lost on link 5. The cause was not found by reading the
-       resequencer and the pair sequencer. It needs a traced run.
    * - ``chassis_rst_link_long`` (long list, ``make test_long``)
      - The scenario check asks for more than 256 cells of one pair lost in
        a 600-slot outage and finds 98. The core whose RX link is down holds

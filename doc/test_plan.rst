@@ -103,6 +103,9 @@ The cover points below must each be hit by at least one test of the list.
      - ``unit_reseq``
    * - loss timeout one slot under and one over, a late cell after its skip
      - ``unit_reseq``
+   * - runs of missing entries behind entries that have aged, skipped
+       within eight cycles of each other, and a cell of a later run late
+     - ``unit_reseq``
    * - skip of 64 cells of one flow
      - ``unit_ebm``
    * - reassembly gap, loss notice, non-sop start, reassembly timeout
@@ -420,11 +423,28 @@ checks the points listed below.
 * ``LNK_STAGE_DROP``, summed over the chassis, equals the cells that the
   testbench finds missing at TX, and in each core it equals the cells
   picked (``deq_fire``) and never sent.
-* At rest, ``CRD_FREE`` of every core equals the egress buffer less the
-  balances that the input modules hold toward it, so no reservation leaks
-  (finding R6).
+* At rest, once the traffic has stopped, every queue has drained and no
+  grant has been issued for a while, ``CRD_FREE`` of every core equals the
+  egress buffer less the balances that the input modules hold toward it,
+  and each of those balances lies within the standing allowances A(c) of
+  the run. Every egress cell is then free and every reservation in flight
+  is a held balance, so no cell or reservation leaks (finding R6). One task
+  (``rst_check_rest``) makes the check, and every restart test and
+  ``chassis_link_down`` run it. A test that runs it without the credit
+  state fails.
 * Packets offered to and from each restarted core after its quiet periods
   are delivered.
+
+The registers of interface section 14.9 show the egress space only as
+``CRD_FREE``, the free cells less the reservations in flight. The check at
+rest therefore cannot tell a stored cell that is never freed from a
+reservation in flight that is never released, and it would pass a leak of
+one kind offset by an equal excess of the other. It does not see the
+reservations in flight of each source (F_x) or the charges of each port
+(U_p and its lent part L_p) either. The credit checks of section 7 follow the
+cells in flight of every pair that has not restarted, from the grants and
+arrivals at the ports, but nothing apart from ``CRD_FREE`` covers a
+restarted pair.
 
 The tests are listed in the table below. The two marked long are in
 ``dv/tests/long.txt``.
@@ -478,9 +498,11 @@ The tests are listed in the table below. The two marked long are in
      - each link goes down once, and both ends of each pair restart once
    * - ``chassis_rst_dis_drop``
      - RX link 5 of one core down for 13 slots around the arrival of a
-       discharge slot's cells, trans-diagonal traffic at 0.6
-     - the static pair of the link restarts; the discharge cells of other
-       sources are counted lost
+       discharge slot's cells, trans-diagonal traffic at 0.6 (a shift-0
+       slot, so the cells on the link are the core's own)
+     - the static pair of the link restarts; the cells of the discharge
+       slots lost on the link are counted lost, and the runs that they leave
+       in one window are skipped within one timeout
    * - ``chassis_rst_fabric``
      - a 20-slot reset of every fabric element under uniform traffic at 0.3
      - no restart; cells inside the elements are counted lost; each core

@@ -170,23 +170,39 @@ task automatic rst_offer_pair(int src, int om, int classes, int per_voq, int byt
   for (int c = 0; c < classes; c++) void'(sb_offer(src, p, om, p, c, bytes));
 endtask
 
-// Egress space at rest: free cells less the reservations in flight equal
-// the buffer less every balance held toward the OM (finding R6)
-task automatic rst_check_space();
+// Egress space at rest, after the drain and the credit settle. CRD_FREE is
+// the free cells less the reservations in flight (interface 14.9), and no
+// register shows the two apart. Every cell must be back in the buffer and
+// every reservation in flight must be a balance that an input module holds
+// toward the core, so CRD_FREE must equal the buffer less those balances.
+// Each balance must lie within the standing allowances A(c) of the run, so
+// the expected value does not rest on the balances alone (finding R6).
+task automatic rst_check_rest();
   logic   [31:0] value;
   longint        held;
-  longint        by_src[NumCores];
+  longint        by_src    [NumCores];
+  int            off_allow;
+  check(crd_built, "egress space at rest: no credit field or grant seen, cannot be checked");
+  if (!crd_built) return;
   for (int d = 0; d < cores_n; d++) begin
-    held = 0;
+    held      = 0;
+    off_allow = 0;
     for (int s = 0; s < cores_n; s++) begin
       by_src[s] = 0;
-      for (int e = 0; e < FlowsPerPair; e++) by_src[s] += balance_probe[s][d*FlowsPerPair+e];
+      for (int e = 0; e < FlowsPerPair; e++) begin
+        longint balance;
+        balance = balance_probe[s][d*FlowsPerPair+e];
+        by_src[s] += balance;
+        if (balance < crd_allow[e%NumCls] || balance > crd_allow_max[e%NumCls]) off_allow++;
+      end
       held += by_src[s];
     end
+    check_eq(off_allow, 0, $sformatf(
+             "core %0d: balances at rest toward it outside the allowances A(c) of the run", d));
     apb_read(d, RegCrdFree, value);
     check_eq(value[12:0], EbufCells - held, $sformatf(
              "core %0d: CRD_FREE at rest against the buffer less the balances toward it", d));
-    if (value[12:0] != EbufCells - held)
+    if (value[12:0] != EbufCells - held || off_allow != 0)
       $display("  core %0d: balances toward it by source %0d %0d %0d %0d %0d %0d %0d %0d", d,
                by_src[0], by_src[1], by_src[2], by_src[3], by_src[4], by_src[5], by_src[6],
                by_src[7]);
@@ -229,7 +245,7 @@ task automatic rst_final();
   check(!pkts.exists(rst_probe_ids[k]), $sformatf(
         "restart: probe packet %0d to or from a restarted core not delivered", rst_probe_ids[k]));
   crd_final(1);
-  if (crd_built) rst_check_space();
+  rst_check_rest();
 
   // Counters of every core
   crc_extra = 0;
