@@ -863,16 +863,12 @@ module mqv_reseq
         skip_apply[s] |-> skip_clear[s] && skip_dist[s] != '0 &&
         !(sel_a_valid && sel_a == src_t'(s)) && !(sel_b_valid && sel_b == src_t'(s)));
 
+    // verilog_format: off
     a_skip_lands_in_phase_two :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) skip_valid_q[s] |-> $past(
-        slot_tick_q, 2
-    ) || $past(
-        expired_q[s], 2
-    ) || $past(
-        flush_q[s], 2
-    ) || $past(
-        aged[s], 2
-    ));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        skip_valid_q[s] |-> $past(slot_tick_q, 2) || $past(expired_q[s], 2) ||
+        $past(flush_q[s], 2) || $past(aged[s], 2));
+    // verilog_format: on
 
     a_flush_no_accept :
     assert property (@(posedge clk_i) disable iff (!rst_ni) flush_q[s] |-> !accept_src[s]);
