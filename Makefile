@@ -155,22 +155,27 @@ ci: test_chassis test_small lint elab test_unit mutants
 model:
 	dv/murphi/run.sh $(BUILD)/murphi
 
-# Chassis runs of 15,000 warm-up and 35,000 measured slots, all at once
+# Chassis runs of 15,000 warm-up and 35,000 measured slots, all at once.
+# MEASURE_SIM=chassis_small runs them on the 512-cell egress buffer with
+# random host backpressure, and MEASURE_ARGS adds plusargs (+warm, +measured).
 MEASURE_RUNS ?= uniform:0.3 uniform:0.6 uniform:0.9 bursty:0.3 bursty:0.6 bursty:0.9 \
                 transdiag:0.3 transdiag:0.6 transdiag:0.9 uniform:0.1
+MEASURE_SIM  ?= chassis
+MEASURE_ARGS ?=
+MEASURE_DIR  := $(BUILD)/measure$(if $(filter-out chassis,$(MEASURE_SIM)),/$(MEASURE_SIM))
 
-measure: chassis
-	@mkdir -p $(BUILD)/measure
+measure: $(BUILD)/$(MEASURE_SIM)/sim
+	@mkdir -p $(MEASURE_DIR)
 	@for run in $(MEASURE_RUNS); do \
-	  pattern=$${run%:*}; load=$${run#*:}; log=$(BUILD)/measure/$$pattern-$$load.log; \
+	  pattern=$${run%:*}; load=$${run#*:}; log=$(MEASURE_DIR)/$$pattern-$$load.log; \
 	  ( start=$$(date +%s); \
-	    $(BUILD)/chassis/sim +verilator+rand+reset+2 +verilator+seed+1 +test=measure \
-	      +pattern=$$pattern +load=$$load >$$log 2>&1; \
+	    $(BUILD)/$(MEASURE_SIM)/sim +verilator+rand+reset+2 +verilator+seed+1 +test=measure \
+	      +pattern=$$pattern +load=$$load $(MEASURE_ARGS) >$$log 2>&1; \
 	    echo "$$? $$(( $$(date +%s) - start ))" >$$log.rc ) & \
 	done; wait
 	@failed=0; \
 	for run in $(MEASURE_RUNS); do \
-	  pattern=$${run%:*}; load=$${run#*:}; log=$(BUILD)/measure/$$pattern-$$load.log; \
+	  pattern=$${run%:*}; load=$${run#*:}; log=$(MEASURE_DIR)/$$pattern-$$load.log; \
 	  read -r rc secs <$$log.rc; \
 	  printf '%-8s %-5s %5ss rc=%s %s\n' $$pattern $$load $$secs $$rc \
 	    "$$(grep -h 'measured:' $$log | sed 's/^ *measured: //')"; \

@@ -389,6 +389,11 @@ task automatic test_rst_link(bit long_outage);
   longint hit;
   set_sinks(80, 100);
   apb_write_all(RegReasmTimeout, 32'd300);
+
+  // The peer sends into the outage only against credits that it already
+  // holds, so the long case provisions W + A(c) = 62 and unpaced grants to
+  // lose more than a window of the pair
+  if (long_outage) crd_provision_free();
   commit_all();
   traffic_setup(PatUniform, 0.3, 64, 1500);
   traffic_run(300);

@@ -31,12 +31,16 @@ module mqv_tb_test
 
   localparam int WarmSlots = 15_000;
   localparam int MeasureSlots = 35_000;
+  localparam int SmallReadyLow = 40;
   localparam int CreditQuietSlots = 128;
   localparam int StartQuietSlots = 2 * 96 + MaxOneWay + 4;
 
   string            test_name;
   int               seed;
   int               run_slots;
+  int               warm_slots;
+  int               measure_slots;
+  bit               measure_small;
   longint           watchdog_cycles;
   bit               crc_checks;
   mqv_traffic       gens               [NumCores] [NumChans];
@@ -640,9 +644,9 @@ module mqv_tb_test
     commit_all();
     traffic_setup(pat, load, 64, 1500);
     first_slot = slot_i;
-    win_first  = slot_i + WarmSlots;
-    win_end    = slot_i + WarmSlots + MeasureSlots;
-    traffic_run(WarmSlots + MeasureSlots);
+    win_first  = slot_i + warm_slots;
+    win_end    = slot_i + warm_slots + measure_slots;
+    traffic_run(warm_slots + measure_slots);
     drain(40_000, 3_000);
 
     // The power window's register reads must end before the counters are read.
@@ -661,6 +665,7 @@ module mqv_tb_test
         "  measured: offered %0d bytes, delivered %0.3f%%, mean first-stage delay %0.4f slots against model %0.4f, %0d out of order, %0d duplicated",
         win_offered_bytes, offered_pct, cmp_obs_mean, cmp_model_mean, n_order, n_dup);
     crd_ctrl_report();
+    if (measure_small) return;
     check(offered_pct >= 99.0, $sformatf(
           "target: delivered %0.3f%% of offered, need 99%%", offered_pct));
     check(cmp_obs_mean <= 1.1 * cmp_model_mean && cmp_obs_mean >= 0.9 * cmp_model_mean, $sformatf(
@@ -1034,6 +1039,85 @@ module mqv_tb_test
   `include "dv/tb/mqv_tb_restart_tests.sv"
 
   // ==========================================================================
+  // Measurement on the small egress buffer
+  // ==========================================================================
+
+  // Cells appended toward a port at every IM, less those that reached its
+  // egress buffer or were lost on the way
+  function automatic longint port_appended(int om, int port);
+    longint total;
+    total = 0;
+    for (int x = 0; x < cores_n; x++)
+      for (int c = 0; c < NumCls; c++) total += im_appended[x][crd_index(om, port, c)];
+    return total;
+  endfunction
+
+  function automatic longint port_settled(int om, int port);
+    longint total;
+    total = 0;
+    for (int x = 0; x < cores_n; x++)
+      for (int c = 0; c < NumCls; c++)
+        total += om_arrived[om][crd_index(x, port, c)] + om_lost[om][crd_index(x, port, c)];
+    return total;
+  endfunction
+
+  // The check of crd_progress_run at any load. A port counts as backlogged
+  // in a window when a cell appended before the previous window began has
+  // still not arrived, and such a port must receive a cell in the window.
+  task automatic backlog_progress_run(int slots);
+    longint appended_before[NumCores][NumChans];
+    longint arrived_before [NumCores][NumChans];
+    bit     backlog        [NumCores][NumChans];
+    longint windows;
+    longint checked;
+    windows = 0;
+    checked = 0;
+    for (int c = 0; c < cores_n; c++)
+      for (int p = 0; p < ports_n; p++) appended_before[c][p] = port_appended(c, p);
+    for (int n = 0; n < slots / CrdProgressSlots; n++) begin
+      for (int c = 0; c < cores_n; c++) begin
+        for (int p = 0; p < ports_n; p++) begin
+          arrived_before[c][p]  = crd_port_arrived(c, p);
+          backlog[c][p]         = appended_before[c][p] > port_settled(c, p) &&
+              sink_ready_pct[c][p] > 0;
+          appended_before[c][p] = port_appended(c, p);
+        end
+      end
+      traffic_run(CrdProgressSlots);
+      windows++;
+      for (int c = 0; c < cores_n; c++) begin
+        for (int p = 0; p < ports_n; p++) begin
+          if (!backlog[c][p]) continue;
+          checked++;
+          check(crd_port_arrived(c, p) > arrived_before[c][p], $sformatf(
+                "core %0d port %0d: backlogged, no cell received in slots %0d to %0d", c, p,
+                slot_i - CrdProgressSlots, slot_i));
+        end
+      end
+    end
+    $display("  measured: %0d windows of %0d slots, %0d port windows backlogged and checked",
+             windows, CrdProgressSlots, checked);
+  endtask
+
+  // Small egress buffer: random host backpressure and the progress check of
+  // every backlogged port over the measured slots
+  task automatic test_measure_small(pattern_e pat, real load);
+    if (pat == PatTransDiag) dis_prepare();
+    set_sinks(SmallReadyLow, 100);
+    apb_write_all(RegReasmTimeout, 32'd4095);
+    commit_all();
+    traffic_setup(pat, load, 64, 1500);
+    first_slot = slot_i;
+    win_first  = slot_i + warm_slots;
+    win_end    = slot_i + warm_slots + measure_slots;
+    traffic_run(warm_slots);
+    backlog_progress_run(measure_slots);
+    drain(40_000, 3_000);
+    crd_expect_built();
+    finish_checks(0);
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -1073,12 +1157,15 @@ module mqv_tb_test
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("slots=%d", run_slots)) run_slots = 1500;
     if (!$value$plusargs("gap=%d", src_gap_pct)) src_gap_pct = 10;
+    if (!$value$plusargs("warm=%d", warm_slots)) warm_slots = WarmSlots;
+    if (!$value$plusargs("measured=%d", measure_slots)) measure_slots = MeasureSlots;
+    measure_small = EbufCells < 4096;
     void'($urandom(seed));
     $display("%s: seed %0d, %0d slots", test_name, seed, run_slots);
 
     // Watchdog in cycles, generous for the drain
     if (test_name == "measure")
-      watchdog_cycles = 64'(WarmSlots + MeasureSlots + 60_000) * CyclesPerSlot;
+      watchdog_cycles = 64'(warm_slots + measure_slots + 60_000) * CyclesPerSlot;
     else watchdog_cycles = 64'(run_slots + 40_000) * CyclesPerSlot;
     if ($test$plusargs("watchdog")) void'($value$plusargs("watchdog=%d", watchdog_cycles));
 
@@ -1105,13 +1192,17 @@ module mqv_tb_test
       "measure": begin
         if (!$value$plusargs("pattern=%s", pattern)) pattern = "uniform";
         if (!$value$plusargs("load=%f", load)) load = 0.5;
-        $display("measure: %s traffic at load %0.2f, %0d warm-up and %0d measured slots", pattern,
-                 load, WarmSlots, MeasureSlots);
+        $display("measure: %s traffic at load %0.2f, %0d warm-up and %0d measured slots%s",
+                 pattern, load, warm_slots, measure_slots,
+                 measure_small ? $sformatf(", %0d-cell egress buffer", EbufCells) : "");
         // transdiag_free provisions credits so that they never bind
-        if (pattern == "transdiag" || pattern == "transdiag_free") begin
-          run_slots    = WarmSlots + MeasureSlots;
+        if (measure_small) begin
+          test_measure_small(pattern == "bursty" ? PatBursty :
+                             pattern == "transdiag" ? PatTransDiag : PatUniform, load);
+        end else if (pattern == "transdiag" || pattern == "transdiag_free") begin
+          run_slots    = warm_slots + measure_slots;
           dis_crd_free = pattern == "transdiag_free";
-          test_dis_transdiag(load, WarmSlots);
+          test_dis_transdiag(load, warm_slots);
         end else begin
           test_measure(pattern == "bursty" ? PatBursty : PatUniform, load);
         end
@@ -1137,6 +1228,12 @@ module mqv_tb_test
       default:                       dis_select(test_name);
     endcase
     if (final_run) run_final_checks();
+
+    // A cell that credits held back departs later than the model without
+    // credit rules, which crd_free_target compared last
+    if (test_name == "measure" && dis_crd_free)
+      $display("  measured: %0d of %0d cells depart in another slot than the model without credit rules",
+               cmp_mismatch, cmp_obs);
     if (test_name == "measure" && !dis_measure_on) measure_report();
     finish_test();
   end
