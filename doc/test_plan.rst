@@ -1462,3 +1462,113 @@ the packet-end arbiter gained its arrival-order hold.
      - control
      - killed
      - ``unit_regs``, 7 failed checks
+
+10 Measured results
+===================
+
+The figures in this section were measured on the RTL and testbench of commit
+47d80c2, seed 1, with ``+verilator+rand+reset+2``. The small-build figures
+use the measure mode that the following commit added to the testbench. The
+RTL is the same in both.
+
+10.1 Trans-diagonal target
+--------------------------
+
+The target runs use ``transdiag_free``, which writes ``CRD_WINDOW`` W = 48,
+``CRD_ALLOW`` A(c) = 14 for every class and ``EGR_RATE`` 65535 for every
+port before traffic. W + A(c) = 62 is the largest sum that interface section
+14.2 allows, and the standing allowances are sound by section 14.11, since
+8 max(0, 8 x 56 - 64) + 16 = 3088 is below the pool of 3264 cells. A VOQ can
+then carry 62 cells per round trip, which is 0.69 cells per slot at the
+90-slot round trip of the testbench's 40-slot fabric. The busiest VOQ at
+load 0.9 is offered about 0.08 cells per slot, or 7 cells per round trip,
+and A(c) = 14 lets two 7-cell packets leave before any grant returns. A
+pacing rate of 65535 refills B_p to its limit in every slot, so two grants a
+slot are always paced. The delay target is judged against the model without
+credit rules. The model with credit rules, which the core matched cell for
+cell in every run, shows how much delay the credits still add.
+
+The results of ``make measure MEASURE_RUNS="transdiag_free:0.3
+transdiag_free:0.6 transdiag_free:0.9"`` are given in the table below.
+
+.. list-table:: Trans-diagonal with credits provisioned
+   :header-rows: 1
+
+   * - Load
+     - Delivered
+     - Mean first-stage delay (slots)
+     - Model with credit rules
+     - Model without credit rules
+     - Against the target
+   * - 0.3
+     - 100.000%
+     - 13.7831
+     - 13.7831
+     - 13.7819
+     - +0.01%, met
+   * - 0.6
+     - 100.000%
+     - 116.7809
+     - 116.7809
+     - 115.9514
+     - +0.72%, met
+   * - 0.9
+     - 100.000%
+     - 140.8683
+     - 140.8683
+     - 139.9119
+     - +0.68%, met
+
+The credits still hold back some cells at 0.6 and 0.9, so the provisioning
+above comes close to the intent of "never bind" but does not reach it. The
+cells that they hold back were not identified. The measure test now prints
+how many cells leave in another slot than the model without credit rules.
+
+10.2 Reset configuration
+------------------------
+
+The runs below use the credit reset values of interface section 14.11, so
+credits bind as shipped. The delay is compared with the model with credit
+rules, and every run also requires zero ``RSQ_NO_BUFFER``, ``RSQ_LOST``,
+``LNK_STAGE_DROP``, ``EBM_DROP_GAP`` and ``EBM_DROP_TIMEOUT`` and
+``ING_DROP_ADMIT`` equal to the packets that never left. The results of
+``make measure`` are given in the table below.
+
+.. list-table:: Measurement runs with the reset configuration
+   :header-rows: 1
+
+   * - Run
+     - Delivered
+     - Mean first-stage delay (slots)
+     - Model with credit rules
+     - Checks
+   * - ``transdiag:0.9``
+     - 100.000%
+     - 151.8665
+     - 151.8665
+     - passed
+
+10.3 Long tests
+---------------
+
+The tests of ``dv/tests/long.txt`` were run once each by ``make test_long``
+(``run_tests.sh`` on the list). Their results are given in the table below.
+
+.. list-table:: Long tests
+   :header-rows: 1
+
+   * - Test
+     - Key figure
+     - Result
+   * - ``crd_stall``
+     - during the 10,000-slot stall the other seven ports of core 5 deliver
+       99.2% to 101.4% of the bytes sent to them, the stalled port 0
+     - passed
+   * - ``chassis_rst_reserve``
+     - ten hot resets of core 4, every other core restarts pair_seq toward
+       it ten times, 0 cells lost on the fabric
+     - passed
+   * - ``chassis_rst_link_long``
+     - 269 cells of pair 4 to 6 lost in the 600-slot outage, against more
+       than 256 required, with the long case provisioned as in section 10.1
+     - passed
