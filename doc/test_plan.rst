@@ -1466,10 +1466,12 @@ the packet-end arbiter gained its arrival-order hold.
 10 Measured results
 ===================
 
-The figures in this section were measured on the RTL and testbench of commit
-47d80c2, seed 1, with ``+verilator+rand+reset+2``. The small-build figures
-use the measure mode that the following commit added to the testbench. The
-RTL is the same in both.
+The figures in this section were measured with seed 1 and
+``+verilator+rand+reset+2`` on the RTL of commit 47d80c2. The measurement
+runs and the long tests used the testbench of that commit, except the rerun
+of ``chassis_rst_link_long`` and the small-build runs, which used the
+testbench of commit e90e3bd (its provisioned long outage and the small-build
+measure mode). The RTL is the same in both.
 
 10.1 Trans-diagonal target
 --------------------------
