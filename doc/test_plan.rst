@@ -1574,3 +1574,89 @@ The tests of ``dv/tests/long.txt`` were run once each by ``make test_long``
      - 269 cells of pair 4 to 6 lost in the 600-slot outage, against more
        than 256 required, with the long case provisioned as in section 10.1
      - passed
+
+10.4 Small egress buffer
+------------------------
+
+The small build (``make chassis_small``) gives every core a 512-cell egress
+buffer and the credit reset values of that size. Its measure mode holds each
+host port's ``tready`` at a random 40% to 100%, sets ``REASM_TIMEOUT`` to
+4095 slots, and runs 1,000 warm-up and 5,000 measured slots (``make measure
+MEASURE_SIM=chassis_small MEASURE_ARGS="+warm=1000 +measured=5000"``), far
+fewer than the full build's runs, to fit the twelve points into one working
+period. Over the measured slots it applies the check of
+``crd_small_bursty`` at every load. A port is backlogged in a 100-slot window
+when a cell appended toward it before the previous window began has still not
+reached its egress buffer, and every backlogged port must receive a cell in
+the window. At load 1.0 nearly every port is backlogged in every window, so
+the check is then the one of ``crd_small_bursty``. Every run also applies
+the standing checks, zero ``RSQ_NO_BUFFER`` and the drop counters of section
+10.2 among them. Packets that the ingress buffer refuses are counted in
+``ING_DROP_ADMIT`` and lower the delivered share.
+
+The results are given in the table below. The starved windows are port
+windows in which a backlogged port received no cell.
+
+.. list-table:: Small egress buffer with host backpressure
+   :header-rows: 1
+
+   * - Run
+     - Delivered
+     - Packets refused at admission
+     - Port windows checked
+     - Starved windows
+     - Other checks
+   * - ``uniform:0.6``
+     - 100.000%
+     - 0
+     - 3174
+     - 0
+     - passed
+   * - ``uniform:0.9``
+     - 100.000%
+     - 0
+     - 3200
+     - 0
+     - passed
+   * - ``uniform:1.0``
+     - 99.286%
+     - 366
+     - 3200
+     - 0
+     - passed
+   * - ``bursty:0.6``
+     - 100.000%
+     - 0
+     - 2388
+     - 7
+     - passed
+   * - ``bursty:0.9``
+     - 100.000%
+     - 0
+     - 3128
+     - 7
+     - passed
+   * - ``bursty:1.0``
+     - 98.058%
+     - 1066
+     - 3177
+     - 16
+     - passed
+   * - ``transdiag:0.9``
+     - 92.112%
+     - 3807
+     - 3200
+     - 59
+     - passed
+   * - ``transdiag:1.0``
+     - 81.867%
+     - 9746
+     - 3200
+     - 99
+     - passed
+
+Every run delivered every admitted packet, in order and without
+duplicates, and matched the model with credit rules cell for cell. No
+egress cell overflowed and nothing was dropped past admission. Bursty and
+trans-diagonal traffic starve ports, which is the failure of
+``crd_small_bursty`` in doc/known_issues.rst, and it occurs from load 0.6.
