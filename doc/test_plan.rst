@@ -1659,4 +1659,5 @@ Every run delivered every admitted packet, in order and without
 duplicates, and matched the model with credit rules cell for cell. No
 egress cell overflowed and nothing was dropped past admission. Bursty and
 trans-diagonal traffic starve ports, which is the failure of
-``crd_small_bursty`` in doc/known_issues.rst, and it occurs from load 0.6.
+``crd_small_bursty`` listed in section 4 of the known issues, and it
+occurs from load 0.6.
