@@ -1606,6 +1606,12 @@ windows in which a backlogged port received no cell.
      - Port windows checked
      - Starved windows
      - Other checks
+   * - ``uniform:0.3``
+     - 100.000%
+     - 0
+     - 632
+     - 0
+     - passed
    * - ``uniform:0.6``
      - 100.000%
      - 0
@@ -1623,6 +1629,12 @@ windows in which a backlogged port received no cell.
      - 366
      - 3200
      - 0
+     - passed
+   * - ``bursty:0.3``
+     - 100.000%
+     - 0
+     - 973
+     - 1
      - passed
    * - ``bursty:0.6``
      - 100.000%
@@ -1642,6 +1654,12 @@ windows in which a backlogged port received no cell.
      - 3177
      - 16
      - passed
+   * - ``transdiag:0.6``
+     - 100.000%
+     - 0
+     - 3195
+     - 2
+     - passed
    * - ``transdiag:0.9``
      - 92.112%
      - 3807
@@ -1659,5 +1677,6 @@ Every run delivered every admitted packet, in order and without
 duplicates, and matched the model with credit rules cell for cell. No
 egress cell overflowed and nothing was dropped past admission. Bursty and
 trans-diagonal traffic starve ports, which is the failure of
-``crd_small_bursty`` listed in section 4 of the known issues, and it
-occurs from load 0.6.
+``crd_small_bursty`` listed in section 4 of the known issues. It occurs at
+every load measured with bursty traffic and from 0.6 with trans-diagonal
+traffic, and never with uniform traffic.
