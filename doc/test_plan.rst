@@ -1534,7 +1534,10 @@ credits bind as shipped. The delay is compared with the model with credit
 rules, and every run also requires zero ``RSQ_NO_BUFFER``, ``RSQ_LOST``,
 ``LNK_STAGE_DROP``, ``EBM_DROP_GAP`` and ``EBM_DROP_TIMEOUT`` and
 ``ING_DROP_ADMIT`` equal to the packets that never left. The results of
-``make measure`` are given in the table below.
+``make measure`` are given in the table below. Uniform at 0.3, bursty at 0.3
+and 0.6 and trans-diagonal at 0.3 were not run. Every run matched the model
+with credit rules cell for cell, with no packet refused, out of order or
+duplicated.
 
 .. list-table:: Measurement runs with the reset configuration
    :header-rows: 1
@@ -1544,6 +1547,26 @@ rules, and every run also requires zero ``RSQ_NO_BUFFER``, ``RSQ_LOST``,
      - Mean first-stage delay (slots)
      - Model with credit rules
      - Checks
+   * - ``uniform:0.6``
+     - 100.000%
+     - 21.4634
+     - 21.4634
+     - passed
+   * - ``uniform:0.9``
+     - 100.000%
+     - 30.4289
+     - 30.4289
+     - passed
+   * - ``bursty:0.9``
+     - 100.000%
+     - 505.4541
+     - 505.4541
+     - passed
+   * - ``transdiag:0.6``
+     - 100.000%
+     - 123.5041
+     - 123.5041
+     - passed
    * - ``transdiag:0.9``
      - 100.000%
      - 151.8665
@@ -1654,6 +1677,12 @@ windows in which a backlogged port received no cell.
      - 3177
      - 16
      - passed
+   * - ``transdiag:0.3``
+     - 100.000%
+     - 0
+     - 249
+     - 1
+     - passed
    * - ``transdiag:0.6``
      - 100.000%
      - 0
@@ -1678,5 +1707,5 @@ duplicates, and matched the model with credit rules cell for cell. No
 egress cell overflowed and nothing was dropped past admission. Bursty and
 trans-diagonal traffic starve ports, which is the failure of
 ``crd_small_bursty`` listed in section 4 of the known issues. It occurs at
-every load measured with bursty traffic and from 0.6 with trans-diagonal
-traffic, and never with uniform traffic.
+every load measured with bursty and trans-diagonal traffic, and never with
+uniform traffic.
