@@ -355,8 +355,11 @@ design. None of them fails a test on main.
      - The test list runs every chassis test with ``+verilator+seed+1``.
        With seeds 2, 3 and 4, ``chassis_dis_reset_order`` stops at time 0,
        before the reset falls, on segmenter assertions (packet longer than
-       the cell limit, end offered ahead of its cells). Not investigated
-       further. The run of one ``+seed`` also changes with the build:
+       the cell limit, end offered ahead of its cells), and it does so
+       also with the cores held in reset from time 0. The assertions fire
+       in the first evaluation at time 0, so the likely cause is a clock
+       edge out of a clock gate's random initial state before the reset
+       reaches the core's reset synchroniser. It was not traced. The run of one ``+seed`` also changes with the build:
        ``+seed=1`` of ``chassis_dis_reset_order`` hung on the chassis build
        before the progress counts and passes on the build with them.
 
