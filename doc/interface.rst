@@ -313,9 +313,8 @@ the table below.
 A DATA cell carries a packet segment. An IDLE cell has src set, dst set to the
 link's destination in its slot (section 12.5), the row and decision fields
 set as for every cell, the request and grant fields of its destination
-(section 14.4), every other field 0 and a zero payload. RESTART cells are
-described in sections 15.3 and 15.4. SLEEP cells are not sent in this
-release, and a receiver drops them after its CRC and dst checks.
+(section 14.4), every other field 0 and a zero payload. SLEEP and RESTART cells are
+described in sections 15.2 to 15.4.
 
 pair_seq starts at 0 after reset for every destination and increases by one
 for each DATA cell sent to that destination. flow_seq starts at 0 after reset
@@ -1419,8 +1418,7 @@ that core is reported sent, and each one is counted.
 
 A ``CTRL_WAIT`` of 0 disables both. Together with the repeat rule of section
 14.3, a blocked VOQ whose grant was lost gets it back even when both links of
-the pair sleep. Until link sleep is built the
-wake requests have no effect at the links.
+the pair sleep. Section 15.2 gives the effect of a wake request at the link.
 
 14.8 Timing inside the core
 ---------------------------
@@ -1715,17 +1713,20 @@ A core saves power in three ways. A TX link with nothing to send stops and
 lets its PHY power down, an ingress bank outside the active set powers its
 cell RAM down, and clock gates stop the clock of idle units. RESTART puts the
 pair state of two cores back in step after a core reset or a link outage.
-Bank sleep, RESTART and the clock gates of the ingress banks, the ingress
-side of the host channels and the arbiter engine are built in this release,
-RESTART in part (section 13). Link sleep and the gates of the links and of
-the egress side of the host channels follow the rules of this section but
-are not built yet.
+Link sleep, bank sleep, RESTART and the clock gates of the ingress banks,
+the ingress side of the host channels and the arbiter engine are built in
+this release, RESTART in part (section 13). The gates of the links and of the
+egress side of the host channels follow the rules of this section but are
+not built yet.
 
 15.1 TX link states
 -------------------
 
 Each TX link is in one of the states given in the table below. The state
-for slot s is set at phase 0 of slot s and holds for the slot.
+of slot s is the state in which the link sends, or does not send, the cell
+of slot s. It is set at phase 0 of slot s - 1, when the link takes that cell
+(section 5.2). That cycle is called the edge of slot s in sections 15.1 and
+15.2.
 
 .. list-table:: TX link states
    :header-rows: 1
@@ -1766,23 +1767,25 @@ makes the link AWAKE in the slot of the wake.
 15.2 Sleep and wake
 -------------------
 
-Sleep is allowed in slot s when all of the following hold at phase 0 of
+Sleep is allowed in slot s when all of the following hold at the edge of
 slot s:
 
 * ``PWR_CTRL.link_sleep`` is 1 and the link's TX bit of ``CLK_HOLD`` is 0;
 * the core's measured load is below ``SLEEP_LEVEL`` (section 15.8);
 * the core is not the arbiter core, or its engine sees no full shift and
-  its decision window holds no discharge (below).
+  its decision window holds no discharge (below);
+* slot s is not a discharge slot held in the core's table, late or in time,
+  and no cell released to the link waits to depart.
 
 A link in AWAKE sends a SLEEP cell in slot s, in place of an IDLE cell, when
 sleep is allowed in slot s, the link sent no DATA cell in the ``SLEEP_IDLE``
-slots before s, no wake cause held in any of them or holds at phase 0 of s,
+slots before s, no wake cause held in any of them or holds at the edge of s,
 no cell picked before slot s waits to depart on the link, and neither slot s
 nor slots s + 1 to s + ``WAKE_SLOTS`` are discharge slots held in the
 core's table. It is in SLEEP from slot s + 1. A ``SLEEP_IDLE`` of 0 acts as 1.
 
 A link in SLEEP wakes for each cause in the table below, entering WAKE at
-phase 0 of the slot that the table gives. A link in WAKE whose cause goes
+the edge of the slot that the table gives. A link in WAKE whose cause goes
 away stays in WAKE and then becomes AWAKE.
 
 .. list-table:: Wake causes
@@ -1798,23 +1801,26 @@ away stays in WAKE and then becomes AWAKE.
      - T - ``WAKE_SLOTS``
    * - a control wake request toward the link's static destination
        (section 14.7)
-     - the slot after the request is raised
+     - the first slot whose edge sees the request
    * - the core's row changes, or is not zero, for the static link toward
        the arbiter core
-     - the slot after the change
+     - the first slot whose edge sees the change
    * - arbiter core only: its engine sees a full shift, or its decision
        window holds a discharge, for every link
-     - the slot after the cause is seen
+     - the first slot whose edge sees the cause
    * - sleep is no longer allowed because the measured load reached
-       ``SLEEP_LEVEL`` or a hold bit was set, for every link
-     - the slot after the change
+       ``SLEEP_LEVEL``, a hold bit was set or the slot is a discharge slot
+       held in the table, late or in time
+     - the first slot whose edge sees the change
+   * - a cell released to the link that has not departed (section 6.3)
+     - the first slot whose edge sees it
    * - a per-peer restart toward the link's static destination
-     - the slot after the restart starts
+     - the first slot whose edge follows the restart
 
 A cell picked in slot p departs in slot p + 4, and a TX link takes the cell
 of a slot at phase 0 of the slot before (section 5.2). The state of slot
-p + 2 is therefore the earliest that a pick can change, so ``WAKE_SLOTS`` is
-at most 2 and a value of 3 acts as 2. A sleeping link then always wakes in
+p + 2, set at phase 0 of slot p + 1, is therefore the earliest that a pick
+can change, so ``WAKE_SLOTS`` is at most 2 and a value of 3 acts as 2. A sleeping link then always wakes in
 time for the cell, and the first-stage delay of section 6 holds with links
 asleep. An in-time discharge is held from slot
 T - 6, so every link of every core is awake in a discharge slot. A late
@@ -1827,8 +1833,13 @@ path as the arbiter core. Its row reaches the arbiter only in cells of that
 link, so the link is kept awake while the row is not zero. A sleeping
 arbiter link would miss every copy of a decision (finding R1). The arbiter
 core therefore orders a shift only while all eight of its TX links are AWAKE
-in the deciding slot, and a full shift wakes them first. Its decision window
-is the four entries that its cells carry (section 12.3).
+in the deciding slot, and a full shift wakes them first. A link counts as
+AWAKE here when its state for the slot after the deciding slot is AWAKE and
+it does not send a SLEEP cell in that slot. A full shift seen in the
+deciding slot keeps sleep from being allowed at the next edge, and the
+decision is in the window from the slot after, so the links stay AWAKE
+until its last copy has been sent. Its decision window is the four entries
+that its cells carry (section 12.3).
 
 A link that has been in SLEEP for 64 slots wakes, sends one SLEEP cell as
 soon as it is AWAKE, and is in SLEEP again from the next slot. This
@@ -1853,7 +1864,8 @@ RESTART cell has type 3, src and dst set and every other field 0.
 An RX link that receives a SLEEP cell with a good CRC and dst equal to
 ``core_id_i`` is asleep until the next such cell of any type. While it is
 asleep, silence is not a fault and ``lnk_rx_up_i`` is ignored, so the PHY can
-power down without a link-down event. A cell with a bad CRC counts as in
+power down without a link-down event. A cell that ends the sleep is taken
+whatever ``lnk_rx_up_i`` showed with its last beat. A cell with a bad CRC counts as in
 section 5.3. If ``lnk_rx_up_i`` is low when the sleep ends, the link goes
 down as usual. SLEEP cells are counted in ``LNK_SLEEP_RX``.
 

@@ -23,6 +23,7 @@ module mqv_arb_engine
     input  logic           [Cfg.NumLinks-1:0]      rx_up_i,
     input  logic           [Cfg.NumCores-1:0]      row_i,
     input  logic           [Cfg.NumLinks-1:0]      tx_enable_i,
+    input  logic           [Cfg.NumLinks-1:0]      tx_awake_i,
     input  logic                                   tx_restart_i,
     input  logic           [Cfg.NumLinks-1:0]      row_clear_i,
     input  logic                                   copy_dis_i,
@@ -31,7 +32,8 @@ module mqv_arb_engine
     output mqv_dec_entry_t                         own_entry_o,
     output target_t                                next_target_o,
     output target_t                                hdr_target_o,
-    output logic                                   order_o
+    output logic                                   order_o,
+    output logic                                   full_o
 );
 
   // ==========================================================================
@@ -270,7 +272,7 @@ module mqv_arb_engine
       cand_q <= '0;
     end else if (screen) begin
       if (decide_q && enabled_q && quiet_q == '0 && !three_in_row && (&tx_enable_i) &&
-          !tx_restart_i && !copy_dis_i) begin
+          (&tx_awake_i) && !tx_restart_i && !copy_dis_i) begin
         cand_q <= full & ~spaced_out;
       end else begin
         cand_q <= '0;
@@ -310,6 +312,9 @@ module mqv_arb_engine
   assign own_entry_o.discharge = 1'b1;
   assign own_entry_o.shift     = order_shift;
   assign order_o               = own_valid_o;
+
+  // A full shift keeps every TX link awake, and wakes a sleeping one first
+  assign full_o                = enabled_q && (|full);
 
   // ==========================================================================
   // Decision history and header target
@@ -371,6 +376,9 @@ module mqv_arb_engine
   // Every copy of an order needs all eight links
   a_order_all_links :
   assert property (@(posedge clk_i) !rst_ni || !own_valid_o || (&tx_enable_i));
+
+  a_order_links_awake :
+  assert property (@(posedge clk_i) !rst_ni || !own_valid_o || $past(&tx_awake_i));
 
   // The first copy leaves in a static slot
   a_first_copy_static :

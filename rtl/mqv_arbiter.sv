@@ -29,13 +29,15 @@ module mqv_arbiter
     input  logic          [Cfg.NumCores-1:0]               row_i,
     input  logic          [Cfg.NumCores-1:0]               peer_restart_i,
     input  logic                                           tx_restart_busy_i,
+    input  logic          [Cfg.NumLinks-1:0]               tx_awake_i,
     output mqv_dec_view_t                                  dec_view_o,
     output mqv_hdr_dec_t                                   hdr_dec_o,
     output logic          [Cfg.NumCores-1:0][HeldBits-1:0] held_o,
     output logic                                           dis_slot_o,
     output logic                                           dis_late_o,
     output logic                                           order_o,
-    output logic                                           pick_hold_o
+    output logic                                           pick_hold_o,
+    output logic                                           full_shift_o
 );
 
   localparam int unsigned NumLinks = Cfg.NumLinks;
@@ -182,6 +184,7 @@ module mqv_arbiter
       .rx_up_i      (rx_up_i),
       .row_i        (row_i),
       .tx_enable_i  (cfg_i.tx_enable),
+      .tx_awake_i   (tx_awake_i),
       .tx_restart_i (tx_restart_busy_i),
       .row_clear_i  (row_clear_any),
       .copy_dis_i   (copy_dis),
@@ -190,7 +193,8 @@ module mqv_arbiter
       .own_entry_o  (own_entry),
       .next_target_o(next_target),
       .hdr_target_o (hdr_target),
-      .order_o      (order_o)
+      .order_o      (order_o),
+      .full_o       (full_shift_o)
   );
 
   mqv_arb_follower #(

@@ -29,6 +29,7 @@ rtl/mqv_crc32_gen.sv
 rtl/mqv_pair_seq.sv
 rtl/mqv_link_tx.sv
 rtl/mqv_link_rx.sv
+rtl/mqv_link_pm.sv
 rtl/mqv_link.sv
 rtl/mqv_restart.sv
 rtl/mqv_load_mon.sv

@@ -106,6 +106,10 @@ module mqv_core
   mqv_dis_ev_t                                        dis_ev;
   logic            [              7:0]                clk_hold;
   logic            [              7:0]                load_row;
+  logic            [     NumLinks-1:0]                link_sleep_slot;
+  logic            [     NumLinks-1:0]                link_sleep_tx;
+  logic            [     NumLinks-1:0]                link_ctrl_tx;
+  logic            [     NumLinks-1:0]                link_sleep_rx;
 
   // Credits
   mqv_credit_cfg_t                                    crd_cfg;
@@ -288,6 +292,8 @@ module mqv_core
   logic         [NumLinks-1:0]               rx_up;
   logic         [NumCores-1:0][HeldBits-1:0] held;
   mqv_hdr_dec_t                              hdr_dec;
+  logic         [NumLinks-1:0]               tx_awake;
+  logic                                      full_shift;
 
   // Per-peer restart
   logic         [NumLinks-1:0]               tx_restart;
@@ -332,18 +338,35 @@ module mqv_core
       .row_i            (load_row),
       .peer_restart_i   (peer_restart),
       .tx_restart_busy_i(tx_restart_busy),
+      .tx_awake_i       (tx_awake),
       .dec_view_o       (dec_view),
       .hdr_dec_o        (hdr_dec),
       .held_o           (held),
       .dis_slot_o       (dis_ev.dis_slot),
       .dis_late_o       (dis_ev.dis_late),
       .order_o          (dis_ev.arb_order),
-      .pick_hold_o      (pick_hold)
+      .pick_hold_o      (pick_hold),
+      .full_shift_o     (full_shift)
   );
 
   // ==========================================================================
   // Fabric links
   // ==========================================================================
+
+  // A static pick departs four slots later on the link of its group
+  logic [NumLinks-1:0] tx_pick;
+  logic [NumCores-1:0] ctrl_wake;
+
+  always_comb begin
+    tx_pick = '0;
+    for (int g = 0; g < NumCores; g++) begin
+      if (deq_valid[g] && !deq[g].discharge) begin
+        tx_pick[link_id_t'(core_id_t'(g)-core_id_i)] = 1'b1;
+      end
+    end
+  end
+
+  assign ctrl_wake = crd_wake | ecs_wake;
 
   mqv_link #(
       .Cfg(Cfg)
@@ -351,6 +374,9 @@ module mqv_core
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
       .cfg_i             (rt_cfg),
+      .pwr_cfg_i         (pwr_cfg),
+      .tx_hold_i         (clk_hold),
+      .load_i            (pwr_status.load),
       .core_id_i         (core_id_i),
       .synced_i          (link_synced),
       .slot_i            (link_slot),
@@ -361,6 +387,10 @@ module mqv_core
       .peer_quiet_i      (peer_quiet),
       .hdr_dec_i         (hdr_dec),
       .dec_view_i        (dec_view),
+      .tx_pick_i         (tx_pick),
+      .ctrl_wake_i       (ctrl_wake),
+      .full_shift_i      (full_shift),
+      .tx_awake_o        (tx_awake),
       .tx_valid_i        (tx_valid),
       .tx_ready_o        (tx_ready),
       .tx_i              (tx_cell),
@@ -386,7 +416,11 @@ module mqv_core
       .idle_fill_o       (dis_ev.idle_fill),
       .crd_req_i         (crd_req),
       .crd_gnt_i         (crd_gnt),
-      .crd_sent_o        (crd_sent)
+      .crd_sent_o        (crd_sent),
+      .sleep_slot_o      (link_sleep_slot),
+      .sleep_tx_o        (link_sleep_tx),
+      .ctrl_tx_o         (link_ctrl_tx),
+      .sleep_rx_o        (link_sleep_rx)
   );
 
   // ==========================================================================
@@ -589,10 +623,13 @@ module mqv_core
   // Power status and counters
   // ==========================================================================
 
-  // Link sleep is not built, so its events stay 0
   always_comb begin
     pwr_ev            = '0;
     pwr_ev.bank_en    = bank_en;
+    pwr_ev.sleep_slot = link_sleep_slot;
+    pwr_ev.sleep_tx   = link_sleep_tx;
+    pwr_ev.ctrl_tx    = link_ctrl_tx;
+    pwr_ev.sleep_rx   = link_sleep_rx;
     pwr_ev.bank_wait  = bank_wait;
     pwr_ev.restart    = pwr_ev_restart;
     pwr_ev.restart_rx = pwr_ev_restart_rx;
@@ -602,9 +639,9 @@ module mqv_core
   assign pwr_status.tx_sleep = lnk_tx_sleep_o;
   assign pwr_status.bank_en  = bank_en;
 
-  // Kept for the link and host clock gates and link sleep, which read them later
+  // Kept for the link and host egress clock gates, which read them later
   logic unused_later;
-  assign unused_later = ^{clk_hold, pwr_hold.rx, crd_wake, ecs_wake};
+  assign unused_later = ^{pwr_hold.rx};
 
   // ==========================================================================
   // Assertions

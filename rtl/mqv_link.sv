@@ -18,6 +18,9 @@ module mqv_link
     // verilator lint_off UNUSEDSIGNAL
     // Only the link fields of the configuration are read
     input  mqv_rt_cfg_t                        cfg_i,
+    input  mqv_pwr_cfg_t                       pwr_cfg_i,
+    input  logic            [Cfg.NumLinks-1:0] tx_hold_i,
+    input  logic            [    LoadBits-1:0] load_i,
     input  core_id_t                           core_id_i,
     input  logic                               synced_i,
     input  slot_t                              slot_i,
@@ -29,9 +32,13 @@ module mqv_link
     input  logic            [Cfg.NumCores-1:0] peer_quiet_i,
     input  mqv_hdr_dec_t                       hdr_dec_i,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the depart view is read here
+    // Only the depart and stage views are read here
     input  mqv_dec_view_t                      dec_view_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic            [Cfg.NumLinks-1:0] tx_pick_i,
+    input  logic            [Cfg.NumCores-1:0] ctrl_wake_i,
+    input  logic                               full_shift_i,
+    output logic            [Cfg.NumLinks-1:0] tx_awake_o,
     input  logic            [Cfg.NumLinks-1:0] tx_valid_i,
     output logic            [Cfg.NumLinks-1:0] tx_ready_o,
     input  mqv_tx_cell_t    [Cfg.NumLinks-1:0] tx_i,
@@ -57,10 +64,15 @@ module mqv_link
     output logic            [Cfg.NumLinks-1:0] idle_fill_o,
     input  mqv_credit_msg_t [Cfg.NumCores-1:0] crd_req_i,
     input  mqv_credit_msg_t [Cfg.NumCores-1:0] crd_gnt_i,
-    output logic            [Cfg.NumCores-1:0] crd_sent_o
+    output logic            [Cfg.NumCores-1:0] crd_sent_o,
+    output logic            [Cfg.NumLinks-1:0] sleep_slot_o,
+    output logic            [Cfg.NumLinks-1:0] sleep_tx_o,
+    output logic            [Cfg.NumLinks-1:0] ctrl_tx_o,
+    output logic            [Cfg.NumLinks-1:0] sleep_rx_o
 );
 
   localparam int unsigned NumLinks = Cfg.NumLinks;
+  localparam int unsigned NumCores = Cfg.NumCores;
 
   logic      [NumLinks-1:0] link_sent;
 
@@ -116,6 +128,101 @@ module mqv_link
   end
 
   // ==========================================================================
+  // Sleep causes
+  // ==========================================================================
+
+  logic                    slot_edge;
+  logic                    load_low;
+  logic                    window_dis;
+  logic                    arb_keep;
+  logic                    sleep_ok;
+  core_id_t                arb_core_q;
+  logic                    arb_known_q;
+  link_id_t                arb_link;
+  logic     [NumCores-1:0] row_q;
+  logic                    row_wake;
+  logic     [NumLinks-1:0] restart_wake_q;
+  logic     [NumLinks-1:0] tx_allowed;
+  logic     [NumLinks-1:0] tx_wake;
+  logic     [NumLinks-1:0] tx_quiet;
+  logic     [NumLinks-1:0] tx_sleep;
+  logic     [NumLinks-1:0] tx_sleep_cell;
+  logic     [NumLinks-1:0] tx_data;
+  logic     [NumLinks-1:0] tx_owed;
+  logic     [NumLinks-1:0] rx_good;
+  logic     [NumLinks-1:0] rx_sleep_cell;
+  logic     [NumLinks-1:0] rx_asleep;
+  logic     [NumLinks-1:0] rx_silent_down;
+
+  assign slot_edge = synced_i && (phase_i == 2'd0);
+  assign load_low  = (load_i < pwr_cfg_i.sleep_level);
+
+  // The arbiter core keeps every link awake while a shift is full or a
+  // discharge is in its window
+  always_comb begin
+    window_dis = 1'b0;
+    for (int e = 0; e < 4; e++) begin
+      window_dis |= hdr_dec_i.entry[e].discharge;
+    end
+  end
+
+  assign arb_keep = hdr_dec_i.arbiter && (full_shift_i || window_dis);
+  assign sleep_ok = load_low && !arb_keep;
+
+  // The arbiter core is the src of the newest flagged cell on the static
+  // path, and the link toward it carries the row
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arb_core_q  <= '0;
+      arb_known_q <= 1'b0;
+    end else begin
+      for (int r = 0; r < NumLinks; r++) begin
+        if (rx_hdr_valid_o[r] && rx_o[r].hdr.dec_arbiter &&
+            rx_o[r].hdr.src == core_id_t'(core_id_i - core_id_t'(r))) begin
+          arb_core_q  <= rx_o[r].hdr.src;
+          arb_known_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign arb_link = link_id_t'(arb_core_q - core_id_i);
+  assign row_wake = arb_known_q && !hdr_dec_i.arbiter && ((row_i != '0) || (row_i != row_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_q <= '0;
+    end else if (slot_edge) begin
+      row_q <= row_i;
+    end
+  end
+
+  // A restart pulse is held to the next slot edge, where the link reads it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_wake_q <= '0;
+    end else begin
+      for (int l = 0; l < NumLinks; l++) begin
+        if (peer_restart_i[core_id_t'(core_id_i+core_id_t'(l))]) begin
+          restart_wake_q[l] <= 1'b1;
+        end else if (slot_edge) begin
+          restart_wake_q[l] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < NumLinks; l++) begin
+      core_id_t dst;
+      dst = core_id_t'(core_id_i + core_id_t'(l));
+      tx_allowed[l] = sleep_ok && !tx_owed[l] && !dec_view_i.depart.discharge;
+      tx_wake[l] = ctrl_wake_i[dst] || peer_restart_i[dst] || restart_wake_q[l] ||
+          (row_wake && link_id_t'(l) == arb_link);
+    end
+  end
+
+  // ==========================================================================
   // Pair sequencer
   // ==========================================================================
 
@@ -154,6 +261,9 @@ module mqv_link
         .link_i         (link_id_t'(l)),
         .enable_i       (tx_enable[l]),
         .restart_i      (tx_restart_i[l]),
+        .quiet_i        (tx_quiet[l]),
+        .sleep_i        (tx_sleep[l]),
+        .sleep_cell_i   (tx_sleep_cell[l]),
         .peer_restart_i (peer_restart_i),
         .peer_quiet_i   (peer_quiet_i),
         .synced_i       (synced_i),
@@ -177,6 +287,9 @@ module mqv_link
         .lnk_sof_o      (lnk_tx_sof_o[l]),
         .lnk_valid_o    (lnk_tx_valid_o[l]),
         .lnk_sleep_o    (lnk_tx_sleep_o[l]),
+        .awake_o        (tx_awake_o[l]),
+        .data_o         (tx_data[l]),
+        .owed_o         (tx_owed[l]),
         .cells_tx_o     (ev_o.cells_tx[l]),
         .idle_tx_o      (ev_o.idle_tx[l]),
         .idle_fill_o    (idle_fill_o[l]),
@@ -196,6 +309,8 @@ module mqv_link
         .lnk_sof_i     (lnk_rx_sof_i[l]),
         .lnk_valid_i   (lnk_rx_valid_i[l]),
         .lnk_up_i      (lnk_rx_up_i[l]),
+        .asleep_i      (rx_asleep[l]),
+        .silent_down_i (rx_silent_down[l]),
         .rx_valid_o    (rx_valid_o[l]),
         .rx_o          (rx_o[l]),
         .rx_hdr_valid_o(rx_hdr_valid_o[l]),
@@ -206,7 +321,34 @@ module mqv_link
         .misroute_o    (ev_o.misroute[l]),
         .down_o        (ev_o.down[l]),
         .restart_o     (restart_rx_o[l]),
-        .up_rise_o     (rx_up_rise_o[l])
+        .up_rise_o     (rx_up_rise_o[l]),
+        .good_o        (rx_good[l]),
+        .sleep_rx_o    (rx_sleep_cell[l])
+    );
+
+    mqv_link_pm u_pm (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .cfg_i          (pwr_cfg_i),
+        .slot_edge_i    (slot_edge),
+        .active_i       (tx_enable[l] && !tx_restart_i[l]),
+        .allowed_i      (tx_allowed[l]),
+        .hold_i         (tx_hold_i[l]),
+        .pick_i         (tx_pick_i[l]),
+        .stage_i        (dec_view_i.stage.discharge),
+        .wake_i         (tx_wake[l]),
+        .sent_data_i    (tx_data[l]),
+        .quiet_o        (tx_quiet[l]),
+        .sleep_cell_o   (tx_sleep_cell[l]),
+        .tx_sleep_o     (tx_sleep[l]),
+        .sleep_slot_o   (sleep_slot_o[l]),
+        .sleep_tx_o     (sleep_tx_o[l]),
+        .ctrl_tx_o      (ctrl_tx_o[l]),
+        .rx_hdr_valid_i (rx_good[l]),
+        .rx_sleep_cell_i(rx_sleep_cell[l]),
+        .rx_asleep_o    (rx_asleep[l]),
+        .rx_down_o      (rx_silent_down[l]),
+        .sleep_rx_o     (sleep_rx_o[l])
     );
 
     assign rx_hdr_o[l] = rx_o[l].hdr;

@@ -4,7 +4,10 @@
 
 module mqv_link_pm
   import mqv_pkg::*;
-(
+#(
+    parameter int unsigned PickSlots  = 3,
+    parameter int unsigned StageSlots = StageLeadSlots - 1
+) (
     input  logic         clk_i,
     input  logic         rst_ni,
     input  mqv_pwr_cfg_t cfg_i,
@@ -33,8 +36,7 @@ module mqv_link_pm
   // Parameters and types
   // ==========================================================================
 
-  localparam int unsigned PickSlots = 4;
-  localparam int unsigned StageSlots = StageLeadSlots;
+  localparam int unsigned WakeMax = 2;
   localparam int unsigned KeepSlots = 64;
   localparam int unsigned SilentSlots = 80;
   localparam int unsigned KeepBits = $clog2(KeepSlots + 1);
@@ -53,6 +55,18 @@ module mqv_link_pm
     cfg_i.bank_sleep, cfg_i.sleep_level, cfg_i.quiet, cfg_i.bank_wake, cfg_i.bank_fill,
     cfg_i.bank_min, cfg_i.bank_hold
   };
+
+  // ==========================================================================
+  // Wake time
+  // ==========================================================================
+
+  // The slot here is the slot that the TX link sends, one ahead of the core
+  // slot, because the link takes its cell at phase 0 of the slot before. A
+  // pick reaches this block at the edge of slot p + 2 at the earliest, so a
+  // WAKE_SLOTS of 3 acts as 2.
+  logic [1:0] wake_slots;
+
+  assign wake_slots = (cfg_i.wake_slots > 2'(WakeMax)) ? 2'(WakeMax) : cfg_i.wake_slots;
 
   // ==========================================================================
   // Departures and discharge slots ahead
@@ -120,12 +134,12 @@ module mqv_link_pm
   always_comb begin
     due_soon = 1'b0;
     for (int unsigned k = 0; k < PickSlots; k++) begin
-      if (k <= 32'(cfg_i.wake_slots) && pend_d[k]) begin
+      if (k <= 32'(wake_slots) && pend_d[k]) begin
         due_soon = 1'b1;
       end
     end
     for (int unsigned k = 0; k <= StageSlots; k++) begin
-      if (k <= 32'(cfg_i.wake_slots) && dis_d[k]) begin
+      if (k <= 32'(wake_slots) && dis_d[k]) begin
         due_soon = 1'b1;
       end
     end
@@ -156,11 +170,11 @@ module mqv_link_pm
     endcase
 
     if (go_wake) begin
-      if (cfg_i.wake_slots == '0) begin
+      if (wake_slots == '0) begin
         state_d = PmAwake;
       end else begin
         state_d     = PmWake;
-        wake_left_d = cfg_i.wake_slots - 2'd1;
+        wake_left_d = wake_slots - 2'd1;
       end
     end
 

@@ -17,6 +17,8 @@ module mqv_link_rx
     input  logic               lnk_sof_i,
     input  logic               lnk_valid_i,
     input  logic               lnk_up_i,
+    input  logic               asleep_i,
+    input  logic               silent_down_i,
     output logic               rx_valid_o,
     output mqv_rx_cell_t       rx_o,
     output logic               rx_hdr_valid_o,
@@ -27,7 +29,9 @@ module mqv_link_rx
     output logic               misroute_o,
     output logic               down_o,
     output logic               restart_o,
-    output logic               up_rise_o
+    output logic               up_rise_o,
+    output logic               good_o,
+    output logic               sleep_rx_o
 );
 
   // ==========================================================================
@@ -100,6 +104,8 @@ module mqv_link_rx
   logic                         down_q;
   logic                         restart_q;
   logic                         up_rise_q;
+  logic                         good_q;
+  logic                         sleep_rx_q;
 
   function automatic run_t run_inc(run_t run);
     return (run == '1) ? run : run + run_t'(1);
@@ -195,7 +201,7 @@ module mqv_link_rx
       end
       if (last) begin
         body_q    <= {in_data_q[TailBits-1:0], head_q};
-        cell_up_q <= in_up_q;
+        cell_up_q <= in_up_q || asleep_i;
       end
     end
   end
@@ -236,7 +242,9 @@ module mqv_link_rx
       err_run_d  = '0;
       good_run_d = run_inc(good_run_q);
     end
-    if (!in_up_q) begin
+    // A sleeping peer lets its PHY power down, so only the silence limit
+    // takes the link down while asleep
+    if (silent_down_i || (!in_up_q && !asleep_i)) begin
       up_d       = 1'b0;
       good_run_d = '0;
     end else if (crc_bad && err_run_d >= down_thresh) begin
@@ -273,6 +281,8 @@ module mqv_link_rx
       down_q         <= 1'b0;
       restart_q      <= 1'b0;
       up_rise_q      <= 1'b0;
+      good_q         <= 1'b0;
+      sleep_rx_q     <= 1'b0;
     end else begin
       rx_valid_q     <= forward && (rx_cell.hdr.ctype == CellData);
       rx_hdr_valid_q <= forward;
@@ -283,6 +293,8 @@ module mqv_link_rx
       down_q         <= up_q && !up_d;
       restart_q      <= forward && static_src && (rx_cell.hdr.ctype == CellRestart);
       up_rise_q      <= !up_q && up_d;
+      good_q         <= crc_good && dst_ok;
+      sleep_rx_q     <= crc_good && dst_ok && (rx_cell.hdr.ctype == CellSleep);
     end
   end
 
@@ -297,6 +309,8 @@ module mqv_link_rx
   assign down_o         = down_q;
   assign restart_o      = restart_q;
   assign up_rise_o      = up_rise_q;
+  assign good_o         = good_q;
+  assign sleep_rx_o     = sleep_rx_q;
 
   // ==========================================================================
   // Assertions

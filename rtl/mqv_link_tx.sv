@@ -13,6 +13,9 @@ module mqv_link_tx
     input  link_id_t                           link_i,
     input  logic                               enable_i,
     input  logic                               restart_i,
+    input  logic                               quiet_i,
+    input  logic                               sleep_i,
+    input  logic                               sleep_cell_i,
     input  logic            [Cfg.NumCores-1:0] peer_restart_i,
     input  logic            [Cfg.NumCores-1:0] peer_quiet_i,
     input  logic                               synced_i,
@@ -36,6 +39,9 @@ module mqv_link_tx
     output logic                               lnk_sof_o,
     output logic                               lnk_valid_o,
     output logic                               lnk_sleep_o,
+    output logic                               awake_o,
+    output logic                               data_o,
+    output logic                               owed_o,
     output logic                               cells_tx_o,
     output logic                               idle_tx_o,
     output logic                               idle_fill_o,
@@ -162,6 +168,11 @@ module mqv_link_tx
   logic                     restart_cell_q;
   logic                     tail_fill_q;
   logic                     tail_restart_q;
+  logic                     sleep_cell_q;
+  logic                     build_sleep_q;
+  logic                     tail_sleep_q;
+  logic                     sleep_out_q;
+  logic                     sleep_next_q;
   logic                     fill_out_q;
 
   logic                     sending;
@@ -219,25 +230,21 @@ module mqv_link_tx
   assign slip       = synced_i && synced_q && (phase_i != phase_q + 2'd1);
   assign kill       = !synced_i || slip;
 
-  // SLEEP and WAKE belong to link sleep, which does not drive this link
+  // The sleep control gives the quiet slots, and DOWN and RESTART win
   always_comb begin
     state_d = state_q;
     if (!synced_i) begin
       state_d = TxDown;
     end else if (slot_edge) begin
-      case (state_q)
-        TxDown, TxRestart, TxAwake: begin
-          if (!enable_i) begin
-            state_d = TxDown;
-          end else if (restart_i) begin
-            state_d = TxRestart;
-          end else begin
-            state_d = TxAwake;
-          end
-        end
-        TxSleep, TxWake: state_d = TxDown;
-        default:         state_d = TxDown;
-      endcase
+      if (!enable_i) begin
+        state_d = TxDown;
+      end else if (restart_i) begin
+        state_d = TxRestart;
+      end else if (quiet_i) begin
+        state_d = sleep_i ? TxSleep : TxWake;
+      end else begin
+        state_d = TxAwake;
+      end
     end
   end
 
@@ -457,17 +464,19 @@ module mqv_link_tx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      take_q      <= 1'b0;
-      take_data_q <= 1'b0;
-      restart_q   <= 1'b0;
-      piggy_q     <= '0;
-      fill_q      <= 1'b0;
-      slot_dst_q  <= '0;
+      take_q       <= 1'b0;
+      take_data_q  <= 1'b0;
+      restart_q    <= 1'b0;
+      sleep_cell_q <= 1'b0;
+      piggy_q      <= '0;
+      fill_q       <= 1'b0;
+      slot_dst_q   <= '0;
     end else begin
-      take_q      <= sending;
-      take_data_q <= take_data;
-      restart_q   <= sending && restart_slot;
-      fill_q      <= sending && fill;
+      take_q       <= sending;
+      take_data_q  <= take_data;
+      restart_q    <= sending && restart_slot;
+      sleep_cell_q <= sending && sleep_cell_i && !take_data && !restart_slot;
+      fill_q       <= sending && fill;
       if (slot_edge) begin
         piggy_q    <= slot_piggy;
         slot_dst_q <= slot_dst;
@@ -490,6 +499,8 @@ module mqv_link_tx
       build_hdr.src   = core_id_i;
       build_hdr.dst   = slot_dst_q;
       build_hdr.ctype = CellRestart;
+    end else if (sleep_cell_q) begin
+      build_hdr.ctype = CellSleep;
     end else if (take_data_q) begin
       build_hdr.ctype    = CellData;
       build_hdr.dst      = rentry.voq.om;
@@ -513,6 +524,7 @@ module mqv_link_tx
       build_fill_q   <= 1'b0;
       crc_start_q    <= 1'b0;
       restart_cell_q <= 1'b0;
+      build_sleep_q  <= 1'b0;
     end else begin
       crc_start_q <= 1'b0;
       if (kill) begin
@@ -523,6 +535,7 @@ module mqv_link_tx
         build_fill_q   <= fill_q;
         crc_start_q    <= take_q;
         restart_cell_q <= restart_q;
+        build_sleep_q  <= sleep_cell_q;
         if (take_q) begin
           build_hdr_q <= build_hdr;
           build_pay_q <= build_pay;
@@ -583,6 +596,7 @@ module mqv_link_tx
       tail_data_q    <= 1'b0;
       tail_fill_q    <= 1'b0;
       tail_restart_q <= 1'b0;
+      tail_sleep_q   <= 1'b0;
       fill_out_q     <= 1'b0;
       beat_q         <= '0;
       valid_q        <= 1'b0;
@@ -598,12 +612,14 @@ module mqv_link_tx
         tail_data_q    <= build_data_q;
         tail_fill_q    <= build_fill_q;
         tail_restart_q <= restart_cell_q;
+        tail_sleep_q   <= build_sleep_q;
       end
       beat_q <= beat_d;
       valid_q <= valid_d && !kill;
       sof_q <= sof_d && !kill;
       cells_q <= (phase_i == 2'd2) && tail_valid_q && tail_data_q && !kill;
-      idle_q <= (phase_i == 2'd2) && tail_valid_q && !tail_data_q && !tail_restart_q && !kill;
+      idle_q <= (phase_i == 2'd2) && tail_valid_q && !tail_data_q && !tail_restart_q &&
+          !tail_sleep_q && !kill;
       fill_out_q <= (phase_i == 2'd2) && tail_valid_q && !tail_data_q && tail_fill_q && !kill;
     end
   end
@@ -612,7 +628,34 @@ module mqv_link_tx
   assign lnk_data_o  = beat_q;
   assign lnk_valid_o = valid_q && !kill;
   assign lnk_sof_o   = sof_q && !kill;
-  assign lnk_sleep_o = (state_q == TxSleep);
+
+  // A link that sends a SLEEP cell in the next slot counts as asleep
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sleep_next_q <= 1'b0;
+    end else if (!synced_i) begin
+      sleep_next_q <= 1'b0;
+    end else if (slot_edge) begin
+      sleep_next_q <= sending && sleep_cell_i;
+    end
+  end
+
+  // The state is set at phase 0 of the slot before the one it covers, so the
+  // sleep output is taken at phase 3 to cover all four cycles of its slot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sleep_out_q <= 1'b0;
+    end else if (!synced_i) begin
+      sleep_out_q <= 1'b0;
+    end else if (phase_i == 2'd3) begin
+      sleep_out_q <= (state_q == TxSleep);
+    end
+  end
+
+  assign lnk_sleep_o = sleep_out_q;
+  assign awake_o     = (state_q != TxSleep) && (state_q != TxWake) && !sleep_next_q;
+  assign data_o      = take_data;
+  assign owed_o      = (owed_q != '0);
 
   // ==========================================================================
   // Counters
@@ -757,8 +800,16 @@ module mqv_link_tx
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(drop_pend_q) + 32'(killed) - 32'(drop_pend_q != '0) <= DropMax);
 
-  a_no_sleep :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !lnk_sleep_o);
+  a_no_beat_asleep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lnk_sleep_o |-> !lnk_valid_o);
+
+  a_no_data_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_edge && quiet_i && enable_i && !restart_i |-> !(owed && st_cnt_q != '0));
+
+  a_sleep_cell_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sending && sleep_cell_i |-> !take_data && !dis_slot_i);
 `endif
 
 endmodule

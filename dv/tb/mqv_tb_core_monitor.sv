@@ -51,6 +51,8 @@ module mqv_tb_core_monitor
   int                        exp_pair      [NumCores];
   int                        exp_flow      [ NumVoqs];
   int                        shown         [NumLinks];
+  int                        wake_gap      [NumLinks];
+  logic       [NumLinks-1:0] sleep_prev;
 
   function automatic void clear_tx_state();
     for (int l = 0; l < NumLinks; l++) begin
@@ -59,6 +61,9 @@ module mqv_tb_core_monitor
       beat_count[l]          = 0;
       tx_data_cnt[core_i][l] = 0;
       tx_idle_cnt[core_i][l] = 0;
+      tx_sleep_cnt[core_i][l] = 0;
+      tx_asleep_slots[core_i][l] = 0;
+      wake_gap[l]            = -1;
     end
     for (int d = 0; d < NumCores; d++) exp_pair[d] = 0;
     for (int v = 0; v < NumVoqs; v++) exp_flow[v] = 0;
@@ -175,6 +180,23 @@ module mqv_tb_core_monitor
         tx_data_cnt[core_i][link]++;
         crd_sent(core_i, voq, slot);
       end
+      CellSleep: begin
+        ok = hdr.port == '0 && hdr.cls == '0 && hdr.pair_seq == '0 && hdr.flow_seq == '0 &&
+            !hdr.sop && !hdr.eop && hdr.len == '0 && bits[8*CrcByteOffset-1:8*HdrBytes] == '0;
+        if (!ok)
+          shown[link] = fail_few(
+              shown[link],
+              $sformatf(
+                  "%s: SLEEP cell with a field or payload not 0", cell_where(link, slot))
+          );
+        if (int'(hdr.dst) != (core_i + link) % NumCores)
+          shown[link] = fail_few(
+              shown[link],
+              $sformatf("%s: SLEEP cell toward %0d off the static path", cell_where(link, slot),
+                        hdr.dst)
+          );
+        tx_sleep_cnt[core_i][link]++;
+      end
       CellRestart: begin
         ok = hdr.port == '0 && hdr.cls == '0 && hdr.pair_seq == '0 && hdr.flow_seq == '0 &&
             !hdr.sop && !hdr.eop && hdr.len == '0 && bits[8*CrcByteOffset-1:8*HdrBytes] == '0;
@@ -264,9 +286,40 @@ module mqv_tb_core_monitor
       end
     end
 
-    // Outside reset, nothing may sleep in this release
-    if (core_rst_ni && tx_sleep_i != '0)
-      shown[0] = fail_few(shown[0], $sformatf("core %0d: lnk_tx_sleep_o %02h", core_i, tx_sleep_i));
+    // A sleeping link drives no beat, and its sleep output holds for whole
+    // slots. After it falls, or after a SLEEP cell, the link is silent for
+    // exactly WAKE_SLOTS slots.
+    if (core_rst_ni && since_release >= 3) begin
+      for (int l = 0; l < NumLinks; l++) begin
+        if (tx_sleep_i[l] && tx_valid_i[l])
+          shown[l] = fail_few(shown[l], $sformatf("%s: beat while asleep", beat_where(l)));
+        if (tx_sleep_i[l] != sleep_prev[l] && phase_i != 0)
+          shown[l] = fail_few(shown[l], $sformatf("%s: sleep output moves off phase 0",
+                                                  beat_where(l)));
+        if (phase_i == 0) begin
+          if (tx_sleep_i[l]) begin
+            tx_asleep_slots[core_i][l]++;
+            wake_gap[l] = 0;
+          end else if (!tx_sending(core_i, slot_i)[l]) begin
+            wake_gap[l] = -1;
+          end else if (wake_gap[l] >= 0) begin
+            if (tx_valid_i[l] && tx_sof_i[l]) begin
+              if (wake_gap[l] != tx_wake_slots)
+                shown[l] = fail_few(shown[l], $sformatf(
+                                    "%s: first cell %0d slots after the sleep output fell, WAKE_SLOTS %0d",
+                                    beat_where(l), wake_gap[l], tx_wake_slots));
+              wake_gap[l] = -1;
+            end else begin
+              wake_gap[l]++;
+            end
+          end
+          // A wake right after a SLEEP cell leaves the sleep output low
+          if (tx_valid_i[l] && tx_sof_i[l] && tx_data_i[l][1:0] == CellSleep) wake_gap[l] = 0;
+        end
+      end
+    end
+    sleep_prev = tx_sleep_i;
+    tx_asleep_now[core_i] = core_rst_ni ? tx_sleep_i : '0;
 
     // Synchronisation
     if (core_rst_ni && since_release >= 3 && slot_sync_i && !synced) begin
@@ -282,7 +335,8 @@ module mqv_tb_core_monitor
             shown[l], $sformatf("%s: valid before the first sync pulse", beat_where(l))
           );
         if (synced && slot_i >= synced_slot + TxGraceSlots && !tx_valid_i[l] &&
-            tx_sending(core_i, slot_i)[l])
+            tx_sending(core_i, slot_i)[l] && !tx_sleep_i[l] &&
+            !(wake_gap[l] >= 0 && wake_gap[l] <= tx_wake_slots))
           shown[l] = fail_few(shown[l], $sformatf("%s: no beat on an enabled link", beat_where(l)));
         if (tx_valid_i[l]) begin
           if (tx_sof_i[l]) begin

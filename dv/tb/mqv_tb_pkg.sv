@@ -381,6 +381,13 @@ package mqv_tb_pkg;
   // TX tallies per (core, link), from that core's reset
   longint tx_data_cnt[NumCores][NumLinks];
   longint tx_idle_cnt[NumCores][NumLinks];
+  longint tx_sleep_cnt[NumCores][NumLinks];
+  longint tx_asleep_slots[NumCores][NumLinks];
+  bit [NumLinks-1:0] tx_asleep_now[NumCores];
+
+  // Silent slots of a TX link between its sleep output falling and its next
+  // cell, the WAKE_SLOTS in force with 3 taken as 2
+  int tx_wake_slots = 2;
   bit [7:0] tx_enable_cfg[NumCores];
 
   // TX_ENABLE commits during a run, by the testbench slot of the commit
@@ -436,6 +443,8 @@ package mqv_tb_pkg;
       fe_cells_maybe[r][core] = 0;
       tx_data_cnt[core][r]    = 0;
       tx_idle_cnt[core][r]    = 0;
+      tx_sleep_cnt[core][r]   = 0;
+      tx_asleep_slots[core][r] = 0;
     end
     for (int s = 0; s < NumCores; s++) begin
       fe_restart_heard[s][core] = 0;

@@ -17,6 +17,8 @@ localparam int          PwrLinkTarget  = 50;
 localparam int          PwrBankWake    = 16;
 localparam int          PwrLateSlots   = 6;
 localparam int          PwrQuietSlots  = 96;
+localparam logic [31:0] PwrCtrlBanks   = 32'h1;
+localparam logic [31:0] PwrCtrlLinks   = 32'h2;
 // verilog_format: on
 
 bit     pwr_measure_on = 0;
@@ -106,11 +108,11 @@ endfunction
 // ============================================================================
 
 // The power targets are checked on uniform traffic at 0.1, with bank and
-// link sleep on. Other runs keep them off and only print the figures.
+// link sleep on. Other runs have link sleep on and only print the figures.
 task automatic pwr_measure_start(pattern_e pat, real load);
   pwr_measure_on = 1;
   pwr_targets    = (pat == PatUniform) && (load > 0.09) && (load < 0.11);
-  if (pwr_targets) apb_write_all(RegPwrCtrl, 32'h3);
+  if (pwr_targets) apb_write_all(RegPwrCtrl, PwrCtrlBanks | PwrCtrlLinks);
   fork
     begin
       while (win_end == 32'h7fff_ffff) next_slot();
@@ -120,6 +122,17 @@ task automatic pwr_measure_start(pattern_e pat, real load);
       pwr_window_end();
     end
   join_none
+endtask
+
+// Every measurement run has link sleep on, applied by the run's first
+// commit. It is turned off before the final checks, which compare the
+// counters that run in every slot.
+task automatic pwr_measure_links();
+  apb_write_all(RegPwrCtrl, PwrCtrlLinks);
+endtask
+
+task automatic pwr_measure_wake();
+  pwr_links_wake(pwr_targets ? PwrCtrlBanks : 0);
 endtask
 
 function automatic void pwr_measure_report();
@@ -225,8 +238,8 @@ task automatic test_pwr_regs();
   apb_write(2, RegBankSleep, 32'h1001_0C10);
   apb_write(2, RegQuiet, 32'd96);
 
-  // Every bank counts every cycle while awake, and the counters of the
-  // unbuilt link sleep stay 0
+  // Every bank counts every cycle while awake, and the link sleep counters
+  // stay 0 with link sleep off
   read_ctr48(4, RegBankEn + 12'h38, first);
   cycle_first = cycle_i;
   wait_slots(50);
@@ -333,6 +346,178 @@ task automatic test_pwr_reset(int victim);
 endtask
 
 // ============================================================================
+// Link sleep
+// ============================================================================
+
+longint pwr_link_ctr[NumCores][NumLinks][4];
+
+// LNK_SLEEP_SLOTS, LNK_SLEEP_TX, LNK_CTRL_TX and LNK_SLEEP_RX of every link
+task automatic pwr_read_link_ctrs();
+  for (int c = 0; c < cores_n; c++)
+  for (int l = 0; l < NumLinks; l++)
+  for (int k = 0; k < 4; k++) read_ctr48(c, RegLinkPwr + 12'(32 * l + 8 * k), pwr_link_ctr[c][l][k]);
+endtask
+
+// Link sleep off, so that every link sends in every slot again before the
+// counters that run each slot are compared at the end
+task automatic pwr_links_wake(logic [31:0] ctrl);
+  apb_write_all(RegPwrCtrl, ctrl);
+  commit_all();
+  wait_slots(8);
+endtask
+
+// The counters against the testbench's tallies, with every link awake. A
+// SLEEP cell goes only on the static path, so each one sent on link r of
+// core c is received on link r of core c + r.
+task automatic pwr_check_link_ctrs(string what, output longint asleep, output longint ctrl);
+  asleep = 0;
+  ctrl   = 0;
+  pwr_read_link_ctrs();
+  for (int c = 0; c < cores_n; c++) begin
+    for (int l = 0; l < NumLinks; l++) begin
+      string w;
+      w = $sformatf("%s: core %0d link %0d", what, c, l);
+      check_eq(pwr_link_ctr[c][l][0], tx_asleep_slots[c][l], {w, ": LNK_SLEEP_SLOTS"});
+      check_eq(pwr_link_ctr[c][l][1], tx_sleep_cnt[c][l], {w, ": LNK_SLEEP_TX"});
+      check_eq(pwr_link_ctr[(c+l)%NumCores][l][3], tx_sleep_cnt[c][l], {
+               w, ": LNK_SLEEP_RX at the static destination"});
+      asleep += pwr_link_ctr[c][l][0];
+      ctrl += pwr_link_ctr[c][l][2];
+    end
+  end
+endtask
+
+// Uniform traffic at 0.1 with link sleep on and bank sleep off: every cell
+// leaves in the model's slot, and no link goes down or restarts
+task automatic test_pwr_sleep_uniform();
+  longint asleep;
+  longint ctrl;
+  longint value;
+  longint slots0;
+  set_sinks(100, 100);
+  apb_write_all(RegPwrCtrl, PwrCtrlLinks);
+  commit_all();
+  slots0     = slot_i;
+  first_slot = slot_i;
+  traffic_setup(PatUniform, 0.1, 64, 1500);
+  traffic_run(run_slots);
+  drain(20_000, 3_000);
+  wait_slots(100);
+  check(tx_asleep_now[2] != '0, "links of core 2 awake at rest with link sleep on");
+  pwr_links_wake(0);
+  pwr_check_link_ctrs("uniform 0.1", asleep, ctrl);
+  $display("  link sleep at uniform 0.1: %0.2f%% of link-slots asleep, %0d dedicated control cells",
+           100.0 * real'(asleep) / (real'(slot_i - slots0) * NumLinks * cores_n), ctrl);
+  check(asleep > 0, "no link slept at uniform 0.1");
+  for (int c = 0; c < cores_n; c++) begin
+    for (int s = 0; s < cores_n; s++) begin
+      read_ctr48(c, RegSrcPwr + 12'(32 * s + 8), value);
+      check_eq(value, 0, $sformatf("core %0d source %0d: RSQ_RESTART with link sleep on", c, s));
+    end
+  end
+  finish_checks(0);
+endtask
+
+// Bursty traffic at low load, with a full diagonal set up whenever the
+// arbiter core has links asleep. Credits are provisioned so that they never
+// bind, so that the rows of the diagonal reach the load level at once. The engine must wake them and order only
+// once all eight are awake, so every core and fabric element takes the
+// same shift and no cell is misrouted.
+task automatic test_pwr_sleep_arbiter();
+  longint asleep;
+  longint ctrl;
+  int     bursts;
+  int     first_dis;
+  int     dis;
+  dis_prepare();
+  crd_provision_free();
+  apb_write_all(RegPwrCtrl, PwrCtrlLinks);
+  commit_all();
+  traffic_setup(PatBursty, 0.05, 64, 1500);
+  first_slot = slot_i;
+  bursts     = 0;
+  first_dis  = slot_i;
+  for (int n = 0; n < 8; n++) begin
+    int waited;
+    traffic_run(150);
+    waited = 0;
+    while ($countones(tx_asleep_now[arb_core]) < 4 && waited < 400) begin
+      traffic_run(1);
+      waited++;
+    end
+    if ($countones(tx_asleep_now[arb_core]) >= 4) bursts++;
+    dis_diagonal_burst((n * 3) % NumCores, 2, MaxPktBytes, 1 + n % 2, 2);
+  end
+  traffic_run(200);
+  drain(10_000, 2_000);
+  dis = fe_discharges_in(first_dis, slot_i);
+  $display("  %0d of 8 diagonals set up with at least four arbiter links asleep, %0d discharge slots",
+           bursts, dis);
+  check(bursts >= 4, "too few diagonals met sleeping arbiter links");
+  check(dis > 0, "no discharge slot ordered with link sleep on");
+  check_eq(shift_bad_dst, 0, "cells sent against the fabric's route");
+  pwr_links_wake(0);
+  pwr_check_link_ctrs("arbiter", asleep, ctrl);
+  check(asleep > 0, "no link slept");
+
+  // Orders wait for sleeping links, which the arbiter model does not
+  // follow, so departure slots and discharge counts are not compared
+  finish_checks(0, 7'h40, 7'h00, 0);
+endtask
+
+// One-way traffic at low load from core 1 into core 6, which sends nothing
+// of its own, with no standing allowance. Every grant of core 6 rides an
+// IDLE cell of a link that would sleep, so the control wakes of both sides
+// must fire, and every VOQ drains.
+task automatic test_pwr_sleep_oneway();
+  localparam int Src = 1;
+  localparam int Om = 6;
+  longint asleep;
+  longint ctrl;
+  longint im_wakes;
+  longint om_wakes;
+  int     link_to_om;
+  int     link_to_src;
+  int     both;
+  set_sinks(100, 100);
+  crd_set_allow(0);
+  apb_write_all(RegPwrCtrl, PwrCtrlLinks);
+  commit_all();
+  first_slot  = slot_i;
+  link_to_om  = (Om - Src + NumCores) % NumCores;
+  link_to_src = (Src - Om + NumCores) % NumCores;
+  both = 0;
+  for (int n = 0; n < 24; n++) begin
+    int waited;
+    waited = 0;
+    while (!(tx_asleep_now[Om][link_to_src] && tx_asleep_now[Src][link_to_om]) && waited < 400) begin
+      next_slot();
+      waited++;
+    end
+    if (tx_asleep_now[Om][link_to_src] && tx_asleep_now[Src][link_to_om]) both++;
+    void'(sb_offer(Src, n % NumChans, Om, n % NumChans, n % NumCls, 1200 + 40 * n));
+    wait_slots(20);
+  end
+  drain(10_000, 2_000);
+  check(sb_outstanding() == 0, "cells of the one-way flow still held");
+  crd_read48(Src, RegCrdWake + 12'(32 * Om), im_wakes);
+  crd_read48(Om, 12'hA08 + 12'(16 * Src), om_wakes);
+  pwr_links_wake(0);
+  pwr_check_link_ctrs("one-way", asleep, ctrl);
+  $display("  control wakes: %0d at core %0d toward OM %0d, %0d at core %0d toward %0d; control cells %0d and %0d",
+           im_wakes, Src, Om, om_wakes, Om, Src, pwr_link_ctr[Src][link_to_om][2],
+           pwr_link_ctr[Om][link_to_src][2]);
+  $display("  %0d of 24 packets offered with both links of the pair asleep", both);
+  check(both >= 12, "too few packets met both links of the pair asleep");
+  check(im_wakes > 0, "no IM-side control wake (CRD_WAKE)");
+  check(om_wakes > 0, "no OM-side control wake (ECS_WAKE)");
+  check(pwr_link_ctr[Om][link_to_src][2] > 0, "no dedicated control cell toward the source");
+  check(pwr_link_ctr[Om][link_to_src][0] > 0, "the link toward the source never slept");
+  crd_expect_built();
+  finish_checks(0);
+endtask
+
+// ============================================================================
 // Selection
 // ============================================================================
 
@@ -340,6 +525,9 @@ task automatic pwr_select(string name);
   case (name)
     "pwr_banks": test_pwr_banks();
     "pwr_regs":  test_pwr_regs();
+    "pwr_sleep_uniform": test_pwr_sleep_uniform();
+    "pwr_sleep_arbiter": test_pwr_sleep_arbiter();
+    "pwr_sleep_oneway":  test_pwr_sleep_oneway();
     default:     fail($sformatf("no test named %s", name));
   endcase
 endtask

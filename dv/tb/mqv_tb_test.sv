@@ -1107,6 +1107,7 @@ module mqv_tb_test
         if (!$value$plusargs("load=%f", load)) load = 0.5;
         $display("measure: %s traffic at load %0.2f, %0d warm-up and %0d measured slots", pattern,
                  load, WarmSlots, MeasureSlots);
+        pwr_measure_links();
         // transdiag_free provisions credits so that they never bind
         if (pattern == "transdiag" || pattern == "transdiag_free") begin
           run_slots    = WarmSlots + MeasureSlots;
@@ -1116,6 +1117,7 @@ module mqv_tb_test
           test_measure(pattern == "bursty" ? PatBursty : PatUniform, load);
         end
         crd_read_ctrl_cells(load);
+        pwr_measure_wake();
       end
       "dir_latency":                 test_latency();
       "dir_lengths":                 test_lengths();
@@ -1129,7 +1131,8 @@ module mqv_tb_test
           "rst_link_short", "rst_link_long", "rst_crc_rate", "rst_crc_burst", "rst_dis_drop",
           "rst_core", "rst_arb", "rst_reset_down", "rst_fabric", "pwr_reset":
       rst_select(test_name);
-      "pwr_banks", "pwr_regs": pwr_select(test_name);
+      "pwr_banks", "pwr_regs", "pwr_sleep_uniform", "pwr_sleep_arbiter", "pwr_sleep_oneway":
+      pwr_select(test_name);
       "crd_small_uniform", "crd_small_bursty", "crd_small_transdiag", "crd_stall", "crd_one_om",
           "crd_short_pkts", "crd_deep_voq", "crd_dis_skew", "crd_fill", "crd_lost_grant",
           "crd_td_free":

@@ -527,13 +527,15 @@ module tb_mqv_arbiter;
         .row_i            (row[k]),
         .peer_restart_i   (peer_restart[k]),
         .tx_restart_busy_i(restart_busy[k]),
+        .tx_awake_i       ('1),
         .dec_view_o       (view[k]),
         .hdr_dec_o        (hdr_dec[k]),
         .held_o           (held[k]),
         .dis_slot_o       (dis_slot[k]),
         .dis_late_o       (dis_late[k]),
         .order_o          (order[k]),
-        .pick_hold_o      (pick_hold[k])
+        .pick_hold_o      (pick_hold[k]),
+        .full_shift_o     ()
     );
   end
 

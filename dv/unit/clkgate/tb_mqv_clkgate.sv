@@ -128,13 +128,15 @@ module tb_mqv_clkgate;
         .row_i            (row),
         .peer_restart_i   ('0),
         .tx_restart_busy_i(1'b0),
+        .tx_awake_i       ('1),
         .dec_view_o       (view[k]),
         .hdr_dec_o        (hdr_dec[k]),
         .held_o           (held[k]),
         .dis_slot_o       (dis_slot[k]),
         .dis_late_o       (dis_late[k]),
         .order_o          (order[k]),
-        .pick_hold_o      (pick_hold[k])
+        .pick_hold_o      (pick_hold[k]),
+        .full_shift_o     ()
     );
   end
 

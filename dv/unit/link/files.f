@@ -5,4 +5,5 @@ rtl/mqv_crc32_gen.sv
 rtl/mqv_pair_seq.sv
 rtl/mqv_link_tx.sv
 rtl/mqv_link_rx.sv
+rtl/mqv_link_pm.sv
 rtl/mqv_link.sv

@@ -247,6 +247,11 @@ module tb_mqv_link;
   logic            [NumLinks-1:0] tx_restart  [NumCores];
   logic            [NumLinks-1:0] restart_rx  [NumCores];
   logic            [NumLinks-1:0] up_rise     [NumCores];
+  mqv_pwr_cfg_t                   pwr_cfg     [NumCores];
+  logic            [NumLinks-1:0] tx_pick     [NumCores];
+  logic            [NumLinks-1:0] sleep_slot  [NumCores];
+  logic            [NumLinks-1:0] sleep_tx    [NumCores];
+  logic            [NumLinks-1:0] sleep_rx    [NumCores];
 
   for (genvar c = 0; c < NumCores; c++) begin : g_core
     mqv_link #(
@@ -255,6 +260,9 @@ module tb_mqv_link;
         .clk_i             (clk),
         .rst_ni            (rst_n[c]),
         .cfg_i             (cfg[c]),
+        .pwr_cfg_i         (pwr_cfg[c]),
+        .tx_hold_i         ('0),
+        .load_i            ('0),
         .core_id_i         (core_id_t'(c)),
         .synced_i          (synced[c]),
         .slot_i            (slot[c]),
@@ -265,6 +273,10 @@ module tb_mqv_link;
         .peer_quiet_i      (peer_quiet[c]),
         .hdr_dec_i         ((c == ArbCore) ? ArbFlag : '0),
         .dec_view_i        (dec_view[c]),
+        .tx_pick_i         (tx_pick[c]),
+        .ctrl_wake_i       ('0),
+        .full_shift_i      (1'b0),
+        .tx_awake_o        (),
         .tx_valid_i        (tx_valid[c]),
         .tx_ready_o        (tx_ready[c]),
         .tx_i              (tx_cell[c]),
@@ -290,7 +302,11 @@ module tb_mqv_link;
         .idle_fill_o       (idle_fill[c]),
         .crd_req_i         (crd_req[c]),
         .crd_gnt_i         (crd_gnt[c]),
-        .crd_sent_o        (crd_sent[c])
+        .crd_sent_o        (crd_sent[c]),
+        .sleep_slot_o      (sleep_slot[c]),
+        .sleep_tx_o        (sleep_tx[c]),
+        .ctrl_tx_o         (),
+        .sleep_rx_o        (sleep_rx[c])
     );
 
     for (genvar j = 0; j < NumCores; j++) begin : g_pair
@@ -1168,6 +1184,8 @@ module tb_mqv_link;
       load_pct[c]       = 0;
       cfg_req[c]        = MqvRtCfgReset;
       cfg[c]            = MqvRtCfgReset;
+      pwr_cfg[c]        = MqvPwrCfgReset;
+      tx_pick[c]        = '0;
       release_cyc[c]    = 0;
       due_pct[c]        = 75;
       st_due[c]         = '0;

@@ -80,8 +80,9 @@ module tb_mqv_link_pm;
   // Slot model
   // ==========================================================================
 
-  // A pick in slot p departs in slot p + 4 and a staged discharge in slot
-  // p + 6. Each slot is one edge cycle and three more.
+  // Slots are those that the TX link sends, one ahead of the core slot. A
+  // pick in slot p departs in slot p + 3 and a staged discharge in slot
+  // p + 5. Each slot is one edge cycle and three more.
   longint slot;
   bit     depart_at  [longint];
   bit     dis_at     [longint];
@@ -97,6 +98,10 @@ module tb_mqv_link_pm;
   bit     prev_sleep;
   int     sleep_run;
   int     sleep_run_max;
+
+  function automatic int wake_eff();
+    return (cfg.wake_slots > 2) ? 2 : int'(cfg.wake_slots);
+  endfunction
 
   task automatic one_slot(input bit do_pick, input bit do_stage);
     // Phase 0: the edge
@@ -116,8 +121,8 @@ module tb_mqv_link_pm;
     pick = do_pick;
     @(negedge clk);
     pick = 1'b0;
-    if (do_pick) depart_at[slot+4] = 1;
-    if (do_stage) dis_at[slot+6] = 1;
+    if (do_pick) depart_at[slot+3] = 1;
+    if (do_stage) dis_at[slot+5] = 1;
     slot++;
   endtask
 
@@ -129,7 +134,7 @@ module tb_mqv_link_pm;
         check(!quiet && !sleep_cell, $sformatf("departure in slot %0d meets a quiet link", slot));
         // A wake for this cell started exactly WAKE_SLOTS before it
         if (wake_slot >= 0 && was_asleep) begin
-          check(slot - wake_slot >= cfg.wake_slots, $sformatf(
+          check(slot - wake_slot >= wake_eff(), $sformatf(
                 "departure %0d only %0d slots after the wake", slot, slot - wake_slot));
         end
       end
@@ -202,7 +207,7 @@ module tb_mqv_link_pm;
   endtask
 
   // One pick on a sleeping link: lnk_tx_sleep_o falls exactly WAKE_SLOTS
-  // slots before the departure
+  // slots before the departure, and a WAKE_SLOTS of 3 acts as 2
   task automatic test_wake_for_data(input int wake_slots);
     longint depart;
     longint fall;
@@ -210,13 +215,13 @@ module tb_mqv_link_pm;
     run_slots(20);
     check(tx_sleep, "asleep before the pick");
     one_slot(1, 0);
-    depart = slot + 3;
+    depart = slot + 2;
     fall   = -1;
     while (slot <= depart + 1) begin
       if (fall < 0 && !tx_sleep) fall = slot - 1;
       one_slot(0, 0);
     end
-    check(fall == depart - wake_slots || (wake_slots == 0 && fall == depart), $sformatf(
+    check(fall == depart - wake_eff() || (wake_slots == 0 && fall == depart), $sformatf(
           "WAKE_SLOTS %0d: sleep fell in slot %0d for departure %0d", wake_slots, fall, depart));
   endtask
 
@@ -246,7 +251,7 @@ module tb_mqv_link_pm;
     wake = 1'b1;
     one_slot(0, 0);
     wake = 1'b0;
-    run_slots(int'(cfg.wake_slots) + 1);
+    run_slots(wake_eff() + 1);
     check(!tx_sleep && !quiet, "control wake: awake");
     run_slots(20);
     check(tx_sleep, "control wake: asleep again");
