@@ -32,26 +32,20 @@ complete in this release. The table gives the effect of each.
        ``mqv_restart``. The restart logic inside the other units has no
        mutant row.
    * - link sleep (interface sections 15.1 to 15.3)
-     - Every TX link is always awake and ``lnk_tx_sleep_o`` stays 0.
-       ``PWR_CTRL.link_sleep``, ``SLEEP_IDLE``, ``WAKE_SLOTS`` and
-       ``SLEEP_LEVEL`` have no effect, and ``LNK_SLEEP_SLOTS``,
-       ``LNK_SLEEP_TX``, ``LNK_CTRL_TX`` and ``LNK_SLEEP_RX`` read 0. The
-       measured load is built and reads in ``PWR_STATUS``. The sleep and
-       wake state machine of one link, with the keep-alive and the RX sleep
-       limit, is built in ``mqv_link_pm`` and passes ``unit_link_pm``, but is
-       not instantiated: it needs hooks in the TX link for a quiet slot and
-       the SLEEP cell type, and an input of the arbiter engine that holds
-       orders while an arbiter link sleeps (finding R1). Its slot is the slot
-       of its own phase 0, while the TX link takes a cell at phase 0 of the
-       slot before, so the wiring must feed it one slot early and limit
-       ``WAKE_SLOTS`` to 2. Finding R1 with
-       sleeping links and the control wakes at the links (case S1) are not
-       exercised in the chassis.
+     - Built in ``mqv_link_pm``, ``mqv_link_tx`` and ``mqv_link_rx`` and
+       wired into ``mqv_core``, with the arbiter's hold of orders while one
+       of its TX links sleeps. The discharge reference model does not hold
+       orders for sleeping links, so ``chassis_pwr_sleep_arb`` checks the
+       same-shift assertion, misroutes and delivery but not the discharge
+       slots or departure slots against the model. No chassis test lowers
+       ``lnk_rx_up_i`` behind a sleeping link or keeps a sleeping link
+       silent for 80 slots, so the RX rules of interface section 15.3 are
+       exercised only through ``unit_link_pm`` and the keep-alive.
    * - clock gates of the TX and RX links and of the egress side of the
        host channels (interface section 15.7)
-     - Not placed. ``CLK_HOLD`` and bits 7:0 of ``CLK_HOLD_UNIT`` have no
-       effect, and bits 23:16 hold only the ingress side of each host
-       channel. The gates of the ingress banks, the ingress side of the host
+     - Not placed. ``CLK_HOLD`` keeps a TX link out of sleep but holds no
+       clock gate, bits 7:0 of ``CLK_HOLD_UNIT`` have no effect, and bits
+       23:16 hold only the ingress side of each host channel. The gates of the ingress banks, the ingress side of the host
        channels and the arbiter engine are built, and ``unit_clkgate``
        compares gated and held copies of the host ingress and the arbiter
        cycle by cycle.
@@ -290,6 +284,23 @@ design. None of them fails a test on main.
      - The behavioural single-port model keeps one written bit per word so
        that a word lost in power-down reads as X. Without ``MQV_FAKERAM`` a
        synthesis of it keeps these bits as flops.
+   * - link sleep
+     - A link learns of a static pick from the dispatcher's dequeue
+       request. A request that the buffer manager holds across a slot start
+       counts as a second pick, so the link stays awake one slot longer
+       than it needs to.
+   * - link sleep
+     - A link that the arbiter core keeps awake for a full shift or a
+       discharge in its window sends IDLE cells that carry the decision,
+       but interface section 15.2 counts dedicated control cells only after
+       a control wake, a row change or a restart, so these are not counted
+       in ``LNK_CTRL_TX``.
+   * - link sleep
+     - A grant or a request waits for a cell that goes anyway for up to
+       ``CTRL_WAIT`` slots, and each control wake then keeps the link awake
+       for ``SLEEP_IDLE`` slots. At uniform 0.1, where every pair carries a
+       cell about every 18 slots in each direction, these wakes take a large
+       share of the slots in which the links could sleep (section 2).
 
 4 Failing tests
 ===============

@@ -228,7 +228,7 @@ module mqv_link_pm
         wake_left_q <= wake_left_d;
         idle_q      <= idle_d;
         keep_q      <= (go_sleep || data_now || wake_i) ? 1'b0 : keep_d;
-        ctrl_q      <= (data_now || go_sleep) ? 1'b0 : ctrl_d;
+        ctrl_q      <= (data_now || sent_data_i || go_sleep) ? 1'b0 : ctrl_d;
         if (state_d == PmSleep && !go_wake) begin
           asleep_q <= asleep_q + KeepBits'(1);
         end else begin
@@ -244,8 +244,8 @@ module mqv_link_pm
   assign tx_sleep_o = slot_edge_i ? (state_d == PmSleep && !go_wake) : (state_q == PmSleep);
   assign sleep_slot_o = slot_edge_i && state_d == PmSleep && !go_wake;
   assign sleep_tx_o = slot_edge_i && go_sleep;
-  assign ctrl_tx_o    = slot_edge_i && state_d == PmAwake && !data_now && (ctrl_q || ctrl_d) &&
-      !keep_q;
+  assign ctrl_tx_o    = slot_edge_i && state_d == PmAwake && !data_now && !sent_data_i &&
+      (ctrl_q || ctrl_d) && !keep_q;
 
   // ==========================================================================
   // RX sleep
