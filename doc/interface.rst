@@ -1779,7 +1779,8 @@ slot s:
 
 A link in AWAKE sends a SLEEP cell in slot s, in place of an IDLE cell, when
 sleep is allowed in slot s, the link sent no DATA cell in the ``SLEEP_IDLE``
-slots before s, no wake cause held in any of them or holds at the edge of s,
+slots before s, no wake cause other than a message (below) held in any of
+them or holds at the edge of s,
 no cell picked before slot s waits to depart on the link, and neither slot s
 nor slots s + 1 to s + ``WAKE_SLOTS`` are discharge slots held in the
 core's table. It is in SLEEP from slot s + 1. A ``SLEEP_IDLE`` of 0 acts as 1.
@@ -1848,10 +1849,15 @@ keep-alive lets the receiver tell a sleeping peer from a broken link
 ``WAKE_SLOTS`` acts on wakes that start after it. A cell that departs
 earlier than the new wake time allows makes its link AWAKE in its slot.
 
-A link that wakes for a control cause, a row change, or a restart sends
-IDLE cells once AWAKE, and each carries the waiting message. Each IDLE or
-SLEEP cell that a link sends after such a wake and before its next DATA cell
-is a dedicated control cell, counted in ``LNK_CTRL_TX``. Above the sleep
+A control wake request and a change of the row are messages. A link in
+SLEEP that wakes for messages alone sends one SLEEP cell as soon as it is
+AWAKE. The cell carries the waiting messages, and the link is in SLEEP again
+from the next slot, as after the keep-alive. A row that is not zero and a
+restart hold a link awake, so a link that wakes for either sends IDLE cells
+once AWAKE, each with the waiting messages, until sleep is allowed again.
+Each IDLE or SLEEP cell that a link sends after a wake for a message, a row
+or a restart and before its next DATA cell is a dedicated control cell,
+counted in ``LNK_CTRL_TX``. Above the sleep
 level no link sleeps, so no dedicated control cell is sent.
 
 15.3 Receiving a SLEEP cell

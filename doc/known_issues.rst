@@ -295,6 +295,11 @@ design. None of them fails a test on main.
        but interface section 15.2 counts dedicated control cells only after
        a control wake, a row change or a restart, so these are not counted
        in ``LNK_CTRL_TX``.
+   * - link sleep, protocol model
+     - The Murphi model of interface section 15.9 wakes a link for a control
+       cause and lets it send IDLE cells until it sleeps again. The SLEEP
+       cell that carries the waiting messages after a wake for messages
+       alone (interface section 15.2) is not in the model.
    * - link sleep
      - A grant or a request waits for a cell that goes anyway for up to
        ``CTRL_WAIT`` slots, and each control wake then keeps the link awake

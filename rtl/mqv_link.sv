@@ -140,7 +140,9 @@ module mqv_link
   logic                    arb_known_q;
   link_id_t                arb_link;
   logic     [NumCores-1:0] row_q;
-  logic                    row_wake;
+  logic                    row_hold;
+  logic                    row_moved;
+  logic     [NumLinks-1:0] tx_msg;
   logic     [NumLinks-1:0] restart_wake_q;
   logic     [NumLinks-1:0] tx_allowed;
   logic     [NumLinks-1:0] tx_wake;
@@ -186,8 +188,10 @@ module mqv_link
     end
   end
 
-  assign arb_link = link_id_t'(arb_core_q - core_id_i);
-  assign row_wake = arb_known_q && !hdr_dec_i.arbiter && ((row_i != '0) || (row_i != row_q));
+  assign arb_link  = link_id_t'(arb_core_q - core_id_i);
+  // A row that is not zero holds the link awake, and a change is a message
+  assign row_hold  = arb_known_q && !hdr_dec_i.arbiter && (row_i != '0);
+  assign row_moved = arb_known_q && !hdr_dec_i.arbiter && (row_i != row_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -217,8 +221,8 @@ module mqv_link
       core_id_t dst;
       dst = core_id_t'(core_id_i + core_id_t'(l));
       tx_allowed[l] = sleep_ok && !tx_owed[l] && !dec_view_i.depart.discharge;
-      tx_wake[l] = ctrl_wake_i[dst] || peer_restart_i[dst] || restart_wake_q[l] ||
-          (row_wake && link_id_t'(l) == arb_link);
+      tx_wake[l] = peer_restart_i[dst] || restart_wake_q[l] || (row_hold && link_id_t'(l) == arb_link);
+      tx_msg[l] = ctrl_wake_i[dst] || (row_moved && link_id_t'(l) == arb_link);
     end
   end
 
@@ -337,6 +341,7 @@ module mqv_link
         .pick_i         (tx_pick_i[l]),
         .stage_i        (dec_view_i.stage.discharge),
         .wake_i         (tx_wake[l]),
+        .msg_i          (tx_msg[l]),
         .sent_data_i    (tx_data[l]),
         .quiet_o        (tx_quiet[l]),
         .sleep_cell_o   (tx_sleep_cell[l]),

@@ -18,6 +18,7 @@ module mqv_link_pm
     input  logic         pick_i,
     input  logic         stage_i,
     input  logic         wake_i,
+    input  logic         msg_i,
     input  logic         sent_data_i,
     output logic         quiet_o,
     output logic         sleep_cell_o,
@@ -155,9 +156,9 @@ module mqv_link_pm
 
     unique case (state_q)
       PmSleep: begin
-        go_wake = due_soon || stay_awake || (32'(asleep_q) >= KeepSlots);
+        go_wake = due_soon || stay_awake || msg_i || (32'(asleep_q) >= KeepSlots);
         keep_d  = !due_soon && !stay_awake;
-        ctrl_d  = !due_soon && wake_i;
+        ctrl_d  = !due_soon && (wake_i || msg_i);
       end
       PmWake: begin
         if (wake_left_q == '0) begin
@@ -178,7 +179,10 @@ module mqv_link_pm
       end
     end
 
-    // SLEEP cell in place of an IDLE cell, in the slot that would be awake
+    // SLEEP cell in place of an IDLE cell, in the slot that would be awake.
+    // A link woken only by a waiting message sends it in a SLEEP cell at
+    // once, as after the keep-alive, because a waiting message holds no
+    // link awake.
     if (state_d == PmAwake && !go_wake && may_sleep && !wake_i && !due_soon &&
         (pend_d == '0) && (idle_q >= idle_need || keep_q)) begin
       go_sleep = 1'b1;
@@ -245,7 +249,7 @@ module mqv_link_pm
   assign sleep_slot_o = slot_edge_i && state_d == PmSleep && !go_wake;
   assign sleep_tx_o = slot_edge_i && go_sleep;
   assign ctrl_tx_o    = slot_edge_i && state_d == PmAwake && !data_now && !sent_data_i &&
-      (ctrl_q || ctrl_d) && !keep_q;
+      (ctrl_q || ctrl_d);
 
   // ==========================================================================
   // RX sleep

@@ -19,6 +19,7 @@ module tb_mqv_link_pm;
   logic         pick;
   logic         stage;
   logic         wake;
+  logic         msg;
   logic         sent_data;
   logic         quiet;
   logic         sleep_cell;
@@ -43,6 +44,7 @@ module tb_mqv_link_pm;
       .pick_i         (pick),
       .stage_i        (stage),
       .wake_i         (wake),
+      .msg_i          (msg),
       .sent_data_i    (sent_data),
       .quiet_o        (quiet),
       .sleep_cell_o   (sleep_cell),
@@ -260,6 +262,29 @@ module tb_mqv_link_pm;
           cfg.sleep_idle));
   endtask
 
+  // A waiting message wakes the link for one SLEEP cell, which carries it
+  // and counts as a dedicated control cell
+  task automatic test_message_wake();
+    int awake;
+    run_slots(30);
+    stats_clear();
+    @(negedge clk);
+    msg = 1'b1;
+    one_slot(0, 0);
+    awake = 0;
+    for (int s = 0; s < wake_eff() + 1; s++) begin
+      if (sleep_cells != 0) msg = 1'b0;
+      one_slot(0, 0);
+    end
+    msg = 1'b0;
+    check(sleep_cells == 1, $sformatf("message wake: %0d SLEEP cells", sleep_cells));
+    check(ctrl_cells == 1, $sformatf("message wake: %0d dedicated control cells", ctrl_cells));
+    one_slot(0, 0);
+    check(tx_sleep, "message wake: asleep again after its SLEEP cell");
+    run_slots(10);
+    check(ctrl_cells == 1, "message wake: no further control cell");
+  endtask
+
   // Every link is woken before the wake time changes
   task automatic test_random(input int permille, input int wake_slots, input int idle);
     allowed = 1'b0;
@@ -343,6 +368,7 @@ module tb_mqv_link_pm;
     pick          = 1'b0;
     stage         = 1'b0;
     wake          = 1'b0;
+    msg           = 1'b0;
     sent_data     = 1'b0;
     rx_hdr_valid  = 1'b0;
     rx_sleep_cell = 1'b0;
@@ -361,6 +387,7 @@ module tb_mqv_link_pm;
     cfg.wake_slots = 2'd2;
     test_not_allowed();
     test_control_wake();
+    test_message_wake();
     test_random(54, 2, 8);
     test_random(54, 3, 6);
     test_random(200, 1, 8);
