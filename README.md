@@ -83,9 +83,15 @@ AXI4-Stream masters. One clock of 384 MHz drives the whole core.
   arbiter, and for the quiet period grants nothing to the peer and accepts
   nothing from it.
 
-The sleep state machine of one link (`mqv_link_pm`) is built with its own
-unit test but is not instantiated, so links never sleep.
-`doc/known_issues.rst` lists this with every open problem.
+- Link sleep, off after reset: a TX link with nothing to send while the
+  core's measured load is below the sleep level sends a SLEEP cell and
+  raises `lnk_tx_sleep_o`, and wakes in time for its next pick, discharge
+  slot or waiting message. A message that alone wakes a link goes out in
+  one SLEEP cell. The arbiter core orders a shift only while all eight of
+  its TX links are awake, and an RX link behind a sleeping peer ignores
+  `lnk_rx_up_i` until its next cell or 80 slots of silence.
+
+`doc/known_issues.rst` lists every open problem.
 
 ## Layout
 
