@@ -1821,8 +1821,8 @@ away stays in WAKE and then becomes AWAKE.
 A cell picked in slot p departs in slot p + 4, and a TX link takes the cell
 of a slot at phase 0 of the slot before (section 5.2). The state of slot
 p + 2, set at phase 0 of slot p + 1, is therefore the earliest that a pick
-can change, so ``WAKE_SLOTS`` is at most 2 and a value of 3 acts as 2. A sleeping link then always wakes in
-time for the cell, and the first-stage delay of section 6 holds with links
+can change, so ``WAKE_SLOTS`` is at most 2 and a value of 3 acts as 2. A
+sleeping link then always wakes in time for the cell, and the first-stage delay of section 6 holds with links
 asleep. An in-time discharge is held from slot
 T - 6, so every link of every core is awake in a discharge slot. A late
 discharge does not wake a link, and a link in SLEEP or WAKE sends nothing in
@@ -1845,7 +1845,9 @@ that its cells carry (section 12.3).
 A link that has been in SLEEP for 64 slots wakes, sends one SLEEP cell as
 soon as it is AWAKE, and is in SLEEP again from the next slot. This
 keep-alive lets the receiver tell a sleeping peer from a broken link
-(section 15.3), and its SLEEP cell is not a control cell. A change of
+(section 15.3), and its SLEEP cell is not a control cell. With
+``WAKE_SLOTS`` 0 the link sends an IDLE cell in the slot of the wake and the
+SLEEP cell in the next. A change of
 ``WAKE_SLOTS`` acts on wakes that start after it. A cell that departs
 earlier than the new wake time allows makes its link AWAKE in its slot.
 
@@ -1857,8 +1859,8 @@ restart hold a link awake, so a link that wakes for either sends IDLE cells
 once AWAKE, each with the waiting messages, until sleep is allowed again.
 Each IDLE or SLEEP cell that a link sends after a wake for a message, a row
 or a restart and before its next DATA cell is a dedicated control cell,
-counted in ``LNK_CTRL_TX``. Above the sleep
-level no link sleeps, so no dedicated control cell is sent.
+counted in ``LNK_CTRL_TX``. Above the sleep level no link sleeps, so no
+dedicated control cell is sent.
 
 15.3 Receiving a SLEEP cell
 ---------------------------
@@ -1871,8 +1873,8 @@ An RX link that receives a SLEEP cell with a good CRC and dst equal to
 ``core_id_i`` is asleep until the next such cell of any type. While it is
 asleep, silence is not a fault and ``lnk_rx_up_i`` is ignored, so the PHY can
 power down without a link-down event. A cell that ends the sleep is taken
-whatever ``lnk_rx_up_i`` showed with its last beat. A cell with a bad CRC counts as in
-section 5.3. If ``lnk_rx_up_i`` is low when the sleep ends, the link goes
+whatever ``lnk_rx_up_i`` showed with its last beat. A cell with a bad CRC
+counts as in section 5.3. If ``lnk_rx_up_i`` is low when the sleep ends, the link goes
 down as usual. SLEEP cells are counted in ``LNK_SLEEP_RX``.
 
 An RX link that is still asleep at the 80th slot start after its SLEEP cell

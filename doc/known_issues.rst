@@ -302,10 +302,11 @@ design. None of them fails a test on main.
        alone (interface section 15.2) is not in the model.
    * - link sleep
      - A grant or a request waits for a cell that goes anyway for up to
-       ``CTRL_WAIT`` slots, and each control wake then keeps the link awake
-       for ``SLEEP_IDLE`` slots. At uniform 0.1, where every pair carries a
-       cell about every 18 slots in each direction, these wakes take a large
-       share of the slots in which the links could sleep (section 2).
+       ``CTRL_WAIT`` slots, and then wakes the link for ``WAKE_SLOTS`` slots
+       and one SLEEP cell. At uniform 0.1 every pair carries a cell about
+       every 18 slots in each direction, so these wakes are frequent
+       (``chassis_pwr_sleep`` counts 11,089 dedicated control cells in 64
+       links over its 3,000 slots of traffic and the drain).
 
 4 Failing tests
 ===============
