@@ -106,9 +106,24 @@ make target that measured it.
        pipeline stage between the dequeue decode and the allocator, with the
        busy banks known a cycle earlier, which is more than a local register
        stage.
-   * - at 10% uniform load, links asleep in at least 50% of link-slots
-     - 0.00% (``make measure``, run ``uniform 0.1``)
-     - link sleep is not built (section 1)
+   * - at 10% uniform load, at most 25% of bank-cycles enabled
+     - 27.27% (``make measure``, run ``uniform 0.1``, commit ``7573faf``),
+       with 62.11% of link-slots asleep, against a target of at least 50%,
+       which is met
+     - cause not found. The same run before the message wake of interface
+       section 15.2 (commit ``f214c5b``) gave 25.04%, and the figure before
+       credits were wired was 20.35%.
+   * - above 30% load, no dedicated control cells
+     - At 0.3 over the whole run with link sleep on (``make measure``,
+       commit ``7573faf``): uniform 526, bursty 26,292, trans-diagonal 785.
+       The runs at 0.6 and 0.9 were not run with link sleep on.
+     - The count covers the whole run, with the first load period after the
+       commit (measured load 0) and the drain, in which links may sleep.
+       At bursty 0.3 the measured load falls below ``SLEEP_LEVEL`` in the
+       lulls, and links slept in 4.77% of link-slots. Trans-diagonal runs
+       now keep link sleep off, because the discharge model does not hold
+       orders for sleeping links and the 0.3 run with sleep on departed 236
+       cells in another slot than the model's.
    * - ``.ci/run`` in under 15 minutes
      - 26 min 39 s on a clean clone on an 8-core machine, of which about
        9 minutes of builds, 3 minutes of tests and 12 minutes of

@@ -124,15 +124,16 @@ task automatic pwr_measure_start(pattern_e pat, real load);
   join_none
 endtask
 
-// Every measurement run has link sleep on, applied by the run's first
-// commit. It is turned off before the final checks, which compare the
-// counters that run in every slot.
-task automatic pwr_measure_links();
-  apb_write_all(RegPwrCtrl, PwrCtrlLinks);
+// Uniform and bursty measurement runs have link sleep on, applied by the
+// run's first commit. It is turned off before the final checks, which
+// compare the counters that run in every slot. The discharge model does not
+// hold orders for sleeping links, so trans-diagonal runs keep it off.
+task automatic pwr_measure_links(string pattern);
+  if (pattern == "uniform" || pattern == "bursty") apb_write_all(RegPwrCtrl, PwrCtrlLinks);
 endtask
 
-task automatic pwr_measure_wake();
-  pwr_links_wake(pwr_targets ? PwrCtrlBanks : 0);
+task automatic pwr_measure_wake(string pattern);
+  if (pattern == "uniform" || pattern == "bursty") pwr_links_wake(pwr_targets ? PwrCtrlBanks : 0);
 endtask
 
 function automatic void pwr_measure_report();

@@ -1107,7 +1107,7 @@ module mqv_tb_test
         if (!$value$plusargs("load=%f", load)) load = 0.5;
         $display("measure: %s traffic at load %0.2f, %0d warm-up and %0d measured slots", pattern,
                  load, WarmSlots, MeasureSlots);
-        pwr_measure_links();
+        pwr_measure_links(pattern);
         // transdiag_free provisions credits so that they never bind
         if (pattern == "transdiag" || pattern == "transdiag_free") begin
           run_slots    = WarmSlots + MeasureSlots;
@@ -1117,7 +1117,7 @@ module mqv_tb_test
           test_measure(pattern == "bursty" ? PatBursty : PatUniform, load);
         end
         crd_read_ctrl_cells(load);
-        pwr_measure_wake();
+        pwr_measure_wake(pattern);
       end
       "dir_latency":                 test_latency();
       "dir_lengths":                 test_lengths();

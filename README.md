@@ -156,6 +156,8 @@ credit-based admission.
 | uniform at 0.3, 0.6 and 0.9 | 100.000% delivered, mean first-stage delay 9.24, 10.00 and 11.33 slots, equal to the model's; 0 out of order, 0 duplicated | `make measure` |
 | bursty at 0.3, 0.6 and 0.9 | 100.000% delivered, mean first-stage delay 18.19, 28.74 and 50.57 slots, equal to the model's; 0 out of order, 0 duplicated; at 0.9 with the reset `REASM_TIMEOUT`, no packet dropped | `make measure` |
 | uniform at 0.1 with bank sleep on | 100.000% delivered, 0 out of order, 0 duplicated; 20.35% of bank-cycles enabled (target at most 25%); 316 of 200,477 cells late, at most 7 slots against the bound of 10; mean first-stage delay 8.9255 slots, 0.0015 above the model's; links asleep 0% (target at least 50%, link sleep not wired) | `make measure` |
+| uniform at 0.1 with bank and link sleep on, with credits, commit 7573faf | 100.000% delivered, 0 out of order, 0 duplicated; 62.11% of link-slots asleep (target at least 50%); 27.27% of bank-cycles enabled (target at most 25%, missed); mean first-stage delay 24.1046 slots against the model's 24.1044; 110,510 dedicated control cells | `make measure` |
+| uniform, bursty and trans-diagonal at 0.3 with link sleep on, with credits, commit 7573faf | 100.000% delivered; mean first-stage delay equal to the model's; dedicated control cells over the whole run 526, 26,292 and 785 (target 0 above 0.3, listed); the trans-diagonal run departed 236 cells in another slot than the model's, so trans-diagonal runs now keep link sleep off | `make measure` |
 | one 50,000-slot chassis run | 12 min 20 s wall, three runs at once on an idle 8-core machine | `make measure` |
 | Murphi fabric message model | 2,508,280 states, no error, 75 s | `make model` |
 | Murphi discharge staging model | 684,531 states, no error, 19 s | `make model` |
@@ -195,7 +197,7 @@ cores, and the older runs at a load of 25 to 45, where the wall times
 are up to seven times the processor times. The units whose synthesis did not
 finish or was not run are listed in `doc/known_issues.rst`, and
 `doc/architecture.rst` section 4 gives the synthesis settings and the worst
-paths. The link sleep target is not
-met, because link sleep is not wired (`doc/known_issues.rst`). The uniform
+paths. The link sleep figures of commit 7573faf were measured on its
+branch, with four runs at once on a loaded machine. The uniform
 0.1 figure comes from a separate `make measure` run of that entry alone, on a
 loaded machine.
