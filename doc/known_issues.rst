@@ -123,7 +123,8 @@ make target that measured it.
        lulls, and links slept in 4.77% of link-slots. Trans-diagonal runs
        now keep link sleep off, because the discharge model does not hold
        orders for sleeping links and the 0.3 run with sleep on departed 236
-       cells in another slot than the model's.
+       cells in another slot than the model's. With link sleep off the 0.3
+       run passes every check (commit ``ec899e1``).
    * - ``.ci/run`` in under 15 minutes
      - 26 min 39 s on a clean clone on an 8-core machine, of which about
        9 minutes of builds, 3 minutes of tests and 12 minutes of
