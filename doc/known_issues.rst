@@ -32,26 +32,20 @@ complete in this release. The table gives the effect of each.
        ``mqv_restart``. The restart logic inside the other units has no
        mutant row.
    * - link sleep (interface sections 15.1 to 15.3)
-     - Every TX link is always awake and ``lnk_tx_sleep_o`` stays 0.
-       ``PWR_CTRL.link_sleep``, ``SLEEP_IDLE``, ``WAKE_SLOTS`` and
-       ``SLEEP_LEVEL`` have no effect, and ``LNK_SLEEP_SLOTS``,
-       ``LNK_SLEEP_TX``, ``LNK_CTRL_TX`` and ``LNK_SLEEP_RX`` read 0. The
-       measured load is built and reads in ``PWR_STATUS``. The sleep and
-       wake state machine of one link, with the keep-alive and the RX sleep
-       limit, is built in ``mqv_link_pm`` and passes ``unit_link_pm``, but is
-       not instantiated: it needs hooks in the TX link for a quiet slot and
-       the SLEEP cell type, and an input of the arbiter engine that holds
-       orders while an arbiter link sleeps (finding R1). Its slot is the slot
-       of its own phase 0, while the TX link takes a cell at phase 0 of the
-       slot before, so the wiring must feed it one slot early and limit
-       ``WAKE_SLOTS`` to 2. Finding R1 with
-       sleeping links and the control wakes at the links (case S1) are not
-       exercised in the chassis.
+     - Built in ``mqv_link_pm``, ``mqv_link_tx`` and ``mqv_link_rx`` and
+       wired into ``mqv_core``, with the arbiter's hold of orders while one
+       of its TX links sleeps. The discharge reference model does not hold
+       orders for sleeping links, so ``chassis_pwr_sleep_arb`` checks the
+       same-shift assertion, misroutes and delivery but not the discharge
+       slots or departure slots against the model. No chassis test lowers
+       ``lnk_rx_up_i`` behind a sleeping link or keeps a sleeping link
+       silent for 80 slots, so the RX rules of interface section 15.3 are
+       exercised only through ``unit_link_pm`` and the keep-alive.
    * - clock gates of the TX and RX links and of the egress side of the
        host channels (interface section 15.7)
-     - Not placed. ``CLK_HOLD`` and bits 7:0 of ``CLK_HOLD_UNIT`` have no
-       effect, and bits 23:16 hold only the ingress side of each host
-       channel. The gates of the ingress banks, the ingress side of the host
+     - Not placed. ``CLK_HOLD`` keeps a TX link out of sleep but holds no
+       clock gate, bits 7:0 of ``CLK_HOLD_UNIT`` have no effect, and bits
+       23:16 hold only the ingress side of each host channel. The gates of the ingress banks, the ingress side of the host
        channels and the arbiter engine are built, and ``unit_clkgate``
        compares gated and held copies of the host ingress and the arbiter
        cycle by cycle.
@@ -106,9 +100,25 @@ make target that measured it.
        section 4). It still runs from a dequeue request through the decode
        and the allocator into the link RAM write data, and from the ports
        through both into ``cell_ready_o``, which has only 40% of the period.
-   * - at 10% uniform load, links asleep in at least 50% of link-slots
-     - 0.00% (``make measure``, run ``uniform 0.1``)
-     - link sleep is not built (section 1)
+   * - at 10% uniform load, at most 25% of bank-cycles enabled
+     - 27.27% (``make measure``, run ``uniform 0.1``, commit ``7573faf``),
+       with 62.11% of link-slots asleep, against a target of at least 50%,
+       which is met
+     - cause not found. The same run before the message wake of interface
+       section 15.2 (commit ``f214c5b``) gave 25.04%, and the figure before
+       credits were wired was 20.35%.
+   * - above 30% load, no dedicated control cells
+     - At 0.3 over the whole run with link sleep on (``make measure``,
+       commit ``7573faf``): uniform 526, bursty 26,292, trans-diagonal 785.
+       The runs at 0.6 and 0.9 were not run with link sleep on.
+     - The count covers the whole run, with the first load period after the
+       commit (measured load 0) and the drain, in which links may sleep.
+       At bursty 0.3 the measured load falls below ``SLEEP_LEVEL`` in the
+       lulls, and links slept in 4.77% of link-slots. Trans-diagonal runs
+       now keep link sleep off, because the discharge model does not hold
+       orders for sleeping links and the 0.3 run with sleep on departed 236
+       cells in another slot than the model's. With link sleep off the 0.3
+       run passes every check (commit ``ec899e1``).
    * - ``.ci/run`` in under 15 minutes
      - 26 min 39 s on a clean clone on an 8-core machine, of which about
        9 minutes of builds, 3 minutes of tests and 12 minutes of
@@ -362,6 +372,29 @@ design. None of them fails a test on main.
        reaches the core's reset synchroniser. It was not traced. The run of one ``+seed`` also changes with the build:
        ``+seed=1`` of ``chassis_dis_reset_order`` hung on the chassis build
        before the progress counts and passes on the build with them.
+   * - link sleep
+     - A link learns of a static pick from the dispatcher's dequeue
+       request. A request that the buffer manager holds across a slot start
+       counts as a second pick, so the link stays awake one slot longer
+       than it needs to.
+   * - link sleep
+     - A link that the arbiter core keeps awake for a full shift or a
+       discharge in its window sends IDLE cells that carry the decision,
+       but interface section 15.2 counts dedicated control cells only after
+       a control wake, a row change or a restart, so these are not counted
+       in ``LNK_CTRL_TX``.
+   * - link sleep, protocol model
+     - The Murphi model of interface section 15.9 wakes a link for a control
+       cause and lets it send IDLE cells until it sleeps again. The SLEEP
+       cell that carries the waiting messages after a wake for messages
+       alone (interface section 15.2) is not in the model.
+   * - link sleep
+     - A grant or a request waits for a cell that goes anyway for up to
+       ``CTRL_WAIT`` slots, and then wakes the link for ``WAKE_SLOTS`` slots
+       and one SLEEP cell. At uniform 0.1 every pair carries a cell about
+       every 18 slots in each direction, so these wakes are frequent
+       (``chassis_pwr_sleep`` counts 11,089 dedicated control cells in 64
+       links over its 3,000 slots of traffic and the drain).
 
 4 Failing tests
 ===============

@@ -4,7 +4,10 @@
 
 module mqv_link_pm
   import mqv_pkg::*;
-(
+#(
+    parameter int unsigned PickSlots  = 3,
+    parameter int unsigned StageSlots = StageLeadSlots - 1
+) (
     input  logic         clk_i,
     input  logic         rst_ni,
     input  mqv_pwr_cfg_t cfg_i,
@@ -15,6 +18,7 @@ module mqv_link_pm
     input  logic         pick_i,
     input  logic         stage_i,
     input  logic         wake_i,
+    input  logic         msg_i,
     input  logic         sent_data_i,
     output logic         quiet_o,
     output logic         sleep_cell_o,
@@ -33,8 +37,7 @@ module mqv_link_pm
   // Parameters and types
   // ==========================================================================
 
-  localparam int unsigned PickSlots = 4;
-  localparam int unsigned StageSlots = StageLeadSlots;
+  localparam int unsigned WakeMax = 2;
   localparam int unsigned KeepSlots = 64;
   localparam int unsigned SilentSlots = 80;
   localparam int unsigned KeepBits = $clog2(KeepSlots + 1);
@@ -53,6 +56,18 @@ module mqv_link_pm
     cfg_i.bank_sleep, cfg_i.sleep_level, cfg_i.quiet, cfg_i.bank_wake, cfg_i.bank_fill,
     cfg_i.bank_min, cfg_i.bank_hold
   };
+
+  // ==========================================================================
+  // Wake time
+  // ==========================================================================
+
+  // The slot here is the slot that the TX link sends, one ahead of the core
+  // slot, because the link takes its cell at phase 0 of the slot before. A
+  // pick reaches this block at the edge of slot p + 2 at the earliest, so a
+  // WAKE_SLOTS of 3 acts as 2.
+  logic [1:0] wake_slots;
+
+  assign wake_slots = (cfg_i.wake_slots > 2'(WakeMax)) ? 2'(WakeMax) : cfg_i.wake_slots;
 
   // ==========================================================================
   // Departures and discharge slots ahead
@@ -120,12 +135,12 @@ module mqv_link_pm
   always_comb begin
     due_soon = 1'b0;
     for (int unsigned k = 0; k < PickSlots; k++) begin
-      if (k <= 32'(cfg_i.wake_slots) && pend_d[k]) begin
+      if (k <= 32'(wake_slots) && pend_d[k]) begin
         due_soon = 1'b1;
       end
     end
     for (int unsigned k = 0; k <= StageSlots; k++) begin
-      if (k <= 32'(cfg_i.wake_slots) && dis_d[k]) begin
+      if (k <= 32'(wake_slots) && dis_d[k]) begin
         due_soon = 1'b1;
       end
     end
@@ -141,9 +156,9 @@ module mqv_link_pm
 
     unique case (state_q)
       PmSleep: begin
-        go_wake = due_soon || stay_awake || (32'(asleep_q) >= KeepSlots);
+        go_wake = due_soon || stay_awake || msg_i || (32'(asleep_q) >= KeepSlots);
         keep_d  = !due_soon && !stay_awake;
-        ctrl_d  = !due_soon && wake_i;
+        ctrl_d  = !due_soon && (wake_i || msg_i);
       end
       PmWake: begin
         if (wake_left_q == '0) begin
@@ -156,15 +171,18 @@ module mqv_link_pm
     endcase
 
     if (go_wake) begin
-      if (cfg_i.wake_slots == '0) begin
+      if (wake_slots == '0) begin
         state_d = PmAwake;
       end else begin
         state_d     = PmWake;
-        wake_left_d = cfg_i.wake_slots - 2'd1;
+        wake_left_d = wake_slots - 2'd1;
       end
     end
 
-    // SLEEP cell in place of an IDLE cell, in the slot that would be awake
+    // SLEEP cell in place of an IDLE cell, in the slot that would be awake.
+    // A link woken only by a waiting message sends it in a SLEEP cell at
+    // once, as after the keep-alive, because a waiting message holds no
+    // link awake.
     if (state_d == PmAwake && !go_wake && may_sleep && !wake_i && !due_soon &&
         (pend_d == '0) && (idle_q >= idle_need || keep_q)) begin
       go_sleep = 1'b1;
@@ -214,7 +232,7 @@ module mqv_link_pm
         wake_left_q <= wake_left_d;
         idle_q      <= idle_d;
         keep_q      <= (go_sleep || data_now || wake_i) ? 1'b0 : keep_d;
-        ctrl_q      <= (data_now || go_sleep) ? 1'b0 : ctrl_d;
+        ctrl_q      <= (data_now || sent_data_i || go_sleep) ? 1'b0 : ctrl_d;
         if (state_d == PmSleep && !go_wake) begin
           asleep_q <= asleep_q + KeepBits'(1);
         end else begin
@@ -230,8 +248,8 @@ module mqv_link_pm
   assign tx_sleep_o = slot_edge_i ? (state_d == PmSleep && !go_wake) : (state_q == PmSleep);
   assign sleep_slot_o = slot_edge_i && state_d == PmSleep && !go_wake;
   assign sleep_tx_o = slot_edge_i && go_sleep;
-  assign ctrl_tx_o    = slot_edge_i && state_d == PmAwake && !data_now && (ctrl_q || ctrl_d) &&
-      !keep_q;
+  assign ctrl_tx_o    = slot_edge_i && state_d == PmAwake && !data_now && !sent_data_i &&
+      (ctrl_q || ctrl_d);
 
   // ==========================================================================
   // RX sleep

@@ -1195,6 +1195,7 @@ module mqv_tb_test
         $display("measure: %s traffic at load %0.2f, %0d warm-up and %0d measured slots%s",
                  pattern, load, warm_slots, measure_slots,
                  measure_small ? $sformatf(", %0d-cell egress buffer", EbufCells) : "");
+        pwr_measure_links(pattern);
         // transdiag_free provisions credits so that they never bind
         if (measure_small) begin
           test_measure_small(pattern == "bursty" ? PatBursty :
@@ -1207,6 +1208,7 @@ module mqv_tb_test
           test_measure(pattern == "bursty" ? PatBursty : PatUniform, load);
         end
         crd_read_ctrl_cells(load);
+        pwr_measure_wake(pattern);
       end
       "dir_latency":                 test_latency();
       "dir_lengths":                 test_lengths();
@@ -1220,7 +1222,8 @@ module mqv_tb_test
           "rst_link_short", "rst_link_long", "rst_crc_rate", "rst_crc_burst", "rst_dis_drop",
           "rst_core", "rst_arb", "rst_reset_down", "rst_fabric", "pwr_reset":
       rst_select(test_name);
-      "pwr_banks", "pwr_regs": pwr_select(test_name);
+      "pwr_banks", "pwr_regs", "pwr_sleep_uniform", "pwr_sleep_arbiter", "pwr_sleep_oneway":
+      pwr_select(test_name);
       "crd_small_uniform", "crd_small_bursty", "crd_small_transdiag", "crd_stall", "crd_one_om",
           "crd_short_pkts", "crd_deep_voq", "crd_dis_skew", "crd_fill", "crd_lost_grant",
           "crd_td_free":

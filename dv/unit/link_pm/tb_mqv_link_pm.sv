@@ -19,6 +19,7 @@ module tb_mqv_link_pm;
   logic         pick;
   logic         stage;
   logic         wake;
+  logic         msg;
   logic         sent_data;
   logic         quiet;
   logic         sleep_cell;
@@ -43,6 +44,7 @@ module tb_mqv_link_pm;
       .pick_i         (pick),
       .stage_i        (stage),
       .wake_i         (wake),
+      .msg_i          (msg),
       .sent_data_i    (sent_data),
       .quiet_o        (quiet),
       .sleep_cell_o   (sleep_cell),
@@ -80,8 +82,9 @@ module tb_mqv_link_pm;
   // Slot model
   // ==========================================================================
 
-  // A pick in slot p departs in slot p + 4 and a staged discharge in slot
-  // p + 6. Each slot is one edge cycle and three more.
+  // Slots are those that the TX link sends, one ahead of the core slot. A
+  // pick in slot p departs in slot p + 3 and a staged discharge in slot
+  // p + 5. Each slot is one edge cycle and three more.
   longint slot;
   bit     depart_at  [longint];
   bit     dis_at     [longint];
@@ -97,6 +100,10 @@ module tb_mqv_link_pm;
   bit     prev_sleep;
   int     sleep_run;
   int     sleep_run_max;
+
+  function automatic int wake_eff();
+    return (cfg.wake_slots > 2) ? 2 : int'(cfg.wake_slots);
+  endfunction
 
   task automatic one_slot(input bit do_pick, input bit do_stage);
     // Phase 0: the edge
@@ -116,8 +123,8 @@ module tb_mqv_link_pm;
     pick = do_pick;
     @(negedge clk);
     pick = 1'b0;
-    if (do_pick) depart_at[slot+4] = 1;
-    if (do_stage) dis_at[slot+6] = 1;
+    if (do_pick) depart_at[slot+3] = 1;
+    if (do_stage) dis_at[slot+5] = 1;
     slot++;
   endtask
 
@@ -129,7 +136,7 @@ module tb_mqv_link_pm;
         check(!quiet && !sleep_cell, $sformatf("departure in slot %0d meets a quiet link", slot));
         // A wake for this cell started exactly WAKE_SLOTS before it
         if (wake_slot >= 0 && was_asleep) begin
-          check(slot - wake_slot >= cfg.wake_slots, $sformatf(
+          check(slot - wake_slot >= wake_eff(), $sformatf(
                 "departure %0d only %0d slots after the wake", slot, slot - wake_slot));
         end
       end
@@ -202,7 +209,7 @@ module tb_mqv_link_pm;
   endtask
 
   // One pick on a sleeping link: lnk_tx_sleep_o falls exactly WAKE_SLOTS
-  // slots before the departure
+  // slots before the departure, and a WAKE_SLOTS of 3 acts as 2
   task automatic test_wake_for_data(input int wake_slots);
     longint depart;
     longint fall;
@@ -210,13 +217,13 @@ module tb_mqv_link_pm;
     run_slots(20);
     check(tx_sleep, "asleep before the pick");
     one_slot(1, 0);
-    depart = slot + 3;
+    depart = slot + 2;
     fall   = -1;
     while (slot <= depart + 1) begin
       if (fall < 0 && !tx_sleep) fall = slot - 1;
       one_slot(0, 0);
     end
-    check(fall == depart - wake_slots || (wake_slots == 0 && fall == depart), $sformatf(
+    check(fall == depart - wake_eff() || (wake_slots == 0 && fall == depart), $sformatf(
           "WAKE_SLOTS %0d: sleep fell in slot %0d for departure %0d", wake_slots, fall, depart));
   endtask
 
@@ -246,13 +253,36 @@ module tb_mqv_link_pm;
     wake = 1'b1;
     one_slot(0, 0);
     wake = 1'b0;
-    run_slots(int'(cfg.wake_slots) + 1);
+    run_slots(wake_eff() + 1);
     check(!tx_sleep && !quiet, "control wake: awake");
     run_slots(20);
     check(tx_sleep, "control wake: asleep again");
     check(ctrl_cells == int'(cfg.sleep_idle) + 1, $sformatf(
           "control wake: %0d dedicated control cells, SLEEP_IDLE %0d", ctrl_cells,
           cfg.sleep_idle));
+  endtask
+
+  // A waiting message wakes the link for one SLEEP cell, which carries it
+  // and counts as a dedicated control cell
+  task automatic test_message_wake();
+    int awake;
+    run_slots(30);
+    stats_clear();
+    @(negedge clk);
+    msg = 1'b1;
+    one_slot(0, 0);
+    awake = 0;
+    for (int s = 0; s < wake_eff() + 1; s++) begin
+      if (sleep_cells != 0) msg = 1'b0;
+      one_slot(0, 0);
+    end
+    msg = 1'b0;
+    check(sleep_cells == 1, $sformatf("message wake: %0d SLEEP cells", sleep_cells));
+    check(ctrl_cells == 1, $sformatf("message wake: %0d dedicated control cells", ctrl_cells));
+    one_slot(0, 0);
+    check(tx_sleep, "message wake: asleep again after its SLEEP cell");
+    run_slots(10);
+    check(ctrl_cells == 1, "message wake: no further control cell");
   endtask
 
   // Every link is woken before the wake time changes
@@ -338,6 +368,7 @@ module tb_mqv_link_pm;
     pick          = 1'b0;
     stage         = 1'b0;
     wake          = 1'b0;
+    msg           = 1'b0;
     sent_data     = 1'b0;
     rx_hdr_valid  = 1'b0;
     rx_sleep_cell = 1'b0;
@@ -356,6 +387,7 @@ module tb_mqv_link_pm;
     cfg.wake_slots = 2'd2;
     test_not_allowed();
     test_control_wake();
+    test_message_wake();
     test_random(54, 2, 8);
     test_random(54, 3, 6);
     test_random(200, 1, 8);
