@@ -71,12 +71,21 @@ elab:
 # ============================================================================
 
 # Unit builds keep one object per generated file, so that a mutant
-# recompiles only the files it changes.
+# recompiles only the files it changes. The egress buffer unit is verilated
+# without the DFG pass, because it adds and drops class members there for a
+# one-line change, and a changed class header recompiles the whole unit.
+UNIT_FLAGS_ebm := -fno-dfg
+
+# Units whose test sequence is built at -O0 (dv/scripts/big_files.mk),
+# because it is most of their code and little of their run time
+SEQ_UNITS := ebm
+SEQ_FLAGS  = $(if $(filter $(1),$(SEQ_UNITS)),-MAKEFLAGS $(BIG_FILES) -MAKEFLAGS BIG_SEQUENCE=1)
 
 .SECONDEXPANSION:
 $(BUILD)/unit/%/sim: dv/unit/%/files.f $$(wildcard dv/unit/$$*/*.sv) $(wildcard rtl/*.sv)
 	@mkdir -p $(BUILD)/unit/$* $(CPU_DIR)
-	+$(VERILATOR) $(SIM_FLAGS) --output-groups 0 --top-module tb_mqv_$* -f dv/unit/$*/files.f \
+	+$(VERILATOR) $(SIM_FLAGS) $(UNIT_FLAGS_$*) $(call SEQ_FLAGS,$*) --output-groups 0 \
+	  --top-module tb_mqv_$* -f dv/unit/$*/files.f \
 	  dv/unit/$*/tb_mqv_$*.sv --Mdir $(BUILD)/unit/$* -o sim >$(BUILD)/unit_$*.build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/unit_$*.build.log; exit 1; }; $(call cpu_record,build_unit_$*)
 
