@@ -78,7 +78,7 @@ UNIT_FLAGS_ebm := -fno-dfg
 
 # Units whose test sequence is built at -O0 (dv/scripts/big_files.mk),
 # because it is most of their code and little of their run time
-SEQ_UNITS := ebm
+SEQ_UNITS := dispatch ebm
 SEQ_FLAGS  = $(if $(filter $(1),$(SEQ_UNITS)),-MAKEFLAGS $(BIG_FILES) -MAKEFLAGS BIG_SEQUENCE=1)
 
 .SECONDEXPANSION:
