@@ -35,8 +35,8 @@ CHASSIS_FLAGS := --cc --exe --main --hierarchical dv/tb/mqv_tb_core_wrap.vlt
 CORE_WRAP     := Vmqv_tb_core_wrap
 
 # The chassis testbench builds its files over 4 MiB, the test sequence, at
-# -O0, because the core takes nearly all of a chassis test's time. The unit
-# builds keep -O1, because there the sequence is the test's own hot loop.
+# -O0, because the core takes nearly all of a chassis test's time. Unit
+# builds do so only where the sequence is little of the test's time.
 BIG_FILES     := --file=$(CURDIR)/dv/scripts/big_files.mk
 
 # Processor seconds (user and system) of a recipe's own commands, which the

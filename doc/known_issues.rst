@@ -119,20 +119,19 @@ make target that measured it.
      - 26 min 39 s on a clean clone on an 8-core machine, of which about
        9 minutes of builds, 3 minutes of tests and 12 minutes of
        ``make mutants`` (``.ci/run``)
-     - The chassis model builds in 6 min 40 s and every chassis test takes
-       under 72 s, but most of the time is gcc on the generated C++ of the
-       units, and the mutant rows of the egress buffer and the link
-       recompile much of their unit (section 5). Measured on two cores of a
-       loaded machine, the link unit builds in 421 s and the egress buffer
-       unit in 683 s of processor time, and a link mutant row takes 103 to
-       181 s, of which 37 s are Verilator and the rest the recompile of
-       every file of the changed module (``make unit``, ``make mutants``).
-       On two cores the processor time of a run, 12,000 to 12,800 s with
-       the chassis test sequence built at ``-O0``, gives at least 100
-       minutes, where the target is under an hour. A run under
-       ``taskset -c 0,1`` on a loaded machine was stopped after 101 minutes
-       in the unit builds, so no two-core figure was measured
-       (``doc/test_plan.rst`` section 9.3).
+     - Most of the time is gcc on generated C++ and the chassis tests,
+       whose run time is mostly the core built at ``-O2``. The last
+       ``.ci/run`` on a clean clone of commit ``aef6bc7`` took 40 min 53 s
+       on eight cores of the loaded machine, with about 7,560 s of processor
+       time, which gives over an hour on two cores. Building the test
+       sequences of the egress buffer and dispatcher units at ``-O0``, and
+       verilating the egress buffer unit without DFG, take an estimated
+       900 to 1,500 s of processor time off that (``make unit``, ``make
+       mutants``, ``doc/test_plan.rst`` section 9.3.1). A two-core run is
+       then estimated at 50 to 55 minutes (up to 62), and was not measured.
+       The two chassis builds, the chassis tests and the mutant rows that
+       recompile much of the link or the egress buffer unit remain the
+       largest costs (section 5).
 
 3 Weaknesses found by tests, probes and review
 ==============================================
@@ -395,15 +394,18 @@ jobs and the largest single cost of a CI run. The costs below remain.
    * - link (M14, M15, M17, M18, M44, M45)
      - About 40 of the 100 generated C++ files are recompiled, because each
        of the 64 TX instances of the link testbench carries the changed
-       line. A row takes 120 to 290 s of processor time, 1,200 s in all.
-   * - egress buffer (M24 to M26)
-     - Verilator's DFG pass adds or drops member temporaries, so a header
-       changes and the whole unit is recompiled, at about 620 s of
-       processor time per row and 1,860 s in all (40% of the run).
-       Verilating the unit with ``-fno-dfg`` leaves the headers unchanged
-       for M24 (5 of 131 files differ), but M25 and M26 still change the
-       class header (with 11 and 18 files), so the option would save one
-       whole-unit recompile. The unit builds do not use it yet.
+       line (44 of 110 files for M14, 62 for M18), and M17 changes a class
+       header. A row takes 120 to 290 s of processor time, 1,200 s in all.
+       Verilated with ``-fno-inline`` and ``-fno-dfg``, M14 changes 5 of
+       131 files and M18 32, but ``unit_link`` then fails from cycle 0
+       (core 1 link 0 active in reset), so the options are not used. Which
+       of the two changes the outcome was not found.
+   * - egress buffer (M25, M26)
+     - Each row changes a class header, so the whole unit is recompiled.
+       With the test sequence at ``-O0`` that takes 350 and 324 s of processor
+       time per row, where it took about 620 s before. The unit is
+       verilated with ``-fno-dfg``, which keeps M24 to 5 changed files
+       (33 s of processor time).
    * - dispatcher and arbiter
      - Verilator itself takes 20 to 35 s of processor time per row.
    * - M11

@@ -1066,6 +1066,84 @@ ccache when it is installed. On a fresh clone it serves only the runtime
 library of Verilator, which every build compiles with the same flags, so
 each unit build after the first takes three objects from the cache.
 
+A changed class header makes a row recompile every file of its unit. The
+egress buffer unit is therefore verilated with ``-fno-dfg``, because the DFG
+pass adds and drops class members for a one-line change there. The table
+below gives the generated files that each egress buffer row changes, from
+Verilator runs of the unit on commit ``aef6bc7``.
+
+.. list-table:: Generated files changed by the egress buffer rows
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Row
+     - With DFG (157 files)
+     - With ``-fno-dfg`` (159 files)
+   * - M23
+     - 2
+     - 1
+   * - M24
+     - 16, class header changed
+     - 5
+   * - M25
+     - 11, class header changed
+     - 12, class header changed
+   * - M26
+     - 22, two class headers changed
+     - 22, two class headers changed
+   * - M27
+     - 2
+     - 2
+
+M25 turns an increment into a constant, so Verilator removes its variable,
+and M26 changes the headers of the testbench class and of the master's
+class. No other option was tried for them.
+
+The test sequence of a unit testbench is built like the chassis sequence,
+at the level of the slow files (``-O0``) and with their precompiled header
+(``dv/scripts/big_files.mk``), in the units listed in ``SEQ_UNITS`` of the
+Makefile. It is selected as every generated file that holds code of an
+initial block's coroutine. The table below gives the share of the
+sequence in each unit's generated code and the unit test's processor time,
+built as on commit ``aef6bc7``, which decided the list.
+
+.. list-table:: Test sequence share of the unit builds
+   :header-rows: 1
+   :widths: 20 30 25 25
+
+   * - Unit
+     - Sequence of all C++
+     - Sequence files
+     - Test
+   * - ebm
+     - 79 of 89 MB
+     - 113 of 145
+     - 2.7 s
+   * - dispatch
+     - 48 of 58 MB
+     - 37 of 63
+     - 6.2 s
+   * - regs
+     - 7.0 of 10.6 MB
+     - 11 of 23
+     - 0.2 s
+   * - ecs
+     - 9.4 of 14.6 MB
+     - 4 of 20
+     - 19 s
+   * - reseq
+     - 5.3 of 17.5 MB
+     - 11 of 38
+     - 6.9 s
+   * - credit
+     - 4.0 of 4.8 MB
+     - 1 of 9
+     - 2.5 s
+   * - other units
+     - under 3 MB each
+     - 1 to 5
+     - 0.2 to 7.6 s
+
 ``.ci/run`` runs ``make ci``, which starts the steps in this order: the
 chassis build and its tests, the small chassis build and its tests, lint,
 elaboration, the unit builds and unit tests, and the mutant rows. The test
@@ -1079,113 +1157,117 @@ rows.
 9.3.1 Processor time of each step
 .................................
 
-The table below gives the processor time (user and system) of each CI step,
-measured before the restart unit and its tests were added. Each step was timed on its own with ``JOBS=2`` under ``nice -n 10``
-and a cold compiler cache, on the shared eight-core machine at a load
-average of 30 to 46, so wall times are not given.
+The table below gives the processor time (user and system) of the CI steps
+before and after the changes above. Each step was run on its own with
+``JOBS=3`` under ``nice``, with an empty private compiler cache, on the
+shared eight-core machine at a load average of 26 to 36, so wall times are
+not given. "Before" is commit ``aef6bc7`` and "after" is commit
+``6851a0b``. Figures marked "earlier" come from the previous revision of
+this section (``JOBS=2``, load 30 to 46) and from ``doc/known_issues.rst``
+section 5, and were not taken again. A unit build's "before" figure is
+Verilator's own report plus a cold ``make`` of its generated C++, and the
+unit tests were timed on the build of that commit.
 
 .. list-table:: Processor time of the CI steps
    :header-rows: 1
-   :widths: 45 20 35
+   :widths: 34 22 22 22
 
    * - Step
-     - Processor time
+     - Before
+     - After
      - Make target
    * - lint
-     - 43 s
+     - 49 s
+     - unchanged
      - ``make lint``
    * - elaboration
-     - 364 s
+     - 219 s, of which 84 s in ``check`` and 60 s in ``opt_clean``
+     - unchanged
      - ``make elab``
-   * - chassis, Verilator for the core block and the testbench
-     - 135 s
+   * - chassis build, Verilator, core at ``-O2``, testbench at ``-O1``,
+       sequence at ``-O0``
+     - earlier 135, 485, 282 and 45 s
+     - sequence file 25 s with the slow files' precompiled header (gcc
+       alone), the rest not run
      - ``make chassis``
-   * - chassis, core at ``-O2`` (120 files)
-     - 485 s
-     - ``make chassis``
-   * - chassis, testbench at ``-O1`` without the test sequence (85 files)
-     - 282 s
-     - ``make chassis``
-   * - chassis, test sequence file (10 MB, one coroutine) at ``-O1``
-     - over 634 s, not finished
-     - ``make chassis``
-   * - the same file at ``-O0``
-     - 39 s
-     - gcc alone
-   * - small chassis, Verilator
-     - 132 s
+   * - small chassis build
+     - earlier the same less the cached testbench files
+     - not run
      - ``make chassis_small``
-   * - small chassis, core at ``-O2``
-     - over 193 s for 30 of 120 files, not finished
-     - ``make chassis_small``
-   * - unit builds of arbiter, clkgate, credit, dispatch, ingress, link,
-       link_pm, regs, reseq and segmenter
-     - 176, 258, 45, 473, 84, 355, 10, 178, 130 and 27 s
-     - ``make unit``
    * - unit build of ebm
-     - over 941 s for 100 of 121 files, not finished
+     - 687 s
+     - 340 s
      - ``make unit``
-   * - unit builds of ecs, ibm and restart
-     - not run
+   * - unit build of dispatch
+     - 323 s
+     - 190 s
      - ``make unit``
-   * - model self-test, build and run
-     - 58 s
-     - Verilator with the flags of ``make unit``
-   * - ``unit_arbiter``
-     - 5 s
+   * - unit build of arbiter
+     - 114 s
+     - unchanged
+     - ``make unit``
+   * - other unit builds
+     - earlier clkgate 258, credit 45, ingress 84, link 355, link_pm 10,
+       regs 178, reseq 130 and segmenter 27 s
+     - unchanged
+     - ``make unit``
+   * - ``unit_ebm``
+     - 2.7 s
+     - 16 s
      - ``make test``
-   * - other unit tests, chassis tests and mutant rows
-     - not run
-     - ``make test``, ``make mutants``
+   * - ``unit_dispatch``
+     - 6.2 s
+     - 8 s
+     - ``make test``
+   * - the other 12 unit tests and the model self-test
+     - 48 s in all
+     - unchanged
+     - ``make test``
+   * - mutant row M24
+     - earlier about 620 s
+     - 33 s
+     - ``make mutants``
+   * - mutant row M25
+     - earlier about 620 s
+     - 350 s
+     - ``make mutants``
+   * - mutant row M26
+     - earlier about 620 s
+     - 324 s
+     - ``make mutants``
+   * - mutant rows M10 and M12
+     - earlier 20 to 35 s of Verilator each
+     - 33 and 43 s
+     - ``make mutants``
 
-The small chassis build takes nothing of its core from the cache of the
-full build, because the egress buffer size changes every generated file of
-the core. Its ``EbufCells`` is a field of the core's configuration struct,
-so the two builds cannot share one verilated core without a change to the
-RTL's parameters.
+The rows of the egress buffer unit still pass as killed, and so do M10 and
+M12. The egress buffer sequence runs slower at ``-O0`` (16 s against 2.7 s
+for ``unit_ebm``), which costs about 13 s in each run of the unit's test.
 
-The generated code of the arbiter unit was also built at ``-O0``. It took
-112 s against 146 s at ``-O1``, but the test took 28 s against 5 s. A mutant
-row recompiles only a few files and runs the test once, so the unit builds
-stay at ``-O1``.
+The two-core wall time of ``make ci`` was estimated from these figures and
+from the last ``.ci/run`` on a clean clone of commit ``aef6bc7``, which
+took 40 min 53 s on eight cores of the loaded machine, with about 7,020 s
+of user and 540 s of system time. Because every step draws from one pool,
+both cores stay busy while two jobs are ready, so a run takes at least half
+the total processor time and at most that plus half the longest chain of
+dependent jobs. The longest chain is the chassis build and its longest
+test: 135 s of Verilator, half of 485 s for the core and of 327 s for the
+testbench, and up to 220 s for a chassis test, about 13 minutes in all.
 
-The two-core wall time of ``make ci`` was estimated from these figures.
-Because every step draws from one pool, both cores stay busy while two jobs
-are ready, and the run takes at least half the total processor time and at
-most that plus half the longest chain of dependent jobs. The longest chain is
-the chassis build and its longest test: 135 s of Verilator, half of 485 s
-for the core, over 634 s for the test sequence file and up to 110 s for a
-chassis test (the longest on main), about 18 minutes in all. That is well
-below half the total, so the total decides. The measured builds, lint and
-elaboration come to at least 6,210 s, counting the small chassis as equal to
-the full one. With 5,612 s for the mutant rows on main, the total is at
-least 197 minutes before the tests and three unit builds are counted, which
-gives at least 98 minutes on two cores. That is inside the 120 minutes that
-a CI run may take, but not under an hour. The figures were taken under a
-load of 30 to 46 on eight cores and are likely high, so the run on two cores
-must be measured to confirm them.
-
-The test sequence file of the chassis testbench, and any other generated
-file over 4 MiB in a chassis build, is now built at ``-O0``
-(``dv/scripts/big_files.mk``). It compiles in about 45 s instead of 720 to
-1,020 s of processor time, and the chassis tests showed no measurable cost
-(``chassis_uniform`` 64 and 62 s at ``-O0`` against 61 and 61 s at ``-O1``,
-``chassis_dis_td30`` 79 against 87 s, ``crd_td_free`` 80 against 86 s, on a
-machine at a load of 20 to 30). The unit test sequences stay at ``-O1``,
-because the sequence is the unit test's own hot loop: at ``-O0`` the
-sequence file of ``unit_ecs`` compiled in 21 s instead of 83 s, but the test
-took 80 s of processor time instead of 50 s. The small chassis is built
-after the full one, so that the 108 of its 111 testbench files that are the
-same come from the compiler cache (not yet seen in a CI run).
-
-With these changes the processor time of ``make ci`` is estimated at 12,000
-to 12,800 s, at least 100 minutes on two cores, so the target of an hour on
-two cores is missed (``doc/known_issues.rst`` section 2). A run under
-``taskset -c 0,1`` on a machine at a load of 20 to 30 had finished lint,
-elaboration, the full chassis and ten unit builds after 101 minutes and was
-stopped, so no two-core figure was measured. The remaining cost is the tests
-(about 3,400 s, mostly the core at ``-O2``), the mutant rows (about 5,600 s)
-and the unit builds (over 3,000 s).
+The changes save 347 s on the egress buffer unit build, 133 s on the
+dispatcher unit build, 587 s on M24, 270 s on M25 and 296 s on M26, 1,633 s
+in all, and the slower sequences add about 100 s over the unit tests, the
+unmutated runs and the rows of the two units. These figures were taken at a
+load of 26 to 36. The same method put the whole run at 12,000 to 12,800 s
+of processor time, against the 7,560 s of the CI run, so in that run's terms
+the net saving lies between 900 and 1,500 s. The total then comes to 6,000
+to 6,600 s, which gives an estimated 50 to 55 minutes on two cores, or up
+to 62 minutes if the chassis chain ends last. A run under ``taskset -c
+0,1`` on a clean clone was not made, so a two-core run under an hour is
+estimated and not shown. The remaining cost is the chassis tests (about
+3,400 s by the same method, mostly the core at ``-O2``), the two chassis
+builds, the other mutant rows (the link rows about 1,200 s) and the other
+unit builds.
 
 9.4 Results
 -----------
