@@ -402,8 +402,8 @@ jobs and the largest single cost of a CI run. The costs below remain.
        of the two changes the outcome was not found.
    * - egress buffer (M25, M26)
      - Each row changes a class header, so the whole unit is recompiled.
-       With the test sequence at ``-O0`` that takes 350 and 324 s of processor
-       time per row, where it took about 620 s before. The unit is
+       With the test sequence at ``-O0`` the rows take 350 and 324 s of
+       processor time, where each took about 620 s before. The unit is
        verilated with ``-fno-dfg``, which keeps M24 to 5 changed files
        (33 s of processor time).
    * - dispatcher and arbiter
