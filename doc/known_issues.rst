@@ -128,7 +128,10 @@ make target that measured it.
        verilating the egress buffer unit without DFG, take an estimated
        900 to 1,500 s of processor time off that (``make unit``, ``make
        mutants``, ``doc/test_plan.rst`` section 9.3.1). A two-core run is
-       then estimated at 50 to 55 minutes (up to 62), and was not measured.
+       then estimated at 50 to 55 minutes (up to 62). A run under
+       ``taskset -c 0,1`` on a clean clone of ``86730a9`` had finished
+       every build and 23 of the 52 chassis tests after 27 minutes, and
+       had not ended when this row was written.
        The two chassis builds, the chassis tests and the mutant rows that
        recompile much of the link or the egress buffer unit remain the
        largest costs (section 5).

@@ -1263,7 +1263,13 @@ of processor time, against the 7,560 s of the CI run, so in that run's terms
 the net saving lies between 900 and 1,500 s. The total then comes to 6,000
 to 6,600 s, which gives an estimated 50 to 55 minutes on two cores, or up
 to 62 minutes if the chassis chain ends last. A run under ``taskset -c
-0,1`` on a clean clone was not made, so a two-core run under an hour is
+0,1`` on a clean clone of commit ``86730a9`` (``.ci/run``), started at a
+load of 2 to 11, had finished lint, elaboration, every build, the unit
+tests and 23 of the 52 chassis tests after 27 minutes, and had begun the
+mutant rows. Its builds, lint and elaboration took 2,135 s of processor
+time (chassis 487 s, small chassis 323 s, the 14 unit builds 1,117 s,
+``build_unit_ebm`` 282 s), far below the loaded figures above. The run had
+not ended when this section was written, so a two-core run under an hour is
 estimated and not shown. The remaining cost is the chassis tests (about
 3,400 s by the same method, mostly the core at ``-O2``), the two chassis
 builds, the other mutant rows (the link rows about 1,200 s) and the other
