@@ -38,8 +38,10 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
      - ``unit_arbiter`` (orders only on a full diagonal, never four
        discharge slots in a row); ``chassis_dis_bursty`` (full diagonals
        from bursts, same shift in every core and fabric element, no
-       misrouted cell, with every link awake); the sleeping-link case waits
-       for link sleep
+       misrouted cell, with every link awake); ``chassis_pwr_sleep_arb``
+       (full diagonals with at least four arbiter links asleep, same shift
+       everywhere, no misrouted cell; with the hold removed in a scratch
+       copy the fabric elements apply different routes)
    * - R2
      - With sleep allowed at any load, row changes and announcements meet
        sleeping links and become hundreds of dedicated control cells above 30%
@@ -47,7 +49,9 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
      - critical
      - Links sleep only below a programmable offered load (default 0.2).
        Dedicated control cells are counted per link.
-     - not built yet (link sleep)
+     - ``chassis_pwr_sleep`` (uniform 0.1 with link sleep, exact against
+       the model); ``make measure`` counts dedicated control cells, which
+       miss the target of zero at 0.3 (``doc/known_issues.rst`` section 2)
    * - R3
      - A VOQ deeper than 128 cells wraps mod-128 counters, reads as nearly
        empty and strands its cells.
@@ -131,7 +135,8 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
      - ``unit_credit`` and ``unit_ecs`` (repeat request resends the grant,
        control wake after ``CTRL_WAIT``); ``crd_lost_grant`` (grants lost
        for 300 slots, the wake count rises and the blocked VOQs drain, with
-       every link awake); the sleeping-link case waits for link sleep
+       every link awake); ``chassis_pwr_sleep_oneway`` (one-way traffic at
+       low load with both links of the pair asleep, no VOQ left blocked)
    * - S2
      - An outage that loses more than 256 cells of one pair leaves the
        resequencer head behind the window. Later cells are dropped as late or

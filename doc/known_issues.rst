@@ -19,12 +19,14 @@ complete in this release. The table gives the effect of each.
      - Wired into ``mqv_core`` and checked in every chassis test (credit
        conservation per pair and flow, no pick without a credit). Credits
        bind in fault-free traffic at the reset values, so first-stage delays
-       exceed those of the core without credits by up to a round trip, and
-       ``make measure`` has not been rerun with them. No register counts
-       the reservations that a restart releases. The small-buffer tests
-       do not sweep the load between 0.3 and 1.0, no test stalls a port on
-       the small build, and credit conservation is not checked across a
-       restart of a pair other than through ``CRD_FREE`` at rest.
+       exceed those of the core without credits by up to a round trip
+       (``make measure`` figures in ``doc/test_plan.rst`` section 10). No
+       register counts the reservations that a restart releases, so the
+       check at rest of every restart test compares ``CRD_FREE`` with the
+       balances held and cannot tell unfreed cells from unreleased
+       reservations. No test stalls a port on the small build (``crd_stall``
+       runs on the full build), and credit conservation is not checked
+       across a restart of a pair other than through that check at rest.
    * - RESTART and the per-peer restart on link up (interface section 15.4)
      - Built in ``mqv_restart`` and wired to the links, the arbiter, the
        dispatcher, credit accounting, the egress credit scheduler, the
@@ -82,10 +84,17 @@ make target that measured it.
        +390 ps, ``mqv_pair_seq`` +586 ps, ``mqv_link_tx`` +611 ps and
        ``mqv_load_mon`` +616 ps. From older commits, ``mqv_link_rx`` has
        +1,531 ps (``1f76fb3``), ``mqv_reseq`` +704 ps (``fe276aa``) and
-       ``mqv_ecs`` +312 ps (``555ef0e``). The synthesis of ``mqv_ebm``
-       did not finish. It was stopped after 21 minutes for lack of time, in the ABC mapping of the bank module
-       ``mqv_ebm_banks`` (114,403 gates into ABC), after 15 minutes of the
-       coarse steps and 4 minutes of ABC on the allocator.
+       ``mqv_ecs`` +312 ps (``555ef0e``). ``mqv_ebm`` now synthesizes to
+       the end (commit ``a90ab74``, with the bank data selects in modules of
+       their own): 958,815 cells, 99,093 flops and 192 macros, with
+       -1,135 ps on 363 ends. Its worst path runs from the allocator's
+       token address register through the token refill logic (65 cell
+       levels inside ``mqv_ebm_alloc``) into the pop of a free list and its
+       fresh-cell register. That path was not restructured. The whole
+       ``mqv_core`` was started at the session's start and stopped after
+       61 minutes in its technology mapping at 9.8 GB, when the machine ran
+       out of memory with four unit syntheses and the simulation builds
+       beside it, so the core has no figure.
      - The dispatcher's worst path runs from a staging availability bit through
        the staging pick's class priority and DRR search into the VOQ counts
        of the join bins, over 53 cell levels, so layout will likely take its
@@ -119,23 +128,40 @@ make target that measured it.
        orders for sleeping links and the 0.3 run with sleep on departed 236
        cells in another slot than the model's. With link sleep off the 0.3
        run passes every check (commit ``ec899e1``).
+   * - small egress buffer: every ready port receives a cell in every
+       100-slot window under uniform, bursty and trans-diagonal traffic at
+       0.3 to 1.0 with random host backpressure
+     - Met for uniform traffic. Bursty traffic leaves a backlogged port
+       without a cell in 1, 7, 7 and 16 windows at 0.3, 0.6, 0.9 and 1.0,
+       and trans-diagonal traffic in 1, 2, 59 and 99 windows (of about
+       3,200). No egress cell overflowed and nothing was dropped past
+       admission in any run (``make measure MEASURE_SIM=chassis_small``,
+       1,000 warm-up and 5,000 measured slots rather than 15,000 and
+       35,000, testbench of ``e90e3bd``)
+     - Not traced. The wait of ordinary grants behind lent cells after a
+       loan ends (section 3, egress credit scheduler) is the likely cause.
+       The changes of the lending rule that were tried in the lending model
+       either deadlock reassembly or let a port hold space it does not own
+       (interface section 15.9).
    * - ``.ci/run`` in under 15 minutes
      - 26 min 39 s on a clean clone on an 8-core machine, of which about
        9 minutes of builds, 3 minutes of tests and 12 minutes of
        ``make mutants`` (``.ci/run``)
      - Most of the time is gcc on generated C++ and the chassis tests,
        whose run time is mostly the core built at ``-O2``. The last
-       ``.ci/run`` on a clean clone of commit ``aef6bc7`` took 40 min 53 s
-       on eight cores of the loaded machine, with about 7,560 s of processor
-       time, which gives over an hour on two cores. Building the test
+       ``.ci/run`` on a clean clone before these changes, of the credit and
+       restart integration (``6642aaf``), took 40 min 53 s on eight cores,
+       with about 7,560 s of processor time, which gives over an hour on
+       two cores. Building the test
        sequences of the egress buffer and dispatcher units at ``-O0``, and
        verilating the egress buffer unit without DFG, take an estimated
        900 to 1,500 s of processor time off that (``make unit``, ``make
        mutants``, ``doc/test_plan.rst`` section 9.3.1). A two-core run is
        then estimated at 50 to 55 minutes (up to 62). A run under
        ``taskset -c 0,1`` on a clean clone of ``86730a9`` had finished
-       every build and 23 of the 52 chassis tests after 27 minutes, and
-       had not ended when this row was written.
+       every build and 23 of the 52 chassis tests after 27 minutes and was
+       in the mutant rows at 31 minutes, when it was stopped with the
+       session that ran it, so no two-core figure exists.
        The two chassis builds, the chassis tests and the mutant rows that
        recompile much of the link or the egress buffer unit remain the
        largest costs (section 5).
@@ -359,6 +385,13 @@ design. None of them fails a test on main.
        first only while L_p stays within the port's stored cells passes
        that model, but the stored cells would have to exclude cells that the
        resequencer holds back, which can open packets, and it is not built.
+   * - credit accounting, provisioning
+     - With the provisioning of the trans-diagonal target (W = 48,
+       A(c) = 14, ``EGR_RATE`` 65535), the reference model with credit rules
+       is 0.72% and 0.68% slower than the model without them at 0.6 and
+       0.9 (``make measure``, ``transdiag_free``), so the credits still
+       bind on a few cells. Which cells are held back was not found. The
+       target of 10% is met.
    * - RAM wrapper
      - The behavioural single-port model keeps one written bit per word so
        that a word lost in power-down reads as X. Without ``MQV_FAKERAM`` a
@@ -401,25 +434,13 @@ design. None of them fails a test on main.
 4 Failing tests
 ===============
 
-The tests below are in ``dv/tests/tests.txt`` and run in every
-``make test``, but are listed in ``dv/tests/known_failing.txt``, so a failure
-is reported as XFAIL and does not fail CI. A listed test that passes is
-reported as XPASS and must then be taken off the list.
-
-.. list-table:: Failing tests
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Test
-     - Failure
-   * - ``chassis_rst_link_long`` (long list, ``make test_long``)
-     - The scenario check asks for more than 256 cells of one pair lost in
-       a 600-slot outage and finds 98. The core whose RX link is down holds
-       the pair quiet from the start of the outage and grants nothing, so
-       the peer sends toward the down link only against the credits that it
-       already holds. Every other check of the run passes. The test needs
-       more credits in flight toward the down link to reach the case of
-       finding S2.
+No test of ``dv/tests/tests.txt`` or ``dv/tests/long.txt`` is known to fail.
+A test that fails is listed here and in ``dv/tests/known_failing.txt``, where
+its failure is reported as XFAIL and does not fail CI. A listed test that
+passes is reported as XPASS and must then be taken off the list.
+``chassis_rst_link_long`` of the long list now provisions credits toward the
+down link, and its outage loses 269 cells of the pair against the more than
+256 that its scenario needs (``make test_long``).
 
 5 Waived mutants
 ================

@@ -139,10 +139,11 @@ The figures below were measured on main, each by the make target named. The
 test list and mutant figures come from runs of `dv/scripts/run_tests.sh` and
 `dv/scripts/mutants.py` on the merged tree that became this release, and the
 build and CI times from the last `.ci/run` on a clean clone on an 8-core
-machine, on the tree before credits and RESTART. The `make measure` figures
-were taken before credits and RESTART were wired into the core, and the
-runs have not been repeated since, so they describe the core without
-credit-based admission.
+machine. Rows marked "without credits" were measured before credits and
+RESTART were wired into the core. The figures with credits name their
+commit, and the RTL changes since then (link sleep, the resequencer's
+loss-skip rule, the ingress buffer's shorter dequeue chain) have not been
+measured again with `make measure`.
 
 | Measurement | Figure | Target |
 |---|---|---|
@@ -152,35 +153,47 @@ credit-based admission.
 | test list: 15 unit and model tests, 52 chassis tests (4 of them on the small egress buffer) | 63 pass; 4 listed as failing in `doc/known_issues.rst` (`chassis_dis_reset_order`, `chassis_rst_quiet`, `chassis_rst_dis_drop`, `crd_small_bursty`); chassis tests 20 to 220 s of processor time each | `make test` |
 | mutants: 41 rows | 37 killed, 2 proved equivalent by eqy, 2 waived | `make mutants` |
 | whole CI run | 26 min 39 s on a clean clone on an 8-core machine that also ran measurement and synthesis jobs at low priority (target under 15 min, missed); not measured on two cores | `.ci/run` |
-| trans-diagonal at 0.3, 0.6 and 0.9, 15,000 + 35,000 slots | 100.000% of offered delivered at each load, mean first-stage delay 13.79, 113.71 and 140.20 slots, equal to the reference model's; 0 out of order, 0 duplicated | `make measure` |
-| uniform at 0.3, 0.6 and 0.9 | 100.000% delivered, mean first-stage delay 9.24, 10.00 and 11.33 slots, equal to the model's; 0 out of order, 0 duplicated | `make measure` |
-| bursty at 0.3, 0.6 and 0.9 | 100.000% delivered, mean first-stage delay 18.19, 28.74 and 50.57 slots, equal to the model's; 0 out of order, 0 duplicated; at 0.9 with the reset `REASM_TIMEOUT`, no packet dropped | `make measure` |
-| uniform at 0.1 with bank sleep on | 100.000% delivered, 0 out of order, 0 duplicated; 20.35% of bank-cycles enabled (target at most 25%); 316 of 200,477 cells late, at most 7 slots against the bound of 10; mean first-stage delay 8.9255 slots, 0.0015 above the model's; links asleep 0% (target at least 50%, link sleep not wired) | `make measure` |
+| trans-diagonal at 0.3, 0.6 and 0.9, 15,000 + 35,000 slots, without credits | 100.000% of offered delivered at each load, mean first-stage delay 13.79, 113.71 and 140.20 slots, equal to the reference model's; 0 out of order, 0 duplicated | `make measure` |
+| uniform at 0.3, 0.6 and 0.9, without credits | 100.000% delivered, mean first-stage delay 9.24, 10.00 and 11.33 slots, equal to the model's; 0 out of order, 0 duplicated | `make measure` |
+| bursty at 0.3, 0.6 and 0.9, without credits | 100.000% delivered, mean first-stage delay 18.19, 28.74 and 50.57 slots, equal to the model's; 0 out of order, 0 duplicated; at 0.9 with the reset `REASM_TIMEOUT`, no packet dropped | `make measure` |
+| uniform at 0.1 with bank sleep on, without credits | 100.000% delivered, 0 out of order, 0 duplicated; 20.35% of bank-cycles enabled (target at most 25%); 316 of 200,477 cells late, at most 7 slots against the bound of 10; mean first-stage delay 8.9255 slots, 0.0015 above the model's; links asleep 0% (target at least 50%, link sleep not wired) | `make measure` |
+| trans-diagonal at 0.3, 0.6 and 0.9 with credits provisioned (W 48, A(c) 14, `EGR_RATE` 65535), 15,000 + 35,000 slots, commit 47d80c2 | 100.000% of offered delivered at each load (target at least 99%); mean first-stage delay 13.78, 116.78 and 140.87 slots against the model's 13.78, 115.95 and 139.91 without credit rules, +0.01%, +0.72% and +0.68% (target within 10%) | `make measure` (`transdiag_free`) |
+| uniform 0.6 and 0.9, bursty 0.9, trans-diagonal 0.6 and 0.9, reset configuration with credits binding, commit 47d80c2 | 100.000% delivered; mean first-stage delay 21.46, 30.43, 505.45, 123.50 and 151.87 slots, equal to the model with credit rules; `RSQ_NO_BUFFER` and every drop counter 0; uniform 0.3, bursty 0.3 and 0.6 and trans-diagonal 0.3 not run | `make measure` |
+| 512-cell egress buffer, uniform, bursty and trans-diagonal at 0.3, 0.6, 0.9 and 1.0 with host `tready` at random 40 to 100%, 1,000 + 5,000 slots, testbench of e90e3bd | no egress overflow and no drop past admission in any run; every backlogged port received in every 100-slot window under uniform traffic, but bursty traffic left 1, 7, 7 and 16 port windows without a cell and trans-diagonal 1, 2, 59 and 99 (listed) | `make measure MEASURE_SIM=chassis_small` |
+| `crd_stall`, one host port stalled for 10,000 slots, commit 47d80c2 | pass; during the stall the other ports receive 99.2 to 101.4% of their bytes | `make test_long` |
+| `chassis_rst_reserve`, ten hot resets of one core, commit 47d80c2 | pass, no cell lost on the fabric | `make test_long` |
+| `chassis_rst_link_long`, a 600-slot outage of one pair, testbench of e90e3bd | pass, 269 cells of the pair lost and counted (scenario needs over 256) | `make test_long` |
 | uniform at 0.1 with bank and link sleep on, with credits, commit 7573faf | 100.000% delivered, 0 out of order, 0 duplicated; 62.11% of link-slots asleep (target at least 50%); 27.27% of bank-cycles enabled (target at most 25%, missed); mean first-stage delay 24.1046 slots against the model's 24.1044; 110,510 dedicated control cells | `make measure` |
 | uniform, bursty and trans-diagonal at 0.3 with link sleep on, with credits, commit 7573faf | 100.000% delivered; mean first-stage delay equal to the model's; dedicated control cells over the whole run 526, 26,292 and 785 (target 0 above 0.3, listed); the trans-diagonal run departed 236 cells in another slot than the model's, so trans-diagonal runs now keep link sleep off | `make measure` |
 | one 50,000-slot chassis run | 12 min 20 s wall, three runs at once on an idle 8-core machine | `make measure` |
 | Murphi fabric message model | 2,508,280 states, no error, 75 s | `make model` |
 | Murphi discharge staging model | 684,531 states, no error, 19 s | `make model` |
 | Murphi restart and link sleep model | 3,402,466 states, no error, 114 s on a loaded machine | `make model` |
+| Murphi lending model (one port, two flows, a held-back packet of 3 cells) | 850,596 states, no error, 17 s; with no loans, and with either change of the lending rule tried, it finds a deadlock or a port above its space | `make model` |
 | reference model, uniform traffic, core normalisation, loads 0.05 to 1 | 100% delivered, first-stage delay 7.0 to 7.5 slots | `make sweep` |
 | reference model, bursty traffic, core normalisation | 100% delivered, delay 7.2 to 16.8 slots | `make sweep` |
 | reference model, trans-diagonal, core normalisation with discharge | at least 99.8% delivered at every load, delay 7.0 to 86.0 slots, discharge share up to 0.281 | `make sweep` |
 | reference model, trans-diagonal, documents' normalisation, static dispatch only | saturated from 0.25 (0.236 delivered) | `make sweep` |
 | reference model beside the figures of Kleban and Weclewski, section 4 (documents' normalisation) | 103 agreements, 11 disagreements: uniform with discharge delivers 96.4% and 92.2% at 0.95 and 1.0 (documents 100%), and trans-diagonal with discharge saturates from 0.65 at a discharge share of 0.333 (documents near 50 slots and 100%); reasons in `doc/test_plan.rst` section 7 | `make sweep` |
 | reference model, trans-diagonal target points, 64 to 1500-byte packets | 100.0%, 99.7% and 100.0% delivered at 0.3, 0.6 and 0.9, mean first-stage delay 13.4, 63.2 and 126.4 slots | `make sweep` |
-| `mqv_host_ingress` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 408,921 cells, 60,819 flops, no macro, worst setup slack -14,030 ps on 9,504 ends, every one in the top 5,000 reached from `rst_ni` through the unbuffered reset net (listed); with `rst_ni` excluded, a separate timer run gives +481 ps, synthesis 38 min 53 s wall (33 min 24 s of Yosys processor time) | `make synth` |
+| `mqv_host_ingress` synthesized and timed at 384 MHz, slow corner, on commit 90a2d0f | 352,734 cells, 19,436 flops, 240 `fakeregfile_128x64` (the segmenters' cell staging), worst setup slack +251 ps, synthesis 30 min 29 s wall (12 min 44 s of Yosys processor time); the staging macros take 66,045 of the unit's 105,880 um2 (listed) | `make synth` |
+| `mqv_host_ingress` before the run flag and the staging in RAM, on commit 6e8f07e | 408,921 cells, 60,819 flops, no macro, worst setup slack -14,030 ps on 9,504 ends, every one in the top 5,000 reached from `rst_ni` through the unbuffered reset net (listed); with `rst_ni` excluded, a separate timer run gives +481 ps, synthesis 38 min 53 s wall (33 min 24 s of Yosys processor time) | `make synth` |
 | `mqv_ibm` synthesized and timed at 384 MHz, slow corner, on commit d4d5e18 | 588,214 cells, 14,321 flops, 384 macros (256 `fakeram7_256x256`, 128 `fakeregfile_128x64`), worst setup slack -3,024 ps on 68,546 ends, from the dequeue requests through the write allocator (listed), synthesis 47 min 35 s wall (41 min 31 s of Yosys processor time) | `make synth` |
+| `mqv_ibm` after the dequeue chain was shortened, on commit d88712e | no `make synth` figure: four runs did not finish in the time available on the loaded machine; a generic Yosys synthesis outside the flow gives 382,443 cells against 513,080 and a longest path of 68 generic cells against 276 (`doc/architecture.rst` section 4) | `make synth` |
+| `mqv_core`, hierarchical | no figure: stopped after 61 min in technology mapping at 9.8 GB, when the machine ran out of memory (listed) | `make synth` |
 | `mqv_credit` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 170,855 cells, 13,826 flops, no macro, worst setup slack +390 ps, synthesis 21 min 35 s wall (17 min 16 s of Yosys processor time) | `make synth` |
 | `mqv_load_mon` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 45,154 cells, 1,752 flops, no macro, worst setup slack +616 ps, synthesis 4 min 33 s wall (4 min 02 s of Yosys processor time) | `make synth` |
 | `mqv_dispatch` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 229,895 cells, 17,967 flops, no macro, worst setup slack +31 ps, synthesis 37 min 04 s wall (31 min 42 s of Yosys processor time) | `make synth` |
-| `mqv_arbiter` synthesized and timed at 384 MHz, slow corner, on commit 9a9ef99 | 71,507 cells, 1,796 flops, no macro, worst setup slack -3,460 ps on one end, from `rst_ni` into the enable of the engine's clock gate through the unbuffered reset net (listed); worst logic path +602 ps, synthesis 37 min 08 s wall (33 min 42 s of Yosys processor time) | `make synth` |
+| `mqv_arbiter` synthesized and timed at 384 MHz, slow corner, on commit 90a2d0f | 70,010 cells, 1,796 flops, no macro, worst setup slack +587 ps, no path from `rst_ni`, synthesis 36 min 47 s wall (18 min 12 s of Yosys processor time) | `make synth` |
+| `mqv_arbiter` before the reset left the gate enable, on commit 9a9ef99 | 71,507 cells, 1,796 flops, no macro, worst setup slack -3,460 ps on one end, from `rst_ni` into the enable of the engine's clock gate through the unbuffered reset net (listed); worst logic path +602 ps, synthesis 37 min 08 s wall (33 min 42 s of Yosys processor time) | `make synth` |
 | `mqv_link_tx` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 111,260 cells, 22,772 flops, no macro, worst setup slack +611 ps, synthesis 6 min 31 s wall (5 min 27 s of Yosys processor time) | `make synth` |
 | `mqv_pair_seq` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 29,211 cells, 1,608 flops, no macro, worst setup slack +586 ps, synthesis 2 min 34 s wall (1 min 54 s of Yosys processor time) | `make synth` |
 | `mqv_link_rx` synthesized and timed at 384 MHz, slow corner, on commit 1f76fb3 | 18,686 cells, 4,119 flops, no macro, worst setup slack +1,531 ps, synthesis 1 min 32 s wall (1 min 02 s of Yosys processor time) | `make synth` |
 | `mqv_reseq` synthesized and timed at 384 MHz, slow corner, on commit fe276aa | 120,482 cells, 6,525 flops, 32 `fakeregfile_128x64` macros, worst setup slack +704 ps, synthesis 67 min 59 s wall (14 min 59 s of Yosys processor time) | `make synth` |
-| `mqv_ebm` synthesized at 384 MHz, slow corner, on commit 40aa8e7 | did not finish: stopped after 21 min of synthesis for lack of time, in the ABC mapping of the bank module `mqv_ebm_banks` (114,403 gates into ABC), after 15 min of coarse steps and 4 min of ABC on the allocator (listed) | `make synth` |
+| `mqv_ebm` synthesized and timed at 384 MHz, slow corner, on commit a90ab74 | 958,815 cells, 99,093 flops, 192 macros, worst setup slack -1,135 ps on 363 ends, from the allocator's token address through its token refill into a free list (listed), synthesis 57 min 17 s wall on a loaded machine | `make synth` |
 | `mqv_ecs` synthesized and timed at 384 MHz, slow corner, on commit 555ef0e | 126,937 cells, 11,443 flops, no macro, worst setup slack +312 ps, synthesis 71 min 30 s wall (10 min 25 s of Yosys processor time) | `make synth` |
-| `mqv_regs` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 79,582 cells, 17,702 flops, no macro, worst setup slack -49,846 ps from `rst_ni` to `pready` through the unbuffered reset net (listed); worst logic path +161 ps, synthesis 12 min 48 s wall (10 min 27 s of Yosys processor time) | `make synth` |
+| `mqv_regs` synthesized and timed at 384 MHz, slow corner, on commit 5ef0713 | 79,511 cells, 17,705 flops, no macro, worst setup slack +161 ps, no path from `rst_ni`, synthesis 26 min 29 s wall (5 min 16 s of Yosys processor time) | `make synth` |
+| `mqv_regs` before the run flag, on commit 6e8f07e | 79,582 cells, 17,702 flops, no macro, worst setup slack -49,846 ps from `rst_ni` to `pready` through the unbuffered reset net (listed); worst logic path +161 ps, synthesis 12 min 48 s wall (10 min 27 s of Yosys processor time) | `make synth` |
 
 In the first `make measure` run the final counter checks of the uniform runs
 and of bursty 0.3 and 0.9 failed, because the power window's register reads
