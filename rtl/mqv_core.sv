@@ -549,6 +549,7 @@ module mqv_core
   ) u_ebm (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
+      .clk_hold_i    (pwr_hold.host),
       .cfg_i         (rt_cfg),
       .core_id_i     (core_id_i),
       .slot_start_i  (slot_start),

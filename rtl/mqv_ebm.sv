@@ -6,37 +6,38 @@ module mqv_ebm
   import mqv_pkg::*;
   import mqv_ebm_pkg::*;
 #(
-    parameter mqv_cfg_t Cfg        = MqvDefaultCfg,
-    parameter type      axis_req_t = mqv_axis_req_t,
-    parameter type      axis_rsp_t = mqv_axis_rsp_t,
+    parameter  mqv_cfg_t    Cfg           = MqvDefaultCfg,
+    parameter  type         axis_req_t    = mqv_axis_req_t,
+    parameter  type         axis_rsp_t    = mqv_axis_rsp_t,
     localparam int unsigned CellCountBits = $clog2(Cfg.EbufCells + 1)
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  mqv_rt_cfg_t                            cfg_i,
-    input  core_id_t                               core_id_i,
-    input  logic                                   slot_start_i,
-    input  logic          [Cfg.NumCores-1:0]       peer_restart_i,
-    input  logic          [Cfg.NumCores-1:0]       peer_quiet_i,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic          [ Cfg.NumPorts-1:0]       clk_hold_i,
+    input  mqv_rt_cfg_t                             cfg_i,
+    input  core_id_t                                core_id_i,
+    input  logic                                    slot_start_i,
+    input  logic          [ Cfg.NumCores-1:0]       peer_restart_i,
+    input  logic          [ Cfg.NumCores-1:0]       peer_quiet_i,
     // Egress cell tokens and payload writes
-    output logic          [Cfg.NumLinks-1:0]       alloc_valid_o,
-    output logic          [Cfg.NumLinks-1:0][11:0] alloc_addr_o,
-    input  logic          [Cfg.NumLinks-1:0]       wr_valid_i,
-    input  logic          [Cfg.NumLinks-1:0][11:0] wr_addr_i,
-    input  payload_t      [Cfg.NumLinks-1:0]       wr_data_i,
+    output logic          [ Cfg.NumLinks-1:0]       alloc_valid_o,
+    output logic          [ Cfg.NumLinks-1:0][11:0] alloc_addr_o,
+    input  logic          [ Cfg.NumLinks-1:0]       wr_valid_i,
+    input  logic          [ Cfg.NumLinks-1:0][11:0] wr_addr_i,
+    input  payload_t      [ Cfg.NumLinks-1:0]       wr_data_i,
     // Released cells
-    input  logic          [             1:0]       rel_valid_i,
-    input  mqv_rel_cell_t [             1:0]       rel_i,
-    output logic                                   rel_ready_o,
+    input  logic          [              1:0]       rel_valid_i,
+    input  mqv_rel_cell_t [              1:0]       rel_i,
+    output logic                                    rel_ready_o,
     // Host masters
-    output axis_req_t     [Cfg.NumPorts-1:0]       axis_req_o,
-    input  axis_rsp_t     [Cfg.NumPorts-1:0]       axis_rsp_i,
-    output mqv_ebm_ev_t                            ev_o,
+    output axis_req_t     [ Cfg.NumPorts-1:0]       axis_req_o,
+    input  axis_rsp_t     [ Cfg.NumPorts-1:0]       axis_rsp_i,
+    output mqv_ebm_ev_t                             ev_o,
     // Freed cells and free count for the egress credit scheduler
-    output logic          [Cfg.NumPorts-1:0]       out_free_o,
-    output logic          [             1:0]       drop_free_o,
-    output port_id_t      [             1:0]       drop_port_o,
-    output logic          [CellCountBits-1:0]      free_cells_o
+    output logic          [ Cfg.NumPorts-1:0]       out_free_o,
+    output logic          [              1:0]       drop_free_o,
+    output port_id_t      [              1:0]       drop_port_o,
+    output logic          [CellCountBits-1:0]       free_cells_o
 );
 
   localparam int unsigned Lanes = Cfg.NumLinks;
@@ -294,6 +295,7 @@ module mqv_ebm
     ) u_master (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
+        .clk_hold_i  (clk_hold_i[p]),
         .core_id_i   (core_id_i),
         .port_i      (port_id_t'(p)),
         .busy_i      (queue_busy[p]),
@@ -331,9 +333,8 @@ module mqv_ebm
     if (!rst_ni) begin
       free_cells_q <= CellCountBits'(Cfg.EbufCells);
     end else begin
-      free_cells_q <= free_cells_q
-          - CellCountBits'(unsigned'($countones(consume)))
-          + CellCountBits'(unsigned'($countones(free_valid)));
+      free_cells_q <= free_cells_q - CellCountBits'(unsigned'($countones(consume))) +
+          CellCountBits'(unsigned'($countones(free_valid)));
     end
   end
 

@@ -13,6 +13,7 @@ module mqv_ebm_master
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
+    input  logic                    clk_hold_i,
     input  core_id_t                core_id_i,
     input  port_id_t                port_i,
     // Queues of this port
@@ -48,6 +49,30 @@ module mqv_ebm_master
     core_id_t  src;
     cls_t      cls;
   } slot_tag_t;
+
+  // ==========================================================================
+  // Clock gate
+  // ==========================================================================
+
+  logic gate_en;
+  logic gated_clk;
+  logic run_q;
+
+  // Run flag, set at the first edge after the release
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  mqv_clock_gate u_gate (
+      .clk_i    (clk_i),
+      .en_i     (gate_en),
+      .test_en_i(1'b0),
+      .clk_o    (gated_clk)
+  );
 
   // ==========================================================================
   // Packet selection and cell reads
@@ -115,7 +140,7 @@ module mqv_ebm_master
   assign pop_valid_o = eop_read_q;
   assign pop_cls_o   = eop_cls_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge gated_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_active_q <= 1'b0;
       rd_wait_q   <= 1'b0;
@@ -138,7 +163,7 @@ module mqv_ebm_master
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge gated_clk) begin
     if (start) begin
       rd_addr_q <= head_i[class_sel].head;
       rd_left_q <= head_i[class_sel].meta.cells;
@@ -234,7 +259,7 @@ module mqv_ebm_master
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge gated_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_valid_q <= '0;
       wr_slot_q    <= '0;
@@ -272,7 +297,7 @@ module mqv_ebm_master
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge gated_clk) begin
     if (fill_q) begin
       slot_data_q[wr_slot_q] <= cell_rdata_i;
       slot_tag_q[wr_slot_q]  <= fill_tag_q;
@@ -298,6 +323,16 @@ module mqv_ebm_master
   end
 
   assign pkt_out_o = out_valid_q && axis_rsp_i.tready && out_last_q;
+
+  // ==========================================================================
+  // Gate enable
+  // ==========================================================================
+
+  // Clocked while a queue of the port holds a packet or any state is not
+  // idle, and until the run flag is set. A busy queue opens the gate in the
+  // cycle before the start edge.
+  assign gate_en = !run_q || clk_hold_i || (|busy_i) || rd_active_q || rd_wait_q || fill_q ||
+      eop_read_q || load_q || (|slot_valid_q) || out_valid_q;
 
   // ==========================================================================
   // Assertions

@@ -6,3 +6,5 @@ rtl/mqv_host_ingress.sv
 rtl/mqv_arb_follower.sv
 rtl/mqv_arb_engine.sv
 rtl/mqv_arbiter.sv
+rtl/mqv_ebm_pkg.sv
+rtl/mqv_ebm_master.sv

@@ -1,9 +1,10 @@
 // ============================================================================
-// tb_mqv_clkgate.sv : host channel and arbiter engine clock gates
+// tb_mqv_clkgate.sv : gated against held copies of the gated units
 // ============================================================================
 
 module tb_mqv_clkgate;
   import mqv_pkg::*;
+  import mqv_ebm_pkg::*;
 
   // ==========================================================================
   // Parameters
@@ -17,6 +18,9 @@ module tb_mqv_clkgate;
   localparam int Gated = 1;
   localparam int HeldBits = 7;
   localparam int MaxReports = 20;
+  localparam int EgressPorts = 2;
+  localparam int Classes = Cfg.NumClasses;
+  localparam int MaxPending = 3;
 
   // Copy Held runs with every hold bit set, copy Gated with none. Both see
   // the same inputs, and every output must match in every cycle.
@@ -141,6 +145,66 @@ module tb_mqv_clkgate;
   end
 
   // ==========================================================================
+  // Egress master copies
+  // ==========================================================================
+
+  logic          [    Classes-1:0] eg_busy       [EgressPorts];
+  logic          [    Classes-1:0] eg_head_valid [EgressPorts];
+  ebm_pkt_t      [    Classes-1:0] eg_head       [EgressPorts];
+  logic          [EgressPorts-1:0] eg_gnt;
+  logic          [EgressPorts-1:0] eg_gnt_roll;
+  payload_t      [EgressPorts-1:0] eg_cell_rdata;
+  ebm_link_t     [EgressPorts-1:0] eg_link_rdata;
+  mqv_axis_rsp_t [EgressPorts-1:0] eg_axis_rsp;
+
+  logic          [EgressPorts-1:0] eg_pop_valid  [  NumCopies];
+  cls_t          [EgressPorts-1:0] eg_pop_cls    [  NumCopies];
+  logic          [EgressPorts-1:0] eg_load_valid [  NumCopies];
+  cls_t          [EgressPorts-1:0] eg_load_cls   [  NumCopies];
+  ebm_link_t     [EgressPorts-1:0] eg_load       [  NumCopies];
+  logic          [EgressPorts-1:0] eg_req_valid  [  NumCopies];
+  ebm_addr_t     [EgressPorts-1:0] eg_req_addr   [  NumCopies];
+  mqv_axis_req_t [EgressPorts-1:0] eg_axis_req   [  NumCopies];
+  logic          [EgressPorts-1:0] eg_pkt_out    [  NumCopies];
+
+  logic          [EgressPorts-1:0] eg_gate_en    [  NumCopies];
+
+  // Like the bank arbiter, a grant is given only to a request
+  assign eg_gnt = eg_req_valid[Held] & eg_gnt_roll;
+
+  for (genvar k = 0; k < NumCopies; k++) begin : g_egress
+    for (genvar p = 0; p < EgressPorts; p++) begin : g_port
+      mqv_ebm_master #(
+          .Cfg(Cfg)
+      ) u_master (
+          .clk_i       (clk),
+          .rst_ni      (rst_n),
+          .clk_hold_i  (k == Held),
+          .core_id_i   (core_id_t'(3)),
+          .port_i      (port_id_t'(p)),
+          .busy_i      (eg_busy[p]),
+          .head_valid_i(eg_head_valid[p]),
+          .head_i      (eg_head[p]),
+          .pop_valid_o (eg_pop_valid[k][p]),
+          .pop_cls_o   (eg_pop_cls[k][p]),
+          .load_valid_o(eg_load_valid[k][p]),
+          .load_cls_o  (eg_load_cls[k][p]),
+          .load_o      (eg_load[k][p]),
+          .req_valid_o (eg_req_valid[k][p]),
+          .req_addr_o  (eg_req_addr[k][p]),
+          .gnt_i       (eg_gnt[p]),
+          .cell_rdata_i(eg_cell_rdata[p]),
+          .link_rdata_i(eg_link_rdata[p]),
+          .axis_req_o  (eg_axis_req[k][p]),
+          .axis_rsp_i  (eg_axis_rsp[p]),
+          .pkt_out_o   (eg_pkt_out[k][p])
+      );
+
+      assign eg_gate_en[k][p] = u_master.gate_en;
+    end
+  end
+
+  // ==========================================================================
   // Checks
   // ==========================================================================
 
@@ -164,6 +228,8 @@ module tb_mqv_clkgate;
   longint engine_closed_strap;
   longint orders;
   longint cells_out;
+  longint egress_closed[EgressPorts];
+  longint packets_out;
 
   always @(posedge clk) begin
     cyc++;
@@ -195,6 +261,31 @@ module tb_mqv_clkgate;
             "discharge slot flags differ");
       check(order[Gated] == order[Held] && pick_hold[Gated] == pick_hold[Held], "orders differ");
       orders += order[Held];
+
+      for (int p = 0; p < EgressPorts; p++) begin
+        if (!eg_gate_en[Gated][p]) egress_closed[p]++;
+        check(eg_gate_en[Held][p], "held egress gate closed");
+      end
+      check(eg_pop_valid[Gated] == eg_pop_valid[Held], "egress pop differs");
+      check(eg_load_valid[Gated] == eg_load_valid[Held], "egress load differs");
+      check(eg_req_valid[Gated] == eg_req_valid[Held], "egress request differs");
+      check(eg_pkt_out[Gated] == eg_pkt_out[Held], "egress packet count differs");
+      for (int p = 0; p < EgressPorts; p++) begin
+        if (eg_pop_valid[Held][p])
+          check(eg_pop_cls[Gated][p] == eg_pop_cls[Held][p], "egress pop class differs");
+        if (eg_load_valid[Held][p]) begin
+          check(
+              eg_load_cls[Gated][p] == eg_load_cls[Held][p] &&
+                eg_load[Gated][p] == eg_load[Held][p],
+              "egress load entry differs");
+        end
+        if (eg_req_valid[Held][p])
+          check(eg_req_addr[Gated][p] == eg_req_addr[Held][p], "egress request address differs");
+        check(eg_axis_req[Gated][p].tvalid == eg_axis_req[Held][p].tvalid, "egress tvalid differs");
+        if (eg_axis_req[Held][p].tvalid)
+          check(eg_axis_req[Gated][p] == eg_axis_req[Held][p], "egress beat differs");
+      end
+      packets_out += $countones(eg_pkt_out[Held]);
     end
   end
 
@@ -333,6 +424,67 @@ module tb_mqv_clkgate;
   end
 
   // ==========================================================================
+  // Egress queue stimulus
+  // ==========================================================================
+
+  // Each class queue holds up to MaxPending packets. A popped head is
+  // replaced after a short load, as the link entry of the last cell would.
+  int eg_pending[EgressPorts][Classes];
+  int eg_loading[EgressPorts][Classes];
+  bit egress_on;
+  int egress_pct;
+  int eg_ready_pct;
+
+  function automatic ebm_pkt_t egress_packet();
+    ebm_pkt_t pkt;
+    pkt.head          = ebm_addr_t'($urandom);
+    pkt.meta.cells    = pkt_cells_t'(1 + $urandom % 6);
+    pkt.meta.last_len = cell_len_t'(1 + $urandom % PayloadBytes);
+    pkt.meta.src      = core_id_t'($urandom);
+    return pkt;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      eg_gnt_roll   <= '0;
+      eg_cell_rdata <= '0;
+      eg_link_rdata <= '0;
+      eg_axis_rsp   <= '0;
+      for (int p = 0; p < EgressPorts; p++) begin
+        eg_busy[p]       <= '0;
+        eg_head_valid[p] <= '0;
+        eg_head[p]       <= '0;
+        for (int c = 0; c < Classes; c++) begin
+          eg_pending[p][c] = 0;
+          eg_loading[p][c] = 0;
+        end
+      end
+    end else begin
+      for (int p = 0; p < EgressPorts; p++) begin
+        for (int c = 0; c < Classes; c++) begin
+          if (eg_pop_valid[Held][p] && eg_pop_cls[Held][p] == cls_t'(c)) begin
+            eg_pending[p][c]--;
+            eg_loading[p][c] = 1 + $urandom % 3;
+            eg_head[p][c] <= egress_packet();
+          end else if (eg_loading[p][c] != 0) begin
+            eg_loading[p][c]--;
+          end
+          if (egress_on && eg_pending[p][c] < MaxPending && ($urandom % 100) < egress_pct) begin
+            if (eg_pending[p][c] == 0 && eg_loading[p][c] == 0) eg_head[p][c] <= egress_packet();
+            eg_pending[p][c]++;
+          end
+          eg_busy[p][c]       <= eg_pending[p][c] != 0;
+          eg_head_valid[p][c] <= eg_pending[p][c] != 0 && eg_loading[p][c] == 0;
+        end
+        eg_gnt_roll[p] <= ($urandom % 100) < 60;
+        for (int w = 0; w < PayloadBits / 32; w++) eg_cell_rdata[p][w*32+:32] <= $urandom;
+        eg_link_rdata[p]      <= ebm_link_t'({$urandom, $urandom});
+        eg_axis_rsp[p].tready <= ($urandom % 100) < eg_ready_pct;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -347,7 +499,12 @@ module tb_mqv_clkgate;
     engine_closed = 0;
     orders        = 0;
     cells_out     = 0;
+    packets_out   = 0;
     foreach (chan_closed[c]) chan_closed[c] = 0;
+    foreach (egress_closed[p]) egress_closed[p] = 0;
+    egress_on    = 1'b0;
+    egress_pct   = 5;
+    eg_ready_pct = 80;
     cfg          = MqvRtCfgReset;
     cfg.arb_lead = 7'd20;
     arbiter_en   = 1'b1;
@@ -359,19 +516,35 @@ module tb_mqv_clkgate;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (10) @(negedge clk);
-    synced  = 1'b1;
+    synced = 1'b1;
 
-    // Strapped with traffic, then idle channels close their gates
+    // Strapped with traffic, then idle channels and egress masters close
+    // their gates
     host_on = 1'b1;
+    egress_on = 1'b1;
     wait_slots(400);
-    host_on = 1'b0;
-    wait_slots(20);
+    host_on   = 1'b0;
+    egress_on = 1'b0;
+    wait_slots(100);
     foreach (chan_closed[c]) chan_closed[c] = 0;
+    foreach (egress_closed[p]) egress_closed[p] = 0;
     wait_slots(50);
     for (int c = 0; c < NumChans; c++) begin
       check(chan_closed[c] == 200, $sformatf(
             "channel %0d gate closed in %0d of 200 idle cycles", c, chan_closed[c]));
     end
+    for (int p = 0; p < EgressPorts; p++) begin
+      check(egress_closed[p] == 200, $sformatf(
+            "egress port %0d gate closed in %0d of 200 idle cycles", p, egress_closed[p]));
+    end
+    check(packets_out > 100, $sformatf("only %0d egress packets sent", packets_out));
+
+    // Sparse egress packets with a slow host, so the gates open and close
+    // between packets
+    egress_on    = 1'b1;
+    egress_pct   = 1;
+    eg_ready_pct = 30;
+    foreach (egress_closed[p]) egress_closed[p] = 0;
     check(engine_closed == 0, "engine gate closed while strapped");
     check(orders > 0, "no discharge ordered while strapped");
 
@@ -387,9 +560,15 @@ module tb_mqv_clkgate;
     cfg.arb_lead = 7'd24;
     wait_slots(100);
 
+    for (int p = 0; p < EgressPorts; p++) begin
+      check(egress_closed[p] > 0, $sformatf("egress port %0d gate never closed", p));
+    end
+    egress_pct   = 20;
+    eg_ready_pct = 90;
+
     // Strap back on, orders resume as in the held copy
-    orders     = 0;
-    arbiter_en = 1'b1;
+    orders       = 0;
+    arbiter_en   = 1'b1;
     wait_slots(300);
     check(orders > 0, "no discharge ordered after the strap came back");
 
@@ -398,11 +577,13 @@ module tb_mqv_clkgate;
     wait_slots(30);
     arbiter_en = 1'b1;
     wait_slots(200);
-    host_on = 1'b0;
-    wait_slots(40);
+    host_on   = 1'b0;
+    egress_on = 1'b0;
+    wait_slots(100);
 
     check(cells_out > 1000, $sformatf("only %0d cells written", cells_out));
-    $display("cells %0d, orders in the last strapped period %0d", cells_out, orders);
+    $display("cells %0d, orders in the last strapped period %0d, egress packets %0d", cells_out,
+             orders, packets_out);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_mqv_clkgate failed");

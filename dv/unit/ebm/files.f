@@ -1,5 +1,6 @@
 rtl/mqv_pkg.sv
 rtl/mqv_ebm_pkg.sv
+rtl/mqv_clock_gate.sv
 rtl/mqv_ram_sp.sv
 rtl/mqv_ram_1r1w.sv
 rtl/mqv_onehot_mux.sv
