@@ -228,7 +228,8 @@ any phase and runs one registered 512-bit step per beat. After the fourth beat
 it compares the remainder with the CRC-32 residue 0xDEBB20E3, then checks dst
 and type. Forwarded cells and headers appear three cycles after the last beat.
 The TX state machine has the states DOWN, RESTART, AWAKE, SLEEP and WAKE, of
-which only DOWN and AWAKE are reached in this release.
+which only DOWN and AWAKE are reached in this release. The TX and RX links have
+no clock gate in this release.
 
 2.8 Resequencer
 ---------------
@@ -281,6 +282,13 @@ masters keeps three cells in flight and shifts them in 16-byte steps onto
 64-byte beats, at one beat per cycle. Dropped packets are returned to the
 free lists by two walkers, and a read of a cell is held while a write of its
 link entry is still queued.
+
+Each master runs on its own clock gate, which is open while a class queue of
+its port is busy or the master still holds a read, a cell or a beat, and
+while its run flag is clear after reset. Bit 16 + c of ``CLK_HOLD_UNIT``
+holds the gate of port c open. A busy queue opens the gate in the cycle
+before the master starts the packet, so the gated master behaves as an
+ungated one.
 
 2.10 Credit accounting
 ----------------------

@@ -43,14 +43,13 @@ complete in this release. The table gives the effect of each.
        ``lnk_rx_up_i`` behind a sleeping link or keeps a sleeping link
        silent for 80 slots, so the RX rules of interface section 15.3 are
        exercised only through ``unit_link_pm`` and the keep-alive.
-   * - clock gates of the TX and RX links and of the egress side of the
-       host channels (interface section 15.7)
+   * - clock gates of the TX and RX links (interface section 15.7)
      - Not placed. ``CLK_HOLD`` keeps a TX link out of sleep but holds no
-       clock gate, bits 7:0 of ``CLK_HOLD_UNIT`` have no effect, and bits
-       23:16 hold only the ingress side of each host channel. The gates of the ingress banks, the ingress side of the host
-       channels and the arbiter engine are built, and ``unit_clkgate``
-       compares gated and held copies of the host ingress and the arbiter
-       cycle by cycle.
+       clock gate, and bits 7:0 of ``CLK_HOLD_UNIT`` have no effect. The
+       gates of the ingress banks, both sides of the host channels and the
+       arbiter engine are built. ``unit_clkgate`` compares gated and held
+       copies of the host ingress, the arbiter and two egress masters cycle
+       by cycle, and no unit bench compares gated and held links.
    * - coverage, formal and layout (``make coverage``, ``make formal``,
        ``make pnr``)
      - not run in this release

@@ -640,7 +640,7 @@ module mqv_core
   assign pwr_status.tx_sleep = lnk_tx_sleep_o;
   assign pwr_status.bank_en  = bank_en;
 
-  // Kept for the link and host egress clock gates, which read them later
+  // Kept for the RX link clock gates, which are not placed
   logic unused_later;
   assign unused_later = ^{pwr_hold.rx};
 
