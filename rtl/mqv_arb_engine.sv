@@ -313,8 +313,11 @@ module mqv_arb_engine
   assign own_entry_o.shift     = order_shift;
   assign order_o               = own_valid_o;
 
-  // A full shift keeps every TX link awake, and wakes a sleeping one first
-  assign full_o                = enabled_q && (|full);
+  // A full shift keeps every TX link awake, and wakes a sleeping one first.
+  // The strap is taken as it is, because a wake that leads or trails the
+  // slot-aligned enable by a slot only keeps the links awake, while the
+  // order screen above waits for every link to be awake.
+  assign full_o                = arbiter_en_i && (|full);
 
   // ==========================================================================
   // Decision history and header target
