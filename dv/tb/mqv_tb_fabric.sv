@@ -30,6 +30,8 @@ module mqv_tb_fabric
 
   /* verilator no_inline_module */
 
+  localparam int RxSleepLimit = 80;
+
   typedef enum int {
     FateDeliver,
     FateDrop,
@@ -59,6 +61,10 @@ module mqv_tb_fabric
   bit    link_down [NumCores];
   int    crc_run   [NumCores];
   int    good_run  [NumCores];
+
+  // RX sleep after a good SLEEP cell, and the slot of its last beat
+  bit    rx_asleep [NumCores];
+  int    rx_sleep_slot[NumCores];
 
   // ==========================================================================
   // Discharge routing (interface section 5.4)
@@ -148,6 +154,19 @@ module mqv_tb_fabric
     link_down[j]  = 0;
     crc_run[j]    = 0;
     good_run[j]   = 0;
+    rx_asleep[j]  = 0;
+  endfunction
+
+  // A link still asleep at the 80th slot start after its SLEEP cell goes
+  // down as if rx_up had fallen (interface section 15.3)
+  function automatic void rx_sleep_limit(int j);
+    if (!rx_asleep[j] || slot_i < rx_sleep_slot[j] + RxSleepLimit) return;
+    rx_asleep[j] = 0;
+    good_run[j]  = 0;
+    if (link_down[j]) return;
+    fe_down_events[link_i][j]++;
+    link_down[j] = 1;
+    if (core_rst_ni[j]) crd_pair_down(j, (j - link_i + NumCores) % NumCores);
   endfunction
 
   // Cell start: choose its fate, then follow the receiver's link rules
@@ -234,6 +253,11 @@ module mqv_tb_fabric
           forward = !misrouted;
         end
       end
+      // The core takes the last beat four cycles after this one
+      if (crc_ok && !misrouted) begin
+        rx_asleep[j]     = hdr.ctype == CellSleep;
+        rx_sleep_slot[j] = int'((cycle_i + SlotBeats) / CyclesPerSlot);
+      end
       if (crc_ok && !misrouted && is_data) fe_data_out[link_i][j]++;
       if (crc_ok && !misrouted && !is_data && hdr.ctype == CellIdle) fe_idle_out[link_i][j]++;
     end
@@ -315,6 +339,7 @@ module mqv_tb_fabric
       end
       if (!core_rst_ni[j]) begin
         link_down[j]              = 0;
+        rx_asleep[j]              = 0;
         crc_run[j]                = 0;
         good_run[j]               = 0;
         fe_data_out[link_i][j]    = 0;
@@ -331,6 +356,8 @@ module mqv_tb_fabric
           fe_restart_maybe[i][j] = 0;
         end
       end
+
+      if (core_rst_ni[j] && cycle_i % CyclesPerSlot == 0) rx_sleep_limit(j);
 
       // Input by the route of the slot in which the beat was sent
       tx_slot = int'((cycle_i - (fe_first_hop_slots * CyclesPerSlot + fe_second_hop[link_i][j]) + 1) /

@@ -519,6 +519,168 @@ task automatic test_pwr_sleep_oneway();
 endtask
 
 // ============================================================================
+// RX sleep
+// ============================================================================
+
+// verilog_format: off
+localparam logic [11:0] RegLnkDown     = 12'h430;
+localparam logic [11:0] RegRsqLost     = 12'h600;
+localparam int          PwrRxSleepLimit = 80;
+localparam int          PwrKeepAlive   = 64;
+// verilog_format: on
+
+// Sleep output of TX link l of core c rising again after a wake, which at
+// rest is the keep-alive. Gives the slot of the SLEEP cell just sent.
+task automatic pwr_wait_fresh_sleep(int c, int l, output int sent);
+  int waited;
+  waited = 0;
+  while (tx_asleep_now[c][l] && waited < 2 * PwrKeepAlive) begin
+    next_slot();
+    waited++;
+  end
+  while (!tx_asleep_now[c][l] && waited < 4 * PwrKeepAlive) begin
+    next_slot();
+    waited++;
+  end
+  check(tx_asleep_now[c][l], $sformatf("core %0d link %0d: no fresh sleep at rest", c, l));
+  sent = slot_i - 1;
+endtask
+
+// Until no grant has been made or applied for 200 slots, so that no control
+// wake is left and a sleeping link sends only its keep-alive
+task automatic pwr_settle();
+  longint last;
+  longint now;
+  int     still;
+  last  = -1;
+  still = 0;
+  for (int s = 0; s < 2000 && still < 200; s++) begin
+    next_slot();
+    now = 0;
+    for (int c = 0; c < cores_n; c++) now += om_grants[c] + im_applied[c];
+    if (now != last) still = 0;
+    else still++;
+    last = now;
+  end
+  check(still >= 200, "grants still made 2000 slots after the drain");
+endtask
+
+// Receiver slot of the last beat of a cell sent in slot sent, to within a
+// slot: the first hop, the second hop of the output and the RX register
+function automatic int pwr_arrival(int sent, int l, int j);
+  return sent + fe_first_hop_slots + (fe_second_hop[l][j] + CyclesPerSlot - 1) / CyclesPerSlot + 1;
+endfunction
+
+task automatic pwr_read_lo(int core, logic [11:0] addr, output longint value);
+  logic [31:0] lo;
+  apb_read(core, addr, lo);
+  value = lo;
+endtask
+
+// A sleeping RX link ignores a fall of rx_up, and one held silent past the
+// sleep limit goes down and restarts its pair. Pair 1 to 4 on link 3 takes
+// the rx_up fall, pair 5 to 7 on link 2 the silence.
+task automatic test_pwr_sleep_rx();
+  localparam int UpSrc = 1;
+  localparam int UpLink = 3;
+  localparam int DropSrc = 5;
+  localparam int DropLink = 2;
+  int          up_dst;
+  int          drop_dst;
+  int          back_link;
+  int          sent;
+  int          arrive;
+  int unsigned ids      [$];
+  longint      value;
+  longint      restart_first;
+  longint      restart_cells;
+  bit          awake_seen;
+
+  up_dst    = (UpSrc + UpLink) % NumCores;
+  drop_dst  = (DropSrc + DropLink) % NumCores;
+  back_link = (DropSrc - drop_dst + NumCores) % NumCores;
+  rst_begin();
+  set_sinks(100, 100);
+  apb_write_all(RegReasmTimeout, 32'd300);
+  apb_write_all(RegPwrCtrl, PwrCtrlLinks);
+  commit_all();
+
+  // Low load, then rest with every link asleep
+  first_slot = slot_i;
+  traffic_setup(PatUniform, 0.1, 64, 1500);
+  traffic_run(500);
+  drain(10_000, 2_000);
+  pwr_settle();
+  check(tx_asleep_now[UpSrc][UpLink] && tx_asleep_now[DropSrc][DropLink],
+        "links of the two pairs awake at rest with link sleep on");
+
+  // rx_up low for 40 slots while the receiver sleeps, ending well before
+  // the next keep-alive arrives
+  pwr_wait_fresh_sleep(UpSrc, UpLink, sent);
+  arrive = pwr_arrival(sent, UpLink, up_dst);
+  fe_down_from[UpLink][up_dst] = arrive + 6;
+  fe_down_to[UpLink][up_dst]   = arrive + 46;
+  awake_seen = 0;
+  while (slot_i < arrive + 48) begin
+    next_slot();
+    if (slot_i < sent + 50 && !tx_asleep_now[UpSrc][UpLink]) awake_seen = 1;
+  end
+  check(!awake_seen, "link 3 of core 1 woke inside the rx_up window, the case did not run");
+  wait_slots(4);
+  pwr_read_lo(up_dst, RegLnkDown + 12'(64 * UpLink), value);
+  check_eq(value, 0, "rx_up low while asleep: LNK_DOWN of link 3 of core 4");
+  read_ctr48(up_dst, RegSrcPwr + 12'(32 * UpSrc + 8), value);
+  check_eq(value, 0, "rx_up low while asleep: RSQ_RESTART of core 4 toward 1");
+  read_ctr48(UpSrc, RegSrcPwr + 12'(32 * up_dst + 8), value);
+  check_eq(value, 0, "rx_up low while asleep: RSQ_RESTART of core 1 toward 4");
+
+  // Traffic on the pair afterwards, every cell delivered
+  for (int n = 0; n < 8; n++) begin
+    ids.push_back(sb_offer(UpSrc, n, up_dst, n, n % NumCls, 200 + 160 * n));
+    ids.push_back(sb_offer(up_dst, n, UpSrc, n, n % NumCls, 1400 - 160 * n));
+  end
+  traffic_run(300);
+  drain(10_000, 2_000);
+  foreach (ids[k])
+  check(!pkts.exists(ids[k]), $sformatf("pair 1 and 4: packet %0d not delivered", ids[k]));
+  check_eq(fe_src_hit[UpSrc][up_dst], 0, "pair 1 to 4: cells lost on the way");
+  read_ctr48(up_dst, RegRsqLost + 12'(64 * UpSrc), value);
+  check_eq(value, 0, "pair 1 to 4: RSQ_LOST");
+  pwr_settle();
+
+  // Every cell of link 2 into core 7 dropped from just after a keep-alive,
+  // for twice the sleep limit, with traffic into the silence
+  pwr_wait_fresh_sleep(DropSrc, DropLink, sent);
+  arrive = pwr_arrival(sent, DropLink, drop_dst);
+  fe_drop_from[DropLink][drop_dst] = arrive + 4;
+  fe_drop_to[DropLink][drop_dst]   = arrive + 2 * PwrRxSleepLimit;
+  rst_link_up(drop_dst, DropLink);
+  restart_first = rst_restart_tx[drop_dst][back_link];
+  while (slot_i < arrive + 30) next_slot();
+  for (int n = 0; n < 6; n++) void'(sb_offer(DropSrc, n, drop_dst, n, n % NumCls, 1200));
+  traffic_run(arrive + PwrRxSleepLimit - 4 - slot_i);
+  pwr_read_lo(drop_dst, RegLnkDown + 12'(64 * DropLink), value);
+  check_eq(value, 0, "silence below the sleep limit: LNK_DOWN of link 2 of core 7");
+  traffic_run(arrive + PwrRxSleepLimit + 6 - slot_i);
+  pwr_read_lo(drop_dst, RegLnkDown + 12'(64 * DropLink), value);
+  check_eq(value, 1, "silence past the sleep limit: LNK_DOWN of link 2 of core 7");
+  traffic_run(600);
+  rst_probe(drop_dst);
+  drain(10_000, 2_000);
+  restart_cells = rst_restart_tx[drop_dst][back_link] - restart_first;
+  $display("  silence on link 2 into core 7: %0d DATA cells of pair 5 to 7 lost, %0d RESTART cells back",
+           fe_src_hit[DropSrc][drop_dst], restart_cells);
+  check(fe_src_hit[DropSrc][drop_dst] > 0, "no DATA cell of pair 5 to 7 went into the silence");
+  check_range(restart_cells, PwrQuietSlots - PwrQuietSlots / 8 - 1, PwrQuietSlots + 1,
+              "core 7: RESTART cells toward 5 after the link came up");
+  check_eq(fe_down_events[DropLink][drop_dst], 1, "fabric: link 2 of core 7 seen down once");
+  check_eq(fe_down_events[UpLink][up_dst], 0, "fabric: link 3 of core 4 kept up");
+
+  pwr_links_wake(0);
+  rst_final();
+endtask
+
+// ============================================================================
 // Selection
 // ============================================================================
 
@@ -529,6 +691,7 @@ task automatic pwr_select(string name);
     "pwr_sleep_uniform": test_pwr_sleep_uniform();
     "pwr_sleep_arbiter": test_pwr_sleep_arbiter();
     "pwr_sleep_oneway":  test_pwr_sleep_oneway();
+    "pwr_sleep_rx":      test_pwr_sleep_rx();
     default:     fail($sformatf("no test named %s", name));
   endcase
 endtask
