@@ -39,10 +39,13 @@ complete in this release. The table gives the effect of each.
        of its TX links sleeps. The discharge reference model does not hold
        orders for sleeping links, so ``chassis_pwr_sleep_arb`` checks the
        same-shift assertion, misroutes and delivery but not the discharge
-       slots or departure slots against the model. No chassis test lowers
-       ``lnk_rx_up_i`` behind a sleeping link or keeps a sleeping link
-       silent for 80 slots, so the RX rules of interface section 15.3 are
-       exercised only through ``unit_link_pm`` and the keep-alive.
+       slots or departure slots against the model. ``chassis_pwr_sleep_rx``
+       lowers ``lnk_rx_up_i`` behind a sleeping link between two of its
+       cells and holds another sleeping link silent past the limit of
+       interface section 15.3. No chassis test has a cell end a sleep while
+       ``lnk_rx_up_i`` is low, which section 15.3 takes as a link-down. In
+       one run of the test whose rx_up window a control wake overlapped,
+       the receiver took such a SLEEP cell and counted no ``LNK_DOWN``.
    * - clock gates of the TX and RX links and of the egress side of the
        host channels (interface section 15.7)
      - Not placed. ``CLK_HOLD`` keeps a TX link out of sleep but holds no

@@ -398,6 +398,19 @@ against that bound instead of the exact slot.
      - the write completes in the first cycle after release; the reset core
        has every bank awake until its next commit; the losses of interface
        15.5 (restart tests below)
+   * - ``chassis_pwr_sleep_rx``
+     - link sleep on, uniform traffic at 0.1, then rest with every link
+       asleep; ``lnk_rx_up_i`` of link 3 of core 4 held low between two
+       cells of a sleeping link, for up to 40 slots and 8 less than the
+       shortest of three sleeps before it; later every cell of link 2 into core 7
+       dropped for 156 slots from just after a keep-alive, with traffic
+       sent into the silence
+     - pair 1 and 4 counts no ``LNK_DOWN`` and no ``RSQ_RESTART``, and
+       every packet of the pair offered afterwards is delivered with
+       ``RSQ_LOST`` 0; link 2 of core 7 reads ``LNK_DOWN`` 0 four slots
+       before the sleep limit of 80 slots and 1 six slots after it; both
+       ends of pair 5 and 7 restart once, core 7 sends 83 to 97 RESTART
+       cells toward core 5, and the losses of interface 15.5
    * - ``make measure``, uniform at 0.1
      - bank and link sleep on, 15,000 warm-up and 35,000 measured slots
      - links asleep in at least 50% of link-slots and at most 25% of
@@ -515,7 +528,7 @@ The tests are listed in the table below. The two marked long are in
 
 Each counterexample of the RESTART and sleep model (interface section 15.9)
 is a chassis case, given in the table below. The cases that need link sleep
-wait for it.
+run in the power tests.
 
 .. list-table:: Cases from the protocol model
    :header-rows: 1
@@ -534,7 +547,8 @@ wait for it.
      - ``chassis_rst_reset_down`` (case S2)
    * - the same with the peer's RX link asleep when the outage starts
      - the peer takes the link down after 80 slots of silence and restarts
-       on link up
+       on link up (``chassis_pwr_sleep_rx`` runs the outage without the
+       core reset)
    * - hot reset of one core at the 40-slot latency, ``QUIET`` below its
        floor of 84 slots
      - ``chassis_rst_core`` and ``chassis_rst_quiet`` (finding R5)

@@ -595,6 +595,7 @@ task automatic test_pwr_sleep_rx();
   longint      restart_first;
   longint      restart_cells;
   bit          awake_seen;
+  int          window;
 
   up_dst    = (UpSrc + UpLink) % NumCores;
   drop_dst  = (DropSrc + DropLink) % NumCores;
@@ -614,16 +615,30 @@ task automatic test_pwr_sleep_rx();
   check(tx_asleep_now[UpSrc][UpLink] && tx_asleep_now[DropSrc][DropLink],
         "links of the two pairs awake at rest with link sleep on");
 
-  // rx_up low for 40 slots while the receiver sleeps, ending well before
-  // the next keep-alive arrives
+  // Messages still wake a link at rest, so the rx_up window is fitted into
+  // the shortest of three sleeps, at most 40 slots, and must end before
+  // the next cell arrives
+  window = 40;
+  for (int n = 0; n < 3; n++) begin
+    int quiet;
+    pwr_wait_fresh_sleep(UpSrc, UpLink, sent);
+    quiet = 0;
+    while (tx_asleep_now[UpSrc][UpLink] && quiet < 2 * PwrKeepAlive) begin
+      next_slot();
+      quiet++;
+    end
+    if (quiet - 8 < window) window = quiet - 8;
+  end
+  $display("  rx_up low for %0d slots behind link 3 of core 1", window);
+  check(window >= 8, "link 3 of core 1 sleeps too briefly at rest for the rx_up window");
   pwr_wait_fresh_sleep(UpSrc, UpLink, sent);
   arrive = pwr_arrival(sent, UpLink, up_dst);
-  fe_down_from[UpLink][up_dst] = arrive + 6;
-  fe_down_to[UpLink][up_dst]   = arrive + 46;
+  fe_down_from[UpLink][up_dst] = arrive + 3;
+  fe_down_to[UpLink][up_dst]   = arrive + 3 + window;
   awake_seen = 0;
-  while (slot_i < arrive + 48) begin
+  while (slot_i < arrive + window + 6) begin
     next_slot();
-    if (slot_i < sent + 50 && !tx_asleep_now[UpSrc][UpLink]) awake_seen = 1;
+    if (slot_i < sent + window + 4 && !tx_asleep_now[UpSrc][UpLink]) awake_seen = 1;
   end
   check(!awake_seen, "link 3 of core 1 woke inside the rx_up window, the case did not run");
   wait_slots(4);
