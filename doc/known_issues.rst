@@ -39,10 +39,13 @@ complete in this release. The table gives the effect of each.
        of its TX links sleeps. The discharge reference model does not hold
        orders for sleeping links, so ``chassis_pwr_sleep_arb`` checks the
        same-shift assertion, misroutes and delivery but not the discharge
-       slots or departure slots against the model. No chassis test lowers
-       ``lnk_rx_up_i`` behind a sleeping link or keeps a sleeping link
-       silent for 80 slots, so the RX rules of interface section 15.3 are
-       exercised only through ``unit_link_pm`` and the keep-alive.
+       slots or departure slots against the model. ``chassis_pwr_sleep_rx``
+       lowers ``lnk_rx_up_i`` behind a sleeping link between two of its
+       cells and holds another sleeping link silent past the limit of
+       interface section 15.3. No chassis test has a cell end a sleep while
+       ``lnk_rx_up_i`` is low, which section 15.3 takes as a link-down. In
+       one run of the test whose rx_up window a control wake overlapped,
+       the receiver took such a SLEEP cell and counted no ``LNK_DOWN``.
    * - clock gates of the TX and RX links (interface section 15.7)
      - Not placed. ``CLK_HOLD`` keeps a TX link out of sleep but holds no
        clock gate, and bits 7:0 of ``CLK_HOLD_UNIT`` have no effect. The
@@ -433,13 +436,33 @@ design. None of them fails a test on main.
 4 Failing tests
 ===============
 
-No test of ``dv/tests/tests.txt`` or ``dv/tests/long.txt`` is known to fail.
-A test that fails is listed here and in ``dv/tests/known_failing.txt``, where
+The test of ``dv/tests/tests.txt`` that is known to fail is given in the
+table below. A test that fails is listed here and in ``dv/tests/known_failing.txt``, where
 its failure is reported as XFAIL and does not fail CI. A listed test that
 passes is reported as XPASS and must then be taken off the list.
 ``chassis_rst_link_long`` of the long list now provisions credits toward the
 down link, and its outage loses 269 cells of the pair against the more than
 256 that its scenario needs (``make test_long``).
+
+.. list-table:: Failing tests
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Case and cause
+   * - ``chassis_pwr_sleep_rx``
+     - Link 2 into core 7 is held silent past the RX sleep limit, goes down
+       and comes up, and core 7 runs the link-up restart while its TX link
+       6 toward core 5 sleeps. The TX monitor expects the first cell
+       ``WAKE_SLOTS`` (2) slots after ``lnk_tx_sleep_o`` falls, as
+       interface section 15.1 states, and sees the first RESTART cell in the
+       slot in which it falls. Section 15.1 also gives RESTART precedence
+       over SLEEP and WAKE, and section 15.4 starts the RESTART cells at
+       s + 2 while the restart wake of section 15.2 enters WAKE only at the
+       edge that follows the restart, so the two rules disagree for a
+       sleeping link. The specification must settle which holds before the
+       design or the monitor is changed. Every other check of the test
+       passes.
 
 5 Waived mutants
 ================
