@@ -611,7 +611,15 @@ its 352,734 cells the eight segmenters hold about 31,200 each, mostly the
 beat rotation, the read forwarding and the length mask, and the admission
 counts about 96,000. The macros take 66,045 um2 of the 105,880 um2 that the
 synthesis gives the unit (section 3 of ``doc/known_issues.rst``). The
-synthesis of ``mqv_ebm`` did not finish (section 2 of the same document).
+The egress buffer now synthesizes to the end, because the payload select of
+each bank and the read data select of each requester are instances of
+``mqv_onehot_mux``, so the flow maps each as a netlist of its own. On commit
+``a90ab74`` ``mqv_ebm`` has 958,815 cells, 99,093 flops and 192 macros and
+-1,135 ps on 363 ends. Its worst path runs from the token address register
+of ``mqv_ebm_alloc`` through 65 cell levels of token refill logic into the
+pop of a free list (section 2 of the same document). The synthesis took
+57 minutes on the loaded machine, where the bank module alone had not
+finished in 21 minutes before.
 The worst paths are given in the table below, with the worst logic path of
 each of the three units in the earlier runs.
 

@@ -59,9 +59,10 @@ AXI4-Stream masters. One clock of 384 MHz drives the whole core.
   fewest awake banks, the active set grows with fill, access rate and the
   channels and groups in use and falls to one bank when idle, a bank
   outside it powers its cell RAM down, and a cell that waits for a waking
-  bank is held at its host channel with `tready` low and counted. Clock gates on the
-  ingress banks, the ingress side of each host channel and the arbiter
-  engine, each held open by a register bit.
+  bank is held at its host channel with `tready` low and counted. Clock
+  gates on the ingress banks, both sides of each host channel and the
+  arbiter engine, each held open by a register bit. The TX and RX links
+  have no clock gate yet.
 
 - Credit-based admission across the fabric. Credit accounting keeps per-VOQ
   cumulative counts of cells enqueued, picked and granted, so a VOQ is picked
