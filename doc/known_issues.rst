@@ -121,7 +121,9 @@ make target that measured it.
    * - above 30% load, no dedicated control cells
      - At 0.3 over the whole run with link sleep on (``make measure``,
        commit ``7573faf``): uniform 526, bursty 26,292, trans-diagonal 785.
-       The runs at 0.6 and 0.9 were not run with link sleep on.
+       Bursty 0.6 with link sleep on sends 5,890 (commit ``b01305e``),
+       and uniform and bursty 0.3 send 564 and 27,443 on that commit. The
+       other runs at 0.6 and 0.9 were not run with link sleep on.
      - The count covers the whole run, with the first load period after the
        commit (measured load 0) and the drain, in which links may sleep.
        At bursty 0.3 the measured load falls below ``SLEEP_LEVEL`` in the
@@ -145,10 +147,11 @@ make target that measured it.
        The changes of the lending rule that were tried in the lending model
        either deadlock reassembly or let a port hold space it does not own
        (interface section 15.9).
-   * - ``.ci/run`` in under 15 minutes
-     - 26 min 39 s on a clean clone on an 8-core machine, of which about
-       9 minutes of builds, 3 minutes of tests and 12 minutes of
-       ``make mutants`` (``.ci/run``)
+   * - ``.ci/run`` in under 15 minutes, and under an hour on two cores
+     - 25 min 0 s on a clean clone of commit ``4ed40cc`` on an 8-core
+       machine that also ran four measurement runs and one synthesis, with
+       7,620 s of processor time, which gives at least 64 minutes on two
+       cores (``.ci/run``)
      - Most of the time is gcc on generated C++ and the chassis tests,
        whose run time is mostly the core built at ``-O2``. The last
        ``.ci/run`` on a clean clone before these changes, of the credit and

@@ -137,29 +137,28 @@ and shared by the eight instances, so the generated C++ shrinks from about
 ## Measured results
 
 The figures below were measured on main, each by the make target named. The
-test list and mutant figures come from runs of `dv/scripts/run_tests.sh` and
-`dv/scripts/mutants.py` on the merged tree that became this release, and the
-build and CI times from the last `.ci/run` on a clean clone on an 8-core
-machine. Rows marked "without credits" were measured before credits and
-RESTART were wired into the core. The figures with credits name their
-commit, and the RTL changes since then (link sleep, the resequencer's
-loss-skip rule, the ingress buffer's shorter dequeue chain) have not been
-measured again with `make measure`.
+test list and mutant figures and the build and CI times come from the last
+`.ci/run` on a clean clone on an 8-core machine. Rows marked "without
+credits" were measured before credits and RESTART were wired into the core.
+The figures with credits name their commit. Those of commit 47d80c2 predate
+link sleep, the resequencer's loss-skip rule and the ingress buffer's
+shorter dequeue chain, and have not been measured again.
 
 | Measurement | Figure | Target |
 |---|---|---|
 | lint: Verilator `-Wall` and slang on `mqv_core` | clean | `make lint` |
-| elaboration of the core in Yosys | clean, 4 min 37 s (beside the builds) | `make elab` |
-| chassis model build (hierarchical, in one job pool with the unit builds) | 8 min 24 s | `make chassis` |
-| test list: 15 unit and model tests, 52 chassis tests (4 of them on the small egress buffer) | 63 pass; 4 listed as failing in `doc/known_issues.rst` (`chassis_dis_reset_order`, `chassis_rst_quiet`, `chassis_rst_dis_drop`, `crd_small_bursty`); chassis tests 20 to 220 s of processor time each | `make test` |
-| mutants: 41 rows | 37 killed, 2 proved equivalent by eqy, 2 waived | `make mutants` |
-| whole CI run | 26 min 39 s on a clean clone on an 8-core machine that also ran measurement and synthesis jobs at low priority (target under 15 min, missed); not measured on two cores | `.ci/run` |
+| elaboration of the core in Yosys | clean, 151 s of processor time | `make elab` |
+| chassis model build (hierarchical, in one job pool with the unit builds) | 626 s of processor time for the full build and 468 s for the small one, in the CI run of commit 4ed40cc | `make chassis` |
+| test list: 15 unit and model tests, 56 chassis tests (4 of them on the small egress buffer) | 70 pass; 1 listed as failing in `doc/known_issues.rst` (`chassis_pwr_sleep_rx`, the wake time of a sleeping link that starts RESTART cells); chassis tests 8 to 120 s of processor time each | `make test` |
+| mutants: 41 rows | 37 killed, 2 proved equivalent by eqy (M11, M31), 2 waived (M05, M43) | `make mutants` |
+| whole CI run, commit 4ed40cc | 25 min 0 s on a clean clone on an 8-core machine that also ran four measurement runs and one synthesis, with 7,620 s of processor time (117 min 35 s user, 9 min 27 s system), so at least 64 minutes on two cores (target under 15 min, missed; two-core target under an hour, not measured) | `.ci/run` |
 | trans-diagonal at 0.3, 0.6 and 0.9, 15,000 + 35,000 slots, without credits | 100.000% of offered delivered at each load, mean first-stage delay 13.79, 113.71 and 140.20 slots, equal to the reference model's; 0 out of order, 0 duplicated | `make measure` |
 | uniform at 0.3, 0.6 and 0.9, without credits | 100.000% delivered, mean first-stage delay 9.24, 10.00 and 11.33 slots, equal to the model's; 0 out of order, 0 duplicated | `make measure` |
 | bursty at 0.3, 0.6 and 0.9, without credits | 100.000% delivered, mean first-stage delay 18.19, 28.74 and 50.57 slots, equal to the model's; 0 out of order, 0 duplicated; at 0.9 with the reset `REASM_TIMEOUT`, no packet dropped | `make measure` |
 | uniform at 0.1 with bank sleep on, without credits | 100.000% delivered, 0 out of order, 0 duplicated; 20.35% of bank-cycles enabled (target at most 25%); 316 of 200,477 cells late, at most 7 slots against the bound of 10; mean first-stage delay 8.9255 slots, 0.0015 above the model's; links asleep 0% (target at least 50%, link sleep not wired) | `make measure` |
 | trans-diagonal at 0.3, 0.6 and 0.9 with credits provisioned (W 48, A(c) 14, `EGR_RATE` 65535), 15,000 + 35,000 slots, commit 47d80c2 | 100.000% of offered delivered at each load (target at least 99%); mean first-stage delay 13.78, 116.78 and 140.87 slots against the model's 13.78, 115.95 and 139.91 without credit rules, +0.01%, +0.72% and +0.68% (target within 10%) | `make measure` (`transdiag_free`) |
-| uniform 0.6 and 0.9, bursty 0.9, trans-diagonal 0.6 and 0.9, reset configuration with credits binding, commit 47d80c2 | 100.000% delivered; mean first-stage delay 21.46, 30.43, 505.45, 123.50 and 151.87 slots, equal to the model with credit rules; `RSQ_NO_BUFFER` and every drop counter 0; uniform 0.3, bursty 0.3 and 0.6 and trans-diagonal 0.3 not run | `make measure` |
+| uniform 0.6 and 0.9, bursty 0.9, trans-diagonal 0.6 and 0.9, reset configuration with credits binding, commit 47d80c2 | 100.000% delivered; mean first-stage delay 21.46, 30.43, 505.45, 123.50 and 151.87 slots, equal to the model with credit rules; `RSQ_NO_BUFFER` and every drop counter 0 | `make measure` |
+| uniform 0.3, bursty 0.3 and 0.6, trans-diagonal 0.3, reset configuration with credits binding, link sleep on except in the trans-diagonal run, commit b01305e | 100.000% delivered; mean first-stage delay 19.10, 96.06, 144.62 and 18.79 slots, equal to the model with credit rules; 0 out of order, 0 duplicated; every other check passes, except that bursty 0.6 sends 5,890 dedicated control cells (target 0 above 0.3, listed) | `make measure` |
 | 512-cell egress buffer, uniform, bursty and trans-diagonal at 0.3, 0.6, 0.9 and 1.0 with host `tready` at random 40 to 100%, 1,000 + 5,000 slots, testbench of e90e3bd | no egress overflow and no drop past admission in any run; every backlogged port received in every 100-slot window under uniform traffic, but bursty traffic left 1, 7, 7 and 16 port windows without a cell and trans-diagonal 1, 2, 59 and 99 (listed) | `make measure MEASURE_SIM=chassis_small` |
 | `crd_stall`, one host port stalled for 10,000 slots, commit 47d80c2 | pass; during the stall the other ports receive 99.2 to 101.4% of their bytes | `make test_long` |
 | `chassis_rst_reserve`, ten hot resets of one core, commit 47d80c2 | pass, no cell lost on the fabric | `make test_long` |
