@@ -755,6 +755,36 @@ package mqv_tb_sb_pkg;
   // Reference model comparison
   // ==========================================================================
 
+  // Admitted packets of the slot, and the grants and appends of each core up
+  // to its end, into the model ahead of its step
+  function automatic void sb_model_feed(mqv_dis_model model, int slot, ref int next_arrival,
+                                        ref int next_grant[NumCores], ref int next_append[NumCores]);
+    while (next_arrival < arrival_list.size() && arrival_list[next_arrival].pkt.arrival_slot <= slot)
+    begin
+      if (admitted.exists(arrival_list[next_arrival].id))
+        model.packet_arrival(arrival_list[next_arrival].pkt);
+      next_arrival++;
+    end
+    for (int c = 0; c < NumCores; c++) begin
+      while (next_grant[c] < grant_log[c].size() &&
+             grant_log[c][next_grant[c]].cycle < longint'(slot + 1) * CyclesPerSlot) begin
+        grant_ev_t ev;
+        ev = grant_log[c][next_grant[c]];
+        model.credit_grant(c, ev.voq / 32, (ev.voq / NumCls) % NumChans, ev.voq % NumCls, ev.cycle,
+                           ev.amount);
+        next_grant[c]++;
+      end
+      while (next_append[c] < append_log[c].size() &&
+             append_log[c][next_append[c]].cycle < longint'(slot + 1) * CyclesPerSlot) begin
+        grant_ev_t ev;
+        ev = append_log[c][next_append[c]];
+        model.credit_append(c, ev.voq / 32, (ev.voq / NumCls) % NumChans, ev.voq % NumCls,
+                            ev.cycle, ev.amount);
+        next_append[c]++;
+      end
+    end
+  endfunction
+
   // Runs the model over every admitted packet, compares departures cell by
   // cell and the mean first-stage delay over the window. Packets of one core,
   // VOQ and arrival slot may trade places, so such a swap counts as a match.
@@ -799,30 +829,7 @@ package mqv_tb_sb_pkg;
 
     next_arrival = 0;
     for (int slot = first_slot; slot <= last_slot; slot++) begin
-      while (next_arrival < arrival_list.size() && arrival_list[next_arrival].pkt.arrival_slot <= slot)
-      begin
-        if (admitted.exists(arrival_list[next_arrival].id))
-          model.packet_arrival(arrival_list[next_arrival].pkt);
-        next_arrival++;
-      end
-      for (int c = 0; c < NumCores; c++) begin
-        while (next_grant[c] < grant_log[c].size() &&
-               grant_log[c][next_grant[c]].cycle < longint'(slot + 1) * CyclesPerSlot) begin
-          grant_ev_t ev;
-          ev = grant_log[c][next_grant[c]];
-          model.credit_grant(c, ev.voq / 32, (ev.voq / NumCls) % NumChans, ev.voq % NumCls, ev.cycle,
-                             ev.amount);
-          next_grant[c]++;
-        end
-        while (next_append[c] < append_log[c].size() &&
-               append_log[c][next_append[c]].cycle < longint'(slot + 1) * CyclesPerSlot) begin
-          grant_ev_t ev;
-          ev = append_log[c][next_append[c]];
-          model.credit_append(c, ev.voq / 32, (ev.voq / NumCls) % NumChans, ev.voq % NumCls,
-                              ev.cycle, ev.amount);
-          next_append[c]++;
-        end
-      end
+      sb_model_feed(model, slot, next_arrival, next_grant, next_append);
       model.step(slot);
       crd_trace_show(slot);
       dis_model_slot(model, slot);
@@ -960,30 +967,7 @@ package mqv_tb_sb_pkg;
 
     next_arrival = 0;
     for (int slot = first_slot; slot <= last_slot; slot++) begin
-      while (next_arrival < arrival_list.size() && arrival_list[next_arrival].pkt.arrival_slot <= slot)
-      begin
-        if (admitted.exists(arrival_list[next_arrival].id))
-          model.packet_arrival(arrival_list[next_arrival].pkt);
-        next_arrival++;
-      end
-      for (int c = 0; c < NumCores; c++) begin
-        while (next_grant[c] < grant_log[c].size() &&
-               grant_log[c][next_grant[c]].cycle < longint'(slot + 1) * CyclesPerSlot) begin
-          grant_ev_t ev;
-          ev = grant_log[c][next_grant[c]];
-          model.credit_grant(c, ev.voq / 32, (ev.voq / NumCls) % NumChans, ev.voq % NumCls, ev.cycle,
-                             ev.amount);
-          next_grant[c]++;
-        end
-        while (next_append[c] < append_log[c].size() &&
-               append_log[c][next_append[c]].cycle < longint'(slot + 1) * CyclesPerSlot) begin
-          grant_ev_t ev;
-          ev = append_log[c][next_append[c]];
-          model.credit_append(c, ev.voq / 32, (ev.voq / NumCls) % NumChans, ev.voq % NumCls,
-                              ev.cycle, ev.amount);
-          next_append[c]++;
-        end
-      end
+      sb_model_feed(model, slot, next_arrival, next_grant, next_append);
       model.step(slot);
       while (model.pop_departure(
           d
