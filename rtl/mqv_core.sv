@@ -376,6 +376,7 @@ module mqv_core
       .cfg_i             (rt_cfg),
       .pwr_cfg_i         (pwr_cfg),
       .tx_hold_i         (clk_hold),
+      .rx_hold_i         (pwr_hold.rx),
       .load_i            (pwr_status.load),
       .core_id_i         (core_id_i),
       .synced_i          (link_synced),

@@ -20,6 +20,7 @@ module mqv_link
     input  mqv_rt_cfg_t                        cfg_i,
     input  mqv_pwr_cfg_t                       pwr_cfg_i,
     input  logic            [Cfg.NumLinks-1:0] tx_hold_i,
+    input  logic            [Cfg.NumLinks-1:0] rx_hold_i,
     input  logic            [    LoadBits-1:0] load_i,
     input  core_id_t                           core_id_i,
     input  logic                               synced_i,
@@ -261,6 +262,7 @@ module mqv_link
     ) u_tx (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
+        .clk_hold_i     (tx_hold_i[l]),
         .core_id_i      (core_id_i),
         .link_i         (link_id_t'(l)),
         .enable_i       (tx_enable[l]),
@@ -305,6 +307,7 @@ module mqv_link
     ) u_rx (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
+        .clk_hold_i    (rx_hold_i[l]),
         .core_id_i     (core_id_i),
         .link_i        (link_id_t'(l)),
         .down_crc_i    (cfg_i.down_crc),

@@ -9,6 +9,7 @@ module mqv_link_rx
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,
+    input  logic               clk_hold_i,
     input  core_id_t           core_id_i,
     input  link_id_t           link_i,
     input  logic         [3:0] down_crc_i,
@@ -43,6 +44,7 @@ module mqv_link_rx
   localparam int unsigned HeadBits = (SlotBeats - 1) * BeatBits;
   localparam int unsigned TailBits = BodyBits - HeadBits;
   localparam int unsigned RunW = 4;
+  localparam int unsigned TrailCycles = 3;
 
   localparam logic [31:0] CrcInit = 32'hFFFFFFFF;
 
@@ -107,27 +109,68 @@ module mqv_link_rx
   logic                         good_q;
   logic                         sleep_rx_q;
 
+  logic                         run_q;
+  logic         [TrailCycles-1:0] valid_hist_q;
+  logic                         gate_en;
+  logic                         gated_clk;
+
   function automatic run_t run_inc(run_t run);
     return (run == '1) ? run : run + run_t'(1);
   endfunction
 
   // ==========================================================================
+  // Clock gate
+  // ==========================================================================
+
+  // The PHY up flag, the link state and its down and rise events stay on the
+  // free clock, so the sleep limit takes the link down with the gate closed.
+  // The rest opens on a valid beat at the port and stays open for the three
+  // cycles that the last beat needs to reach the checks and outputs.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q        <= 1'b0;
+      valid_hist_q <= '0;
+    end else begin
+      run_q        <= 1'b1;
+      valid_hist_q <= {valid_hist_q[TrailCycles-2:0], lnk_valid_i};
+    end
+  end
+
+  // lnk_valid_i reaches the gate latch without a register, so the first beat
+  // of a cell that ends a sleep is taken at the next edge. Its input delay
+  // must leave the latch setup time before the rising edge.
+  assign gate_en = !run_q || clk_hold_i || !asleep_i || lnk_valid_i || (|valid_hist_q);
+
+  mqv_clock_gate u_gate (
+      .clk_i    (clk_i),
+      .en_i     (gate_en),
+      .test_en_i(1'b0),
+      .clk_o    (gated_clk)
+  );
+
+  // ==========================================================================
   // Input register
   // ==========================================================================
+
+  always_ff @(posedge gated_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_data_q  <= '0;
+      in_sof_q   <= 1'b0;
+      in_valid_q <= 1'b0;
+    end else begin
+      in_data_q  <= lnk_data_i;
+      in_sof_q   <= lnk_sof_i;
+      in_valid_q <= lnk_valid_i;
+    end
+  end
 
   // The PHY up flag resets high, as the link does, so that a link whose PHY is
   // up never reports a down in the first cycle after reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_data_q  <= '0;
-      in_sof_q   <= 1'b0;
-      in_valid_q <= 1'b0;
-      in_up_q    <= 1'b1;
+      in_up_q <= 1'b1;
     end else begin
-      in_data_q  <= lnk_data_i;
-      in_sof_q   <= lnk_sof_i;
-      in_valid_q <= lnk_valid_i;
-      in_up_q    <= lnk_up_i;
+      in_up_q <= lnk_up_i;
     end
   end
 
@@ -155,7 +198,7 @@ module mqv_link_rx
     last = accept && (beat_idx == beat_idx_t'(SlotBeats - 1));
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge gated_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       in_cell_q  <= 1'b0;
       next_idx_q <= '0;
@@ -184,7 +227,7 @@ module mqv_link_rx
       .crc_o (crc_next)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge gated_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       crc_q     <= '0;
       head_q    <= '0;
@@ -270,7 +313,7 @@ module mqv_link_rx
   // Outputs and counters
   // ==========================================================================
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge gated_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       rx_valid_q     <= 1'b0;
       rx_hdr_valid_q <= 1'b0;
@@ -278,9 +321,7 @@ module mqv_link_rx
       idle_q         <= 1'b0;
       crc_err_q      <= 1'b0;
       misroute_q     <= 1'b0;
-      down_q         <= 1'b0;
       restart_q      <= 1'b0;
-      up_rise_q      <= 1'b0;
       good_q         <= 1'b0;
       sleep_rx_q     <= 1'b0;
     end else begin
@@ -290,11 +331,19 @@ module mqv_link_rx
       idle_q         <= crc_good && dst_ok && (rx_cell.hdr.ctype == CellIdle);
       crc_err_q      <= crc_bad;
       misroute_q     <= crc_good && !dst_ok;
-      down_q         <= up_q && !up_d;
       restart_q      <= forward && static_src && (rx_cell.hdr.ctype == CellRestart);
-      up_rise_q      <= !up_q && up_d;
       good_q         <= crc_good && dst_ok;
       sleep_rx_q     <= crc_good && dst_ok && (rx_cell.hdr.ctype == CellSleep);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      down_q    <= 1'b0;
+      up_rise_q <= 1'b0;
+    end else begin
+      down_q    <= up_q && !up_d;
+      up_rise_q <= !up_q && up_d;
     end
   end
 
@@ -348,6 +397,12 @@ module mqv_link_rx
 
   a_rise_to_up :
   assert property (@(posedge clk_i) disable iff (!rst_ni) up_rise_o |-> up_o);
+
+  // A closed gate holds no beat, cell or event in the gated part
+  a_gate_closed_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !gate_en |-> !in_valid_q && !in_cell_q && !check_q && !rx_hdr_valid_q && !cells_q &&
+      !idle_q && !crc_err_q && !misroute_q && !good_q && !sleep_rx_q);
 
   a_down_from_up :
   assert property (@(posedge clk_i) disable iff (!rst_ni) down_o |-> !up_o);

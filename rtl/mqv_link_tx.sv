@@ -9,6 +9,7 @@ module mqv_link_tx
 ) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
+    input  logic                               clk_hold_i,
     input  core_id_t                           core_id_i,
     input  link_id_t                           link_i,
     input  logic                               enable_i,
@@ -131,6 +132,10 @@ module mqv_link_tx
   logic                     slot_edge;
   logic                     slip;
   logic                     kill;
+  logic                     quiet_next_q;
+  logic                     quiet_slot_q;
+  logic                     gate_en;
+  logic                     gated_clk;
 
   st_ptr_t                  st_wr_q;
   st_ptr_t                  st_rd_q;
@@ -261,6 +266,38 @@ module mqv_link_tx
       phase_q  <= phase_i;
     end
   end
+
+  // ==========================================================================
+  // Clock gate
+  // ==========================================================================
+
+  // The take stage, the queue and the state stay on the free clock, and the
+  // gate covers the build, CRC and beat stages. A cell taken at phase 0 is in
+  // those stages until phase 3 of its own slot, so the gate is open while
+  // either the state set at the last edge or the state of the slot before it
+  // sends. Both flops read DOWN from reset and from a loss of sync.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_next_q <= 1'b1;
+      quiet_slot_q <= 1'b1;
+    end else begin
+      quiet_next_q <= (state_d == TxDown) || (state_d == TxSleep);
+      if (!synced_i) begin
+        quiet_slot_q <= 1'b1;
+      end else if (slot_edge) begin
+        quiet_slot_q <= quiet_next_q;
+      end
+    end
+  end
+
+  assign gate_en = !alive_q || clk_hold_i || !quiet_next_q || !quiet_slot_q;
+
+  mqv_clock_gate u_gate (
+      .clk_i    (clk_i),
+      .en_i     (gate_en),
+      .test_en_i(1'b0),
+      .clk_o    (gated_clk)
+  );
 
   // ==========================================================================
   // Queue write
@@ -515,7 +552,7 @@ module mqv_link_tx
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge gated_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       build_hdr_q    <= '0;
       build_pay_q    <= '0;
@@ -551,7 +588,7 @@ module mqv_link_tx
   // ==========================================================================
 
   mqv_crc32_gen u_crc (
-      .clk_i    (clk_i),
+      .clk_i    (gated_clk),
       .rst_ni   (rst_ni),
       .start_i  (crc_start_q),
       .hdr_i    (build_hdr_q),
@@ -587,9 +624,14 @@ module mqv_link_tx
         valid_d = tail_valid_q;
       end
     endcase
+
+    // Zero between cells, the value that a closed gate holds
+    if (!valid_d) begin
+      beat_d = '0;
+    end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge gated_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       tail_q         <= '0;
       tail_valid_q   <= 1'b0;
@@ -806,6 +848,12 @@ module mqv_link_tx
   a_no_data_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_edge && quiet_i && enable_i && !restart_i |-> !(owed && st_cnt_q != '0));
+
+  // A closed gate holds no cell in the gated stages
+  a_gate_closed_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !gate_en |-> state_q inside {TxDown, TxSleep} && !take_q && !build_valid_q &&
+      !crc_start_q && !tail_valid_q && !valid_q && !cells_q && !idle_q && !fill_out_q);
 
   a_sleep_cell_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

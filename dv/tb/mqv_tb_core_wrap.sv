@@ -39,7 +39,11 @@ module mqv_tb_core_wrap
     output mqv_deq_req_t  [MqvDefaultCfg.NumCores-1:0]               deq_o,
     output logic          [1:0]                                      enq_valid_o,
     output mqv_enq_ev_t   [1:0]                                      enq_o,
-    output logic          [1:0]                                      rel_fire_o
+    output logic          [1:0]                                      rel_fire_o,
+    // Probes of the link clock gates
+    output logic          [MqvDefaultCfg.NumLinks-1:0]               tx_gate_en_o,
+    output logic          [MqvDefaultCfg.NumLinks-1:0]               rx_gate_en_o,
+    output logic          [MqvDefaultCfg.NumLinks-1:0]               rx_asleep_o
 );
 
   // The small chassis build gives every core a 512-cell egress buffer
@@ -91,5 +95,11 @@ module mqv_tb_core_wrap
   assign enq_valid_o    = u_core.enq_valid;
   assign enq_o          = u_core.enq;
   assign rel_fire_o     = u_core.rel_fire;
+
+  for (genvar l = 0; l < MqvDefaultCfg.NumLinks; l++) begin : g_link_probe
+    assign tx_gate_en_o[l] = u_core.u_link.g_link[l].u_tx.gate_en;
+    assign rx_gate_en_o[l] = u_core.u_link.g_link[l].u_rx.gate_en;
+    assign rx_asleep_o[l]  = u_core.u_link.g_link[l].u_rx.asleep_i;
+  end
 
 endmodule

@@ -388,6 +388,105 @@ task automatic pwr_check_link_ctrs(string what, output longint asleep, output lo
   end
 endtask
 
+// ============================================================================
+// Link clock gates
+// ============================================================================
+
+// Cycles in which a link gate is closed while its link sleeps, and cycles in
+// which it is closed at all, from the probes of the core shells
+longint pwr_tx_gate_closed[NumCores][NumLinks];
+longint pwr_rx_gate_closed[NumCores][NumLinks];
+longint pwr_tx_gate_shut  [NumCores][NumLinks];
+longint pwr_rx_gate_shut  [NumCores][NumLinks];
+longint pwr_rx_gate_asleep[NumCores][NumLinks];
+
+for (genvar c = 0; c < NumCores; c++) begin : g_gate_mon
+  for (genvar l = 0; l < NumLinks; l++) begin : g_link
+    logic tx_gate_en;
+    logic tx_asleep;
+    logic rx_gate_en;
+    logic rx_asleep;
+
+    assign tx_gate_en = tb_mqv_chassis.tx_gate_en[c][l];
+    assign tx_asleep  = tb_mqv_chassis.tx_sleep[c][l];
+    assign rx_gate_en = tb_mqv_chassis.rx_gate_en[c][l];
+    assign rx_asleep  = tb_mqv_chassis.rx_asleep[c][l];
+
+    always @(posedge clk_i) begin
+      if (core_rst_no[c]) begin
+        if (!tx_gate_en) pwr_tx_gate_shut[c][l]++;
+        if (!tx_gate_en && tx_asleep) pwr_tx_gate_closed[c][l]++;
+        if (!rx_gate_en) pwr_rx_gate_shut[c][l]++;
+        if (!rx_gate_en && rx_asleep) pwr_rx_gate_closed[c][l]++;
+        if (rx_asleep) pwr_rx_gate_asleep[c][l]++;
+      end
+    end
+  end
+end
+
+task automatic pwr_gate_clear();
+  for (int c = 0; c < NumCores; c++) begin
+    for (int l = 0; l < NumLinks; l++) begin
+      pwr_tx_gate_closed[c][l] = 0;
+      pwr_rx_gate_closed[c][l] = 0;
+      pwr_tx_gate_shut[c][l]   = 0;
+      pwr_rx_gate_shut[c][l]   = 0;
+      pwr_rx_gate_asleep[c][l] = 0;
+    end
+  end
+endtask
+
+// Every link gate closed while its link slept. Then one TX and one RX hold
+// bit of core 2, each on a link that sleeps, must keep its gate open until
+// it is cleared, and the gate closes again after.
+task automatic pwr_check_link_gates();
+  int          rx_link;
+  int          tx_link;
+  logic [31:0] value;
+  for (int c = 0; c < cores_n; c++) begin
+    for (int l = 0; l < NumLinks; l++) begin
+      check(pwr_tx_gate_closed[c][l] > 0, $sformatf(
+            "core %0d TX link %0d gate never closed while the link slept", c, l));
+      check(pwr_rx_gate_closed[c][l] > 0, $sformatf(
+            "core %0d RX link %0d gate never closed while the link slept", c, l));
+    end
+  end
+
+  tx_link = -1;
+  rx_link = -1;
+  for (int l = NumLinks - 1; l >= 0; l--) begin
+    if (tx_asleep_now[2][l]) tx_link = l;
+  end
+  for (int l = 0; l < NumLinks; l++) begin
+    if (l != tx_link && pwr_rx_gate_closed[2][l] > 0) rx_link = l;
+  end
+  check(tx_link >= 0 && rx_link >= 0, "core 2 has no sleeping link for the hold check");
+  if (tx_link < 0 || rx_link < 0) return;
+
+  apb_write(2, RegClkHold, 32'(1) << tx_link);
+  apb_write(2, RegClkHoldUnit, 32'(1) << rx_link);
+  apb_read(2, RegClkHoldUnit, value);
+  check_eq(value, 32'(1) << rx_link, "CLK_HOLD_UNIT read back");
+  pwr_gate_clear();
+  wait_slots(200);
+  check_eq(pwr_tx_gate_shut[2][tx_link], 0, $sformatf(
+           "core 2 TX link %0d gate closed with its CLK_HOLD bit set", tx_link));
+  check_eq(pwr_rx_gate_shut[2][rx_link], 0, $sformatf(
+           "core 2 RX link %0d gate closed with its CLK_HOLD_UNIT bit set", rx_link));
+  check(pwr_rx_gate_asleep[2][rx_link] > 0, $sformatf(
+        "core 2 RX link %0d never asleep while held open", rx_link));
+
+  apb_write(2, RegClkHold, 32'h0);
+  apb_write(2, RegClkHoldUnit, 32'h0);
+  pwr_gate_clear();
+  wait_slots(200);
+  check(pwr_tx_gate_closed[2][tx_link] > 0, $sformatf(
+        "core 2 TX link %0d gate did not close after its CLK_HOLD bit was cleared", tx_link));
+  check(pwr_rx_gate_closed[2][rx_link] > 0, $sformatf(
+        "core 2 RX link %0d gate did not close after its CLK_HOLD_UNIT bit was cleared",
+        rx_link));
+endtask
+
 // Uniform traffic at 0.1 with link sleep on and bank sleep off: every cell
 // leaves in the model's slot, and no link goes down or restarts
 task automatic test_pwr_sleep_uniform();
@@ -405,6 +504,7 @@ task automatic test_pwr_sleep_uniform();
   drain(20_000, 3_000);
   wait_slots(100);
   check(tx_asleep_now[2] != '0, "links of core 2 awake at rest with link sleep on");
+  pwr_check_link_gates();
   pwr_links_wake(0);
   pwr_check_link_ctrs("uniform 0.1", asleep, ctrl);
   $display("  link sleep at uniform 0.1: %0.2f%% of link-slots asleep, %0d dedicated control cells",

@@ -77,6 +77,9 @@ module tb_mqv_chassis;
   logic            [NumCores-1:0][1:0]                           enq_valid;
   mqv_enq_ev_t     [NumCores-1:0][1:0]                           enq;
   logic            [NumCores-1:0][1:0]                           rel_fire;
+  logic            [NumCores-1:0][NumLinks-1:0]                  tx_gate_en;
+  logic            [NumCores-1:0][NumLinks-1:0]                  rx_gate_en;
+  logic            [NumCores-1:0][NumLinks-1:0]                  rx_asleep;
 
   // Fabric side, indexed [link][core]
   logic          [NumLinks-1:0][NumCores-1:0][511:0] fe_tx_data;
@@ -124,7 +127,10 @@ module tb_mqv_chassis;
         .deq_o         (deq[c]),
         .enq_valid_o   (enq_valid[c]),
         .enq_o         (enq[c]),
-        .rel_fire_o    (rel_fire[c])
+        .rel_fire_o    (rel_fire[c]),
+        .tx_gate_en_o  (tx_gate_en[c]),
+        .rx_gate_en_o  (rx_gate_en[c]),
+        .rx_asleep_o   (rx_asleep[c])
     );
 
     mqv_tb_credit_mon u_credit_mon (

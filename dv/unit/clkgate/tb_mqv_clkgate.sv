@@ -23,7 +23,8 @@ module tb_mqv_clkgate;
   localparam int MaxPending = 3;
 
   // Copy Held runs with every hold bit set, copy Gated with none. Both see
-  // the same inputs, and every output must match in every cycle.
+  // the same inputs, and every output must match in every cycle. The link
+  // copies hold only their clock gates open, not their sleep.
 
   // ==========================================================================
   // Clock, reset and slot timing
@@ -205,6 +206,246 @@ module tb_mqv_clkgate;
   end
 
   // ==========================================================================
+  // Link copies
+  // ==========================================================================
+
+  // TX link 3 of core 0 sends through a short line to RX link 3 of core 3,
+  // its static destination. Each copy has its own sleep control, so the two
+  // loops close on their own outputs.
+  localparam int LinkLine = 2;
+  localparam core_id_t TxCore = core_id_t'(0);
+  localparam core_id_t RxCore = core_id_t'(3);
+  localparam link_id_t LinkId = link_id_t'(3);
+
+  typedef struct packed {
+    logic     tx_ready;
+    logic     crd_sent;
+    logic     static_depart;
+    logic     dis_depart;
+    beat_t    data;
+    logic     sof;
+    logic     valid;
+    logic     sleep;
+    logic     awake;
+    logic     sent_data;
+    logic     owed;
+    logic     cells_tx;
+    logic     idle_tx;
+    logic     idle_fill;
+    logic     stage_drop;
+  } tx_out_t;
+
+  typedef struct packed {
+    logic quiet;
+    logic sleep_cell;
+    logic tx_sleep;
+    logic sleep_slot;
+    logic sleep_tx;
+    logic ctrl_tx;
+    logic rx_asleep;
+    logic rx_down;
+    logic sleep_rx;
+  } pm_out_t;
+
+  typedef struct packed {
+    logic         rx_valid;
+    mqv_rx_cell_t rx;
+    logic         hdr_valid;
+    logic         up;
+    logic         cells_rx;
+    logic         idle_rx;
+    logic         crc_err;
+    logic         misroute;
+    logic         down;
+    logic         restart;
+    logic         up_rise;
+    logic         good;
+    logic         sleep_rx;
+  } rx_out_t;
+
+  logic                                  lk_synced;
+  logic            [              1:0]   lk_phase;
+  slot_t                                 lk_slot;
+  logic                                  lk_edge;
+  mqv_pwr_cfg_t                          lk_pwr_cfg;
+  logic                                  lk_enable;
+  logic                                  lk_restart;
+  logic                                  lk_allowed;
+  logic                                  lk_wake;
+  logic                                  lk_msg;
+  logic                                  lk_pick;
+  logic                                  lk_due;
+  logic                                  lk_valid;
+  mqv_tx_cell_t                          lk_cell;
+  pair_seq_t                             lk_pair_seq;
+  flow_seq_t                             lk_flow_seq;
+  mqv_hdr_t                              lk_hdr;
+  mqv_credit_msg_t [   Cfg.NumCores-1:0] lk_req;
+  mqv_credit_msg_t [   Cfg.NumCores-1:0] lk_gnt;
+  logic                                  lk_up;
+  logic                                  lk_dark;
+  logic                                  lk_flip;
+  logic                                  lk_gap;
+
+  tx_out_t                               tx_out       [NumCopies];
+  pm_out_t                               pm_out       [NumCopies];
+  rx_out_t                               rx_out       [NumCopies];
+  logic                                  tx_gate_en   [NumCopies];
+  logic                                  rx_gate_en   [NumCopies];
+  beat_t           [       LinkLine-1:0] line_data    [NumCopies];
+  logic            [       LinkLine-1:0] line_sof     [NumCopies];
+  logic            [       LinkLine-1:0] line_valid   [NumCopies];
+
+  assign lk_edge = lk_synced && lk_phase == 2'd0;
+
+  for (genvar k = 0; k < NumCopies; k++) begin : g_link
+    logic pm_quiet;
+    logic pm_sleep_cell;
+    logic pm_tx_sleep;
+    logic pm_rx_asleep;
+    logic pm_rx_down;
+    logic rx_good;
+    logic rx_sleep_cell;
+    beat_t rx_data;
+    logic rx_sof;
+    logic rx_valid;
+
+    mqv_link_pm u_pm (
+        .clk_i          (clk),
+        .rst_ni         (rst_n),
+        .cfg_i          (lk_pwr_cfg),
+        .slot_edge_i    (lk_edge),
+        .active_i       (lk_enable && !lk_restart),
+        .allowed_i      (lk_allowed && !tx_out[k].owed),
+        .hold_i         (1'b0),
+        .pick_i         (lk_pick),
+        .stage_i        (1'b0),
+        .wake_i         (lk_wake),
+        .msg_i          (lk_msg),
+        .sent_data_i    (tx_out[k].sent_data),
+        .quiet_o        (pm_quiet),
+        .sleep_cell_o   (pm_sleep_cell),
+        .tx_sleep_o     (pm_tx_sleep),
+        .sleep_slot_o   (pm_out[k].sleep_slot),
+        .sleep_tx_o     (pm_out[k].sleep_tx),
+        .ctrl_tx_o      (pm_out[k].ctrl_tx),
+        .rx_hdr_valid_i (rx_good),
+        .rx_sleep_cell_i(rx_sleep_cell),
+        .rx_asleep_o    (pm_rx_asleep),
+        .rx_down_o      (pm_rx_down),
+        .sleep_rx_o     (pm_out[k].sleep_rx)
+    );
+
+    assign pm_out[k].quiet      = pm_quiet;
+    assign pm_out[k].sleep_cell = pm_sleep_cell;
+    assign pm_out[k].tx_sleep   = pm_tx_sleep;
+    assign pm_out[k].rx_asleep  = pm_rx_asleep;
+    assign pm_out[k].rx_down    = pm_rx_down;
+
+    mqv_link_tx #(
+        .Cfg(Cfg)
+    ) u_tx (
+        .clk_i          (clk),
+        .rst_ni         (rst_n),
+        .clk_hold_i     (k == Held),
+        .core_id_i      (TxCore),
+        .link_i         (LinkId),
+        .enable_i       (lk_enable),
+        .restart_i      (lk_restart),
+        .quiet_i        (pm_quiet),
+        .sleep_i        (pm_tx_sleep),
+        .sleep_cell_i   (pm_sleep_cell),
+        .peer_restart_i ('0),
+        .peer_quiet_i   ('0),
+        .synced_i       (lk_synced),
+        .phase_i        (lk_phase),
+        .dis_slot_i     (1'b0),
+        .dis_shift_i    ('0),
+        .depart_slot_i  (lk_slot[TargetBits-1:0] + target_t'(1)),
+        .slot_hdr_i     (lk_hdr),
+        .crd_req_i      (lk_req),
+        .crd_gnt_i      (lk_gnt),
+        .crd_sent_o     (tx_out[k].crd_sent),
+        .tx_valid_i     (lk_valid),
+        .tx_ready_o     (tx_out[k].tx_ready),
+        .tx_i           (lk_cell),
+        .pair_seq_i     (lk_pair_seq),
+        .flow_seq_i     (lk_flow_seq),
+        .static_due_i   (lk_due),
+        .static_depart_o(tx_out[k].static_depart),
+        .dis_depart_o   (tx_out[k].dis_depart),
+        .lnk_data_o     (tx_out[k].data),
+        .lnk_sof_o      (tx_out[k].sof),
+        .lnk_valid_o    (tx_out[k].valid),
+        .lnk_sleep_o    (tx_out[k].sleep),
+        .awake_o        (tx_out[k].awake),
+        .data_o         (tx_out[k].sent_data),
+        .owed_o         (tx_out[k].owed),
+        .cells_tx_o     (tx_out[k].cells_tx),
+        .idle_tx_o      (tx_out[k].idle_tx),
+        .idle_fill_o    (tx_out[k].idle_fill),
+        .stage_drop_o   (tx_out[k].stage_drop)
+    );
+
+    // The line adds a fixed delay, so cells arrive off phase 0, and the
+    // faults act on both copies alike
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        line_data[k]  <= '0;
+        line_sof[k]   <= '0;
+        line_valid[k] <= '0;
+      end else begin
+        line_data[k]  <= {line_data[k][LinkLine-2:0], tx_out[k].data};
+        line_sof[k]   <= {line_sof[k][LinkLine-2:0], tx_out[k].sof};
+        line_valid[k] <= {line_valid[k][LinkLine-2:0], tx_out[k].valid};
+      end
+    end
+
+    always_comb begin
+      rx_data  = line_data[k][LinkLine-1];
+      rx_sof   = line_sof[k][LinkLine-1];
+      rx_valid = line_valid[k][LinkLine-1] && !lk_dark && !(lk_gap && !rx_sof);
+      if (lk_flip && rx_sof) rx_data[77] = !rx_data[77];
+    end
+
+    mqv_link_rx #(
+        .Cfg(Cfg)
+    ) u_rx (
+        .clk_i         (clk),
+        .rst_ni        (rst_n),
+        .clk_hold_i    (k == Held),
+        .core_id_i     (RxCore),
+        .link_i        (LinkId),
+        .down_crc_i    (4'd2),
+        .up_good_i     (4'd3),
+        .lnk_data_i    (rx_data),
+        .lnk_sof_i     (rx_sof && rx_valid),
+        .lnk_valid_i   (rx_valid),
+        .lnk_up_i      (lk_up),
+        .asleep_i      (pm_rx_asleep),
+        .silent_down_i (pm_rx_down),
+        .rx_valid_o    (rx_out[k].rx_valid),
+        .rx_o          (rx_out[k].rx),
+        .rx_hdr_valid_o(rx_out[k].hdr_valid),
+        .up_o          (rx_out[k].up),
+        .cells_rx_o    (rx_out[k].cells_rx),
+        .idle_rx_o     (rx_out[k].idle_rx),
+        .crc_err_o     (rx_out[k].crc_err),
+        .misroute_o    (rx_out[k].misroute),
+        .down_o        (rx_out[k].down),
+        .restart_o     (rx_out[k].restart),
+        .up_rise_o     (rx_out[k].up_rise),
+        .good_o        (rx_good),
+        .sleep_rx_o    (rx_sleep_cell)
+    );
+
+    assign rx_out[k].good     = rx_good;
+    assign rx_out[k].sleep_rx = rx_sleep_cell;
+    assign tx_gate_en[k]      = u_tx.gate_en;
+    assign rx_gate_en[k]      = u_rx.gate_en;
+  end
+
+  // ==========================================================================
   // Checks
   // ==========================================================================
 
@@ -230,6 +471,23 @@ module tb_mqv_clkgate;
   longint cells_out;
   longint egress_closed[EgressPorts];
   longint packets_out;
+
+  // Link events of the held copy and closed cycles of the link gates
+  longint tx_closed[NumCopies];
+  longint rx_closed[NumCopies];
+  longint tx_closed_asleep;
+  longint tx_closed_down;
+  longint rx_closed_asleep;
+  longint tx_cells;
+  longint tx_sleep_cells;
+  longint rx_cells;
+  longint rx_sleep_cells;
+  longint rx_silent_downs;
+  longint rx_downs;
+  longint rx_rises;
+  longint rx_crc_errs;
+  longint rx_restarts;
+  longint tx_stage_drops;
 
   always @(posedge clk) begin
     cyc++;
@@ -286,6 +544,36 @@ module tb_mqv_clkgate;
           check(eg_axis_req[Gated][p] == eg_axis_req[Held][p], "egress beat differs");
       end
       packets_out += $countones(eg_pkt_out[Held]);
+
+      for (int k = 0; k < NumCopies; k++) begin
+        if (!tx_gate_en[k]) begin
+          tx_closed[k]++;
+          if (tx_out[k].sleep) tx_closed_asleep++;
+          if (!lk_enable || !lk_synced) tx_closed_down++;
+        end
+        if (!rx_gate_en[k]) begin
+          rx_closed[k]++;
+        end
+      end
+      check(tx_out[Gated].valid == tx_out[Held].valid && tx_out[Gated].sof == tx_out[Held].sof,
+            "TX beat valid differs");
+      check(tx_out[Gated].data == tx_out[Held].data, "TX beat data differs");
+      check(tx_out[Gated] == tx_out[Held], "TX link outputs differ");
+      check(pm_out[Gated] == pm_out[Held], "link sleep control outputs differ");
+      check(rx_out[Gated] == rx_out[Held], "RX link outputs differ");
+      tx_cells += tx_out[Held].cells_tx;
+      tx_sleep_cells += pm_out[Held].sleep_tx;
+      rx_cells += rx_out[Held].cells_rx;
+      rx_sleep_cells += rx_out[Held].sleep_rx;
+      rx_silent_downs += pm_out[Held].rx_down;
+      rx_downs += rx_out[Held].down;
+      rx_rises += rx_out[Held].up_rise;
+      rx_crc_errs += rx_out[Held].crc_err;
+      rx_restarts += rx_out[Held].restart;
+      tx_stage_drops += tx_out[Held].stage_drop;
+      if (pm_out[Held].rx_asleep && !rx_gate_en[Gated]) rx_closed_asleep++;
+      check(tx_gate_en[Held] && rx_gate_en[Held], "held link gate closed");
+      check(!(g_link[Gated].rx_valid && !rx_gate_en[Gated]), "RX gate closed on a beat");
     end
   end
 
@@ -485,6 +773,310 @@ module tb_mqv_clkgate;
   end
 
   // ==========================================================================
+  // Link stimulus
+  // ==========================================================================
+
+  // A pick in slot p offers its cell from the next cycle and releases it at
+  // phase 0 of slot p + 3, when the link takes the cell of slot p + 4
+  int    lk_pick_pct;
+  int    lk_msg_pct;
+  bit    lk_sync_req;
+  bit    lk_slip_req;
+  bit    lk_flip_req;
+  bit    lk_gap_req;
+  slot_t lk_due_slot[$];
+  int    lk_offers;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lk_synced   <= 1'b0;
+      lk_phase    <= '0;
+      lk_slot     <= '0;
+      lk_pick     <= 1'b0;
+      lk_due      <= 1'b0;
+      lk_valid    <= 1'b0;
+      lk_cell     <= '0;
+      lk_msg      <= 1'b0;
+      lk_hdr      <= '0;
+      lk_req      <= '0;
+      lk_gnt      <= '0;
+      lk_pair_seq <= '0;
+      lk_flow_seq <= '0;
+      lk_flip     <= 1'b0;
+      lk_gap      <= 1'b0;
+      lk_offers = 0;
+      lk_due_slot.delete();
+    end else begin
+      logic  [1:0] next_phase;
+      slot_t       next_slot;
+      logic        next_synced;
+      logic        next_valid;
+
+      // Slot timer, with a realign when asked
+      next_synced = lk_sync_req;
+      next_phase  = lk_phase;
+      next_slot   = lk_slot;
+      if (!next_synced) begin
+        next_phase = '0;
+      end else if (!lk_synced) begin
+        next_phase = '0;
+      end else if (lk_slip_req && lk_phase != 2'd3) begin
+        next_phase  = '0;
+        lk_slip_req = 1'b0;
+      end else begin
+        next_phase = lk_phase + 2'd1;
+        if (lk_phase == 2'd3) next_slot = lk_slot + slot_t'(1);
+      end
+      lk_synced <= next_synced;
+      lk_phase  <= next_phase;
+      lk_slot   <= next_slot;
+
+      // Offer handshake of the cycle just ended, then the next offer
+      next_valid = lk_valid;
+      if (lk_valid && tx_out[Held].tx_ready) begin
+        lk_offers--;
+        next_valid = 1'b0;
+        lk_pair_seq <= lk_pair_seq + pair_seq_t'(1);
+        lk_flow_seq <= lk_flow_seq + flow_seq_t'(1);
+      end
+      if (!next_valid && lk_offers != 0) begin
+        mqv_tx_cell_t fresh;
+        for (int w = 0; w < PayloadBits / 32; w++) fresh.data[w*32+:32] = $urandom;
+        fresh.voq.om    = TxCore + core_id_t'(LinkId);
+        fresh.voq.port  = port_id_t'($urandom);
+        fresh.voq.cls   = cls_t'($urandom);
+        fresh.len       = cell_len_t'(1 + $urandom % PayloadBytes);
+        fresh.sop       = 1'($urandom);
+        fresh.eop       = 1'($urandom);
+        fresh.discharge = 1'b0;
+        fresh.target    = '0;
+        lk_cell <= fresh;
+        next_valid = 1'b1;
+      end
+      lk_valid <= next_valid;
+
+      // Picks at phase 1, releases at phase 0, messages at the slot edge
+      lk_pick <= 1'b0;
+      lk_due  <= 1'b0;
+      lk_msg  <= 1'b0;
+      if (next_synced && next_phase == 2'd1 && lk_enable && !lk_restart &&
+          ($urandom % 100) < lk_pick_pct) begin
+        lk_pick <= 1'b1;
+        lk_offers++;
+        lk_due_slot.push_back(next_slot + slot_t'(3));
+      end
+      if (next_synced && next_phase == 2'd0 && lk_due_slot.size() != 0 &&
+          lk_due_slot[0] == next_slot) begin
+        lk_due <= 1'b1;
+        void'(lk_due_slot.pop_front());
+      end
+      if (next_synced && next_phase == 2'd0 && ($urandom % 100) < lk_msg_pct) lk_msg <= 1'b1;
+
+      // Piggyback fields change once a slot
+      if (next_phase == 2'd3) begin
+        mqv_hdr_t hdr;
+        hdr = mqv_hdr_t'({$urandom, $urandom, $urandom, $urandom});
+        lk_hdr <= hdr;
+        for (int j = 0; j < Cfg.NumCores; j++) begin
+          lk_req[j] <= mqv_credit_msg_t'($urandom);
+          lk_gnt[j] <= mqv_credit_msg_t'($urandom);
+        end
+      end
+
+      // A corrupted bit goes into the first beat of the next cell, and a gap
+      // replaces its second beat
+      if (g_link[Held].rx_sof && lk_flip) begin
+        lk_flip     <= 1'b0;
+        lk_flip_req = 1'b0;
+      end else begin
+        lk_flip <= lk_flip_req;
+      end
+      if (g_link[Held].rx_sof && lk_gap_req) begin
+        lk_gap     <= 1'b1;
+        lk_gap_req = 1'b0;
+      end else begin
+        lk_gap <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Link sequence
+  // ==========================================================================
+
+  bit lk_done;
+
+  task automatic check_tx_closed(input string what, input longint closed_before);
+    check(tx_closed[Gated] > closed_before, $sformatf("TX gate never closed in %s", what));
+  endtask
+
+  initial begin
+    longint mark;
+    lk_done                = 1'b0;
+    lk_pwr_cfg             = MqvPwrCfgReset;
+    lk_pwr_cfg.link_sleep  = 1'b1;
+    lk_pwr_cfg.sleep_idle  = 8'd4;
+    lk_pwr_cfg.wake_slots  = 2'd2;
+    lk_enable              = 1'b1;
+    lk_restart             = 1'b0;
+    lk_allowed             = 1'b0;
+    lk_wake                = 1'b0;
+    lk_up                  = 1'b1;
+    lk_dark                = 1'b0;
+    lk_pick_pct            = 0;
+    lk_msg_pct             = 0;
+    lk_sync_req            = 1'b0;
+    lk_slip_req            = 1'b0;
+    lk_flip_req            = 1'b0;
+    lk_gap_req             = 1'b0;
+    tx_closed_asleep       = 0;
+    tx_closed_down         = 0;
+    rx_closed_asleep       = 0;
+    tx_cells               = 0;
+    tx_sleep_cells         = 0;
+    rx_cells               = 0;
+    rx_sleep_cells         = 0;
+    rx_silent_downs        = 0;
+    rx_downs               = 0;
+    rx_rises               = 0;
+    rx_crc_errs            = 0;
+    rx_restarts            = 0;
+    tx_stage_drops         = 0;
+    foreach (tx_closed[k]) tx_closed[k] = 0;
+    foreach (rx_closed[k]) rx_closed[k] = 0;
+    wait (rst_n === 1'b0);
+    wait (rst_n === 1'b1);
+    repeat (20) @(negedge clk);
+
+    // Down before the first sync, then busy and awake
+    check(tx_closed[Gated] > 0, "TX gate open before the first sync");
+    lk_sync_req = 1'b1;
+    lk_pick_pct = 15;
+    wait_slots(100);
+
+    // Sparse cells, so the link sleeps between them and wakes for each
+    lk_allowed = 1'b1;
+    lk_pick_pct = 2;
+    mark = tx_closed[Gated];
+    wait_slots(400);
+    check_tx_closed("sparse traffic", mark);
+
+    // No traffic: the keep-alive keeps the receiver asleep
+    lk_pick_pct = 0;
+    wait_slots(20);
+    mark = rx_sleep_cells;
+    wait_slots(300);
+    check(rx_sleep_cells - mark >= 4, $sformatf(
+          "%0d keep-alive cells in 300 idle slots", rx_sleep_cells - mark));
+    check(rx_silent_downs == 0, "receiver down with keep-alive cells arriving");
+
+    // Messages, then a wake cause held for a few slots
+    lk_msg_pct = 3;
+    wait_slots(200);
+    lk_msg_pct = 0;
+    lk_wake    = 1'b1;
+    wait_slots(5);
+    lk_wake = 1'b0;
+    wait_slots(50);
+
+    // Wake times of 0 and 1 slot with sparse cells
+    lk_pwr_cfg.wake_slots = 2'd0;
+    lk_pick_pct           = 2;
+    mark                  = tx_closed[Gated];
+    wait_slots(300);
+    check_tx_closed("WAKE_SLOTS 0", mark);
+    lk_pwr_cfg.wake_slots = 2'd1;
+    mark                  = tx_closed[Gated];
+    wait_slots(300);
+    check_tx_closed("WAKE_SLOTS 1", mark);
+    lk_pwr_cfg.wake_slots = 2'd2;
+    lk_pick_pct           = 0;
+    wait_slots(30);
+
+    // The sender goes down while the receiver sleeps, so the sleep limit
+    // takes the RX link down, and good cells bring it up again
+    wait (pm_out[Held].rx_asleep);
+    mark      = tx_closed_down;
+    lk_enable = 1'b0;
+    wait_slots(120);
+    check(rx_silent_downs == 1, $sformatf("%0d sleep limit expiries", rx_silent_downs));
+    check(tx_closed_down > mark, "TX gate open while the link was down");
+    check(!rx_out[Held].up, "RX link up after the sleep limit");
+    lk_enable = 1'b1;
+    wait_slots(30);
+    check(rx_out[Held].up, "RX link still down after good cells");
+
+    // PHY down while awake, then while the receiver sleeps
+    lk_allowed = 1'b0;
+    wait_slots(20);
+    lk_up = 1'b0;
+    wait_slots(20);
+    lk_up = 1'b1;
+    wait_slots(30);
+    check(rx_out[Held].up, "RX link still down after the PHY came back");
+    lk_allowed = 1'b1;
+    wait_slots(40);
+    lk_up = 1'b0;
+    wait_slots(60);
+    check(rx_out[Held].up, "RX link down on the PHY flag while asleep");
+    lk_allowed = 1'b0;
+    wait_slots(10);
+    check(!rx_out[Held].up, "RX link up after a sleep that ended with the PHY down");
+    lk_up = 1'b1;
+    wait_slots(20);
+
+    // Bad cells, one alone and two in a row, and a gap inside a cell
+    lk_allowed  = 1'b0;
+    lk_pick_pct = 15;
+    wait_slots(10);
+    lk_flip_req = 1'b1;
+    wait_slots(10);
+    lk_flip_req = 1'b1;
+    wait_slots(1);
+    lk_flip_req = 1'b1;
+    wait_slots(10);
+    lk_gap_req = 1'b1;
+    wait_slots(20);
+    lk_allowed = 1'b1;
+    wait_slots(100);
+    lk_pick_pct = 0;
+
+    // RESTART cells, awake with no cell picked
+    lk_allowed = 1'b0;
+    wait_slots(8);
+    lk_restart = 1'b1;
+    wait_slots(30);
+    lk_restart = 1'b0;
+    wait_slots(20);
+
+    // A realign and a loss of sync with no cell picked
+    lk_slip_req = 1'b1;
+    wait_slots(10);
+    lk_sync_req = 1'b0;
+    wait_slots(10);
+    lk_sync_req = 1'b1;
+    wait_slots(30);
+    lk_allowed = 1'b1;
+    wait_slots(100);
+
+    check(tx_closed_asleep > 0, "TX gate never closed in SLEEP");
+    check(rx_closed_asleep > 0, "RX gate never closed while asleep");
+    check(tx_cells > 50, $sformatf("only %0d DATA cells sent", tx_cells));
+    check(rx_cells > 50, $sformatf("only %0d DATA cells received", rx_cells));
+    check(tx_sleep_cells > 20 && rx_sleep_cells > 20, $sformatf(
+          "%0d SLEEP cells sent, %0d received", tx_sleep_cells, rx_sleep_cells));
+    check(rx_downs == 4 && rx_rises == 4, $sformatf(
+          "%0d RX link downs and %0d rises", rx_downs, rx_rises));
+    check(rx_crc_errs >= 4, $sformatf("%0d CRC errors", rx_crc_errs));
+    check(rx_restarts > 0, "no RESTART cell heard");
+    $display("links: TX gate closed %0d cycles (%0d in SLEEP), RX gate closed %0d (%0d asleep)",
+             tx_closed[Gated], tx_closed_asleep, rx_closed[Gated], rx_closed_asleep);
+    $display("links: %0d DATA cells, %0d SLEEP cells, %0d RX downs, %0d CRC errors", tx_cells,
+             tx_sleep_cells, rx_downs, rx_crc_errs);
+    lk_done = 1'b1;
+  end
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -581,6 +1173,7 @@ module tb_mqv_clkgate;
     egress_on = 1'b0;
     wait_slots(100);
 
+    wait (lk_done);
     check(cells_out > 1000, $sformatf("only %0d cells written", cells_out));
     $display("cells %0d, orders in the last strapped period %0d, egress packets %0d", cells_out,
              orders, packets_out);

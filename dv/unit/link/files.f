@@ -1,5 +1,6 @@
 rtl/mqv_pkg.sv
 rtl/mqv_ram_1r1w.sv
+rtl/mqv_clock_gate.sv
 rtl/mqv_crc32_step.sv
 rtl/mqv_crc32_gen.sv
 rtl/mqv_pair_seq.sv

@@ -262,6 +262,7 @@ module tb_mqv_link;
         .cfg_i             (cfg[c]),
         .pwr_cfg_i         (pwr_cfg[c]),
         .tx_hold_i         ('0),
+        .rx_hold_i         ('0),
         .load_i            ('0),
         .core_id_i         (core_id_t'(c)),
         .synced_i          (synced[c]),
