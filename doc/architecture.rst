@@ -228,8 +228,27 @@ any phase and runs one registered 512-bit step per beat. After the fourth beat
 it compares the remainder with the CRC-32 residue 0xDEBB20E3, then checks dst
 and type. Forwarded cells and headers appear three cycles after the last beat.
 The TX state machine has the states DOWN, RESTART, AWAKE, SLEEP and WAKE, of
-which only DOWN and AWAKE are reached in this release. The TX and RX links have
-no clock gate in this release.
+which only DOWN and AWAKE are reached in this release.
+
+Each TX and RX link has its own clock gate. The TX link keeps its state,
+queue, take stage (the registers loaded at phase 0) and drop count on the free
+clock and gates the build, CRC and beat stages. A cell taken at phase 0 of
+slot s stays in those stages until phase 3 of slot s + 1, so the enable is
+the OR of two flops, one for the state set at the last slot edge and one for
+the state set at the edge before it, each telling whether that state sends,
+with bit l of ``CLK_HOLD`` and the run flag. A sleeping or disabled link that
+goes straight to a sending slot thus opens its gate at phase 1, in time for
+the build register. Beat data is driven as zero between cells, so a closed
+gate holds the value that an open one would load. The RX link keeps the PHY
+up flag, the up state with its error and good runs and the down and rise
+events on the free clock. Its gate enable is ``lnk_rx_valid_i``, ORed with a
+three-cycle history of it, the inverted sleep flag, bit l of
+``CLK_HOLD_UNIT`` and the run flag. The port reaches the ICG latch without a
+register, so the first beat of a cell that ends a sleep is captured at the
+next edge, and the input delay of ``lnk_rx_valid_i`` must leave the setup
+time of the ICG enable before the rising edge. The sleep control
+(``mqv_link_pm``) with its keep-alive and silence counters, the slot timing
+and the pair sequencer stay ungated.
 
 2.8 Resequencer
 ---------------

@@ -1746,11 +1746,8 @@ A core saves power in three ways. A TX link with nothing to send stops and
 lets its PHY power down, an ingress bank outside the active set powers its
 cell RAM down, and clock gates stop the clock of idle units. RESTART puts the
 pair state of two cores back in step after a core reset or a link outage.
-Link sleep, bank sleep, RESTART and the clock gates of the ingress banks,
-the ingress side of the host channels and the arbiter engine are built in
-this release, RESTART in part (section 13). The gates of the links and of the
-egress side of the host channels follow the rules of this section but are
-not built yet.
+Link sleep, bank sleep, RESTART and every clock gate of section 15.7 are
+built in this release, RESTART in part (section 13).
 
 15.1 TX link states
 -------------------
@@ -2169,10 +2166,12 @@ behaviour, register or counter. The gates are listed in the table below.
      - the cell RAM has no access in the cycle
      - ``CLK_HOLD_UNIT`` bit 8 + b
    * - TX link l
-     - the link is in DOWN or SLEEP
+     - the link is in DOWN or SLEEP in the slot of the cycle and in the next
+       slot (in phase 0, the slot before)
      - ``CLK_HOLD`` bit l
    * - RX link l
-     - the link is asleep (section 15.3) and no beat arrives
+     - the link is asleep (section 15.3) and no beat arrives in the cycle or
+       the three cycles before it
      - ``CLK_HOLD_UNIT`` bit l
    * - host channel c, ingress
      - ``tvalid`` of the channel is low and its segmentation holds no beat,
@@ -2186,8 +2185,17 @@ behaviour, register or counter. The gates are listed in the table below.
        slots, in which ``ARB_LEAD`` did not change
      - ``CLK_HOLD_UNIT`` bit 24
 
-A hold bit of an ingress bank also keeps the bank out of SLEEP. The gates of
-the host channels and the arbiter engine are open while the core is in reset.
+A hold bit of an ingress bank also keeps the bank out of SLEEP, and the TX
+bit of ``CLK_HOLD`` keeps its link out of SLEEP (section 15.2). The gates of
+the host channels, the links and the arbiter engine are open while the core
+is in reset.
+
+A TX link takes the cell of slot s + 1 at phase 0 of slot s and drives its
+last beat in phase 3 of slot s + 1, so its gate closes only in slots without a
+cell in either stage. After a loss of sync the gate closes from the next
+cycle. An RX link needs three cycles after a beat to check the cell and report
+it. Its sleep limit, link state and ``LNK_DOWN`` count run while the gate is
+closed.
 
 The arbiter engine keeps its phase 1 and phase 3 edges, which take the target
 slot, the header target and the lead history, and it runs for 80 slots after

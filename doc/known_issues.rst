@@ -47,12 +47,12 @@ complete in this release. The table gives the effect of each.
        one run of the test whose rx_up window a control wake overlapped,
        the receiver took such a SLEEP cell and counted no ``LNK_DOWN``.
    * - clock gates of the TX and RX links (interface section 15.7)
-     - Not placed. ``CLK_HOLD`` keeps a TX link out of sleep but holds no
-       clock gate, and bits 7:0 of ``CLK_HOLD_UNIT`` have no effect. The
-       gates of the ingress banks, both sides of the host channels and the
-       arbiter engine are built. ``unit_clkgate`` compares gated and held
-       copies of the host ingress, the arbiter and two egress masters cycle
-       by cycle, and no unit bench compares gated and held links.
+     - Built in ``mqv_link_tx`` and ``mqv_link_rx``. The RX gate enable is
+       taken from ``lnk_rx_valid_i`` without a register, and no synthesis of
+       the two units has been run with the gates, so the timing of that
+       enable is not known. ``unit_clkgate`` compares one gated and one held
+       TX and RX link pair with their sleep control, and the chassis checks
+       the gates only in ``chassis_pwr_sleep``.
    * - coverage, formal and layout (``make coverage``, ``make formal``,
        ``make pnr``)
      - not run in this release

@@ -326,12 +326,12 @@ past the 1024-slot reset value.
 6 Power and recovery
 ====================
 
-The power tests run the bank sleep of interface section 15.6 and the power
-registers of section 15.8 at unit and chassis level, as the table below
-lists. Every chassis test keeps the standing checks of section 2. While bank
-sleep is on, a cell may leave up to the lateness bound of interface section
-15.6 after the slot that the model predicts, and the tests check every cell
-against that bound instead of the exact slot.
+The power tests run the bank sleep of interface section 15.6, the clock gates
+of section 15.7 and the power registers of section 15.8 at unit and chassis
+level, as the table below lists. Every chassis test keeps the standing checks
+of section 2. While bank sleep is on, a cell may leave up to the lateness
+bound of interface section 15.6 after the slot that the model predicts, and
+the tests check every cell against that bound instead of the exact slot.
 
 .. list-table:: Power tests
    :header-rows: 1
@@ -379,6 +379,25 @@ against that bound instead of the exact slot.
        quiet periods of 96, 84, 81, 130, 200, 255 and 82 slots;
        ``RSQ_RESTART`` and ``LNK_RESTART_RX`` read back equal to the
        model's counts
+   * - ``unit_clkgate``
+     - gated and held copies of the host ingress, the arbiter, two egress
+       masters and one TX link looped into one RX link, each link copy with
+       its own sleep control; the link runs sparse cells at ``WAKE_SLOTS``
+       2, 0 and 1, keep-alives, message and restart wakes, a sender down
+       past the RX sleep limit, the PHY flag low while awake and asleep, bad
+       and gapped cells, RESTART cells, a realign and a loss of sync
+     - every output of the two copies equal in every cycle; the held gates
+       never close; every gated link gate closes in SLEEP, DOWN or RX sleep,
+       and no RX gate is closed on a beat; one sleep limit expiry and four
+       link downs and rises
+   * - ``chassis_pwr_sleep``
+     - link sleep on, uniform traffic at 0.1 for 3,000 slots, then rest;
+       ``CLK_HOLD`` and ``CLK_HOLD_UNIT`` bits of a sleeping TX and RX link
+       of core 2 set for 200 slots and cleared
+     - the link sleep counters equal the testbench's tallies; no restart;
+       every TX and RX link gate of every core closed while its link slept;
+       the held gates stay open for the 200 slots, with the RX link asleep,
+       and close again after the bits are cleared
    * - ``chassis_pwr_banks``
      - bank sleep on, uniform traffic at 0.1 for 3,000 slots
      - one awake bank in every idle core before and after; at most 25% of

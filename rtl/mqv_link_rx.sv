@@ -59,60 +59,60 @@ module mqv_link_rx
   // Signals
   // ==========================================================================
 
-  beat_t                        in_data_q;
-  logic                         in_sof_q;
-  logic                         in_valid_q;
-  logic                         in_up_q;
+  beat_t                          in_data_q;
+  logic                           in_sof_q;
+  logic                           in_valid_q;
+  logic                           in_up_q;
 
-  logic                         in_cell_q;
-  beat_idx_t                    next_idx_q;
-  beat_idx_t                    beat_idx;
-  logic                         accept;
-  logic                         first;
-  logic                         last;
-  logic                         frame_err;
+  logic                           in_cell_q;
+  beat_idx_t                      next_idx_q;
+  beat_idx_t                      beat_idx;
+  logic                           accept;
+  logic                           first;
+  logic                           last;
+  logic                           frame_err;
 
-  logic         [         31:0] crc_q;
-  logic         [         31:0] crc_in;
-  logic         [         31:0] crc_next;
-  beat_t        [SlotBeats-2:0] head_q;
-  body_t                        body_q;
-  logic                         check_q;
-  logic                         cell_up_q;
+  logic         [           31:0] crc_q;
+  logic         [           31:0] crc_in;
+  logic         [           31:0] crc_next;
+  beat_t        [  SlotBeats-2:0] head_q;
+  body_t                          body_q;
+  logic                           check_q;
+  logic                           cell_up_q;
 
-  mqv_rx_cell_t                 rx_cell;
-  logic                         crc_ok;
-  logic                         dst_ok;
-  logic                         crc_bad;
-  logic                         crc_good;
-  logic                         forward;
-  logic                         static_src;
+  mqv_rx_cell_t                   rx_cell;
+  logic                           crc_ok;
+  logic                           dst_ok;
+  logic                           crc_bad;
+  logic                           crc_good;
+  logic                           forward;
+  logic                           static_src;
 
-  logic                         up_q;
-  logic                         up_d;
-  run_t                         err_run_q;
-  run_t                         err_run_d;
-  run_t                         good_run_q;
-  run_t                         good_run_d;
-  run_t                         down_thresh;
-  run_t                         up_thresh;
+  logic                           up_q;
+  logic                           up_d;
+  run_t                           err_run_q;
+  run_t                           err_run_d;
+  run_t                           good_run_q;
+  run_t                           good_run_d;
+  run_t                           down_thresh;
+  run_t                           up_thresh;
 
-  logic                         rx_valid_q;
-  logic                         rx_hdr_valid_q;
-  logic                         cells_q;
-  logic                         idle_q;
-  logic                         crc_err_q;
-  logic                         misroute_q;
-  logic                         down_q;
-  logic                         restart_q;
-  logic                         up_rise_q;
-  logic                         good_q;
-  logic                         sleep_rx_q;
+  logic                           rx_valid_q;
+  logic                           rx_hdr_valid_q;
+  logic                           cells_q;
+  logic                           idle_q;
+  logic                           crc_err_q;
+  logic                           misroute_q;
+  logic                           down_q;
+  logic                           restart_q;
+  logic                           up_rise_q;
+  logic                           good_q;
+  logic                           sleep_rx_q;
 
-  logic                         run_q;
+  logic                           run_q;
   logic         [TrailCycles-1:0] valid_hist_q;
-  logic                         gate_en;
-  logic                         gated_clk;
+  logic                           gate_en;
+  logic                           gated_clk;
 
   function automatic run_t run_inc(run_t run);
     return (run == '1) ? run : run + run_t'(1);

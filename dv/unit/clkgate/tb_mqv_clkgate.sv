@@ -218,21 +218,21 @@ module tb_mqv_clkgate;
   localparam link_id_t LinkId = link_id_t'(3);
 
   typedef struct packed {
-    logic     tx_ready;
-    logic     crd_sent;
-    logic     static_depart;
-    logic     dis_depart;
-    beat_t    data;
-    logic     sof;
-    logic     valid;
-    logic     sleep;
-    logic     awake;
-    logic     sent_data;
-    logic     owed;
-    logic     cells_tx;
-    logic     idle_tx;
-    logic     idle_fill;
-    logic     stage_drop;
+    logic  tx_ready;
+    logic  crd_sent;
+    logic  static_depart;
+    logic  dis_depart;
+    beat_t data;
+    logic  sof;
+    logic  valid;
+    logic  sleep;
+    logic  awake;
+    logic  sent_data;
+    logic  owed;
+    logic  cells_tx;
+    logic  idle_tx;
+    logic  idle_fill;
+    logic  stage_drop;
   } tx_out_t;
 
   typedef struct packed {
@@ -263,52 +263,52 @@ module tb_mqv_clkgate;
     logic         sleep_rx;
   } rx_out_t;
 
-  logic                                  lk_synced;
-  logic            [              1:0]   lk_phase;
-  slot_t                                 lk_slot;
-  logic                                  lk_edge;
-  mqv_pwr_cfg_t                          lk_pwr_cfg;
-  logic                                  lk_enable;
-  logic                                  lk_restart;
-  logic                                  lk_allowed;
-  logic                                  lk_wake;
-  logic                                  lk_msg;
-  logic                                  lk_pick;
-  logic                                  lk_due;
-  logic                                  lk_valid;
-  mqv_tx_cell_t                          lk_cell;
-  pair_seq_t                             lk_pair_seq;
-  flow_seq_t                             lk_flow_seq;
-  mqv_hdr_t                              lk_hdr;
-  mqv_credit_msg_t [   Cfg.NumCores-1:0] lk_req;
-  mqv_credit_msg_t [   Cfg.NumCores-1:0] lk_gnt;
-  logic                                  lk_up;
-  logic                                  lk_dark;
-  logic                                  lk_flip;
-  logic                                  lk_gap;
+  logic                               lk_synced;
+  logic            [             1:0] lk_phase;
+  slot_t                              lk_slot;
+  logic                               lk_edge;
+  mqv_pwr_cfg_t                       lk_pwr_cfg;
+  logic                               lk_enable;
+  logic                               lk_restart;
+  logic                               lk_allowed;
+  logic                               lk_wake;
+  logic                               lk_msg;
+  logic                               lk_pick;
+  logic                               lk_due;
+  logic                               lk_valid;
+  mqv_tx_cell_t                       lk_cell;
+  pair_seq_t                          lk_pair_seq;
+  flow_seq_t                          lk_flow_seq;
+  mqv_hdr_t                           lk_hdr;
+  mqv_credit_msg_t [Cfg.NumCores-1:0] lk_req;
+  mqv_credit_msg_t [Cfg.NumCores-1:0] lk_gnt;
+  logic                               lk_up;
+  logic                               lk_dark;
+  logic                               lk_flip;
+  logic                               lk_gap;
 
-  tx_out_t                               tx_out       [NumCopies];
-  pm_out_t                               pm_out       [NumCopies];
-  rx_out_t                               rx_out       [NumCopies];
-  logic                                  tx_gate_en   [NumCopies];
-  logic                                  rx_gate_en   [NumCopies];
-  beat_t           [       LinkLine-1:0] line_data    [NumCopies];
-  logic            [       LinkLine-1:0] line_sof     [NumCopies];
-  logic            [       LinkLine-1:0] line_valid   [NumCopies];
+  tx_out_t                            tx_out      [NumCopies];
+  pm_out_t                            pm_out      [NumCopies];
+  rx_out_t                            rx_out      [NumCopies];
+  logic                               tx_gate_en  [NumCopies];
+  logic                               rx_gate_en  [NumCopies];
+  beat_t           [    LinkLine-1:0] line_data   [NumCopies];
+  logic            [    LinkLine-1:0] line_sof    [NumCopies];
+  logic            [    LinkLine-1:0] line_valid  [NumCopies];
 
   assign lk_edge = lk_synced && lk_phase == 2'd0;
 
   for (genvar k = 0; k < NumCopies; k++) begin : g_link
-    logic pm_quiet;
-    logic pm_sleep_cell;
-    logic pm_tx_sleep;
-    logic pm_rx_asleep;
-    logic pm_rx_down;
-    logic rx_good;
-    logic rx_sleep_cell;
+    logic  pm_quiet;
+    logic  pm_sleep_cell;
+    logic  pm_tx_sleep;
+    logic  pm_rx_asleep;
+    logic  pm_rx_down;
+    logic  rx_good;
+    logic  rx_sleep_cell;
     beat_t rx_data;
-    logic rx_sof;
-    logic rx_valid;
+    logic  rx_sof;
+    logic  rx_valid;
 
     mqv_link_pm u_pm (
         .clk_i          (clk),
@@ -856,9 +856,9 @@ module tb_mqv_clkgate;
       lk_valid <= next_valid;
 
       // Picks at phase 1, releases at phase 0, messages at the slot edge
-      lk_pick <= 1'b0;
-      lk_due  <= 1'b0;
-      lk_msg  <= 1'b0;
+      lk_pick  <= 1'b0;
+      lk_due   <= 1'b0;
+      lk_msg   <= 1'b0;
       if (next_synced && next_phase == 2'd1 && lk_enable && !lk_restart &&
           ($urandom % 100) < lk_pick_pct) begin
         lk_pick <= 1'b1;
@@ -886,13 +886,13 @@ module tb_mqv_clkgate;
       // A corrupted bit goes into the first beat of the next cell, and a gap
       // replaces its second beat
       if (g_link[Held].rx_sof && lk_flip) begin
-        lk_flip     <= 1'b0;
+        lk_flip <= 1'b0;
         lk_flip_req = 1'b0;
       end else begin
         lk_flip <= lk_flip_req;
       end
       if (g_link[Held].rx_sof && lk_gap_req) begin
-        lk_gap     <= 1'b1;
+        lk_gap <= 1'b1;
         lk_gap_req = 1'b0;
       end else begin
         lk_gap <= 1'b0;
@@ -912,36 +912,36 @@ module tb_mqv_clkgate;
 
   initial begin
     longint mark;
-    lk_done                = 1'b0;
-    lk_pwr_cfg             = MqvPwrCfgReset;
-    lk_pwr_cfg.link_sleep  = 1'b1;
-    lk_pwr_cfg.sleep_idle  = 8'd4;
-    lk_pwr_cfg.wake_slots  = 2'd2;
-    lk_enable              = 1'b1;
-    lk_restart             = 1'b0;
-    lk_allowed             = 1'b0;
-    lk_wake                = 1'b0;
-    lk_up                  = 1'b1;
-    lk_dark                = 1'b0;
-    lk_pick_pct            = 0;
-    lk_msg_pct             = 0;
-    lk_sync_req            = 1'b0;
-    lk_slip_req            = 1'b0;
-    lk_flip_req            = 1'b0;
-    lk_gap_req             = 1'b0;
-    tx_closed_asleep       = 0;
-    tx_closed_down         = 0;
-    rx_closed_asleep       = 0;
-    tx_cells               = 0;
-    tx_sleep_cells         = 0;
-    rx_cells               = 0;
-    rx_sleep_cells         = 0;
-    rx_silent_downs        = 0;
-    rx_downs               = 0;
-    rx_rises               = 0;
-    rx_crc_errs            = 0;
-    rx_restarts            = 0;
-    tx_stage_drops         = 0;
+    lk_done               = 1'b0;
+    lk_pwr_cfg            = MqvPwrCfgReset;
+    lk_pwr_cfg.link_sleep = 1'b1;
+    lk_pwr_cfg.sleep_idle = 8'd4;
+    lk_pwr_cfg.wake_slots = 2'd2;
+    lk_enable             = 1'b1;
+    lk_restart            = 1'b0;
+    lk_allowed            = 1'b0;
+    lk_wake               = 1'b0;
+    lk_up                 = 1'b1;
+    lk_dark               = 1'b0;
+    lk_pick_pct           = 0;
+    lk_msg_pct            = 0;
+    lk_sync_req           = 1'b0;
+    lk_slip_req           = 1'b0;
+    lk_flip_req           = 1'b0;
+    lk_gap_req            = 1'b0;
+    tx_closed_asleep      = 0;
+    tx_closed_down        = 0;
+    rx_closed_asleep      = 0;
+    tx_cells              = 0;
+    tx_sleep_cells        = 0;
+    rx_cells              = 0;
+    rx_sleep_cells        = 0;
+    rx_silent_downs       = 0;
+    rx_downs              = 0;
+    rx_rises              = 0;
+    rx_crc_errs           = 0;
+    rx_restarts           = 0;
+    tx_stage_drops        = 0;
     foreach (tx_closed[k]) tx_closed[k] = 0;
     foreach (rx_closed[k]) rx_closed[k] = 0;
     wait (rst_n === 1'b0);
@@ -1042,7 +1042,7 @@ module tb_mqv_clkgate;
     lk_pick_pct = 0;
 
     // RESTART cells, awake with no cell picked
-    lk_allowed = 1'b0;
+    lk_allowed  = 1'b0;
     wait_slots(8);
     lk_restart = 1'b1;
     wait_slots(30);
