@@ -462,6 +462,8 @@ task automatic pwr_check_link_gates();
   end
   check(tx_link >= 0 && rx_link >= 0, "core 2 has no sleeping link for the hold check");
   if (tx_link < 0 || rx_link < 0) return;
+  $display("  link gates: core 2 TX link %0d closed %0d cycles asleep, RX link %0d %0d cycles",
+           tx_link, pwr_tx_gate_closed[2][tx_link], rx_link, pwr_rx_gate_closed[2][rx_link]);
 
   apb_write(2, RegClkHold, 32'(1) << tx_link);
   apb_write(2, RegClkHoldUnit, 32'(1) << rx_link);
