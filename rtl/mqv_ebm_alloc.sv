@@ -41,7 +41,7 @@ module mqv_ebm_alloc
   localparam int unsigned IdleBits = 3;
   localparam int unsigned IdleCycles = 7;
   localparam int unsigned BankLoad = 4;
-  localparam int unsigned BankLoadBits = $clog2(Lanes * 2 + 2);
+  localparam int unsigned BankLoadBits = $clog2(BankLoad + 1);
   localparam int unsigned AgeBits = $clog2(BankLoad);
 
   // ==========================================================================
@@ -59,10 +59,12 @@ module mqv_ebm_alloc
   payload_t [       Lanes-1:0]                   stage_data_q;
   logic     [       Lanes-1:0][     AgeBits-1:0] stage_age_q;
   logic     [       Banks-1:0][       Lanes-1:0] bank_lane_q;
+  logic     [       Banks-1:0][BankLoadBits-1:0] load_q;
   logic     [       Lanes-1:0][CellAddrBits-1:0] stage_addr_d;
   logic     [       Lanes-1:0]                   stage_valid_d;
   logic     [       Lanes-1:0][     AgeBits-1:0] stage_age_d;
   logic     [       Lanes-1:0]                   serve;
+  logic     [       Banks-1:0]                   bank_serve;
   logic     [       Banks-1:0][       Lanes-1:0] next_pick;
   logic     [    BankBits-1:0]                   rot_q;
   logic     [       Lanes-1:0][    IdleBits-1:0] idle_q;
@@ -82,17 +84,35 @@ module mqv_ebm_alloc
   logic     [    LaneBits-1:0]                   move_from;
   logic     [    LaneBits-1:0]                   move_to;
   logic     [       Lanes-1:0]                   need;
-  logic     [       Banks-1:0][BankLoadBits-1:0] load;
+  logic     [       Lanes-1:0][       Banks-1:0] tok_bank;
   logic     [       Banks-1:0]                   held;
   logic     [       Banks-1:0]                   avail;
   logic     [       Banks-1:0]                   avail_unheld;
+  logic     [       Banks-1:0]                   avail_held;
+  logic     [       Lanes-1:0][       Lanes-1:0] lane_ahead;
+  logic     [       Banks-1:0][       Banks-1:0] bank_ahead;
   logic     [       Lanes-1:0][    RankBits-1:0] lane_rank;
   logic     [       Banks-1:0][    RankBits-1:0] bank_rank;
-  logic     [       Lanes-1:0]                   got;
-  logic     [       Lanes-1:0][    BankBits-1:0] got_bank;
+  logic     [       Lanes-1:0][       Banks-1:0] got;
+  logic     [       Lanes-1:0]                   got_any;
+  logic     [       Lanes-1:0][CellAddrBits-1:0] got_addr;
 
   function automatic logic [BankBits-1:0] bank_of(logic [CellAddrBits-1:0] addr);
     return BankBits'(addr >> IndexBits);
+  endfunction
+
+  // Pairwise adder tree, so that a count is log2(Banks) adders deep
+  function automatic logic [RankBits-1:0] count_set(logic [Banks-1:0] bits);
+    logic [Banks-1:0][RankBits-1:0] sum;
+    for (int unsigned i = 0; i < Banks; i++) begin
+      sum[i] = RankBits'(bits[i]);
+    end
+    for (int unsigned span = 1; span < Banks; span = span * 2) begin
+      for (int unsigned i = 0; i + span < Banks; i = i + 2 * span) begin
+        sum[i] = sum[i] + sum[i+span];
+      end
+    end
+    return sum[0];
   endfunction
 
   // A write of a token that was taken away in its decision cycle still
@@ -116,84 +136,103 @@ module mqv_ebm_alloc
     end
   end
 
-  // Bank load: tokens held or consumed this cycle, the moving token, and
-  // staged writes that stay past this cycle. A bank is held while a token
-  // that is not consumed this cycle sits in it.
+  // ==========================================================================
+  // Bank load and holders
+  // ==========================================================================
+
+  // The load of a bank (tokens, the moving token and staged writes) is kept
+  // in a counter rather than summed over the lanes each cycle. A consumed
+  // token turns into a staged write and a moving token into a token or a
+  // staged write in the same bank, so only pops raise the load and only
+  // bank writes lower it.
   always_comb begin
-    load = '0;
-    held = '0;
-    for (int unsigned l = 0; l < Lanes; l++) begin
-      if (tok_valid_q[l]) begin
-        load[bank_of(tok_addr_q[l])] += BankLoadBits'(1);
-        if (!consume[l]) begin
-          held[bank_of(tok_addr_q[l])] = 1'b1;
-        end
+    for (int unsigned b = 0; b < Banks; b++) begin
+      bank_serve[b] = |bank_lane_q[b];
+      avail[b] = head_valid_i[b] && (load_q[b] != BankLoadBits'(BankLoad) || bank_serve[b]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < Banks; b++) begin
+        load_q[b] <= load_q[b] - BankLoadBits'(bank_serve[b]) + BankLoadBits'(pop_o[b]);
       end
-      if (stage_valid_q[l] && !serve[l]) begin
-        load[bank_of(stage_addr_q[l])] += BankLoadBits'(1);
+    end
+  end
+
+  // A bank is held while a token that is not consumed this cycle sits in it
+  always_comb begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      tok_bank[l] = '0;
+      tok_bank[l][bank_of(tok_addr_q[l])] = tok_valid_q[l];
+    end
+    held = '0;
+    for (int unsigned b = 0; b < Banks; b++) begin
+      for (int unsigned l = 0; l < Lanes; l++) begin
+        held[b] |= tok_bank[l][b] && !consume[l];
       end
     end
     if (move_valid_q) begin
-      load[bank_of(move_addr_q)] += BankLoadBits'(1);
       held[bank_of(move_addr_q)] = 1'b1;
     end
-    for (int unsigned b = 0; b < Banks; b++) begin
-      avail[b]        = head_valid_i[b] && load[b] < BankLoadBits'(BankLoad);
-      avail_unheld[b] = avail[b] && !held[b];
-    end
+    avail_unheld = avail & ~held;
+    avail_held   = avail & held;
   end
 
   // ==========================================================================
   // Refill matching
   // ==========================================================================
 
+  // Rotated order: entry m is ahead of entry n when it comes earlier counting
+  // from rot_q
+  always_comb begin
+    for (int unsigned n = 0; n < Lanes; n++) begin
+      for (int unsigned m = 0; m < Lanes; m++) begin
+        lane_ahead[n][m] = LaneBits'(m - rot_q) < LaneBits'(n - rot_q);
+      end
+    end
+    for (int unsigned n = 0; n < Banks; n++) begin
+      for (int unsigned m = 0; m < Banks; m++) begin
+        bank_ahead[n][m] = BankBits'(m - rot_q) < BankBits'(n - rot_q);
+      end
+    end
+  end
+
   // The k-th lane that needs a token, counted from a rotating start, gets the
   // k-th bank that can give one. Banks that no token holds are counted
   // first, so tokens share a bank only when the others are held or empty.
+  // Every rank is a count of its own, so no lane or bank waits for the
+  // ranks ahead of it.
   always_comb begin
-    logic [RankBits-1:0] count;
-    // Defaults keep synthesis from feeding the rotated writes back on themselves
-    lane_rank = '0;
-    bank_rank = '0;
-    count     = '0;
-    for (int unsigned k = 0; k < Lanes; k++) begin
-      logic [LaneBits-1:0] lane;
-      lane            = LaneBits'(32'(rot_q) + k);
-      lane_rank[lane] = count;
-      if (need[lane]) begin
-        count = count + 1'b1;
-      end
+    logic [RankBits-1:0] unheld_total;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      lane_rank[l] = count_set(Banks'(need & lane_ahead[l]));
     end
-    count = '0;
-    for (int unsigned k = 0; k < Banks; k++) begin
-      logic [BankBits-1:0] bank;
-      bank = BankBits'(32'(rot_q) + k);
-      if (avail_unheld[bank]) begin
-        bank_rank[bank] = count;
-        count           = count + 1'b1;
-      end
-    end
-    for (int unsigned k = 0; k < Banks; k++) begin
-      logic [BankBits-1:0] bank;
-      bank = BankBits'(32'(rot_q) + k);
-      if (avail[bank] && !avail_unheld[bank]) begin
-        bank_rank[bank] = count;
-        count           = count + 1'b1;
+    unheld_total = count_set(avail_unheld);
+    for (int unsigned b = 0; b < Banks; b++) begin
+      if (held[b]) begin
+        bank_rank[b] = unheld_total + count_set(avail_held & bank_ahead[b]);
+      end else begin
+        bank_rank[b] = count_set(avail_unheld & bank_ahead[b]);
       end
     end
   end
 
   always_comb begin
-    got      = '0;
-    got_bank = '0;
-    pop_o    = '0;
     for (int unsigned l = 0; l < Lanes; l++) begin
       for (int unsigned b = 0; b < Banks; b++) begin
-        if (need[l] && avail[b] && (lane_rank[l] == bank_rank[b])) begin
-          got[l]      = 1'b1;
-          got_bank[l] = BankBits'(b);
-          pop_o[b]    = 1'b1;
-        end
+        got[l][b] = need[l] && avail[b] && (lane_rank[l] == bank_rank[b]);
+      end
+    end
+    pop_o = '0;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      got_any[l]  = |got[l];
+      got_addr[l] = '0;
+      for (int unsigned b = 0; b < Banks; b++) begin
+        got_addr[l] |= CellAddrBits'({BankBits'(b), head_index_i[b]}) & {CellAddrBits{got[l][b]}};
+        pop_o[b] |= got[l][b];
       end
     end
   end
@@ -208,21 +247,21 @@ module mqv_ebm_alloc
   // the others. The token leaves its lane at once and reaches the new lane a
   // cycle later, unless the old lane writes it in that cycle.
   always_comb begin
+    logic [Lanes-1:0] first_short;
+    logic [Lanes-1:0] first_donor;
     for (int unsigned l = 0; l < Lanes; l++) begin
-      short[l] = need[l] && !got[l] && (consume[l] || idle_q[l] != IdleBits'(IdleCycles));
+      short[l] = need[l] && !got_any[l] && (consume[l] || idle_q[l] != IdleBits'(IdleCycles));
       donor[l] = tok_valid_q[l] && !consume[l] && idle_q[l] == IdleBits'(IdleCycles);
+    end
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      first_short[l] = short[l] && !(|(short & lane_ahead[l]));
+      first_donor[l] = donor[l] && !(|(donor & lane_ahead[l]));
     end
     move_from = '0;
     move_to   = '0;
-    for (int unsigned k = Lanes; k > 0; k--) begin
-      logic [LaneBits-1:0] lane;
-      lane = LaneBits'(32'(rot_q) + k - 1);
-      if (short[lane]) begin
-        move_to = lane;
-      end
-      if (donor[lane]) begin
-        move_from = lane;
-      end
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      move_to |= LaneBits'(l) & {LaneBits{first_short[l]}};
+      move_from |= LaneBits'(l) & {LaneBits{first_donor[l]}};
     end
     move_start = !move_valid_q && |short && |donor;
   end
@@ -261,7 +300,7 @@ module mqv_ebm_alloc
       rot_q <= rot_q + 1'b1;
       for (int unsigned l = 0; l < Lanes; l++) begin
         if (need[l]) begin
-          tok_valid_q[l] <= got[l];
+          tok_valid_q[l] <= got_any[l];
         end
       end
       if (move_start) begin
@@ -275,8 +314,8 @@ module mqv_ebm_alloc
 
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < Lanes; l++) begin
-      if (need[l] && got[l]) begin
-        tok_addr_q[l] <= {got_bank[l], head_index_i[got_bank[l]]};
+      if (need[l] && got_any[l]) begin
+        tok_addr_q[l] <= got_addr[l];
       end
     end
     if (move_land) begin
@@ -318,30 +357,26 @@ module mqv_ebm_alloc
     end
   end
 
+  // Each lane is compared with every other at once: a lane beats an older
+  // one never, an equal one only from a lower index
   always_comb begin
-    logic [Lanes-1:0][CellAddrBits-1:0] next_addr;
-    next_pick = '0;
+    logic [Lanes-1:0][Banks-1:0] next_bank;
+    logic [Lanes-1:0][Lanes-1:0] beats;
     for (int unsigned l = 0; l < Lanes; l++) begin
-      next_addr[l] = consume[l] ? stage_addr_d[l] : stage_addr_q[l];
+      next_bank[l] = '0;
+      next_bank[l][bank_of(consume[l]?stage_addr_d[l] : stage_addr_q[l])] = stage_valid_d[l];
+      for (int unsigned m = 0; m < Lanes; m++) begin
+        beats[l][m] = (l < m) ? stage_age_d[l] >= stage_age_d[m] : stage_age_d[l] > stage_age_d[m];
+      end
     end
     for (int unsigned b = 0; b < Banks; b++) begin
-      logic                found;
-      logic [ AgeBits-1:0] best_age;
-      logic [LaneBits-1:0] best_lane;
-      found     = 1'b0;
-      best_age  = '0;
-      best_lane = '0;
       for (int unsigned l = 0; l < Lanes; l++) begin
-        if (stage_valid_d[l] && bank_of(
-                next_addr[l]
-            ) == BankBits'(b) && (!found || stage_age_d[l] > best_age)) begin
-          found     = 1'b1;
-          best_age  = stage_age_d[l];
-          best_lane = LaneBits'(l);
+        next_pick[b][l] = next_bank[l][b];
+        for (int unsigned m = 0; m < Lanes; m++) begin
+          if (m != l) begin
+            next_pick[b][l] &= !next_bank[m][b] || beats[l][m];
+          end
         end
-      end
-      if (found) begin
-        next_pick[b][best_lane] = 1'b1;
       end
     end
   end
@@ -371,7 +406,7 @@ module mqv_ebm_alloc
   // per bank, so that synthesis maps each as a small netlist.
   always_comb begin
     for (int unsigned b = 0; b < Banks; b++) begin
-      bank_we_o[b]     = |bank_lane_q[b];
+      bank_we_o[b]     = bank_serve[b];
       bank_windex_o[b] = '0;
       for (int unsigned l = 0; l < Lanes; l++) begin
         bank_windex_o[b] |= stage_addr_q[l][IndexBits-1:0] & {IndexBits{bank_lane_q[b][l]}};
@@ -398,6 +433,30 @@ module mqv_ebm_alloc
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Bank load summed over the lanes, as the counter must hold it
+  logic [Banks-1:0][BankLoadBits+1:0] load_sum;
+  logic [Banks-1:0][       Lanes-1:0] got_by_bank;
+
+  always_comb begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      for (int unsigned b = 0; b < Banks; b++) begin
+        got_by_bank[b][l] = got[l][b];
+      end
+    end
+    load_sum = '0;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      if (tok_valid_q[l]) begin
+        load_sum[bank_of(tok_addr_q[l])] += 1'b1;
+      end
+      if (stage_valid_q[l]) begin
+        load_sum[bank_of(stage_addr_q[l])] += 1'b1;
+      end
+    end
+    if (move_valid_q) begin
+      load_sum[bank_of(move_addr_q)] += 1'b1;
+    end
+  end
+
   initial begin
     assert (Banks >= Lanes && (Banks & (Banks - 1)) == 0 && (Lanes & (Lanes - 1)) == 0)
     else $error("bank and lane counts must be powers of two with banks >= lanes");
@@ -406,9 +465,24 @@ module mqv_ebm_alloc
   for (genvar b = 0; b < Banks; b++) begin : g_bank_sva
     a_bank_one_lane :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(bank_lane_q[b]));
+
+    a_load_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (BankLoadBits + 2)'(load_q[b]) == load_sum[b]);
+
+    a_bank_load :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        load_sum[b] - (BankLoadBits + 2)'(bank_serve[b]) + (BankLoadBits + 2)'(pop_o[b]) <=
+        (BankLoadBits + 2)'(BankLoad));
+
+    a_one_pop :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(got_by_bank[b]));
   end
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane_sva
+    a_one_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(got[l]));
+
     a_write_has_token :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         wr_valid_i[l] |-> alloc_valid_o[l] || move_write[l]);
@@ -449,12 +523,6 @@ module mqv_ebm_alloc
 
     a_serve_staged :
     assert property (@(posedge clk_i) disable iff (!rst_ni) serve[l] |-> stage_valid_q[l]);
-  end
-
-  for (genvar b = 0; b < Banks; b++) begin : g_load_sva
-    a_bank_load :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        load[b] + BankLoadBits'(pop_o[b]) <= BankLoadBits'(BankLoad));
   end
 `endif
 

@@ -29,7 +29,12 @@ module mqv_ebm_free #(
 
   // Indices never handed out since reset come from a counter, so the list
   // needs no initialisation pass. Returned cells queue in a RAM FIFO.
+  // A pop of the counter is added a cycle late (fresh_pending_q), so that the
+  // pop, which the allocator decides late in the cycle, does not run through
+  // the counter's carry chain. fresh is the counter with that pop applied.
   logic [CountBits-1:0]                fresh_q;
+  logic                                fresh_pending_q;
+  logic [CountBits-1:0]                fresh;
   logic [IndexBits-1:0]                wr_ptr_q;
   logic [IndexBits-1:0]                rd_ptr_q;
   logic [CountBits-1:0]                fifo_count_q;
@@ -45,7 +50,8 @@ module mqv_ebm_free #(
   logic [ Prefetch-1:0][IndexBits-1:0] list_index;
   logic                                pop_list;
 
-  assign fresh_left = (fresh_q < CountBits'(BankCells));
+  assign fresh      = fresh_q + CountBits'(fresh_pending_q);
+  assign fresh_left = (fresh < CountBits'(BankCells));
   assign use_fresh  = (pf_count_q == 2'd0) && !read_pending_q;
 
   // ==========================================================================
@@ -62,7 +68,7 @@ module mqv_ebm_free #(
   end
 
   assign head_valid_o = use_fresh ? fresh_left : 1'b1;
-  assign head_index_o = use_fresh ? fresh_q[IndexBits-1:0] : list_index[0];
+  assign head_index_o = use_fresh ? fresh[IndexBits-1:0] : list_index[0];
   assign pop_list     = pop_i && !use_fresh;
 
   // ==========================================================================
@@ -73,16 +79,16 @@ module mqv_ebm_free #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fresh_q        <= '0;
-      wr_ptr_q       <= '0;
-      rd_ptr_q       <= '0;
-      fifo_count_q   <= '0;
-      pf_count_q     <= '0;
-      read_pending_q <= 1'b0;
+      fresh_q         <= '0;
+      fresh_pending_q <= 1'b0;
+      wr_ptr_q        <= '0;
+      rd_ptr_q        <= '0;
+      fifo_count_q    <= '0;
+      pf_count_q      <= '0;
+      read_pending_q  <= 1'b0;
     end else begin
-      if (pop_i && use_fresh) begin
-        fresh_q <= fresh_q + 1'b1;
-      end
+      fresh_q         <= fresh;
+      fresh_pending_q <= pop_i && use_fresh;
       if (push_i) begin
         wr_ptr_q <= wr_ptr_q + 1'b1;
       end
@@ -117,7 +123,8 @@ module mqv_ebm_free #(
   );
 
   assign free_count_o = CountBits'(BankCells) - fresh_q + fifo_count_q
-                      + CountBits'(pf_count_q) + CountBits'(read_pending_q);
+                      + CountBits'(pf_count_q) + CountBits'(read_pending_q)
+                      - CountBits'(fresh_pending_q);
 
   // ==========================================================================
   // Assertions
