@@ -271,6 +271,14 @@ without a token takes the token of a lane that has not written for seven
 cycles, so one receiving lane can fill every bank. Each bank's free list is
 a never-used counter, a RAM FIFO and a two-entry prefetch.
 
+The refill is decided in the cycle in which a lane writes, so that a lane
+holds its next token one cycle after its write. To keep that decision short,
+the load of each bank is held in a counter, which only pops raise and bank
+writes lower, every lane and bank rank is a count of its own over the
+rotated order, and the staged write of each bank is picked by comparing the
+lanes pairwise. The never-used counter applies its pop one cycle late and
+gives its head as the counter plus that pop.
+
 Released cells pass a four-stage reassembly pipeline that keeps one open
 packet per flow (8 sources x 8 ports x 4 classes) in flops, with same-flow
 chaining so that two releases per cycle may belong to one flow. A scan beside
@@ -711,6 +719,70 @@ VOQ's visible count in the join bins (``count_q``). The next paths of the
 unit run from ``cfg_i`` into the DRR deficits (+173 ps) and
 from the staging credit counts into the staging total (+227 ps). Most of its
 flops are the join bins.
+
+The dispatcher (229,895 cells) and credit accounting (170,855 cells) are the
+largest units after the buffer managers and host ingress. A generic
+synthesis made by hand (Yosys ``synth -noabc`` with the slang frontend,
+reading the design as ``syn/elab.ys`` does, not part of ``make synth``) gives
+the cells of each part in the table below, on commit ``9e4a7cb``. The share
+of a source line is taken from the ``src`` attribute of the generic cells,
+which a sixth of the group cells, three tenths of the join cells and two
+fifths of the credit cells do not carry, so the line figures are lower
+bounds.
+
+.. list-table:: Generic cells of ``mqv_dispatch`` and ``mqv_credit`` by part (Yosys ``synth -noabc``, by hand)
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Flops
+   * - ``mqv_dispatch`` in all
+     - 301,018
+     - 17,967
+   * - eight ``mqv_dispatch_join``, bins and visible counts
+     - 131,528
+     - 10,496
+   * - eight ``mqv_dispatch_group`` without the join
+     - 168,904
+     - 7,424
+   * - in each group, credit less the uncounted picks (32 VOQs)
+     - 3,600
+     - 0
+   * - in each group, eligibility snapshot with the staging hit
+     - 3,143
+     - 0
+   * - in each group, staging snapshot of counts and credit
+     - 2,553
+     - 0
+   * - in each group, sum of the staging picks still to come
+     - 1,904
+     - 0
+   * - ``mqv_credit`` in all
+     - 173,537
+     - 13,826
+   * - request counts of the 256 VOQs (``request_count``)
+     - 48,943
+     - 0
+   * - request compare with the sent counts, blocked flags
+     - 10,752
+     - 0
+   * - table update of waiting, balance and granted counts
+     - 12,312
+     - 8,960
+
+No part of either unit is a candidate for a RAM wrapper or a banked table,
+because every table is read in full in one cycle. The visible counts of the
+join feed the eligibility snapshot, the staging snapshot and the load
+monitor in every cycle, and the bins of every VOQ join their counts at the
+same slot start. In credit accounting, the request counts of all 256 VOQs
+are taken in phase 1 and compared with the sent counts, and a time-shared
+evaluation would first need a copy of the 8,960 bits of the tables. The
+cells are spread over per-VOQ arithmetic of 9 to 15 bits, repeated 256 times.
+Each bin of the join has two adders, one for the hold and one for the shift,
+which take 4,512 generic cells in each group. An operand select ahead of a
+single adder would save up to about half of them. The change was not made,
+because the dispatcher could not be synthesized again in the time available
+to check its +31 ps.
 
 The worst paths of ``mqv_credit``, ``mqv_link_tx`` and ``mqv_pair_seq`` are
 combinational paths from an input port to an output port, which have 40% of
