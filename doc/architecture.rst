@@ -530,6 +530,20 @@ units that did not finish.
      - +587
      - 36 min 47 s (18 min 12 s)
      - ``90a2d0f``
+   * - ``mqv_ebm``
+     - 958,815
+     - 99,093
+     - 192
+     - -1,135
+     - 57 min 17 s (27 min 28 s)
+     - ``a90ab74``
+   * - ``mqv_ebm``, token refill restructured
+     - 948,349
+     - 99,133
+     - 192
+     - +73.5
+     - 92 min 10 s (28 min 43 s)
+     - ``9e4a7cb``
 
 The ingress buffer manager fails on logic paths, with -3,024 ps on the worst
 of 68,546 failing ends over 69 cell levels. Its worst path starts at a
@@ -618,16 +632,31 @@ the unit has 240 macros and 19,436 flops, against 60,819 flops before. Of
 its 352,734 cells the eight segmenters hold about 31,200 each, mostly the
 beat rotation, the read forwarding and the length mask, and the admission
 counts about 96,000. The macros take 66,045 um2 of the 105,880 um2 that the
-synthesis gives the unit (section 3 of ``doc/known_issues.rst``). The
-The egress buffer now synthesizes to the end, because the payload select of
-each bank and the read data select of each requester are instances of
+synthesis gives the unit (section 3 of ``doc/known_issues.rst``).
+
+The egress buffer synthesizes to the end, because the payload select of each
+bank and the read data select of each requester are instances of
 ``mqv_onehot_mux``, so the flow maps each as a netlist of its own. On commit
-``a90ab74`` ``mqv_ebm`` has 958,815 cells, 99,093 flops and 192 macros and
--1,135 ps on 363 ends. Its worst path runs from the token address register
-of ``mqv_ebm_alloc`` through 65 cell levels of token refill logic into the
-pop of a free list (section 2 of the same document). The synthesis took
-57 minutes on the loaded machine, where the bank module alone had not
-finished in 21 minutes before.
+``a90ab74`` its worst path (-1,135 ps on 363 ends) ran from the token
+address register of ``mqv_ebm_alloc`` through 65 cell levels of token refill
+logic into the pop of a free list and its fresh-cell register, and a second
+failing pair ended in the receiving lane of a token move (``move_to_q``,
+-994 ps). The refill was then restructured as section 2.9 describes, with
+the same decisions in every cycle. ``mqv_ebm_alloc`` synthesized alone on
+commit ``9e4a7cb`` (``make synth SYN_DESIGNS=mqv_ebm_alloc``) has 145,382
+cells and 15,718 flops, and only its combinational path from ``wr_valid_i``
+to ``pop_o`` fails (-98.6 ps over 25 cell levels), because a unit port pair
+has 40% of the period. Inside ``mqv_ebm`` that path starts at the 30% input
+budget and ends one gate into the free list. On commit ``9e4a7cb`` no path
+of ``mqv_ebm`` fails. Its worst path (+73.5 ps over 18 cell levels) runs
+from the bank write select of the allocator (``bank_lane_q``) through the
+bank access of ``mqv_ebm_banks``, where a write wins its bank, to the freed-
+cell port ``out_free_o``, the same path that kept +144 ps on ``a90ab74``,
+before the write select also drove the load counters. The refill keeps +515
+ps from ``wr_valid_i`` through a pop into the prefetch count of a free list,
+and +588 ps into the receiving lane of a move. The synthesis took 92 minutes
+at a machine load of 25 to 40 on eight cores.
+
 The worst paths are given in the table below, with the worst logic path of
 each of the three units in the earlier runs.
 
@@ -710,6 +739,14 @@ each of the three units in the earlier runs.
      - ``phase_i[1]``
      - ``u_follower/hdr_entry_o[9]``
      - 27
+   * - ``mqv_ebm``
+     - ``u_alloc/alloc_addr_o[23]``
+     - ``g_free[2].u_free/fresh_q[9]``
+     - 73
+   * - ``mqv_ebm``, token refill restructured
+     - ``u_alloc/bank_lane_q[23]``
+     - ``out_free_o[0]``
+     - 18
 
 The dispatcher keeps the least slack. Its worst path starts at a staging
 availability bit (``avail_q``) of a dispatch group, runs through the class

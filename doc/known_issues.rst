@@ -72,31 +72,30 @@ make target that measured it.
      - Reason
    * - every unit synthesized and timed at 384 MHz with no negative setup
        slack (``make synth``)
-     - On commit ``6e8f07e`` and the later commits of the same RTL that
-       each figure names, ``mqv_ibm`` has -3,024 ps on 68,546 ends, on
-       the chain from a dequeue request through the dequeue decode, the
-       write allocator and the link RAM write address to its forwarding
-       compare (69 cell levels). The restructured ``mqv_ibm`` of commit
-       ``d88712e`` has no ``make synth`` figure, because its run did not
-       finish in the time available. ``mqv_regs`` keeps +161 ps on
-       ``5ef0713``, and ``mqv_host_ingress`` +251 ps and ``mqv_arbiter``
-       +587 ps on ``90a2d0f``, where none of them is reached from the reset
-       port any longer. No path fails in the other units timed
-       on that commit: ``mqv_dispatch`` keeps +31 ps, ``mqv_credit``
-       +390 ps, ``mqv_pair_seq`` +586 ps, ``mqv_link_tx`` +611 ps and
+     - On commit ``6e8f07e`` and the later commits of the same RTL that each
+       figure names, ``mqv_ibm`` has -3,024 ps on 68,546 ends, on the chain
+       from a dequeue request through the dequeue decode, the write
+       allocator and the link RAM write address to its forwarding compare
+       (69 cell levels). The restructured ``mqv_ibm`` of commit ``d88712e``
+       has no ``make synth`` figure, because its run did not finish in the
+       time available. ``mqv_regs`` keeps +161 ps on ``5ef0713``, and
+       ``mqv_host_ingress`` +251 ps and ``mqv_arbiter`` +587 ps on
+       ``90a2d0f``, where none of them is reached from the reset port any
+       longer. No path fails in the other units timed on that commit:
+       ``mqv_dispatch`` keeps +31 ps, ``mqv_credit`` +390 ps,
+       ``mqv_pair_seq`` +586 ps, ``mqv_link_tx`` +611 ps and
        ``mqv_load_mon`` +616 ps. From older commits, ``mqv_link_rx`` has
        +1,531 ps (``1f76fb3``), ``mqv_reseq`` +704 ps (``fe276aa``) and
-       ``mqv_ecs`` +312 ps (``555ef0e``). ``mqv_ebm`` now synthesizes to
-       the end (commit ``a90ab74``, with the bank data selects in modules of
-       their own): 958,815 cells, 99,093 flops and 192 macros, with
-       -1,135 ps on 363 ends. Its worst path runs from the allocator's
-       token address register through the token refill logic (65 cell
-       levels inside ``mqv_ebm_alloc``) into the pop of a free list and its
-       fresh-cell register. That path was not restructured. The whole
-       ``mqv_core`` was started at the session's start and stopped after
-       61 minutes in its technology mapping at 9.8 GB, when the machine ran
-       out of memory with four unit syntheses and the simulation builds
-       beside it, so the core has no figure.
+       ``mqv_ecs`` +312 ps (``555ef0e``). ``mqv_ebm`` had -1,135 ps on 363
+       ends on commit ``a90ab74``, on the token refill of its allocator.
+       With the refill restructured (commit ``9e4a7cb``) it has 948,349
+       cells, 99,133 flops and 192 macros and no failing path, with +73.5 ps
+       on the path from the allocator's bank write select to ``out_free_o``
+       (``doc/architecture.rst`` section 4). The whole ``mqv_core`` was
+       started at the session's start and stopped after 61 minutes in its
+       technology mapping at 9.8 GB, when the machine ran out of memory with
+       four unit syntheses and the simulation builds beside it, so the core
+       has no figure.
      - The dispatcher's worst path runs from a staging availability bit through
        the staging pick's class priority and DRR search into the VOQ counts
        of the join bins, over 53 cell levels, so layout will likely take its
@@ -223,10 +222,13 @@ design. None of them fails a test on main.
        the free cells sit in one bank, an arriving cell can still find no
        token and give ``RSQ_NO_BUFFER``. ``unit_ebm`` covers one receiving
        lane with the host ports stalled and eight lanes at one cell a slot,
-       not this case.
+       not this case. The refill of commit ``9e4a7cb`` takes the same
+       decisions as before in every cycle (the ``unit_ebm`` log of the old
+       and new RTL is the same line for line), so the case is unchanged.
    * - dispatcher
-     - About 15,000 flops in a generic synthesis, most of them in the per-VOQ
-       join bins.
+     - 17,967 flops, 10,496 of them in the per-VOQ join bins and visible
+       counts, which are read in full in every cycle, so no part of the unit
+       can move into a RAM (``doc/architecture.rst`` section 4).
    * - arbiter
      - A realigning sync pulse leaves the decisions in the table under the
        old slot numbering.
