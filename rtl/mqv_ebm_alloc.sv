@@ -357,8 +357,7 @@ module mqv_ebm_alloc
     end
   end
 
-  // Each lane is compared with every other at once: a lane beats an older
-  // one never, an equal one only from a lower index
+  // Pairwise age compare, ties to the lower lane
   always_comb begin
     logic [Lanes-1:0][Banks-1:0] next_bank;
     logic [Lanes-1:0][Lanes-1:0] beats;

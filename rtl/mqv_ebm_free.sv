@@ -29,9 +29,8 @@ module mqv_ebm_free #(
 
   // Indices never handed out since reset come from a counter, so the list
   // needs no initialisation pass. Returned cells queue in a RAM FIFO.
-  // A pop of the counter is added a cycle late (fresh_pending_q), so that the
-  // pop, which the allocator decides late in the cycle, does not run through
-  // the counter's carry chain. fresh is the counter with that pop applied.
+  // A pop of the counter is added a cycle late, so that the allocator's late
+  // pop does not run through the carry chain. The head is the sum (fresh).
   logic [CountBits-1:0]                fresh_q;
   logic                                fresh_pending_q;
   logic [CountBits-1:0]                fresh;
