@@ -290,6 +290,14 @@ without a token takes the token of a lane that has not written for seven
 cycles, so one receiving lane can fill every bank. Each bank's free list is
 a never-used counter, a RAM FIFO and a two-entry prefetch.
 
+The refill is decided in the cycle in which a lane writes, so that a lane
+holds its next token one cycle after its write. To keep that decision short,
+the load of each bank is held in a counter, which only pops raise and bank
+writes lower, every lane and bank rank is a count of its own over the
+rotated order, and the staged write of each bank is picked by comparing the
+lanes pairwise. The never-used counter applies its pop one cycle late and
+gives its head as the counter plus that pop.
+
 Released cells pass a four-stage reassembly pipeline that keeps one open
 packet per flow (8 sources x 8 ports x 4 classes) in flops, with same-flow
 chaining so that two releases per cycle may belong to one flow. A scan beside
@@ -541,6 +549,20 @@ units that did not finish.
      - +587
      - 36 min 47 s (18 min 12 s)
      - ``90a2d0f``
+   * - ``mqv_ebm``
+     - 958,815
+     - 99,093
+     - 192
+     - -1,135
+     - 57 min 17 s (27 min 28 s)
+     - ``a90ab74``
+   * - ``mqv_ebm``, token refill restructured
+     - 948,349
+     - 99,133
+     - 192
+     - +73.5
+     - 92 min 10 s (28 min 43 s)
+     - ``9e4a7cb``
 
 The ingress buffer manager fails on logic paths, with -3,024 ps on the worst
 of 68,546 failing ends over 69 cell levels. Its worst path starts at a
@@ -629,16 +651,31 @@ the unit has 240 macros and 19,436 flops, against 60,819 flops before. Of
 its 352,734 cells the eight segmenters hold about 31,200 each, mostly the
 beat rotation, the read forwarding and the length mask, and the admission
 counts about 96,000. The macros take 66,045 um2 of the 105,880 um2 that the
-synthesis gives the unit (section 3 of ``doc/known_issues.rst``). The
-The egress buffer now synthesizes to the end, because the payload select of
-each bank and the read data select of each requester are instances of
+synthesis gives the unit (section 3 of ``doc/known_issues.rst``).
+
+The egress buffer synthesizes to the end, because the payload select of each
+bank and the read data select of each requester are instances of
 ``mqv_onehot_mux``, so the flow maps each as a netlist of its own. On commit
-``a90ab74`` ``mqv_ebm`` has 958,815 cells, 99,093 flops and 192 macros and
--1,135 ps on 363 ends. Its worst path runs from the token address register
-of ``mqv_ebm_alloc`` through 65 cell levels of token refill logic into the
-pop of a free list (section 2 of the same document). The synthesis took
-57 minutes on the loaded machine, where the bank module alone had not
-finished in 21 minutes before.
+``a90ab74`` its worst path (-1,135 ps on 363 ends) ran from the token
+address register of ``mqv_ebm_alloc`` through 65 cell levels of token refill
+logic into the pop of a free list and its fresh-cell register, and a second
+failing pair ended in the receiving lane of a token move (``move_to_q``,
+-994 ps). The refill was then restructured as section 2.9 describes, with
+the same decisions in every cycle. ``mqv_ebm_alloc`` synthesized alone on
+commit ``9e4a7cb`` (``make synth SYN_DESIGNS=mqv_ebm_alloc``) has 145,382
+cells and 15,718 flops, and only its combinational path from ``wr_valid_i``
+to ``pop_o`` fails (-98.6 ps over 25 cell levels), because a unit port pair
+has 40% of the period. Inside ``mqv_ebm`` that path starts at the 30% input
+budget and ends one gate into the free list. On commit ``9e4a7cb`` no path
+of ``mqv_ebm`` fails. Its worst path (+73.5 ps over 18 cell levels) runs
+from the bank write select of the allocator (``bank_lane_q``) through the
+bank access of ``mqv_ebm_banks``, where a write wins its bank, to the freed-
+cell port ``out_free_o``, the same path that kept +144 ps on ``a90ab74``,
+before the write select also drove the load counters. The refill keeps +515
+ps from ``wr_valid_i`` through a pop into the prefetch count of a free list,
+and +588 ps into the receiving lane of a move. The synthesis took 92 minutes
+at a machine load of 25 to 40 on eight cores.
+
 The worst paths are given in the table below, with the worst logic path of
 each of the three units in the earlier runs.
 
@@ -721,6 +758,14 @@ each of the three units in the earlier runs.
      - ``phase_i[1]``
      - ``u_follower/hdr_entry_o[9]``
      - 27
+   * - ``mqv_ebm``
+     - ``u_alloc/alloc_addr_o[23]``
+     - ``g_free[2].u_free/fresh_q[9]``
+     - 73
+   * - ``mqv_ebm``, token refill restructured
+     - ``u_alloc/bank_lane_q[23]``
+     - ``out_free_o[0]``
+     - 18
 
 The dispatcher keeps the least slack. Its worst path starts at a staging
 availability bit (``avail_q``) of a dispatch group, runs through the class
@@ -730,6 +775,70 @@ VOQ's visible count in the join bins (``count_q``). The next paths of the
 unit run from ``cfg_i`` into the DRR deficits (+173 ps) and
 from the staging credit counts into the staging total (+227 ps). Most of its
 flops are the join bins.
+
+The dispatcher (229,895 cells) and credit accounting (170,855 cells) are the
+largest units after the buffer managers and host ingress. A generic
+synthesis made by hand (Yosys ``synth -noabc`` with the slang frontend,
+reading the design as ``syn/elab.ys`` does, not part of ``make synth``) gives
+the cells of each part in the table below, on commit ``9e4a7cb``. The share
+of a source line is taken from the ``src`` attribute of the generic cells,
+which a sixth of the group cells, three tenths of the join cells and two
+fifths of the credit cells do not carry, so the line figures are lower
+bounds.
+
+.. list-table:: Generic cells of ``mqv_dispatch`` and ``mqv_credit`` by part (Yosys ``synth -noabc``, by hand)
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Flops
+   * - ``mqv_dispatch`` in all
+     - 301,018
+     - 17,967
+   * - eight ``mqv_dispatch_join``, bins and visible counts
+     - 131,528
+     - 10,496
+   * - eight ``mqv_dispatch_group`` without the join
+     - 168,904
+     - 7,424
+   * - in each group, credit less the uncounted picks (32 VOQs)
+     - 3,600
+     - 0
+   * - in each group, eligibility snapshot with the staging hit
+     - 3,143
+     - 0
+   * - in each group, staging snapshot of counts and credit
+     - 2,553
+     - 0
+   * - in each group, sum of the staging picks still to come
+     - 1,904
+     - 0
+   * - ``mqv_credit`` in all
+     - 173,537
+     - 13,826
+   * - request counts of the 256 VOQs (``request_count``)
+     - 48,943
+     - 0
+   * - request compare with the sent counts, blocked flags
+     - 10,752
+     - 0
+   * - table update of waiting, balance and granted counts
+     - 12,312
+     - 8,960
+
+No part of either unit is a candidate for a RAM wrapper or a banked table,
+because every table is read in full in one cycle. The visible counts of the
+join feed the eligibility snapshot, the staging snapshot and the load
+monitor in every cycle, and the bins of every VOQ join their counts at the
+same slot start. In credit accounting, the request counts of all 256 VOQs
+are taken in phase 1 and compared with the sent counts, and a time-shared
+evaluation would first need a copy of the 8,960 bits of the tables. The
+cells are spread over per-VOQ arithmetic of 9 to 15 bits, repeated 256 times.
+Each bin of the join has two adders, one for the hold and one for the shift,
+which take 4,512 generic cells in each group. An operand select ahead of a
+single adder would save up to about half of them. The change was not made,
+because the dispatcher could not be synthesized again in the time available
+to check its +31 ps.
 
 The worst paths of ``mqv_credit``, ``mqv_link_tx`` and ``mqv_pair_seq`` are
 combinational paths from an input port to an output port, which have 40% of
