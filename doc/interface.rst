@@ -527,8 +527,8 @@ head waits one timeout for all of them. With a timeout
 for each run, a few runs would hold the head back long enough for the
 source's next cells to fall 256 or more beyond it, out of the window.
 
-Entries age only for a ``LOSS_TIMEOUT`` of 1 to 255 slots. Above 255 slots
-the timer alone skips, one run per timeout. After a change of
+Entries age only for a ``LOSS_TIMEOUT`` of 2 to 255 slots. At 1 slot and
+above 255 slots the timer alone skips, one run per timeout. After a change of
 ``LOSS_TIMEOUT``, an entry that had aged stays aged, and an entry accepted in
 slot k that had not ages at the start of slot k plus the new value if that
 slot start comes after the change. Otherwise only the timer skips before

@@ -111,18 +111,34 @@ module mqv_reseq_age
     end
   end
 
-  // Lanes of one source in one cycle share the head of their offsets
+  // Lanes of one source in one cycle share the head of their offsets, so the
+  // largest offset is the newest entry. The pick is a tree of pairs to keep
+  // it off the eight-lane chain.
+  typedef struct packed {
+    logic      valid;
+    pair_seq_t off;
+    ext_t      seq;
+  } cand_t;
+
+  function automatic cand_t newer(input cand_t a, input cand_t b);
+    if (!a.valid || (b.valid && b.off > a.off)) return b;
+    return a;
+  endfunction
+
+  cand_t [NumSrc-1:0][2*NumLanes-2:0] pick_tree;
+
   always_comb begin
     for (int s = 0; s < NumSrc; s++) begin
-      automatic pair_seq_t best = '0;
-      newest[s] = '0;
       for (int l = 0; l < NumLanes; l++) begin
-        if (acc_q[l] && acc_src_q[l] == src_t'(s) && (!newest[s].valid || acc_off_q[l] > best)) begin
-          newest[s].valid = 1'b1;
-          newest[s].seq   = acc_seq_q[l];
-          best            = acc_off_q[l];
-        end
+        pick_tree[s][NumLanes-1+l].valid = acc_q[l] && acc_src_q[l] == src_t'(s);
+        pick_tree[s][NumLanes-1+l].off   = acc_off_q[l];
+        pick_tree[s][NumLanes-1+l].seq   = acc_seq_q[l];
       end
+      for (int n = NumLanes - 2; n >= 0; n--) begin
+        pick_tree[s][n] = newer(pick_tree[s][2*n+1], pick_tree[s][2*n+2]);
+      end
+      newest[s].valid = pick_tree[s][0].valid;
+      newest[s].seq   = pick_tree[s][0].seq;
     end
   end
 
@@ -162,28 +178,48 @@ module mqv_reseq_age
 
   row_t                               slot_row_q;
   row_t                               read_row;
-  mark_t [   NumSrc-1:0]              row_wdata;
+  logic                               closed_q;
+  row_t                               closed_row_q;
+  mark_t [   NumSrc-1:0]              closed_mark_q;
   mark_t [   NumSrc-1:0]              row_rdata;
-  mark_t [   NumSrc-1:0]              due_mark;
   logic                               age_on;
   logic  [   NumSrc-1:0]              due_ok;
   logic  [   NumSrc-1:0][RowBits-1:0] since_q;
   logic  [TimerBits-1:0]              timeout_q;
 
   // The timeout of the read is kept for the slot start that uses the row,
-  // because a commit may land between the two.
-  assign age_on    = timeout_q != '0 && 32'(timeout_q) <= MaxAge;
-  assign row_wdata = slot_merged;
-  assign read_row  = slot_row_q + row_t'(1) - row_t'(loss_timeout_i);
+  // because a commit may land between the two. At a timeout of one slot the
+  // row would be read in the cycle that closes it, so entries age only from
+  // two slots on.
+  assign age_on   = timeout_q >= TimerBits'(2) && 32'(timeout_q) <= MaxAge;
+  assign read_row = slot_row_q + row_t'(1) - row_t'(loss_timeout_i);
+
+  // The closing row is written one cycle after the tick, from a register,
+  // which keeps the newest-accept pick off the RAM pins. The next read comes
+  // at the following slot start, three cycles later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closed_q <= 1'b0;
+    end else begin
+      closed_q <= slot_tick_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (slot_tick_i) begin
+      closed_row_q  <= slot_row_q;
+      closed_mark_q <= slot_merged;
+    end
+  end
 
   mqv_ram_1r1w #(
       .Depth(Rows),
-      .Width($bits(row_wdata))
+      .Width($bits(closed_mark_q))
   ) u_rows (
       .clk_i  (clk_i),
-      .we_i   (slot_tick_i),
-      .waddr_i(slot_row_q),
-      .wdata_i(row_wdata),
+      .we_i   (closed_q),
+      .waddr_i(closed_row_q),
+      .wdata_i(closed_mark_q),
       .re_i   (slot_start_i),
       .raddr_i(read_row),
       .rdata_o(row_rdata)
@@ -201,7 +237,6 @@ module mqv_reseq_age
 
   // A row is used only if it was written after reset and after the source's
   // last restart, because its sequence numbers belong to that pair state.
-  // At a timeout of one slot the row is the one being closed.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       since_q <= '0;
@@ -218,9 +253,8 @@ module mqv_reseq_age
 
   always_comb begin
     for (int s = 0; s < NumSrc; s++) begin
-      due_mark[s] = (timeout_q == TimerBits'(1)) ? slot_merged[s] : row_rdata[s];
-      due_ok[s] = slot_tick_i && age_on && !clear_i[s] && due_mark[s].valid &&
-          32'(since_q[s]) + 1 >= 32'(timeout_q) && ahead(due_mark[s].seq, head_ext[s]);
+      due_ok[s] = slot_tick_i && age_on && !clear_i[s] && row_rdata[s].valid &&
+          32'(since_q[s]) + 1 >= 32'(timeout_q) && ahead(row_rdata[s].seq, head_ext[s]);
     end
   end
 
@@ -244,8 +278,8 @@ module mqv_reseq_age
     end else begin
       for (int s = 0; s < NumSrc; s++) begin
         if (due_ok[s] && (!aged_ok[s] ||
-            ext_t'(due_mark[s].seq - head_ext[s]) > ext_t'(aged_q[s].seq - head_ext[s]))) begin
-          aged_q[s] <= due_mark[s];
+            ext_t'(row_rdata[s].seq - head_ext[s]) > ext_t'(aged_q[s].seq - head_ext[s]))) begin
+          aged_q[s] <= row_rdata[s];
         end else begin
           aged_q[s].valid <= aged_ok[s];
         end
@@ -267,6 +301,9 @@ module mqv_reseq_age
 
   a_read_before_tick :
   assert property (@(posedge clk_i) disable iff (!rst_ni) slot_start_i |=> slot_tick_i);
+
+  a_write_before_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) closed_q |-> !slot_start_i);
 `endif
 
 endmodule

@@ -419,10 +419,10 @@ module tb_mqv_reseq #(
   endfunction
 
   // An entry accepted in slot k has aged from the start of slot k +
-  // LOSS_TIMEOUT, for a timeout of 1 to 255 slots
+  // LOSS_TIMEOUT, for a timeout of 2 to 255 slots
   function automatic bit m_aged(input int s);
     int lt = int'(cfg.loss_timeout);
-    if (lt < 1 || lt > 255) return 0;
+    if (lt < 2 || lt > 255) return 0;
     for (int i = 0; i < Window; i++)
     if (m_win[s][i].present && m_win[s][i].slot <= m_slot - lt) return 1;
     return 0;
