@@ -522,6 +522,27 @@ units that did not finish.
      - +587
      - 36 min 47 s (18 min 12 s)
      - ``90a2d0f``
+   * - ``mqv_ibm``, shortened dequeue chain
+     - 680,494
+     - 14,606
+     - 384
+     - -1,227
+     - 27 min 15 s (18 min 57 s)
+     - ``49d9aec``
+   * - ``mqv_reseq``, entry ages
+     - 152,800
+     - 7,158
+     - 36
+     - -601
+     - 33 min 26 s (9 min 06 s)
+     - ``49d9aec``
+   * - ``mqv_reseq``, registered age rows
+     - 150,368
+     - 7,271
+     - 36
+     - +106
+     - 23 min 02 s (8 min 26 s)
+     - ``2f1a0fa``
 
 The ingress buffer manager fails on logic paths, with -3,024 ps on the worst
 of 68,546 failing ends over 69 cell levels. Its worst path starts at a
@@ -583,6 +604,19 @@ of the power controller at a slot start (``BANK_FILL`` times the set size,
 compared with the held cells) into ``size_q``, and the dequeue chain is
 shorter than that. Generic cells are not timed, so these counts only rank
 the paths.
+
+The resequencer's entry ages (``mqv_reseq_age``) first reached ``make
+synth`` on ``49d9aec``, with -601 ps on 225 ends over 61 cell levels. The
+path ran from the accept registers through the pick of each source's newest
+accept, a serial chain over the eight lanes, into the slot's merged entry and,
+at a ``LOSS_TIMEOUT`` of one slot, through the row being closed into the aged
+entry and the skip search. The newest accept is now picked in a tree of
+pairs, the closing row is written into its RAM one cycle after the slot tick
+from a register, and entries age only from a timeout of two slots, so the
+aged check reads only the RAM. The unit then has +106 ps, on the path from
+an accept offset to ``acc_valid_o`` over 37 levels. Both runs were made at a
+load of 25 to 40 on eight cores, beside other syntheses and simulation
+builds.
 
 In the earlier runs three more units failed, only on paths from the reset
 port, which reached data pins through the unbuffered reset net. In

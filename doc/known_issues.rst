@@ -235,18 +235,6 @@ design. None of them fails a test on main.
        first cycle that holds the joins of the slot start, and adds the
        staging picks still to come to its limits. A change to the
        dispatcher's join, pick or staging timing must move this sample.
-   * - resequencer
-     - An estimate outside the project flow gave the single-cycle release
-       selection about -2.3 ns and the loss-skip finder about -3.1 ns of
-       slack, and the path from an accept to the window update about
-       -0.8 ns. Both the selection and the search now take two cycles, and
-       in the project flow every path of the unit meets timing before layout
-       (``doc/architecture.rst`` section 4). That run predates the
-       skip search of every source in parallel (eight 256-entry searches
-       where one was shared) and the shortening of a skip by the cells
-       accepted in its finding cycle, which adds a compare and an
-       eight-way select ahead of the arrival decision in the skip cycle.
-       Neither has been synthesized.
    * - arbiter, specification
      - An arbiter core whose first sync pulse after a reset comes before the
        target of an order announced before the reset sends its RESTART or
@@ -361,12 +349,6 @@ design. None of them fails a test on main.
        that time (5.3 cells a slot at the reset value of 48). Found by
        reasoning while tracing ``chassis_rst_dis_drop``, in which one timeout
        per run of lost cells held the head back until this happened.
-   * - resequencer
-     - The entry ages of interface section 7.1 keep one RAM row of 104 bits
-       per slot for 256 slots (``mqv_reseq_age``), written and read once a
-       slot. At a ``LOSS_TIMEOUT`` of 1 the row being closed is used in the
-       same cycle, a path through the newest-accept compare of eight lanes
-       into the skip pick. The unit has not been synthesized since.
    * - reassembly, restart
      - The open packets of a restarted peer are dropped over 32 cycles per
        source after its quiet period. A cell of that peer released in those
