@@ -164,19 +164,27 @@ ci: test_chassis test_small lint elab test_unit mutants
 model:
 	dv/murphi/run.sh $(BUILD)/murphi
 
-# Chassis runs of 15,000 warm-up and 35,000 measured slots, all at once.
-# MEASURE_SIM=chassis_small runs them on the 512-cell egress buffer with
-# random host backpressure, and MEASURE_ARGS adds plusargs (+warm, +measured).
-MEASURE_RUNS ?= uniform:0.3 uniform:0.6 uniform:0.9 bursty:0.3 bursty:0.6 bursty:0.9 \
-                transdiag:0.3 transdiag:0.6 transdiag:0.9 uniform:0.1
-MEASURE_SIM  ?= chassis
-MEASURE_ARGS ?=
+# Chassis runs of 15,000 warm-up and 35,000 measured slots, MEASURE_JOBS at
+# a time (all at once if empty). MEASURE_SET=ctrl picks the runs of the
+# dedicated control cell target, MEASURE_SIM=chassis_small runs them on the
+# 512-cell egress buffer with random host backpressure, and MEASURE_ARGS adds
+# plusargs (+warm, +measured, +link_sleep).
+MEASURE_SET       ?= main
+MEASURE_RUNS_main := uniform:0.3 uniform:0.6 uniform:0.9 bursty:0.3 bursty:0.6 bursty:0.9 \
+                     transdiag:0.3 transdiag:0.6 transdiag:0.9 uniform:0.1
+MEASURE_RUNS_ctrl := bursty:0.9 transdiag:0.9 bursty:0.6 transdiag:0.6 uniform:0.9 \
+                     bursty:0.35 transdiag:0.35 uniform:0.6 uniform:0.35
+MEASURE_RUNS      ?= $(MEASURE_RUNS_$(MEASURE_SET))
+MEASURE_JOBS      ?=
+MEASURE_SIM       ?= chassis
+MEASURE_ARGS      ?=
 MEASURE_DIR  := $(BUILD)/measure$(if $(filter-out chassis,$(MEASURE_SIM)),/$(MEASURE_SIM))
 
 measure: $(BUILD)/$(MEASURE_SIM)/sim
 	@mkdir -p $(MEASURE_DIR)
 	@for run in $(MEASURE_RUNS); do \
 	  pattern=$${run%:*}; load=$${run#*:}; log=$(MEASURE_DIR)/$$pattern-$$load.log; \
+	  while [ -n "$(MEASURE_JOBS)" ] && [ $$(jobs -rp | wc -l) -ge 0$(MEASURE_JOBS) ]; do sleep 10; done; \
 	  ( start=$$(date +%s); \
 	    $(BUILD)/$(MEASURE_SIM)/sim +verilator+rand+reset+2 +verilator+seed+1 +test=measure \
 	      +pattern=$$pattern +load=$$load $(MEASURE_ARGS) >$$log 2>&1; \

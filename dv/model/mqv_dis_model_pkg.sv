@@ -124,6 +124,11 @@ package mqv_dis_model_pkg;
     bit             [7:0] row_reg            [         MaxCores];
     bit             [7:0] row_hist           [         MaxCores] [HistSlots];
 
+    // TX links seen at the ports with link sleep on (section 15.2)
+    bit             [7:0] seen_sent          [         MaxCores] [HistSlots];
+    bit             [7:0] seen_awake         [         MaxCores] [HistSlots];
+    int                   seen_tag           [         MaxCores] [HistSlots];
+
     // Decision tables, indexed by target mod 128, shift or StaticShift
     int                   table_shift        [         MaxCores] [TableSlots];
     int                   table_target       [         MaxCores] [TableSlots];
@@ -180,6 +185,8 @@ package mqv_dis_model_pkg;
     longint               pushed_static      [         MaxCores];
     longint               full_discharges    [         MaxCores];
     longint               contradictions;
+    longint               asleep_due;
+    longint               asleep_holds;
 
     // Load monitor trace of one core and OM over [trace_from, trace_to]
     int                   trace_core;
@@ -204,6 +211,8 @@ package mqv_dis_model_pkg;
       rr_ptr          = 0;
       arb_orders      = 0;
       contradictions  = 0;
+      asleep_due      = 0;
+      asleep_holds    = 0;
       credit          = new();
       trace_core      = -1;
       sent_slot       = -1;
@@ -213,6 +222,7 @@ package mqv_dis_model_pkg;
       for (int c = 0; c < MaxCores; c++) begin
         tx_enable[c] = 8'hFF;
         for (int k = 0; k < HistSlots; k++) tx_tag[c][k] = -1;
+        for (int k = 0; k < HistSlots; k++) seen_tag[c][k] = -1;
         for (int l = 0; l < MaxCores; l++) arrive_after[l][c] = 1;
       end
       for (int k = 0; k < HistSlots; k++) begin
@@ -317,6 +327,33 @@ package mqv_dis_model_pkg;
       if (core == arb_core)
         for (int k = 1; k <= ArbTxHold; k++) mask |= tx_mask(core, slot - 2 - k);
       return mask;
+    endfunction
+
+    // Cells of slot seen on the TX links of core: links that sent any cell,
+    // and links that sent DATA or IDLE. The model takes the sleep state from
+    // these rather than running the sleep rules of section 15.2.
+    function void observe_links(int core, int slot, bit [7:0] sent, bit [7:0] awake);
+      int index;
+      index                    = mod_of(slot, HistSlots);
+      seen_sent[core][index]  = sent;
+      seen_awake[core][index] = awake;
+      seen_tag[core][index]   = slot;
+    endfunction
+
+    // Links that would send in slot but were seen silent (SLEEP or WAKE)
+    function bit [7:0] quiet_links(int core, int slot);
+      int index;
+      index = mod_of(slot, HistSlots);
+      if (seen_tag[core][index] != slot) return '0;
+      return tx_sends(core, slot) & ~seen_sent[core][index];
+    endfunction
+
+    // Links AWAKE in slot that send no SLEEP cell in it, all of them where
+    // nothing was seen
+    function bit [7:0] awake_links(int core, int slot);
+      int index;
+      index = mod_of(slot, HistSlots);
+      return (seen_tag[core][index] == slot) ? seen_awake[core][index] : '1;
     endfunction
 
     // Engine quiet before this slot: the arbiter core's first sync slot
@@ -789,10 +826,12 @@ package mqv_dis_model_pkg;
       int       dst;
       int       sent_count;
       bit [7:0] sends;
+      bit [7:0] quiet;
       cell_t    item;
 
       shift            = depart_shift[core];
       sends            = tx_sends(core, slot);
+      quiet            = quiet_links(core, slot);
       sent_shift[core] = shift;
       sent_row[core]   = row_hist[core][mod_of(slot - RowLag, HistSlots)];
 
@@ -818,12 +857,15 @@ package mqv_dis_model_pkg;
             item = staged_q[core][l].pop_front();
             if (!sends[l]) stage_drop[core][l]++;
             else if (in_time) begin
+              if (quiet[l]) asleep_due++;
               depart(core, l, slot, item);
               sent = 1;
               sent_count++;
             end else contradictions++;
           end
-          if (!sent && sends[l]) idle_fill[core][l]++;
+          // A late discharge wakes no link (section 15.2)
+          if (!sent && sends[l] && !quiet[l]) idle_fill[core][l]++;
+          if (!sent && sends[l] && quiet[l] && in_time) asleep_due++;
           if (static_q[core][l].size() > 0 && static_q[core][l][0].due <= slot)
             pushed_static[core]++;
         end
@@ -831,8 +873,10 @@ package mqv_dis_model_pkg;
       end else begin
         for (int l = 0; l < cores; l++) begin
           if (sends[l] && static_q[core][l].size() > 0 &&
-              static_q[core][l][0].due <= slot)
+              static_q[core][l][0].due <= slot) begin
+            if (quiet[l]) asleep_due++;
             depart(core, l, slot, static_q[core][l].pop_front());
+          end
         end
       end
 
@@ -841,7 +885,7 @@ package mqv_dis_model_pkg;
         int link;
         link = link_of(core, arb_core);
         dst  = (shift >= 0) ? (core + shift) % cores : arb_core;
-        if (sends[link] && dst == arb_core) begin
+        if (sends[link] && !quiet[link] && dst == arb_core) begin
           row_arrival_t arrival;
           arrival.slot = slot + arrive_after[link][arb_core];
           arrival.row  = sent_row[core];
@@ -863,7 +907,7 @@ package mqv_dis_model_pkg;
       bit [7:0] sends;
       sent_target  = 7'(mod_of(copy_first + 3, TableSlots));
       sent_entries = copy_entries;
-      sends        = tx_sends(arb_core, slot);
+      sends        = tx_sends(arb_core, slot) & ~quiet_links(arb_core, slot);
       for (int l = 0; l < cores; l++) begin
         if (!sends[l]) continue;
         dst = (sent_shift[arb_core] >= 0) ? (arb_core + sent_shift[arb_core]) % cores :
@@ -913,6 +957,13 @@ package mqv_dis_model_pkg;
       if (slot < quiet_until) return;
       for (int l = 0; l < cores; l++) if (!tx_mask(arb_core, slot)[l]) return;
       if (held_shift(arb_core, slot + 2) >= 0) return;
+
+      // Every TX link AWAKE in the slot after, so that no copy is missed
+      // (section 15.2, finding R1). The link wakes for the full shift.
+      if (awake_links(arb_core, slot + 1) != '1) begin
+        if (full != '0) asleep_holds++;
+        return;
+      end
 
       gap        = (spacing < 2) ? 2 : spacing;
       candidates = full;

@@ -346,6 +346,29 @@ package mqv_dis_selftest_pkg;
       expect_dep("credit, grant in phase 0 waits a slot", 504, 0, 117, 1);
     endfunction
 
+    // Link 3 of the arbiter is seen asleep in slots 110 and 111, so the
+    // engine holds the full shift in 109 and 110 and orders it in 111 for
+    // target 127 (section 15.2). Link 0 of core 2 is seen silent in 108,
+    // where its static cell 1 is due.
+    function void case_sleep_hold();
+      mqv_dis_model m;
+      m = chassis(16);
+      dep_slot.delete();
+      dep_link.delete();
+      diagonal_burst(m, 0, 100);
+      for (int s = 110; s <= 111; s++) m.observe_links(0, s, 8'hF7, 8'hF7);
+      m.observe_links(2, 108, 8'hFE, 8'hFE);
+      run(m, 90, 260);
+      check("no order while an arbiter link sleeps, then 127",
+            m.arb_decision(125) < 0 && m.arb_decision(126) < 0 && m.arb_decision(127) == 0,
+            $sformatf("%0d %0d %0d", m.arb_decision(125), m.arb_decision(126),
+                      m.arb_decision(127)));
+      check("two engine slots held for the sleeping link", m.asleep_holds == 2, $sformatf(
+            "%0d", m.asleep_holds));
+      check("one cell due on a silent link", m.asleep_due == 1, $sformatf("%0d", m.asleep_due));
+      expect_dep("core 2 cell 1 in its slot", 2000, 1, 108, 0);
+    endfunction
+
     function void run_all();
       case_static_equivalence();
       case_in_time();
@@ -357,6 +380,7 @@ package mqv_dis_selftest_pkg;
       case_quiet();
       case_first_copy();
       case_credit();
+      case_sleep_hold();
     endfunction
   endclass
 

@@ -91,6 +91,11 @@ package mqv_tb_dis_pkg;
   longint           shift_fe_dis_by   [NumCores];
   int               fe_dis_list       [$];
 
+  // TX links that sent DATA or IDLE (15:8) and that sent any cell (7:0),
+  // from the first SLEEP cell seen on any link
+  bit        [15:0] obs_links         [NumCores][int];
+  int               obs_sleep_from;
+
   // ==========================================================================
   // Configuration images for the model
   // ==========================================================================
@@ -107,6 +112,7 @@ package mqv_tb_dis_pkg;
   int               cfg_load_on;
   int               cfg_load_off;
   lead_at_t         cfg_lead_changes  [$];
+  bit               need_sleep_hold;
 
   // ==========================================================================
   // Results of the last model run
@@ -120,6 +126,8 @@ package mqv_tb_dis_pkg;
   longint           mdl_arb_orders;
   longint           mdl_full          [NumCores];
   longint           mdl_anomalies;
+  longint           mdl_asleep_due;
+  longint           mdl_asleep_holds;
   real              mdl_share;
   longint           cmp_row_bad;
   longint           cmp_route_bad;
@@ -152,17 +160,36 @@ package mqv_tb_dis_pkg;
     shift_bad_dst      = 0;
     shift_fe_dis_slots = 0;
     fe_dis_list.delete();
+    obs_sleep_from     = 32'h7fff_ffff;
+    for (int c = 0; c < NumCores; c++) obs_links[c].delete();
     cfg_lead           = 64;
     cfg_spacing        = 2;
     cfg_row_age        = 16;
     cfg_load_on        = 8;
     cfg_load_off       = 4;
     cfg_lead_changes.delete();
+    need_sleep_hold    = 0;
+  endfunction
+
+  // Cells of one core in one slot, from the shift checker. Nothing is kept
+  // before the first SLEEP cell, because no link sleeps before it.
+  function automatic void dis_note_links(int core, int slot, bit [7:0] sent, bit [7:0] awake,
+                                         bit sleep_cell);
+    if (sleep_cell && slot < obs_sleep_from) obs_sleep_from = slot;
+    if (slot < obs_sleep_from) return;
+    obs_links[core][slot] = {awake, sent};
   endfunction
 
   // ==========================================================================
   // Model hooks of the scoreboard's comparison
   // ==========================================================================
+
+  // Link activity of slot into the model, ahead of the step that needs it
+  function automatic void dis_model_links(mqv_dis_model m, int slot);
+    for (int c = 0; c < NumCores; c++)
+    if (obs_links[c].exists(slot))
+      m.observe_links(c, slot, obs_links[c][slot][7:0], obs_links[c][slot][15:8]);
+  endfunction
 
   // The load monitor and arbiter count as built once any core has sent a
   // row or a decision field; until then the fields are zero and every slot
@@ -249,7 +276,9 @@ package mqv_tb_dis_pkg;
     end
     mdl_arb_orders = m.arb_orders;
     for (int c = 0; c < NumCores; c++) mdl_full[c] = m.full_discharges[c];
-    mdl_anomalies  = m.contradictions;
+    mdl_anomalies    = m.contradictions;
+    mdl_asleep_due   = m.asleep_due;
+    mdl_asleep_holds = m.asleep_holds;
     mdl_share      = m.discharge_share();
   endfunction
 
@@ -262,11 +291,17 @@ package mqv_tb_dis_pkg;
     if (!mdl_built) return;
     $display("  discharge: %0d core-slots compared, %0d rows, %0d routes, %0d decision fields differ",
              cmp_slots, cmp_row_bad, cmp_route_bad, cmp_dec_bad);
+    if (obs_sleep_from != 32'h7fff_ffff)
+      $display("  discharge: link sleep from slot %0d, %0d engine slots with a full shift held for arbiter links not AWAKE, %0d cells or in-time discharge slots due on a silent link",
+               obs_sleep_from, mdl_asleep_holds, mdl_asleep_due);
     if (must_match) begin
       check_eq(cmp_row_bad, 0, "rows sent against the model (interface 12.1)");
       check_eq(cmp_route_bad, 0, "discharge slots against the model (interface 12.4)");
       check_eq(cmp_dec_bad, 0, "arbiter decision fields against the model (interface 12.3)");
       check_eq(mdl_anomalies, 0, "model: staged cells without their discharge slot");
+      check_eq(mdl_asleep_due, 0, "cells or in-time discharge slots due on a sleeping link (interface 15.2)");
+      if (need_sleep_hold)
+        check(mdl_asleep_holds > 0, "model: no full shift held for arbiter links asleep");
     end
   endfunction
 

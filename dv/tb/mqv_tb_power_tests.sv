@@ -23,6 +23,11 @@ localparam logic [31:0] PwrCtrlLinks   = 32'h2;
 
 bit     pwr_measure_on = 0;
 bit     pwr_targets    = 0;
+bit     pwr_links_on   = 0;
+bit     pwr_window_done = 0;
+real    pwr_load       = 0.0;
+longint pwr_ctrl_first [NumCores][NumLinks];
+longint pwr_ctrl_last  [NumCores][NumLinks];
 longint pwr_bank_first [NumCores];
 longint pwr_bank_last  [NumCores];
 longint pwr_sleep_first[NumCores];
@@ -107,10 +112,18 @@ endfunction
 // Measurement hook
 // ============================================================================
 
+// LNK_CTRL_TX of every link of every core
+task automatic pwr_read_ctrl(output longint ctrl[NumCores][NumLinks]);
+  for (int c = 0; c < cores_n; c++)
+  for (int l = 0; l < NumLinks; l++) read_ctr48(c, RegLinkPwr + 12'h10 + 12'(32 * l), ctrl[c][l]);
+endtask
+
 // The power targets are checked on uniform traffic at 0.1, with bank and
-// link sleep on. Other runs have link sleep on and only print the figures.
+// link sleep on. Other runs only print the figures, except the dedicated
+// control cells, which must be zero over the window above load 0.3.
 task automatic pwr_measure_start(pattern_e pat, real load);
   pwr_measure_on = 1;
+  pwr_load       = load;
   pwr_targets    = (pat == PatUniform) && (load > 0.09) && (load < 0.11);
   if (pwr_targets) apb_write_all(RegPwrCtrl, PwrCtrlBanks | PwrCtrlLinks);
   fork
@@ -118,22 +131,34 @@ task automatic pwr_measure_start(pattern_e pat, real load);
       while (win_end == 32'h7fff_ffff) next_slot();
       while (slot_i < win_first) next_slot();
       pwr_window_start();
+      pwr_read_ctrl(pwr_ctrl_first);
       while (slot_i < win_end) next_slot();
       pwr_window_end();
+      pwr_read_ctrl(pwr_ctrl_last);
+      pwr_window_done = 1;
     end
   join_none
 endtask
 
-// Uniform and bursty measurement runs have link sleep on, applied by the
-// run's first commit. It is turned off before the final checks, which
-// compare the counters that run in every slot. The discharge model does not
-// hold orders for sleeping links, so trans-diagonal runs keep it off.
-task automatic pwr_measure_links(string pattern);
-  if (pattern == "uniform" || pattern == "bursty") apb_write_all(RegPwrCtrl, PwrCtrlLinks);
+// The window's register reads must end before any other APB access
+task automatic pwr_measure_wait();
+  while (pwr_measure_on && !pwr_window_done) next_slot();
 endtask
 
-task automatic pwr_measure_wake(string pattern);
-  if (pattern == "uniform" || pattern == "bursty") pwr_links_wake(pwr_targets ? PwrCtrlBanks : 0);
+// Measurement runs have link sleep on, applied by the run's first commit,
+// except transdiag_free, whose delay target is judged with every link
+// awake, and trans-diagonal runs of the small build. +link_sleep=0 or 1
+// overrides. Sleep is turned off before the final checks, which compare the
+// counters that run in every slot.
+task automatic pwr_measure_links(string pattern);
+  int value;
+  pwr_links_on = pattern == "uniform" || pattern == "bursty" || (pattern == "transdiag" && !measure_small);
+  if ($value$plusargs("link_sleep=%d", value)) pwr_links_on = value != 0;
+  if (pwr_links_on) apb_write_all(RegPwrCtrl, PwrCtrlLinks);
+endtask
+
+task automatic pwr_measure_wake();
+  if (pwr_links_on) pwr_links_wake(pwr_targets ? PwrCtrlBanks : 0);
 endtask
 
 function automatic void pwr_measure_report();
@@ -147,6 +172,7 @@ function automatic void pwr_measure_report();
   pwr_figures(bank_pct, sleep_pct);
   $display("  measured: links asleep in %0.2f%% of link-slots, %0.2f%% of bank-cycles enabled",
            sleep_pct, bank_pct);
+  pwr_ctrl_report();
   if (pwr_targets) begin
     pwr_check_late("bank sleep");
     check(sleep_pct >= PwrLinkTarget, $sformatf(
@@ -154,6 +180,32 @@ function automatic void pwr_measure_report();
     check(bank_pct <= PwrBankTarget, $sformatf(
           "target: %0.2f%% of bank-cycles enabled, need at most %0d%%", bank_pct, PwrBankTarget));
   end
+endfunction
+
+// Dedicated control cells of each link over the measured window, one line
+// per core. Above the sleep level no link sleeps, so any cell above load 0.3
+// fails the run.
+function automatic void pwr_ctrl_report();
+  longint total;
+  longint links;
+  string  line;
+  total = 0;
+  links = 0;
+  for (int c = 0; c < cores_n; c++) begin
+    line = "";
+    for (int l = 0; l < NumLinks; l++) begin
+      longint count;
+      count = pwr_ctrl_last[c][l] - pwr_ctrl_first[c][l];
+      line  = {line, $sformatf(" %0d", count)};
+      total += count;
+      if (count != 0) links++;
+    end
+    $display("  control cells of core %0d, links 0 to 7:%s", c, line);
+  end
+  $display("  measured: %0d dedicated control cells in the window, on %0d of %0d links, link sleep %s",
+           total, links, cores_n * NumLinks, pwr_links_on ? "on" : "off");
+  if (pwr_load > 0.3 + 1e-6)
+    check_eq(total, 0, "target: dedicated control cells above load 0.3 (LNK_CTRL_TX over the window)");
 endfunction
 
 // ============================================================================
@@ -421,9 +473,10 @@ endtask
 
 // Bursty traffic at low load, with a full diagonal set up whenever the
 // arbiter core has links asleep. Credits are provisioned so that they never
-// bind, so that the rows of the diagonal reach the load level at once. The engine must wake them and order only
-// once all eight are awake, so every core and fabric element takes the
-// same shift and no cell is misrouted.
+// bind, so that the rows of the diagonal reach the load level at once. The
+// engine must wake the links and order only once all eight are awake, so
+// every core and fabric element takes the same shift, no cell is misrouted,
+// and orders, discharge slots and departures match the model.
 task automatic test_pwr_sleep_arbiter();
   longint asleep;
   longint ctrl;
@@ -460,10 +513,8 @@ task automatic test_pwr_sleep_arbiter();
   pwr_links_wake(0);
   pwr_check_link_ctrs("arbiter", asleep, ctrl);
   check(asleep > 0, "no link slept");
-
-  // Orders wait for sleeping links, which the arbiter model does not
-  // follow, so departure slots and discharge counts are not compared
-  finish_checks(0, 7'h40, 7'h00, 0);
+  need_sleep_hold = 1;
+  dis_finish(0);
 endtask
 
 // One-way traffic at low load from core 1 into core 6, which sends nothing

@@ -13,6 +13,7 @@ package mqv_tb_sb_pkg;
   import mqv_tb_dis_pkg::dis_model_setup;
   import mqv_tb_dis_pkg::dis_model_slot;
   import mqv_tb_dis_pkg::dis_model_done;
+  import mqv_tb_dis_pkg::dis_model_links;
 
   // ==========================================================================
   // Packet records
@@ -755,10 +756,13 @@ package mqv_tb_sb_pkg;
   // Reference model comparison
   // ==========================================================================
 
-  // Admitted packets of the slot, and the grants and appends of each core up
-  // to its end, into the model ahead of its step
+  // Admitted packets of the slot, the grants and appends of each core up to
+  // its end, and the TX links seen in it and the next slot, into the model
+  // ahead of its step. The engine of a slot needs the links of the next.
   function automatic void sb_model_feed(mqv_dis_model model, int slot, ref int next_arrival,
                                         ref int next_grant[NumCores], ref int next_append[NumCores]);
+    dis_model_links(model, slot);
+    dis_model_links(model, slot + 1);
     while (next_arrival < arrival_list.size() && arrival_list[next_arrival].pkt.arrival_slot <= slot)
     begin
       if (admitted.exists(arrival_list[next_arrival].id))

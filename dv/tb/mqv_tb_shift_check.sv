@@ -44,6 +44,9 @@ module mqv_tb_shift_check
     int          first_shift;
     logic [ 7:0] row;
     logic [23:0] dec;
+    logic [ 7:0] sent;
+    logic [ 7:0] awake;
+    bit          sleep_cell;
 
     good  = 1;
     agree = 1;
@@ -64,6 +67,14 @@ module mqv_tb_shift_check
     end
 
     for (int c = 0; c < NumCores; c++) begin
+      sleep_cell = 0;
+      for (int l = 0; l < NumLinks; l++) begin
+        sent[l]  = have[c][l];
+        awake[l] = have[c][l] && (hdr[c][l].ctype == CellData || hdr[c][l].ctype == CellIdle);
+        if (have[c][l] && hdr[c][l].ctype == CellSleep) sleep_cell = 1;
+      end
+      dis_note_links(c, slot, sent, awake, sleep_cell);
+
       count       = 0;
       all_static  = 1;
       all_same    = 1;

@@ -649,10 +649,8 @@ module mqv_tb_test
     traffic_run(warm_slots + measure_slots);
     drain(40_000, 3_000);
 
-    // The power window's register reads must end before the counters are read.
     // Bank sleep lets a cell leave a few slots late, which the power report
-    // bounds, so only runs without it compare departure slots exactly.
-    while (pwr_measure_on && pwr_cycle_last == 0) next_slot();
+    // bounds, so only runs without it compare departure slots exactly
     finish_checks(0, 7'h40, 7'h00, !pwr_targets);
   endtask
 
@@ -664,8 +662,10 @@ module mqv_tb_test
     $display(
         "  measured: offered %0d bytes, delivered %0.3f%%, mean first-stage delay %0.4f slots against model %0.4f, %0d out of order, %0d duplicated",
         win_offered_bytes, offered_pct, cmp_obs_mean, cmp_model_mean, n_order, n_dup);
-    crd_ctrl_report();
-    if (measure_small) return;
+    if (measure_small) begin
+      crd_ctrl_report();
+      return;
+    end
     check(offered_pct >= 99.0, $sformatf(
           "target: delivered %0.3f%% of offered, need 99%%", offered_pct));
     check(cmp_obs_mean <= 1.1 * cmp_model_mean && cmp_obs_mean >= 0.9 * cmp_model_mean, $sformatf(
@@ -1203,12 +1203,14 @@ module mqv_tb_test
         end else if (pattern == "transdiag" || pattern == "transdiag_free") begin
           run_slots    = warm_slots + measure_slots;
           dis_crd_free = pattern == "transdiag_free";
+          pwr_measure_start(PatTransDiag, load);
           test_dis_transdiag(load, warm_slots);
         end else begin
           test_measure(pattern == "bursty" ? PatBursty : PatUniform, load);
         end
-        crd_read_ctrl_cells(load);
-        pwr_measure_wake(pattern);
+        pwr_measure_wait();
+        if (measure_small) crd_read_ctrl_cells(load);
+        pwr_measure_wake();
       end
       "dir_latency":                 test_latency();
       "dir_lengths":                 test_lengths();
