@@ -36,10 +36,10 @@ complete in this release. The table gives the effect of each.
    * - link sleep (interface sections 15.1 to 15.3)
      - Built in ``mqv_link_pm``, ``mqv_link_tx`` and ``mqv_link_rx`` and
        wired into ``mqv_core``, with the arbiter's hold of orders while one
-       of its TX links sleeps. The discharge reference model does not hold
-       orders for sleeping links, so ``chassis_pwr_sleep_arb`` checks the
-       same-shift assertion, misroutes and delivery but not the discharge
-       slots or departure slots against the model. ``chassis_pwr_sleep_rx``
+       of its TX links sleeps. The discharge reference model takes the sleep
+       state of each link from the cells seen at the ports (section 3), and
+       ``chassis_pwr_sleep_arb`` compares orders, discharge slots and
+       departure slots with it. ``chassis_pwr_sleep_rx``
        lowers ``lnk_rx_up_i`` behind a sleeping link between two of its
        cells and holds another sleeping link silent past the limit of
        interface section 15.3. No chassis test has a cell end a sleep while
@@ -423,6 +423,15 @@ design. None of them fails a test on main.
        but interface section 15.2 counts dedicated control cells only after
        a control wake, a row change or a restart, so these are not counted
        in ``LNK_CTRL_TX``.
+   * - discharge reference model, link sleep
+     - The model does not run the sleep and wake rules of interface section
+       15.2. It takes the state of every TX link from the cells seen at the
+       ports, holds orders while an arbiter link is not AWAKE, and counts a
+       cell or an in-time discharge slot due on a silent link as an error.
+       A link that sleeps when section 15.2 does not allow it, or wakes late
+       for a full shift, therefore moves the orders of the core and the
+       model alike, and no chassis test catches it. ``unit_link_pm``
+       checks the sleep rules of one link alone.
    * - link sleep, protocol model
      - The Murphi model of interface section 15.9 wakes a link for a control
        cause and lets it send IDLE cells until it sleeps again. The SLEEP

@@ -197,7 +197,23 @@ as the dispatch model, which ``model_selftest`` checks on bursty traffic,
 beside hand-worked discharge cases (in time, late, a copy after its target,
 disabled links, links disabled over a discharge slot, round robin with
 spacing and three in a row, quiet periods, an order held back because its
-first copy would leave in a discharge slot).
+first copy would leave in a discharge slot, an order held for a sleeping
+arbiter link).
+
+The model does not run the sleep and wake rules of interface section 15.2.
+From the first SLEEP cell seen on any link, it takes the sleep state of
+every TX link from the cells seen at the ports: a link that sent nothing in
+a slot is in SLEEP or WAKE, and a link that sent DATA or IDLE is AWAKE and
+sent no SLEEP cell. Those states change discharge timing in three ways,
+which the model follows. The engine orders in slot t only when all eight
+TX links of the arbiter core sent DATA or IDLE in slot t + 1. A row reaches
+the arbiter only in a cell that was sent. A late discharge counts IDLE fill
+only on links that sent a cell. The rule that a sleeping link always wakes
+in time is checked instead: a cell or an in-time discharge slot that the
+model has due on a link that sent nothing is counted, and the count must be
+zero wherever the departures must match. When a link sleeps or wakes is
+checked by ``unit_link_pm`` only, so a chassis link that sleeps against
+section 15.2 moves orders in the core and the model alike.
 
 The fabric-element model takes the four entries of each cell that the
 arbiter core sends into it, by the table rules of interface section 12.4,
@@ -411,11 +427,19 @@ against that bound instead of the exact slot.
        before the sleep limit of 80 slots and 1 six slots after it; both
        ends of pair 5 and 7 restart once, core 7 sends 83 to 97 RESTART
        cells toward core 5, and the losses of interface 15.5
+   * - ``chassis_pwr_sleep_arb``
+     - link sleep on, bursty traffic at 0.05 with credits provisioned, and
+       eight full diagonals set up while at least four arbiter links sleep
+     - same shift in every core and fabric element, no misrouted cell;
+       orders, discharge slots, rows, decision fields, ``DIS_SLOTS``,
+       ``DIS_LATE``, ``ARB_ORDERS``, ``LNK_IDLE_FILL`` and every departure
+       slot equal to the model's (section 5); the model holds at least one
+       full shift for a sleeping arbiter link
    * - ``make measure``, uniform at 0.1
      - bank and link sleep on, 15,000 warm-up and 35,000 measured slots
      - links asleep in at least 50% of link-slots and at most 25% of
        bank-cycles enabled; every measurement run prints both figures, and
-       only this one turns sleep on
+       only this one turns bank sleep on
 
 The restart tests run the per-peer procedure of interface section 15.4 and
 check the losses of section 15.5 at the end. A packet that is not delivered
@@ -697,11 +721,12 @@ in ``dv/tests/long.txt`` and run by ``make test_long`` outside CI.
 The trans-diagonal target is measured with the same provisioning by
 ``make measure MEASURE_RUNS="transdiag_free:0.3 transdiag_free:0.6
 transdiag_free:0.9"``, which runs the measurement of section 5 and adds the
-comparison with the model without credit rules. Every measurement run also
-reads ``LNK_CTRL_TX`` of the 64 links at its end and requires zero above load
-0.3. Link sleep is not built, so no link can send a dedicated control cell and
-the zero holds by construction. It becomes a real check once links sleep
-below the sleep level.
+comparison with the model without credit rules. Every measurement run of
+the full build also reads ``LNK_CTRL_TX`` of the 64 links at the end of the
+warm-up and at the end of the measured slots, prints the difference of each
+link and their sum, and requires the sum to be zero above load 0.3 (section
+10.5). Link sleep is on in the uniform, bursty and trans-diagonal runs and
+off in the ``transdiag_free`` runs, and ``+link_sleep`` overrides both.
 
 8 Model sweep
 =============

@@ -189,8 +189,10 @@ function automatic void pwr_ctrl_report();
   longint total;
   longint links;
   string  line;
+  string  state;
   total = 0;
   links = 0;
+  state = pwr_links_on ? "on" : "off";
   for (int c = 0; c < cores_n; c++) begin
     line = "";
     for (int l = 0; l < NumLinks; l++) begin
@@ -203,7 +205,7 @@ function automatic void pwr_ctrl_report();
     $display("  control cells of core %0d, links 0 to 7:%s", c, line);
   end
   $display("  measured: %0d dedicated control cells in the window, on %0d of %0d links, link sleep %s",
-           total, links, cores_n * NumLinks, pwr_links_on ? "on" : "off");
+           total, links, cores_n * NumLinks, state);
   if (pwr_load > 0.3 + 1e-6)
     check_eq(total, 0, "target: dedicated control cells above load 0.3 (LNK_CTRL_TX over the window)");
 endfunction
