@@ -1866,3 +1866,60 @@ trans-diagonal traffic starve ports, which is the failure of
 ``crd_small_bursty`` listed in section 4 of the known issues. It occurs at
 every load measured with bursty and trans-diagonal traffic, and never with
 uniform traffic.
+
+10.5 Dedicated control cells
+----------------------------
+
+The runs of ``make measure MEASURE_SET=ctrl MEASURE_JOBS=4`` check that no
+dedicated control cell is sent above load 0.3. They have link sleep on
+(``PWR_CTRL.link_sleep`` 1) with the reset ``SLEEP_LEVEL`` of 222 cells and
+bank sleep off. Each run reads ``LNK_CTRL_TX`` of the 64 links at the end of
+the 15,000 warm-up slots and at the end of the 35,000 measured slots, and
+prints the difference of every link and their sum. Any cell in the window
+fails the run. The runs used the RTL and testbench of commit c3e9db7, with
+seed 1 and ``+verilator+rand+reset+2``, four at a time on a loaded machine,
+where each took about 85 minutes. Their results are given in the table
+below. The links-asleep figure is the share of link-slots in SLEEP over the
+same window, rounded to two places.
+
+.. list-table:: Dedicated control cells over the measured slots
+   :header-rows: 1
+
+   * - Run
+     - Control cells
+     - Links with a cell
+     - Links asleep
+     - Result
+   * - ``bursty:0.6``
+     - 22
+     - 6 (links 1, 2, 3, 4, 6 and 7 of core 3)
+     - 0.00%
+     - failed, on this target only
+   * - ``bursty:0.9``
+     - not finished
+     -
+     -
+     -
+   * - ``transdiag:0.6``
+     - 0
+     - 0
+     - 0.00%
+     - passed
+   * - ``transdiag:0.9``
+     - 0
+     - 0
+     - 0.00%
+     - passed
+   * - ``uniform:0.35``, ``uniform:0.6``, ``uniform:0.9``, ``bursty:0.35``,
+       ``transdiag:0.35``
+     - not finished
+     -
+     -
+     -
+
+Every finished run delivered every packet in order and without duplicates,
+and matched the model cell for cell, discharge slots included. The
+trans-diagonal runs at 0.6 and 0.9 are the first full-length trans-diagonal
+runs with link sleep on. Their mean first-stage delays were 122.2149 and
+152.2188 slots, equal to the model's, and the model held 3 engine slots of
+the 0.6 run for an arbiter link that was not AWAKE.
