@@ -119,19 +119,17 @@ make target that measured it.
        section 15.2 (commit ``f214c5b``) gave 25.04%, and the figure before
        credits were wired was 20.35%.
    * - above 30% load, no dedicated control cells
-     - At 0.3 over the whole run with link sleep on (``make measure``,
-       commit ``7573faf``): uniform 526, bursty 26,292, trans-diagonal 785.
-       Bursty 0.6 with link sleep on sends 5,890 (commit ``b01305e``),
-       and uniform and bursty 0.3 send 564 and 27,443 on that commit. The
-       other runs at 0.6 and 0.9 were not run with link sleep on.
-     - The count covers the whole run, with the first load period after the
-       commit (measured load 0) and the drain, in which links may sleep.
-       At bursty 0.3 the measured load falls below ``SLEEP_LEVEL`` in the
-       lulls, and links slept in 4.77% of link-slots. Trans-diagonal runs
-       now keep link sleep off, because the discharge model does not hold
-       orders for sleeping links and the 0.3 run with sleep on departed 236
-       cells in another slot than the model's. With link sleep off the 0.3
-       run passes every check (commit ``ec899e1``).
+     - Over the 35,000 measured slots with link sleep on (``make measure
+       MEASURE_SET=ctrl``, commit ``c3e9db7``): bursty 0.6 sends 22, on
+       links 1, 2, 3, 4, 6 and 7 of core 3, and trans-diagonal 0.6 and 0.9
+       send none. Uniform 0.35, 0.6 and 0.9, bursty 0.35 and 0.9 and
+       trans-diagonal 0.35 did not finish in the time available.
+     - Not traced. Every cell of bursty 0.6 is sent by core 3, whose links
+       may sleep only while its measured load is below ``SLEEP_LEVEL``. A
+       bursty lull that took the load of core 3 below 222 cells in one
+       256-slot period is the likely cause, with messages then waking its
+       sleeping links. The run does not sample ``PWR_STATUS``, so the
+       measured load of that period was not seen.
    * - small egress buffer: every ready port receives a cell in every
        100-slot window under uniform, bursty and trans-diagonal traffic at
        0.3 to 1.0 with random host backpressure

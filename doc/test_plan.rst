@@ -1919,7 +1919,6 @@ same window, rounded to two places.
 
 Every finished run delivered every packet in order and without duplicates,
 and matched the model cell for cell, discharge slots included. The
-trans-diagonal runs at 0.6 and 0.9 are the first full-length trans-diagonal
-runs with link sleep on. Their mean first-stage delays were 122.2149 and
-152.2188 slots, equal to the model's, and the model held 3 engine slots of
-the 0.6 run for an arbiter link that was not AWAKE.
+trans-diagonal runs at 0.6 and 0.9 had mean first-stage delays of 122.2149
+and 152.2188 slots, equal to the model's, and in each of them the model
+held a full shift in 3 engine slots for an arbiter link that was not AWAKE.
