@@ -121,9 +121,10 @@ make target that measured it.
    * - above 30% load, no dedicated control cells
      - Over the 35,000 measured slots with link sleep on (``make measure
        MEASURE_SET=ctrl``, commit ``c3e9db7``): bursty 0.6 sends 22, on
-       links 1, 2, 3, 4, 6 and 7 of core 3, and trans-diagonal 0.6 and 0.9
-       send none. Uniform 0.35, 0.6 and 0.9, bursty 0.35 and 0.9 and
-       trans-diagonal 0.35 did not finish in the time available.
+       links 1, 2, 3, 4, 6 and 7 of core 3, and bursty 0.9 and
+       trans-diagonal 0.6 and 0.9 send none. Uniform 0.35, 0.6 and 0.9,
+       bursty 0.35 and trans-diagonal 0.35 did not finish in the time
+       available.
      - Not traced. Every cell of bursty 0.6 is sent by core 3, whose links
        may sleep only while its measured load is below ``SLEEP_LEVEL``. A
        bursty lull that took the load of core 3 below 222 cells in one

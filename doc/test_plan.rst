@@ -1878,7 +1878,7 @@ the 15,000 warm-up slots and at the end of the 35,000 measured slots, and
 prints the difference of every link and their sum. Any cell in the window
 fails the run. The runs used the RTL and testbench of commit c3e9db7, with
 seed 1 and ``+verilator+rand+reset+2``, four at a time on a loaded machine,
-where each took about 85 minutes. Their results are given in the table
+where each took 83 to 93 minutes. Their results are given in the table
 below. The links-asleep figure is the share of link-slots in SLEEP over the
 same window, rounded to two places.
 
@@ -1896,10 +1896,10 @@ same window, rounded to two places.
      - 0.00%
      - failed, on this target only
    * - ``bursty:0.9``
-     - not finished
-     -
-     -
-     -
+     - 0
+     - 0
+     - 0.00%
+     - passed
    * - ``transdiag:0.6``
      - 0
      - 0
@@ -1918,7 +1918,10 @@ same window, rounded to two places.
      -
 
 Every finished run delivered every packet in order and without duplicates,
-and matched the model cell for cell, discharge slots included. The
-trans-diagonal runs at 0.6 and 0.9 had mean first-stage delays of 122.2149
-and 152.2188 slots, equal to the model's, and in each of them the model
-held a full shift in 3 engine slots for an arbiter link that was not AWAKE.
+and matched the model cell for cell, discharge slots included. The mean
+first-stage delays were 144.6177 and 506.8309 slots for bursty traffic and
+122.2149 and 152.2188 slots for trans-diagonal traffic at 0.6 and 0.9,
+equal to the model's. In each trans-diagonal run the model held a full
+shift in 3 engine slots for an arbiter link that was not AWAKE. The five
+runs that did not finish were still running when these figures were
+recorded.
