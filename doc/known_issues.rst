@@ -36,10 +36,10 @@ complete in this release. The table gives the effect of each.
    * - link sleep (interface sections 15.1 to 15.3)
      - Built in ``mqv_link_pm``, ``mqv_link_tx`` and ``mqv_link_rx`` and
        wired into ``mqv_core``, with the arbiter's hold of orders while one
-       of its TX links sleeps. The discharge reference model does not hold
-       orders for sleeping links, so ``chassis_pwr_sleep_arb`` checks the
-       same-shift assertion, misroutes and delivery but not the discharge
-       slots or departure slots against the model. ``chassis_pwr_sleep_rx``
+       of its TX links sleeps. The discharge reference model takes the sleep
+       state of each link from the cells seen at the ports (section 3), and
+       ``chassis_pwr_sleep_arb`` compares orders, discharge slots and
+       departure slots with it. ``chassis_pwr_sleep_rx``
        lowers ``lnk_rx_up_i`` behind a sleeping link between two of its
        cells and holds another sleeping link silent past the limit of
        interface section 15.3. No chassis test has a cell end a sleep while
@@ -118,19 +118,18 @@ make target that measured it.
        section 15.2 (commit ``f214c5b``) gave 25.04%, and the figure before
        credits were wired was 20.35%.
    * - above 30% load, no dedicated control cells
-     - At 0.3 over the whole run with link sleep on (``make measure``,
-       commit ``7573faf``): uniform 526, bursty 26,292, trans-diagonal 785.
-       Bursty 0.6 with link sleep on sends 5,890 (commit ``b01305e``),
-       and uniform and bursty 0.3 send 564 and 27,443 on that commit. The
-       other runs at 0.6 and 0.9 were not run with link sleep on.
-     - The count covers the whole run, with the first load period after the
-       commit (measured load 0) and the drain, in which links may sleep.
-       At bursty 0.3 the measured load falls below ``SLEEP_LEVEL`` in the
-       lulls, and links slept in 4.77% of link-slots. Trans-diagonal runs
-       now keep link sleep off, because the discharge model does not hold
-       orders for sleeping links and the 0.3 run with sleep on departed 236
-       cells in another slot than the model's. With link sleep off the 0.3
-       run passes every check (commit ``ec899e1``).
+     - Over the 35,000 measured slots with link sleep on (``make measure
+       MEASURE_SET=ctrl``, commit ``c3e9db7``): bursty 0.6 sends 22, on
+       links 1, 2, 3, 4, 6 and 7 of core 3, and bursty 0.9 and
+       trans-diagonal 0.6 and 0.9 send none. Uniform 0.35, 0.6 and 0.9,
+       bursty 0.35 and trans-diagonal 0.35 did not finish in the time
+       available.
+     - Not traced. Every cell of bursty 0.6 is sent by core 3, whose links
+       may sleep only while its measured load is below ``SLEEP_LEVEL``. A
+       bursty lull that took the load of core 3 below 222 cells in one
+       256-slot period is the likely cause, with messages then waking its
+       sleeping links. The run does not sample ``PWR_STATUS``, so the
+       measured load of that period was not seen.
    * - small egress buffer: every ready port receives a cell in every
        100-slot window under uniform, bursty and trans-diagonal traffic at
        0.3 to 1.0 with random host backpressure
@@ -407,6 +406,15 @@ design. None of them fails a test on main.
        but interface section 15.2 counts dedicated control cells only after
        a control wake, a row change or a restart, so these are not counted
        in ``LNK_CTRL_TX``.
+   * - discharge reference model, link sleep
+     - The model does not run the sleep and wake rules of interface section
+       15.2. It takes the state of every TX link from the cells seen at the
+       ports, holds orders while an arbiter link is not AWAKE, and counts a
+       cell or an in-time discharge slot due on a silent link as an error.
+       A link that sleeps when section 15.2 does not allow it, or wakes late
+       for a full shift, therefore moves the orders of the core and the
+       model alike, and no chassis test catches it. ``unit_link_pm``
+       checks the sleep rules of one link alone.
    * - link sleep, protocol model
      - The Murphi model of interface section 15.9 wakes a link for a control
        cause and lets it send IDLE cells until it sleeps again. The SLEEP
