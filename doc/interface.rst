@@ -1791,11 +1791,14 @@ of slot s. It is set at phase 0 of slot s - 1, when the link takes that cell
      - nothing
      - 0
 
-DOWN and RESTART take precedence over the other three, in that order. A link
-that leaves DOWN or RESTART is AWAKE. ``lnk_tx_sleep_o`` is high in all four
-cycles of a slot in SLEEP and low in every other slot, so it falls exactly
-``WAKE_SLOTS`` slots before the next cell. With ``WAKE_SLOTS`` 0 a wake
-makes the link AWAKE in the slot of the wake.
+DOWN takes precedence over the other four states. RESTART takes precedence
+over AWAKE, and over SLEEP and WAKE only once the link has spent
+``WAKE_SLOTS`` slots in WAKE, because a link in SLEEP or WAKE whose RESTART
+run starts stays in WAKE until then (section 15.4). A link that leaves DOWN
+or RESTART is AWAKE. ``lnk_tx_sleep_o`` is high in all four cycles of a slot
+in SLEEP and low in every other slot, so it falls exactly ``WAKE_SLOTS``
+slots before the next cell of any type. With ``WAKE_SLOTS`` 0 a wake makes
+the link AWAKE, or RESTART during a run, in the slot of the wake.
 
 15.2 Sleep and wake
 -------------------
@@ -1808,7 +1811,10 @@ slot s:
 * the core is not the arbiter core, or its engine sees no full shift and
   its decision window holds no discharge (below);
 * slot s is not a discharge slot held in the core's table, late or in time,
-  and no cell released to the link waits to depart.
+  and no cell released to the link waits to depart;
+* no quiet period toward the link's static destination runs (section 15.4),
+  whatever started it (core reset, a RESTART cell heard or an RX link
+  outage).
 
 A link in AWAKE sends a SLEEP cell in slot s, in place of an IDLE cell, when
 sleep is allowed in slot s, the link sent no DATA cell in the ``SLEEP_IDLE``
@@ -1843,8 +1849,9 @@ away stays in WAKE and then becomes AWAKE.
        window holds a discharge, for every link
      - the first slot whose edge sees the cause
    * - sleep is no longer allowed because the measured load reached
-       ``SLEEP_LEVEL``, a hold bit was set or the slot is a discharge slot
-       held in the table, late or in time
+       ``SLEEP_LEVEL``, a hold bit was set, the slot is a discharge slot
+       held in the table, late or in time, or a quiet period toward the
+       link's static destination started
      - the first slot whose edge sees the change
    * - a cell released to the link that has not departed (section 6.3)
      - the first slot whose edge sees it
@@ -1888,11 +1895,15 @@ A control wake request and a change of the row are messages. A link in
 SLEEP that wakes for messages alone sends one SLEEP cell as soon as it is
 AWAKE. The cell carries the waiting messages, and the link is in SLEEP again
 from the next slot, as after the keep-alive. A row that is not zero and a
-restart hold a link awake, so a link that wakes for either sends IDLE cells
-once AWAKE, each with the waiting messages, until sleep is allowed again.
-Each IDLE or SLEEP cell that a link sends after a wake for a message, a row
-or a restart and before its next DATA cell is a dedicated control cell,
-counted in ``LNK_CTRL_TX``. Above the sleep level no link sleeps, so no
+quiet period toward the static destination hold a link awake, so a link that
+wakes for either sends IDLE cells once AWAKE, each with the waiting
+messages, until sleep is allowed again. A link toward a peer whose RX link
+is down therefore wakes at the first edge after the restart of the outage
+and stays out of SLEEP until the quiet period ends, at least one quiet
+length after the RX link comes up. Each IDLE or SLEEP cell that a link sends
+after a wake for a message, a row or a restart and before its next DATA cell
+is a dedicated control cell, counted in ``LNK_CTRL_TX``. The slots of a
+RESTART run send no control cell. Above the sleep level no link sleeps, so no
 dedicated control cell is sent.
 
 15.3 Receiving a SLEEP cell
@@ -1905,10 +1916,18 @@ RESTART cell has type 3, src and dst set and every other field 0.
 An RX link that receives a SLEEP cell with a good CRC and dst equal to
 ``core_id_i`` is asleep until the next such cell of any type. While it is
 asleep, silence is not a fault and ``lnk_rx_up_i`` is ignored, so the PHY can
-power down without a link-down event. A cell that ends the sleep is taken
-whatever ``lnk_rx_up_i`` showed with its last beat. A cell with a bad CRC
-counts as in section 5.3. If ``lnk_rx_up_i`` is low when the sleep ends, the link goes
-down as usual. SLEEP cells are counted in ``LNK_SLEEP_RX``.
+power down without a link-down event. A cell is checked in the two cycles
+after its last beat, so a sleep starts or ends in the third cycle after the
+last beat of its cell, and in those two cycles the link follows or ignores
+``lnk_rx_up_i`` as it did before the cell. A cell with a bad CRC counts as in
+section 5.3 and does not end the sleep.
+
+A cell that ends the sleep is taken whatever ``lnk_rx_up_i`` showed with its
+last beat. If ``lnk_rx_up_i`` was low with that beat, the link then goes down
+as at a fall of ``lnk_rx_up_i``, so ``LNK_DOWN`` counts and the link-down
+restart of section 15.4 runs, and the cell does not count toward
+``UP_GOOD``. This holds for a SLEEP cell as well, which ends one sleep and
+starts the next. SLEEP cells are counted in ``LNK_SLEEP_RX``.
 
 An RX link that is still asleep at the 80th slot start after its SLEEP cell
 goes down there, as if ``lnk_rx_up_i`` had fallen, and counts in
@@ -1951,6 +1970,14 @@ link in the RESTART state sends the staged cell or the IDLE fill cell of the
 slot, as an AWAKE link does. A RESTART cell carries no request or grant
 field, so the pair's messages wait for the next static cell of another type.
 A restart heard from a peer does not start RESTART cells.
+
+A link in SLEEP or WAKE when its RESTART run starts stays in WAKE until it
+has spent ``WAKE_SLOTS`` slots in WAKE, and only then enters RESTART, so that
+its PHY gets the wake time before the first cell. The run still ends in slot
+s + Q, and the RESTART cells of the slots spent waking are not sent. The
+restart at the start of an outage wakes the link, and the quiet period keeps
+it out of SLEEP (section 15.2), so this only happens for an outage shorter
+than about ``WAKE_SLOTS`` + 1 slots.
 
 A core hears RESTART from core x when it receives a RESTART cell with a good
 CRC, dst equal to ``core_id_i`` and src x on x's static path, while the link

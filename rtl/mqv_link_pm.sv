@@ -13,6 +13,8 @@ module mqv_link_pm
     input  mqv_pwr_cfg_t cfg_i,
     input  logic         slot_edge_i,
     input  logic         active_i,
+    input  logic         restart_i,
+    input  logic         peer_quiet_i,
     input  logic         allowed_i,
     input  logic         hold_i,
     input  logic         pick_i,
@@ -127,8 +129,12 @@ module mqv_link_pm
   logic                     stay_awake;
 
   assign idle_need  = (cfg_i.sleep_idle == '0) ? IdleBits'(1) : cfg_i.sleep_idle;
-  assign may_sleep  = cfg_i.link_sleep && allowed_i && !hold_i;
-  assign stay_awake = !may_sleep || wake_i;
+  assign may_sleep  = cfg_i.link_sleep && allowed_i && !hold_i && !peer_quiet_i;
+
+  // A RESTART run is a wake cause and not a way out of WAKE. A link that it
+  // finds in SLEEP or WAKE holds its RESTART cells until the wake time has
+  // passed, because the PHY needs that time before any cell.
+  assign stay_awake = !may_sleep || wake_i || restart_i;
   assign data_now   = pend_d[0];
 
   // A departure or discharge within the wake time, this slot included
@@ -183,7 +189,7 @@ module mqv_link_pm
     // A link woken only by a waiting message sends it in a SLEEP cell at
     // once, as after the keep-alive, because a waiting message holds no
     // link awake.
-    if (state_d == PmAwake && !go_wake && may_sleep && !wake_i && !due_soon &&
+    if (state_d == PmAwake && !go_wake && !stay_awake && !due_soon &&
         (pend_d == '0) && (idle_q >= idle_need || keep_q)) begin
       go_sleep = 1'b1;
     end
@@ -248,8 +254,8 @@ module mqv_link_pm
   assign tx_sleep_o = slot_edge_i ? (state_d == PmSleep && !go_wake) : (state_q == PmSleep);
   assign sleep_slot_o = slot_edge_i && state_d == PmSleep && !go_wake;
   assign sleep_tx_o = slot_edge_i && go_sleep;
-  assign ctrl_tx_o    = slot_edge_i && state_d == PmAwake && !data_now && !sent_data_i &&
-      (ctrl_q || ctrl_d);
+  assign ctrl_tx_o    = slot_edge_i && state_d == PmAwake && !restart_i && !data_now &&
+      !sent_data_i && (ctrl_q || ctrl_d);
 
   // ==========================================================================
   // RX sleep
@@ -296,6 +302,14 @@ module mqv_link_pm
 
   a_sleep_only_enabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) go_sleep |-> cfg_i.link_sleep && !hold_i);
+
+  a_no_sleep_in_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restart_i || peer_quiet_i |-> !go_sleep);
+
+  // An awake link stays awake through its RESTART run
+  a_restart_stays_awake :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_edge_i && active_i && restart_i && state_q == PmAwake |-> state_d == PmAwake);
 `endif
 
 endmodule

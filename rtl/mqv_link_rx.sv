@@ -77,12 +77,14 @@ module mqv_link_rx
   body_t                        body_q;
   logic                         check_q;
   logic                         cell_up_q;
+  logic                         cell_asleep_q;
 
   mqv_rx_cell_t                 rx_cell;
   logic                         crc_ok;
   logic                         dst_ok;
   logic                         crc_bad;
   logic                         crc_good;
+  logic                         wake_low;
   logic                         forward;
   logic                         static_src;
 
@@ -186,11 +188,12 @@ module mqv_link_rx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      crc_q     <= '0;
-      head_q    <= '0;
-      body_q    <= '0;
-      check_q   <= 1'b0;
-      cell_up_q <= 1'b1;
+      crc_q         <= '0;
+      head_q        <= '0;
+      body_q        <= '0;
+      check_q       <= 1'b0;
+      cell_up_q     <= 1'b1;
+      cell_asleep_q <= 1'b0;
     end else begin
       check_q <= last;
       if (accept) begin
@@ -200,8 +203,9 @@ module mqv_link_rx
         end
       end
       if (last) begin
-        body_q    <= {in_data_q[TailBits-1:0], head_q};
-        cell_up_q <= in_up_q || asleep_i;
+        body_q        <= {in_data_q[TailBits-1:0], head_q};
+        cell_up_q     <= in_up_q;
+        cell_asleep_q <= asleep_i;
       end
     end
   end
@@ -219,7 +223,12 @@ module mqv_link_rx
 
   // The PHY flag is the one of the cell's last beat, because the check comes
   // two cycles later, when the flag may already belong to the next cell
-  assign forward  = crc_good && dst_ok && up_q && cell_up_q;
+  assign forward  = crc_good && dst_ok && up_q && (cell_up_q || cell_asleep_q);
+
+  // A cell that ends a sleep is taken, but a low PHY flag with its last beat
+  // then counts as a PHY down. A SLEEP cell ends one sleep and starts the
+  // next, so the flag would otherwise never be seen.
+  assign wake_low = crc_good && dst_ok && cell_asleep_q && !cell_up_q;
 
   // A RESTART cell counts only from the core on this link's static path
   assign static_src = (rx_cell.hdr.src == core_id_t'(core_id_i - core_id_t'(link_i)));
@@ -244,7 +253,7 @@ module mqv_link_rx
     end
     // A sleeping peer lets its PHY power down, so only the silence limit
     // takes the link down while asleep
-    if (silent_down_i || (!in_up_q && !asleep_i)) begin
+    if (silent_down_i || (!in_up_q && !asleep_i) || wake_low) begin
       up_d       = 1'b0;
       good_run_d = '0;
     end else if (crc_bad && err_run_d >= down_thresh) begin
@@ -351,6 +360,9 @@ module mqv_link_rx
 
   a_down_from_up :
   assert property (@(posedge clk_i) disable iff (!rst_ni) down_o |-> !up_o);
+
+  a_wake_low_down :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wake_low |=> !up_o);
 `endif
 
 endmodule

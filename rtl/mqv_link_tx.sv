@@ -230,7 +230,8 @@ module mqv_link_tx
   assign slip       = synced_i && synced_q && (phase_i != phase_q + 2'd1);
   assign kill       = !synced_i || slip;
 
-  // The sleep control gives the quiet slots, and DOWN and RESTART win
+  // The sleep control gives the quiet slots. DOWN wins, and a RESTART run
+  // waits while the link is still in SLEEP or WAKE.
   always_comb begin
     state_d = state_q;
     if (!synced_i) begin
@@ -238,10 +239,10 @@ module mqv_link_tx
     end else if (slot_edge) begin
       if (!enable_i) begin
         state_d = TxDown;
-      end else if (restart_i) begin
-        state_d = TxRestart;
       end else if (quiet_i) begin
         state_d = sleep_i ? TxSleep : TxWake;
+      end else if (restart_i) begin
+        state_d = TxRestart;
       end else begin
         state_d = TxAwake;
       end

@@ -177,6 +177,7 @@ module mqv_tb_fabric
     bit       forward;
     bit       maybe;
     bit       misrouted;
+    bit       wake_low;
     int       dest;
 
     hdr       = mqv_hdr_t'(beat0[8*HdrBytes-1:0]);
@@ -214,9 +215,11 @@ module mqv_tb_fabric
     end
     flip_bit[j] = $urandom_range(CellBits - 1, 0);
 
-    // Receiver's view
+    // Receiver's view. A cell that ends a sleep is taken whatever rx_up
+    // shows, and the link goes down after it (interface section 15.3).
     forward = 0;
     maybe = 0;
+    wake_low = !up_now[j] && rx_asleep[j] && !link_down[j] && fate[j] == FateDeliver && !misrouted;
     if (!up_now[j]) begin
       if (!link_down[j]) begin
         fe_down_events[link_i][j]++;
@@ -229,7 +232,9 @@ module mqv_tb_fabric
       crc_ok = (fate[j] == FateDeliver);
       if (!crc_ok) fe_crc_bad[link_i][j]++;
       if (!up_now[j]) begin
-        // PHY down: checked and counted, neither forwarded nor toward UP_GOOD
+        // PHY down: checked and counted, not toward UP_GOOD, and forwarded
+        // only when it ends a sleep
+        forward = wake_low;
       end else if (!crc_ok) begin
         crc_run[j]++;
         good_run[j] = 0;

@@ -695,6 +695,107 @@ task automatic test_pwr_sleep_rx();
   rst_final();
 endtask
 
+// One cell of the given type ends the sleep of RX link l of core src + l
+// while rx_up is low. The link must take the cell, go down once and run
+// the link-down restart, and the pair restarts again on link up.
+task automatic pwr_rxdown_case(int src, int l, mqv_cell_type_e kind);
+  int          dst;
+  int          back;
+  int          sent;
+  int          arrive;
+  int          waited;
+  int          seen;
+  int          id;
+  longint      downs;
+  longint      events;
+  longint      value;
+  longint      restart_first;
+  longint      restart_cells;
+  longint      count_sleep;
+  longint      count_idle;
+  longint      count_data;
+  string       what;
+  dst  = (src + l) % NumCores;
+  back = (src - dst + NumCores) % NumCores;
+  what = $sformatf("%s cell into link %0d of core %0d with rx_up low", kind.name(), l, dst);
+  pwr_settle();
+  pwr_wait_fresh_sleep(src, l, sent);
+  arrive = pwr_arrival(sent, l, dst);
+  pwr_read_lo(dst, RegLnkDown + 12'(64 * l), downs);
+  events = fe_down_events[l][dst];
+  fe_down_from[l][dst] = arrive + 3;
+  fe_down_to[l][dst]   = arrive + 3 + 2 * PwrKeepAlive;
+  rst_link_up(dst, l);
+  restart_first = rst_restart_tx[dst][back];
+  while (slot_i < arrive + 4) next_slot();
+
+  // The next cell on the link, after the window has opened
+  count_sleep = tx_sleep_cnt[src][l];
+  count_idle  = tx_idle_cnt[src][l];
+  count_data  = tx_data_cnt[src][l];
+  case (kind)
+    CellIdle: apb_write(src, RegClkHold, 32'(1 << l));
+    CellData: id = sb_offer(src, 0, dst, 0, 0, 200);
+    default:  ;
+  endcase
+  seen   = -1;
+  waited = 0;
+  while (seen < 0 && waited < 2 * PwrKeepAlive) begin
+    next_slot();
+    waited++;
+    if (tx_sleep_cnt[src][l] != count_sleep) seen = CellSleep;
+    else if (tx_idle_cnt[src][l] != count_idle) seen = CellIdle;
+    else if (tx_data_cnt[src][l] != count_data) seen = CellData;
+  end
+  check_eq(seen, int'(kind), {what, ": type of the first cell in the window"});
+  while (fe_down_events[l][dst] == events && waited < 4 * PwrKeepAlive) begin
+    next_slot();
+    waited++;
+  end
+  check_eq(fe_down_events[l][dst], events + 1, {what, ": fabric model saw no link-down"});
+
+  // Window closed, and the sender held awake so that UP_GOOD cells follow
+  fe_down_to[l][dst] = slot_i;
+  apb_write(src, RegClkHold, 32'(1 << l));
+  wait_slots(4);
+  pwr_read_lo(dst, RegLnkDown + 12'(64 * l), value);
+  check_eq(value, downs + 1, {what, ": LNK_DOWN"});
+  wait_slots(16);
+  apb_write(src, RegClkHold, 0);
+  wait_slots(PwrQuietSlots + 20);
+  restart_cells = rst_restart_tx[dst][back] - restart_first;
+  $display("  %s: %0d RESTART cells back", what, restart_cells);
+  check_range(restart_cells, PwrQuietSlots - PwrQuietSlots / 8 - 1, PwrQuietSlots + 1, {
+              what, ": RESTART cells toward the source after the link came up"});
+endtask
+
+// A cell that ends an RX sleep while rx_up is low takes the link down: a
+// keep-alive SLEEP cell, an IDLE cell of a link held awake by CLK_HOLD and a
+// DATA cell, each on its own pair
+task automatic test_pwr_sleep_rxdown();
+  rst_begin();
+  set_sinks(100, 100);
+  apb_write_all(RegReasmTimeout, 32'd300);
+  apb_write_all(RegPwrCtrl, PwrCtrlLinks);
+  commit_all();
+  first_slot = slot_i;
+  traffic_setup(PatUniform, 0.1, 64, 1500);
+  traffic_run(500);
+  drain(10_000, 2_000);
+  pwr_rxdown_case(1, 3, CellSleep);
+  pwr_rxdown_case(2, 5, CellIdle);
+  pwr_rxdown_case(5, 1, CellData);
+  rst_probe(4);
+  rst_probe(7);
+  rst_probe(6);
+  traffic_run(300);
+  drain(10_000, 2_000);
+  check_eq(fe_down_events[3][4] + fe_down_events[5][7] + fe_down_events[1][6], 3,
+           "fabric: one link-down on each of the three links");
+  pwr_links_wake(0);
+  rst_final();
+endtask
+
 // ============================================================================
 // Selection
 // ============================================================================
@@ -707,6 +808,7 @@ task automatic pwr_select(string name);
     "pwr_sleep_arbiter": test_pwr_sleep_arbiter();
     "pwr_sleep_oneway":  test_pwr_sleep_oneway();
     "pwr_sleep_rx":      test_pwr_sleep_rx();
+    "pwr_sleep_rxdown":  test_pwr_sleep_rxdown();
     default:     fail($sformatf("no test named %s", name));
   endcase
 endtask

@@ -14,6 +14,8 @@ module tb_mqv_link_pm;
   mqv_pwr_cfg_t cfg;
   logic         slot_edge;
   logic         active;
+  logic         restart;
+  logic         peer_quiet;
   logic         allowed;
   logic         hold;
   logic         pick;
@@ -39,6 +41,8 @@ module tb_mqv_link_pm;
       .cfg_i          (cfg),
       .slot_edge_i    (slot_edge),
       .active_i       (active),
+      .restart_i      (restart),
+      .peer_quiet_i   (peer_quiet),
       .allowed_i      (allowed),
       .hold_i         (hold),
       .pick_i         (pick),
@@ -61,6 +65,173 @@ module tb_mqv_link_pm;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // ==========================================================================
+  // RX link with its own sleep control, wired as in the link layer
+  // ==========================================================================
+
+  localparam core_id_t RxCore = 3'd5;
+  localparam link_id_t RxLink = 3'd2;
+
+  typedef logic [CellBits-33:0] body_t;
+  typedef logic [CellBits-1:0] image_t;
+
+  beat_t        rxl_data;
+  logic         rxl_sof;
+  logic         rxl_valid;
+  logic         rxl_phy_up;
+  logic         rxl_asleep;
+  logic         rxl_silent;
+  logic         rxl_cell_valid;
+  mqv_rx_cell_t rxl_cell;
+  logic         rxl_hdr_valid;
+  logic         rxl_up;
+  logic         rxl_down;
+  logic         rxl_good;
+  logic         rxl_sleep;
+
+  mqv_link_rx #(
+      .Cfg(MqvDefaultCfg)
+  ) u_rx (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .core_id_i     (RxCore),
+      .link_i        (RxLink),
+      .down_crc_i    (4'd4),
+      .up_good_i     (4'd2),
+      .lnk_data_i    (rxl_data),
+      .lnk_sof_i     (rxl_sof),
+      .lnk_valid_i   (rxl_valid),
+      .lnk_up_i      (rxl_phy_up),
+      .asleep_i      (rxl_asleep),
+      .silent_down_i (rxl_silent),
+      .rx_valid_o    (rxl_cell_valid),
+      .rx_o          (rxl_cell),
+      .rx_hdr_valid_o(rxl_hdr_valid),
+      .up_o          (rxl_up),
+      .cells_rx_o    (),
+      .idle_rx_o     (),
+      .crc_err_o     (),
+      .misroute_o    (),
+      .down_o        (rxl_down),
+      .restart_o     (),
+      .up_rise_o     (),
+      .good_o        (rxl_good),
+      .sleep_rx_o    (rxl_sleep)
+  );
+
+  mqv_link_pm u_rx_pm (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .slot_edge_i    (slot_edge),
+      .active_i       (1'b1),
+      .restart_i      (1'b0),
+      .peer_quiet_i   (1'b0),
+      .allowed_i      (1'b0),
+      .hold_i         (1'b0),
+      .pick_i         (1'b0),
+      .stage_i        (1'b0),
+      .wake_i         (1'b0),
+      .msg_i          (1'b0),
+      .sent_data_i    (1'b0),
+      .quiet_o        (),
+      .sleep_cell_o   (),
+      .tx_sleep_o     (),
+      .sleep_slot_o   (),
+      .sleep_tx_o     (),
+      .ctrl_tx_o      (),
+      .rx_hdr_valid_i (rxl_good),
+      .rx_sleep_cell_i(rxl_sleep),
+      .rx_asleep_o    (rxl_asleep),
+      .rx_down_o      (rxl_silent),
+      .sleep_rx_o     ()
+  );
+
+  // Reference CRC over bytes, as zlib computes it
+  logic   [31:0] crc_table [256];
+  longint        rx_cyc;
+  longint        rx_downs;
+  longint        rx_down_at;
+  longint        rx_hdrs;
+  longint        rx_datas;
+  mqv_cell_type_e rx_last_type;
+
+  function automatic void build_crc_table();
+    logic [31:0] value;
+    for (int i = 0; i < 256; i++) begin
+      value = 32'(i);
+      for (int k = 0; k < 8; k++) value = value[0] ? (value >> 1) ^ 32'hEDB88320 : value >> 1;
+      crc_table[i] = value;
+    end
+  endfunction
+
+  function automatic logic [31:0] zlib_crc(body_t body);
+    logic [31:0] state = 32'hFFFFFFFF;
+    for (int i = 0; i < CrcByteOffset; i++) begin
+      state = crc_table[state[7:0]^body[8*i+:8]] ^ (state >> 8);
+    end
+    return ~state;
+  endfunction
+
+  always @(posedge clk) begin
+    rx_cyc++;
+    if (rst_n && rxl_down) begin
+      rx_downs++;
+      rx_down_at = rx_cyc;
+    end
+    if (rst_n && rxl_hdr_valid) begin
+      rx_hdrs++;
+      rx_last_type = rxl_cell.hdr.ctype;
+    end
+    if (rst_n && rxl_cell_valid) rx_datas++;
+  end
+
+  // One cell on the static path into the RX link. The PHY flag is up_last
+  // with the last beat and for hold cycles after it, then up_after. Returns
+  // the cycle count at the edge that takes the last beat.
+  task automatic rx_send(input mqv_cell_type_e kind, input bit up_last, input int hold,
+                         input bit up_after, output longint last_at);
+    mqv_hdr_t hdr;
+    payload_t data;
+    body_t    body;
+    image_t   image;
+    hdr       = '0;
+    hdr.ctype = kind;
+    hdr.src   = core_id_t'(RxCore - core_id_t'(RxLink));
+    hdr.dst   = RxCore;
+    data      = '0;
+    if (kind == CellData) begin
+      hdr.len = 8'(PayloadBytes);
+      hdr.sop = 1'b1;
+      hdr.eop = 1'b1;
+      for (int w = 0; w < PayloadBits / 32; w++) data[32*w+:32] = $urandom;
+    end
+    body  = {data, hdr};
+    image = {zlib_crc(body), body};
+    for (int b = 0; b < SlotBeats; b++) begin
+      @(negedge clk);
+      rxl_valid = 1'b1;
+      rxl_sof   = (b == 0);
+      rxl_data  = image[BeatBits*b+:BeatBits];
+      if (b == SlotBeats - 1) rxl_phy_up = up_last;
+    end
+    @(posedge clk);
+    last_at = rx_cyc;
+    @(negedge clk);
+    rxl_valid = 1'b0;
+    rxl_sof   = 1'b0;
+    repeat (hold) @(negedge clk);
+    rxl_phy_up = up_after;
+  endtask
+
+  // UP_GOOD good cells with the PHY flag high bring the link up again
+  task automatic rx_bring_up();
+    longint last_at;
+    for (int n = 0; n < 2; n++) rx_send(CellIdle, 1, 0, 1, last_at);
+    repeat (8) @(negedge clk);
+    check(rxl_up && !rxl_asleep, "RX: link up again after UP_GOOD cells");
+  endtask
 
   // ==========================================================================
   // Checks
@@ -143,7 +314,7 @@ module tb_mqv_link_pm;
       if (dis_at.exists(slot) && active) begin
         check(!quiet && !sleep_cell, $sformatf("discharge slot %0d meets a quiet link", slot));
       end
-      if (!cfg.link_sleep || !allowed || hold || !active) begin
+      if (!cfg.link_sleep || !allowed || hold || !active || restart || peer_quiet) begin
         check(!sleep_cell, "SLEEP cell while sleep is not allowed");
       end
       check(tx_sleep == sleep_slot, "lnk_tx_sleep_o and the slot count agree at the edge");
@@ -347,6 +518,124 @@ module tb_mqv_link_pm;
     end
   endtask
 
+  // A quiet period toward the peer keeps the link out of SLEEP from the
+  // first edge after the restart to its end. Every IDLE cell of it is a
+  // dedicated control cell, and the link sleeps SLEEP_IDLE slots later.
+  task automatic test_quiet_hold();
+    localparam int QuietSlots = 3 * 64;
+    cfg.wake_slots = 2'd2;
+    run_slots(30);
+    check(tx_sleep, "quiet hold: asleep before the restart");
+    stats_clear();
+    wake       = 1'b1;
+    peer_quiet = 1'b1;
+    one_slot(0, 0);
+    wake = 1'b0;
+    check(!tx_sleep && quiet, "quiet hold: WAKE from the first edge after the restart");
+    run_slots(QuietSlots - 1);
+    check(asleep_slots == 0 && sleep_cells == 0, $sformatf(
+          "quiet hold: %0d slots asleep and %0d SLEEP cells in the quiet period", asleep_slots,
+          sleep_cells));
+    check(ctrl_cells == QuietSlots - wake_eff(), $sformatf(
+          "quiet hold: %0d dedicated control cells in %0d slots", ctrl_cells, QuietSlots));
+    stats_clear();
+    peer_quiet = 1'b0;
+    run_slots(int'(cfg.sleep_idle) + 2);
+    check(sleep_cells == 1 && tx_sleep, "quiet hold: asleep SLEEP_IDLE slots after the period");
+    check(ctrl_cells == int'(cfg.sleep_idle) + 1, $sformatf(
+          "quiet hold: %0d control cells after the period", ctrl_cells));
+  endtask
+
+  // A RESTART run that finds the link in SLEEP or WAKE starts its cells
+  // once the link has spent WAKE_SLOTS slots in WAKE. The run starts lead
+  // slots after the wake of the outage (0: at the same edge).
+  task automatic test_restart_wake(input int wake_slots, input int lead);
+    longint fall;
+    longint first;
+    longint expect_first;
+    string  what;
+    what = $sformatf("restart, WAKE_SLOTS %0d, run %0d slots after the wake", wake_slots, lead);
+    cfg.wake_slots = 2'(wake_slots);
+    run_slots(30);
+    check(tx_sleep, {what, ": asleep before the outage"});
+    stats_clear();
+    fall  = -1;
+    first = -1;
+    wake       = 1'b1;
+    peer_quiet = 1'b1;
+    for (int s = 0; s < 12 && first < 0; s++) begin
+      restart = (s >= lead);
+      one_slot(0, 0);
+      wake = 1'b0;
+      if (fall < 0 && !tx_sleep) fall = slot - 1;
+      if (restart && !quiet) first = slot - 1;
+    end
+    expect_first = fall + ((wake_eff() > lead) ? wake_eff() : lead);
+    check(first == expect_first, $sformatf(
+          "%s: sleep output fell in slot %0d, first RESTART slot %0d, expected %0d", what, fall,
+          first, expect_first));
+    run_slots(10);
+    check(!quiet && !tx_sleep, {what, ": awake through the run"});
+    // Only the IDLE cells before the run are control cells
+    check(ctrl_cells == ((lead > wake_eff()) ? lead - wake_eff() : 0), $sformatf(
+          "%s: %0d control cells", what, ctrl_cells));
+    restart = 1'b0;
+    run_slots(2);
+    peer_quiet = 1'b0;
+    run_slots(int'(cfg.sleep_idle) + 2);
+    check(tx_sleep, {what, ": asleep after the quiet period"});
+  endtask
+
+  // A cell that ends an RX sleep is taken, and a low PHY flag with its last
+  // beat takes the link down once, for SLEEP, IDLE and DATA cells alike
+  task automatic test_rx_wake_low();
+    longint last_at;
+    longint downs;
+    longint hdrs;
+    longint datas;
+    mqv_cell_type_e kinds[3] = '{CellSleep, CellIdle, CellData};
+    rxl_phy_up = 1'b1;
+    repeat (4) @(negedge clk);
+    check(rxl_up && !rxl_asleep, "RX: link up and awake at the start");
+
+    // The flag is ignored from the third cycle after the SLEEP cell, and a
+    // cell with it high ends the sleep without a down
+    downs = rx_downs;
+    rx_send(CellSleep, 1, 2, 0, last_at);
+    repeat (40) @(negedge clk);
+    check(rxl_asleep && rxl_up, "RX: PHY flag low while asleep takes the link down");
+    rxl_phy_up = 1'b1;
+    repeat (4) @(negedge clk);
+    rx_send(CellIdle, 1, 0, 1, last_at);
+    repeat (8) @(negedge clk);
+    check(rx_downs == downs && rxl_up && !rxl_asleep, "RX: a cell with the flag high ends the sleep");
+
+    foreach (kinds[k]) begin
+      for (int after = 0; after < 2; after++) begin
+        string what;
+        what = $sformatf("RX: %s cell ends a sleep with the flag low, %s after it",
+                         kinds[k].name(), after ? "high" : "low");
+        rx_send(CellSleep, 1, 2, 0, last_at);
+        repeat (12) @(negedge clk);
+        check(rxl_asleep, {what, ": not asleep before the cell"});
+        downs = rx_downs;
+        hdrs  = rx_hdrs;
+        datas = rx_datas;
+        rx_send(kinds[k], 0, 0, 1'(after), last_at);
+        repeat (12) @(negedge clk);
+        check(rx_downs == downs + 1, $sformatf("%s: %0d downs", what, rx_downs - downs));
+        check(rx_downs == downs || (rx_down_at > last_at && rx_down_at <= last_at + 4), $sformatf(
+              "%s: down %0d cycles after the last beat", what, rx_down_at - last_at));
+        check(!rxl_up, {what, ": link still up"});
+        check(rx_hdrs == hdrs + 1 && rx_last_type == kinds[k], {what, ": cell not taken"});
+        check(rx_datas == datas + (kinds[k] == CellData), {what, ": DATA cell not delivered"});
+        check(rxl_asleep == (kinds[k] == CellSleep), {what, ": sleep state after the cell"});
+        rxl_phy_up = 1'b1;
+        rx_bring_up();
+      end
+    end
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -363,6 +652,8 @@ module tb_mqv_link_pm;
     cfg           = MqvPwrCfgReset;
     slot_edge     = 1'b0;
     active        = 1'b1;
+    restart       = 1'b0;
+    peer_quiet    = 1'b0;
     allowed       = 1'b1;
     hold          = 1'b0;
     pick          = 1'b0;
@@ -372,6 +663,17 @@ module tb_mqv_link_pm;
     sent_data     = 1'b0;
     rx_hdr_valid  = 1'b0;
     rx_sleep_cell = 1'b0;
+    rxl_data      = '0;
+    rxl_sof       = 1'b0;
+    rxl_valid     = 1'b0;
+    rxl_phy_up    = 1'b1;
+    rx_cyc        = 0;
+    rx_downs      = 0;
+    rx_down_at    = -1;
+    rx_hdrs       = 0;
+    rx_datas      = 0;
+    rx_last_type  = CellIdle;
+    build_crc_table();
     stats_clear();
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
@@ -395,6 +697,12 @@ module tb_mqv_link_pm;
     cfg.wake_slots = 2'd2;
     cfg.sleep_idle = 8'd8;
     test_rx();
+    test_quiet_hold();
+    for (int w = 0; w < 4; w++) test_restart_wake(w, 0);
+    test_restart_wake(2, 1);
+    test_restart_wake(2, 3);
+    cfg.wake_slots = 2'd2;
+    test_rx_wake_low();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_mqv_link_pm failed");
@@ -402,3 +710,4 @@ module tb_mqv_link_pm;
   end
 
 endmodule
+
