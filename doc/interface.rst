@@ -2313,8 +2313,9 @@ The Murphi model ``dv/murphi/mqv_restart.m`` checks the rules of sections
 15.2 to 15.4 with two cores. Core A sends DATA to core B on a static link and
 a slower discharge link, and B returns grants on its static link. Both static
 TX links sleep and wake, with the keep-alive, the control wakes of section
-14.7, CRC losses on the static links, an outage of A's static link, and
-resets of either core at any time. It checks that no cell is accepted twice,
+14.7 and the SLEEP cell that carries the waiting messages after a wake for
+messages alone, CRC losses on the static links, an outage of A's static
+link, and resets of either core at any time. It checks that no cell is accepted twice,
 out of order, from an earlier incarnation of A or without a reservation,
 that no cell is skipped while still in flight, that egress reservations
 never leak or overbook, that a receiver never sees a link go down without a
@@ -2352,7 +2353,11 @@ from B to A, cell duplicates (checked by the fabric message model), row and
 arbiter wakes and the load level (sleep is always allowed in the model),
 counts of ``DOWN_CRC`` and ``UP_GOOD`` above 1, the loss of every RESTART
 cell of a period without a link-down, ``WAKE_SLOTS`` and ``CTRL_WAIT``
-above 1, and a link-down of the B to A direction.
+above 1, and a link-down of the B to A direction. B runs no restart at the
+start of an outage, a link may sleep in a quiet period, and a RESTART run
+makes a sleeping link AWAKE at once, so the sleep rules of sections 15.2 and
+15.4 for a quiet period and a RESTART run are checked only by
+``unit_link_pm`` and the chassis tests.
 
 The Murphi model ``dv/murphi/mqv_lend.m`` checks the egress space and the
 loans of section 14.6 at one host port. Two flows of different sources share

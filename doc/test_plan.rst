@@ -362,12 +362,25 @@ against that bound instead of the exact slot.
      - the sleep and wake state machine of one link alone: idle sleep, a
        pick on a sleeping link at each ``WAKE_SLOTS`` from 0 to 3, sleep not
        allowed and held, a control wake, random picks and discharges at
-       rates from 5 to 200 per 1000 slots, and the RX sleep and silence limit
+       rates from 5 to 200 per 1000 slots, and the RX sleep and silence
+       limit; a restart with a quiet period of 192 slots on a sleeping link;
+       a RESTART run that finds the link in SLEEP at each ``WAKE_SLOTS``
+       from 0 to 3, and 1 and 3 slots after the wake of the outage; an
+       ``mqv_link_rx`` with its own sleep control taking a SLEEP, an IDLE
+       and a DATA cell that end a sleep with ``lnk_rx_up_i`` low, the flag
+       kept low or raised in the next cycle
      - the SLEEP cell after exactly ``SLEEP_IDLE`` idle slots;
        ``lnk_tx_sleep_o`` falls exactly ``WAKE_SLOTS`` slots before a
        departure; no departure or discharge slot meets a quiet link; a
        keep-alive SLEEP cell every 67 slots; ``SLEEP_IDLE`` + 1 dedicated
-       control cells per control wake; one link-down at the 80th silent slot
+       control cells per control wake; one link-down at the 80th silent
+       slot; no SLEEP cell in the quiet period and a control cell in each of
+       its AWAKE slots; the first RESTART slot exactly ``WAKE_SLOTS`` slots
+       after ``lnk_tx_sleep_o`` falls, or at the start of the run once the
+       link is AWAKE, and no control cell counted in it; the cell that ends
+       the sleep taken and one link-down within four cycles of its last
+       beat, none with the flag high; the flag ignored from the third cycle
+       after a SLEEP cell
    * - ``unit_restart``
      - the restart unit with the power counters: core reset with RESTART
        heard before the first sync pulse, the quiet length for seven
@@ -408,9 +421,23 @@ against that bound instead of the exact slot.
      - pair 1 and 4 counts no ``LNK_DOWN`` and no ``RSQ_RESTART``, and
        every packet of the pair offered afterwards is delivered with
        ``RSQ_LOST`` 0; link 2 of core 7 reads ``LNK_DOWN`` 0 four slots
-       before the sleep limit of 80 slots and 1 six slots after it; both
-       ends of pair 5 and 7 restart once, core 7 sends 83 to 97 RESTART
-       cells toward core 5, and the losses of interface 15.5
+       before the sleep limit of 80 slots and 1 six slots after it; link 6
+       of core 7 spends no slot in SLEEP from then until one slot after its
+       last RESTART cell toward core 5; both ends of pair 5 and 7 restart
+       once, core 7 sends 83 to 97 RESTART cells toward core 5, and the
+       losses of interface 15.5
+   * - ``chassis_pwr_sleep_rxdown``
+     - link sleep on, uniform traffic at 0.1, then rest; on three pairs a
+       ``lnk_rx_up_i`` window opens three slots after a keep-alive arrives,
+       and the next cell on the link ends the RX sleep inside it: the next
+       keep-alive SLEEP cell (link 3 of core 4), an IDLE cell of a link
+       woken by ``CLK_HOLD`` (link 5 of core 7) and a DATA cell of one
+       packet (link 1 of core 6)
+     - the first cell in the window has the intended type; the fabric
+       model and ``LNK_DOWN`` each count one link-down; the receiver sends
+       83 to 97 RESTART cells back after the link comes up; both ends of
+       each pair restart once; probe packets to and from the three cores are
+       delivered, and the losses of interface 15.5
    * - ``make measure``, uniform at 0.1
      - bank and link sleep on, 15,000 warm-up and 35,000 measured slots
      - links asleep in at least 50% of link-slots and at most 25% of

@@ -418,7 +418,7 @@ begin
   elsif a_tx != AWAKE then
     c.kind := NONE;
     return;
-  elsif a_idle = SLEEP_IDLE & !a_pipe[1] & !a_wake then
+  elsif a_idle = SLEEP_IDLE & !a_pipe[1] then
     c.kind := SLEEP;
     a_tx := ASLEEP;
   else
@@ -442,7 +442,7 @@ begin
     c.kind := NONE;
     return;
   endif;
-  if b_idle = SLEEP_IDLE & !b_wake then
+  if b_idle = SLEEP_IDLE then
     c.kind := SLEEP;
     b_tx := ASLEEP;
   else
@@ -712,10 +712,11 @@ ruleset kind : 0..1 do
       endif;
     endif;
 
-    -- wakes take one slot, and a keepalive wake sends SLEEP at once
+    -- Wakes take one slot. A wake for the keep-alive or for messages alone
+    -- sends SLEEP at once, and that cell carries the messages.
     if a_tx = WAKING then
       a_tx := AWAKE;
-      if a_asleep = KEEP_SLOTS & !a_pipe[1] & !a_wake then
+      if !a_pipe[1] then
         a_idle := SLEEP_IDLE;
       else
         a_idle := 0;
@@ -731,7 +732,7 @@ ruleset kind : 0..1 do
     endif;
     if b_tx = WAKING then
       b_tx := AWAKE;
-      b_idle := 0;
+      b_idle := SLEEP_IDLE;
     elsif b_tx = ASLEEP & b_wake then
       b_tx := WAKING;
     endif;

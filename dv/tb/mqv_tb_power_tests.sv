@@ -596,6 +596,9 @@ task automatic test_pwr_sleep_rx();
   longint      restart_cells;
   bit          awake_seen;
   int          window;
+  longint      restart_seen;
+  int          last_restart;
+  int          asleep_quiet;
 
   up_dst    = (UpSrc + UpLink) % NumCores;
   drop_dst  = (DropSrc + DropLink) % NumCores;
@@ -679,7 +682,23 @@ task automatic test_pwr_sleep_rx();
   traffic_run(arrive + PwrRxSleepLimit + 6 - slot_i);
   pwr_read_lo(drop_dst, RegLnkDown + 12'(64 * DropLink), value);
   check_eq(value, 1, "silence past the sleep limit: LNK_DOWN of link 2 of core 7");
-  traffic_run(600);
+
+  // The quiet period toward core 5 runs from the outage to one quiet length
+  // after the link comes up, and keeps link 6 of core 7 out of SLEEP
+  last_restart  = -1;
+  restart_seen  = rst_restart_tx[drop_dst][back_link];
+  asleep_quiet  = 0;
+  for (int s = 0; s < 600; s++) begin
+    traffic_run(1);
+    if (rst_restart_tx[drop_dst][back_link] != restart_seen) begin
+      restart_seen = rst_restart_tx[drop_dst][back_link];
+      last_restart = slot_i;
+    end
+    if (tx_asleep_now[drop_dst][back_link] && (last_restart < 0 || slot_i <= last_restart + 1))
+      asleep_quiet++;
+  end
+  check(last_restart >= 0, "core 7 sent no RESTART cell toward 5 after the outage");
+  check_eq(asleep_quiet, 0, "link 6 of core 7: slots in SLEEP during the quiet period toward 5");
   rst_probe(drop_dst);
   drain(10_000, 2_000);
   restart_cells = rst_restart_tx[drop_dst][back_link] - restart_first;
