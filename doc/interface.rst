@@ -2320,7 +2320,8 @@ out of order, from an earlier incarnation of A or without a reservation,
 that no cell is skipped while still in flight, that egress reservations
 never leak or overbook, that a receiver never sees a link go down without a
 fault, and that every state can drain (deadlock freedom). With the sizes of
-the file it explores about 3.4 million states in under two minutes.
+the file it explores 2,096,511 states in 115 s (``make model`` at commit
+``00d2dc8``).
 
 Each rule was removed in turn and the model produced the counterexample
 given in the table below. Each counterexample is a case of the test plan.

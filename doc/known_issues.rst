@@ -42,10 +42,12 @@ complete in this release. The table gives the effect of each.
        slots or departure slots against the model. ``chassis_pwr_sleep_rx``
        lowers ``lnk_rx_up_i`` behind a sleeping link between two of its
        cells and holds another sleeping link silent past the limit of
-       interface section 15.3. No chassis test has a cell end a sleep while
-       ``lnk_rx_up_i`` is low, which section 15.3 takes as a link-down. In
-       one run of the test whose rx_up window a control wake overlapped,
-       the receiver took such a SLEEP cell and counted no ``LNK_DOWN``.
+       interface section 15.3. ``chassis_pwr_sleep_rxdown`` has a SLEEP,
+       an IDLE and a DATA cell each end a sleep while ``lnk_rx_up_i`` is
+       low. The rule of section 15.4 that holds RESTART cells while a link
+       is in WAKE is exercised only by ``unit_link_pm``, because with the
+       quiet-period rule of section 15.2 it needs an outage shorter than
+       about ``WAKE_SLOTS`` + 1 slots, which no chassis test makes.
    * - clock gates of the TX and RX links (interface section 15.7)
      - Not placed. ``CLK_HOLD`` keeps a TX link out of sleep but holds no
        clock gate, and bits 7:0 of ``CLK_HOLD_UNIT`` have no effect. The
@@ -424,10 +426,19 @@ design. None of them fails a test on main.
        a control wake, a row change or a restart, so these are not counted
        in ``LNK_CTRL_TX``.
    * - link sleep, protocol model
-     - The Murphi model of interface section 15.9 wakes a link for a control
-       cause and lets it send IDLE cells until it sleeps again. The SLEEP
-       cell that carries the waiting messages after a wake for messages
-       alone (interface section 15.2) is not in the model.
+     - The Murphi model of interface section 15.9 lets a link sleep in a
+       quiet period, makes a sleeping link AWAKE at once for a RESTART run
+       and runs no restart at the start of an outage, so it does not check
+       the quiet-period and RESTART rules of interface sections 15.2 and
+       15.4.
+   * - link sleep, RX
+     - An RX link is asleep from the third cycle after the last beat of a
+       SLEEP cell (interface section 15.3), while the sender raises
+       ``lnk_tx_sleep_o`` in the cycle after that beat. A PHY whose
+       ``lnk_rx_up_i`` fell within two cycles of the last beat would take
+       the link down. Section 5.4 gives no minimum delay from
+       ``lnk_tx_sleep_o`` to the far ``lnk_rx_up_i``, and the fabric model
+       lowers ``lnk_rx_up_i`` only in the windows that a test sets.
    * - link sleep
      - A grant or a request waits for a cell that goes anyway for up to
        ``CTRL_WAIT`` slots, and then wakes the link for ``WAKE_SLOTS`` slots

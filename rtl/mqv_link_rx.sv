@@ -251,8 +251,9 @@ module mqv_link_rx
       err_run_d  = '0;
       good_run_d = run_inc(good_run_q);
     end
-    // A sleeping peer lets its PHY power down, so only the silence limit
-    // takes the link down while asleep
+    // A sleeping peer lets its PHY power down, so only the silence limit or
+    // a cell that ends the sleep with the flag low takes the link down
+    // while asleep
     if (silent_down_i || (!in_up_q && !asleep_i) || wake_low) begin
       up_d       = 1'b0;
       good_run_d = '0;

@@ -168,7 +168,7 @@ shorter dequeue chain, and have not been measured again.
 | one 50,000-slot chassis run | 12 min 20 s wall, three runs at once on an idle 8-core machine | `make measure` |
 | Murphi fabric message model | 2,508,280 states, no error, 75 s | `make model` |
 | Murphi discharge staging model | 684,531 states, no error, 19 s | `make model` |
-| Murphi restart and link sleep model | 3,402,466 states, no error, 114 s on a loaded machine | `make model` |
+| Murphi restart and link sleep model | 2,096,511 states, no error, 115 s on a loaded machine, commit 00d2dc8 | `make model` |
 | Murphi lending model (one port, two flows, a held-back packet of 3 cells) | 850,596 states, no error, 17 s; with no loans, and with either change of the lending rule tried, it finds a deadlock or a port above its space | `make model` |
 | reference model, uniform traffic, core normalisation, loads 0.05 to 1 | 100% delivered, first-stage delay 7.0 to 7.5 slots | `make sweep` |
 | reference model, bursty traffic, core normalisation | 100% delivered, delay 7.2 to 16.8 slots | `make sweep` |
