@@ -450,33 +450,13 @@ design. None of them fails a test on main.
 4 Failing tests
 ===============
 
-The test of ``dv/tests/tests.txt`` that is known to fail is given in the
-table below. A test that fails is listed here and in ``dv/tests/known_failing.txt``, where
-its failure is reported as XFAIL and does not fail CI. A listed test that
-passes is reported as XPASS and must then be taken off the list.
+No test of ``dv/tests/tests.txt`` is known to fail in this release. A test
+that fails is listed here and in ``dv/tests/known_failing.txt``, where its
+failure is reported as XFAIL and does not fail CI. A listed test that passes
+is reported as XPASS and must then be taken off the list.
 ``chassis_rst_link_long`` of the long list now provisions credits toward the
 down link, and its outage loses 269 cells of the pair against the more than
 256 that its scenario needs (``make test_long``).
-
-.. list-table:: Failing tests
-   :header-rows: 1
-   :widths: 24 76
-
-   * - Test
-     - Case and cause
-   * - ``chassis_pwr_sleep_rx``
-     - Link 2 into core 7 is held silent past the RX sleep limit, goes down
-       and comes up, and core 7 runs the link-up restart while its TX link
-       6 toward core 5 sleeps. The TX monitor expects the first cell
-       ``WAKE_SLOTS`` (2) slots after ``lnk_tx_sleep_o`` falls, as
-       interface section 15.1 states, and sees the first RESTART cell in the
-       slot in which it falls. Section 15.1 also gives RESTART precedence
-       over SLEEP and WAKE, and section 15.4 starts the RESTART cells at
-       s + 2 while the restart wake of section 15.2 enters WAKE only at the
-       edge that follows the restart, so the two rules disagree for a
-       sleeping link. The specification must settle which holds before the
-       design or the monitor is changed. Every other check of the test
-       passes.
 
 5 Waived mutants
 ================
