@@ -427,7 +427,8 @@ against that bound instead of the exact slot.
        once, core 7 sends 83 to 97 RESTART cells toward core 5, and the
        losses of interface 15.5
    * - ``chassis_pwr_sleep_rxdown``
-     - link sleep on, uniform traffic at 0.1, then rest; on three pairs a
+     - link sleep on, credits that never bind, uniform traffic at 0.1, then
+       rest; on three pairs a
        ``lnk_rx_up_i`` window opens three slots after a keep-alive arrives,
        and the next cell on the link ends the RX sleep inside it: the next
        keep-alive SLEEP cell (link 3 of core 4), an IDLE cell of a link

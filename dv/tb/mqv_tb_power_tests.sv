@@ -790,10 +790,12 @@ endtask
 
 // A cell that ends an RX sleep while rx_up is low takes the link down: a
 // keep-alive SLEEP cell, an IDLE cell of a link held awake by CLK_HOLD and a
-// DATA cell, each on its own pair
+// DATA cell, each on its own pair. Credits never bind, so that no VOQ is
+// blocked and the DATA cell is not preceded by a control wake.
 task automatic test_pwr_sleep_rxdown();
   rst_begin();
   set_sinks(100, 100);
+  crd_provision_free();
   apb_write_all(RegReasmTimeout, 32'd300);
   apb_write_all(RegPwrCtrl, PwrCtrlLinks);
   commit_all();
