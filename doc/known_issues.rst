@@ -42,9 +42,10 @@ complete in this release. The table gives the effect of each.
        slots or departure slots against the model. ``chassis_pwr_sleep_rx``
        lowers ``lnk_rx_up_i`` behind a sleeping link between two of its
        cells and holds another sleeping link silent past the limit of
-       interface section 15.3. ``chassis_pwr_sleep_rxdown`` has a SLEEP,
-       an IDLE and a DATA cell each end a sleep while ``lnk_rx_up_i`` is
-       low. The rule of section 15.4 that holds RESTART cells while a link
+       interface section 15.3. ``chassis_pwr_sleep_rxdown`` has a SLEEP
+       cell and an IDLE cell end a sleep while ``lnk_rx_up_i`` is low, and
+       its DATA case does not yet get a DATA cell to end the sleep (section
+       4). The rule of section 15.4 that holds RESTART cells while a link
        is in WAKE is exercised only by ``unit_link_pm``, because with the
        quiet-period rule of section 15.2 it needs an outage shorter than
        about ``WAKE_SLOTS`` + 1 slots, which no chassis test makes.
@@ -450,13 +451,30 @@ design. None of them fails a test on main.
 4 Failing tests
 ===============
 
-No test of ``dv/tests/tests.txt`` is known to fail in this release. A test
-that fails is listed here and in ``dv/tests/known_failing.txt``, where its
-failure is reported as XFAIL and does not fail CI. A listed test that passes
-is reported as XPASS and must then be taken off the list.
-``chassis_rst_link_long`` of the long list now provisions credits toward the
-down link, and its outage loses 269 cells of the pair against the more than
-256 that its scenario needs (``make test_long``).
+The test of ``dv/tests/tests.txt`` that is known to fail is given in the
+table below. A test that fails is listed here and in
+``dv/tests/known_failing.txt``, where its failure is reported as XFAIL and
+does not fail CI. A listed test that passes is reported as XPASS and must
+then be taken off the list. ``chassis_rst_link_long`` of the long list now
+provisions credits toward the down link, and its outage loses 269 cells of
+the pair against the more than 256 that its scenario needs (``make
+test_long``).
+
+.. list-table:: Failing tests
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Case and cause
+   * - ``chassis_pwr_sleep_rxdown``
+     - In the DATA case (link 1 into core 6) the first cell that core 5
+       sends on the link after the ``lnk_rx_up_i`` window opens is a SLEEP
+       cell, not the DATA cell of the packet offered, also with credits
+       provisioned so that they never bind. That SLEEP cell then ends the
+       sleep, and the link-down, ``LNK_DOWN`` and the RESTART cells back are
+       as expected, so the case repeats the SLEEP case. Which wake sends the
+       SLEEP cell ahead of the pick was not traced. The SLEEP and IDLE
+       cases pass, and ``unit_link_pm`` covers the DATA case.
 
 5 Waived mutants
 ================
