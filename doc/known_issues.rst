@@ -42,10 +42,13 @@ complete in this release. The table gives the effect of each.
        departure slots with it. ``chassis_pwr_sleep_rx``
        lowers ``lnk_rx_up_i`` behind a sleeping link between two of its
        cells and holds another sleeping link silent past the limit of
-       interface section 15.3. No chassis test has a cell end a sleep while
-       ``lnk_rx_up_i`` is low, which section 15.3 takes as a link-down. In
-       one run of the test whose rx_up window a control wake overlapped,
-       the receiver took such a SLEEP cell and counted no ``LNK_DOWN``.
+       interface section 15.3. ``chassis_pwr_sleep_rxdown`` has a SLEEP
+       cell and an IDLE cell end a sleep while ``lnk_rx_up_i`` is low, and
+       its DATA case does not yet get a DATA cell to end the sleep (section
+       4). The rule of section 15.4 that holds RESTART cells while a link
+       is in WAKE is exercised only by ``unit_link_pm``, because with the
+       quiet-period rule of section 15.2 it needs an outage shorter than
+       about ``WAKE_SLOTS`` + 1 slots, which no chassis test makes.
    * - clock gates of the TX and RX links (interface section 15.7)
      - Built in ``mqv_link_tx`` and ``mqv_link_rx``. The RX gate enable is
        taken from ``lnk_rx_valid_i`` without a register, and no synthesis of
@@ -416,10 +419,19 @@ design. None of them fails a test on main.
        model alike, and no chassis test catches it. ``unit_link_pm``
        checks the sleep rules of one link alone.
    * - link sleep, protocol model
-     - The Murphi model of interface section 15.9 wakes a link for a control
-       cause and lets it send IDLE cells until it sleeps again. The SLEEP
-       cell that carries the waiting messages after a wake for messages
-       alone (interface section 15.2) is not in the model.
+     - The Murphi model of interface section 15.9 lets a link sleep in a
+       quiet period, makes a sleeping link AWAKE at once for a RESTART run
+       and runs no restart at the start of an outage, so it does not check
+       the quiet-period and RESTART rules of interface sections 15.2 and
+       15.4.
+   * - link sleep, RX
+     - An RX link is asleep from the third cycle after the last beat of a
+       SLEEP cell (interface section 15.3), while the sender raises
+       ``lnk_tx_sleep_o`` in the cycle after that beat. A PHY whose
+       ``lnk_rx_up_i`` fell within two cycles of the last beat would take
+       the link down. Section 5.4 gives no minimum delay from
+       ``lnk_tx_sleep_o`` to the far ``lnk_rx_up_i``, and the fabric model
+       lowers ``lnk_rx_up_i`` only in the windows that a test sets.
    * - link sleep
      - A grant or a request waits for a cell that goes anyway for up to
        ``CTRL_WAIT`` slots, and then wakes the link for ``WAKE_SLOTS`` slots
@@ -432,12 +444,13 @@ design. None of them fails a test on main.
 ===============
 
 The test of ``dv/tests/tests.txt`` that is known to fail is given in the
-table below. A test that fails is listed here and in ``dv/tests/known_failing.txt``, where
-its failure is reported as XFAIL and does not fail CI. A listed test that
-passes is reported as XPASS and must then be taken off the list.
-``chassis_rst_link_long`` of the long list now provisions credits toward the
-down link, and its outage loses 269 cells of the pair against the more than
-256 that its scenario needs (``make test_long``).
+table below. A test that fails is listed here and in
+``dv/tests/known_failing.txt``, where its failure is reported as XFAIL and
+does not fail CI. A listed test that passes is reported as XPASS and must
+then be taken off the list. ``chassis_rst_link_long`` of the long list now
+provisions credits toward the down link, and its outage loses 269 cells of
+the pair against the more than 256 that its scenario needs (``make
+test_long``).
 
 .. list-table:: Failing tests
    :header-rows: 1
@@ -445,19 +458,15 @@ down link, and its outage loses 269 cells of the pair against the more than
 
    * - Test
      - Case and cause
-   * - ``chassis_pwr_sleep_rx``
-     - Link 2 into core 7 is held silent past the RX sleep limit, goes down
-       and comes up, and core 7 runs the link-up restart while its TX link
-       6 toward core 5 sleeps. The TX monitor expects the first cell
-       ``WAKE_SLOTS`` (2) slots after ``lnk_tx_sleep_o`` falls, as
-       interface section 15.1 states, and sees the first RESTART cell in the
-       slot in which it falls. Section 15.1 also gives RESTART precedence
-       over SLEEP and WAKE, and section 15.4 starts the RESTART cells at
-       s + 2 while the restart wake of section 15.2 enters WAKE only at the
-       edge that follows the restart, so the two rules disagree for a
-       sleeping link. The specification must settle which holds before the
-       design or the monitor is changed. Every other check of the test
-       passes.
+   * - ``chassis_pwr_sleep_rxdown``
+     - In the DATA case (link 1 into core 6) the first cell that core 5
+       sends on the link after the ``lnk_rx_up_i`` window opens is a SLEEP
+       cell, not the DATA cell of the packet offered, also with credits
+       provisioned so that they never bind. That SLEEP cell then ends the
+       sleep, and the link-down, ``LNK_DOWN`` and the RESTART cells back are
+       as expected, so the case repeats the SLEEP case. Which wake sends the
+       SLEEP cell ahead of the pick was not traced. The SLEEP and IDLE
+       cases pass, and ``unit_link_pm`` covers the DATA case.
 
 5 Waived mutants
 ================
