@@ -2087,7 +2087,10 @@ below and changes A by the rules that follow it.
      - Value
    * - H
      - cells held in banks 0 to A - 1 (written and not yet read or freed) in
-       the last cycle of slot p - 1
+       the last cycle of slot p - 1, limited to C
+   * - C
+     - credited waiting cells of the core, the sum of W(p - 1, j) over the
+       eight OMs (section 12.1)
    * - D
      - in the last cycle of slot p - 1, the host channels that offer a cell to
        the buffer or have a packet open in it (cells written, packet end not
@@ -2107,14 +2110,20 @@ below and changes A by the rules that follow it.
 
 A channel at the full beat rate writes about one cell per slot, and a group
 picks at most one cell per slot, so D counts the bank accesses per slot that
-the traffic can ask for. A group whose cells all wait for credits makes no
-pick, so it is left out of D. Cells held for a credit round trip (section
-14.11) count only in H. The set is kept at no more than half of the budget
-of four accesses per bank and slot, so the awake banks can take a rise of the
-demand while the added banks wake. Demand takes the set to its size in one
+the traffic can ask for. A cell that waits for its grant cannot be read, so a
+group whose cells all wait for credits is left out of D, and H counts no more
+cells than C. Cells held for a credit round trip (section 14.11) therefore
+stay in their banks without growing the set, and count once their grant
+arrives. The set is kept at no more than half of the budget of four accesses
+per bank and slot, so the awake banks can take a rise of the demand while the
+added banks wake. Demand takes the set to its size in one
 step, while fill and access rate add one bank per slot. Writes are placed as
-in section 11, within the active banks that are awake. Reads go to the bank
-that holds the cell, in or out of the set.
+in section 11, within the active banks that are awake. While banks 2 to 7
+have been unable to take a write for eight cycles, as in a set of one or two
+banks, each write takes the lowest bank that can take it, so bank 1 takes
+only the writes that bank 0 cannot and empties soon after it leaves the set.
+Otherwise writes rotate over the banks. Reads go to the bank that holds the
+cell, in or out of the set.
 
 Each bank is AWAKE, SLEEP or WAKING. A bank outside the active set that
 holds no cell and has had no access for two cycles enters SLEEP: its cell
@@ -2150,7 +2159,8 @@ for more than 4k + 4 reads in any k consecutive slots. The demand rule keeps
 half of the access budget of the set free for reads, but it does not bound
 the reads of one bank, so a rise of D by more than 2A within ``BANK_WAKE``
 cycles, with the cells of many groups held in one bank, can delay a cell
-further.
+further. Grants that arrive for many groups together, whose cells waited for
+credits in one bank, are such a rise.
 
 15.7 Clock gates
 ----------------

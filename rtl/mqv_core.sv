@@ -188,6 +188,7 @@ module mqv_core
   logic                                             bank_wait;
   logic          [      NumVoqs-1:0][CountBits-1:0] voq_waiting;
   logic          [      NumVoqs-1:0][CountBits-1:0] voq_credit;
+  logic          [    CountBits-1:0]                voq_credited;
   mqv_dec_view_t                                    dec_view;
   logic          [     NumCores-1:0][          3:0] stage_owed;
   logic                                             pick_hold;
@@ -240,6 +241,7 @@ module mqv_core
       .deq_ready_o     (deq_ready),
       .deq_i           (deq),
       .group_eligible_i(group_eligible),
+      .credited_i      (voq_credited),
       .tx_valid_o      (tx_valid),
       .tx_ready_i      (tx_ready),
       .tx_o            (tx_cell),
@@ -316,7 +318,8 @@ module mqv_core
       .voq_credit_i (voq_credit),
       .held_i       (held),
       .stage_owed_i (stage_owed),
-      .row_o        (load_row)
+      .row_o        (load_row),
+      .credited_o   (voq_credited)
   );
 
   mqv_arbiter #(

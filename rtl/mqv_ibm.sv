@@ -5,7 +5,8 @@
 module mqv_ibm
   import mqv_pkg::*;
 #(
-    parameter mqv_pkg::mqv_cfg_t Cfg = mqv_pkg::MqvDefaultCfg
+    parameter mqv_pkg::mqv_cfg_t Cfg = mqv_pkg::MqvDefaultCfg,
+    localparam int unsigned CreditedBits = $clog2(Cfg.IbufCells + 1)
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
@@ -28,6 +29,7 @@ module mqv_ibm
     output logic         [ Cfg.NumCores-1:0] deq_ready_o,
     input  mqv_deq_req_t [ Cfg.NumCores-1:0] deq_i,
     input  logic         [ Cfg.NumCores-1:0] group_eligible_i,
+    input  logic         [ CreditedBits-1:0] credited_i,
     // Cells to the TX queues per link
     output logic         [ Cfg.NumLinks-1:0] tx_valid_o,
     input  logic         [ Cfg.NumLinks-1:0] tx_ready_i,
@@ -291,6 +293,7 @@ module mqv_ibm
       .free_i      (push),
       .chan_busy_i (chan_open | cell_valid_i),
       .group_busy_i(group_eligible_i),
+      .credited_i  (credited_i),
       .write_ok_o  (bank_active),
       .ram_pd_o    (bank_pd),
       .bank_en_o   (bank_en_o),

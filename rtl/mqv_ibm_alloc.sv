@@ -31,7 +31,7 @@ module mqv_ibm_alloc #(
   // from bank_start_q, so a request waits only when every usable bank is
   // taken. The bank pointer moves past the last bank used, which stripes
   // consecutive cells over the banks. The active set of bank sleep only
-  // changes bank_ok_i and holds bank_start_q at the first active bank.
+  // changes bank_ok_i, apart from the gathering of writes below.
   logic [ChanBits-1:0] chan_start_q;
   logic [BankBits-1:0] bank_start_q;
   logic [BankBits-1:0] bank_start_d;
@@ -155,13 +155,37 @@ module mqv_ibm_alloc #(
     end
   end
 
+  // Writes gather in the lowest banks while the banks from CompactFirst up
+  // have been unusable for CompactCycles cycles, as in an active set of one
+  // or two banks. Bank 1 then takes only the writes that bank 0 cannot, and
+  // empties soon after it leaves the set, where a stripe would leave it
+  // holding cells that wait a credit round trip.
+  localparam int unsigned CompactFirst = 2;
+  localparam int unsigned CompactCycles = 8;
+  localparam int unsigned CompactBits = $clog2(CompactCycles + 1);
+
+  logic [CompactBits-1:0] upper_idle_q;
+  logic                   compact;
+
+  assign compact = (upper_idle_q == CompactBits'(CompactCycles));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upper_idle_q <= '0;
+    end else if (bank_ok_i[NumBanks-1:CompactFirst] != '0) begin
+      upper_idle_q <= '0;
+    end else if (!compact) begin
+      upper_idle_q <= upper_idle_q + CompactBits'(1'b1);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chan_start_q <= '0;
       bank_start_q <= '0;
     end else begin
       chan_start_q <= chan_start_q + ChanBits'(1'b1);
-      bank_start_q <= bank_start_d;
+      bank_start_q <= compact ? '0 : bank_start_d;
     end
   end
 

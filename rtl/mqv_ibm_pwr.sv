@@ -10,25 +10,27 @@ module mqv_ibm_pwr
     localparam int unsigned NumChans = Cfg.NumPorts,
     localparam int unsigned NumGroups = Cfg.NumCores,
     localparam int unsigned IdxBits = $clog2(Cfg.IbufCells / Cfg.IbufBanks),
-    localparam int unsigned SetBits = $clog2(NumBanks + 1)
+    localparam int unsigned SetBits = $clog2(NumBanks + 1),
+    localparam int unsigned CreditedBits = $clog2(Cfg.IbufCells + 1)
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
-    input  mqv_pwr_cfg_t                            cfg_i,
-    input  logic                                    slot_start_i,
-    input  logic         [ NumBanks-1:0]            hold_i,
-    input  logic         [ NumBanks-1:0][IdxBits:0] used_i,
-    input  logic         [ NumBanks-1:0]            access_i,
-    input  logic         [ NumBanks-1:0]            write_i,
-    input  logic         [ NumBanks-1:0]            free_i,
-    input  logic         [ NumChans-1:0]            chan_busy_i,
-    input  logic         [NumGroups-1:0]            group_busy_i,
-    output logic         [ NumBanks-1:0]            write_ok_o,
-    output logic         [ NumBanks-1:0]            ram_pd_o,
-    output logic         [ NumBanks-1:0]            bank_en_o,
-    output logic         [  SetBits-1:0]            set_size_o,
-    output logic                                    waking_o,
-    output logic         [ LoadBits-1:0]            load_o
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  mqv_pwr_cfg_t                               cfg_i,
+    input  logic                                       slot_start_i,
+    input  logic         [    NumBanks-1:0]            hold_i,
+    input  logic         [    NumBanks-1:0][IdxBits:0] used_i,
+    input  logic         [    NumBanks-1:0]            access_i,
+    input  logic         [    NumBanks-1:0]            write_i,
+    input  logic         [    NumBanks-1:0]            free_i,
+    input  logic         [    NumChans-1:0]            chan_busy_i,
+    input  logic         [   NumGroups-1:0]            group_busy_i,
+    input  logic         [CreditedBits-1:0]            credited_i,
+    output logic         [    NumBanks-1:0]            write_ok_o,
+    output logic         [    NumBanks-1:0]            ram_pd_o,
+    output logic         [    NumBanks-1:0]            bank_en_o,
+    output logic         [     SetBits-1:0]            set_size_o,
+    output logic                                       waking_o,
+    output logic         [    LoadBits-1:0]            load_o
 );
 
   // ==========================================================================
@@ -70,6 +72,7 @@ module mqv_ibm_pwr
   // ==========================================================================
 
   logic [    SetBits-1:0]                  size_q;
+  logic [   HeldBits-1:0]                  held_set;
   logic [   HeldBits-1:0]                  held;
   logic [   NumBanks-1:0]                  in_set;
   logic [SlotAccBits-1:0]                  slot_acc_q;
@@ -125,7 +128,11 @@ module mqv_ibm_pwr
     end
   end
 
-  assign held = prefix_q[size_prev_q-SetBits'(1)];
+  assign held_set = prefix_q[size_prev_q-SetBits'(1)];
+
+  // Cells that wait for a credit round trip cannot be read before their
+  // grant, so the fill counts at most the credited waiting cells
+  assign held = (32'(credited_i) < 32'(held_set)) ? HeldBits'(credited_i) : held_set;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -352,7 +359,7 @@ module mqv_ibm_pwr
   end
 
   a_held_exact :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) held == held_sum_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_set == held_sum_q);
 
   a_size_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -20,7 +20,8 @@ module mqv_load_mon
     input  logic [     NumVoqs-1:0][CountBits-1:0] voq_credit_i,
     input  logic [Cfg.NumCores-1:0][ HeldBits-1:0] held_i,
     input  logic [Cfg.NumCores-1:0][ OwedBits-1:0] stage_owed_i,
-    output logic [Cfg.NumCores-1:0]                row_o
+    output logic [Cfg.NumCores-1:0]                row_o,
+    output logic [   CountBits-1:0]                credited_o
 );
 
   // ==========================================================================
@@ -110,6 +111,32 @@ module mqv_load_mon
       end
     end
   end
+
+  // Counted cells of all OMs for the bank sleep of the ingress buffer, formed
+  // beside the per-OM sums so both stand for the same sample
+  localparam int unsigned TotalBits = HalfBits + $clog2(NumOms * HalfSums);
+
+  logic [TotalBits-1:0] total;
+  logic [CountBits-1:0] credited_q;
+
+  always_comb begin
+    total = '0;
+    for (int j = 0; j < NumOms; j++) begin
+      for (int h = 0; h < HalfSums; h++) begin
+        total = total + TotalBits'(half_q[j][h]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credited_q <= '0;
+    end else if (phase_i == 2'd3) begin
+      credited_q <= (total > TotalBits'({CountBits{1'b1}})) ? '1 : CountBits'(total);
+    end
+  end
+
+  assign credited_o = credited_q;
 
   // ==========================================================================
   // Hysteresis and header copy

@@ -17,6 +17,7 @@ module tb_mqv_ibm;
   localparam int BankCells = Cfg.IbufCells / Cfg.IbufBanks;
   localparam int IdxBits = $clog2(BankCells);
   localparam int GroupVoqs = NumVoqs / NumGroups;
+  localparam int CreditedBits = $clog2(Cfg.IbufCells + 1);
   localparam int MaxCycles = 400_000;
   // Write wait of a packet's last cell beyond BANK_WAKE, interface section 15.6
   localparam int BurstWaitCycles = 16;
@@ -43,6 +44,7 @@ module tb_mqv_ibm;
   logic         [NumGroups-1:0] deq_ready;
   mqv_deq_req_t [NumGroups-1:0] deq;
   logic         [NumGroups-1:0] group_eligible;
+  logic         [ CreditedBits-1:0] credited;
   logic         [ NumLanes-1:0] tx_valid;
   logic         [ NumLanes-1:0] tx_ready;
   mqv_tx_cell_t [ NumLanes-1:0] tx_cell;
@@ -75,6 +77,7 @@ module tb_mqv_ibm;
       .deq_ready_o (deq_ready),
       .deq_i       (deq),
       .group_eligible_i(group_eligible),
+      .credited_i  (credited),
       .tx_valid_o  (tx_valid),
       .tx_ready_i  (tx_ready),
       .tx_o        (tx_cell),
@@ -207,6 +210,19 @@ module tb_mqv_ibm;
         if (dut.u_voq.count_q[v] != 0) group_eligible[g] = (rd_mode != 0) && rd_groups[g];
       end
     end
+  end
+
+  // The cells that the groups may pick stand for the credited cells, so the
+  // groups held back by rd_groups or rd_mode wait as for a credit
+  always_comb begin
+    int total;
+    total = 0;
+    for (int g = 0; g < NumGroups; g++) begin
+      for (int v = g * GroupVoqs; v < (g + 1) * GroupVoqs; v++) begin
+        if (rd_mode != 0 && rd_groups[g]) total += voq_avail[v];
+      end
+    end
+    credited = CreditedBits'(total);
   end
 
   // Statistics
@@ -938,6 +954,7 @@ module tb_mqv_ibm;
       int fill;
       int demand_now;
       int grown;
+      int fill_held;
 
       if (int'(dut.u_pwr.size_q) != ref_size) begin
         ref_mismatch++;
@@ -969,15 +986,17 @@ module tb_mqv_ibm;
         ref_size   = NumBanks;
         ref_shrink = 0;
       end else if (slot_start) begin
+        // The fill counts no more cells than are credited
+        fill_held = (int'(credited) < ref_held) ? int'(credited) : ref_held;
         grown = ref_size;
-        if (ref_held >= ref_size * fill || rate > 8 * ref_size) grown = ref_size + 1;
+        if (fill_held >= ref_size * fill || rate > 8 * ref_size) grown = ref_size + 1;
         if ((ref_demand + 1) / 2 > grown) grown = (ref_demand + 1) / 2;
         if (size_floor() > grown) grown = size_floor();
         if (grown > NumBanks) grown = NumBanks;
         if (grown > ref_size) begin
           ref_size   = grown;
           ref_shrink = 0;
-        end else if (ref_size > size_floor() && ref_held < (ref_size - 1) * fill - fill / 2 &&
+        end else if (ref_size > size_floor() && fill_held < (ref_size - 1) * fill - fill / 2 &&
                      rate <= 4 * (ref_size - 1) && ref_demand <= 2 * (ref_size - 1)) begin
           ref_shrink++;
           if (ref_shrink >= ((pwr_cfg.bank_hold == 0) ? 1 : int'(pwr_cfg.bank_hold))) begin
@@ -1098,6 +1117,22 @@ module tb_mqv_ibm;
     idle_knobs();
     drain_all("held cells of four groups");
 
+    // Forty cells that wait for credits keep the idle set, and grow it by
+    // fill once they are credited
+    one = new[4];
+    foreach (one[k]) one[k] = (2 * k) * GroupVoqs + 6;
+    fill_one_bank(0, one, 10);
+    repeat (4 * (int'(pwr_cfg.bank_hold) + 4)) @(negedge clk);
+    check(dut.u_pwr.size_q == 1 && bank_en == 8'h01, $sformatf(
+          "forty cells without credit: set %0d, banks awake %b", dut.u_pwr.size_q, bank_en));
+    rd_pct  = 0;
+    rd_mode = 1;
+    repeat (4 * 6) @(negedge clk);
+    check(dut.u_pwr.size_q == 4, $sformatf(
+          "forty credited cells: set %0d, expected 4", dut.u_pwr.size_q));
+    idle_knobs();
+    drain_all("held cells without credit");
+
     // Light traffic
     stats_clear();
     @(negedge clk);
@@ -1214,6 +1249,36 @@ module tb_mqv_ibm;
     pwr_cfg = MqvPwrCfgReset;
   endtask
 
+  // A set of two banks gathers the cells of one channel in bank 0 while no
+  // read meets them there
+  task automatic run_gather();
+    idle_knobs();
+    @(negedge clk);
+    pwr_cfg            = MqvPwrCfgReset;
+    pwr_cfg.bank_sleep = 1'b1;
+    pwr_cfg.bank_min   = 4'd2;
+    repeat (4 * (int'(pwr_cfg.bank_hold) + 2) * NumBanks) @(negedge clk);
+    check(dut.u_pwr.size_q == 2 && bank_en == 8'h03, $sformatf(
+          "gather: set %0d, banks awake %b", dut.u_pwr.size_q, bank_en));
+    for (int k = 0; k < 6; k++) begin
+      while (!writers_idle()) @(negedge clk);
+      wr_voq_one   = voq_of(3 * GroupVoqs + k);
+      wr_voq_mode  = 2;
+      wr_abort_pct = 0;
+      check(new_packet(0, 4), "gather: packet admitted");
+      @(negedge clk);
+    end
+    wr_voq_mode = 0;
+    while (!writers_idle()) @(negedge clk);
+    repeat (4) @(negedge clk);
+    check(dut.bank_used[0] == 24 && dut.bank_used[1] == 0, $sformatf(
+          "gather: %0d cells in bank 0 and %0d in bank 1, expected 24 and 0",
+          dut.bank_used[0], dut.bank_used[1]));
+    idle_knobs();
+    drain_all("gather");
+    pwr_cfg = MqvPwrCfgReset;
+  endtask
+
   // Load measured over 256 slots
   task automatic run_load();
     longint writes;
@@ -1270,6 +1335,7 @@ module tb_mqv_ibm;
     run_reset();
     run_bank_sleep();
     run_burst_idle_set();
+    run_gather();
     run_load();
 
     check(late_cells == 0, $sformatf("%0d cells missed their slot", late_cells));
