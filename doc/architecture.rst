@@ -113,8 +113,11 @@ the drain steps and the read index of each bank are decided for all
 channels or groups side by side. Each bank's free list hands out indices
 from a fill counter first and then from a LIFO chained through the
 descriptor RAM, so no initialisation loop runs after reset. The active bank
-set of bank sleep only restricts the usable banks and holds the rotation
-start.
+set of bank sleep restricts the usable banks. A counter of the cycles in
+which banks 2 to 7 were unusable holds the rotation start at bank 0 once it
+reaches eight, which gathers the writes of a small set in bank 0. The fill
+measure of the power controller is limited by the sum of credited waiting
+cells, which the load monitor forms beside its per-OM sums in phase 3.
 
 The allocator cannot work from the read banks of the cycle before. A write
 planned that way must give way to a new read of its bank, and about a
