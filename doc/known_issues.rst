@@ -111,13 +111,6 @@ make target that measured it.
        section 4). It still runs from a dequeue request through the decode
        and the allocator into the link RAM write data, and from the ports
        through both into ``cell_ready_o``, which has only 40% of the period.
-   * - at 10% uniform load, at most 25% of bank-cycles enabled
-     - 27.27% (``make measure``, run ``uniform 0.1``, commit ``7573faf``),
-       with 62.11% of link-slots asleep, against a target of at least 50%,
-       which is met
-     - cause not found. The same run before the message wake of interface
-       section 15.2 (commit ``f214c5b``) gave 25.04%, and the figure before
-       credits were wired was 20.35%.
    * - above 30% load, no dedicated control cells
      - At 0.3 over the whole run with link sleep on (``make measure``,
        commit ``7573faf``): uniform 526, bursty 26,292, trans-diagonal 785.
@@ -331,11 +324,15 @@ design. None of them fails a test on main.
        and delay a cell further. It was not seen in ``unit_ibm`` or the
        chassis tests. Strict priority can also hold a delayed class-3 cell
        behind class-0 cells that joined after it, which the bound does not
-       cover at high load with bank sleep on. A bank that leaves the active
-       set stays awake while it holds cells, and with credits binding a
-       cell can wait a credit round trip (about 80 slots in the testbench
-       fabric), so the bank-cycle figure of ``chassis_pwr_banks`` is 24.63%
-       against the target of at most 25%, with little margin.
+       cover at high load with bank sleep on. The fill rule counts no more
+       cells than are credited, and a set of one or two banks gathers its
+       writes in bank 0, so the cells that wait for credits pile up in
+       bank 0. Grants that reach many groups in a few slots then ask for
+       reads of bank 0 that the set did not grow for. In
+       ``chassis_pwr_banks`` 155 cells were late, by at most 7 slots against
+       the bound of 10 (commit ``7b6655d``). A bank that leaves the active
+       set stays awake while it holds cells, which can be a credit round
+       trip (about 80 slots in the testbench fabric).
    * - power counters
      - ``BANK_WAIT_CYCLES`` counts the event that ``unit_ibm`` checks
        against the testbench's own count, but no test reads the register

@@ -343,17 +343,22 @@ against that bound instead of the exact slot.
    * - ``unit_ibm``
      - bank sleep on: idle, a held bank, one 8-cell packet read back at one
        request per cycle, cells of four groups held with no group eligible
-       and then with all four eligible, light random traffic, heavy random
+       and then with all four eligible, 40 cells of four groups without
+       credit and then credited, light random traffic, heavy random
        traffic,
        ``BANK_MIN`` 3 with a 3-cycle ``BANK_WAKE``, bank sleep off, 256
-       slots of writes for the measured load, and a burst of all eight
-       channels into the one-bank idle set
+       slots of writes for the measured load, a burst of all eight
+       channels into the one-bank idle set, and six packets of one channel
+       into a two-bank set; the cells of the groups that may pick stand
+       for the credited cells
      - the active set equals a cycle-by-cycle rewrite of the rule of 15.6;
        writes only to awake banks of the set; a bank wakes in exactly
        ``BANK_WAKE`` cycles and sleeps only empty; every cell by its
        deadline; the eight cells of one bank out within eight cycles; held
        cells of groups that are not eligible keep the set at 1, and four
-       eligible groups take it to 2; the set reaches 8 under heavy traffic
+       eligible groups take it to 2; the 40 cells keep the set at 1
+       without credit and take it to 4 once credited; the six packets of
+       one channel all land in bank 0; the set reaches 8 under heavy traffic
        and falls back to 1; the measured
        load equals the writes of the period; cells held while banks wake
        are written in order within the bound, and the wait event matches the
@@ -1603,7 +1608,8 @@ The figures in this section were measured with seed 1 and
 runs and the long tests used the testbench of that commit, except the rerun
 of ``chassis_rst_link_long`` and the small-build runs, which used the
 testbench of commit e90e3bd (its provisioned long outage and the small-build
-measure mode). The RTL is the same in both.
+measure mode). The RTL is the same in both. The power runs of section 10.5
+name their own commits.
 
 10.1 Trans-diagonal target
 --------------------------
@@ -1841,3 +1847,65 @@ trans-diagonal traffic starve ports, which is the failure of
 ``crd_small_bursty`` listed in section 4 of the known issues. It occurs at
 every load measured with bursty and trans-diagonal traffic, and never with
 uniform traffic.
+
+10.5 Power targets
+------------------
+
+The power targets of interface section 15 were measured by ``make measure
+MEASURE_RUNS=uniform:0.1``, which turns bank and link sleep on for 15,000
+warm-up and 35,000 measured slots, and by ``chassis_pwr_banks``, which runs
+3,000 slots with bank sleep alone. The results are given in the table below.
+The late cells are those that departed after the slot of the model with
+credit rules, against the bound of 10 slots of interface section 15.6.
+
+.. list-table:: Power target runs
+   :header-rows: 1
+
+   * - Run
+     - Commit
+     - Bank-cycles enabled (target at most 25%)
+     - Link-slots asleep (target at least 50%)
+     - Late cells
+   * - ``make measure``, ``uniform:0.1``
+     - 49d9aec
+     - 27.28%
+     - 62.15%
+     - 34, at most 6 slots
+   * - ``make measure``, ``uniform:0.1``
+     - 7b6655d
+     - 22.54%
+     - 62.13%
+     - 226, at most 6 slots
+   * - ``chassis_pwr_banks``
+     - 7b6655d
+     - 21.97%
+     - not measured (link sleep off)
+     - 155, at most 7 slots
+
+A trace of every bank and cycle of the eight cores over the measured slots
+of the 49d9aec run split the enabled bank-cycles as given in the table
+below, as shares of all bank-cycles.
+
+.. list-table:: Enabled bank-cycles at uniform 0.1 before the fill limit
+   :header-rows: 1
+
+   * - Bank state
+     - Share
+   * - in the active set, awake
+     - 25.23%
+   * - waking
+     - 0.15%
+   * - outside the set, holding cells
+     - 1.94%
+   * - outside the set, empty, before it sleeps
+     - 0.02%
+
+The set held two banks in 77.8% of the measured slots and three in 12.2%.
+Of 1,283 growths of the set, 991 came from the fill rule alone, because the
+set held 8 to 28 cells that waited for credits. A cell stayed 21.0 slots in
+the buffer on average, 14.6 of them with its VOQ waiting for a credit, 2.3
+before its packet joined and 2.0 with its VOQ credited and its link asleep.
+The 1,431 cells read from a bank after it had left the set stayed 74.1
+slots, 66.8 of them waiting for a credit. The fill therefore now counts no
+more cells than are credited, and a set of one or two banks gathers its
+writes in bank 0 (interface section 15.6).

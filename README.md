@@ -163,7 +163,7 @@ shorter dequeue chain, and have not been measured again.
 | `crd_stall`, one host port stalled for 10,000 slots, commit 47d80c2 | pass; during the stall the other ports receive 99.2 to 101.4% of their bytes | `make test_long` |
 | `chassis_rst_reserve`, ten hot resets of one core, commit 47d80c2 | pass, no cell lost on the fabric | `make test_long` |
 | `chassis_rst_link_long`, a 600-slot outage of one pair, testbench of e90e3bd | pass, 269 cells of the pair lost and counted (scenario needs over 256) | `make test_long` |
-| uniform at 0.1 with bank and link sleep on, with credits, commit 7573faf | 100.000% delivered, 0 out of order, 0 duplicated; 62.11% of link-slots asleep (target at least 50%); 27.27% of bank-cycles enabled (target at most 25%, missed); mean first-stage delay 24.1046 slots against the model's 24.1044; 110,510 dedicated control cells | `make measure` |
+| uniform at 0.1 with bank and link sleep on, with credits, commit 7b6655d | 100.000% delivered, 0 out of order, 0 duplicated; 62.13% of link-slots asleep (target at least 50%); 22.54% of bank-cycles enabled (target at most 25%); 226 cells late, at most 6 slots against the bound of 10; mean first-stage delay 24.1934 slots against the model's 24.1923; 110,562 dedicated control cells | `make measure` |
 | uniform, bursty and trans-diagonal at 0.3 with link sleep on, with credits, commit 7573faf | 100.000% delivered; mean first-stage delay equal to the model's; dedicated control cells over the whole run 526, 26,292 and 785 (target 0 above 0.3, listed); the trans-diagonal run departed 236 cells in another slot than the model's, so trans-diagonal runs now keep link sleep off | `make measure` |
 | one 50,000-slot chassis run | 12 min 20 s wall, three runs at once on an idle 8-core machine | `make measure` |
 | Murphi fabric message model | 2,508,280 states, no error, 75 s | `make model` |
