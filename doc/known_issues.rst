@@ -75,30 +75,41 @@ make target that measured it.
      - Reason
    * - every unit synthesized and timed at 384 MHz with no negative setup
        slack (``make synth``)
-     - On commit ``6e8f07e`` and the later commits of the same RTL that each
-       figure names, ``mqv_ibm`` has -3,024 ps on 68,546 ends, on the chain
-       from a dequeue request through the dequeue decode, the write
-       allocator and the link RAM write address to its forwarding compare
-       (69 cell levels). The restructured ``mqv_ibm`` of commit ``d88712e``
-       has no ``make synth`` figure, because its run did not finish in the
-       time available. ``mqv_regs`` keeps +161 ps on ``5ef0713``, and
-       ``mqv_host_ingress`` +251 ps and ``mqv_arbiter`` +587 ps on
-       ``90a2d0f``, where none of them is reached from the reset port any
-       longer. No path fails in the other units timed on that commit:
-       ``mqv_dispatch`` keeps +31 ps, ``mqv_credit`` +390 ps,
-       ``mqv_pair_seq`` +586 ps, ``mqv_link_tx`` +611 ps and
-       ``mqv_load_mon`` +616 ps. From older commits, ``mqv_link_rx`` has
-       +1,531 ps (``1f76fb3``), ``mqv_reseq`` +704 ps (``fe276aa``) and
-       ``mqv_ecs`` +312 ps (``555ef0e``). ``mqv_ebm`` had -1,135 ps on 363
-       ends on commit ``a90ab74``, on the token refill of its allocator.
+     - ``mqv_ibm`` has -1,227 ps on 45,124 ends on commit ``49d9aec``, the
+       first ``make synth`` run of the unit that finished since the dequeue
+       chain was shortened (-3,024 ps on ``d4d5e18``). Its worst path runs
+       from a dequeue request (``deq_i``) through the dequeue decode and the
+       write allocator into the free-list count, over 54 cell levels. A
+       second restructuring gave each bank a one-cell write buffer and a
+       spare free cell, so that the allocator and ``cell_ready_o`` work from
+       registered bank state, and moved the data selects into one-hot
+       multiplexer instances. Its ``make synth`` run gave -1,053 ps on 4,018
+       ends (527,758 cells, 30,230 flops, 384 macros), on the path from
+       ``deq_i`` through the dequeue decode into the write enables of the 32
+       cell RAM macros of a bank, a net of 39 pins that the per-module
+       synthesis leaves unbuffered. It cost 15,440 flops, let a bank take a
+       new cell only every second cycle, and moved one cell of
+       ``chassis_pwr_banks`` 12 slots past the model against the bound of
+       10, with the cause not found, so it was not taken into the design.
+       After these two attempts the unit's timing is listed here.
+       ``mqv_regs`` keeps +161 ps on ``5ef0713``, and ``mqv_host_ingress``
+       +251 ps and ``mqv_arbiter`` +587 ps on ``90a2d0f``, where none of
+       them is reached from the reset port any longer. No path fails in the
+       other units timed on ``6e8f07e``: ``mqv_dispatch`` keeps +31 ps,
+       ``mqv_credit`` +390 ps, ``mqv_pair_seq`` +586 ps, ``mqv_link_tx``
+       +611 ps and ``mqv_load_mon`` +616 ps. ``mqv_link_rx`` has +1,531 ps
+       (``1f76fb3``) and ``mqv_ecs`` +312 ps (``555ef0e``). ``mqv_reseq``
+       had -601 ps on ``49d9aec`` in its entry ages and has +106 ps with
+       the age rows registered (``2f1a0fa``). ``mqv_ebm`` had -1,135 ps on
+       363 ends on commit ``a90ab74``, on the token refill of its allocator.
        With the refill restructured (commit ``9e4a7cb``) it has 948,349
        cells, 99,133 flops and 192 macros and no failing path, with +73.5 ps
        on the path from the allocator's bank write select to ``out_free_o``
-       (``doc/architecture.rst`` section 4). The whole ``mqv_core`` was
-       started at the session's start and stopped after 61 minutes in its
-       technology mapping at 9.8 GB, when the machine ran out of memory with
-       four unit syntheses and the simulation builds beside it, so the core
-       has no figure.
+       (``doc/architecture.rst`` section 4). The link units since their
+       clock gates, the load monitor since its credited-cell sum and the
+       whole ``mqv_core`` have not been synthesized. The core was last
+       stopped after 61 minutes in its technology mapping at 9.8 GB, when
+       the machine ran out of memory.
      - The dispatcher's worst path runs from a staging availability bit through
        the staging pick's class priority and DRR search into the VOQ counts
        of the join bins, over 53 cell levels, so layout will likely take its
