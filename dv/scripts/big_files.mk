@@ -18,6 +18,11 @@ ifneq ($(BIG_SEQUENCE),)
 BIG_OBJS += $(patsubst %.cpp,%.o,$(shell grep -l -E \
               '^(void|VlCoroutine) [A-Za-z0-9_]+___eval_initial__[A-Za-z0-9_]*Vtiming' *.cpp))
 endif
+
+# With ALL_SLOW set, every file, which is how a mutant row builds
+ifneq ($(ALL_SLOW),)
+BIG_OBJS += $(patsubst ./%.cpp,%.o,$(shell find . -maxdepth 1 -name '*.cpp'))
+endif
 BIG_OBJS := $(sort $(BIG_OBJS))
 
 $(BIG_OBJS): $(VK_PCH_H).slow.gch

@@ -69,6 +69,9 @@ BUILD_TIMEOUT = 3600
 PROOF_TIMEOUT = 3600
 PROOF_JOBS = 4
 
+# Make file that puts every recompiled file at the level of the slow files
+SLOW_FILES = "dv/scripts/big_files.mk"
+
 
 # ============================================================================
 # Table and lists
@@ -584,8 +587,12 @@ class Runner:
                                    None))
                 return
 
-            # Rows verilate on one thread and run make themselves, at the unit's own levels
+            # Rows verilate on one thread and run make themselves. The few files
+            # that a row recompiles are built at -O0, because the row's test
+            # stops at its first failed check and runs little of their code.
             make_vars = [args[i + 1] for i, a in enumerate(args) if a == "-MAKEFLAGS"]
+            slow = "--file=" + os.path.join(self.repo, SLOW_FILES)
+            make_vars += ([] if slow in make_vars else [slow]) + ["ALL_SLOW=1"]
             args[args.index("--Mdir") + 1] = os.path.join("build", "unit", target)
             at = args.index("--binary")
             args[at:at + 1] = ["--cc", "--exe", "--main", "--timing"]
