@@ -12,11 +12,13 @@ RTL_F     := rtl/mqv_core.f
 TOP       := mqv_core
 UNITS     := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 
-# Generated C++ is built at -O2 for the chassis core, where the run time goes,
-# and at -O1 elsewhere, because test sequences become very large coroutines
-# that gcc builds slowly at -O2 (Verilator's default is -Os). Functions are
-# split small because gcc's time grows faster than linearly with their size.
+# Generated C++ is built at -O1 (Verilator's default is -Os) and Verilator's
+# runtime library at -O2. On the chassis core, gcc takes about a quarter less
+# time at -O1 than at -O2, and the chassis tests run within 1% of their time
+# at -O2. Functions are split small because gcc's time grows faster than
+# linearly with their size.
 RTL_OPT   ?= -O2
+CORE_OPT  ?= -O1
 TB_OPT    ?= -O1
 VL_FLAGS  := --timing --assert --x-assign unique --x-initial unique \
              -Wno-fatal -Wno-lint -Wno-style -Irtl --output-split-cfuncs 2000
@@ -30,7 +32,7 @@ SUB_JOBS   = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS))
 
 # The chassis verilates one core once, through a parameterless wrapper, and
 # shares it among the eight instances. The core and the testbench are then
-# built apart, each at its own optimisation level.
+# built apart, each with its own precompiled headers.
 CHASSIS_FLAGS := --cc --exe --main --hierarchical dv/tb/mqv_tb_core_wrap.vlt
 CORE_WRAP     := Vmqv_tb_core_wrap
 
@@ -105,7 +107,7 @@ $(BUILD)/chassis/sim $(BUILD)/chassis_small/sim: $(BUILD)/%/sim: $(wildcard rtl/
 	{ $(VERILATOR) $(VL_FLAGS) $(CHASSIS_FLAGS) $(CHASSIS_DEFS_$*) --top-module tb_mqv_chassis \
 	    -f $(RTL_F) -f dv/tb/tb.f --Mdir $(BUILD)/$* -o sim \
 	  && $(MAKE) -C $(BUILD)/$*/$(CORE_WRAP) -f $(CORE_WRAP).mk $(SUB_JOBS) \
-	       VM_PREFIX=$(CORE_WRAP) OPT_FAST=$(RTL_OPT) OPT_GLOBAL=$(RTL_OPT) \
+	       VM_PREFIX=$(CORE_WRAP) OPT_FAST=$(CORE_OPT) OPT_GLOBAL=$(RTL_OPT) \
 	  && $(MAKE) -C $(BUILD)/$* -f Vtb_mqv_chassis.mk $(BIG_FILES) $(SUB_JOBS) \
 	       OPT_FAST=$(TB_OPT) OPT_GLOBAL=$(RTL_OPT); } >$(BUILD)/$*.build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/$*.build.log; exit 1; }; $(call cpu_record,build_$*)
@@ -152,10 +154,17 @@ mutants: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/sim)
 # ============================================================================
 
 # Run under make -j, so that the builds, the tests and the mutant rows share
-# one pool. Make starts the prerequisites in the order given, so the chassis
-# builds, the longest chain, go first. Mutants do not wait for the unit
-# tests, so that a failed unit test still leaves every mutant row to run.
+# one pool. Mutants do not wait for the unit tests, so that a failed unit
+# test still leaves every mutant row to run.
 ci: test_chassis test_small lint elab test_unit mutants
+
+# The chassis build and its tests are the longest chain. Make queues jobs
+# that find no free slot in the order they became ready, so the unit builds
+# wait for the chassis build, or the chassis tests would queue behind all of
+# them. Lint and elaboration run beside the chassis build.
+ifneq ($(filter ci,$(MAKECMDGOALS)),)
+$(foreach u,$(UNITS),$(BUILD)/unit/$(u)/sim) $(BUILD)/model/sim: | $(BUILD)/chassis/sim
+endif
 
 # ============================================================================
 # Outside CI

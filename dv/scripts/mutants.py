@@ -5,6 +5,8 @@
 import argparse
 import concurrent.futures
 import hashlib
+import heapq
+import itertools
 import os
 import re
 import shlex
@@ -284,6 +286,7 @@ class Jobserver:
 
     Under make -j the tokens come from make's own pool. The slot that make gave
     this script counts as one more token, so that no core waits for a row.
+    Waiting callers are served by rank, so that the longest rows start first.
     """
 
     OWN = b"own"
@@ -305,16 +308,23 @@ class Jobserver:
         if not inherited:
             os.write(self.fd, b"+" * jobs)
         self.makeflags = "-j%d --jobserver-auth=fifo:%s" % (jobs, self.path)
+        self.waiting = []
+        self.waiting_lock = threading.Lock()
+        self.tickets = itertools.count()
 
-    def acquire(self):
-        if self.own is None:
-            return os.read(self.fd, 1)
+    def acquire(self, rank=0):
+        # Only the caller at the head of the queue takes a token
+        entry = (rank, next(self.tickets))
+        with self.waiting_lock:
+            heapq.heappush(self.waiting, entry)
         while True:
-            if self.own.acquire(blocking=False):
-                return self.OWN
-            token = self.try_acquire()
-            if token:
-                return token
+            with self.waiting_lock:
+                if self.waiting[0] == entry:
+                    token = self.OWN if self.own is not None and self.own.acquire(
+                        blocking=False) else self.try_acquire()
+                    if token:
+                        heapq.heappop(self.waiting)
+                        return token
             time.sleep(0.2)
 
     def try_acquire(self):
@@ -557,7 +567,7 @@ class Runner:
         """Run one unit testbench as make unit built it; a failure stops its rows."""
         future = self.bases[target]
         entry = self.tests[test]
-        token = self.jobserver.acquire()
+        token = self.jobserver.acquire(-1)
         try:
             source = os.path.abspath(os.path.join(self.args.build, "unit", target))
             args = verilator_args(source) if os.path.isdir(source) else None
@@ -614,17 +624,17 @@ class Runner:
             self.jobserver.release(token)
 
     # One row
-    def run_row(self, row):
+    def run_row(self, row, rank):
         start = time.time()
         try:
-            outcome, note, cpu = self.mutate_and_test(row)
+            outcome, note, cpu = self.mutate_and_test(row, rank)
         except Exception as error:  # a row that cannot finish fails the run
             outcome, note, cpu = "error", repr(error), 0.0
         print("%s done: %s in %.0f s, %.0f s CPU  %s" % (row["id"], outcome, time.time() - start,
                                                         cpu, note), flush=True)
         return outcome, note, time.time() - start, cpu
 
-    def mutate_and_test(self, row):
+    def mutate_and_test(self, row, rank):
         number = locate(row, self.repo)
         if number is None:
             return "line gone", "", 0.0
@@ -636,7 +646,7 @@ class Runner:
         if row["id"] in self.proofs:
             # A proof solves its partitions on up to four jobs, taking only free
             # slots, and proofs together leave at least half the slots to the rows
-            tokens = [self.jobserver.acquire()]
+            tokens = [self.jobserver.acquire(rank)]
             while len(tokens) < PROOF_JOBS and self.proof_slots < self.args.jobs // 2:
                 token = self.jobserver.try_acquire()
                 if not token:
@@ -655,7 +665,7 @@ class Runner:
             base_mdir, args, limit, make_vars = self.bases[entry["target"]].result()
             if base_mdir is None:
                 return "error", limit, 0.0
-            token = self.jobserver.acquire()
+            token = self.jobserver.acquire(rank)
             try:
                 work = os.path.join(self.root, row["id"])
                 log = os.path.join(self.root, row["id"] + ".log")
@@ -770,12 +780,14 @@ class Runner:
             self.start_base(name)
         proofs = [row for row in order if row["id"] in self.proofs]
         workers = self.args.jobs + len(needed) + len(proofs)
+        rank = {row["id"]: i for i, row in enumerate(order)}
         with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-            futures = {row["id"]: pool.submit(self.run_row, row) for row in proofs}
+            futures = {row["id"]: pool.submit(self.run_row, row, rank[row["id"]])
+                       for row in proofs}
             for name, test in needed.items():
                 pool.submit(self.run_base, name, test)
-            futures.update({row["id"]: pool.submit(self.run_row, row) for row in order
-                            if row["id"] not in futures})
+            futures.update({row["id"]: pool.submit(self.run_row, row, rank[row["id"]])
+                            for row in order if row["id"] not in futures})
             results = {row["id"]: futures[row["id"]].result() for row in rows}
         self.jobserver.close()
         return results
