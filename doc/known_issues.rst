@@ -148,28 +148,19 @@ make target that measured it.
        either deadlock reassembly or let a port hold space it does not own
        (interface section 15.9).
    * - ``.ci/run`` in under 15 minutes, and under an hour on two cores
-     - 25 min 0 s on a clean clone of commit ``4ed40cc`` on an 8-core
-       machine that also ran four measurement runs and one synthesis, with
-       7,620 s of processor time, which gives at least 64 minutes on two
-       cores (``.ci/run``)
-     - Most of the time is gcc on generated C++ and the chassis tests,
-       whose run time is mostly the core built at ``-O2``. The last
-       ``.ci/run`` on a clean clone before these changes, of the credit and
-       restart integration (``6642aaf``), took 40 min 53 s on eight cores,
-       with about 7,560 s of processor time, which gives over an hour on
-       two cores. Building the test
-       sequences of the egress buffer and dispatcher units at ``-O0``, and
-       verilating the egress buffer unit without DFG, take an estimated
-       900 to 1,500 s of processor time off that (``make unit``, ``make
-       mutants``, ``doc/test_plan.rst`` section 9.3.1). A two-core run is
-       then estimated at 50 to 55 minutes (up to 62). A run under
-       ``taskset -c 0,1`` on a clean clone of ``86730a9`` had finished
-       every build and 23 of the 52 chassis tests after 27 minutes and was
-       in the mutant rows at 31 minutes, when it was stopped with the
-       session that ran it, so no two-core figure exists.
-       The two chassis builds, the chassis tests and the mutant rows that
-       recompile much of the link or the egress buffer unit remain the
-       largest costs (section 5).
+     - 72 min 3 s on two cores (``taskset -c 0,1``) on a clean clone of
+       commit ``49d9aec``, with 7,121 s of processor time, and 25 min 0 s on
+       eight cores on a clean clone of ``4ed40cc`` (``.ci/run``)
+     - Even with no idle core the two-core run needs 59 min 21 s, and the
+       cores were idle for 1,525 s. The chassis cores are now built at
+       ``-O1``, the files that a mutant row recompiles at ``-O0``, the unit
+       builds wait for the chassis build in CI and the mutant rows start
+       in a fixed order. From single-step measurements these take about
+       270 s of processor time off, for an estimated 57 min without idle
+       time (``doc/test_plan.rst`` section 9.3.1). No two-core run of these
+       changes has been made. The chassis tests (2,176 s), the mutant rows
+       (2,145 s), the unit builds (1,496 s) and the two chassis builds
+       (1,004 s) remain the largest costs (section 5).
 
 3 Weaknesses found by tests, probes and review
 ==============================================
@@ -497,9 +488,8 @@ allows. They are listed below.
        less 240 is then at most 16,143, so the bound is never passed. eqy
        cannot show this without an invariant over every deficit register.
 
-The last full run of ``make mutants`` used 4,618 s of processor time with a
-cold compiler cache on the loaded build machine, about ten minutes at eight
-jobs and the largest single cost of a CI run. The costs below remain.
+In the two-core ``.ci/run`` of commit ``49d9aec`` the 41 rows took 2,145 s of
+processor time, about as much as the chassis tests. The costs below remain.
 ``doc/test_plan.rst`` section 9.3 gives the processor time of every CI step.
 
 .. list-table:: Mutant run costs
@@ -512,15 +502,17 @@ jobs and the largest single cost of a CI run. The costs below remain.
      - About 40 of the 100 generated C++ files are recompiled, because each
        of the 64 TX instances of the link testbench carries the changed
        line (44 of 110 files for M14, 62 for M18), and M17 changes a class
-       header. A row takes 120 to 290 s of processor time, 1,200 s in all.
+       header. In the two-core run the six rows took 44 to 133 s of
+       processor time each, 545 s in all.
        Verilated with ``-fno-inline`` and ``-fno-dfg``, M14 changes 5 of
        131 files and M18 32, but ``unit_link`` then fails from cycle 0
        (core 1 link 0 active in reset), so the options are not used. Which
        of the two changes the outcome was not found.
    * - egress buffer (M25, M26)
      - Each row changes a class header, so the whole unit is recompiled.
-       With the test sequence at ``-O0`` the rows take 350 and 324 s of
-       processor time, where each took about 620 s before. The unit is
+       In the two-core run the rows took 347 and 366 s of processor time,
+       where each took about 620 s before the test sequence was built at
+       ``-O0``. The unit is
        verilated with ``-fno-dfg``, which keeps M24 to 5 changed files
        (33 s of processor time).
    * - dispatcher and arbiter

@@ -1098,11 +1098,17 @@ Unit testbenches are built with one object file per generated C++ file. A
 row copies its unit build, with the precompiled headers linked rather than
 copied, verilates the mutated tree on one thread and gives every generated
 file that came out unchanged its old time stamp. Make then recompiles only
-the files that the mutant changed, often one to ten, and relinks. All rows
-share one make jobserver of ``JOBS`` slots. Under ``make ci`` that is the job
-pool of the calling make, and the slot that make gave the script counts as
-one more. The eqy proofs start first and take up to four free slots each,
-but never more than half of them together. The C++ compiler runs through
+the files that the mutant changed, often one to ten, and relinks. A row
+builds those files at ``-O0`` with the slow files' precompiled header
+(``ALL_SLOW`` in ``dv/scripts/big_files.mk``), because its test stops at the
+first failed check and runs little of their code. All rows share one make
+jobserver of ``JOBS`` slots. Under ``make ci`` that is the job pool of the
+calling make, and the slot that make gave the script counts as one more.
+Waiting rows take free slots in a fixed order, with the units of the most
+generated code first, so that the egress buffer rows, which recompile their
+whole unit, do not end the run. The eqy proofs start first and take up to
+four free slots each, but never more than half of them together. The C++
+compiler runs through
 ccache when it is installed. On a fresh clone it serves only the runtime
 library of Verilator, which every build compiles with the same flags, so
 each unit build after the first takes three objects from the cache.
@@ -1185,10 +1191,12 @@ built as on commit ``aef6bc7``, which decided the list.
      - 1 to 5
      - 0.2 to 7.6 s
 
-``.ci/run`` runs ``make ci``, which starts the steps in this order: the
-chassis build and its tests, the small chassis build and its tests, lint,
-elaboration, the unit builds and unit tests, and the mutant rows. The test
-script and the mutant script take their slots from the same job pool, so a
+``.ci/run`` runs ``make ci``. The chassis build starts first, with lint and
+elaboration beside it, and the unit builds wait for it. Make queues a job
+that finds no free slot behind every job that became ready before it, so
+without that wait the chassis tests, the longest chain, would start only
+after the last unit build. The small chassis build, the unit builds, the
+chassis and unit tests and the mutant rows then share one job pool, so a
 core is idle only when no step has work ready. The mutant script does not
 wait for the unit tests. Where ``make test`` has not yet logged a pass of a
 unit's test, the script runs the unmutated test itself (4 s of processor
@@ -1198,123 +1206,130 @@ rows.
 9.3.1 Processor time of each step
 .................................
 
-The table below gives the processor time (user and system) of the CI steps
-before and after the changes above. Each step was run on its own with
-``JOBS=3`` under ``nice``, with an empty private compiler cache, on the
-shared eight-core machine at a load average of 26 to 36, so wall times are
-not given. "Before" is commit ``aef6bc7`` and "after" is commit
-``6851a0b``. Figures marked "earlier" come from the previous revision of
-this section (``JOBS=2``, load 30 to 46) and from ``doc/known_issues.rst``
-section 5, and were not taken again. A unit build's "before" figure is
-Verilator's own report plus a cold ``make`` of its generated C++, and the
-unit tests were timed on the build of that commit.
+The table below gives the processor time (user and system) of each CI step
+in a two-core ``.ci/run`` of commit ``49d9aec`` on a clean clone, pinned to
+two cores with ``taskset -c 0,1``, while the other six cores carried other
+builds and a synthesis. The run took 4,323 s (72 min 3 s) and 7,121 s of
+processor time, so even without idle cores it could not have finished in
+less than 59 min 21 s.
 
-.. list-table:: Processor time of the CI steps
+.. list-table:: Processor time of the CI steps, two-core run of 49d9aec
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Step
+     - Processor time
+     - Make target
+   * - chassis tests (48, kind ``chassis``)
+     - 2,176 s
+     - ``make test_chassis``
+   * - mutant rows (41, two of them eqy proofs)
+     - 2,145 s
+     - ``make mutants``
+   * - chassis build
+     - 617 s
+     - ``make chassis``
+   * - small chassis build
+     - 387 s
+     - ``make chassis_small``
+   * - unit builds, 14 units and the model self-test
+     - 1,496 s (ebm 364, dispatch 200, link 176, clkgate 140, arbiter 107,
+       ecs 97, regs 78, reseq 75, ibm 58, ingress 42, credit 34, model 32,
+       segmenter 15, restart 13, link_pm 4)
+     - ``make unit``
+   * - elaboration
+     - 143 s
+     - ``make elab``
+   * - small chassis tests (4)
+     - 122 s
+     - ``make test_small``
+   * - unit tests and model self-test
+     - 65 s
+     - ``make test_unit``
+   * - lint
+     - 28 s
+     - ``make lint``
+
+The two cores were idle for 1,525 s of the 8,646 s available. The time
+stamps of the step and test logs show two faults of the schedule. The
+chassis build ended after 14 min 40 s, but the chassis tests, the longest
+chain, started 11 min 54 s later, because make had queued every unit build
+ahead of them. The mutant rows took free slots in no fixed order, so the
+egress buffer rows M23 to M26 and the proof of M31 waited 18 to 30 min for a
+slot and ran last, and for the final 6 min 23 s only mutant rows were left.
+The wait of the unit builds for the chassis build and the fixed order of
+the rows (section 9.3) change both. How much idle time they save, and where
+the rest of it went, was not measured.
+
+The changes to the build levels were measured step by step with
+``taskset -c 2-7`` on the same machine, at a load average of 25 to 40, with
+an empty private compiler cache and ``JOBS=2``. Before and after were taken
+the same way, so the pairs compare, but they are higher than the figures of
+the two-core run above. The table below gives them.
+
+.. list-table:: Measured effect of each change
    :header-rows: 1
    :widths: 34 22 22 22
 
-   * - Step
+   * - Change and step
      - Before
      - After
-     - Make target
-   * - lint
-     - 49 s
-     - unchanged
-     - ``make lint``
-   * - elaboration
-     - 219 s, of which 84 s in ``check`` and 60 s in ``opt_clean``
-     - unchanged
-     - ``make elab``
-   * - chassis build, Verilator, core at ``-O2``, testbench at ``-O1``,
-       sequence at ``-O0``
-     - earlier 135, 485, 282 and 45 s
-     - sequence file 25 s with the slow files' precompiled header (gcc
-       alone), the rest not run
-     - ``make chassis``
-   * - small chassis build
-     - earlier the same less the cached testbench files
-     - not run
-     - ``make chassis_small``
-   * - unit build of ebm
-     - 687 s
-     - 340 s
-     - ``make unit``
-   * - unit build of dispatch
-     - 323 s
-     - 190 s
-     - ``make unit``
-   * - unit build of arbiter
-     - 114 s
-     - unchanged
-     - ``make unit``
-   * - other unit builds
-     - earlier clkgate 258, credit 45, ingress 84, link 355, link_pm 10,
-       regs 178, reseq 130 and segmenter 27 s
-     - unchanged
-     - ``make unit``
-   * - ``unit_ebm``
-     - 2.7 s
-     - 16 s
-     - ``make test``
-   * - ``unit_dispatch``
-     - 6.2 s
-     - 8 s
-     - ``make test``
-   * - the other 12 unit tests and the model self-test
-     - 48 s in all
-     - unchanged
-     - ``make test``
-   * - mutant row M24
-     - earlier about 620 s
-     - 33 s
-     - ``make mutants``
-   * - mutant row M25
-     - earlier about 620 s
-     - 350 s
-     - ``make mutants``
-   * - mutant row M26
-     - earlier about 620 s
-     - 324 s
-     - ``make mutants``
-   * - mutant rows M10 and M12
-     - earlier 20 to 35 s of Verilator each
-     - 33 and 43 s
-     - ``make mutants``
+     - Result
+   * - core of the chassis build at ``-O1``, gcc on the core
+     - 281 s
+     - 211 s
+     - ``chassis_latency``, ``chassis_dis_td30``, ``chassis_rst_quiet``
+       and ``chassis_pwr_banks`` give the counts of the two-core run
+   * - core of the small chassis build at ``-O1``, gcc on the core
+     - 276 s
+     - 206 s
+     - see the next row
+   * - the 4 small chassis tests on the core at ``-O1``
+     - 144.8 s
+     - 145.8 s
+     - same counts as the two-core run
+   * - mutant rows at ``-O0``, M14 and M18
+     - 112 and 136 s
+     - 100 and 119 s
+     - both killed by the same check
 
-The rows of the egress buffer unit still pass as killed, and so do M10 and
-M12. The egress buffer sequence runs slower at ``-O0`` (16 s against 2.7 s
-for ``unit_ebm``), which costs about 13 s in each run of the unit's test.
+Candidates that were measured and not kept are listed below.
 
-The two-core wall time of ``make ci`` was estimated from these figures and
-from the last ``.ci/run`` on a clean clone of commit ``aef6bc7``, which
-took 40 min 53 s on eight cores of the loaded machine, with about 7,020 s
-of user and 540 s of system time. Because every step draws from one pool,
-both cores stay busy while two jobs are ready, so a run takes at least half
-the total processor time and at most that plus half the longest chain of
-dependent jobs. The longest chain is the chassis build and its longest
-test: 135 s of Verilator, half of 485 s for the core and of 327 s for the
-testbench, and up to 220 s for a chassis test, about 13 minutes in all.
+.. list-table:: Candidates not kept
+   :header-rows: 1
+   :widths: 34 66
 
-The changes save 347 s on the egress buffer unit build, 133 s on the
-dispatcher unit build, 587 s on M24, 270 s on M25 and 296 s on M26, 1,633 s
-in all, and the slower sequences add about 100 s over the unit tests, the
-unmutated runs and the rows of the two units. These figures were taken at a
-load of 26 to 36. The same method put the whole run at 12,000 to 12,800 s
-of processor time, against the 7,560 s of the CI run, so in that run's terms
-the net saving lies between 900 and 1,500 s. The total then comes to 6,000
-to 6,600 s, which gives an estimated 50 to 55 minutes on two cores, or up
-to 62 minutes if the chassis chain ends last. A run under ``taskset -c
-0,1`` on a clean clone of commit ``86730a9`` (``.ci/run``), started at a
-load of 2 to 11, had finished lint, elaboration, every build, the unit
-tests and 23 of the 52 chassis tests after 27 minutes, and had begun the
-mutant rows. Its builds, lint and elaboration took 2,135 s of processor
-time (chassis 487 s, small chassis 323 s, the 14 unit builds 1,117 s,
-``build_unit_ebm`` 282 s), far below the loaded figures above. The run had
-not ended when this section was written, so a two-core run under an hour is
-estimated and not shown. The remaining cost is the chassis tests (about
-3,400 s by the same method, mostly the core at ``-O2``), the two chassis
-builds, the other mutant rows (the link rows about 1,200 s) and the other
-unit builds.
+   * - Candidate
+     - Finding
+   * - whole unit build at ``-O0``
+     - The link unit build fell from 220 to 170 s, but ``unit_link`` rose
+       from 10 to 71 s, and every unmutated run and surviving row pays that.
+   * - chassis core without ``-fPIC``
+     - gcc took 270 s against 281 s, but ``chassis_uniform`` ran 33.2 s
+       against 31.2 s.
+   * - testbench functions not inlined (``-fno-inline-funcs``)
+     - Verilator rejects the egress buffer testbench (``IMPURE``), because
+       its tasks write module variables.
+   * - one Verilator output for both chassis builds, or a plusarg
+     - Not possible without a change to the design. ``EbufCells`` is a
+       parameter of the core that sizes the egress buffer RAMs, so the two
+       cores are different code.
+   * - ccache in depend mode
+     - Within the noise of the measurement on eight link unit files.
+
+The hot files of the core were located with ``perf`` on ``chassis_latency``.
+The core takes 81% of the run time and the testbench 13%, and the time is
+spread over all but about 10% of the core's generated code, so no class of
+core files can be built at a lower level than the rest.
+
+From the two-core run and the pairs above, the changes take about 70 s off
+each chassis build and about 10% off the mutant rows that recompile many
+files, and add about 1% to the chassis tests. That gives about 6,850 s of
+processor time, or at least 57 min on two cores. A two-core ``.ci/run`` on
+a clean clone with these changes has not been run here, so a run under an
+hour is estimated and not shown. The remaining costs are the chassis tests,
+mostly the core, the two chassis builds, the unit builds and the rows of the
+link and egress buffer units (``doc/known_issues.rst`` section 5).
 
 9.4 Results
 -----------
