@@ -95,11 +95,21 @@ $(BUILD)/unit/%/sim: dv/unit/%/files.f $$(wildcard dv/unit/$$*/*.sv) $(wildcard 
 CHASSIS_DEFS_chassis       :=
 CHASSIS_DEFS_chassis_small := +define+MQV_TB_SMALL_EBUF
 
-# The two builds differ in the core and in two testbench files, so in CI the
-# small one follows the full one and takes the other testbench objects from
-# the cache.
+# In CI the chassis build runs first, in a make of its own, and the other
+# builds wait for it. The chassis tests are the longest chain, and make
+# queues a job that finds no free slot behind every job that became ready
+# before it, so they would otherwise start after the last unit build. The
+# small build then takes the testbench objects that the two builds share
+# from the cache. A failed chassis build leaves no binary, so the chassis
+# tests fail while the other steps still run.
 ifneq ($(filter ci,$(MAKECMDGOALS)),)
-$(BUILD)/chassis_small/sim: | $(BUILD)/chassis/sim
+CHASSIS_GOAL := chassis_first
+.PHONY: chassis_first
+chassis_first:
+	+$(MAKE) --no-print-directory $(BUILD)/chassis/sim || rm -f $(BUILD)/chassis/sim
+$(BUILD)/chassis_small/sim $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/sim) $(BUILD)/model/sim: | chassis_first
+else
+CHASSIS_GOAL := chassis
 endif
 
 $(BUILD)/chassis/sim $(BUILD)/chassis_small/sim: $(BUILD)/%/sim: $(wildcard rtl/*.sv rtl/*.f dv/tb/* dv/model/*)
@@ -128,7 +138,7 @@ test: unit chassis chassis_small
 	dv/scripts/run_tests.sh $(BUILD)
 
 # One kind of test each
-test_chassis: chassis
+test_chassis: $(CHASSIS_GOAL)
 	@mkdir -p $(CPU_DIR)
 	TEST_KINDS=chassis dv/scripts/run_tests.sh $(BUILD); rc=$$?; $(call cpu_record,test_chassis); exit $$rc
 
@@ -157,14 +167,6 @@ mutants: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/sim)
 # one pool. Mutants do not wait for the unit tests, so that a failed unit
 # test still leaves every mutant row to run.
 ci: test_chassis test_small lint elab test_unit mutants
-
-# The chassis build and its tests are the longest chain. Make queues jobs
-# that find no free slot in the order they became ready, so the unit builds
-# wait for the chassis build, or the chassis tests would queue behind all of
-# them. Lint and elaboration run beside the chassis build.
-ifneq ($(filter ci,$(MAKECMDGOALS)),)
-$(foreach u,$(UNITS),$(BUILD)/unit/$(u)/sim) $(BUILD)/model/sim: | $(BUILD)/chassis/sim
-endif
 
 # ============================================================================
 # Outside CI

@@ -1191,11 +1191,13 @@ built as on commit ``aef6bc7``, which decided the list.
      - 1 to 5
      - 0.2 to 7.6 s
 
-``.ci/run`` runs ``make ci``. The chassis build starts first, with lint and
-elaboration beside it, and the unit builds wait for it. Make queues a job
-that finds no free slot behind every job that became ready before it, so
-without that wait the chassis tests, the longest chain, would start only
-after the last unit build. The small chassis build, the unit builds, the
+``.ci/run`` runs ``make ci``. The chassis build starts first, in a make of
+its own with lint and elaboration beside it, and the other builds wait for
+it. Make queues a job that finds no free slot behind every job that became
+ready before it, so without that wait the chassis tests, the longest chain,
+would start only after the last unit build. A failed chassis build leaves
+no binary, so the chassis tests fail and every other step still runs. The
+small chassis build, the unit builds, the
 chassis and unit tests and the mutant rows then share one job pool, so a
 core is idle only when no step has work ready. The mutant script does not
 wait for the unit tests. Where ``make test`` has not yet logged a pass of a
