@@ -1282,6 +1282,10 @@ the two-core run above. The table below gives them.
      - 211 s
      - ``chassis_latency``, ``chassis_dis_td30``, ``chassis_rst_quiet``
        and ``chassis_pwr_banks`` give the counts of the two-core run
+   * - ``chassis_latency`` and ``chassis_dis_td30`` on the core at ``-O1``
+     - 34.5 and 36.2 s
+     - 34.7 and 35.3 s
+     - same counts as the two-core run
    * - core of the small chassis build at ``-O1``, gcc on the core
      - 276 s
      - 206 s
@@ -1294,6 +1298,10 @@ the two-core run above. The table below gives them.
      - 112 and 136 s
      - 100 and 119 s
      - both killed by the same check
+   * - rows in rank order, M15, M28, M29 and M46
+     - 44, 13, 11 and 15 s
+     - 45, 16, 25 and 24 s
+     - all killed, as in the two-core run
 
 Candidates that were measured and not kept are listed below.
 
