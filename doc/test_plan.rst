@@ -1299,7 +1299,7 @@ the two-core run above. The table below gives them.
      - 100 and 119 s
      - both killed by the same check
    * - rows in rank order, M15, M28, M29 and M46
-     - 44, 13, 11 and 15 s
+     - 44, 13, 11 and 15 s in the two-core run
      - 45, 16, 25 and 24 s
      - all killed, as in the two-core run
 
