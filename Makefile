@@ -75,8 +75,11 @@ elab:
 # Unit builds keep one object per generated file, so that a mutant
 # recompiles only the files it changes. The egress buffer unit is verilated
 # without the DFG pass, because it adds and drops class members there for a
-# one-line change, and a changed class header recompiles the whole unit.
-UNIT_FLAGS_ebm := -fno-dfg
+# one-line change, and a changed class header recompiles the whole unit. Its
+# files are three times the default size, because every file loads an 80 MB
+# precompiled header, and its test sequence needs over a hundred files at
+# the default size.
+UNIT_FLAGS_ebm := -fno-dfg --output-split 60000
 
 # Units whose test sequence is built at -O0 (dv/scripts/big_files.mk),
 # because it is most of their code and little of their run time

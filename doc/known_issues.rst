@@ -153,11 +153,11 @@ make target that measured it.
        eight cores on a clean clone of ``4ed40cc`` (``.ci/run``)
      - Even with no idle core the two-core run needs 59 min 21 s, and the
        cores were idle for 1,525 s. The chassis cores are now built at
-       ``-O1``, the files that a mutant row recompiles at ``-O0``, the unit
-       builds wait for the chassis build in CI and the mutant rows start
-       in a fixed order. From single-step measurements these take about
-       270 s of processor time off, for an estimated 57 min without idle
-       time (``doc/test_plan.rst`` section 9.3.1). No two-core run of these
+       ``-O1``, the files that a mutant row recompiles at ``-O0``, the
+       egress buffer unit in larger files, the unit builds wait for the
+       chassis build in CI and the mutant rows start in a fixed order. From
+       single-step measurements these take about 370 s of processor time
+       off, for an estimated 56 min without idle time (``doc/test_plan.rst`` section 9.3.1). No two-core run of these
        changes has been made. The chassis tests (2,176 s), the mutant rows
        (2,145 s), the unit builds (1,496 s) and the two chassis builds
        (1,004 s) remain the largest costs (section 5).

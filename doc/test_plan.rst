@@ -1144,7 +1144,10 @@ Verilator runs of the unit on commit ``aef6bc7``.
 
 M25 turns an increment into a constant, so Verilator removes its variable,
 and M26 changes the headers of the testbench class and of the master's
-class. No other option was tried for them.
+class. No option was found that keeps their class headers. The unit is
+verilated with ``--output-split 60000``, three times the default file size,
+because every generated file loads an 80 MB precompiled header, so the
+unit build and these two rows compile 65 files rather than 151.
 
 The test sequence of a unit testbench is built like the chassis sequence,
 at the level of the slow files (``-O0``) and with their precompiled header
@@ -1298,6 +1301,14 @@ the two-core run above. The table below gives them.
      - 112 and 136 s
      - 100 and 119 s
      - both killed by the same check
+   * - egress buffer unit in files of 60,000 statements, unit build
+     - 487 s
+     - 382 s
+     - ``unit_ebm`` gives the same counts, in 16.6 and 17.7 s
+   * - the same, mutant rows M23, M24 and M27
+     - 88, 50 and 90 s
+     - 85, 70 and 53 s
+     - all killed by the same checks
    * - rows in rank order, M15, M28, M29 and M46
      - 44, 13, 11 and 15 s in the two-core run
      - 45, 16, 25 and 24 s
@@ -1326,6 +1337,8 @@ Candidates that were measured and not kept are listed below.
        cores are different code.
    * - ccache in depend mode
      - Within the noise of the measurement on eight link unit files.
+   * - chassis build in files of 60,000 statements
+     - gcc took 214 s on the core at ``-O1``, against 211 s.
 
 The hot files of the core were located with ``perf`` on ``chassis_latency``.
 The core takes 81% of the run time and the testbench 13%, and the time is
@@ -1333,9 +1346,10 @@ spread over all but about 10% of the core's generated code, so no class of
 core files can be built at a lower level than the rest.
 
 From the two-core run and the pairs above, the changes take about 70 s off
-each chassis build and about 10% off the mutant rows that recompile many
-files, and add about 1% to the chassis tests. That gives about 6,850 s of
-processor time, or at least 57 min on two cores. A two-core ``.ci/run`` on
+each chassis build, about 100 s off the egress buffer unit build and about
+10% off the mutant rows that recompile many files, and add about 1% to the
+chassis tests. That gives about 6,750 s of processor time, or at least
+56 min on two cores. A two-core ``.ci/run`` on
 a clean clone with these changes has not been run here, so a run under an
 hour is estimated and not shown. The remaining costs are the chassis tests,
 mostly the core, the two chassis builds, the unit builds and the rows of the
