@@ -512,9 +512,10 @@ processor time, about as much as the chassis tests. The costs below remain.
      - Each row changes a class header, so the whole unit is recompiled.
        In the two-core run the rows took 347 and 366 s of processor time,
        where each took about 620 s before the test sequence was built at
-       ``-O0``. The unit is
-       verilated with ``-fno-dfg``, which keeps M24 to 5 changed files
-       (33 s of processor time).
+       ``-O0``. The unit is verilated with ``-fno-dfg``, which keeps M24 to
+       a few changed files (43 s of processor time in the two-core run),
+       and into larger files, so that these rows compile 65 files rather
+       than 151 (``doc/test_plan.rst`` section 9.3).
    * - dispatcher and arbiter
      - Verilator itself takes 20 to 35 s of processor time per row.
    * - M11
