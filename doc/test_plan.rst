@@ -1309,6 +1309,10 @@ the two-core run above. The table below gives them.
      - 88, 50 and 90 s
      - 85, 70 and 53 s
      - all killed by the same checks
+   * - the same, mutant rows M25 and M26
+     - 347 and 366 s in the two-core run
+     - 585 s for both together
+     - both killed by the same checks as in the two-core run
    * - rows in rank order, M15, M28, M29 and M46
      - 44, 13, 11 and 15 s in the two-core run
      - 45, 16, 25 and 24 s
