@@ -1269,8 +1269,9 @@ the rest of it went, was not measured.
 The changes to the build levels were measured step by step with
 ``taskset -c 2-7`` on the same machine, at a load average of 25 to 40, with
 an empty private compiler cache and ``JOBS=2``. Before and after were taken
-the same way, so the pairs compare, but they are higher than the figures of
-the two-core run above. The table below gives them.
+the same way, except where a figure names the two-core run, so those pairs
+compare, but they are higher than the figures of the two-core run above.
+The table below gives them.
 
 .. list-table:: Measured effect of each change
    :header-rows: 1
