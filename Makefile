@@ -12,11 +12,13 @@ RTL_F     := rtl/mqv_core.f
 TOP       := mqv_core
 UNITS     := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 
-# Generated C++ is built at -O2 for the chassis core, where the run time goes,
-# and at -O1 elsewhere, because test sequences become very large coroutines
-# that gcc builds slowly at -O2 (Verilator's default is -Os). Functions are
-# split small because gcc's time grows faster than linearly with their size.
+# Generated C++ is built at -O1 (Verilator's default is -Os) and Verilator's
+# runtime library at -O2. On the chassis core, gcc takes about a quarter less
+# time at -O1 than at -O2, and the chassis tests run within 1% of their time
+# at -O2. Functions are split small because gcc's time grows faster than
+# linearly with their size.
 RTL_OPT   ?= -O2
+CORE_OPT  ?= -O1
 TB_OPT    ?= -O1
 VL_FLAGS  := --timing --assert --x-assign unique --x-initial unique \
              -Wno-fatal -Wno-lint -Wno-style -Irtl --output-split-cfuncs 2000
@@ -30,7 +32,7 @@ SUB_JOBS   = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS))
 
 # The chassis verilates one core once, through a parameterless wrapper, and
 # shares it among the eight instances. The core and the testbench are then
-# built apart, each at its own optimisation level.
+# built apart, each with its own precompiled headers.
 CHASSIS_FLAGS := --cc --exe --main --hierarchical dv/tb/mqv_tb_core_wrap.vlt
 CORE_WRAP     := Vmqv_tb_core_wrap
 
@@ -73,8 +75,11 @@ elab:
 # Unit builds keep one object per generated file, so that a mutant
 # recompiles only the files it changes. The egress buffer unit is verilated
 # without the DFG pass, because it adds and drops class members there for a
-# one-line change, and a changed class header recompiles the whole unit.
-UNIT_FLAGS_ebm := -fno-dfg
+# one-line change, and a changed class header recompiles the whole unit. Its
+# files are three times the default size, because every file loads an 80 MB
+# precompiled header, and its test sequence needs over a hundred files at
+# the default size.
+UNIT_FLAGS_ebm := -fno-dfg --output-split 60000
 
 # Units whose test sequence is built at -O0 (dv/scripts/big_files.mk),
 # because it is most of their code and little of their run time
@@ -93,11 +98,21 @@ $(BUILD)/unit/%/sim: dv/unit/%/files.f $$(wildcard dv/unit/$$*/*.sv) $(wildcard 
 CHASSIS_DEFS_chassis       :=
 CHASSIS_DEFS_chassis_small := +define+MQV_TB_SMALL_EBUF
 
-# The two builds differ in the core and in two testbench files, so in CI the
-# small one follows the full one and takes the other testbench objects from
-# the cache.
+# In CI the chassis build runs first, in a make of its own, and the other
+# builds wait for it. The chassis tests are the longest chain, and make
+# queues a job that finds no free slot behind every job that became ready
+# before it, so they would otherwise start after the last unit build. The
+# small build then takes the testbench objects that the two builds share
+# from the cache. A failed chassis build leaves no binary, so the chassis
+# tests fail while the other steps still run.
 ifneq ($(filter ci,$(MAKECMDGOALS)),)
-$(BUILD)/chassis_small/sim: | $(BUILD)/chassis/sim
+CHASSIS_GOAL := chassis_first
+.PHONY: chassis_first
+chassis_first:
+	+$(MAKE) --no-print-directory $(BUILD)/chassis/sim || rm -f $(BUILD)/chassis/sim
+$(BUILD)/chassis_small/sim $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/sim) $(BUILD)/model/sim: | chassis_first
+else
+CHASSIS_GOAL := chassis
 endif
 
 $(BUILD)/chassis/sim $(BUILD)/chassis_small/sim: $(BUILD)/%/sim: $(wildcard rtl/*.sv rtl/*.f dv/tb/* dv/model/*)
@@ -105,7 +120,7 @@ $(BUILD)/chassis/sim $(BUILD)/chassis_small/sim: $(BUILD)/%/sim: $(wildcard rtl/
 	{ $(VERILATOR) $(VL_FLAGS) $(CHASSIS_FLAGS) $(CHASSIS_DEFS_$*) --top-module tb_mqv_chassis \
 	    -f $(RTL_F) -f dv/tb/tb.f --Mdir $(BUILD)/$* -o sim \
 	  && $(MAKE) -C $(BUILD)/$*/$(CORE_WRAP) -f $(CORE_WRAP).mk $(SUB_JOBS) \
-	       VM_PREFIX=$(CORE_WRAP) OPT_FAST=$(RTL_OPT) OPT_GLOBAL=$(RTL_OPT) \
+	       VM_PREFIX=$(CORE_WRAP) OPT_FAST=$(CORE_OPT) OPT_GLOBAL=$(RTL_OPT) \
 	  && $(MAKE) -C $(BUILD)/$* -f Vtb_mqv_chassis.mk $(BIG_FILES) $(SUB_JOBS) \
 	       OPT_FAST=$(TB_OPT) OPT_GLOBAL=$(RTL_OPT); } >$(BUILD)/$*.build.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/$*.build.log; exit 1; }; $(call cpu_record,build_$*)
@@ -126,7 +141,7 @@ test: unit chassis chassis_small
 	dv/scripts/run_tests.sh $(BUILD)
 
 # One kind of test each
-test_chassis: chassis
+test_chassis: $(CHASSIS_GOAL)
 	@mkdir -p $(CPU_DIR)
 	TEST_KINDS=chassis dv/scripts/run_tests.sh $(BUILD); rc=$$?; $(call cpu_record,test_chassis); exit $$rc
 
@@ -152,9 +167,8 @@ mutants: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/sim)
 # ============================================================================
 
 # Run under make -j, so that the builds, the tests and the mutant rows share
-# one pool. Make starts the prerequisites in the order given, so the chassis
-# builds, the longest chain, go first. Mutants do not wait for the unit
-# tests, so that a failed unit test still leaves every mutant row to run.
+# one pool. Mutants do not wait for the unit tests, so that a failed unit
+# test still leaves every mutant row to run.
 ci: test_chassis test_small lint elab test_unit mutants
 
 # ============================================================================
