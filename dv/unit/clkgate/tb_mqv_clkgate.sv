@@ -1016,10 +1016,14 @@ module tb_mqv_clkgate;
     lk_up = 1'b1;
     wait_slots(30);
     check(rx_out[Held].up, "RX link still down after the PHY came back");
+    // The flag falls just after a SLEEP cell and rises before the next one,
+    // because a cell that ends the sleep with the flag low takes the link
+    // down
     lk_allowed = 1'b1;
     wait_slots(40);
+    @(posedge clk iff pm_out[Held].sleep_rx);
     lk_up = 1'b0;
-    wait_slots(60);
+    wait_slots(30);
     check(rx_out[Held].up, "RX link down on the PHY flag while asleep");
     lk_allowed = 1'b0;
     wait_slots(10);
