@@ -165,6 +165,7 @@ shorter dequeue chain, and have not been measured again.
 | `chassis_rst_link_long`, a 600-slot outage of one pair, testbench of e90e3bd | pass, 269 cells of the pair lost and counted (scenario needs over 256) | `make test_long` |
 | uniform at 0.1 with bank and link sleep on, with credits, commit 7b6655d | 100.000% delivered, 0 out of order, 0 duplicated; 62.13% of link-slots asleep (target at least 50%); 22.54% of bank-cycles enabled (target at most 25%); 226 cells late, at most 6 slots against the bound of 10; mean first-stage delay 24.1934 slots against the model's 24.1923; 110,562 dedicated control cells | `make measure` |
 | uniform, bursty and trans-diagonal at 0.3 with link sleep on, with credits, commit 7573faf | 100.000% delivered; mean first-stage delay equal to the model's; dedicated control cells over the whole run 526, 26,292 and 785 (target 0 above 0.3, listed); the trans-diagonal run departed 236 cells in another slot than the model's, so trans-diagonal runs now keep link sleep off | `make measure` |
+| dedicated control cells over the 35,000 measured slots with link sleep on, reset configuration, commit c3e9db7 | bursty 0.6: 22, on six links of core 3 (target 0 above 0.3, missed, listed); bursty 0.9, trans-diagonal 0.6 and 0.9: 0; each run 100.000% delivered and equal to the model cell for cell; uniform 0.35, 0.6 and 0.9, bursty 0.35 and trans-diagonal 0.35 not finished | `make measure MEASURE_SET=ctrl` |
 | one 50,000-slot chassis run | 12 min 20 s wall, three runs at once on an idle 8-core machine | `make measure` |
 | Murphi fabric message model | 2,508,280 states, no error, 75 s | `make model` |
 | Murphi discharge staging model | 684,531 states, no error, 19 s | `make model` |
@@ -179,7 +180,7 @@ shorter dequeue chain, and have not been measured again.
 | `mqv_host_ingress` synthesized and timed at 384 MHz, slow corner, on commit 90a2d0f | 352,734 cells, 19,436 flops, 240 `fakeregfile_128x64` (the segmenters' cell staging), worst setup slack +251 ps, synthesis 30 min 29 s wall (12 min 44 s of Yosys processor time); the staging macros take 66,045 of the unit's 105,880 um2 (listed) | `make synth` |
 | `mqv_host_ingress` before the run flag and the staging in RAM, on commit 6e8f07e | 408,921 cells, 60,819 flops, no macro, worst setup slack -14,030 ps on 9,504 ends, every one in the top 5,000 reached from `rst_ni` through the unbuffered reset net (listed); with `rst_ni` excluded, a separate timer run gives +481 ps, synthesis 38 min 53 s wall (33 min 24 s of Yosys processor time) | `make synth` |
 | `mqv_ibm` synthesized and timed at 384 MHz, slow corner, on commit d4d5e18 | 588,214 cells, 14,321 flops, 384 macros (256 `fakeram7_256x256`, 128 `fakeregfile_128x64`), worst setup slack -3,024 ps on 68,546 ends, from the dequeue requests through the write allocator (listed), synthesis 47 min 35 s wall (41 min 31 s of Yosys processor time) | `make synth` |
-| `mqv_ibm` after the dequeue chain was shortened, on commit d88712e | no `make synth` figure: four runs did not finish in the time available on the loaded machine; a generic Yosys synthesis outside the flow gives 382,443 cells against 513,080 and a longest path of 68 generic cells against 276 (`doc/architecture.rst` section 4) | `make synth` |
+| `mqv_ibm` after the dequeue chain was shortened, on commit 49d9aec | 680,494 cells, 14,606 flops, 384 macros, worst setup slack -1,227 ps on 45,124 ends, from the dequeue requests through the write allocator into the free-list count (listed), synthesis 27 min 15 s wall (18 min 57 s of Yosys processor time) | `make synth` |
 | `mqv_core`, hierarchical | no figure: stopped after 61 min in technology mapping at 9.8 GB, when the machine ran out of memory (listed) | `make synth` |
 | `mqv_credit` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 170,855 cells, 13,826 flops, no macro, worst setup slack +390 ps, synthesis 21 min 35 s wall (17 min 16 s of Yosys processor time) | `make synth` |
 | `mqv_load_mon` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 45,154 cells, 1,752 flops, no macro, worst setup slack +616 ps, synthesis 4 min 33 s wall (4 min 02 s of Yosys processor time) | `make synth` |
@@ -189,8 +190,8 @@ shorter dequeue chain, and have not been measured again.
 | `mqv_link_tx` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 111,260 cells, 22,772 flops, no macro, worst setup slack +611 ps, synthesis 6 min 31 s wall (5 min 27 s of Yosys processor time) | `make synth` |
 | `mqv_pair_seq` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 29,211 cells, 1,608 flops, no macro, worst setup slack +586 ps, synthesis 2 min 34 s wall (1 min 54 s of Yosys processor time) | `make synth` |
 | `mqv_link_rx` synthesized and timed at 384 MHz, slow corner, on commit 1f76fb3 | 18,686 cells, 4,119 flops, no macro, worst setup slack +1,531 ps, synthesis 1 min 32 s wall (1 min 02 s of Yosys processor time) | `make synth` |
-| `mqv_reseq` synthesized and timed at 384 MHz, slow corner, on commit fe276aa | 120,482 cells, 6,525 flops, 32 `fakeregfile_128x64` macros, worst setup slack +704 ps, synthesis 67 min 59 s wall (14 min 59 s of Yosys processor time) | `make synth` |
-| `mqv_ebm` synthesized and timed at 384 MHz, slow corner, on commit a90ab74 | 958,815 cells, 99,093 flops, 192 macros, worst setup slack -1,135 ps on 363 ends, from the allocator's token address through its token refill into a free list (listed), synthesis 57 min 17 s wall on a loaded machine | `make synth` |
+| `mqv_reseq` synthesized and timed at 384 MHz, slow corner, on commit 2f1a0fa | 150,368 cells, 7,271 flops, 36 macros, worst setup slack +106 ps, synthesis 23 min 02 s wall (8 min 26 s of Yosys processor time); the entry ages before their rows were registered gave -601 ps on 49d9aec | `make synth` |
+| `mqv_ebm` synthesized and timed at 384 MHz, slow corner, on commit 9e4a7cb | 948,349 cells, 99,133 flops, 192 macros, worst setup slack +73.5 ps, synthesis 92 min 10 s wall (28 min 43 s of Yosys processor time); before the token refill was restructured, -1,135 ps on 363 ends (a90ab74) | `make synth` |
 | `mqv_ecs` synthesized and timed at 384 MHz, slow corner, on commit 555ef0e | 126,937 cells, 11,443 flops, no macro, worst setup slack +312 ps, synthesis 71 min 30 s wall (10 min 25 s of Yosys processor time) | `make synth` |
 | `mqv_regs` synthesized and timed at 384 MHz, slow corner, on commit 5ef0713 | 79,511 cells, 17,705 flops, no macro, worst setup slack +161 ps, no path from `rst_ni`, synthesis 26 min 29 s wall (5 min 16 s of Yosys processor time) | `make synth` |
 | `mqv_regs` before the run flag, on commit 6e8f07e | 79,582 cells, 17,702 flops, no macro, worst setup slack -49,846 ps from `rst_ni` to `pready` through the unbuffered reset net (listed); worst logic path +161 ps, synthesis 12 min 48 s wall (10 min 27 s of Yosys processor time) | `make synth` |
