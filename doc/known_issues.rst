@@ -24,9 +24,12 @@ complete in this release. The table gives the effect of each.
        register counts the reservations that a restart releases, so the
        check at rest of every restart test compares ``CRD_FREE`` with the
        balances held and cannot tell unfreed cells from unreleased
-       reservations. No test stalls a port on the small build (``crd_stall``
-       runs on the full build), and credit conservation is not checked
-       across a restart of a pair other than through that check at rest.
+       reservations. Across a restart of a pair the testbench checks every
+       DATA cell at the TX ports against the grants heard since the void, and
+       the credit chain of the pair from the cut after both quiet periods
+       (``doc/test_plan.rst`` section 7). Between the void and the cut the
+       chain of the pair is not checked, and the credits that the void
+       releases are not compared with a count of the core's.
    * - RESTART and the per-peer restart on link up (interface section 15.4)
      - Built in ``mqv_restart`` and wired to the links, the arbiter, the
        dispatcher, credit accounting, the egress credit scheduler, the

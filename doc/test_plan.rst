@@ -52,9 +52,10 @@ The checks below run in every chassis test.
    * - misrouted cells
      - ``LNK_MISROUTE`` is zero on every link
    * - credits
-     - no cell picked or sent without a credit, the credit chain of every
-       pair and flow at every slot, the balance of every VOQ once a slot,
-       and the settled counts at the end (section 7)
+     - no cell picked or sent without a credit, in every core and through
+       restarts, no grant or pick toward a peer in a quiet period, the credit
+       chain of every pair and flow at every slot, the balance of every VOQ
+       once a slot, and the settled counts at the end (section 7)
    * - egress space
      - ``RSQ_NO_BUFFER`` is zero for every source
    * - watchdog
@@ -584,18 +585,29 @@ Every departure slot and every row are then compared exactly, whether credits
 bind or not. The model runs without credit rules until a credit field or
 grant is seen.
 
-The credit checks below run in every chassis test. A pair restarted by a
-core reset is left out from its restart on, because both ends rebase their
-counts at different times, and the egress space check of the restart tests
-stands for it. A pair restarted by a link outage is left out until both ends
-have ended their quiet periods, and its counts then restart from the picks
-at the void. A core takes no request or grant field of a peer toward which
-it is quiet (interface sections 14.10 and 15.4), and the testbench follows
-the same periods: the core's own first quiet period from its first sync
-pulse, Q slots from each RESTART cell heard, and Q + 1 slots from each
-link-up, Q + 3 on the arbiter core. It does not
-model the peer's quiet period, which 14.10 also names, because the spec
-does not say how a core knows it.
+The credit checks below run in every chassis test. A restart voids the
+credit state of a pair as interface sections 14.10 and 15.4 give, and the
+testbench follows it in two ways. The check at the TX ports keeps, for every
+VOQ, the grants that its core has heard since the pair's last void and not
+yet used. A pair is voided at the IM when its core hears RESTART from the
+OM, when the RX link from the OM goes down or comes up, and when the core
+itself is reset. The credit left at a void covers only the DATA cells that
+leave in the two slots after it, the cells that a link had already taken.
+The other credit checks compare counts of both ends, which void at different
+times. A pair is left out of them from its restart until the cut, the slot
+in which both ends have reached the last slot of their quiet periods, and
+every count of the pair then restarts from its value at the cut. Picked
+cells that had not left by the cut count as dropped at TX, however late the
+scoreboard finds them. A pair whose quiet period never ends in the testbench
+stays left out to the end of the test, and the end-of-test report counts its
+VOQs.
+
+A core takes no request or grant field of a peer toward which it is quiet
+(interface sections 14.10 and 15.4), and the testbench follows the same
+periods: the core's own first quiet period from its first sync pulse, Q slots
+from each RESTART cell heard, and Q + 1 slots from each link-up, Q + 3 on the
+arbiter core. It does not model the peer's quiet period, which 14.10 also
+names, because the spec does not say how a core knows it.
 
 .. list-table:: Credit checks
    :header-rows: 1
@@ -604,14 +616,24 @@ does not say how a core knows it.
    * - Check
      - Rule
    * - no cell without a credit
-     - the picks of a VOQ and its DATA cells sent never exceed the grants
-       applied, checked at every pick and every departure
+     - every DATA cell on a TX link of every core uses one grant of its VOQ
+       heard from the OM since the pair's last void and not yet used, or in
+       the two slots after a void the credit left at it, through every
+       restart; the picks of a VOQ never exceed the grants applied, checked
+       at every pick
+   * - quiet periods
+     - no grant to a flow of a peer and no pick for the OM of a peer while
+       the core is quiet toward it, leaving out the first and last two slots
+       of the period, where the testbench may place its ends a slot away from
+       the core's
    * - credit chain
-     - for every pair and flow at every slot, the grants issued by the OM are
-       at least those applied by the IM, which are at least the picks, which
-       are at least the cells sent plus the cells dropped at TX, which are at
-       least the cells arrived plus the cells lost, so the credits in flight
-       are never negative and no grant is created on the way
+     - for every pair and flow at every slot, counted from the pair's last
+       cut, the grants issued by the OM are at least those applied by the
+       IM, which are at least the picks, which are at least the cells sent
+       plus the cells dropped at TX, which are at least the cells arrived
+       plus the cells lost, so the credits in flight are never negative, no
+       grant is created on the way, and the grants issued equal the cells
+       arrived and lost plus those in flight
    * - balance
      - once a slot, ``crd_balance`` of every VOQ without an event in the two
        cycles before equals the grants applied less the picks
@@ -626,7 +648,9 @@ does not say how a core knows it.
        picks equal to the cells sent and dropped, its cells sent equal to
        those arrived plus those lost, and its balance equal to the grants
        issued less the cells arrived and lost, which is the allowance A(c)
-       of its class; no stale grant field in a run without faults
+       of its class, and equal to the grants heard at the ports less the
+       cells sent where no cell was dropped at TX; all counted from the
+       pair's last cut; no stale grant field in a run without faults
    * - delay and rows
      - every departure slot and row against the model with credit rules
        (sections 2 and 5)
@@ -635,8 +659,9 @@ The credit tests are listed in the table below. The ``crd_small_*`` and
 ``crd_one_om`` tests run on the small chassis build (``make
 chassis_small``), in which every core has a 512-cell egress buffer and the
 credit reset values of that size. ``crd_stall`` runs about 12,500 slots, far
-past the three minutes that a test of ``make test`` may take, so it is listed
-in ``dv/tests/long.txt`` and run by ``make test_long`` outside CI.
+past the three minutes that a test of ``make test`` may take, so its full
+build run is listed in ``dv/tests/long.txt`` and run by ``make test_long``
+outside CI. Its small build run, ``crd_stall_small``, is in the test list.
 
 .. list-table:: Credit tests
    :header-rows: 1
@@ -658,12 +683,16 @@ in ``dv/tests/long.txt`` and run by ``make test_long`` outside CI.
        (case S4), 512-cell egress buffer
      - every packet completes; zero reassembly timeouts and
        ``RSQ_NO_BUFFER``; ``ECS_GRANTS`` equals the grants seen
-   * - ``crd_stall``
+   * - ``crd_stall``, ``crd_stall_small``
      - uniform 0.3; port 2 of core 5 holds ``tready`` low for 10,000 slots
-       (case S5)
-     - the other seven ports of core 5 deliver at least 95% of the bytes
-       sent to them during the stall; the stalled port then delivers every
-       packet
+       (case S5), on the full and on the 512-cell egress buffer
+     - every other port of the chassis with cells waiting at an input module
+       when a 100-slot window of the stall starts receives cells in that
+       window; the other seven ports of core 5 deliver at least 95% of the
+       bytes sent to them during the stall; no more cells reach the stalled
+       port than ``EGR_PORT_CAP``; zero ``RSQ_NO_BUFFER``, ``EBM_DROP_GAP``
+       and ``EBM_DROP_TIMEOUT`` at core 5 after the stall and after the
+       drain; the stalled port then delivers every byte sent to it
    * - ``crd_short_pkts``
      - 300-byte packets at line rate on every channel, channel ch of core c
        to port ch of OM (c + ch) mod 8 (case S6)

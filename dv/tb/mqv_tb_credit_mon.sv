@@ -28,6 +28,7 @@ module mqv_tb_credit_mon
 
   always @(posedge clk_i) begin
     mqv_hdr_t hdr;
+    if (core_i == 0) crd_now = cycle_i;
     if (core_rst_ni) begin
 
       // Grant fields of the static paths, RX link 0 ignored, and none of a
@@ -37,11 +38,15 @@ module mqv_tb_credit_mon
         hdr = rx_hdr_i[r];
         if (hdr.gnt_valid || hdr.req_valid) crd_built = 1;
         if (int'(hdr.src) == (core_i - r + NumCores) % NumCores && int'(hdr.dst) == core_i &&
-            hdr.ctype == CellRestart)
+            hdr.ctype == CellRestart) begin
+          crd_send_void(core_i, int'(hdr.src), cycle_i);
           crd_quiet_start(core_i, int'(hdr.src), cycle_i);
+        end
         if (int'(hdr.src) == (core_i - r + NumCores) % NumCores && int'(hdr.dst) == core_i &&
-            hdr.gnt_valid)
+            hdr.gnt_valid) begin
           crd_grant_field(core_i, int'(hdr.src), int'(hdr.gnt_flow), int'(hdr.gnt_count), cycle_i);
+          crd_send_grant(core_i, int'(hdr.src), int'(hdr.gnt_flow), int'(hdr.gnt_count), cycle_i);
+        end
         if (int'(hdr.src) == (core_i - r + NumCores) % NumCores && int'(hdr.dst) == core_i &&
             hdr.req_valid)
           crd_request_field(core_i, int'(hdr.src), int'(hdr.req_voq), int'(hdr.req_count), cycle_i);
@@ -49,8 +54,10 @@ module mqv_tb_credit_mon
 
       // Internal pair, presented in phase 0
       if (phase_i == 0 && (int_gnt_i.valid || int_req_i.valid)) crd_built = 1;
-      if (phase_i == 0 && int_gnt_i.valid)
+      if (phase_i == 0 && int_gnt_i.valid) begin
         crd_grant_field(core_i, core_i, int'(int_gnt_i.entry), int'(int_gnt_i.count), cycle_i);
+        crd_send_grant(core_i, core_i, int'(int_gnt_i.entry), int'(int_gnt_i.count), cycle_i);
+      end
       if (phase_i == 0 && int_req_i.valid)
         crd_request_field(core_i, core_i, int'(int_req_i.entry), int'(int_req_i.count), cycle_i);
 

@@ -180,10 +180,13 @@ endtask
 
 // One port holds tready low for 10,000 slots under uniform 0.3 traffic.
 // Its flows reach the port cap and their open packets wait for it, so the
-// reassembly timeout is set to its largest value.
+// reassembly timeout is set to its largest value. The test runs on both
+// builds, and on the small one the stalled port takes most of the pool.
 task automatic test_crd_stall();
-  longint got_before[NumChans];
+  longint got_before [NumChans];
   longint want_before[NumChans];
+  longint stall_arrived;
+  longint stall_cap;
   set_sinks(100, 100);
   apb_write_all(RegReasmTimeout, 32'd4095);
   commit_all();
@@ -196,7 +199,18 @@ task automatic test_crd_stall();
     got_before[p]  = deliv_bytes[CrdStallCore][p];
     want_before[p] = dest_bytes[CrdStallCore][p];
   end
-  traffic_run(CrdStallSlots);
+  stall_arrived = crd_port_arrived(CrdStallCore, CrdStallPort);
+  crd_stall_windows(CrdStallSlots);
+
+  // Stored and reserved cells of a port never exceed EGR_PORT_CAP, so the
+  // cells that reach the stalled port cannot either
+  stall_cap     = EbufCells / 4;
+  stall_arrived = crd_port_arrived(CrdStallCore, CrdStallPort) - stall_arrived;
+  $display("  core %0d port %0d: %0d cells arrived during the stall, cap %0d", CrdStallCore,
+           CrdStallPort, stall_arrived, stall_cap);
+  check(stall_arrived <= stall_cap, $sformatf(
+        "core %0d port %0d: %0d cells arrived while stalled, beyond the port cap of %0d",
+        CrdStallCore, CrdStallPort, stall_arrived, stall_cap));
   for (int p = 0; p < ports_n; p++) begin
     longint got;
     longint want;
@@ -210,12 +224,63 @@ task automatic test_crd_stall();
             "core %0d port %0d: %0d of %0d bytes delivered while port %0d stalled, need 95%%",
             CrdStallCore, p, got, want, CrdStallPort));
   end
+  crd_check_no_drop(CrdStallCore, "after the stall");
 
   sink_ready_pct[CrdStallCore][CrdStallPort] = 100;
   traffic_run(200);
   drain(20_000, 3_000);
+  check_eq(deliv_bytes[CrdStallCore][CrdStallPort], dest_bytes[CrdStallCore][CrdStallPort], $sformatf(
+           "core %0d port %0d: bytes delivered after the stall ends, against bytes sent to it",
+           CrdStallCore, CrdStallPort));
+  crd_check_no_drop(CrdStallCore, "after the drain");
   crd_expect_built();
   finish_checks(0);
+endtask
+
+// Every port but the stalled one that has cells waiting when a window
+// starts must receive a cell in the window
+task automatic crd_stall_windows(int slots);
+  longint arrived_before[NumCores][NumChans];
+  bit     waiting_before[NumCores][NumChans];
+  int     windows;
+  windows = 0;
+  for (int n = 0; n < slots / CrdProgressSlots; n++) begin
+    for (int c = 0; c < cores_n; c++) begin
+      for (int p = 0; p < ports_n; p++) begin
+        arrived_before[c][p] = crd_port_arrived(c, p);
+        waiting_before[c][p] = crd_port_waiting(c, p) > 0 &&
+            !(c == CrdStallCore && p == CrdStallPort);
+      end
+    end
+    traffic_run(CrdProgressSlots);
+    for (int c = 0; c < cores_n; c++) begin
+      for (int p = 0; p < ports_n; p++) begin
+        if (!waiting_before[c][p]) continue;
+        windows++;
+        check(crd_port_arrived(c, p) > arrived_before[c][p], $sformatf(
+              "core %0d port %0d: cells waiting but none received in slots %0d to %0d while core %0d port %0d stalls",
+              c, p, slot_i - CrdProgressSlots, slot_i, CrdStallCore, CrdStallPort));
+      end
+    end
+  end
+  $display("  stall: %0d windows of a ready port with cells waiting checked", windows);
+  check(windows > 0, "stall: no window of a ready port with cells waiting");
+endtask
+
+// No cell accepted without an egress cell and no packet dropped in
+// reassembly, read from the registers of one core
+task automatic crd_check_no_drop(int core, string when);
+  longint value;
+  for (int x = 0; x < cores_n; x++) begin
+    crd_read48(core, rsq_addr(x, RsqNoBuffer), value);
+    check_eq(value, 0, $sformatf("core %0d source %0d: RSQ_NO_BUFFER %s", core, x, when));
+  end
+  for (int p = 0; p < ports_n; p++) begin
+    crd_read48(core, ebm_addr(p, EbmDropGap), value);
+    check_eq(value, 0, $sformatf("core %0d port %0d: EBM_DROP_GAP %s", core, p, when));
+    crd_read48(core, ebm_addr(p, EbmDropTimeout), value);
+    check_eq(value, 0, $sformatf("core %0d port %0d: EBM_DROP_TIMEOUT %s", core, p, when));
+  end
 endtask
 
 // ============================================================================

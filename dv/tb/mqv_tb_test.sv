@@ -1067,6 +1067,7 @@ module mqv_tb_test
   task automatic backlog_progress_run(int slots);
     longint appended_before[NumCores][NumChans];
     longint arrived_before [NumCores][NumChans];
+    longint bytes_before   [NumCores][NumChans];
     bit     backlog        [NumCores][NumChans];
     longint windows;
     longint checked;
@@ -1078,11 +1079,13 @@ module mqv_tb_test
       for (int c = 0; c < cores_n; c++) begin
         for (int p = 0; p < ports_n; p++) begin
           arrived_before[c][p]  = crd_port_arrived(c, p);
+          bytes_before[c][p]    = deliv_bytes[c][p];
           backlog[c][p]         = appended_before[c][p] > port_settled(c, p) &&
               sink_ready_pct[c][p] > 0;
           appended_before[c][p] = port_appended(c, p);
         end
       end
+      crd_window_mark(slot_i);
       traffic_run(CrdProgressSlots);
       windows++;
       for (int c = 0; c < cores_n; c++) begin
@@ -1092,6 +1095,11 @@ module mqv_tb_test
           check(crd_port_arrived(c, p) > arrived_before[c][p], $sformatf(
                 "core %0d port %0d: backlogged, no cell received in slots %0d to %0d", c, p,
                 slot_i - CrdProgressSlots, slot_i));
+          if (crd_port_arrived(c, p) == arrived_before[c][p]) begin
+            $display("    host port %0d of core %0d: tready %0d%%, %0d bytes sent to the host in the window",
+                     p, c, sink_ready_pct[c][p], deliv_bytes[c][p] - bytes_before[c][p]);
+            crd_starve_show(c, p, slot_i);
+          end
         end
       end
     end
