@@ -404,17 +404,29 @@ design. None of them fails a test on main.
      - The behavioural single-port model keeps one written bit per word so
        that a word lost in power-down reads as X. Without ``MQV_FAKERAM`` a
        synthesis of it keeps these bits as flops.
-   * - chassis testbench
+   * - chassis testbench, core start-up
      - The test list runs every chassis test with ``+verilator+seed+1``.
-       With seeds 2, 3 and 4, ``chassis_dis_reset_order`` stops at time 0,
-       before the reset falls, on segmenter assertions (packet longer than
-       the cell limit, end offered ahead of its cells), and it does so
-       also with the cores held in reset from time 0. The assertions fire
-       in the first evaluation at time 0, so the likely cause is a clock
-       edge out of a clock gate's random initial state before the reset
-       reaches the core's reset synchroniser. It was not traced. The run of one ``+seed`` also changes with the build:
-       ``+seed=1`` of ``chassis_dis_reset_order`` hung on the chassis build
-       before the progress counts and passes on the build with them.
+       With ``+verilator+rand+reset+2`` and seeds 2, 3 and 4,
+       ``chassis_dis_reset_order`` stops at time 0 on segmenter assertions
+       (seed 2: core 5 channel 5, packet longer than the cell limit; seed 3:
+       core 7 channel 4, end offered ahead of its cells; seed 4: core 7
+       channel 5, packet longer than the cell limit). ``ci_uniform_30``
+       stops at the same assertion with seed 2, so the test sequence plays
+       no part, and with ``+verilator+rand+reset+0`` or ``+1`` and seed 2
+       the run passes time 0. At time 0 the testbench drives every host
+       channel idle (``tvalid`` low) from its initial blocks, holds
+       ``rst_ni`` high until 1 ps so that every core sees a falling edge,
+       and raises no clock edge before 1,302 ps. No transfer is offered
+       before reset, so this is not a testbench fault. The assertion acts
+       on the core's random state in an evaluation at time 0, before the
+       reset has reached it. Case for the designer: stimulus, any chassis
+       test with ``+verilator+rand+reset+2 +verilator+seed+2``; expected,
+       no assertion of a unit in reset fires before ``rst_ni`` has been low
+       for a clock edge; seen, ``mqv_segmenter.sv`` line 674 fails at time
+       0 (chassis build of commit ``b8a6ac4``). The run of one ``+seed``
+       also changes with the build: ``+seed=1`` of
+       ``chassis_dis_reset_order`` hung on the chassis build before the
+       progress counts and passes on the build with them.
    * - link sleep
      - A link learns of a static pick from the dispatcher's dequeue
        request. A request that the buffer manager holds across a slot start
