@@ -138,18 +138,41 @@ make target that measured it.
    * - small egress buffer: every ready port receives a cell in every
        100-slot window under uniform, bursty and trans-diagonal traffic at
        0.3 to 1.0 with random host backpressure
-     - Met for uniform traffic. Bursty traffic leaves a backlogged port
-       without a cell in 1, 7, 7 and 16 windows at 0.3, 0.6, 0.9 and 1.0,
-       and trans-diagonal traffic in 1, 2, 59 and 99 windows (of about
-       3,200). No egress cell overflowed and nothing was dropped past
-       admission in any run (``make measure MEASURE_SIM=chassis_small``,
-       1,000 warm-up and 5,000 measured slots rather than 15,000 and
-       35,000, testbench of ``e90e3bd``)
-     - Not traced. The wait of ordinary grants behind lent cells after a
-       loan ends (section 3, egress credit scheduler) is the likely cause.
-       The changes of the lending rule that were tried in the lending model
-       either deadlock reassembly or let a port hold space it does not own
-       (interface section 15.9).
+     - Met for uniform traffic. With 1,000 warm-up and 5,000 measured
+       slots (``make measure MEASURE_SIM=chassis_small``, testbench of
+       ``e90e3bd``) bursty traffic leaves a backlogged port without a cell
+       in 1, 7, 7 and 16 windows at 0.3, 0.6, 0.9 and 1.0, and
+       trans-diagonal traffic in 1, 2, 59 and 99 windows (of about 3,200).
+       The full-length runs of 15,000 warm-up and 35,000 measured slots
+       (``make measure MEASURE_SIM=chassis_small MEASURE_RUNS="bursty:0.9
+       transdiag:0.9"``, commit ``b8a6ac4``) had not ended when this row
+       was written. Bursty 0.9 had 42 starved windows in its first 13,200
+       measured slots and trans-diagonal 0.9 had 173 in its first 5,600,
+       where core 4 left ports 2, 3, 5 and 7 without a cell for several
+       windows in a row. No egress cell overflowed and nothing was dropped
+       past admission in the short runs.
+     - Traced in one window (case below). Every grant of the OM is a loan,
+       and a port lends only to its owner flow, whose cells can wait at
+       the source behind higher classes. Case for the designer: stimulus,
+       ``chassis_small`` with ``+test=measure +pattern=transdiag +load=0.9
+       +warm=1000 +measured=3000`` and seed 1, OM 0 port 1 (``tready``
+       98%) in slots 2,618 to 2,718. Expected by the specification
+       (sections 6.2 and 14.6): while no ordinary grant of a port fits,
+       the port grants only lent grants to its owner flow, the owner is
+       kept while it is open and a candidate, and the source's static link
+       picks class 3 only when no VOQ of a higher class is eligible. Seen:
+       all 309 grants of OM 0 in the window are lent, on every port. Port
+       1 lends 9 grants to its owner, source 0 class 3, which core 0 hears
+       and does not use although 39 cells wait in that VOQ. The other 26
+       flows of the port with cells waiting hold up to 48 requested cells
+       without a grant (R - G from 1 to 48), and port 1 receives no cell
+       and sends no byte to the host in the window. The rules are kept, so
+       the starvation follows from them. A loan owner whose cells do not
+       come, while ordinary grants wait behind the lent part L_p (section
+       3, egress credit scheduler), holds the port. The changes of the
+       lending rule that were tried in the lending model either deadlock
+       reassembly or let a port hold space it does not own (interface
+       section 15.9).
    * - ``.ci/run`` in under 15 minutes, and under an hour on two cores
      - 25 min 0 s on a clean clone of commit ``4ed40cc`` on an 8-core
        machine that also ran four measurement runs and one synthesis, with

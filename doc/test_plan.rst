@@ -1773,7 +1773,11 @@ period. Over the measured slots it applies the check of
 when a cell appended toward it before the previous window began has still not
 reached its egress buffer, and every backlogged port must receive a cell in
 the window. At load 1.0 nearly every port is backlogged in every window, so
-the check is then the one of ``crd_small_bursty``. Every run also applies
+the check is then the one of ``crd_small_bursty``. For each starved port
+window the run prints the port's ``tready`` and bytes sent to the host, every
+flow of the port with cells waiting (requests heard, grants issued and
+heard, cells sent) and the grants, loans and arrivals of every port of the
+OM in the window. Every run also applies
 the standing checks, zero ``RSQ_NO_BUFFER`` and the drop counters of section
 10.2 among them. Packets that the ingress buffer refuses are counted in
 ``ING_DROP_ADMIT`` and lower the delivered share.
