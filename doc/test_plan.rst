@@ -592,7 +592,9 @@ VOQ, the grants that its core has heard since the pair's last void and not
 yet used. A pair is voided at the IM when its core hears RESTART from the
 OM, when the RX link from the OM goes down or comes up, and when the core
 itself is reset. The credit left at a void covers only the DATA cells that
-leave in the two slots after it, the cells that a link had already taken.
+leave in the three slots after it, the cells that a link had already taken,
+because the fabric model sees a link go down up to two slots before the
+core does.
 The other credit checks compare counts of both ends, which void at different
 times. A pair is left out of them from its restart until the cut, the slot
 in which both ends have reached the last slot of their quiet periods, and
@@ -618,7 +620,7 @@ names, because the spec does not say how a core knows it.
    * - no cell without a credit
      - every DATA cell on a TX link of every core uses one grant of its VOQ
        heard from the OM since the pair's last void and not yet used, or in
-       the two slots after a void the credit left at it, through every
+       the three slots after a void the credit left at it, through every
        restart; the picks of a VOQ never exceed the grants applied, checked
        at every pick
    * - quiet periods
