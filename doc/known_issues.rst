@@ -477,7 +477,7 @@ design. None of them fails a test on main.
 4 Failing tests
 ===============
 
-The test of ``dv/tests/tests.txt`` that is known to fail is given in the
+The tests of ``dv/tests/tests.txt`` that are known to fail are given in the
 table below. A test that fails is listed here and in ``dv/tests/known_failing.txt``, where
 its failure is reported as XFAIL and does not fail CI. A listed test that
 passes is reported as XPASS and must then be taken off the list.
@@ -504,6 +504,34 @@ down link, and its outage loses 269 cells of the pair against the more than
        sleeping link. The specification must settle which holds before the
        design or the monitor is changed. Every other check of the test
        passes.
+   * - ``chassis_rst_reset_down``
+     - Core 3 is reset while a link toward it is down for 300 slots. The
+       credit counts at rest compared from the cut (``doc/test_plan.rst``
+       section 7), which this test passed before the cut was built, fail
+       for all 32 flows of pair 5 to 3. OM 3 has issued 3 grants more per
+       flow than core 5 applied, while the balance of every VOQ (4) equals
+       the grants that core 5 heard at its ports since its last void less
+       its cells sent, and the delivery checks pass. The likely cause is
+       the testbench, not confirmed by a rerun: it takes the cut once both
+       ends have passed the end of a quiet period, but does not hold core
+       5's quiet period toward 3 through the link outage (interface section
+       15.4) and does not reopen the pair when OM 3 hears RESTART from core
+       5 after the link comes up, so grants that OM 3 made and then voided
+       are counted as issued in the pair's new counts.
+   * - ``crd_stall_small``
+     - The small build run of ``crd_stall`` (new). While port 2 of core 5
+       is stalled, the other ports of core 5 deliver 97.7% to 100.4% of the
+       bytes sent to them, 82 cells reach the stalled port against a cap of
+       128, no counter of core 5 shows an overflow or a drop, and the
+       stalled port delivers every byte after the stall. The check that
+       every ready port with cells waiting receives a cell in every 100-slot
+       window fails in 6 of 6,238 windows, all on other cores (core 1 ports
+       1, 3, 4 and 6, core 6 ports 1 and 7), under uniform 0.3 traffic
+       with every other host port always ready. The measurement runs of
+       uniform traffic on the small build starved no port (section 2).
+       Cause not found. The case of section 2, where every grant of an OM is
+       a loan held by an owner whose cells do not come, was not looked for
+       in these windows.
 
 5 Waived mutants
 ================
