@@ -146,8 +146,8 @@ make target that measured it.
        The full-length runs of 15,000 warm-up and 35,000 measured slots
        (``make measure MEASURE_SIM=chassis_small MEASURE_RUNS="bursty:0.9
        transdiag:0.9"``, commit ``b8a6ac4``) had not ended when this row
-       was written. Bursty 0.9 had 42 starved windows in its first 13,200
-       measured slots and trans-diagonal 0.9 had 173 in its first 5,600,
+       was written. Bursty 0.9 had 81 starved windows in its first 33,300
+       measured slots and trans-diagonal 0.9 had 200 in its first 6,400,
        where core 4 left ports 2, 3, 5 and 7 without a cell for several
        windows in a row. No egress cell overflowed and nothing was dropped
        past admission in the short runs.
