@@ -145,11 +145,16 @@ make target that measured it.
        trans-diagonal traffic in 1, 2, 59 and 99 windows (of about 3,200).
        The full-length runs of 15,000 warm-up and 35,000 measured slots
        (``make measure MEASURE_SIM=chassis_small MEASURE_RUNS="bursty:0.9
-       transdiag:0.9"``, commit ``b8a6ac4``) had not ended when this row
-       was written. Bursty 0.9 had 81 starved windows in its first 33,300
-       measured slots and trans-diagonal 0.9 had 200 in its first 6,400,
-       where core 4 left ports 2, 3, 5 and 7 without a cell for several
-       windows in a row. No egress cell overflowed and nothing was dropped
+       transdiag:0.9"``, commit ``b8a6ac4``) give 81 starved windows of
+       21,919 backlogged port windows for bursty 0.9, and for
+       trans-diagonal 0.9 1,122 failed checks in 22,398 backlogged port
+       windows, of which the first 200, all starved windows, were shown
+       before the display limit, so at most 1,122 starved windows. In
+       these, core 4 left ports 2, 3, 5 and 7 without a cell for several
+       windows in a row. They delivered 86.552% and 66.044% of the offered
+       bytes, the rest refused at admission, and every admitted packet was
+       delivered in order. Bursty 0.9 also sent 92,532 dedicated control
+       cells, against the target of none above load 0.3. No egress cell overflowed and nothing was dropped
        past admission in the short runs.
      - Traced in one window (case below). Every grant of the OM is a loan,
        and a port lends only to its owner flow, whose cells can wait at
