@@ -154,8 +154,8 @@ make target that measured it.
        windows in a row. They delivered 86.552% and 66.044% of the offered
        bytes, the rest refused at admission, and every admitted packet was
        delivered in order. Bursty 0.9 also sent 92,532 dedicated control
-       cells, against the target of none above load 0.3. No egress cell overflowed and nothing was dropped
-       past admission in the short runs.
+       cells, against the target of none above load 0.3. No egress cell
+       overflowed and nothing was dropped past admission in the short runs.
      - Traced in one window (case below). Every grant of the OM is a loan,
        and a port lends only to its owner flow, whose cells can wait at
        the source behind higher classes. Case for the designer: stimulus,
