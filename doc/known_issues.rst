@@ -24,9 +24,12 @@ complete in this release. The table gives the effect of each.
        register counts the reservations that a restart releases, so the
        check at rest of every restart test compares ``CRD_FREE`` with the
        balances held and cannot tell unfreed cells from unreleased
-       reservations. No test stalls a port on the small build (``crd_stall``
-       runs on the full build), and credit conservation is not checked
-       across a restart of a pair other than through that check at rest.
+       reservations. Across a restart of a pair the testbench checks every
+       DATA cell at the TX ports against the grants heard since the void, and
+       the credit chain of the pair from the cut after both quiet periods
+       (``doc/test_plan.rst`` section 7). Between the void and the cut the
+       chain of the pair is not checked, and the credits that the void
+       releases are not compared with a count of the core's.
    * - RESTART and the per-peer restart on link up (interface section 15.4)
      - Built in ``mqv_restart`` and wired to the links, the arbiter, the
        dispatcher, credit accounting, the egress credit scheduler, the
@@ -140,18 +143,46 @@ make target that measured it.
    * - small egress buffer: every ready port receives a cell in every
        100-slot window under uniform, bursty and trans-diagonal traffic at
        0.3 to 1.0 with random host backpressure
-     - Met for uniform traffic. Bursty traffic leaves a backlogged port
-       without a cell in 1, 7, 7 and 16 windows at 0.3, 0.6, 0.9 and 1.0,
-       and trans-diagonal traffic in 1, 2, 59 and 99 windows (of about
-       3,200). No egress cell overflowed and nothing was dropped past
-       admission in any run (``make measure MEASURE_SIM=chassis_small``,
-       1,000 warm-up and 5,000 measured slots rather than 15,000 and
-       35,000, testbench of ``e90e3bd``)
-     - Not traced. The wait of ordinary grants behind lent cells after a
-       loan ends (section 3, egress credit scheduler) is the likely cause.
-       The changes of the lending rule that were tried in the lending model
-       either deadlock reassembly or let a port hold space it does not own
-       (interface section 15.9).
+     - Met for uniform traffic. With 1,000 warm-up and 5,000 measured
+       slots (``make measure MEASURE_SIM=chassis_small``, testbench of
+       ``e90e3bd``) bursty traffic leaves a backlogged port without a cell
+       in 1, 7, 7 and 16 windows at 0.3, 0.6, 0.9 and 1.0, and
+       trans-diagonal traffic in 1, 2, 59 and 99 windows (of about 3,200).
+       The full-length runs of 15,000 warm-up and 35,000 measured slots
+       (``make measure MEASURE_SIM=chassis_small MEASURE_RUNS="bursty:0.9
+       transdiag:0.9"``, commit ``b8a6ac4``) give 81 starved windows of
+       21,919 backlogged port windows for bursty 0.9, and for
+       trans-diagonal 0.9 1,122 failed checks in 22,398 backlogged port
+       windows, of which the first 200, all starved windows, were shown
+       before the display limit, so at most 1,122 starved windows. In
+       these, core 4 left ports 2, 3, 5 and 7 without a cell for several
+       windows in a row. They delivered 86.552% and 66.044% of the offered
+       bytes, the rest refused at admission, and every admitted packet was
+       delivered in order. Bursty 0.9 also sent 92,532 dedicated control
+       cells, against the target of none above load 0.3. No egress cell
+       overflowed and nothing was dropped past admission in the short runs.
+     - Traced in one window (case below). Every grant of the OM is a loan,
+       and a port lends only to its owner flow, whose cells can wait at
+       the source behind higher classes. Case for the designer: stimulus,
+       ``chassis_small`` with ``+test=measure +pattern=transdiag +load=0.9
+       +warm=1000 +measured=3000`` and seed 1, OM 0 port 1 (``tready``
+       98%) in slots 2,618 to 2,718. Expected by the specification
+       (sections 6.2 and 14.6): while no ordinary grant of a port fits,
+       the port grants only lent grants to its owner flow, the owner is
+       kept while it is open and a candidate, and the source's static link
+       picks class 3 only when no VOQ of a higher class is eligible. Seen:
+       all 309 grants of OM 0 in the window are lent, on every port. Port
+       1 lends 9 grants to its owner, source 0 class 3, which core 0 hears
+       and does not use although 39 cells wait in that VOQ. The other 26
+       flows of the port with cells waiting hold up to 48 requested cells
+       without a grant (R - G from 1 to 48), and port 1 receives no cell
+       and sends no byte to the host in the window. The rules are kept, so
+       the starvation follows from them. A loan owner whose cells do not
+       come, while ordinary grants wait behind the lent part L_p (section
+       3, egress credit scheduler), holds the port. The changes of the
+       lending rule that were tried in the lending model either deadlock
+       reassembly or let a port hold space it does not own (interface
+       section 15.9).
    * - ``.ci/run`` in under 15 minutes, and under an hour on two cores
      - 72 min 3 s on two cores (``taskset -c 0,1``) on a clean clone of
        commit ``49d9aec``, with 7,121 s of processor time, and 25 min 0 s on
@@ -386,17 +417,29 @@ design. None of them fails a test on main.
      - The behavioural single-port model keeps one written bit per word so
        that a word lost in power-down reads as X. Without ``MQV_FAKERAM`` a
        synthesis of it keeps these bits as flops.
-   * - chassis testbench
+   * - chassis testbench, core start-up
      - The test list runs every chassis test with ``+verilator+seed+1``.
-       With seeds 2, 3 and 4, ``chassis_dis_reset_order`` stops at time 0,
-       before the reset falls, on segmenter assertions (packet longer than
-       the cell limit, end offered ahead of its cells), and it does so
-       also with the cores held in reset from time 0. The assertions fire
-       in the first evaluation at time 0, so the likely cause is a clock
-       edge out of a clock gate's random initial state before the reset
-       reaches the core's reset synchroniser. It was not traced. The run of one ``+seed`` also changes with the build:
-       ``+seed=1`` of ``chassis_dis_reset_order`` hung on the chassis build
-       before the progress counts and passes on the build with them.
+       With ``+verilator+rand+reset+2`` and seeds 2, 3 and 4,
+       ``chassis_dis_reset_order`` stops at time 0 on segmenter assertions
+       (seed 2: core 5 channel 5, packet longer than the cell limit; seed 3:
+       core 7 channel 4, end offered ahead of its cells; seed 4: core 7
+       channel 5, packet longer than the cell limit). ``ci_uniform_30``
+       stops at the same assertion with seed 2, so the test sequence plays
+       no part, and with ``+verilator+rand+reset+0`` or ``+1`` and seed 2
+       the run passes time 0. At time 0 the testbench drives every host
+       channel idle (``tvalid`` low) from its initial blocks, holds
+       ``rst_ni`` high until 1 ps so that every core sees a falling edge,
+       and raises no clock edge before 1,302 ps. No transfer is offered
+       before reset, so this is not a testbench fault. The assertion acts
+       on the core's random state in an evaluation at time 0, before the
+       reset has reached it. Case for the designer: stimulus, any chassis
+       test with ``+verilator+rand+reset+2 +verilator+seed+2``; expected,
+       no assertion of a unit in reset fires before ``rst_ni`` has been low
+       for a clock edge; seen, ``mqv_segmenter.sv`` line 674 fails at time
+       0 (chassis build of commit ``b8a6ac4``). The run of one ``+seed``
+       also changes with the build: ``+seed=1`` of
+       ``chassis_dis_reset_order`` hung on the chassis build before the
+       progress counts and passes on the build with them.
    * - link sleep
      - A link learns of a static pick from the dispatcher's dequeue
        request. A request that the buffer manager holds across a slot start
@@ -442,14 +485,13 @@ design. None of them fails a test on main.
 4 Failing tests
 ===============
 
-The test of ``dv/tests/tests.txt`` that is known to fail is given in the
-table below. A test that fails is listed here and in
-``dv/tests/known_failing.txt``, where its failure is reported as XFAIL and
-does not fail CI. A listed test that passes is reported as XPASS and must
-then be taken off the list. ``chassis_rst_link_long`` of the long list now
-provisions credits toward the down link, and its outage loses 269 cells of
-the pair against the more than 256 that its scenario needs (``make
-test_long``).
+The tests of ``dv/tests/tests.txt`` that are known to fail are given in the
+table below. A test that fails is listed here and in ``dv/tests/known_failing.txt``, where
+its failure is reported as XFAIL and does not fail CI. A listed test that
+passes is reported as XPASS and must then be taken off the list.
+``chassis_rst_link_long`` of the long list now provisions credits toward the
+down link, and its outage loses 269 cells of the pair against the more than
+256 that its scenario needs (``make test_long``).
 
 .. list-table:: Failing tests
    :header-rows: 1
@@ -466,6 +508,34 @@ test_long``).
        as expected, so the case repeats the SLEEP case. Which wake sends the
        SLEEP cell ahead of the pick was not traced. The SLEEP and IDLE
        cases pass, and ``unit_link_pm`` covers the DATA case.
+   * - ``chassis_rst_reset_down``
+     - Core 3 is reset while a link toward it is down for 300 slots. The
+       credit counts at rest compared from the cut (``doc/test_plan.rst``
+       section 7), which this test passed before the cut was built, fail
+       for all 32 flows of pair 5 to 3. OM 3 has issued 3 grants more per
+       flow than core 5 applied, while the balance of every VOQ (4) equals
+       the grants that core 5 heard at its ports since its last void less
+       its cells sent, and the delivery checks pass. The likely cause is
+       the testbench, not confirmed by a rerun: it takes the cut once both
+       ends have passed the end of a quiet period, but does not hold core
+       5's quiet period toward 3 through the link outage (interface section
+       15.4) and does not reopen the pair when OM 3 hears RESTART from core
+       5 after the link comes up, so grants that OM 3 made and then voided
+       are counted as issued in the pair's new counts.
+   * - ``crd_stall_small``
+     - The small build run of ``crd_stall`` (new). While port 2 of core 5
+       is stalled, the other ports of core 5 deliver 97.7% to 100.4% of the
+       bytes sent to them, 82 cells reach the stalled port against a cap of
+       128, no counter of core 5 shows an overflow or a drop, and the
+       stalled port delivers every byte after the stall. The check that
+       every ready port with cells waiting receives a cell in every 100-slot
+       window fails in 6 of 6,238 windows, all on other cores (core 1 ports
+       1, 3, 4 and 6, core 6 ports 1 and 7), under uniform 0.3 traffic
+       with every other host port always ready. The measurement runs of
+       uniform traffic on the small build starved no port (section 2).
+       Cause not found. The case of section 2, where every grant of an OM is
+       a loan held by an owner whose cells do not come, was not looked for
+       in these windows.
 
 5 Waived mutants
 ================
