@@ -1279,12 +1279,20 @@ module tb_mqv_ibm;
     pwr_cfg = MqvPwrCfgReset;
   endtask
 
+  // Slot starts seen since reset, which the load periods of 256 slots count
+  longint load_slots;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) load_slots <= 0;
+    else if (slot_start) load_slots <= load_slots + 1;
+  end
+
   // Load measured over 256 slots
   task automatic run_load();
     longint writes;
     idle_knobs();
     @(negedge clk);
-    while (dut.u_pwr.period_q != '1 || cyc % 4 != 3) @(negedge clk);
+    while (load_slots % 256 != 255 || cyc % 4 != 3) @(negedge clk);
     stats_clear();
     wr_gap_pct = 80;
     wr_on      = 1;
