@@ -1746,6 +1746,32 @@ the packet-end arbiter gained its arrival-order hold.
      - control
      - killed
      - ``unit_regs``, 7 failed checks
+   * - M51
+     - link_pm
+     - ``mqv_link_pm.sv:170``
+     - control
+     - killed
+     - ``unit_link_pm``, 6 failed checks
+   * - M52
+     - link_pm
+     - ``mqv_link_pm.sv:243``
+     - data
+     - killed
+     - ``unit_link_pm``, 22 failed checks
+   * - M53
+     - ibm
+     - ``mqv_ibm_pwr.sv:240``
+     - control
+     - killed
+     - ``unit_ibm``, 14,945 failed checks
+   * - M54
+     - ibm
+     - ``mqv_ibm_pwr.sv:328``
+     - data
+     - killed
+     - ``unit_ibm``, failed check of the measured load; it survived the
+       bench that took its period start from the unit's own counter, which
+       now counts the slots itself
 
 10 Measured results
 ===================
