@@ -533,9 +533,17 @@ down link, and its outage loses 269 cells of the pair against the more than
        1, 3, 4 and 6, core 6 ports 1 and 7), under uniform 0.3 traffic
        with every other host port always ready. The measurement runs of
        uniform traffic on the small build starved no port (section 2).
-       Cause not found. The case of section 2, where every grant of an OM is
-       a loan held by an owner whose cells do not come, was not looked for
-       in these windows.
+       A traced run hit the same six windows. In each, every cell waiting
+       at the window start had been appended in the 100 slots before it,
+       the OM granted each request as it was heard (no loan), the source
+       sent the cells, and they were still in the fabric when the window
+       ended. With the small build's allowance A(c) of 0 a flow waits one
+       request-grant round trip (about 2L + 10 slots) for its first grant
+       (interface section 14.11) and its cell then flies up to L slots, so
+       section 14 does not promise a cell within 100 slots of its append.
+       The check, which counts a port as backlogged on any waiting cell,
+       therefore asks more than the specification. It is kept as written
+       until the specification gives a bound for this case.
 
 5 Waived mutants
 ================
