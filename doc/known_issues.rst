@@ -46,12 +46,12 @@ complete in this release. The table gives the effect of each.
        lowers ``lnk_rx_up_i`` behind a sleeping link between two of its
        cells and holds another sleeping link silent past the limit of
        interface section 15.3. ``chassis_pwr_sleep_rxdown`` has a SLEEP
-       cell and an IDLE cell end a sleep while ``lnk_rx_up_i`` is low, and
-       its DATA case does not yet get a DATA cell to end the sleep (section
-       4). The rule of section 15.4 that holds RESTART cells while a link
-       is in WAKE is exercised only by ``unit_link_pm``, because with the
-       quiet-period rule of section 15.2 it needs an outage shorter than
-       about ``WAKE_SLOTS`` + 1 slots, which no chassis test makes.
+       cell, an IDLE cell and a DATA cell each end a sleep while
+       ``lnk_rx_up_i`` is low. The rule of section 15.4 that holds RESTART
+       cells while a link is in WAKE is exercised only by ``unit_link_pm``,
+       because with the quiet-period rule of section 15.2 it needs an outage
+       shorter than about ``WAKE_SLOTS`` + 1 slots, which no chassis test
+       makes.
    * - clock gates of the TX and RX links (interface section 15.7)
      - Built in ``mqv_link_tx`` and ``mqv_link_rx``. The RX gate enable is
        taken from ``lnk_rx_valid_i`` without a register, and no synthesis of
@@ -499,15 +499,6 @@ down link, and its outage loses 269 cells of the pair against the more than
 
    * - Test
      - Case and cause
-   * - ``chassis_pwr_sleep_rxdown``
-     - In the DATA case (link 1 into core 6) the first cell that core 5
-       sends on the link after the ``lnk_rx_up_i`` window opens is a SLEEP
-       cell, not the DATA cell of the packet offered, also with credits
-       provisioned so that they never bind. That SLEEP cell then ends the
-       sleep, and the link-down, ``LNK_DOWN`` and the RESTART cells back are
-       as expected, so the case repeats the SLEEP case. Which wake sends the
-       SLEEP cell ahead of the pick was not traced. The SLEEP and IDLE
-       cases pass, and ``unit_link_pm`` covers the DATA case.
    * - ``chassis_rst_reset_down``
      - Core 3 is reset while a link toward it is down for 300 slots. The
        credit counts at rest compared from the cut (``doc/test_plan.rst``

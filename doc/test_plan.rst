@@ -469,13 +469,14 @@ the tests check every cell against that bound instead of the exact slot.
        losses of interface 15.5
    * - ``chassis_pwr_sleep_rxdown``
      - link sleep on, credits that never bind, uniform traffic at 0.1, then
-       rest; on three pairs a
-       ``lnk_rx_up_i`` window opens three slots after a keep-alive arrives,
-       and the next cell on the link ends the RX sleep inside it: the next
-       keep-alive SLEEP cell (link 3 of core 4), an IDLE cell of a link
-       woken by ``CLK_HOLD`` (link 5 of core 7) and a DATA cell of one
-       packet (link 1 of core 6)
-     - the first cell in the window has the intended type; the fabric
+       rest; on three pairs a ``lnk_rx_up_i`` window opens three slots after
+       a SLEEP cell arrives, and the next cell on the link ends the RX sleep
+       inside it: the next SLEEP cell (link 3 of core 4), an IDLE cell of a
+       link woken by ``CLK_HOLD`` (link 5 of core 7) and a DATA cell of one
+       packet offered as the sleep starts, so that it departs ahead of the
+       next OM-side control wake toward core 5 (link 1 of core 6)
+     - the first cell after the SLEEP cell has the intended type and
+       reaches the receiver inside the window; the fabric
        model and ``LNK_DOWN`` each count one link-down; the receiver sends
        83 to 97 RESTART cells back after the link comes up; both ends of
        each pair restart once; probe packets to and from the three cores are

@@ -879,6 +879,7 @@ task automatic pwr_rxdown_case(int src, int l, mqv_cell_type_e kind);
   int          arrive;
   int          waited;
   int          seen;
+  int          first;
   int          id;
   longint      downs;
   longint      events;
@@ -901,9 +902,15 @@ task automatic pwr_rxdown_case(int src, int l, mqv_cell_type_e kind);
   fe_down_to[l][dst]   = arrive + 3 + 2 * PwrKeepAlive;
   rst_link_up(dst, l);
   restart_first = rst_restart_tx[dst][back];
-  while (slot_i < arrive + 4) next_slot();
 
-  // The next cell on the link, after the window has opened
+  // The packet is offered as the sleep starts. The cells that the source
+  // sends to core src at rest carry request fields that repeat, so a grant
+  // entry toward it is marked and its OM-side control wake sends a SLEEP
+  // cell about CTRL_WAIT + 3 slots after the last one. The pick must land
+  // ahead of that wake.
+  if (kind != CellData) while (slot_i < arrive + 4) next_slot();
+
+  // The next cell on the link, which must reach the receiver in the window
   count_sleep = tx_sleep_cnt[src][l];
   count_idle  = tx_idle_cnt[src][l];
   count_data  = tx_data_cnt[src][l];
@@ -921,7 +928,11 @@ task automatic pwr_rxdown_case(int src, int l, mqv_cell_type_e kind);
     else if (tx_idle_cnt[src][l] != count_idle) seen = CellIdle;
     else if (tx_data_cnt[src][l] != count_data) seen = CellData;
   end
+  first = slot_i;
   check_eq(seen, int'(kind), {what, ": type of the first cell in the window"});
+  check(pwr_arrival(first, l, dst) > fe_down_from[l][dst], $sformatf(
+        "%s: first cell sent in slot %0d reaches the receiver before the window opens", what,
+        first));
   while (fe_down_events[l][dst] == events && waited < 4 * PwrKeepAlive) begin
     next_slot();
     waited++;
@@ -944,9 +955,9 @@ task automatic pwr_rxdown_case(int src, int l, mqv_cell_type_e kind);
 endtask
 
 // A cell that ends an RX sleep while rx_up is low takes the link down: a
-// keep-alive SLEEP cell, an IDLE cell of a link held awake by CLK_HOLD and a
-// DATA cell, each on its own pair. Credits never bind, so that no VOQ is
-// blocked and the DATA cell is not preceded by a control wake.
+// SLEEP cell, an IDLE cell of a link held awake by CLK_HOLD and a DATA cell,
+// each on its own pair. Credits never bind, so that no VOQ is blocked and
+// the DATA cell is not preceded by an IM-side control wake.
 task automatic test_pwr_sleep_rxdown();
   rst_begin();
   set_sinks(100, 100);
