@@ -903,11 +903,11 @@ task automatic pwr_rxdown_case(int src, int l, mqv_cell_type_e kind);
   rst_link_up(dst, l);
   restart_first = rst_restart_tx[dst][back];
 
-  // The packet is offered as the sleep starts. The cells that the source
-  // sends to core src at rest carry request fields that repeat, so a grant
-  // entry toward it is marked and its OM-side control wake sends a SLEEP
-  // cell about CTRL_WAIT + 3 slots after the last one. The pick must land
-  // ahead of that wake.
+  // The packet is offered as the sleep starts. At rest every cell from
+  // core dst carries a repeated request, which marks a grant entry at the
+  // source, so its OM-side control wake sends a SLEEP cell on the link
+  // about CTRL_WAIT + 3 slots after the last one. The pick must land ahead
+  // of that wake.
   if (kind != CellData) while (slot_i < arrive + 4) next_slot();
 
   // The next cell on the link, which must reach the receiver in the window
