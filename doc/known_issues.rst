@@ -481,6 +481,18 @@ design. None of them fails a test on main.
        every 18 slots in each direction, so these wakes are frequent
        (``chassis_pwr_sleep`` counts 11,089 dedicated control cells in 64
        links over its 3,000 slots of traffic and the drain).
+   * - link sleep, egress credit scheduler
+     - A pair at rest keeps waking its link. Every cell from a peer carries
+       a request count that the OM already holds, which interface section
+       14.3 takes as a repeat, so the OM marks a grant entry toward the
+       peer, and after ``CTRL_WAIT`` slots with no message sent the entry
+       wakes the link for one SLEEP cell (sections 14.7 and 15.2). A pair at
+       rest therefore sends a dedicated control cell about every
+       ``CTRL_WAIT`` + 3 slots in each direction (19 at the reset values),
+       well inside the 64-slot keep-alive, which shortens sleep at low load.
+       Seen in a traced run of ``chassis_pwr_sleep_rxdown``. The uniform 0.1
+       run still meets the link-sleep target.
+
 
 4 Failing tests
 ===============
