@@ -518,13 +518,16 @@ down link, and its outage loses 269 cells of the pair against the more than
        for all 32 flows of pair 5 to 3. OM 3 has issued 3 grants more per
        flow than core 5 applied, while the balance of every VOQ (4) equals
        the grants that core 5 heard at its ports since its last void less
-       its cells sent, and the delivery checks pass. The likely cause is
-       the testbench, not confirmed by a rerun: it takes the cut once both
-       ends have passed the end of a quiet period, but does not hold core
-       5's quiet period toward 3 through the link outage (interface section
-       15.4) and does not reopen the pair when OM 3 hears RESTART from core
-       5 after the link comes up, so grants that OM 3 made and then voided
-       are counted as issued in the pair's new counts.
+       its cells sent, and the delivery checks pass. The cause is the
+       testbench, shown by a trace of the cut: OM 3 takes its void when its
+       own first quiet period ends (slot 1376), grants 3 cells per flow on
+       the down link, and voids them when it hears RESTART from core 5 after
+       the link comes up (slot 1522). The credit monitor does not restart a
+       pair when a core hears RESTART, and does not hold core 5's quiet
+       period toward 3 through the outage (interface section 15.4), so it
+       counts the voided grants as issued. A corrected monitor passed this
+       test and 23 other chassis tests, but was not run on every chassis
+       test in time, so the monitor is unchanged.
    * - ``crd_stall_small``
      - The small build run of ``crd_stall`` (new). While port 2 of core 5
        is stalled, the other ports of core 5 deliver 97.7% to 100.4% of the
