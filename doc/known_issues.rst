@@ -183,20 +183,19 @@ make target that measured it.
        lending rule that were tried in the lending model either deadlock
        reassembly or let a port hold space it does not own (interface
        section 15.9).
-   * - ``.ci/run`` in under 15 minutes, and under an hour on two cores
-     - 72 min 3 s on two cores (``taskset -c 0,1``) on a clean clone of
-       commit ``49d9aec``, with 7,121 s of processor time, and 25 min 0 s on
-       eight cores on a clean clone of ``4ed40cc`` (``.ci/run``)
-     - Even with no idle core the two-core run needs 59 min 21 s, and the
-       cores were idle for 1,525 s. The chassis cores are now built at
-       ``-O1``, the files that a mutant row recompiles at ``-O0``, the
-       egress buffer unit in larger files, the unit builds wait for the
-       chassis build in CI and the mutant rows start in a fixed order. From
-       single-step measurements these take about 370 s of processor time
-       off, for an estimated 56 min without idle time (``doc/test_plan.rst`` section 9.3.1). No two-core run of these
-       changes has been made. The chassis tests (2,176 s), the mutant rows
-       (2,145 s), the unit builds (1,496 s) and the two chassis builds
-       (1,004 s) remain the largest costs (section 5).
+   * - ``.ci/run`` in under 15 minutes
+     - 59 min 52 s on a clean clone of commit ``447cbdd`` on six cores
+       beside three simulation jobs, with 7,426 s of processor time. On two
+       cores (``taskset -c 0,1``) the same commit took 59 min 54 s with
+       7,103 s, which meets the two-core limit of an hour by 6 s. The four
+       mutant rows drawn after that run add about 40 s of processor time
+       (``.ci/run``)
+     - The chassis tests, the mutant rows, the unit builds and the two
+       chassis builds take most of the processor time
+       (``doc/test_plan.rst`` section 9.3). The two-core run of
+       ``49d9aec``, before the chassis build was started first and the
+       mutant rows were ranked, took 72 min 3 s with 7,121 s, and its cores
+       were idle for 1,525 s.
 
 3 Weaknesses found by tests, probes and review
 ==============================================

@@ -137,8 +137,8 @@ and shared by the eight instances, so the generated C++ shrinks from about
 ## Measured results
 
 The figures below were measured on main, each by the make target named. The
-test list and mutant figures and the build and CI times come from the last
-`.ci/run` on a clean clone on an 8-core machine. Rows marked "without
+test list and mutant figures and the CI times come from the `.ci/run` of
+commit 447cbdd on a clean clone, and the build times from that of 4ed40cc. Rows marked "without
 credits" were measured before credits and RESTART were wired into the core.
 The figures with credits name their commit. Those of commit 47d80c2 predate
 link sleep, the resequencer's loss-skip rule and the ingress buffer's
@@ -149,9 +149,9 @@ shorter dequeue chain, and have not been measured again.
 | lint: Verilator `-Wall` and slang on `mqv_core` | clean | `make lint` |
 | elaboration of the core in Yosys | clean, 151 s of processor time | `make elab` |
 | chassis model build (hierarchical, in one job pool with the unit builds) | 626 s of processor time for the full build and 468 s for the small one, in the CI run of commit 4ed40cc | `make chassis` |
-| test list: 15 unit and model tests, 56 chassis tests (4 of them on the small egress buffer) | 70 pass; 1 listed as failing in `doc/known_issues.rst` (`chassis_pwr_sleep_rx`, the wake time of a sleeping link that starts RESTART cells); chassis tests 8 to 120 s of processor time each | `make test` |
-| mutants: 41 rows | 37 killed, 2 proved equivalent by eqy (M11, M31), 2 waived (M05, M43) | `make mutants` |
-| whole CI run, commit 4ed40cc | 25 min 0 s on a clean clone on an 8-core machine that also ran four measurement runs and one synthesis, with 7,620 s of processor time (117 min 35 s user, 9 min 27 s system), so at least 64 minutes on two cores (target under 15 min, missed; two-core target under an hour, not measured) | `.ci/run` |
+| test list: 15 unit and model tests, 58 chassis tests (5 of them on the small egress buffer) | in the CI run of commit 447cbdd, 70 pass and 3 listed in `doc/known_issues.rst` fail: `chassis_rst_reset_down` (the credit monitor's cut across a restart), `crd_stall_small` (six 100-slot windows shorter than the first-grant round trip) and `chassis_pwr_sleep_rxdown`, whose DATA case was rebuilt afterwards and passes on its own (`dv/scripts/run_tests.sh`); chassis tests 14 to 150 s of processor time each | `make test` |
+| mutants: 45 rows | 41 killed, 2 proved equivalent by eqy (M11, M31), 2 waived (M05, M43); rows M51 to M54 were drawn after the CI run of commit 447cbdd and run alone | `make mutants` |
+| whole CI run, commit 447cbdd | two cores (`taskset -c 0,1`) on a clean clone: 59 min 54 s, 7,103 s of processor time (6,655 s user, 449 s system), green; six cores beside three simulation jobs: 59 min 52 s, 7,426 s of processor time; the two-core run of commit 49d9aec, before the CI scheduling changes, took 72 min 3 s (target under 15 min, missed; two-core target under an hour, met on 447cbdd by 6 s, and the four mutant rows added since cost about 40 s of processor time) | `.ci/run` |
 | trans-diagonal at 0.3, 0.6 and 0.9, 15,000 + 35,000 slots, without credits | 100.000% of offered delivered at each load, mean first-stage delay 13.79, 113.71 and 140.20 slots, equal to the reference model's; 0 out of order, 0 duplicated | `make measure` |
 | uniform at 0.3, 0.6 and 0.9, without credits | 100.000% delivered, mean first-stage delay 9.24, 10.00 and 11.33 slots, equal to the model's; 0 out of order, 0 duplicated | `make measure` |
 | bursty at 0.3, 0.6 and 0.9, without credits | 100.000% delivered, mean first-stage delay 18.19, 28.74 and 50.57 slots, equal to the model's; 0 out of order, 0 duplicated; at 0.9 with the reset `REASM_TIMEOUT`, no packet dropped | `make measure` |
