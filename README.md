@@ -60,9 +60,9 @@ AXI4-Stream masters. One clock of 384 MHz drives the whole core.
   channels and groups in use and falls to one bank when idle, a bank
   outside it powers its cell RAM down, and a cell that waits for a waking
   bank is held at its host channel with `tready` low and counted. Clock
-  gates on the ingress banks, both sides of each host channel and the
-  arbiter engine, each held open by a register bit. The TX and RX links
-  have no clock gate yet.
+  gates on the ingress banks, both sides of each host channel, the TX and
+  RX side of each fabric link and the arbiter engine, each held open by a
+  register bit.
 
 - Credit-based admission across the fabric. Credit accounting keeps per-VOQ
   cumulative counts of cells enqueued, picked and granted, so a VOQ is picked
@@ -90,7 +90,9 @@ AXI4-Stream masters. One clock of 384 MHz drives the whole core.
   slot or waiting message. A message that alone wakes a link goes out in
   one SLEEP cell. The arbiter core orders a shift only while all eight of
   its TX links are awake, and an RX link behind a sleeping peer ignores
-  `lnk_rx_up_i` until its next cell or 80 slots of silence.
+  `lnk_rx_up_i` until its next cell or 80 slots of silence. No link sleeps
+  while its peer's quiet period runs, and `lnk_tx_sleep_o` always falls the
+  wake time ahead of the next cell, RESTART cells included.
 
 `doc/known_issues.rst` lists every open problem.
 
