@@ -230,8 +230,9 @@ sent least significant byte first. The RX registers the pins, frames cells at
 any phase and runs one registered 512-bit step per beat. After the fourth beat
 it compares the remainder with the CRC-32 residue 0xDEBB20E3, then checks dst
 and type. Forwarded cells and headers appear three cycles after the last beat.
-The TX state machine has the states DOWN, RESTART, AWAKE, SLEEP and WAKE, of
-which only DOWN and AWAKE are reached in this release.
+The TX state machine has the states DOWN, RESTART, AWAKE, SLEEP and WAKE.
+The sleep control (``mqv_link_pm``) gives it the quiet slots of SLEEP and
+WAKE.
 
 Each TX and RX link has its own clock gate. The TX link keeps its state,
 queue, take stage (the registers loaded at phase 0) and drop count on the free

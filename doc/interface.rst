@@ -144,7 +144,7 @@ response struct types given as type parameters (defaults in ``mqv_pkg``).
    * - ``lnk_tx_sleep_o``
      - out
      - 8
-     - TX link may power down; always 0 in this release
+     - TX link may power down (section 15.1)
    * - ``lnk_rx_data_i``
      - in
      - 8 x 512
