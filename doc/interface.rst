@@ -57,6 +57,10 @@ is the fourth cycle after release. Every counter, configuration register,
 queue and buffer returns to its reset value. Cells and packets held inside the
 core are lost without being counted.
 
+A reset of the core ends the packets in progress on its host channels. A host
+master starts again with the first beat of a packet, and a host sink drops a
+packet whose ``tvalid`` falls without ``tlast`` while the core is in reset.
+
 2.2 Slots
 ---------
 
@@ -319,7 +323,8 @@ set as for every cell, the request and grant fields of its destination
 described in sections 15.2 to 15.4.
 
 pair_seq starts at 0 after reset for every destination and increases by one
-for each DATA cell sent to that destination. flow_seq starts at 0 after reset
+for each DATA cell sent to that destination and for each staged cell dropped
+in its discharge slot. flow_seq starts at 0 after reset
 for every VOQ and increases by one for each DATA cell of that VOQ.
 
 5.2 TX timing
@@ -335,7 +340,9 @@ are read at phase 0 of the slot before, so the slot of the first sync pulse is
 silent and the first cell goes out in the next slot. The arbiter core applies
 a cleared bit three slots later (section 12.8). A disabled link keeps the
 cells already queued and sends them in order once enabled again. A DATA cell
-cut short by a realigning sync pulse is counted in ``LNK_STAGE_DROP``.
+cut short by a realigning sync pulse is counted in ``LNK_STAGE_DROP``. A
+pulse in phase 1 to 3 cuts the cells in progress from the next cycle, and no
+cell goes out in the new slot 0.
 
 5.3 RX rules
 ------------
@@ -357,7 +364,9 @@ Each complete cell is checked in this order:
 
 A link is down while ``lnk_rx_up_i`` is low, and from the ``DOWN_CRC``-th
 consecutive CRC error on. It is up again after ``UP_GOOD`` consecutive cells
-with a good CRC while ``lnk_rx_up_i`` is high. Each transition from up to down
+with a good CRC while ``lnk_rx_up_i`` is high. A cycle with ``lnk_rx_up_i``
+low restarts the count, and a good cell counts when ``lnk_rx_up_i`` is high in
+the cycle after its last beat. Each transition from up to down
 is counted in ``LNK_DOWN`` and sets interrupt status bit 1. Cells received
 while the link is down are checked and counted toward ``UP_GOOD`` but are not
 forwarded, but are counted in ``LNK_CELLS_RX``, ``LNK_IDLE_RX`` and
@@ -560,7 +569,9 @@ taken whatever its flow_seq. The cases below drop cells.
    * - flow_seq not the expected value, or a loss notice for the flow
      - open packet dropped; cells dropped up to the next sop, which starts a
        new packet
-     - ``EBM_DROP_GAP``, once per packet dropped
+     - ``EBM_DROP_GAP``, once per open packet dropped. The cells that
+       follow in the same run up to an eop, of a packet whose sop was lost
+       too, are not counted again.
    * - 64 or more cells of the source skipped since the flow's previous cell
      - handled as a flow_seq gap
      - ``EBM_DROP_GAP``
@@ -684,7 +695,8 @@ read returns it. ``COMMIT`` copies every shadow to the active configuration at
 a slot boundary, so all cores of a chassis can switch together. The copy is
 made at the clock edge that ends phase 0 of the slot, so the new values act
 from phase 1 and the picks of that slot already use them. A commit written
-before the first sync pulse waits for the first slot start.
+before the first sync pulse is applied at the edge that ends phase 0 of
+slot 1.
 
 An address with ``paddr[1:0]`` not zero raises ``pslverr``. ``pstrb`` and
 ``pprot`` are ignored.
@@ -777,7 +789,9 @@ every event, also when several of its events fall in one cycle.
      - ``LNK_CELLS_TX``, ``LNK_IDLE_TX``, ``LNK_CELLS_RX``, ``LNK_IDLE_RX``,
        ``LNK_CRC_ERR``, ``LNK_MISROUTE``, ``LNK_DOWN``, ``LNK_STAGE_DROP``
      - RO
-     - link l, at +0x00, +0x08, ..., +0x38
+     - link l, at +0x00, +0x08, ..., +0x38. ``LNK_CELLS_TX`` counts the
+       DATA cells sent and ``LNK_IDLE_TX`` the IDLE cells sent, IDLE fill
+       included. RESTART and SLEEP cells count in neither.
    * - 0x600 + 0x40s
      - ``RSQ_LOST``, ``RSQ_LATE``, ``RSQ_DUP``, ``RSQ_OUT_OF_WINDOW``,
        ``RSQ_NO_BUFFER``
@@ -1017,7 +1031,9 @@ T - 5. No group makes a static pick in slot p when slot p + 4 is a discharge
 slot that the table holds at the start of slot p. Staged cells take their
 pair_seq in pick order with the static picks, as in section 5.1. A staged cell
 whose link sends nothing in slot T, by the ``TX_ENABLE`` that section 5.2
-reads for that slot, is dropped and counted in ``LNK_STAGE_DROP``. A link that
+reads for that slot, is dropped and counted in ``LNK_STAGE_DROP``. Such a cell
+keeps the pair_seq and flow_seq that it took, so the receiver skips it after
+its loss timeout. A link that
 is enabled in slot T but got no pick sends IDLE fill, also when it was
 disabled in slot T - 6. A late discharge stages nothing, so every link sends
 IDLE cells in T.
@@ -1189,12 +1205,8 @@ first sync pulse comes L slots or more after its reset.
 13 Parts not built yet
 ======================
 
-Link sleep and the clock gates of the links and of the egress side of the
-host channels are not built in this release. SLEEP cells are not sent, and
-the control wake requests of section 14.7 are raised and counted but wake no
-link.
-
-RESTART is built in the link layer, the arbiter, the dispatcher, credit
+Every part specified in this document is built in this release. RESTART is
+built in the link layer, the arbiter, the dispatcher, credit
 accounting, the egress credit scheduler, the resequencer, reassembly and the
 restart unit ``mqv_restart`` (sections 7.4, 14.10 and 15.4).
 
@@ -1435,7 +1447,8 @@ cell is in sequence (g = 0) and it has no eop.
 Messages ride cells that are sent anyway. So that a pair cannot stall on a
 sleeping link, both sides raise a wake request toward a partner core (not
 for the internal pair) as follows. A wake request is held until a message to
-that core is reported sent, and each one is counted.
+that core is reported sent. ``CRD_WAKE`` and ``ECS_WAKE`` count every time
+K reaches ``CTRL_WAIT``, also while an earlier request is still held.
 
 * IM side, toward OM j. In each slot a count K_j is updated once, in phase 1.
   If some VOQ of OM j is blocked (waiting cells and a balance of 0) and no
@@ -1580,8 +1593,8 @@ are shadowed as in section 9.
    * - 0x0BC
      - ``EGR_PORT_CAP``
      - RW, shadow
-     - bits 12:0, cap C on the cells charged to a port, reset section
-       14.11
+     - bits 12:0, cap C on the cells charged to a port by ordinary
+       grants, reset section 14.11. A loan adds up to 40 (section 14.6).
    * - 0x0C0 + 4p
      - ``EGR_RATE[p]``
      - RW, shadow
@@ -1730,7 +1743,8 @@ reset values of the two builds are given in the table below.
 In general the reset A(c) is 4 when N is at least 2048 and 0 otherwise, M is
 the smaller of 64 and N / 8 - 48, and C is N / 4. With N = 4096 the standing
 allowances take 1024 cells and 512 cells of the pool of 3264, and the cap
-keeps a port whose host holds ``tready`` low to a quarter of the buffer. With
+keeps a port whose host holds ``tready`` low to a quarter of the buffer and
+one lent packet. With
 N = 512 the pool is 64 cells, each port is guaranteed 16 ordinary cells and
 its held-back packet, and the buffer cannot overflow, but a port reaches line
 rate only while the round trip is short.
@@ -1747,7 +1761,7 @@ lets its PHY power down, an ingress bank outside the active set powers its
 cell RAM down, and clock gates stop the clock of idle units. RESTART puts the
 pair state of two cores back in step after a core reset or a link outage.
 Link sleep, bank sleep, RESTART and every clock gate of section 15.7 are
-built in this release, RESTART in part (section 13).
+built in this release.
 
 15.1 TX link states
 -------------------
@@ -1846,7 +1860,8 @@ away stays in WAKE and then becomes AWAKE.
        window holds a discharge, for every link
      - the first slot whose edge sees the cause
    * - sleep is no longer allowed because the measured load reached
-       ``SLEEP_LEVEL``, a hold bit was set, the slot is a discharge slot
+       ``SLEEP_LEVEL``, ``PWR_CTRL.link_sleep`` was cleared, a hold bit was
+       set, the slot is a discharge slot
        held in the table, late or in time, or a quiet period toward the
        link's static destination started
      - the first slot whose edge sees the change
@@ -1862,8 +1877,8 @@ can change, so ``WAKE_SLOTS`` is at most 2 and a value of 3 acts as 2. A
 sleeping link then always wakes in time for the cell, and the first-stage delay of section 6 holds with links
 asleep. An in-time discharge is held from slot
 T - 6, so every link of every core is awake in a discharge slot. A late
-discharge does not wake a link, and a link in SLEEP or WAKE sends nothing in
-it.
+discharge wakes a sleeping link at the edge of its slot, too late for it, so
+a link in SLEEP or WAKE in that slot sends nothing in it.
 
 The arbiter core is the core whose cells carry the arbiter flag. A core takes
 the src of the newest good cell with the flag set that arrived on its static
@@ -1885,13 +1900,17 @@ keep-alive lets the receiver tell a sleeping peer from a broken link
 (section 15.3), and its SLEEP cell is not a control cell. With
 ``WAKE_SLOTS`` 0 the link sends an IDLE cell in the slot of the wake and the
 SLEEP cell in the next. A change of
-``WAKE_SLOTS`` acts on wakes that start after it. A cell that departs
-earlier than the new wake time allows makes its link AWAKE in its slot.
+``WAKE_SLOTS`` acts on wakes that start after it. A link whose new wake slot
+has passed when the change applies enters WAKE at the first edge that sees
+the new value. A cell that departs earlier than the new wake time allows
+makes its link AWAKE in its slot.
 
 A control wake request and a change of the row are messages. A link in
 SLEEP that wakes for messages alone sends one SLEEP cell as soon as it is
 AWAKE. The cell carries the waiting messages, and the link is in SLEEP again
-from the next slot, as after the keep-alive. A row that is not zero and a
+from the next slot, as after the keep-alive. With ``WAKE_SLOTS`` 0 such a
+link sends an IDLE cell in the slot of the wake and the SLEEP cell in the
+next, as the keep-alive does, and both are dedicated control cells. A row that is not zero and a
 quiet period toward the static destination hold a link awake, so a link that
 wakes for either sends IDLE cells once AWAKE, each with the waiting
 messages, until sleep is allowed again. A link toward a peer whose RX link
