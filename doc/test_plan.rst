@@ -383,7 +383,8 @@ the tests check every cell against that bound instead of the exact slot.
    * - ``unit_link_pm``
      - the sleep and wake state machine of one link alone: idle sleep, a
        pick on a sleeping link at each ``WAKE_SLOTS`` from 0 to 3, sleep not
-       allowed and held, a control wake, random picks and discharges at
+       allowed and held, a control wake, a lone DATA cell on an awake link
+       at each ``SLEEP_IDLE`` from 0 to 9, random picks and discharges at
        rates from 5 to 200 per 1000 slots, and the RX sleep and silence
        limit; a restart with a quiet period of 192 slots on a sleeping link;
        a RESTART run that finds the link in SLEEP at each ``WAKE_SLOTS``
@@ -391,7 +392,10 @@ the tests check every cell against that bound instead of the exact slot.
        ``mqv_link_rx`` with its own sleep control taking a SLEEP, an IDLE
        and a DATA cell that end a sleep with ``lnk_rx_up_i`` low, the flag
        kept low or raised in the next cycle
-     - the SLEEP cell after exactly ``SLEEP_IDLE`` idle slots;
+     - the SLEEP cell after exactly ``SLEEP_IDLE`` idle slots; after a
+       lone DATA cell in slot d, IDLE cells in slots d + 1 to
+       d + ``SLEEP_IDLE`` and the SLEEP cell in slot d + ``SLEEP_IDLE`` + 1
+       (a ``SLEEP_IDLE`` of 0 acting as 1);
        ``lnk_tx_sleep_o`` falls exactly ``WAKE_SLOTS`` slots before a
        departure; no departure or discharge slot meets a quiet link; a
        keep-alive SLEEP cell every 67 slots; ``SLEEP_IDLE`` + 1 dedicated

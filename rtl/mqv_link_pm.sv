@@ -120,7 +120,6 @@ module mqv_link_pm
   logic                     keep_d;
   logic                     ctrl_q;
   logic                     ctrl_d;
-  logic                     sent_q;
   logic                     may_sleep;
   logic                     due_soon;
   logic                     data_now;
@@ -209,7 +208,7 @@ module mqv_link_pm
 
   // Slots without DATA or a wake cause; a keep-alive wake sleeps at once
   always_comb begin
-    if (state_d != PmAwake || sent_q || stay_awake || data_now || !active_i) begin
+    if (state_d != PmAwake || sent_data_i || stay_awake || data_now || !active_i) begin
       idle_d = '0;
     end else if (idle_q != '1) begin
       idle_d = idle_q + IdleBits'(1);
@@ -226,13 +225,7 @@ module mqv_link_pm
       asleep_q    <= '0;
       keep_q      <= 1'b0;
       ctrl_q      <= 1'b0;
-      sent_q      <= 1'b0;
     end else begin
-      if (slot_edge_i) begin
-        sent_q <= sent_data_i;
-      end else if (sent_data_i) begin
-        sent_q <= 1'b1;
-      end
       if (slot_edge_i) begin
         state_q     <= go_sleep ? PmSleep : state_d;
         wake_left_q <= wake_left_d;

@@ -257,8 +257,8 @@ module tb_mqv_link_pm;
   // pick in slot p departs in slot p + 3 and a staged discharge in slot
   // p + 5. Each slot is one edge cycle and three more.
   longint slot;
-  bit     depart_at  [longint];
-  bit     dis_at     [longint];
+  bit     depart_at       [longint];
+  bit     dis_at          [longint];
   bit     pick_rate_on;
   int     pick_pct;
   int     stage_pct;
@@ -271,6 +271,8 @@ module tb_mqv_link_pm;
   bit     prev_sleep;
   int     sleep_run;
   int     sleep_run_max;
+  bit     edge_quiet;
+  bit     edge_sleep_cell;
 
   function automatic int wake_eff();
     return (cfg.wake_slots > 2) ? 2 : int'(cfg.wake_slots);
@@ -327,6 +329,8 @@ module tb_mqv_link_pm;
       end
       if (sleep_cell) sleep_cells++;
       if (ctrl_tx) ctrl_cells++;
+      edge_quiet      = quiet;
+      edge_sleep_cell = sleep_cell;
       if (prev_sleep && !tx_sleep) wake_slot = slot;
       if (!tx_sleep && !quiet) was_asleep = 0;
       if (tx_sleep) was_asleep = 1;
@@ -454,6 +458,37 @@ module tb_mqv_link_pm;
     check(tx_sleep, "message wake: asleep again after its SLEEP cell");
     run_slots(10);
     check(ctrl_cells == 1, "message wake: no further control cell");
+  endtask
+
+  // A lone DATA cell in slot d on an awake link: IDLE cells in slots d + 1
+  // to d + SLEEP_IDLE and the SLEEP cell in slot d + SLEEP_IDLE + 1
+  task automatic test_idle_after_data(input int idle);
+    longint depart;
+    longint sleep_at;
+    longint idle_cells;
+    int     need;
+    string  what;
+    need           = (idle == 0) ? 1 : idle;
+    cfg.sleep_idle = 8'(idle);
+
+    // Awake and without idle slots before the pick
+    allowed = 1'b0;
+    run_slots(4);
+    allowed = 1'b1;
+    one_slot(1, 0);
+    depart     = slot + 2;
+    sleep_at   = -1;
+    idle_cells = 0;
+    while (slot <= depart + need + 2) begin
+      one_slot(0, 0);
+      if (sleep_at < 0 && edge_sleep_cell) sleep_at = slot - 1;
+      if (sleep_at < 0 && slot - 1 > depart && !edge_quiet) idle_cells++;
+    end
+    what = $sformatf("SLEEP_IDLE %0d: DATA in slot %0d, %0d IDLE cells after it", idle, depart,
+                     idle_cells);
+    check(sleep_at == depart + need + 1 && idle_cells == need, $sformatf(
+          "%s, SLEEP cell in slot %0d", what, sleep_at));
+    check(tx_sleep, $sformatf("SLEEP_IDLE %0d: asleep after the DATA cell", idle));
   endtask
 
   // Every link is woken before the wake time changes
@@ -690,6 +725,7 @@ module tb_mqv_link_pm;
     test_not_allowed();
     test_control_wake();
     test_message_wake();
+    for (int n = 0; n < 10; n++) test_idle_after_data(n);
     test_random(54, 2, 8);
     test_random(54, 3, 6);
     test_random(200, 1, 8);
