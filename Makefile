@@ -245,5 +245,11 @@ $(SYN_WORK)/%.rpt: $(wildcard rtl/*.sv) $(RTL_F) syn/config.mk syn/constraints.s
 	cat $(SYN_WORK)/$*.time $(SYN_WORK)/reports/asap7/$*/base/timing.rpt >$@
 	@cat $@
 
+# No layout configuration exists yet (syn/config.mk sets up synthesis only),
+# so the target stops with an error rather than pass without a run
+pnr:
+	@echo "pnr: the layout flow is not built, no floorplan, placement or routing is configured" >&2
+	@exit 1
+
 clean:
 	rm -rf $(BUILD)

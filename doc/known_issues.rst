@@ -61,7 +61,8 @@ complete in this release. The table gives the effect of each.
        the gates only in ``chassis_pwr_sleep``.
    * - coverage, formal and layout (``make coverage``, ``make formal``,
        ``make pnr``)
-     - not run in this release
+     - not run in this release. No layout configuration exists, so
+       ``make pnr`` stops with an error.
 
 2 Missed targets
 ================
