@@ -419,6 +419,9 @@ of the period to a path from a port to a flop. Before placement the reset
 port drives every asynchronous reset pin of a unit with no buffer tree, so
 the constraints file cuts the paths into those pins, and a path from the
 reset into a data pin, a clock-gate enable or a port is timed like any other.
+The flow carries the constraints as read at synthesis into every later
+stage, so the cut would also hold in layout, and recovery and removal are
+not timed (``doc/known_issues.rst`` section 2).
 The report of a unit is written to ``BUILD/syn/<unit>.rpt`` and lists its
 size, its worst path and the worst path of each of its ten worst register
 pairs.

@@ -128,6 +128,21 @@ make target that measured it.
        section 4). It still runs from a dequeue request through the decode
        and the allocator into the link RAM write data, and from the ports
        through both into ``cell_ready_o``, which has only 40% of the period.
+   * - no negative setup or hold slack at the slow and fast corners,
+       recovery and removal of the reset tree included
+     - Recovery and removal are not timed in any run. The constraints
+       file cuts every path into an asynchronous reset pin
+       (``syn/constraints.sdc``).
+     - The cut is needed before placement, where one cell drives every
+       reset pin and the timer gives the net a slew of tens of
+       nanoseconds. The flow reads the constraints file once, at
+       synthesis, and writes the constraints as read into the file that
+       every later stage loads, so no setting in the constraints file can
+       cut these paths in the synthesis timing alone. A layout run must
+       remove the cut after synthesis (OpenSTA's
+       ``unset_path_exceptions`` in a floorplan hook) and time recovery
+       and removal on the buffered reset tree at both corners. Layout is
+       not built. This is an open sign-off item.
    * - above 30% load, no dedicated control cells
      - Over the 35,000 measured slots with link sleep on (``make measure
        MEASURE_SET=ctrl``, commit ``c3e9db7``): bursty 0.6 sends 22, on

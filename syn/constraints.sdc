@@ -45,7 +45,9 @@ set_load 2.0 [all_outputs]
 
 # Before placement the reset net has no buffer tree, so the timer sees one
 # cell driving every asynchronous reset pin and gives the net a slew of tens
-# of nanoseconds. Paths into those pins are therefore cut, and a layout run
-# must replace this exception with recovery and removal checks on the
-# buffered net. A path from the reset into a data pin or a port is timed.
+# of nanoseconds. Paths into those pins are therefore cut. The flow writes
+# this file, as read at synthesis, into the constraints of every later
+# stage, so the cut also holds after the reset tree is buffered and recovery
+# and removal are timed in no run. A path from the reset into a data pin or
+# a port is timed.
 set_false_path -to [all_registers -async_pins]
