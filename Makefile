@@ -225,7 +225,8 @@ sweep:
 # The units are run one by one at full size. SYN_DESIGNS=mqv_core runs the
 # whole core, which takes hours and over 6 GB in Yosys.
 SYN_DESIGNS ?= mqv_reseq mqv_link_rx mqv_ebm mqv_dispatch mqv_host_ingress mqv_ibm \
-               mqv_arbiter mqv_load_mon mqv_credit mqv_ecs mqv_link_tx mqv_pair_seq mqv_regs
+               mqv_arbiter mqv_load_mon mqv_credit mqv_ecs mqv_link_tx mqv_pair_seq mqv_regs \
+               mqv_restart mqv_link mqv_slot_timer
 SYN_WORK    := $(abspath $(BUILD))/syn
 SYN_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) NUM_CORES=$(JOBS)

@@ -415,7 +415,10 @@ Each netlist is timed at 384 MHz (2,604 ps), for setup at the slow corner (WC)
 and for hold at the fast corner (BC). Clocks are ideal and the netlist has no
 wire load, so the figures are a bound that layout can only worsen. Every unit
 port is given 30% of the period as input and output delay, which leaves 70%
-of the period to a path from a port to a flop. Before placement the reset
+of the period to a path from a port to a flop and 70% to a path from a flop
+to a port. A path between two units is timed only as these two halves, in
+two runs, so it may take up to 1.4 cycles (``doc/known_issues.rst`` section
+2). Before placement the reset
 port drives every asynchronous reset pin of a unit with no buffer tree, so
 the constraints file cuts the paths into those pins, and a path from the
 reset into a data pin, a clock-gate enable or a port is timed like any other.

@@ -111,7 +111,9 @@ make target that measured it.
        on the path from the allocator's bank write select to ``out_free_o``
        (``doc/architecture.rst`` section 4). The link units since their
        clock gates, the load monitor since its credited-cell sum and the
-       whole ``mqv_core`` have not been synthesized. The core was last
+       whole ``mqv_core`` have not been synthesized, and ``mqv_restart``,
+       ``mqv_link`` (the eight links with their sleep control) and
+       ``mqv_slot_timer`` have no figure yet. The core was last
        stopped after 61 minutes in its technology mapping at 9.8 GB, when
        the machine ran out of memory.
      - The dispatcher's worst path runs from a staging availability bit through
@@ -143,6 +145,21 @@ make target that measured it.
        ``unset_path_exceptions`` in a floorplan hook) and time recovery
        and removal on the buffered reset tree at both corners. Layout is
        not built. This is an open sign-off item.
+   * - every path between two units within one cycle
+     - Not timed. ``make synth`` times each unit alone with 30% of the
+       period as input and output delay on every port, so each unit may
+       spend 70% of the cycle from a flop to an output and another 70%
+       from an input to a flop. A path through two units (for example
+       ``cell_ready_o`` of the ingress buffer manager into the pop and
+       read address of a segmenter) may take 1.4 cycles and pass both
+       runs. Every unit figure of ``doc/architecture.rst`` section 4 was
+       taken under these budgets.
+     - The units are joined by combinational handshakes, so a port of
+       one unit can feed a port of the next through logic in both. A
+       uniform budget that adds up to one cycle would give every such
+       input-to-output path no time at all, and budgets set port by port
+       along each chain have not been derived. Timing the assembled core
+       instead failed for memory (above).
    * - above 30% load, no dedicated control cells
      - Over the 35,000 measured slots with link sleep on (``make measure
        MEASURE_SET=ctrl``, commit ``c3e9db7``): bursty 0.6 sends 22, on

@@ -12,10 +12,11 @@ create_clock -name core_clk -period $clk_period [get_ports $clk_port]
 # Port delays
 # ============================================================================
 
-# A path between two units starts at a flop in one and ends at a flop in the
-# other. Each side may spend 30% of the cycle, which covers clock to output,
-# a wire across the core with its repeaters and the first decode, and leaves
-# 40% for a combinational path from an input to an output.
+# Every unit is timed alone with 30% of the cycle outside each port, so it
+# may spend 70% from a flop to an output and 70% from an input to a flop,
+# and 40% from an input to an output. These budgets do not add up to one
+# cycle. A path from a flop in one unit to a flop in another is timed only
+# as two halves in two runs, and may take up to 1.4 cycles and pass both.
 set io_max [expr {0.30 * $clk_period}]
 
 # An input can change one clock to output after the edge (33 ps for

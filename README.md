@@ -119,7 +119,7 @@ The tools are Verilator 5.052, Yosys with slang, slang, Python 3 and, for
 | `make model` | runs the Murphi models (outside CI) |
 | `make sweep` | runs the reference model's load sweep (outside CI) |
 | `make mutants` | runs the deliberate test bugs of `dv/mutants/table.tsv` on copies |
-| `make synth` | OpenROAD flow synthesis of each unit on ASAP7, timed at 384 MHz at the slow corner (outside CI) |
+| `make synth` | OpenROAD flow synthesis of each unit alone on ASAP7, timed at 384 MHz at the slow corner (outside CI) |
 | `make pnr` | stops with an error, because the layout flow is not built (outside CI) |
 
 `.ci/run` runs `make ci`, which is `make lint`, `make elab`, `make test`
