@@ -530,8 +530,12 @@ design. None of them fails a test on main.
 ===============
 
 The tests of ``dv/tests/tests.txt`` that are known to fail are given in the
-table below. A test that fails is listed here and in ``dv/tests/known_failing.txt``, where
-its failure is reported as XFAIL and does not fail CI. A listed test that
+table below. A test that fails is listed here and in
+``dv/tests/known_failing.txt``, with a regular expression for the failure
+it is listed for. Its run is reported as XFAIL, and does not fail CI, only
+when it reaches its closing line, every failure line of its log matches the
+expression, and the closing line counts no failure that the log does not
+show. Any other failure of a listed test fails CI. A listed test that
 passes is reported as XPASS and must then be taken off the list.
 ``chassis_rst_link_long`` of the long list now provisions credits toward the
 down link, and its outage loses 269 cells of the pair against the more than

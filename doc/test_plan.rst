@@ -19,7 +19,9 @@ Every test runs with assertions on, from random initial state of the RTL
 (``+verilator+rand+reset+2``), on fixed seeds, under a cycle watchdog, and
 prints ``N passed, N failed`` last. ``make test`` runs the list in
 ``dv/tests/tests.txt``. A test listed in ``dv/tests/known_failing.txt`` still
-runs, and its failure is reported and listed in ``doc/known_issues.rst``.
+runs. It is listed with the failure that ``doc/known_issues.rst`` gives for
+it, and any other failure of the test fails CI (``doc/known_issues.rst``
+section 4).
 
 2 Checks in every chassis test
 ==============================

@@ -82,11 +82,27 @@ for name in "${names[@]}"; do
   last=$(grep -E '^[A-Za-z_0-9]*:? ?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
   ok=0
   if [ "$rc" -eq 0 ] && [ -n "$last" ] && echo "$last" | grep -qE ' 0 failed'; then ok=1; fi
-  if grep -qx "$name" <(grep -v '^#' "$known" | awk '{print $1}'); then
-    if [ $ok -eq 1 ]; then xpass=$((xpass+1)); pass=$((pass+1)); echo "XPASS $name (${secs} s, ${cpu:-0} s CPU) $last, listed as failing: take it off the list"
-    else xfail=$((xfail+1)); echo "XFAIL $name (${secs} s, ${cpu:-0} s CPU) known issue: ${last:-no closing line, rc=$rc}"; fi
+  # A listed test fails as known only when it ran to its closing line, its
+  # log shows every failure that line counts, and each matches the pattern
+  # listed for it
+  listed=0; pattern=
+  while read -r known_name known_pattern; do
+    [ "$known_name" = "$name" ] && { listed=1; pattern=$known_pattern; }
+  done < <(grep -v '^#' "$known")
+  known_fail=0
+  if [ $listed -eq 1 ] && [ $ok -eq 0 ] && [ -n "$pattern" ] && [ -n "$last" ]; then
+    counted=$(sed -E 's/.* ([0-9]+) failed.*/\1/' <<<"$last")
+    shown=$(grep -cE '(^|[[:space:]])FAIL[[:space:]]' "$log")
+    other=$(grep -E '(^|[[:space:]])FAIL[[:space:]]' "$log" | grep -cvE -- "$pattern")
+    [ "$shown" -eq "$counted" ] && [ "$other" -eq 0 ] && known_fail=1
+  fi
+  if [ $listed -eq 1 ] && [ $ok -eq 1 ]; then xpass=$((xpass+1)); pass=$((pass+1)); echo "XPASS $name (${secs} s, ${cpu:-0} s CPU) $last, listed as failing: take it off the list"
+  elif [ $known_fail -eq 1 ]; then xfail=$((xfail+1)); echo "XFAIL $name (${secs} s, ${cpu:-0} s CPU) known issue: $last"
   elif [ $ok -eq 1 ]; then pass=$((pass+1)); echo "PASS  $name (${secs} s, ${cpu:-0} s CPU) $last"
-  else fail=$((fail+1)); echo "FAIL  $name (${secs} s, ${cpu:-0} s CPU) rc=$rc ${last:-no closing line}"; tail -n 5 "$log" | sed 's/^/      /'
+  else
+    fail=$((fail+1)); echo "FAIL  $name (${secs} s, ${cpu:-0} s CPU) rc=$rc ${last:-no closing line}"
+    [ $listed -eq 1 ] && echo "      listed for failures matching '$pattern', failed otherwise"
+    tail -n 5 "$log" | sed 's/^/      /'
   fi
 done
 
