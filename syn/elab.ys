@@ -12,3 +12,7 @@ select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr %u %u %u mqv_clock_ga
 
 # Undriven nets, multiple drivers and combinational loops fail the check
 check -assert
+
+# Loops through unit ports, which the check of each module alone misses
+flatten
+check -assert

@@ -114,7 +114,7 @@ The tools are Verilator 5.052, Yosys with slang, slang, Python 3 and, for
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the core |
-| `make elab` | Yosys reads the core and rejects latches, loops and bad nets |
+| `make elab` | Yosys reads the core and rejects latches, loops and bad nets, module by module and then across the flattened core |
 | `make test` | builds and runs every test in `dv/tests/tests.txt` |
 | `make model` | runs the Murphi models (outside CI) |
 | `make sweep` | runs the reference model's load sweep (outside CI) |
@@ -150,7 +150,7 @@ shorter dequeue chain, and have not been measured again.
 | Measurement | Figure | Target |
 |---|---|---|
 | lint: Verilator `-Wall` and slang on `mqv_core` | clean | `make lint` |
-| elaboration of the core in Yosys | clean, 151 s of processor time | `make elab` |
+| elaboration of the core in Yosys, each module and the flattened core | clean, 209 s of processor time and 2.8 GB peak memory, against 158 s and 0.7 GB for the check of each module alone (`/usr/bin/time -v`, at a machine load of about 20) | `make elab` |
 | chassis model build (hierarchical, in one job pool with the unit builds) | 626 s of processor time for the full build and 468 s for the small one, in the CI run of commit 4ed40cc | `make chassis` |
 | test list: 15 unit and model tests, 58 chassis tests (5 of them on the small egress buffer) | in the CI run of commit 447cbdd, 70 pass and 3 listed in `doc/known_issues.rst` fail: `chassis_rst_reset_down` (the credit monitor's cut across a restart), `crd_stall_small` (six 100-slot windows shorter than the first-grant round trip) and `chassis_pwr_sleep_rxdown`, whose DATA case was rebuilt afterwards and passes on its own (`dv/scripts/run_tests.sh`); chassis tests 14 to 150 s of processor time each | `make test` |
 | mutants: 45 rows | 41 killed, 2 proved equivalent by eqy (M11, M31), 2 waived (M05, M43); rows M51 to M54 were drawn after the CI run of commit 447cbdd and run alone | `make mutants` |
