@@ -414,20 +414,18 @@ banks on ``fakeram7_256x256`` and deep 1R1W arrays on ``fakeregfile_128x64``.
 Each netlist is timed at 384 MHz (2,604 ps), for setup at the slow corner (WC)
 and for hold at the fast corner (BC). Clocks are ideal and the netlist has no
 wire load, so the figures are a bound that layout can only worsen. Every unit
-port is given 30% of the period as input and output delay, which leaves 70%
-of the period to a path from a port to a flop and 70% to a path from a flop
-to a port. A path between two units is timed only as these two halves, in
-two runs, so it may take up to 1.4 cycles (``doc/known_issues.rst`` section
-2). Before placement the reset
-port drives every asynchronous reset pin of a unit with no buffer tree, so
-the constraints file cuts the paths into those pins, and a path from the
-reset into a data pin, a clock-gate enable or a port is timed like any other.
-The flow carries the constraints as read at synthesis into every later
-stage, so the cut would also hold in layout, and recovery and removal are
-not timed (``doc/known_issues.rst`` section 2).
-The report of a unit is written to ``BUILD/syn/<unit>.rpt`` and lists its
-size, its worst path and the worst path of each of its ten worst register
-pairs.
+port is given 30% of the period as input and output delay, which leaves 70% of
+the period to a path from a port to a flop and 70% to a path from a flop to a
+port. A path between two units is timed only as these two halves, in two runs,
+so it may take up to 1.4 cycles (``doc/known_issues.rst`` section 2). Before
+placement the reset port drives every asynchronous reset pin of a unit with no
+buffer tree, so the constraints file cuts the paths into those pins, and a
+path from the reset into a data pin, a clock-gate enable or a port is timed
+like any other. The flow carries the constraints as read at synthesis into
+every later stage, so the cut would also hold in layout, and recovery and
+removal are not timed (``doc/known_issues.rst`` section 2). The report of a
+unit is written to ``BUILD/syn/<unit>.rpt`` and lists its size, its worst path
+and the worst path of each of its ten worst register pairs.
 
 The table below gives every unit that ``make synth`` has finished, with the
 commit of the tree that it ran on and the synthesis time of its flow step as
