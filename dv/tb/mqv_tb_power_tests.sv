@@ -770,6 +770,13 @@ task automatic test_pwr_sleep_rx();
   traffic_run(500);
   drain(10_000, 2_000);
   pwr_settle();
+
+  // Messages wake each link at rest for a few slots in every few tens, so
+  // both links are looked for asleep in one slot within a keep-alive period
+  for (int s = 0; s < PwrKeepAlive; s++) begin
+    if (tx_asleep_now[UpSrc][UpLink] && tx_asleep_now[DropSrc][DropLink]) break;
+    next_slot();
+  end
   check(tx_asleep_now[UpSrc][UpLink] && tx_asleep_now[DropSrc][DropLink],
         "links of the two pairs awake at rest with link sleep on");
 
