@@ -225,7 +225,8 @@ sweep:
 # The units are run one by one at full size. SYN_DESIGNS=mqv_core runs the
 # whole core, which takes hours and over 6 GB in Yosys.
 SYN_DESIGNS ?= mqv_reseq mqv_link_rx mqv_ebm mqv_dispatch mqv_host_ingress mqv_ibm \
-               mqv_arbiter mqv_load_mon mqv_credit mqv_ecs mqv_link_tx mqv_pair_seq mqv_regs
+               mqv_arbiter mqv_load_mon mqv_credit mqv_ecs mqv_link_tx mqv_pair_seq mqv_regs \
+               mqv_restart mqv_link mqv_slot_timer
 SYN_WORK    := $(abspath $(BUILD))/syn
 SYN_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) NUM_CORES=$(JOBS)
@@ -244,6 +245,12 @@ $(SYN_WORK)/%.rpt: $(wildcard rtl/*.sv) $(RTL_F) syn/config.mk syn/constraints.s
 	$(SYN_FLOW) DESIGN_NAME=$* NUM_CORES=1 run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing
 	cat $(SYN_WORK)/$*.time $(SYN_WORK)/reports/asap7/$*/base/timing.rpt >$@
 	@cat $@
+
+# No layout configuration exists yet (syn/config.mk sets up synthesis only),
+# so the target stops with an error rather than pass without a run
+pnr:
+	@echo "pnr: the layout flow is not built, no floorplan, placement or routing is configured" >&2
+	@exit 1
 
 clean:
 	rm -rf $(BUILD)

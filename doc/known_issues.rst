@@ -61,7 +61,8 @@ complete in this release. The table gives the effect of each.
        the gates only in ``chassis_pwr_sleep``.
    * - coverage, formal and layout (``make coverage``, ``make formal``,
        ``make pnr``)
-     - not run in this release
+     - not run in this release. No layout configuration exists, so
+       ``make pnr`` stops with an error.
 
 2 Missed targets
 ================
@@ -110,7 +111,9 @@ make target that measured it.
        on the path from the allocator's bank write select to ``out_free_o``
        (``doc/architecture.rst`` section 4). The link units since their
        clock gates, the load monitor since its credited-cell sum and the
-       whole ``mqv_core`` have not been synthesized. The core was last
+       whole ``mqv_core`` have not been synthesized, and ``mqv_restart``,
+       ``mqv_link`` (the eight links with their sleep control) and
+       ``mqv_slot_timer`` have no figure yet. The core was last
        stopped after 61 minutes in its technology mapping at 9.8 GB, when
        the machine ran out of memory.
      - The dispatcher's worst path runs from a staging availability bit through
@@ -127,6 +130,36 @@ make target that measured it.
        section 4). It still runs from a dequeue request through the decode
        and the allocator into the link RAM write data, and from the ports
        through both into ``cell_ready_o``, which has only 40% of the period.
+   * - no negative setup or hold slack at the slow and fast corners,
+       recovery and removal of the reset tree included
+     - Recovery and removal are not timed in any run. The constraints
+       file cuts every path into an asynchronous reset pin
+       (``syn/constraints.sdc``).
+     - The cut is needed before placement, where one cell drives every
+       reset pin and the timer gives the net a slew of tens of
+       nanoseconds. The flow reads the constraints file once, at
+       synthesis, and writes the constraints as read into the file that
+       every later stage loads, so no setting in the constraints file can
+       cut these paths in the synthesis timing alone. A layout run must
+       remove the cut after synthesis (OpenSTA's
+       ``unset_path_exceptions`` in a floorplan hook) and time recovery
+       and removal on the buffered reset tree at both corners. Layout is
+       not built. This is an open sign-off item.
+   * - every path between two units within one cycle
+     - Not timed. ``make synth`` times each unit alone with 30% of the
+       period as input and output delay on every port, so each unit may
+       spend 70% of the cycle from a flop to an output and another 70%
+       from an input to a flop. A path through two units (for example
+       ``cell_ready_o`` of the ingress buffer manager into the pop and
+       read address of a segmenter) may take 1.4 cycles and pass both
+       runs. Every unit figure of ``doc/architecture.rst`` section 4 was
+       taken under these budgets.
+     - The units are joined by combinational handshakes, so a port of
+       one unit can feed a port of the next through logic in both. A
+       uniform budget that adds up to one cycle would give every such
+       input-to-output path no time at all, and budgets set port by port
+       along each chain have not been derived. Timing the assembled core
+       instead failed for memory (above).
    * - above 30% load, no dedicated control cells
      - Over the 35,000 measured slots with link sleep on (``make measure
        MEASURE_SET=ctrl``, commit ``c3e9db7``): bursty 0.6 sends 22, on
@@ -497,8 +530,12 @@ design. None of them fails a test on main.
 ===============
 
 The tests of ``dv/tests/tests.txt`` that are known to fail are given in the
-table below. A test that fails is listed here and in ``dv/tests/known_failing.txt``, where
-its failure is reported as XFAIL and does not fail CI. A listed test that
+table below. A test that fails is listed here and in
+``dv/tests/known_failing.txt``, with a regular expression for the failure
+it is listed for. Its run is reported as XFAIL, and does not fail CI, only
+when it reaches its closing line, every failure line of its log matches the
+expression, and the closing line counts no failure that the log does not
+show. Any other failure of a listed test fails CI. A listed test that
 passes is reported as XPASS and must then be taken off the list.
 ``chassis_rst_link_long`` of the long list now provisions credits toward the
 down link, and its outage loses 269 cells of the pair against the more than
