@@ -109,13 +109,19 @@ make target that measured it.
        With the refill restructured (commit ``9e4a7cb``) it has 948,349
        cells, 99,133 flops and 192 macros and no failing path, with +73.5 ps
        on the path from the allocator's bank write select to ``out_free_o``
-       (``doc/architecture.rst`` section 4). The link units since their
-       clock gates, the load monitor since its credited-cell sum and the
-       whole ``mqv_core`` have not been synthesized, and ``mqv_restart``,
-       ``mqv_link`` (the eight links with their sleep control) and
-       ``mqv_slot_timer`` have no figure yet. The core was last
-       stopped after 61 minutes in its technology mapping at 9.8 GB, when
-       the machine ran out of memory.
+       (``doc/architecture.rst`` section 4). On commit ``e9e42f4``
+       ``mqv_link`` (the eight links with their clock gates and sleep
+       control) has -260.8 ps on 20 ends (1,074,419 cells, 217,244 flops).
+       Every failing path runs from the ``core_id_i`` strap through the
+       destination decode to an output (``ctrl_tx_o``, ``crd_sent_o``,
+       ``tx_dis_depart_o``, ``tx_static_depart_o``), so it takes both port
+       budgets. The strap is static while the core is out of reset, and no
+       register path fails. Registering the strap inside the unit would end
+       these paths, and has not been done. On the same commit
+       ``mqv_load_mon`` has +542.8 ps, ``mqv_restart`` +887.8 ps and
+       ``mqv_slot_timer`` +898.0 ps. The whole ``mqv_core`` has not been
+       synthesized. It was last stopped after 61 minutes in its technology
+       mapping at 9.8 GB, when the machine ran out of memory.
      - The dispatcher's worst path runs from a staging availability bit through
        the staging pick's class priority and DRR search into the VOQ counts
        of the join bins, over 53 cell levels, so layout will likely take its

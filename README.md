@@ -193,6 +193,9 @@ shorter dequeue chain, and have not been measured again.
 | `mqv_link_tx` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 111,260 cells, 22,772 flops, no macro, worst setup slack +611 ps, synthesis 6 min 31 s wall (5 min 27 s of Yosys processor time) | `make synth` |
 | `mqv_pair_seq` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 29,211 cells, 1,608 flops, no macro, worst setup slack +586 ps, synthesis 2 min 34 s wall (1 min 54 s of Yosys processor time) | `make synth` |
 | `mqv_link_rx` synthesized and timed at 384 MHz, slow corner, on commit 1f76fb3 | 18,686 cells, 4,119 flops, no macro, worst setup slack +1,531 ps, synthesis 1 min 32 s wall (1 min 02 s of Yosys processor time) | `make synth` |
+| `mqv_link` (eight TX and RX links with clock gates and sleep control) synthesized and timed at 384 MHz, slow corner, on commit e9e42f4 | 1,074,419 cells, 217,244 flops, no macro, worst setup slack -260.8 ps on 20 ends, every one a path from the `core_id_i` strap to an output (listed), synthesis 38 min 29 s wall on a loaded machine | `make synth` |
+| `mqv_load_mon` with the credited-cell sum, on commit e9e42f4 | 45,008 cells, 1,766 flops, no macro, worst setup slack +542.8 ps, synthesis 1 min 59 s wall | `make synth` |
+| `mqv_restart` and `mqv_slot_timer`, on commit e9e42f4 | 2,249 cells and 202 flops, +887.8 ps; 128 cells and 19 flops, +898.0 ps | `make synth` |
 | `mqv_reseq` synthesized and timed at 384 MHz, slow corner, on commit 2f1a0fa | 150,368 cells, 7,271 flops, 36 macros, worst setup slack +106 ps, synthesis 23 min 02 s wall (8 min 26 s of Yosys processor time); the entry ages before their rows were registered gave -601 ps on 49d9aec | `make synth` |
 | `mqv_ebm` synthesized and timed at 384 MHz, slow corner, on commit 9e4a7cb | 948,349 cells, 99,133 flops, 192 macros, worst setup slack +73.5 ps, synthesis 92 min 10 s wall (28 min 43 s of Yosys processor time); before the token refill was restructured, -1,135 ps on 363 ends (a90ab74) | `make synth` |
 | `mqv_ecs` synthesized and timed at 384 MHz, slow corner, on commit 555ef0e | 126,937 cells, 11,443 flops, no macro, worst setup slack +312 ps, synthesis 71 min 30 s wall (10 min 25 s of Yosys processor time) | `make synth` |
