@@ -90,9 +90,6 @@ module mqv_ebm_master
   logic                         eop_read_q;
   cls_t                         eop_cls_q;
   logic                         eop_grant;
-  logic                         load_q;
-  cls_t                         load_cls_q;
-  ebm_link_t                    load_link_q;
 
   logic       [      Slots-1:0] slot_valid_q;
   payload_t   [      Slots-1:0] slot_data_q;
@@ -104,6 +101,8 @@ module mqv_ebm_master
   logic       [SlotIdxBits-1:0] slots_used;
   logic                         class_found;
   cls_t                         class_sel;
+  logic                         from_link;
+  ebm_pkt_t                     start_pkt;
   logic                         start;
 
   function automatic logic [SlotIdxBits-1:0] slot_inc(logic [SlotIdxBits-1:0] slot);
@@ -111,7 +110,10 @@ module mqv_ebm_master
   endfunction
 
   // Strict priority, whole packets: the lowest class holding a complete
-  // packet is served next, waiting for its head if that is still being loaded
+  // packet is started next, waiting for its head if that is still moving up.
+  // The queue of the packet being read has no head while its successor is
+  // linked, and the successor is then started from the link entry that comes
+  // back with the last cell.
   always_comb begin
     class_found = 1'b0;
     class_sel   = '0;
@@ -121,7 +123,13 @@ module mqv_ebm_master
         class_sel   = cls_t'(c);
       end
     end
-    start = !rd_active_q && !eop_read_q && class_found && head_valid_i[class_sel];
+    from_link = eop_read_q && (class_sel == eop_cls_q) && !head_valid_i[class_sel];
+    start_pkt = head_i[class_sel];
+    if (from_link) begin
+      start_pkt.head = link_rdata_i.next;
+      start_pkt.meta = link_rdata_i.meta;
+    end
+    start = !rd_active_q && class_found && (head_valid_i[class_sel] || from_link);
   end
 
   always_comb begin
@@ -134,11 +142,9 @@ module mqv_ebm_master
 
   assign req_valid_o = rd_active_q && !rd_wait_q && (slots_used < SlotIdxBits'(Slots));
   assign req_addr_o  = rd_addr_q;
-  // The queue drops the packet a cycle after its last cell is granted, and no
-  // packet is started in that cycle because the queue head is still the old one
   assign eop_grant   = gnt_i && (rd_left_q == pkt_cells_t'(1));
-  assign pop_valid_o = eop_read_q;
-  assign pop_cls_o   = eop_cls_q;
+  assign pop_valid_o = start;
+  assign pop_cls_o   = class_sel;
 
   always_ff @(posedge gated_clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -146,11 +152,9 @@ module mqv_ebm_master
       rd_wait_q   <= 1'b0;
       fill_q      <= 1'b0;
       eop_read_q  <= 1'b0;
-      load_q      <= 1'b0;
     end else begin
       fill_q     <= gnt_i;
       eop_read_q <= eop_grant;
-      load_q     <= eop_read_q;
       if (start) begin
         rd_active_q <= 1'b1;
         rd_wait_q   <= 1'b0;
@@ -165,10 +169,10 @@ module mqv_ebm_master
 
   always_ff @(posedge gated_clk) begin
     if (start) begin
-      rd_addr_q <= head_i[class_sel].head;
-      rd_left_q <= head_i[class_sel].meta.cells;
-      rd_last_len_q <= head_i[class_sel].meta.last_len;
-      rd_src_q <= head_i[class_sel].meta.src;
+      rd_addr_q <= start_pkt.head;
+      rd_left_q <= start_pkt.meta.cells;
+      rd_last_len_q <= start_pkt.meta.last_len;
+      rd_src_q <= start_pkt.meta.src;
       rd_cls_q <= class_sel;
     end else if (gnt_i) begin
       rd_left_q <= rd_left_q - 1'b1;
@@ -184,17 +188,13 @@ module mqv_ebm_master
     if (eop_grant) begin
       eop_cls_q <= rd_cls_q;
     end
-    if (eop_read_q) begin
-      load_cls_q  <= eop_cls_q;
-      load_link_q <= link_rdata_i;
-    end
   end
 
   // The link entry of a packet's last cell names the next packet of the
-  // class, which the queue takes if it has no successor held
-  assign load_valid_o = load_q;
-  assign load_cls_o   = load_cls_q;
-  assign load_o       = load_link_q;
+  // class, which the queue takes if it waits for a linked successor
+  assign load_valid_o = eop_read_q;
+  assign load_cls_o   = eop_cls_q;
+  assign load_o       = link_rdata_i;
 
   // ==========================================================================
   // Beat assembly
@@ -332,7 +332,7 @@ module mqv_ebm_master
   // idle, and until the run flag is set. A busy queue opens the gate in the
   // cycle before the start edge.
   assign gate_en = !run_q || clk_hold_i || (|busy_i) || rd_active_q || rd_wait_q || fill_q ||
-      eop_read_q || load_q || (|slot_valid_q) || out_valid_q;
+      eop_read_q || (|slot_valid_q) || out_valid_q;
 
   // ==========================================================================
   // Assertions

@@ -37,10 +37,12 @@ module mqv_ebm_pktq
   // Queue state
   // ==========================================================================
 
-  // A queue is a chain of packets. The head packet is held in a register, and
-  // so is the second while the queue holds no more, because the master may be
-  // reading the head's last cell and its link entry at that moment. Later
-  // packets are linked from the last cell of the packet before them.
+  // A queue is a chain of packets that the master has not started. The head
+  // packet is held in a register, and so is the second while the queue holds
+  // no more. Later packets are linked from the last cell of the packet before
+  // them. A queue whose head is started with its successor linked is pending
+  // until the master reads that link entry with the last cell, and the master
+  // may start the successor from the entry in that cycle.
   logic      [Queues-1:0]                head_valid_q;
   ebm_pkt_t  [Queues-1:0]                head_q;
   logic      [Queues-1:0]                next_valid_q;
@@ -106,7 +108,7 @@ module mqv_ebm_pktq
       logic [1:0] pushes;
       pop = pop_valid_i[q/Classes] && (pop_cls_i[q/Classes] == cls_t'(q % Classes));
       load   = load_valid_i[q/Classes] && (load_cls_i[q/Classes] == cls_t'(q % Classes))
-            && pending_q[q];
+            && pending_q[q] && !pop;
       pushes = '0;
 
       // Second packet moves up once the head has gone
@@ -116,9 +118,10 @@ module mqv_ebm_pktq
         next_valid_d[q] = 1'b0;
       end
 
-      // Head packet's last cell read; its successor is held or linked
+      // Head packet started, or a pending one from its link entry
       if (pop) begin
         head_valid_d[q] = 1'b0;
+        pending_d[q]    = 1'b0;
         if (next_valid_q[q]) begin
           head_valid_d[q] = 1'b1;
           head_d[q]       = next_q[q];
@@ -193,7 +196,12 @@ module mqv_ebm_pktq
     a_pop_has_head :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         pop_valid_i[q/Classes] && pop_cls_i[q/Classes] == cls_t'(q % Classes)
-        |-> head_valid_q[q]);
+        |-> head_valid_q[q] || pending_q[q]);
+
+    a_pending_pop_loaded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pop_valid_i[q/Classes] && pop_cls_i[q/Classes] == cls_t'(q % Classes) && pending_q[q]
+        |-> load_valid_i[q/Classes] && load_cls_i[q/Classes] == cls_t'(q % Classes));
 
     a_held_packets_counted :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -718,9 +718,8 @@ module tb_mqv_clkgate;
   // ==========================================================================
 
   // Each class queue holds up to MaxPending packets. A popped head is
-  // replaced after a short load, as the link entry of the last cell would.
+  // replaced at once, as a held successor is.
   int eg_pending[EgressPorts][Classes];
-  int eg_loading[EgressPorts][Classes];
   bit egress_on;
   int egress_pct;
   int eg_ready_pct;
@@ -744,27 +743,21 @@ module tb_mqv_clkgate;
         eg_busy[p]       <= '0;
         eg_head_valid[p] <= '0;
         eg_head[p]       <= '0;
-        for (int c = 0; c < Classes; c++) begin
-          eg_pending[p][c] = 0;
-          eg_loading[p][c] = 0;
-        end
+        for (int c = 0; c < Classes; c++) eg_pending[p][c] = 0;
       end
     end else begin
       for (int p = 0; p < EgressPorts; p++) begin
         for (int c = 0; c < Classes; c++) begin
           if (eg_pop_valid[Held][p] && eg_pop_cls[Held][p] == cls_t'(c)) begin
             eg_pending[p][c]--;
-            eg_loading[p][c] = 1 + $urandom % 3;
             eg_head[p][c] <= egress_packet();
-          end else if (eg_loading[p][c] != 0) begin
-            eg_loading[p][c]--;
           end
           if (egress_on && eg_pending[p][c] < MaxPending && ($urandom % 100) < egress_pct) begin
-            if (eg_pending[p][c] == 0 && eg_loading[p][c] == 0) eg_head[p][c] <= egress_packet();
+            if (eg_pending[p][c] == 0) eg_head[p][c] <= egress_packet();
             eg_pending[p][c]++;
           end
           eg_busy[p][c]       <= eg_pending[p][c] != 0;
-          eg_head_valid[p][c] <= eg_pending[p][c] != 0 && eg_loading[p][c] == 0;
+          eg_head_valid[p][c] <= eg_pending[p][c] != 0;
         end
         eg_gnt_roll[p] <= ($urandom % 100) < 60;
         for (int w = 0; w < PayloadBits / 32; w++) eg_cell_rdata[p][w*32+:32] <= $urandom;
