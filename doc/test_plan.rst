@@ -117,6 +117,10 @@ The cover points below must each be hit by at least one test of the list.
      - ``unit_ebm``
    * - egress backpressure on every port
      - ``unit_ebm``, every chassis test
+   * - one-cell packets for one port at 1.55 per slot for 2,000 slots, and
+       140 of them waiting complete for a stalled port, sent one every
+       second cycle once it is ready
+     - ``unit_ebm``
    * - commit at a named slot and at the next slot
      - ``unit_regs``
    * - reset in mid-traffic and an access in the first cycle after reset

@@ -1418,6 +1418,93 @@ module tb_mqv_ebm #(
     close_and_compare("rate port");
   endtask
 
+  // --------------------------------------------------------------------------
+  // 64-byte packets to one port at line rate
+  // --------------------------------------------------------------------------
+
+  // One-cell packets of random sources and classes come for one port at 31
+  // per 20 slots (148.8 Mpps), spread evenly over the slots. Then 140 of them
+  // wait complete while the port is stalled, and must leave one every second
+  // cycle once it is ready. The 16 packets of margin cover those on their way
+  // through reassembly and the master.
+  localparam int LinePort = 4;
+  localparam int LineSlots = 2000;
+  localparam int LineMeasured = 1200;
+  localparam int LineBurst = 140;
+
+  task automatic run_line_rate();
+    mqv_flow_t flow;
+    int        phase;
+    int        offered;
+    int        rx_start;
+    int        waiting;
+    longint    start;
+    longint    first_out;
+    longint    last_out;
+    real       per_cycle;
+    zero_counts();
+    err_pct   = 0;
+    ready_pct = 100;
+    write_pct = 100;
+    rel_pair  = 1;
+    for (int p = 0; p < Ports; p++) ready_burst[p] = 0;
+
+    // Steady offer, measured over the last slots
+    phase    = 0;
+    offered  = 0;
+    rx_start = 0;
+    for (int i = 0; i < 4 * LineSlots; i++) begin
+      if (i == 4 * (LineSlots - LineMeasured)) begin
+        offered  = 0;
+        rx_start = rx_packets[LinePort];
+      end
+      phase += 31;
+      if (phase >= 80) begin
+        phase -= 80;
+        flow      = mqv_flow_t'($urandom_range(Flows - 1));
+        flow.port = port_id_t'(LinePort);
+        push_packet(flow, 64);
+        offered++;
+      end
+      step();
+    end
+    waiting = stream.size() + shown.size() + expect_count;
+    $display("line rate: %0.3f packets per slot delivered, %0d waiting",
+             real'(rx_packets[LinePort] - rx_start) / real'(LineMeasured), waiting);
+    check(rx_packets[LinePort] - rx_start >= offered - 16, $sformatf(
+          "line rate: %0d of %0d packets delivered in %0d slots", rx_packets[LinePort] - rx_start,
+          offered, LineMeasured));
+    check(waiting <= 16, $sformatf("line rate: %0d packets waiting at the end", waiting));
+    wait_drained("line rate");
+
+    // Burst held back, then released at once
+    ready_pct = 0;
+    for (int n = 0; n < LineBurst; n++) begin
+      flow      = mqv_flow_t'($urandom_range(Flows - 1));
+      flow.port = port_id_t'(LinePort);
+      push_packet(flow, 64);
+    end
+    while (stream.size() != 0 || shown.size() != 0) step();
+    for (int i = 0; i < 100; i++) step();
+    ready_pct = 100;
+    rx_start  = rx_packets[LinePort];
+    start     = cycle;
+    first_out = 0;
+    while (rx_packets[LinePort] - rx_start < LineBurst && cycle - start < 16 * LineBurst) begin
+      step();
+      if (rx_packets[LinePort] - rx_start == 1 && first_out == 0) first_out = cycle;
+    end
+    last_out  = cycle;
+    per_cycle = real'(last_out - first_out) / real'(LineBurst - 1);
+    $display("line rate: burst of %0d packets at %0.2f cycles per packet", LineBurst, per_cycle);
+    check(rx_packets[LinePort] - rx_start == LineBurst && per_cycle <= 2.0, $sformatf(
+          "line rate: %0d of %0d waiting packets sent, %0.2f cycles per packet",
+          rx_packets[LinePort] - rx_start, LineBurst, per_cycle));
+    rel_pair  = 0;
+    write_pct = 70;
+    close_and_compare("line rate");
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -1480,6 +1567,7 @@ module tb_mqv_ebm #(
     max_len    = 9600;
     max_active = 12;
     run_rate();
+    run_line_rate();
     run_reset();
     run_fill();
     run_one_lane();
