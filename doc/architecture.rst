@@ -310,7 +310,14 @@ runs for an open packet only after its source has skipped a cell. Complete
 packets join per-port, per-class queues linked through a link RAM, and each
 port serves the lowest class holding a complete packet. Each of the eight
 masters keeps three cells in flight and shifts them in 16-byte steps onto
-64-byte beats, at one beat per cycle. Dropped packets are returned to the
+64-byte beats, at one beat per cycle. A master takes a packet off its queue
+when it starts it. It reads a cell in every second cycle at most, since the
+address of each further cell comes back with the link entry of the cell
+before. The next packet is started in the cycle after the grant of the last
+cell, from the queue head or, where the queue has linked the successor to
+that cell, from the link entry returned with it. A ready port with packets
+waiting therefore sends one-cell packets in every second cycle. Dropped
+packets are returned to the
 free lists by two walkers, and a read of a cell is held while a write of its
 link entry is still queued.
 

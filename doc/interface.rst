@@ -615,6 +615,16 @@ beat, ``tid`` = source core, ``tuser`` = class and ``tdest`` =
 {``core_id_i``, port}. It sends at most one beat per cycle and holds the beat
 while ``tready`` is low. Each packet sent is counted in ``EBM_PKT_OUT``.
 
+A master reads the cells of its packets from the egress buffer one at a
+time, at most one in every second cycle, and holds up to three cells ahead
+of the beats it sends. It picks the next packet in the cycle after the read
+of the last cell of the previous one, or once a packet completes if none
+waits. While packets of one cell and at most 128 bytes wait complete and
+``tready`` is high, a master therefore starts a packet in every second
+cycle, which is 192 million packets per second. A cell read waits while a
+cell write or the read of another master or of a drop walker takes its
+bank, and the packet is delayed by as many cycles.
+
 7.4 Restart of a peer
 ---------------------
 

@@ -108,7 +108,10 @@ make target that measured it.
        With the refill restructured (commit ``9e4a7cb``) it has 948,349
        cells, 99,133 flops and 192 macros and no failing path, with +73.5 ps
        on the path from the allocator's bank write select to ``out_free_o``
-       (``doc/architecture.rst`` section 4). The link units since their
+       (``doc/architecture.rst`` section 4). The packet pick of the host
+       masters, which now drives the queue pop in the same cycle and takes
+       the link entry read with the last cell, has not been timed since.
+       The link units since their
        clock gates, the load monitor since its credited-cell sum and the
        whole ``mqv_core`` have not been synthesized. The core was last
        stopped after 61 minutes in its technology mapping at 9.8 GB, when
