@@ -628,9 +628,10 @@ while ``tready`` is low. Each packet sent is counted in ``EBM_PKT_OUT``.
 
 A master reads the cells of its packets from the egress buffer one at a
 time, at most one in every second cycle, and holds up to three cells ahead
-of the beats it sends. It picks the next packet in the cycle after the read
-of the last cell of the previous one, or once a packet completes if none
-waits. While packets of one cell and at most 128 bytes wait complete and
+of the beats it sends. It frees each cell as it reads it. It picks the next
+packet in the cycle after the read of the last cell of the previous one, or
+once a packet completes if none waits, so a packet picked ahead leaves before
+a packet of a lower class number that completes later. While packets of one cell and at most 128 bytes wait complete and
 ``tready`` is high, a master therefore starts a packet in every second
 cycle, which is 192 million packets per second. A cell read waits while a
 cell write or the read of another master or of a drop walker takes its
@@ -1507,7 +1508,8 @@ table below. The names in parentheses are signals of ``mqv_core``.
      - the cycle of the skip
    * - release of a cell or loss notice to reassembly
      - the cycle of the release handshake
-   * - stored cell freed
+   * - stored cell freed (read by the port's master, or dropped by
+       reassembly)
      - the cycle the cell returns to the free list
    * - egress buffer free count
      - the value in phase 1 of the deciding slot
