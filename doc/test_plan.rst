@@ -104,6 +104,9 @@ The cover points below must each be hit by at least one test of the list.
    * - a row cleared by a peer restart, and orders held while a TX link of
        the arbiter core runs RESTART cells
      - ``unit_arbiter``
+   * - ``arbiter_en_i`` falling in each phase of the slot of an order and of
+       the slot after it, and rising again, with leads of 16, 40 and 64
+     - ``unit_arbiter``, ``chassis_dis_strap_fall``
    * - resequencer reorder over 32 slots of skew, window edge, pair_seq wrap
      - ``unit_reseq``
    * - loss timeout one slot under and one over, a late cell after its skip
@@ -326,6 +329,18 @@ without the load monitor and arbiter. The discharge tests require both.
      - trans-diagonal at 0.9; link 0 takes 8 slots, every other link 40
      - staged cells trail later static cells by up to the skew plus
        staging; zero ``RSQ_LOST`` and ``RSQ_LATE`` (finding R9)
+   * - ``chassis_dis_strap_fall``
+     - uniform traffic at 0.5, ``LOAD_THRESH`` 0, ``ARB_MAX_LAT`` 3 on a
+       three-slot fabric, leads of 16, 40 and 64. ``arbiter_en_i`` of the
+       arbiter core rises, and falls in each phase of the slot q = r + L + 4
+       of the engine's first order after the quiet period and of slot q + 1,
+       then rises again one to 90 slots later, twice per lead
+     - the cells of slot q + 2 carry the first copy of the order of slot q
+       with the flag, except when the strap fell in phase 0 of slot q, and
+       the fabric routes the target as that copy says; the same-shift check
+       finds no slot in which the elements disagree or a cell is sent
+       against their route; zero ``LNK_MISROUTE``, ``RSQ_LOST`` and lost
+       packets (interface section 12.3)
 
 The measurement runs use the documents' 15,000 warm-up and 35,000 measured
 slots and are not part of ``make test``. ``make measure`` runs them as

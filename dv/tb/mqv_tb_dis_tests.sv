@@ -889,6 +889,153 @@ task automatic test_dis_skew();
 endtask
 
 // ============================================================================
+// Arbiter strap falls after an order
+// ============================================================================
+
+// verilog_format: off
+localparam int StrapPlaces  = 8;
+localparam int StrapRounds  = 2;
+localparam int StrapLongLow = 90;
+// verilog_format: on
+
+typedef struct {
+  int lead;
+  int order;
+  int place;
+} strap_trial_t;
+
+int dis_offered;
+int dis_strap_falls;
+int dis_strap_copied;
+
+// Runs the traffic to the falling edge in the given phase of the given slot,
+// offering the packets of each slot in its phase 0
+task automatic dis_run_to(int slot, int phase);
+  do begin
+    @(negedge clk_i);
+    if (phase_i == 0 && slot_i > dis_offered) begin
+      dis_offer_now();
+      dis_offered = slot_i;
+    end
+  end while (slot_i < slot || (slot_i == slot && phase_i < phase));
+  check(slot_i == slot && phase_i == phase, $sformatf(
+        "strap change for slot %0d phase %0d made in slot %0d phase %0d", slot, phase, slot_i,
+        phase_i));
+endtask
+
+// The arbiter core samples the new strap from the phase given
+task automatic dis_strap(int slot, int phase, bit value);
+  dis_run_to(slot, phase);
+  arbiter_en_o = value ? NumCores'(1) << arb_core : '0;
+endtask
+
+// The first copy of an order of slot q leaves in slot q + 2 and names the
+// target q + L in its newest entry. Every element must route the target as
+// that copy says, or statically when no copy left.
+function automatic void dis_strap_judge(strap_trial_t trial);
+  logic [23:0] first;
+  int          target;
+  int          route;
+  bit          copied;
+  target = trial.order + trial.lead;
+  first  = obs_dec.exists(trial.order + OrderFirstCopy) ? obs_dec[trial.order+OrderFirstCopy] :
+      '0;
+  copied = first[0] && first[23] && int'(first[7:1]) == target % 128;
+  route  = fe_route_of(0, target);
+  dis_strap_falls++;
+  if (copied) dis_strap_copied++;
+  if (trial.place == 0) begin
+    check(!first[0], $sformatf(
+          "lead %0d, strap low from phase 0 of slot %0d: cells of slot %0d carry the arbiter flag",
+          trial.lead, trial.order, trial.order + OrderFirstCopy));
+  end else begin
+    check(copied, $sformatf(
+          "lead %0d, strap low from phase %0d of slot %0d: the order of slot %0d left no copy in slot %0d (fields %06h)",
+          trial.lead, trial.place % 4, trial.order + trial.place / 4, trial.order,
+          trial.order + OrderFirstCopy, first));
+  end
+  check(route == (copied ? int'(first[22:20]) : StaticRoute), $sformatf(
+        "lead %0d: fabric route %0d in target slot %0d of slot %0d, first copy %06h", trial.lead,
+        route, target, trial.order, first));
+endfunction
+
+// The arbiter core's strap rises, and with every row full from LOAD_THRESH 0
+// its engine makes its first order in slot q = r + L + 4, r being the first
+// slot whose phase 0 sees the strap high (interface section 12.6). The strap
+// then falls in each phase of slot q and of slot q + 1, and rises again one
+// to 90 slots later, for leads of 16, 40 and 64 on a three-slot fabric.
+task automatic test_dis_strap_fall();
+  int           leads    [3] = '{16, 40, 64};
+  int           lead;
+  int           applied;
+  int           settle;
+  int           rise_slot;
+  int           rise_phase;
+  int           first_high;
+  int           order;
+  int           low;
+  strap_trial_t trial;
+  strap_trial_t pending  [$];
+  dis_short_fabric();
+  dis_prepare();
+  apb_write_all(RegReasmTimeout, 32'd4095);
+  apb_write_all(RegArbMaxLat, 32'd3);
+  apb_write_all(RegLoadThresh, 32'd0);
+  commit_all();
+  cfg_load_on  = 0;
+  cfg_load_off = 0;
+  traffic_setup(PatUniform, 0.5, 64, 1500);
+  first_slot       = slot_i;
+  dis_offered      = slot_i;
+  dis_strap_falls  = 0;
+  dis_strap_copied = 0;
+  dis_run_to(slot_i + 100, 0);
+  check(fe_discharges_in(first_slot, slot_i) > 0, "no discharge slot before the strap falls");
+
+  lead = cfg_lead;
+  low  = 1;
+  foreach (leads[n]) begin
+    // The strap is low across the lead change and its quiet period
+    dis_strap(slot_i + 1, 1, 0);
+    settle = slot_i + 1;
+    if (leads[n] != lead) begin
+      apb_write_all(RegArbLead, 32'(leads[n]));
+      dis_commit_all(applied);
+      cfg_lead_changes.push_back('{slot: applied, lead: leads[n]});
+      settle = applied + ((leads[n] > lead) ? leads[n] : lead) + 4;
+      lead   = leads[n];
+    end
+    for (int round = 0; round < StrapRounds; round++) begin
+      for (int place = 0; place < StrapPlaces; place++) begin
+        rise_slot  = (slot_i + 1 + low > settle) ? slot_i + 1 + low : settle;
+        rise_phase = (place + 2 * round) % 4;
+        dis_strap(rise_slot, rise_phase, 1);
+        first_high = (rise_phase == 0) ? rise_slot : rise_slot + 1;
+        order      = first_high + lead + 4;
+        dis_strap(order + place / 4, place % 4, 0);
+        pending.push_back('{lead: lead, order: order, place: place});
+        while (pending.size() > 0 && pending[0].order + pending[0].lead < slot_i - 2)
+          dis_strap_judge(pending.pop_front());
+        low = (round == 0) ? 1 + place % 3 : 4 + 3 * place;
+        if (n == 1 && round == 1 && place == StrapPlaces - 1) low = StrapLongLow;
+      end
+    end
+  end
+  dis_strap(slot_i + 1 + low, 3, 1);
+  first_high = slot_i + 1;
+  dis_run_to(first_high + 2 * lead + 30, 0);
+  while (pending.size() > 0) dis_strap_judge(pending.pop_front());
+  $display("  strap fell %0d times after an order slot, %0d orders left their first copy",
+           dis_strap_falls, dis_strap_copied);
+  check(fe_discharges_in(first_high + lead, slot_i) > 0, "no discharge slot after the last rise");
+  drain(10_000, 2_000);
+  check(rtl_built, "no core sent a row or a decision field: load monitor and arbiter not built");
+  check_eq(shift_fe_disagree, 0, "slots in which the fabric elements disagree");
+  check_eq(shift_bad_dst, 0, "cells sent against the fabric's route");
+  finish_checks(0, 7'h40, 7'h00, 0);
+endtask
+
+// ============================================================================
 // Selection
 // ============================================================================
 
@@ -911,6 +1058,7 @@ task automatic dis_select(string name);
     "dis_late_copy":       test_dis_late_copy();
     "dis_bursty":          test_dis_bursty();
     "dis_skew":            test_dis_skew();
+    "dis_strap_fall":      test_dis_strap_fall();
     default:               fail($sformatf("no test named %s", name));
   endcase
 endtask

@@ -20,6 +20,7 @@ module mqv_tb_test
     input  int                    phase_i,
     input  logic   [NumCores-1:0] irq_i,
     output logic   [NumCores-1:0] core_rst_no,
+    output logic   [NumCores-1:0] arbiter_en_o,
     output logic                  fe_rst_no,
     output logic                  sync_en_o,
     output logic                  sync_extra_o
@@ -1152,6 +1153,7 @@ module mqv_tb_test
       end
     end
     core_rst_no  = '1;
+    arbiter_en_o = NumCores'(1) << arb_core;
     cores_n      = NumCores;
     ports_n      = NumChans;
     final_run    = 0;

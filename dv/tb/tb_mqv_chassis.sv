@@ -46,6 +46,7 @@ module tb_mqv_chassis;
   // ==========================================================================
 
   logic          [NumCores-1:0]                      core_rst_n;
+  logic          [NumCores-1:0]                      arbiter_en;
   logic                                              fe_rst_n;
   logic          [NumCores-1:0]                      irq;
 
@@ -100,7 +101,7 @@ module tb_mqv_chassis;
         .clk_i         (clk),
         .rst_ni        (core_rst_n[c]),
         .core_id_i     (3'(c)),
-        .arbiter_en_i  (c == 0),
+        .arbiter_en_i  (arbiter_en[c]),
         .slot_sync_i   (slot_sync),
         .axis_in_req_i (in_req[c]),
         .axis_in_rsp_o (in_rsp[c]),
@@ -281,6 +282,7 @@ module tb_mqv_chassis;
       .phase_i     (phase),
       .irq_i       (irq),
       .core_rst_no (core_rst_n),
+      .arbiter_en_o(arbiter_en),
       .fe_rst_no   (fe_rst_n),
       .sync_en_o   (sync_en),
       .sync_extra_o(sync_extra)

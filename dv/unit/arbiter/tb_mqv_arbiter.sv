@@ -590,6 +590,10 @@ module tb_mqv_arbiter;
   int                wdelta           [ NumDuts] [NumCores];
   bit                balance_random;
 
+  // Own orders of the arbiter DUT by slot: target and the copies that left
+  int                order_target     [int];
+  int                order_copies     [int];
+
   // Observed orders of the arbiter DUT: slot and shift from the header
   bit                order_seen       [ NumDuts];
   int                dut_orders       [int];
@@ -679,11 +683,9 @@ module tb_mqv_arbiter;
         model[k].start_slot(p);
       end
 
-      // Strap and link state change at phase 0 only
-      if (ph == 0) begin
-        arbiter_en[k] = en_set[k];
-        rx_up[k]      = up_set[k];
-      end
+      // The strap changes in any phase, link state at phase 0 only
+      arbiter_en[k] = en_set[k];
+      if (ph == 0) rx_up[k] = up_set[k];
 
       // Peer restarts at phase 0, and RESTART runs of the core's own links
       // that hold the engine for whole slots
@@ -815,6 +817,10 @@ module tb_mqv_arbiter;
         check(!order[k] && !dis_slot[k] && row[k] == '0 && view[k] == '0, $sformatf(
               "dut %0d silent before sync", k));
         order_seen[k] = 0;
+        if (k == Arb) begin
+          order_target.delete();
+          order_copies.delete();
+        end
         continue;
       end
       p = model[k].local_slot(c);
@@ -852,7 +858,8 @@ module tb_mqv_arbiter;
               ));
       end
       if (ph == 0 && p >= 1) begin
-        mqv_hdr_dec_t expected = arbiter_en[k] ? model[k].header(p + 1) : '0;
+        bit flag = model[k].en_of.exists(p - 1) ? model[k].en_of[p-1] : arbiter_en[k];
+        mqv_hdr_dec_t expected = flag ? model[k].header(p + 1) : '0;
         check(
             dis_slot[k] == model[k].view.depart.discharge &&
                   dis_late[k] == model[k].view.depart_late,
@@ -870,6 +877,7 @@ module tb_mqv_arbiter;
             dut_orders[p-1] = 8;
           end
         end
+        if (k == Arb) own_copy_check(p);
       end else begin
         check(!dis_slot[k] && !dis_late[k], "discharge events only in phase 0");
       end
@@ -881,6 +889,42 @@ module tb_mqv_arbiter;
       end
     end
     if (ph == 0 && c >= FirstSync) fabric_slot(c);
+  endtask
+
+  // The cells of slot p + 1 take the fields latched in phase 0 of slot p. An
+  // order of which no copy left may reach no view of the own table.
+  task automatic own_copy_check(input int p);
+    int done[$];
+    if (model[Arb].ordered_in.exists(p - 1) && model[Arb].ordered_in[p-1]) begin
+      order_target[p-1] = int'(model[Arb].ordered_target[p-1]);
+      order_copies[p-1] = 0;
+    end
+    foreach (order_target[t]) begin
+      int target = order_target[t];
+      if (p <= t + 4 && hdr_dec[Arb].arbiter) begin
+        for (int e = 0; e < 4; e++) begin
+          int entry_target = m128(int'(hdr_dec[Arb].target) - 3 + e);
+          if (entry_target == m128(target) && hdr_dec[Arb].entry[e].discharge) order_copies[t]++;
+        end
+      end
+      if (p > t + 4 && order_copies[t] == 0) begin
+        bit held;
+        held = (p == target - StageLeadSlots && view[Arb].stage.discharge) ||
+            (p == target - 4 && view[Arb].pick.discharge) ||
+            (p == target - 1 && view[Arb].depart.discharge);
+        check(!held, $sformatf(
+              "order of slot %0d for target %0d left no copy, but the arbiter's table holds it in slot %0d",
+              t,
+              target,
+              p
+              ));
+      end
+      if (p >= target) done.push_back(t);
+    end
+    foreach (done[i]) begin
+      order_target.delete(done[i]);
+      order_copies.delete(done[i]);
+    end
   endtask
 
   initial begin : cycle_engine
@@ -1208,6 +1252,74 @@ module tb_mqv_arbiter;
     check(orders_between(start + lead + 4, arb_slot() - 2, -1) > 0, "orders after the strap");
   endtask
 
+  // Waits until the next cycle is the given phase of the given arbiter slot
+  task automatic to_arb_cycle(input int slot, input int phase);
+    while (4 * model[Arb].local_slot(cyc + 1) + chassis_phase(cyc + 1) < 4 * slot + phase) step(1);
+    check(model[Arb].local_slot(cyc + 1) == slot && chassis_phase(cyc + 1) == phase, $sformatf(
+          "strap change for slot %0d phase %0d is late", slot, phase));
+  endtask
+
+  // With every shift full the engine makes its first order after a rise of
+  // the strap in slot q = r + L + 4, r being the first slot whose phase 0
+  // sees the strap high. The strap falls in each phase of slot q and of slot
+  // q + 1, for three leads, and rises again one to 90 slots later.
+  task automatic test_strap_fall();
+    int          leads      [3] = '{16, 64, 40};
+    int          orders     [$];
+    int          places     [$];
+    int          lead;
+    int          settle;
+    int          rise_slot;
+    int          rise_phase;
+    int          first_high;
+    int          order;
+    int          low;
+    bit          made;
+    mqv_rt_cfg_t value;
+    lead = int'(cfg[Arb].arb_lead);
+    low  = 1;
+    set_rows_all(3000);
+    foreach (leads[n]) begin
+      to_slot_start();
+      en_set[Arb] = 0;
+      value = cfg[Arb];
+      value.arb_lead    = 7'(leads[n]);
+      value.arb_max_lat = 6'd3;
+      value.arb_spacing = 6'd2;
+      value.arb_row_age = 8'd16;
+      value.tx_enable   = 8'hFF;
+      commit(Arb, value);
+      settle = arb_slot() + 2 + ((leads[n] > lead) ? leads[n] : lead) + 4;
+      lead   = leads[n];
+      for (int place = 0; place < 8; place++) begin
+        rise_slot  = (arb_slot() + 1 + low > settle) ? arb_slot() + 1 + low : settle;
+        rise_phase = (place + n) % 4;
+        to_arb_cycle(rise_slot, rise_phase);
+        en_set[Arb] = 1;
+        first_high  = (rise_phase == 0) ? rise_slot : rise_slot + 1;
+        order       = first_high + lead + 4;
+        to_arb_cycle(order + place / 4, place % 4);
+        en_set[Arb] = 0;
+        orders.push_back(order);
+        places.push_back(place);
+        low = (n == 1 && place == 7) ? 90 : 1 + (place + n) % 3;
+      end
+    end
+    to_arb_cycle(arb_slot() + 1 + low, 2);
+    en_set[Arb] = 1;
+    wait_slots(lead + 70);
+    foreach (orders[i]) begin
+      made = model[Arb].ordered_in.exists(orders[i]) && model[Arb].ordered_in[orders[i]];
+      check(made == (places[i] != 0), $sformatf(
+            "strap low from phase %0d of slot %0d: order in slot %0d is %0d",
+            places[i] % 4,
+            orders[i] + places[i] / 4,
+            orders[i],
+            made
+            ));
+    end
+  endtask
+
   // Crafted copies into the follower with the fabric to it stopped
   task automatic test_follower_window();
     longint last;
@@ -1381,6 +1493,7 @@ module tb_mqv_arbiter;
     test_random(150);
     test_lead_change(40, 20);
     test_strap();
+    test_strap_fall();
     test_follower_window();
     test_netting();
     test_balance();
