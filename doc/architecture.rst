@@ -194,8 +194,12 @@ static path with its age. It forms the matrix in phase 1, screens the eight
 shifts in phase 2 (full diagonal, spacing, three discharges in a row, quiet
 period, all TX links enabled) and orders by round robin in phase 3, so one
 decision leaves the engine every slot. A three-deep history and a lead history
-give the header's target field across a lead change. The property that a
-shift is ordered only on a full diagonal is an assertion of one clocked
+give the header's target field across a lead change. The header's arbiter
+flag is a register that takes the strap in phase 0, the sample that also
+enables the engine for the slot, and the TX links latch it one slot later.
+The first copy of an order therefore always carries the flag, and a strap
+that falls later cannot leave the order in the own table alone. The property
+that a shift is ordered only on a full diagonal is an assertion of one clocked
 expression in ``mqv_arb_engine``, so the formal run can reuse it.
 
 A core that receives a cell before its first sync pulse has restarted in a

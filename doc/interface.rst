@@ -951,16 +951,22 @@ four entries for the targets d + L - 5 to d + L - 2, where L is the lead in
 force in slot d - 5. Entry e (bits 83 + 4e to 80 + 4e) holds the decision for
 target d + L - 5 + e as {discharge, shift}, discharge in the high bit, as the
 core's decision table holds it at the start of slot d - 1 (section 12.4). A
-static target has entry 0. A core sends the flag when ``arbiter_en_i`` is high
-in phase 0 of slot d - 1. Cells of every other core carry zero in bits 95:72.
-Each decision therefore leaves the arbiter core in four consecutive slots,
+static target has entry 0. A core sends the flag in slot d when
+``arbiter_en_i`` was high in phase 0 of slot d - 2, and in slot 1 after its
+first sync pulse when the strap was high in the cycle before the pulse. Cells
+sent without the flag carry zero in bits 95:72. While the strap stays high,
+each decision therefore leaves the arbiter core in four consecutive slots,
 also across a change of L, because the lead of slot d - 5 keeps the window on
 the decisions made before the change for three more slots. The first copy of
 an order made in slot t leaves in slot t + 2, which the engine keeps static
-(section 12.2), so it takes every static path. Nothing can write a discharge
-for t + 2 into the arbiter core's table after slot t starts, because its own
-orders target at least 16 slots ahead and the copies that it receives are
-its own.
+(section 12.2), so it takes every static path. It carries the flag whatever
+the strap does after phase 0 of slot t, because the engine reads the strap
+in that phase and orders nothing in a slot that starts with the strap low
+(section 12.6). When ``arbiter_en_i`` falls, every order of the core has
+therefore reached all cores and fabric elements over the static paths, or
+was never made. Nothing can write a discharge for t + 2 into the arbiter
+core's table after slot t starts, because its own orders target at least 16
+slots ahead and the copies that it receives are its own.
 
 12.4 Decision table
 -------------------

@@ -257,10 +257,26 @@ module mqv_arbiter
 
   assign pick_hold_o = rejoin && synced_i && (since_q < SinceBits'(HoldSlots));
 
-  // Only the strapped core sends decision fields
+  // ==========================================================================
+  // Arbiter flag
+  // ==========================================================================
+
+  // The flag of the cells sent in slot d is the strap of phase 0 of slot
+  // d - 2, which the engine also reads for the orders of that slot, so the
+  // first copy of every order carries it however the strap moves later.
+  logic flag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flag_q <= 1'b0;
+    end else if (!synced_i || phase_i == 2'd0) begin
+      flag_q <= arbiter_en_i;
+    end
+  end
+
   always_comb begin
     hdr_dec_o = '0;
-    if (arbiter_en_i) begin
+    if (flag_q) begin
       hdr_dec_o.arbiter = 1'b1;
       hdr_dec_o.target  = hdr_target;
       hdr_dec_o.entry   = hdr_entry;
@@ -280,8 +296,9 @@ module mqv_arbiter
   a_no_rejoin_late :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(rejoin_q) |-> since_q == '0);
 
-  a_no_decisions_from_others :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !arbiter_en_i |-> hdr_dec_o == '0);
+  // The first copy of an order leaves with the flag latched at the next edge
+  a_order_flagged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_o |-> flag_q && phase_i == 2'd3);
 `endif
 
 endmodule
