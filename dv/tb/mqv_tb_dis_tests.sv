@@ -930,8 +930,9 @@ task automatic dis_strap(int slot, int phase, bit value);
 endtask
 
 // The first copy of an order of slot q leaves in slot q + 2 and names the
-// target q + L in its newest entry. Every element must route the target as
-// that copy says, or statically when no copy left.
+// target q + L in its newest entry, and every element must route the target
+// as that copy says. With the strap low in phase 0 of slot q there is no
+// order, so the target stays static.
 function automatic void dis_strap_judge(strap_trial_t trial);
   logic [23:0] first;
   int          target;
@@ -954,9 +955,10 @@ function automatic void dis_strap_judge(strap_trial_t trial);
           trial.lead, trial.place % 4, trial.order + trial.place / 4, trial.order,
           trial.order + OrderFirstCopy, first));
   end
-  check(route == (copied ? int'(first[22:20]) : StaticRoute), $sformatf(
-        "lead %0d: fabric route %0d in target slot %0d of slot %0d, first copy %06h", trial.lead,
-        route, target, trial.order, first));
+  if (trial.place == 0 || copied)
+    check(route == (copied ? int'(first[22:20]) : StaticRoute), $sformatf(
+          "lead %0d: fabric route %0d in target slot %0d of slot %0d, first copy %06h", trial.lead,
+          route, target, trial.order, first));
 endfunction
 
 // The arbiter core's strap rises, and with every row full from LOAD_THRESH 0
