@@ -962,9 +962,9 @@ an order made in slot t leaves in slot t + 2, which the engine keeps static
 (section 12.2), so it takes every static path. It carries the flag whatever
 the strap does after phase 0 of slot t, because the engine reads the strap
 in that phase and orders nothing in a slot that starts with the strap low
-(section 12.6). When ``arbiter_en_i`` falls, every order of the core has
-therefore reached all cores and fabric elements over the static paths, or
-was never made. Nothing can write a discharge for t + 2 into the arbiter
+(section 12.6). Whenever ``arbiter_en_i`` falls, each order of the core
+therefore reaches all cores and fabric elements with its first copy, or is
+not made. Nothing can write a discharge for t + 2 into the arbiter
 core's table after slot t starts, because its own orders target at least 16
 slots ahead and the copies that it receives are its own.
 
