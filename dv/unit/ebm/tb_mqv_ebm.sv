@@ -203,7 +203,7 @@ module tb_mqv_ebm #(
         check(0, $sformatf("free cell count %0d, expected %0d", free_cells,
                            Cells - int'(cells_written - cells_freed)));
       end
-      cells_written += $countones(wr_valid & alloc_valid);
+      cells_written += $countones(wr_valid);
       for (int p = 0; p < Ports; p++) begin
         if (out_free[p]) begin
           seen_out_free[p]++;
@@ -1299,6 +1299,112 @@ module tb_mqv_ebm #(
   endtask
 
   // --------------------------------------------------------------------------
+  // Eight receiving lanes with one host port ready
+  // --------------------------------------------------------------------------
+
+  // Single-cell packets of random flows arrive in the same cycle of every
+  // slot, on lane l with a chance of 100 - 10 l percent, so the lanes write
+  // at different rates. A cell comes only while the free cells less the
+  // cells not yet counted stay at least 16, as the egress credit scheduler
+  // grants. A lane sees its token in the decision cycle and writes in the
+  // next, as the resequencer does. Only port 0 takes packets, so the buffer
+  // fills to the margin and then takes cells as fast as port 0 frees them.
+  // No arriving cell may find its lane without a token.
+  task automatic run_stalled_hosts();
+    localparam int Slots = 1300;
+    localparam int Margin = 16;
+    cell_c  due        [Lanes];
+    int     order      [Lanes];
+    int     arrived;
+    int     refused;
+    int     pending;
+    int     first_free;
+    int     least_free;
+    longint first_cycle;
+    zero_counts();
+    err_pct     = 0;
+    arrived     = 0;
+    refused     = 0;
+    pending     = 0;
+    first_free  = -1;
+    first_cycle = -1;
+    least_free  = Cells;
+    for (int l = 0; l < Lanes; l++) begin
+      due[l]   = null;
+      order[l] = l;
+    end
+    for (int i = 0; i < 4 * Slots + 1; i++) begin
+      int decided;
+      @(negedge clk);
+      cycle++;
+      since_reset++;
+      count_events();
+      if (int'(free_cells) < least_free) least_free = int'(free_cells);
+
+      // Writes of the cells taken in the cycle before
+      wr_valid = '0;
+      for (int l = 0; l < Lanes; l++) begin
+        if (due[l] != null) begin
+          wr_valid[l] = 1'b1;
+          wr_addr[l] = due[l].addr;
+          wr_data[l] = due[l].data;
+          due[l].wcycle = cycle;
+          stream.push_back(due[l]);
+          wr_index++;
+          due[l] = null;
+        end
+      end
+
+      // Arrivals. The free count shows a write from the cycle after it.
+      decided = 0;
+      order.shuffle();
+      for (int j = 0; j < Lanes && cycle % 4 == 0 && i < 4 * Slots; j++) begin
+        int        l;
+        cell_c     c;
+        mqv_flow_t flow;
+        l = order[j];
+        if ($urandom_range(99) < 10 * l) continue;
+        if (int'(free_cells) - pending - decided - 1 < Margin) break;
+        decided++;
+        arrived++;
+        flow = mqv_flow_t'($urandom_range(Flows - 1));
+        c = make_cell(flow, 1, $urandom_range(1, 240), 1);
+        if (alloc_valid[l]) begin
+          c.addr = alloc_addr[l];
+          due[l] = c;
+        end else begin
+          if (refused == 0) begin
+            first_free  = int'(free_cells);
+            first_cycle = cycle;
+          end
+          refused++;
+          c.lost   = 1;
+          c.wcycle = cycle - 1;
+          stream.push_back(c);
+          wr_index++;
+        end
+      end
+      pending = decided;
+
+      drive_releases();
+      ready_pct = 100;
+      sink_port(0);
+      ready_pct = 0;
+      for (int p = 1; p < Ports; p++) sink_port(p);
+    end
+    wr_valid = '0;
+    check(refused == 0, $sformatf(
+          "stalled hosts: %0d of %0d arriving cells found no token, the first at cycle %0d with %0d cells free",
+          refused, arrived, first_cycle, first_free));
+    check(least_free <= Margin + Lanes, $sformatf(
+          "stalled hosts: buffer filled to %0d free cells", least_free));
+    $display("stalled hosts: %0d cells arrived, %0d refused, at least %0d cells free", arrived,
+             refused, least_free);
+    ready_pct = 100;
+    close_and_compare("stalled hosts");
+  endtask
+
+  // --------------------------------------------------------------------------
   // Peer restart under traffic
   // --------------------------------------------------------------------------
 
@@ -1483,6 +1589,7 @@ module tb_mqv_ebm #(
     run_reset();
     run_fill();
     run_one_lane();
+    run_stalled_hosts();
     check_corners();
 
     $display("%0d passed, %0d failed", passed, failed);
