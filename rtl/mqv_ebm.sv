@@ -91,6 +91,7 @@ module mqv_ebm
       .rst_ni       (rst_ni),
       .head_valid_i (head_valid),
       .head_index_i (head_index),
+      .free_count_i (free_count),
       .pop_o        (pop),
       .alloc_valid_o(alloc_valid_o),
       .alloc_addr_o (alloc_addr_o),

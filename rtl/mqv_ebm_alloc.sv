@@ -11,13 +11,15 @@ module mqv_ebm_alloc
     localparam int unsigned Banks = Cfg.EbufBanks,
     localparam int unsigned BankCells = Cfg.EbufCells / Cfg.EbufBanks,
     localparam int unsigned IndexBits = $clog2(BankCells),
-    localparam int unsigned BankBits = $clog2(Banks)
+    localparam int unsigned BankBits = $clog2(Banks),
+    localparam int unsigned FreeBits = IndexBits + 1
 ) (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
-    // Free list heads
+    // Free list heads and counts
     input  logic     [Banks-1:0]                   head_valid_i,
     input  logic     [Banks-1:0][   IndexBits-1:0] head_index_i,
+    input  logic     [Banks-1:0][    FreeBits-1:0] free_count_i,
     output logic     [Banks-1:0]                   pop_o,
     // Tokens and writes
     output logic     [Lanes-1:0]                   alloc_valid_o,
@@ -84,13 +86,10 @@ module mqv_ebm_alloc
   logic     [    LaneBits-1:0]                   move_from;
   logic     [    LaneBits-1:0]                   move_to;
   logic     [       Lanes-1:0]                   need;
-  logic     [       Lanes-1:0][       Banks-1:0] tok_bank;
-  logic     [       Banks-1:0]                   held;
   logic     [       Banks-1:0]                   avail;
-  logic     [       Banks-1:0]                   avail_unheld;
-  logic     [       Banks-1:0]                   avail_held;
   logic     [       Lanes-1:0][       Lanes-1:0] lane_ahead;
   logic     [       Banks-1:0][       Banks-1:0] bank_ahead;
+  logic     [       Banks-1:0][       Banks-1:0] bank_ahead_q;
   logic     [       Lanes-1:0][    RankBits-1:0] lane_rank;
   logic     [       Banks-1:0][    RankBits-1:0] bank_rank;
   logic     [       Lanes-1:0][       Banks-1:0] got;
@@ -137,7 +136,7 @@ module mqv_ebm_alloc
   end
 
   // ==========================================================================
-  // Bank load and holders
+  // Bank load
   // ==========================================================================
 
   // The load of a bank (tokens, the moving token and staged writes) is kept
@@ -162,25 +161,6 @@ module mqv_ebm_alloc
     end
   end
 
-  // A bank is held while a token that is not consumed this cycle sits in it
-  always_comb begin
-    for (int unsigned l = 0; l < Lanes; l++) begin
-      tok_bank[l] = '0;
-      tok_bank[l][bank_of(tok_addr_q[l])] = tok_valid_q[l];
-    end
-    held = '0;
-    for (int unsigned b = 0; b < Banks; b++) begin
-      for (int unsigned l = 0; l < Lanes; l++) begin
-        held[b] |= tok_bank[l][b] && !consume[l];
-      end
-    end
-    if (move_valid_q) begin
-      held[bank_of(move_addr_q)] = 1'b1;
-    end
-    avail_unheld = avail & ~held;
-    avail_held   = avail & held;
-  end
-
   // ==========================================================================
   // Refill matching
   // ==========================================================================
@@ -193,30 +173,44 @@ module mqv_ebm_alloc
         lane_ahead[n][m] = LaneBits'(m - rot_q) < LaneBits'(n - rot_q);
       end
     end
+  end
+
+  // Banks are ordered by the cells left in their free lists, most first and
+  // ties in rotated order, so every token comes from the fullest free list
+  // and the free cells stay spread over the banks. The order is registered
+  // to keep the count compares off the refill path, so it misses the pops of
+  // the cycle before, which only delays the levelling by a cell.
+  always_comb begin
     for (int unsigned n = 0; n < Banks; n++) begin
       for (int unsigned m = 0; m < Banks; m++) begin
-        bank_ahead[n][m] = BankBits'(m - rot_q) < BankBits'(n - rot_q);
+        bank_ahead[n][m] = free_count_i[m] > free_count_i[n] ||
+            (free_count_i[m] == free_count_i[n] &&
+             BankBits'(m - rot_q) < BankBits'(n - rot_q));
       end
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned n = 0; n < Banks; n++) begin
+        for (int unsigned m = 0; m < Banks; m++) begin
+          bank_ahead_q[n][m] <= m < n;
+        end
+      end
+    end else begin
+      bank_ahead_q <= bank_ahead;
+    end
+  end
+
   // The k-th lane that needs a token, counted from a rotating start, gets the
-  // k-th bank that can give one. Banks that no token holds are counted
-  // first, so tokens share a bank only when the others are held or empty.
-  // Every rank is a count of its own, so no lane or bank waits for the
-  // ranks ahead of it.
+  // k-th bank that can give one. Every rank is a count of its own, so no
+  // lane or bank waits for the ranks ahead of it.
   always_comb begin
-    logic [RankBits-1:0] unheld_total;
     for (int unsigned l = 0; l < Lanes; l++) begin
       lane_rank[l] = count_set(Banks'(need & lane_ahead[l]));
     end
-    unheld_total = count_set(avail_unheld);
     for (int unsigned b = 0; b < Banks; b++) begin
-      if (held[b]) begin
-        bank_rank[b] = unheld_total + count_set(avail_held & bank_ahead[b]);
-      end else begin
-        bank_rank[b] = count_set(avail_unheld & bank_ahead[b]);
-      end
+      bank_rank[b] = count_set(avail & bank_ahead_q[b]);
     end
   end
 
@@ -476,6 +470,15 @@ module mqv_ebm_alloc
 
     a_one_pop :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(got_by_bank[b]));
+
+    // A bank that could give a token is passed over only for banks ahead
+    for (genvar m = 0; m < Banks; m++) begin : g_order
+      if (m != b) begin : g_other
+        a_pop_order :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            pop_o[m] && avail[b] && !pop_o[b] |-> bank_ahead_q[b][m]);
+      end
+    end
   end
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane_sva
