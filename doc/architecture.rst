@@ -283,24 +283,28 @@ entries before it, and an accepted head cell cancels it.
 --------------------------------
 
 The egress buffer holds 4096 cells of 240 bytes in eight single-port banks
-of 512 cells. Each lane holds one token, drawn from a bank that no other
-token holds while there is one with free cells, and otherwise from a bank
-shared with other tokens. A bank carries at most four tokens and staged
-writes together. A write always wins its bank, and the oldest staged write
-of a bank goes first, so every write lands one to four cycles after the
-resequencer issues it and before the lane's next cell. Free cells are
-therefore usable by any lane whenever two banks hold them. A lane left
-without a token takes the token of a lane that has not written for seven
-cycles, so one receiving lane can fill every bank. Each bank's free list is
-a never-used counter, a RAM FIFO and a two-entry prefetch.
+of 512 cells. Each lane holds one token, drawn from the bank whose free list
+holds the most cells among the banks that can give one. A bank carries at
+most four tokens and staged writes together. A write always wins its bank,
+and the oldest staged write of a bank goes first, so every write lands one
+to four cycles after the resequencer issues it and before the lane's next
+cell. A bank takes one write per cycle, so eight lanes that write in the
+same cycle need tokens from several banks. Drawing every token from the
+fullest free list keeps the free lists level however unevenly the lanes
+write, and every bank can then give tokens until the buffer is nearly full.
+A lane left without a token takes the token of a lane that has not written
+for seven cycles, so one receiving lane can fill every bank. Each bank's
+free list is a never-used counter, a RAM FIFO and a two-entry prefetch.
 
 The refill is decided in the cycle in which a lane writes, so that a lane
 holds its next token one cycle after its write. To keep that decision short,
 the load of each bank is held in a counter, which only pops raise and bank
-writes lower, every lane and bank rank is a count of its own over the
-rotated order, and the staged write of each bank is picked by comparing the
-lanes pairwise. The never-used counter applies its pop one cycle late and
-gives its head as the counter plus that pop.
+writes lower, every lane rank is a count of its own over the rotated order,
+and the staged write of each bank is picked by comparing the lanes
+pairwise. The bank order is registered from the free counts of the cycle
+before, so each bank rank is a count over flops and the count compares stay
+off the refill path. The never-used counter applies its pop one cycle late
+and gives its head as the counter plus that pop.
 
 Released cells pass a four-stage reassembly pipeline that keeps one open
 packet per flow (8 sources x 8 ports x 4 classes) in flops, with same-flow
@@ -712,7 +716,9 @@ cell port ``out_free_o``, the same path that kept +144 ps on ``a90ab74``,
 before the write select also drove the load counters. The refill keeps +515
 ps from ``wr_valid_i`` through a pop into the prefetch count of a free list,
 and +588 ps into the receiving lane of a move. The synthesis took 92 minutes
-at a machine load of 25 to 40 on eight cores.
+at a machine load of 25 to 40 on eight cores. The free-count bank order of
+section 2.9 came after that run and has not been synthesized. Its compares
+end at a register, and it takes the lane writes out of the bank ranks.
 
 The worst paths are given in the table below, with the worst logic path of
 each of the three units in the earlier runs.

@@ -483,11 +483,13 @@ offset is (q - H) mod 512, and the cell is treated as the table below shows.
      - dropped as late (behind the head)
      - ``RSQ_LATE``
 
-An accepted cell is given an egress buffer cell and written. When no egress
-cell is free it is kept in the window as a lost entry without data, counted
-in ``RSQ_NO_BUFFER``. Every cell that a core sends is granted against
-reserved egress space (section 14.6), so such a loss is an error that the
-count makes visible.
+An accepted cell is written into the egress buffer cell held ready for its
+RX link. Each link holds at most one such cell, so while fewer than eight
+cells are free some links hold none. A cell that finds no egress cell ready
+for its link is kept in the window as a lost entry without data, counted in
+``RSQ_NO_BUFFER``. Every cell that a core sends is granted against reserved
+egress space (section 14.6), so such a loss is an error that the count makes
+visible.
 
 Entries are released in pair_seq order from the head, up to eight per slot
 for the whole core. A lost entry is released as a loss notice to reassembly.

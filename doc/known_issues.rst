@@ -242,16 +242,16 @@ design. None of them fails a test on main.
        column) would take about 37,000 um2 by its LEF size. Layout has not
        been run on the unit.
    * - egress buffer
-     - A bank carries at most four tokens and staged writes, so when the
-       free cells sit in one bank only four lanes can hold a token. A lane
-       without one takes the token of a lane that has not written for seven
-       cycles, one move every two cycles. When every lane writes often and
-       the free cells sit in one bank, an arriving cell can still find no
-       token and give ``RSQ_NO_BUFFER``. ``unit_ebm`` covers one receiving
-       lane with the host ports stalled and eight lanes at one cell a slot,
-       not this case. The refill of commit ``9e4a7cb`` takes the same
-       decisions as before in every cycle (the ``unit_ebm`` log of the old
-       and new RTL is the same line for line), so the case is unchanged.
+     - A lane holds at most one token, and the resequencer writes a cell
+       only into the token of its own lane. While fewer than eight cells are
+       free some lanes hold none, and a cell arriving on such a lane is
+       refused with ``RSQ_NO_BUFFER`` although another lane's token is
+       free. Section 14.6 of the interface lets the free cells fall to the
+       reservations in flight, so the last cells granted into a full buffer
+       can meet this. The allocator levels the free lists of the banks only
+       as it draws cells, so cells freed for a long time from one bank
+       alone, while the others are full, would leave that bank's one write
+       per cycle for eight lanes.
    * - dispatcher
      - 17,967 flops, 10,496 of them in the per-VOQ join bins and visible
        counts, which are read in full in every cycle, so no part of the unit

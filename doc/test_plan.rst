@@ -117,6 +117,10 @@ The cover points below must each be hit by at least one test of the list.
      - ``unit_ebm``
    * - egress backpressure on every port
      - ``unit_ebm``, every chassis test
+   * - single-cell packets on eight lanes at unequal rates, written in one
+       cycle of every slot, into a buffer that seven stalled ports keep
+       full to the margin of 16 free cells, no cell refused
+     - ``unit_ebm``
    * - commit at a named slot and at the next slot
      - ``unit_regs``
    * - reset in mid-traffic and an access in the first cycle after reset
