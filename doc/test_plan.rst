@@ -125,7 +125,7 @@ The cover points below must each be hit by at least one test of the list.
    * - one-cell packets for one port at 1.55 per slot for 2,000 slots, and
        140 of them waiting complete for a stalled port, sent one every
        second cycle once it is ready
-       - ``unit_ebm``
+     - ``unit_ebm``
    * - single-cell packets on eight lanes at unequal rates, written in one
        cycle of every slot, into a buffer that seven stalled ports keep
        full to the margin of 16 free cells, no cell refused
