@@ -1376,13 +1376,30 @@ For each port p the scheduler counts the cells charged to the port, U_p, 0
 after reset. U_p increases by 1 for each grant of a flow of p. It decreases
 by 1 for each stored cell of p freed (sent to the host or dropped by
 reassembly), by 1 for each cell of p accepted without an egress cell
-(``RSQ_NO_BUFFER``), and by g when the resequencer releases a cell or loss
+(``RSQ_NO_BUFFER``), by g when the resequencer releases a cell or loss
 notice of flow f of port p whose flow_seq is g (mod 64) beyond the flow's
-expected value. The expected value is 0 after reset and the released flow_seq
-plus 1 after each release of the flow, so g counts the cells of the flow
-skipped before it. Cells lost at the tail of a flow, or 64 or more at once,
-stay counted until the flow's next release or a RESTART. U_p is therefore
-never below the port's stored cells plus its cells in flight.
+expected value, and by K(x, p) when source x settles, as described below.
+The expected value is 0 after reset and the released flow_seq plus 1 after
+each release of the flow, so g counts the cells of the flow skipped before
+it, less any multiple of 64.
+
+Cells lost at the tail of a flow show no gap, and neither do 64 cells of a
+flow lost at once. They are taken back when their source settles. For each
+source x the scheduler counts N_x, the cells of x accepted and not yet
+released, 0 after reset. A release that is ignored under section 14.10 does
+not decrease N_x. Source x settles in cycle c when F_x and N_x are 0 and
+some K(x, p) is above 0 (section 14.10), with the counts taken after the
+grants applied up to cycle c and the events presented up to cycle c - 1.
+Every grant to x has then been used and its cell accepted or declared lost,
+so K(x, p) holds lost cells only. The settling counts as an event presented
+in cycle c (section 14.8). Every K(x, p) is taken from U_p and becomes 0,
+and the expected value of each flow f of x becomes G_f mod 64, the flow_seq
+of its next cell, so later releases count no gap for the cells taken back.
+A flow whose expected value changes is no longer open. A source settles
+only when none of its grants is left unused, so with a standing allowance
+A(c) above 0, or while the source keeps sending, such cells stay counted
+until the flow's next release or a RESTART. U_p is never below the port's
+stored cells plus its cells in flight.
 
 U_p is split into a lent part L_p, 0 after reset, and an ordinary part
 O_p = U_p - L_p. Every decrease of U_p is taken from L_p first, down to 0, and
@@ -1632,7 +1649,8 @@ For the OM side the scheduler keeps K(x, p), the cells of source x charged
 to port p, 0 after reset. K(x, p) increases by 1 for each grant of a flow of
 x and p, and decreases by 1 for each cell of x and p accepted (with or
 without an egress cell) and by g for each gap counted for a flow of x and p
-(section 14.6). A restart of x takes K(x, p) from U_p and sets it to 0. The
+(section 14.6), and it becomes 0 when x settles. A restart of x takes
+K(x, p) from U_p and sets it to 0, as well as N_x. The
 cells of x that are stored therefore stay charged until they are freed, and
 the cells in flight or skipped are taken back at once. Like every decrease of
 U_p, this one comes off L_p first.

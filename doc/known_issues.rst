@@ -382,6 +382,17 @@ design. None of them fails a test on main.
        that time (5.3 cells a slot at the reset value of 48). Found by
        reasoning while tracing ``chassis_rst_dis_drop``, in which one timeout
        per run of lost cells held the head back until this happened.
+   * - egress credit scheduler, lost cells
+     - Cells lost at the tail of a flow, and 64 cells of one flow lost at
+       once, leave U_p only when their source settles (interface section
+       14.6). A standing allowance above 0, as at the reset values of the
+       4,096-cell build, keeps a grant of every flow unused, so the source
+       never settles and such cells stay charged to their port until the
+       flow's next release (less any multiple of 64) or a RESTART. A source
+       that keeps sending holds them likewise. The counts of the scheduler
+       cannot tell these cells from credits that the input module still
+       holds, and at the reset cap of 1024 the port is blocked only after
+       many such losses.
    * - reassembly, restart
      - The open packets of a restarted peer are dropped over 32 cycles per
        source after its quiet period. A cell of that peer released in those

@@ -113,6 +113,11 @@ The cover points below must each be hit by at least one test of the list.
      - ``unit_reseq``
    * - skip of 64 cells of one flow
      - ``unit_ebm``
+   * - at the egress credit scheduler, 64 single cells at the tail of a flow
+       lost with ``EGR_PORT_CAP`` 64, then another source's packet for the
+       port; exactly 64 cells of a flow lost before more of it, then 3 more
+       lost; every port back to no charge after each drain
+     - ``unit_ecs``
    * - reassembly gap, loss notice, non-sop start, reassembly timeout
      - ``unit_ebm``
    * - egress backpressure on every port

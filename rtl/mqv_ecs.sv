@@ -61,6 +61,7 @@ module mqv_ecs
   localparam int unsigned NumFlows = NumVoqs;
   localparam int unsigned FlowBits = $clog2(NumFlows);
   localparam int unsigned TotalBits = CellCountBits + 2;
+  localparam int unsigned UnreleasedBits = $clog2(Cfg.WindowCells) + 2;
 
   typedef logic [CreditCountBits-1:0] msg_count_t;
   typedef logic [CreditEntryBits-1:0] entry_t;
@@ -362,9 +363,11 @@ module mqv_ecs
   logic                                     pool_ok_q;
   logic                                     free_ok;
   logic       [TotalBits-1:0]               inflight_total_q;
+  cells_t     [ NumCores-1:0]               inflight_q;
   cells_t     [ NumCores-1:0][NumPorts-1:0] charged_q;
   cells_t     [ NumCores-1:0][NumPorts-1:0] charged_next;
-  cells_t     [ NumPorts-1:0]               restart_cut;
+  cells_t     [ NumPorts-1:0]               source_cut;
+  logic       [ NumCores-1:0]               settled;
 
   // Room for one and for two grants, D = (R + A - G) mod 128 in 1..63
   always_comb begin
@@ -377,11 +380,13 @@ module mqv_ecs
   end
 
   // Cells charged to each port per source, so that a restart of the source
-  // can take back those that will never arrive or be counted as a gap
+  // can take back those that will never arrive or be counted as a gap. A
+  // settled source has no accept or gap in the cycle, so its charge starts
+  // again from the grants alone.
   always_comb begin
     for (int unsigned x = 0; x < NumCores; x++) begin
       for (int unsigned p = 0; p < NumPorts; p++) begin
-        charged_next[x][p] = charged_q[x][p] - cells_t'(acc_pair_q[x][p]);
+        charged_next[x][p] = (settled[x] ? '0 : charged_q[x][p]) - cells_t'(acc_pair_q[x][p]);
         for (int unsigned k = 0; k < 2; k++) begin
           charged_next[x][p] = charged_next[x][p]
               + cells_t'(grant[p][k].valid && grant[p][k].src == core_id_t'(x));
@@ -395,10 +400,12 @@ module mqv_ecs
       end
     end
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      restart_cut[p] = '0;
+      source_cut[p] = '0;
       for (int unsigned x = 0; x < NumCores; x++) begin
         if (restart_q[x]) begin
-          restart_cut[p] = restart_cut[p] + charged_next[x][p];
+          source_cut[p] = source_cut[p] + charged_next[x][p];
+        end else if (settled[x]) begin
+          source_cut[p] = source_cut[p] + charged_q[x][p];
         end
       end
     end
@@ -416,9 +423,44 @@ module mqv_ecs
     end
   end
 
+  // ==========================================================================
+  // Settled sources: losses that no gap can show
+  // ==========================================================================
+
+  // With no reservation in flight, every grant to the source has been used
+  // and resolved, so what is still charged was lost. The charge is released
+  // and each flow expects flow_seq G_f next, so no later gap counts it again.
+  // Releases of the source must all be in, or one of them would meet the
+  // new expected value.
+  logic [NumCores-1:0][UnreleasedBits-1:0] unreleased_q;
+  logic [NumCores-1:0][UnreleasedBits-1:0] unreleased_next;
+
+  always_comb begin
+    for (int unsigned x = 0; x < NumCores; x++) begin
+      unreleased_next[x] = unreleased_q[x] + UnreleasedBits'(acc_src_q[x]);
+      for (int unsigned l = 0; l < RelLanes; l++) begin
+        if (rel_valid_q[l] && rel_flow_q[l][7:5] == core_id_t'(x)) begin
+          unreleased_next[x] = unreleased_next[x] - UnreleasedBits'(1);
+        end
+      end
+      settled[x] = (inflight_q[x] == '0) && (unreleased_q[x] == '0) && (|charged_q[x])
+          && !restart_q[x];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unreleased_q <= '0;
+    end else begin
+      for (int unsigned x = 0; x < NumCores; x++) begin
+        unreleased_q[x] <= restart_q[x] ? '0 : unreleased_next[x];
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      release_d[p] = cells_t'(nobuf_q[p]) + cells_t'(freed_q[p]) + restart_cut[p];
+      release_d[p] = cells_t'(nobuf_q[p]) + cells_t'(freed_q[p]) + source_cut[p];
       for (int unsigned l = 0; l < RelLanes; l++) begin
         if (rel_valid_q[l] && rel_flow_q[l][4:2] == port_id_t'(p)) begin
           release_d[p] = release_d[p] + cells_t'(rel_gap_q[l]);
@@ -500,7 +542,6 @@ module mqv_ecs
   // Reservations in flight per source
   // ==========================================================================
 
-  cells_t [     NumCores-1:0]      inflight_q;
   cells_t [     NumCores-1:0]      inflight_next;
   logic   [    TotalBits-1:0]      inflight_cut;
   logic   [     NumCores-1:0][4:0] granted_src;
@@ -694,6 +735,12 @@ module mqv_ecs
         end
         granted_q[f] <= granted_q[f] + added;
       end
+      for (int unsigned f = 0; f < NumFlows; f++) begin
+        if (settled[f/PairEntries]) begin
+          expect_q[f] <= flow_seq_t'(granted_q[f]);
+          open_q[f]   <= open_q[f] && (expect_q[f] == flow_seq_t'(granted_q[f]));
+        end
+      end
       for (int unsigned l = 0; l < RelLanes; l++) begin
         if (rel_valid_q[l]) begin
           expect_q[rel_flow_q[l]] <= rel_expect_q[l];
@@ -777,6 +824,23 @@ module mqv_ecs
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         {1'b0, inflight_q[x]} + (CellCountBits + 1)'(granted_src[x])
         >= (CellCountBits + 1)'(acc_src_q[x]) + (CellCountBits + 1)'(lost_q[x]));
+  end
+
+  // A settled source has every release in, and none on the way
+  for (genvar x = 0; x < NumCores; x++) begin : g_settled
+    a_unreleased_floor :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        {1'b0, unreleased_q[x]} + (UnreleasedBits + 1)'(acc_src_q[x]) >= (UnreleasedBits + 1)'(
+        (rel_valid_q[0] && rel_flow_q[0][7:5] == core_id_t'(x))
+        + (rel_valid_q[1] && rel_flow_q[1][7:5] == core_id_t'(x))));
+
+    a_settled_quiet :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        settled[x] |-> acc_src_q[x] == '0 && lost_q[x] == '0
+        && !(rel_valid_q[0] && rel_flow_q[0][7:5] == core_id_t'(x))
+        && !(rel_valid_q[1] && rel_flow_q[1][7:5] == core_id_t'(x))
+        && !(rel_live[0] && rel_i[0].flow.src == core_id_t'(x))
+        && !(rel_live[1] && rel_i[1].flow.src == core_id_t'(x)));
   end
 
   // The resequencer takes no cell of a source from the cycle after its

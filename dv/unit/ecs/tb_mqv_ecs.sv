@@ -193,12 +193,14 @@ module tb_mqv_ecs;
   int     m_cnt_stale  [NumCores];
   int     m_cnt_wake   [NumCores];
   longint m_K          [NumCores][NumPorts];
+  longint m_unreleased [NumCores];
 
   // Restart schedule of each source: pulse cycles and one quiet period
   bit     rs_pulse     [NumCores][longint];
   longint rs_quiet_from[NumCores];
   longint rs_quiet_to  [NumCores];
   longint released_n   [NumCores];
+  int     settles;
 
   function automatic bit quiet_at(int x, longint t);
     return t >= rs_quiet_from[x] && t < rs_quiet_to[x];
@@ -229,6 +231,7 @@ module tb_mqv_ecs;
       m_open[f] = 0;
     end
     foreach (m_K[x, p]) m_K[x][p] = 0;
+    foreach (m_unreleased[x]) m_unreleased[x] = 0;
     foreach (m_flushing[x]) begin
       m_flushing[x] = 0;
       flush_done[x] = 0;
@@ -298,6 +301,7 @@ module tb_mqv_ecs;
     p = int'(a.flow.port);
     m_F[x]--;
     m_K[x][p]--;
+    m_unreleased[x]++;
     if (!a.stored) model_release(p, 1);
     m_refund[p] += 16 * (240 - int'(a.len));
   endfunction
@@ -321,6 +325,7 @@ module tb_mqv_ecs;
     end
     released_n[x] += m_F[x];
     m_F[x] = 0;
+    m_unreleased[x] = 0;
     m_flushing[x] = 1;
     for (int p = 0; p < NumPorts; p++) begin
       if (m_K[x][p] < 0) $display("model: source %0d port %0d charge below zero", x, p);
@@ -338,6 +343,7 @@ module tb_mqv_ecs;
     int gap;
     f = int'({r.flow.src, r.flow.port, r.flow.cls});
     if (ignored_old(int'(r.flow.src), cycle)) return;
+    m_unreleased[int'(r.flow.src)]--;
     gap = mod64(int'(r.flow_seq) - m_expect[f]);
     m_K[int'(r.flow.src)][int'(r.flow.port)] -= gap;
     if (gap != 0) model_release(int'(r.flow.port), gap);
@@ -345,6 +351,29 @@ module tb_mqv_ecs;
     else if (r.sop) m_open[f] = !r.eop;
     else m_open[f] = m_open[f] && gap == 0 && !r.eop;
     m_expect[f] = mod64(int'(r.flow_seq) + 1);
+  endfunction
+
+  // A source with nothing in flight and every release in has lost what is
+  // still charged to it. Seen after the grants of this cycle and the events
+  // of the previous one.
+  function automatic void model_settle();
+    for (int x = 0; x < NumCores; x++) begin
+      bit charged;
+      charged = 0;
+      for (int p = 0; p < NumPorts; p++) charged |= m_K[x][p] != 0;
+      if (m_F[x] != 0 || m_unreleased[x] != 0 || !charged || rs_pulse[x].exists(cycle)) continue;
+      for (int p = 0; p < NumPorts; p++) begin
+        model_release(p, m_K[x][p]);
+        m_K[x][p] = 0;
+      end
+      for (int e = 0; e < Entries; e++) begin
+        int f;
+        f = x * 32 + e;
+        if (mod64(m_G[f]) != m_expect[f]) m_open[f] = 0;
+        m_expect[f] = mod64(m_G[f]);
+      end
+      settles++;
+    end
   endfunction
 
   function automatic int room_of(int f);
@@ -623,6 +652,7 @@ module tb_mqv_ecs;
   int     foreign_percent;
   int     sent_percent;
   int     lose_percent;
+  int     lose_run    [NumF];
   int     nobuf_percent;
   int     pkt_min;
   int     pkt_max;
@@ -651,6 +681,7 @@ module tb_mqv_ecs;
       open_pkt[f] = 0;
       eb_expect[f] = 0;
       eb_seen[f] = 0;
+      lose_run[f] = 0;
     end
     foreach (im_pointer[x]) begin
       rs_pulse[x].delete();
@@ -744,7 +775,8 @@ module tb_mqv_ecs;
           fcell.len   = im_cells[f].pop_front();
           fcell.sop   = im_sop[f].pop_front();
           fcell.eop   = im_eop[f].pop_front();
-          fcell.lose  = $urandom_range(999) < lose_percent;
+          fcell.lose  = lose_run[f] > 0 || $urandom_range(999) < lose_percent;
+          if (lose_run[f] > 0) lose_run[f]--;
           fcell.nobuf = !fcell.lose && $urandom_range(999) < nobuf_percent;
           fcell.due   = cycle + im_latency[x];
           if (fcell.due <= im_last_due[x]) fcell.due = im_last_due[x] + 1;
@@ -1121,6 +1153,7 @@ module tb_mqv_ecs;
     out_free     = '0;
     drop_free    = '0;
     if (slot_start) slot_boundary();
+    model_settle();
     drive_headers();
     drive_arrivals();
     drive_egress();
@@ -1301,6 +1334,86 @@ module tb_mqv_ecs;
   endtask
 
   // ==========================================================================
+  // Lost cells that no gap shows
+  // ==========================================================================
+
+  // Every credit held is used on single cells and the standing allowance is
+  // withdrawn, so that a source can come to rest with nothing in flight
+  task automatic use_credits(input string when);
+    ccfg.allow = '0;
+    traffic_on = 0;
+    run_cycles(4 * 100);
+    foreach (m_G[f]) begin
+      for (longint k = im_E[f]; k < m_G[f]; k++) im_add_packet(f, 1, 64);
+    end
+    drain(when);
+    for (int p = 0; p < NumPorts; p++) begin
+      check(port_used[p] == '0, $sformatf("%s: port %0d charged %0d", when, p, port_used[p]));
+    end
+    for (int x = 0; x < NumCores; x++) begin
+      check(inflight[x] == '0, $sformatf("%s: source %0d reservations %0d", when, x, inflight[x]));
+    end
+  endtask
+
+  task automatic check_uncharged(input string when);
+    run_cycles(4 * 50);
+    for (int p = 0; p < NumPorts; p++) begin
+      check(port_used[p] == '0 && port_lent[p] == '0, $sformatf(
+            "%s: port %0d charged %0d, lent %0d, with no credit held", when, p, port_used[p],
+            port_lent[p]));
+    end
+  endtask
+
+  // A lost tail at the cap: 64 single cells of one flow are all lost, the
+  // source then sends to another port, and another source's packet for the
+  // port must be granted
+  task automatic case_lost_tail();
+    int tail;
+    int other;
+    int late;
+    longint tail_base;
+    longint late_base;
+    use_credits("credits used before the lost tail");
+    ccfg.port_cap = 13'd64;
+    tail  = fidx(5, 1, 0);
+    other = fidx(5, 2, 0);
+    late  = fidx(6, 1, 0);
+    tail_base = im_S[tail];
+    late_base = im_S[late];
+    lose_run[tail] = 64;
+    for (int k = 0; k < 64; k++) im_add_packet(tail, 1, 64);
+    for (int k = 0; k < 400 && im_S[tail] - tail_base < 64; k++) run_cycles(4);
+    check(im_S[tail] - tail_base == 64, $sformatf("lost tail: %0d of 64 cells granted",
+                                                  im_S[tail] - tail_base));
+    im_add_packet(other, 1, 100);
+    run_cycles(4 * 150);
+    im_add_packet(late, 3, 200);
+    for (int k = 0; k < 400 && im_S[late] - late_base < 3; k++) run_cycles(4);
+    check(im_S[late] - late_base == 3, $sformatf(
+          "lost tail: %0d of 3 cells of source 6 granted on port 1", im_S[late] - late_base));
+    drain("lost tail");
+    check_uncharged("lost tail");
+    ccfg.port_cap = MqvCreditCfgReset.port_cap;
+  endtask
+
+  // Exactly 64 cells of a flow lost and then more of the flow, which show a
+  // gap of 0; then a short loss of the same flow, which is released once
+  task automatic case_lost_lap();
+    int flow;
+    use_credits("credits used before the lost lap");
+    flow = fidx(4, 2, 1);
+    lose_run[flow] = 64;
+    for (int k = 0; k < 70; k++) im_add_packet(flow, 1, 120);
+    drain("lost lap");
+    check_uncharged("lost lap");
+    lose_run[flow] = 3;
+    im_add_packet(flow, 5, 90);
+    drain("short loss after the lost lap");
+    check_uncharged("short loss after the lost lap");
+    check(settles >= 2, $sformatf("sources settled %0d times", settles));
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -1350,6 +1463,7 @@ module tb_mqv_ecs;
     lent_seen         = 0;
     overflow_n        = 0;
     owner_restarts    = 0;
+    settles           = 0;
     foreach (link_offset[r]) link_offset[r] = (r * 3) % 4;
     foreach (im_latency[x]) im_latency[x] = 40 + 17 * x;
     foreach (host_stall[p]) host_stall[p] = 0;
@@ -1712,6 +1826,9 @@ module tb_mqv_ecs;
     run_cycles(4 * 800);
     drain("after reset");
     check(im_G[fidx(4, 0, 2)] >= 5, "request of the first cycle after reset granted");
+
+    case_lost_tail();
+    case_lost_lap();
 
     $display("grants by port %0d %0d %0d %0d %0d %0d %0d %0d, loans %0d", m_cnt_grants[0],
              m_cnt_grants[1], m_cnt_grants[2], m_cnt_grants[3], m_cnt_grants[4], m_cnt_grants[5],
