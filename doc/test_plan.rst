@@ -113,10 +113,12 @@ The cover points below must each be hit by at least one test of the list.
      - ``unit_reseq``
    * - skip of 64 cells of one flow
      - ``unit_ebm``
-   * - at the egress credit scheduler, 64 single cells at the tail of a flow
-       lost with ``EGR_PORT_CAP`` 64, then another source's packet for the
-       port; exactly 64 cells of a flow lost before more of it, then 3 more
-       lost; every port back to no charge after each drain
+   * - at the egress credit scheduler with A(c) = 0, 64 single cells at the
+       tail of a flow lost with ``EGR_PORT_CAP`` 64, then another source's
+       packet for the port; exactly 64 cells of a flow lost before more of
+       it, then 3 more lost; random losses of 30% with six restarts, so that
+       sources settle; after each drain every port charged only for the
+       cells of packets left open
      - ``unit_ecs``
    * - reassembly gap, loss notice, non-sop start, reassembly timeout
      - ``unit_ebm``

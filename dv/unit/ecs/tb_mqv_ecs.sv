@@ -1355,12 +1355,19 @@ module tb_mqv_ecs;
     end
   endtask
 
+  // With no credit held, a port is charged only for the cells of packets
+  // left open by a lost tail, which reassembly holds
   task automatic check_uncharged(input string when);
     run_cycles(4 * 50);
     for (int p = 0; p < NumPorts; p++) begin
-      check(port_used[p] == '0 && port_lent[p] == '0, $sformatf(
-            "%s: port %0d charged %0d, lent %0d, with no credit held", when, p, port_used[p],
-            port_lent[p]));
+      int stored;
+      stored = 0;
+      for (int x = 0; x < NumCores; x++) begin
+        for (int c = 0; c < 4; c++) stored += open_cells[fidx(x, p, c)];
+      end
+      check(longint'(port_used[p]) == stored, $sformatf(
+            "%s: port %0d charged %0d with no credit held and %0d cells stored", when, p,
+            port_used[p], stored));
     end
   endtask
 
@@ -1411,6 +1418,32 @@ module tb_mqv_ecs;
     drain("short loss after the lost lap");
     check_uncharged("short loss after the lost lap");
     check(settles >= 2, $sformatf("sources settled %0d times", settles));
+  endtask
+
+  // Random losses, cells without a buffer and restarts with no standing
+  // allowance, so that sources settle between bursts and under restarts
+  task automatic case_lost_random();
+    int settled_before;
+    use_credits("credits used before random losses");
+    settled_before  = settles;
+    traffic_percent = 2;
+    pkt_min         = 64;
+    pkt_max         = 3000;
+    lose_percent    = 30;
+    nobuf_percent   = 5;
+    traffic_on      = 1;
+    run_cycles(4 * 600);
+    for (int n = 0; n < 6; n++) begin
+      restart_source((int'(CoreId) + 1 + 2 * n) % NumCores, 30);
+      run_cycles(4 * (20 + $urandom_range(60)));
+    end
+    run_cycles(4 * 300);
+    drain("random losses");
+    lose_percent  = 0;
+    nobuf_percent = 0;
+    check_uncharged("random losses");
+    check(settles - settled_before >= 5, $sformatf("sources settled %0d times under random losses",
+                                           settles - settled_before));
   endtask
 
   // ==========================================================================
@@ -1829,6 +1862,7 @@ module tb_mqv_ecs;
 
     case_lost_tail();
     case_lost_lap();
+    case_lost_random();
 
     $display("grants by port %0d %0d %0d %0d %0d %0d %0d %0d, loans %0d", m_cnt_grants[0],
              m_cnt_grants[1], m_cnt_grants[2], m_cnt_grants[3], m_cnt_grants[4], m_cnt_grants[5],
