@@ -1396,10 +1396,10 @@ in cycle c (section 14.8). Every K(x, p) is taken from U_p and becomes 0,
 and the expected value of each flow f of x becomes G_f mod 64, the flow_seq
 of its next cell, so later releases count no gap for the cells taken back.
 A flow whose expected value changes is no longer open. A source settles
-only when none of its grants is left unused, so with a standing allowance
-A(c) above 0, or while the source keeps sending, such cells stay counted
-until the flow's next release or a RESTART. U_p is never below the port's
-stored cells plus its cells in flight.
+only when none of its grants is left unused, so a standing allowance A(c)
+above 0, or a source that keeps sending, holds the lost cells in U_p
+until then, except those that a later release of their flow counts in its
+gap. U_p is never below the port's stored cells plus its cells in flight.
 
 U_p is split into a lent part L_p, 0 after reset, and an ordinary part
 O_p = U_p - L_p. Every decrease of U_p is taken from L_p first, down to 0, and
@@ -1650,7 +1650,7 @@ to port p, 0 after reset. K(x, p) increases by 1 for each grant of a flow of
 x and p, and decreases by 1 for each cell of x and p accepted (with or
 without an egress cell) and by g for each gap counted for a flow of x and p
 (section 14.6), and it becomes 0 when x settles. A restart of x takes
-K(x, p) from U_p and sets it to 0, as well as N_x. The
+K(x, p) from U_p and sets it and N_x to 0. The
 cells of x that are stored therefore stay charged until they are freed, and
 the cells in flight or skipped are taken back at once. Like every decrease of
 U_p, this one comes off L_p first.
