@@ -364,6 +364,7 @@ module mqv_ecs
   logic                                     free_ok;
   logic       [TotalBits-1:0]               inflight_total_q;
   cells_t     [ NumCores-1:0]               inflight_q;
+  cells_t     [ NumCores-1:0]               inflight_next;
   cells_t     [ NumCores-1:0][NumPorts-1:0] charged_q;
   cells_t     [ NumCores-1:0][NumPorts-1:0] charged_next;
   cells_t     [ NumPorts-1:0]               source_cut;
@@ -431,9 +432,11 @@ module mqv_ecs
   // and resolved, so what is still charged was lost. The charge is released
   // and each flow expects flow_seq G_f next, so no later gap counts it again.
   // Releases of the source must all be in, or one of them would meet the
-  // new expected value.
+  // new expected value. The test is made on the next counts and registered,
+  // to keep it off the path through the port release sum.
   logic [NumCores-1:0][UnreleasedBits-1:0] unreleased_q;
   logic [NumCores-1:0][UnreleasedBits-1:0] unreleased_next;
+  logic [NumCores-1:0]                     settled_d;
 
   always_comb begin
     for (int unsigned x = 0; x < NumCores; x++) begin
@@ -443,18 +446,20 @@ module mqv_ecs
           unreleased_next[x] = unreleased_next[x] - UnreleasedBits'(1);
         end
       end
-      settled[x] = (inflight_q[x] == '0) && (unreleased_q[x] == '0) && (|charged_q[x])
-          && !restart_q[x];
+      settled_d[x] = !restart_q[x] && !peer_restart_i[x] && (inflight_next[x] == '0)
+          && (unreleased_next[x] == '0) && (|charged_next[x]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unreleased_q <= '0;
+      settled      <= '0;
     end else begin
       for (int unsigned x = 0; x < NumCores; x++) begin
         unreleased_q[x] <= restart_q[x] ? '0 : unreleased_next[x];
       end
+      settled <= settled_d;
     end
   end
 
@@ -542,11 +547,10 @@ module mqv_ecs
   // Reservations in flight per source
   // ==========================================================================
 
-  cells_t [     NumCores-1:0]      inflight_next;
-  logic   [    TotalBits-1:0]      inflight_cut;
-  logic   [     NumCores-1:0][4:0] granted_src;
-  logic   [              4:0]      granted_total;
-  logic   [CellCountBits-1:0]      free_q;
+  logic [    TotalBits-1:0]      inflight_cut;
+  logic [     NumCores-1:0][4:0] granted_src;
+  logic [              4:0]      granted_total;
+  logic [CellCountBits-1:0]      free_q;
 
   always_comb begin
     granted_total = '0;
