@@ -1385,14 +1385,14 @@ it, less any multiple of 64.
 
 Cells lost at the tail of a flow show no gap, and neither do 64 cells of a
 flow lost at once. They are taken back when their source settles. For each
-source x the scheduler counts N_x, the cells of x accepted and not yet
-released, 0 after reset. A release that is ignored under section 14.10 does
-not decrease N_x. Source x settles in cycle c when F_x and N_x are 0 and
-some K(x, p) is above 0 (section 14.10), with the counts taken after the
-grants applied up to cycle c and the events presented up to cycle c - 1.
-Every grant to x has then been used and its cell accepted or declared lost,
-so K(x, p) holds lost cells only. The settling counts as an event presented
-in cycle c (section 14.8). Every K(x, p) is taken from U_p and becomes 0,
+source x the scheduler counts the cells of x accepted and not yet released,
+0 after reset. A release that is ignored under section 14.10 does not
+decrease this count. Source x settles in cycle c when F_x and this count
+are 0 and some K(x, p) is above 0 (section 14.10), with the counts taken
+after the grants applied up to cycle c and the events presented up to
+cycle c - 1. Every grant to x has then been used and its cell accepted or
+declared lost, so K(x, p) holds lost cells only. The settling counts as an
+event presented in cycle c (section 14.8). Every K(x, p) is taken from U_p and becomes 0,
 and the expected value of each flow f of x becomes G_f mod 64, the flow_seq
 of its next cell, so later releases count no gap for the cells taken back.
 A flow whose expected value changes is no longer open. A source settles
@@ -1650,10 +1650,11 @@ to port p, 0 after reset. K(x, p) increases by 1 for each grant of a flow of
 x and p, and decreases by 1 for each cell of x and p accepted (with or
 without an egress cell) and by g for each gap counted for a flow of x and p
 (section 14.6), and it becomes 0 when x settles. A restart of x takes
-K(x, p) from U_p and sets it and N_x to 0. The
-cells of x that are stored therefore stay charged until they are freed, and
-the cells in flight or skipped are taken back at once. Like every decrease of
-U_p, this one comes off L_p first.
+K(x, p) from U_p and sets it to 0, and it clears the count of cells of x
+accepted and not yet released. The cells of x that are stored therefore
+stay charged until they are freed, and the cells in flight or skipped are
+taken back at once. Like every decrease of U_p, this one comes off L_p
+first.
 
 The scheduler has one restart input per source (``peer_restart_i``, a pulse
 of one cycle) and one quiet input (``peer_quiet_i``, high during the quiet
