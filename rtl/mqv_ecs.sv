@@ -354,6 +354,8 @@ module mqv_ecs
 
   logic       [ NumFlows-1:0]               cand;
   logic       [ NumFlows-1:0]               cand2;
+  logic       [ NumFlows-1:0]               lend_cand;
+  logic       [ NumFlows-1:0]               lend_cand2;
   cells_t     [ NumPorts-1:0]               release_d;
   mqv_grant_t [ NumPorts-1:0][         1:0] grant;
   cells_t     [ NumPorts-1:0]               excess;
@@ -366,13 +368,18 @@ module mqv_ecs
   cells_t     [ NumCores-1:0][NumPorts-1:0] charged_next;
   cells_t     [ NumPorts-1:0]               restart_cut;
 
-  // Room for one and for two grants, D = (R + A - G) mod 128 in 1..63
+  // Room for one and for two grants, D = (R + A - G) mod 128 in 1..63, and
+  // the same without the allowance for loans
   always_comb begin
     for (int unsigned f = 0; f < NumFlows; f++) begin
       msg_count_t room;
-      room     = heard_q[f] + msg_count_t'(ccfg_i.allow[f%4]) - granted_q[f];
-      cand[f]  = (room != '0) && !room[6] && !hold[f/PairEntries];
-      cand2[f] = (room > 7'd1) && !room[6] && !hold[f/PairEntries];
+      msg_count_t asked;
+      room          = heard_q[f] + msg_count_t'(ccfg_i.allow[f%4]) - granted_q[f];
+      asked         = heard_q[f] - granted_q[f];
+      cand[f]       = (room != '0) && !room[6] && !hold[f/PairEntries];
+      cand2[f]      = (room > 7'd1) && !room[6] && !hold[f/PairEntries];
+      lend_cand[f]  = (asked != '0) && !asked[6] && !hold[f/PairEntries];
+      lend_cand2[f] = (asked > 7'd1) && !asked[6] && !hold[f/PairEntries];
     end
   end
 
@@ -455,42 +462,61 @@ module mqv_ecs
   end
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
-    logic [PairEntries-1:0] port_cand;
-    logic [PairEntries-1:0] port_cand2;
-    logic [PairEntries-1:0] port_open;
+    logic     [PairEntries-1:0] port_cand;
+    logic     [PairEntries-1:0] port_cand2;
+    logic     [PairEntries-1:0] port_open;
+    logic     [PairEntries-1:0] port_lend_cand;
+    logic     [PairEntries-1:0] port_lend_cand2;
+    logic     [   RelLanes-1:0] port_rel_valid;
+    core_id_t [   RelLanes-1:0] port_rel_src;
+    cls_t     [   RelLanes-1:0] port_rel_cls;
 
     for (genvar x = 0; x < NumCores; x++) begin : g_src
       for (genvar c = 0; c < 4; c++) begin : g_cls
-        assign port_cand[x*4+c]  = cand[x*32+p*4+c];
-        assign port_cand2[x*4+c] = cand2[x*32+p*4+c];
-        assign port_open[x*4+c]  = open_q[x*32+p*4+c];
+        assign port_cand[x*4+c]       = cand[x*32+p*4+c];
+        assign port_cand2[x*4+c]      = cand2[x*32+p*4+c];
+        assign port_open[x*4+c]       = open_q[x*32+p*4+c];
+        assign port_lend_cand[x*4+c]  = lend_cand[x*32+p*4+c];
+        assign port_lend_cand2[x*4+c] = lend_cand2[x*32+p*4+c];
       end
+    end
+
+    for (genvar l = 0; l < RelLanes; l++) begin : g_rel
+      assign port_rel_valid[l] = rel_valid_q[l] && rel_flow_q[l][4:2] == port_id_t'(p);
+      assign port_rel_src[l]   = rel_flow_q[l][7:5];
+      assign port_rel_cls[l]   = rel_flow_q[l][1:0];
     end
 
     mqv_ecs_port #(
         .Cfg(Cfg)
     ) u_port (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .ccfg_i    (ccfg_i),
-        .rate_i    (ccfg_i.rate[p]),
-        .take_i    (take_q),
-        .choose_i  (choose_q),
-        .second_i  (second_q),
-        .apply_i   (apply_q),
-        .cand_i    (port_cand),
-        .cand2_i   (port_cand2),
-        .open_i    (port_open),
-        .free_ok_i (free_ok),
-        .pool_ok_i (pool_ok_q),
-        .hold_i    (hold),
-        .release_i (release_d[p]),
-        .refund_i  (refund_q[p]),
-        .grant_o   (grant[p]),
-        .excess_o  (excess[p]),
-        .used_o    (port_used_o[p]),
-        .lent_o    (port_lent_o[p]),
-        .no_space_o(no_space[p])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .ccfg_i      (ccfg_i),
+        .rate_i      (ccfg_i.rate[p]),
+        .take_i      (take_q),
+        .choose_i    (choose_q),
+        .second_i    (second_q),
+        .apply_i     (apply_q),
+        .cand_i      (port_cand),
+        .cand2_i     (port_cand2),
+        .open_i      (port_open),
+        .lend_cand_i (port_lend_cand),
+        .lend_cand2_i(port_lend_cand2),
+        .free_ok_i   (free_ok),
+        .pool_ok_i   (pool_ok_q),
+        .hold_i      (hold),
+        .release_i   (release_d[p]),
+        .refund_i    (refund_q[p]),
+        .rel_valid_i (port_rel_valid),
+        .rel_src_i   (port_rel_src),
+        .rel_cls_i   (port_rel_cls),
+        .rel_gap_i   (rel_gap_q),
+        .grant_o     (grant[p]),
+        .excess_o    (excess[p]),
+        .used_o      (port_used_o[p]),
+        .lent_o      (port_lent_o[p]),
+        .no_space_o  (no_space[p])
     );
   end
 

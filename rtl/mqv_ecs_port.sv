@@ -8,7 +8,8 @@ module mqv_ecs_port
     parameter mqv_cfg_t Cfg = MqvDefaultCfg,
     localparam int unsigned NumCores = Cfg.NumCores,
     localparam int unsigned CellCountBits = $clog2(Cfg.EbufCells + 1),
-    localparam int unsigned LentBits = $clog2(LendCells + 1)
+    localparam int unsigned LentBits = $clog2(LendCells + 1),
+    localparam int unsigned RelLanes = 2
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
@@ -26,6 +27,9 @@ module mqv_ecs_port
     input  logic            [  PairEntries-1:0] cand_i,
     input  logic            [  PairEntries-1:0] cand2_i,
     input  logic            [  PairEntries-1:0] open_i,
+    // Flows whose request covers one and two grants beyond G, valid with take_i
+    input  logic            [  PairEntries-1:0] lend_cand_i,
+    input  logic            [  PairEntries-1:0] lend_cand2_i,
     input  logic                                free_ok_i,
     // Pool state, valid with second_i
     input  logic                                pool_ok_i,
@@ -34,6 +38,11 @@ module mqv_ecs_port
     // Cells taken off the port and refunds, every cycle
     input  logic            [CellCountBits-1:0] release_i,
     input  logic            [             14:0] refund_i,
+    // Releases of the port's flows and the grants each one uses, every cycle
+    input  logic            [     RelLanes-1:0] rel_valid_i,
+    input  core_id_t        [     RelLanes-1:0] rel_src_i,
+    input  cls_t            [     RelLanes-1:0] rel_cls_i,
+    input  flow_seq_t       [     RelLanes-1:0] rel_gap_i,
     // Grants of the slot, valid with apply_i
     output mqv_grant_t      [              1:0] grant_o,
     output logic            [CellCountBits-1:0] excess_o,
@@ -153,6 +162,8 @@ module mqv_ecs_port
   logic                     owner_valid_q;
   entry_t                   owner_q;
   entry_t                   lend_ptr_q;
+  cells_t [PairEntries-1:0] owed_q;
+  cells_t                   due_q;
 
   // ==========================================================================
   // Snapshot, phase 1
@@ -161,6 +172,9 @@ module mqv_ecs_port
   logic   [PairEntries-1:0] cand_q;
   logic   [PairEntries-1:0] cand2_q;
   logic   [PairEntries-1:0] open_q;
+  logic   [PairEntries-1:0] lend_cand_q;
+  logic   [PairEntries-1:0] lend_cand2_q;
+  logic                     due_any_q;
   logic                     own1_q;
   logic                     own2_q;
   logic                     cap1_q;
@@ -177,34 +191,40 @@ module mqv_ecs_port
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cand_q    <= '0;
-      cand2_q   <= '0;
-      open_q    <= '0;
-      own1_q    <= 1'b0;
-      own2_q    <= 1'b0;
-      cap1_q    <= 1'b0;
-      cap2_q    <= 1'b0;
-      lend1_q   <= 1'b0;
-      lend2_q   <= 1'b0;
-      pace1_q   <= 1'b0;
-      pace2_q   <= 1'b0;
-      free_ok_q <= 1'b0;
-      excess_q  <= '0;
+      cand_q       <= '0;
+      cand2_q      <= '0;
+      open_q       <= '0;
+      lend_cand_q  <= '0;
+      lend_cand2_q <= '0;
+      due_any_q    <= 1'b0;
+      own1_q       <= 1'b0;
+      own2_q       <= 1'b0;
+      cap1_q       <= 1'b0;
+      cap2_q       <= 1'b0;
+      lend1_q      <= 1'b0;
+      lend2_q      <= 1'b0;
+      pace1_q      <= 1'b0;
+      pace2_q      <= 1'b0;
+      free_ok_q    <= 1'b0;
+      excess_q     <= '0;
     end else begin
       excess_q <= (ord_q > ccfg_i.port_min) ? ord_q - ccfg_i.port_min : '0;
       if (take_i) begin
-        cand_q    <= cand_i;
-        cand2_q   <= cand2_i;
-        open_q    <= open_i;
-        own1_q    <= {1'b0, ord_q} + 1 <= {1'b0, ccfg_i.port_min};
-        own2_q    <= {1'b0, ord_q} + 2 <= {1'b0, ccfg_i.port_min};
-        cap1_q    <= {1'b0, used} + 1 <= {1'b0, ccfg_i.port_cap};
-        cap2_q    <= {1'b0, used} + 2 <= {1'b0, ccfg_i.port_cap};
-        lend1_q   <= int'(lent_q) + 1 <= LendCells;
-        lend2_q   <= int'(lent_q) + 2 <= LendCells;
-        pace1_q   <= pace_q > 0;
-        pace2_q   <= pace_q > pace_t'(PaceCharge);
-        free_ok_q <= free_ok_i;
+        cand_q       <= cand_i;
+        cand2_q      <= cand2_i;
+        open_q       <= open_i;
+        lend_cand_q  <= lend_cand_i;
+        lend_cand2_q <= lend_cand2_i;
+        due_any_q    <= due_q != '0;
+        own1_q       <= {1'b0, ord_q} + 1 <= {1'b0, ccfg_i.port_min};
+        own2_q       <= {1'b0, ord_q} + 2 <= {1'b0, ccfg_i.port_min};
+        cap1_q       <= {1'b0, used} + 1 <= {1'b0, ccfg_i.port_cap};
+        cap2_q       <= {1'b0, used} + 2 <= {1'b0, ccfg_i.port_cap};
+        lend1_q      <= int'(lent_q) + 1 <= LendCells;
+        lend2_q      <= int'(lent_q) + 2 <= LendCells;
+        pace1_q      <= pace_q > 0;
+        pace2_q      <= pace_q > pace_t'(PaceCharge);
+        free_ok_q    <= free_ok_i;
       end
     end
   end
@@ -218,14 +238,20 @@ module mqv_ecs_port
   logic                      any;
   logic                      keep_owner;
   logic  [CreditEntryBits:0] new_owner;
+  logic                      lend_ok;
   pick_t                     pick1;
   pick_t                     pick1_q;
   logic                      keep_owner_q;
   logic  [CreditEntryBits:0] new_owner_q;
+  logic                      lend_ok_q;
 
+  // The owner stays until its packet is closed and every grant up to its
+  // last loan is released, because a lent grant used after the eop starts
+  // the flow's next packet in the lent part.
   assign any        = |cand_q;
-  assign keep_owner = owner_valid_q && open_q[owner_q] && cand_q[owner_q];
-  assign new_owner  = first_from(open_q & cand_q, lend_ptr_q);
+  assign keep_owner = owner_valid_q && (open_q[owner_q] || due_any_q);
+  assign new_owner  = first_from(open_q & lend_cand_q, lend_ptr_q);
+  assign lend_ok    = keep_owner ? lend_cand_q[owner_q] : new_owner[CreditEntryBits];
   assign pick1      = weighted_pick(cand_q, wrr_q, ccfg_i.class_weight, ccfg_i.src_weight);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -233,10 +259,12 @@ module mqv_ecs_port
       pick1_q      <= '0;
       keep_owner_q <= 1'b0;
       new_owner_q  <= '0;
+      lend_ok_q    <= 1'b0;
     end else if (choose_i) begin
       pick1_q      <= pick1;
       keep_owner_q <= keep_owner;
       new_owner_q  <= new_owner;
+      lend_ok_q    <= lend_ok;
     end
   end
 
@@ -267,7 +295,7 @@ module mqv_ecs_port
   assign ord1       = cap1_q && (own1_q || pool_ok_i) && free_ok_q;
   assign ord2       = cap2_q && (own2_q || pool_ok_i);
   assign lending    = any && pace1_q && !ord1;
-  assign lend_any   = keep_owner_q || new_owner_q[CreditEntryBits];
+  assign lend_any   = lend_ok_q;
   assign lend_entry = keep_owner_q ? owner_q : new_owner_q[CreditEntryBits-1:0];
 
   always_comb begin
@@ -320,7 +348,7 @@ module mqv_ecs_port
         grant2_entry_q <= lend_entry;
         grant1_valid_q <= lend_any && lend1_q && free_ok_q;
         grant2_valid_q <= lend_any && lend1_q && free_ok_q && lend2_q && pace2_q
-            && cand2_q[lend_entry];
+            && lend_cand2_q[lend_entry];
         if (!keep_owner_q) begin
           owner_valid2_q <= new_owner_q[CreditEntryBits];
           owner2_q       <= new_owner_q[CreditEntryBits-1:0];
@@ -399,6 +427,64 @@ module mqv_ecs_port
     end
   end
 
+  // ==========================================================================
+  // Grants owed per flow and the owner's due
+  // ==========================================================================
+
+  // A flow owes the grants that no release of it has used yet, and a
+  // release uses the grant of its own cell and those of the cells skipped.
+  // Due counts the owner's grants up to its last lent grant not yet used.
+  function automatic cells_t released_of(entry_t entry);
+    cells_t count;
+    count = '0;
+    for (int unsigned l = 0; l < RelLanes; l++) begin
+      if (rel_valid_i[l] && {rel_src_i[l], rel_cls_i[l]} == entry) begin
+        count = count + cells_t'(rel_gap_i[l]) + cells_t'(1);
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic cells_t taken_down(cells_t count, cells_t less);
+    return (count > less) ? count - less : '0;
+  endfunction
+
+  logic   [PairEntries-1:0][1:0] grants_to;
+  cells_t                        lent_due;
+  cells_t                        owner_released;
+
+  always_comb begin
+    for (int unsigned e = 0; e < PairEntries; e++) begin
+      grants_to[e] = 2'(grant1_live && grant1_entry_q == entry_t'(e))
+          + 2'(grant2_live && grant2_entry_q == entry_t'(e));
+    end
+    lent_due =
+        taken_down(owed_q[grant1_entry_q] + cells_t'(lent_grants), released_of(grant1_entry_q));
+    owner_released = released_of(owner_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+      due_q  <= '0;
+    end else begin
+      for (int unsigned e = 0; e < PairEntries; e++) begin
+        if (hold_i[e/4]) begin
+          owed_q[e] <= '0;
+        end else begin
+          owed_q[e] <= taken_down(owed_q[e] + cells_t'(grants_to[e]), released_of(entry_t'(e)));
+        end
+      end
+      if (lent_grants != '0) begin
+        due_q <= lent_due;
+      end else if (hold_i[owner_q[4:2]]) begin
+        due_q <= '0;
+      end else begin
+        due_q <= taken_down(due_q, owner_released);
+      end
+    end
+  end
+
   always_comb begin
     grant_o[0].valid = grant1_live;
     grant_o[0].src   = grant1_entry_q[4:2];
@@ -430,6 +516,10 @@ module mqv_ecs_port
 
   a_phases :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({take_i, choose_i, second_i}));
+
+  // The owner's due is a part of what its flow owes
+  a_due_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) due_q <= owed_q[owner_q]);
 
   a_second_after_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant2_valid_q |-> grant1_valid_q);

@@ -17,6 +17,7 @@ const
   FLOWS     : 2;      -- flows of the port
   PKT_MAX   : 3;      -- cells of the longest packet
   SHARE     : 1;      -- M, ordinary cells of the port
+  CAP       : 2;      -- C, cells charged before ordinary grants stop
   LEND      : 3;      -- held-back packet, PKT_MAX cells
   BACKLOG   : 2;      -- packets queued per flow at its input module
 
@@ -24,6 +25,7 @@ const
   -- counterexample that the rule prevents.
   LENDING       : true;   -- the port lends its held-back packet
   LENT_FIRST    : true;   -- every decrease comes off the lent part first
+  KEEP_DUE      : true;   -- the owner is kept until its lent grants are in
 
   FLY_MAX   : SHARE + LEND;
   REQ_MAX   : BACKLOG * PKT_MAX;
@@ -67,6 +69,7 @@ var
   lent     : lent_t;                          -- L_p
   owner_ok : boolean;
   owner    : flow_t;
+  due      : cells_t;                         -- cells of the owner up to its last loan
   lend_ptr : flow_t;
   ord_ptr  : flow_t;
 
@@ -111,6 +114,17 @@ begin
     endif;
   endfor;
   return used = 0 & host = 0;
+end;
+
+function still() : boolean;
+begin
+  for x : flow_t do
+    if gnt_fly[x] != 0 | req_fly[x] != 0 | im_bal[x] != 0 | im_unreq[x] != 0
+       | cell_fly[x][0] != NONE then
+      return false;
+    endif;
+  endfor;
+  return host = 0;
 end;
 
 -- A decrease of U_p of n cells. The design takes it from L_p first. The
@@ -160,6 +174,7 @@ startstate "reset"
   lent := 0;
   owner_ok := false;
   undefine owner;
+  due := 0;
   lend_ptr := 0;
   ord_ptr := 0;
 endstartstate;
@@ -254,6 +269,9 @@ ruleset x : flow_t do
   ==>
     assert res[x] > 0 "cell arrived without a reservation";
     res[x] := res[x] - 1;
+    if owner_ok then
+      if owner = x & due > 0 then due := due - 1; endif;
+    endif;
     switch cell_fly[x][0]
       case SOP:
         assert !open[x] "sop inside an open packet";
@@ -288,16 +306,27 @@ endrule;
 rule "port grants"
   exists x : flow_t do candidate(x) endexists
 ==>
-  var pick : 0..FLOWS;
+  var
+    pick : 0..FLOWS;
+    keep : boolean;
   begin
-    if used - lent + 1 <= SHARE then
+    if used + 1 <= CAP & used - lent + 1 <= SHARE then
       pick := first_from(ord_ptr, false);
       ord_ptr := (pick + 1) % FLOWS;
       grant(pick, false);
     elsif LENDING then
-      if !(owner_ok & open[owner] & candidate(owner)) then
+      keep := false;
+      if owner_ok then
+        if KEEP_DUE then
+          keep := open[owner] | due > 0;
+        else
+          keep := open[owner] & candidate(owner);
+        endif;
+      endif;
+      if !keep then
         pick := first_from(lend_ptr, true);
         owner_ok := pick < FLOWS;
+        due := 0;
         if owner_ok then
           owner := pick;
           lend_ptr := (pick + 1) % FLOWS;
@@ -305,9 +334,12 @@ rule "port grants"
           undefine owner;
         endif;
       endif;
-      if owner_ok & lent + 1 <= LEND then
-        assert open[owner] "loan to a flow with no open packet";
-        grant(owner, true);
+      if owner_ok then
+        if candidate(owner) & lent + 1 <= LEND then
+          assert open[owner] | due > 0 "loan to a flow with no open packet";
+          grant(owner, true);
+          due := res[owner];
+        endif;
       endif;
     endif;
 endrule;
@@ -324,6 +356,13 @@ invariant "lent part within the held-back packet"
 
 invariant "charge equals the cells in flight and stored"
   used = cells_held();
+
+-- With nothing in flight and no complete packet waiting, an open packet
+-- must still find room for an ordinary or a lent grant
+invariant "an open packet at rest can be granted"
+  still() & exists x : flow_t do open[x] endexists
+  ->
+  (used + 1 <= CAP & used - lent + 1 <= SHARE) | lent + 1 <= LEND;
 
 liveness "every packet completes and drains"
   idle();

@@ -178,6 +178,8 @@ module tb_mqv_ecs;
   bit     m_owner_ok   [NumPorts];
   int     m_owner      [NumPorts];
   int     m_lend_ptr   [NumPorts];
+  longint m_owed       [NumF];
+  longint m_due        [NumPorts];
   longint m_free;
   bit     m_started;
   mqv_credit_msg_t m_field_now  [NumCores];
@@ -227,6 +229,7 @@ module tb_mqv_ecs;
       m_mark_new[f] = 0;
       m_expect[f] = 0;
       m_open[f] = 0;
+      m_owed[f] = 0;
     end
     foreach (m_K[x, p]) m_K[x][p] = 0;
     foreach (m_flushing[x]) begin
@@ -259,6 +262,7 @@ module tb_mqv_ecs;
       m_owner_ok[p] = 0;
       m_owner[p] = 0;
       m_lend_ptr[p] = 0;
+      m_due[p] = 0;
       m_U_shown[p] = 0;
       m_L_shown[p] = 0;
       m_cnt_grants[p] = 0;
@@ -318,6 +322,10 @@ module tb_mqv_ecs;
       m_mark_new[f] = 0;
       m_expect[f] = 0;
       m_open[f] = 0;
+      m_owed[f] = 0;
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      if (m_owner[p] / 4 == x) m_due[p] = 0;
     end
     released_n[x] += m_F[x];
     m_F[x] = 0;
@@ -339,6 +347,12 @@ module tb_mqv_ecs;
     f = int'({r.flow.src, r.flow.port, r.flow.cls});
     if (ignored_old(int'(r.flow.src), cycle)) return;
     gap = mod64(int'(r.flow_seq) - m_expect[f]);
+    // The release uses the grants of its cell and of the cells skipped
+    m_owed[f] = (m_owed[f] > gap + 1) ? m_owed[f] - gap - 1 : 0;
+    if (m_owner[int'(r.flow.port)] == int'({r.flow.src, r.flow.cls})) begin
+      m_due[int'(r.flow.port)] = (m_due[int'(r.flow.port)] > gap + 1) ?
+          m_due[int'(r.flow.port)] - gap - 1 : 0;
+    end
     m_K[int'(r.flow.src)][int'(r.flow.port)] -= gap;
     if (gap != 0) model_release(int'(r.flow.port), gap);
     if (r.lost) m_open[f] = 0;
@@ -349,6 +363,11 @@ module tb_mqv_ecs;
 
   function automatic int room_of(int f);
     return (m_R[f] + int'(ccfg.allow[f%4]) - mod128(m_G[f]) + 256) % 128;
+  endfunction
+
+  // Room within the request, without the allowance
+  function automatic int asked_of(int f);
+    return (m_R[f] - mod128(m_G[f]) + 256) % 128;
   endfunction
 
   function automatic int weight(int w);
@@ -406,11 +425,15 @@ module tb_mqv_ecs;
         n++;
         m_K[int'(g.src)][p]++;
         m_G[fidx(int'(g.src), p, int'(g.cls))]++;
+        m_owed[fidx(int'(g.src), p, int'(g.cls))]++;
         m_F[int'(g.src)]++;
         m_U[p]++;
         if (g.lent) m_L[p]++;
         m_cnt_grants[p]++;
         if (g.lent) m_cnt_lent[p]++;
+      end
+      if (m_grant_now[p][0].valid && m_grant_now[p][0].lent) begin
+        m_due[p] = m_owed[fidx(int'(m_grant_now[p][0].src), p, int'(m_grant_now[p][0].cls))];
       end
       begin
         longint refill;
@@ -491,6 +514,8 @@ module tb_mqv_ecs;
     for (int p = 0; p < NumPorts; p++) begin
       bit cand  [8][4];
       bit cand2 [8][4];
+      bit lend_cand  [8][4];
+      bit lend_cand2 [8][4];
       bit any;
       bit ord1;
       bit ord2;
@@ -505,6 +530,9 @@ module tb_mqv_ecs;
           room = room_of(fidx(x, p, c));
           cand[x][c]  = room >= 1 && room <= 63 && !ignored(x, cycle + 1);
           cand2[x][c] = room >= 2 && room <= 63 && !ignored(x, cycle + 1);
+          room = asked_of(fidx(x, p, c));
+          lend_cand[x][c]  = room >= 1 && room <= 63 && !ignored(x, cycle + 1);
+          lend_cand2[x][c] = room >= 2 && room <= 63 && !ignored(x, cycle + 1);
           any |= cand[x][c];
         end
       end
@@ -527,14 +555,13 @@ module tb_mqv_ecs;
       end else begin
         int owner;
         owner = -1;
-        if (m_owner_ok[p] && m_open[fidx(m_owner[p]/4, p, m_owner[p]%4)]
-            && cand[m_owner[p]/4][m_owner[p]%4]) begin
-          owner = m_owner[p];
+        if (m_owner_ok[p] && (m_open[fidx(m_owner[p]/4, p, m_owner[p]%4)] || m_due[p] > 0)) begin
+          if (lend_cand[m_owner[p]/4][m_owner[p]%4]) owner = m_owner[p];
         end else begin
           for (int k = 0; k < 32 && owner < 0; k++) begin
             int i;
             i = (m_lend_ptr[p] + k) % 32;
-            if (m_open[fidx(i/4, p, i%4)] && cand[i/4][i%4]) owner = i;
+            if (m_open[fidx(i/4, p, i%4)] && lend_cand[i/4][i%4]) owner = i;
           end
           m_owner_ok[p] = owner >= 0;
           if (owner >= 0) begin
@@ -544,7 +571,7 @@ module tb_mqv_ecs;
         end
         if (owner >= 0 && m_L[p] + 1 <= Lend && free_ok) begin
           m_grant_next[p][0] = '{valid: 1'b1, src: 3'(owner / 4), cls: 2'(owner % 4), lent: 1'b1};
-          if (m_L[p] + 2 <= Lend && m_B[p] > Charge && cand2[owner/4][owner%4]) begin
+          if (m_L[p] + 2 <= Lend && m_B[p] > Charge && lend_cand2[owner/4][owner%4]) begin
             m_grant_next[p][1] = m_grant_next[p][0];
           end
         end
@@ -1300,6 +1327,58 @@ module tb_mqv_ecs;
     end
   endtask
 
+  // Loans pass from owner to owner while a port at its cap stalls and then
+  // drains. A lent grant heard before its owner's eop is released and used
+  // after it opens the flow's next packet in the lent part, and the port must
+  // still complete every packet.
+  task automatic lend_owner_change();
+    int  owners;
+    int  owner_was;
+    bit  at_cap;
+    int  rate_was;
+    int  period_was;
+    $display("@%0d lent grants used after the owner's eop", cycle);
+    rate_was        = im_rate;
+    period_was      = host_period;
+    im_rate         = 2;
+    host_period     = 7;
+    ccfg.allow      = '0;
+    ccfg.port_cap   = 13'd200;
+    port_only       = 1;
+    only_port       = 0;
+    pkt_min         = 1;
+    pkt_max         = 9600;
+    traffic_percent = 150;
+    host_stall[0]   = 1;
+    traffic_on      = 1;
+    owners          = 0;
+    owner_was       = -1;
+    at_cap          = 0;
+    for (int k = 0; k < 4000; k++) begin
+      if (k == 1000) begin
+        host_stall[0] = 0;
+        traffic_on    = 0;
+      end
+      run_cycles(4);
+      if (m_owner_ok[0] && m_owner[0] != owner_was) begin
+        owners++;
+        owner_was = m_owner[0];
+      end
+      at_cap |= m_U[0] - m_L[0] >= 200;
+    end
+    $display("owners of port 0 %0d, charged %0d, lent %0d", owners, m_U[0], m_L[0]);
+    check(owners > 1, "loans pass between owners");
+    check(at_cap, "stalled port reaches its cap");
+    drain("lent grants used after the owner's eop");
+    check(m_U[0] == 0 && m_L[0] == 0, $sformatf("port 0 left with %0d cells charged, %0d lent",
+                                                 m_U[0], m_L[0]));
+    port_only     = 0;
+    im_rate       = rate_was;
+    host_period   = period_was;
+    ccfg.allow    = MqvCreditCfgReset.allow;
+    ccfg.port_cap = MqvCreditCfgReset.port_cap;
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -1524,6 +1603,8 @@ module tb_mqv_ecs;
     end
     drain("partial packets");
     ccfg.port_min = MqvCreditCfgReset.port_min;
+
+    lend_owner_change();
 
     // A source that loses its grant fields repeats its requests and gets the
     // current grant back; unsent fields wake the return link (S1)
