@@ -1413,16 +1413,36 @@ then keeps the buffer from overflowing.
 
 When port p has a candidate and B_p above 0 but the first ordinary grant does
 not fit, the port lends its held-back packet. A loan goes only to the port's
-owner flow, and lent grant k fits while L_p + k is at most 40 and the free
-cell condition above holds. The owner is kept while it is open and a
-candidate. Otherwise the new owner is the first flow that is open and a
-candidate in the order of index 4 x source + class from the port's lend
+owner flow f and only within its request, so lent grant k fits while
+(R_f - G_f) mod 128 lies in k to 63, L_p + k is at most 40 and the free cell
+condition above holds. A port therefore lends only where W is at least 1.
+Lent grants add to L_p as well as to U_p and leave the weight state
+unchanged.
+
+For each of its flows the port counts the grants not yet used, 0 after reset.
+A grant adds 1, and a release of a cell or loss notice of the flow whose
+flow_seq is g beyond the expected value uses g + 1, down to 0. The owner's
+due is the number of its grants up to its last lent grant not yet used. It is
+set to the owner's count when lent grants are applied and falls with the
+owner's releases in the same way. The owner is kept while its flow is open or
+its due is above 0, even in a slot in which it cannot take a loan.
+Otherwise the new owner is the first flow that is open and has room within
+its request, in the order of index 4 x source + class from the port's lend
 pointer LP (0 after reset), and LP becomes that index plus 1. If no flow
 qualifies, the port has no owner and grants nothing. A second lent grant goes
-to the owner if it has room for two. Lent grants add to L_p as well as to U_p
-and leave the weight state unchanged. An open packet of up to 40 cells can
-therefore complete once the port's earlier loans have drained to the host, so
-partial packets cannot fill the buffer.
+to the owner if its request has room for two. A RESTART of a source clears
+the counts of its flows, and the due when the source owns the loan. Cells
+lost at the tail of the owner's flow keep its due, as they keep U_p, until
+the flow's next release or a RESTART.
+
+A lent grant that the owner's source uses after the owner's eop is released
+opens the flow's next packet, and the owner is kept until that packet is
+closed too. Every lent cell still charged therefore belongs to a complete
+packet, which drains to the host, or to the owner, and L_p is never more
+than those cells. An open packet of up to 40 cells can therefore complete
+once the port's earlier loans have drained to the host, so partial packets
+cannot fill the buffer. Loans within the request never wait at an idle
+source as part of its allowance, where they would hold the owner.
 
 A flow is open from the release of a cell with sop and without eop. After
 each release of the flow it is open only if the entry is a cell, not a loss
@@ -2384,14 +2404,17 @@ the port, which has a share M of 1 cell and a held-back packet of 3 cells,
 and each input module queues up to two packets of 1 to 3 cells. Requests,
 grants and cells are messages with any delay, the cells of a flow arrive in
 order, and the host takes the cells of complete packets at any time. The
-port decides a grant at any time between the messages. A cell that its
-reservation or its packet state does not expect is an error. The model
-checks that O_p stays within the share, that L_p stays within the held-back
-packet and within U_p, that U_p equals the cells in flight and stored, that
-a loan goes only to an open flow, and that every state can drain with every
-packet complete (no deadlock of reassembly). With the sizes of the file it
-explores 850,596 states in under a minute (``make model``). Packets of 3 cells are the
-smallest at which the second counterexample below appears.
+port decides a grant at any time between the messages, and it keeps the
+owner's due of section 14.6. A cell that its reservation or its packet state
+does not expect is an error. The model checks that O_p stays within the
+share, that L_p stays within the held-back packet and within U_p, that U_p
+equals the cells in flight and stored, that a loan goes only to a flow that
+is open or has a due, that an open packet with nothing in flight and no
+complete packet waiting can still be granted, and that every state can
+drain with every packet complete (no deadlock of reassembly). With the
+sizes of the file it explores 938,728 states in 12 s
+(``make model``). Packets of 3 cells are the smallest at which the second
+counterexample below appears.
 
 Each rule was changed in turn and the model produced the counterexample
 given in the table below.
@@ -2416,10 +2439,18 @@ given in the table below.
        check of O_p against the share is left out for this case, because
        folding breaks it at once)
 
+The deadlock that the due prevents needs more flows with open packets at
+once than the model holds: a lent grant used after its owner's eop opens a
+packet that no later loan completes, and such packets of several flows fill
+L_p while U_p is at the cap. At the sizes of the file the owner rule without
+the due passes as well, so the case is left to ``unit_ecs`` (a port at its
+cap whose loans pass between owners while its host stalls and then drains).
+
 The model leaves out the following, which the unit and chassis tests
 exercise instead: the pool and the other ports, the cap C and the free cell condition
 (the port owns the whole buffer of M + 3 cells), pacing and the second grant
 of a slot, class and source weights (the ordinary choice is plain round
-robin), the request window W (every appended cell is requested at once, so
-an open flow stays a candidate until its packet is granted), losses, gaps,
-RESTART and the resequencer.
+robin), the request window W and the allowance A(c) (every appended cell is
+requested at once, so an open flow stays a candidate until its packet is
+granted and a loan is always within the request), losses, gaps, RESTART and
+the resequencer.

@@ -169,7 +169,7 @@ make target that measured it.
        98%) in slots 2,618 to 2,718. Expected by the specification
        (sections 6.2 and 14.6): while no ordinary grant of a port fits,
        the port grants only lent grants to its owner flow, the owner is
-       kept while it is open and a candidate, and the source's static link
+       kept while it is open or has a due, and the source's static link
        picks class 3 only when no VOQ of a higher class is eligible. Seen:
        all 309 grants of OM 0 in the window are lent, on every port. Port
        1 lends 9 grants to its owner, source 0 class 3, which core 0 hears

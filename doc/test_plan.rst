@@ -142,6 +142,10 @@ The cover points below must each be hit by at least one test of the list.
      - ``crd_stall``
    * - all 256 flows of one OM with open packets
      - ``crd_one_om``
+   * - a stalled port at its cap whose loans pass between owners, lent
+       grants heard before an owner's eop and used after it, then the host
+       resumes and every packet completes
+     - ``unit_ecs``
    * - 300-byte packets at line rate on every port
      - ``crd_short_pkts``
    * - grants lost on the return path, repeated request after ``CTRL_WAIT``

@@ -17,7 +17,6 @@ const
   FLOWS     : 2;      -- flows of the port
   PKT_MAX   : 3;      -- cells of the longest packet
   SHARE     : 1;      -- M, ordinary cells of the port
-  CAP       : 2;      -- C, cells charged before ordinary grants stop
   LEND      : 3;      -- held-back packet, PKT_MAX cells
   BACKLOG   : 2;      -- packets queued per flow at its input module
 
@@ -25,7 +24,8 @@ const
   -- counterexample that the rule prevents.
   LENDING       : true;   -- the port lends its held-back packet
   LENT_FIRST    : true;   -- every decrease comes off the lent part first
-  KEEP_DUE      : true;   -- the owner is kept until its lent grants are in
+  KEEP_DUE      : true;   -- the owner is kept until its lent grants are used;
+                          -- its counterexample needs more flows than these
 
   FLY_MAX   : SHARE + LEND;
   REQ_MAX   : BACKLOG * PKT_MAX;
@@ -69,7 +69,7 @@ var
   lent     : lent_t;                          -- L_p
   owner_ok : boolean;
   owner    : flow_t;
-  due      : cells_t;                         -- cells of the owner up to its last loan
+  due      : cells_t;                         -- owner grants to its last loan unused
   lend_ptr : flow_t;
   ord_ptr  : flow_t;
 
@@ -302,7 +302,8 @@ rule "host takes a cell"
 endrule;
 
 -- One grant of the port. A second grant in the same slot is another
--- firing.
+-- firing. The owner stays while its flow is open or its due, the grants up
+-- to its last loan not yet used, is above 0.
 rule "port grants"
   exists x : flow_t do candidate(x) endexists
 ==>
@@ -310,7 +311,7 @@ rule "port grants"
     pick : 0..FLOWS;
     keep : boolean;
   begin
-    if used + 1 <= CAP & used - lent + 1 <= SHARE then
+    if used - lent + 1 <= SHARE then
       pick := first_from(ord_ptr, false);
       ord_ptr := (pick + 1) % FLOWS;
       grant(pick, false);
@@ -336,7 +337,7 @@ rule "port grants"
       endif;
       if owner_ok then
         if candidate(owner) & lent + 1 <= LEND then
-          assert open[owner] | due > 0 "loan to a flow with no open packet";
+          assert open[owner] | due > 0 "loan to a flow neither open nor due";
           grant(owner, true);
           due := res[owner];
         endif;
@@ -362,7 +363,7 @@ invariant "charge equals the cells in flight and stored"
 invariant "an open packet at rest can be granted"
   still() & exists x : flow_t do open[x] endexists
   ->
-  (used + 1 <= CAP & used - lent + 1 <= SHARE) | lent + 1 <= LEND;
+  used - lent + 1 <= SHARE | lent + 1 <= LEND;
 
 liveness "every packet completes and drains"
   idle();

@@ -172,7 +172,7 @@ shorter dequeue chain, and have not been measured again.
 | Murphi fabric message model | 2,508,280 states, no error, 75 s | `make model` |
 | Murphi discharge staging model | 684,531 states, no error, 19 s | `make model` |
 | Murphi restart and link sleep model | 2,096,511 states, no error, 115 s on a loaded machine, commit 00d2dc8 | `make model` |
-| Murphi lending model (one port, two flows, a held-back packet of 3 cells) | 850,596 states, no error, 17 s; with no loans, and with either change of the lending rule tried, it finds a deadlock or a port above its space | `make model` |
+| Murphi lending model (one port, two flows, a held-back packet of 3 cells) | 938,728 states, no error, 12 s; with no loans, or with decreases taken off O_p first, it finds a deadlock | `make model` |
 | reference model, uniform traffic, core normalisation, loads 0.05 to 1 | 100% delivered, first-stage delay 7.0 to 7.5 slots | `make sweep` |
 | reference model, bursty traffic, core normalisation | 100% delivered, delay 7.2 to 16.8 slots | `make sweep` |
 | reference model, trans-diagonal, core normalisation with discharge | at least 99.8% delivered at every load, delay 7.0 to 86.0 slots, discharge share up to 0.281 | `make sweep` |
