@@ -1422,9 +1422,9 @@ unchanged.
 For each of its flows the port counts the grants not yet used, 0 after reset.
 A grant adds 1, and a release of a cell or loss notice of the flow whose
 flow_seq is g beyond the expected value uses g + 1, down to 0. The owner's
-due is the number of its grants up to its last lent grant not yet used. It is
-set to the owner's count when lent grants are applied and falls with the
-owner's releases in the same way. The owner is kept while its flow is open or
+due is the number of its grants up to its last lent grant not yet used. When
+lent grants are applied it becomes the owner's count, which includes them,
+and it falls with the owner's releases in the same way. The owner is kept while its flow is open or
 its due is above 0, even in a slot in which it cannot take a loan.
 Otherwise the new owner is the first flow that is open and has room within
 its request, in the order of index 4 x source + class from the port's lend

@@ -405,6 +405,15 @@ design. None of them fails a test on main.
        first only while L_p stays within the port's stored cells passes
        that model, but the stored cells would have to exclude cells that the
        resequencer holds back, which can open packets, and it is not built.
+   * - egress credit scheduler
+     - The loan owner is kept while its flow is open or its due is above 0
+       (interface section 14.6), also while it has no room to take a loan.
+       Cells of the owner lost at the tail of its flow keep the due until
+       the flow's next release or a RESTART, and a packet whose eop is lost
+       keeps the flow open as long. Meanwhile the port lends to no other
+       flow, so its open packets wait while no ordinary grant fits. A
+       configuration with W = 0 makes no loan at all, because a loan must
+       lie within the request.
    * - credit accounting, provisioning
      - With the provisioning of the trans-diagonal target (W = 48,
        A(c) = 14, ``EGR_RATE`` 65535), the reference model with credit rules
