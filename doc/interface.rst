@@ -1405,8 +1405,8 @@ times.
 
 For each port p the scheduler counts the cells charged to the port, U_p, 0
 after reset. U_p increases by 1 for each grant of a flow of p. It decreases
-by 1 for each stored cell of p freed (sent to the host or dropped by
-reassembly), by 1 for each cell of p accepted without an egress cell
+by 1 for each stored cell of p freed (read by the port's master, or dropped
+by reassembly), by 1 for each cell of p accepted without an egress cell
 (``RSQ_NO_BUFFER``), by g when the resequencer releases a cell or loss
 notice of flow f of port p whose flow_seq is g (mod 64) beyond the flow's
 expected value, and by K(x, p) when source x settles, as described below.
