@@ -83,8 +83,14 @@ module mqv_tb_axis_src
       end
       beat++;
       next_req.tvalid = 1'b0;
+      src_stall_run[core_i][chan_i] = 0;
     end else if (req_o.tvalid && !rsp_i.tready && core_rst_ni) begin
       src_stall_cycles[core_i][chan_i]++;
+      src_stall_run[core_i][chan_i]++;
+      if (src_stall_run[core_i][chan_i] > src_stall_longest[core_i][chan_i]) begin
+        src_stall_longest[core_i][chan_i]      = src_stall_run[core_i][chan_i];
+        src_stall_longest_slot[core_i][chan_i] = slot_i;
+      end
     end
 
     // A reset cuts a packet that has begun; one not begun is held for after

@@ -194,6 +194,11 @@ module mqv_tb_fabric
       fate[j] = FateDrop;
     end else if (in_window(slot_i, fe_drop_from[link_i][j], fe_drop_to[link_i][j])) begin
       fate[j] = FateDrop;
+    end else if (is_data && fe_flow_drop[src][dest] > 0 &&
+                 int'(hdr.port) == fe_flow_drop_port[src][dest] &&
+                 int'(hdr.cls) == fe_flow_drop_cls[src][dest]) begin
+      fe_flow_drop[src][dest]--;
+      fate[j] = FateDrop;
     end else if (fe_corrupt_cells[link_i][j] > 0) begin
       fe_corrupt_cells[link_i][j]--;
       fate[j] = FateCorrupt;

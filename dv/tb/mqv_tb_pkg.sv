@@ -314,8 +314,12 @@ package mqv_tb_pkg;
   int src_gap_pct;
   int sink_ready_pct[NumCores][NumChans];
 
-  // Ingress ready watch, cycles a source saw tready low with tvalid high
+  // Ingress ready watch, cycles a source saw tready low with tvalid high,
+  // and the longest unbroken run of such cycles with the slot it ended in
   longint src_stall_cycles[NumCores][NumChans];
+  int src_stall_run[NumCores][NumChans];
+  int src_stall_longest[NumCores][NumChans];
+  int src_stall_longest_slot[NumCores][NumChans];
 
   // ==========================================================================
   // APB command queues, one per core
@@ -359,6 +363,11 @@ package mqv_tb_pkg;
   int fe_corrupt_cells[NumLinks][NumCores];
   int fe_truncate[NumLinks][NumCores];
   int fe_corrupt_ppm;
+
+  // DATA cells of one flow dropped whole on any link, [source][destination]
+  int fe_flow_drop[NumCores][NumCores];
+  int fe_flow_drop_port[NumCores][NumCores];
+  int fe_flow_drop_cls[NumCores][NumCores];
 
   // RX link state thresholds as configured in LINK_ERR
   int rx_down_crc[NumCores];
@@ -428,6 +437,13 @@ package mqv_tb_pkg;
         fe_corrupt_idle[r][j]  = 0;
         fe_corrupt_cells[r][j] = 0;
         fe_truncate[r][j]      = 0;
+      end
+    end
+    for (int i = 0; i < NumCores; i++) begin
+      for (int j = 0; j < NumCores; j++) begin
+        fe_flow_drop[i][j]      = 0;
+        fe_flow_drop_port[i][j] = 0;
+        fe_flow_drop_cls[i][j]  = 0;
       end
     end
   endfunction
