@@ -149,6 +149,16 @@ The cover points below must each be hit by at least one test of the list.
    * - discharge copies of credit fields arriving 36 slots after the static
        path
      - ``crd_dis_skew``
+   * - loans passed from owner to owner at the cap of stalled ports
+     - ``crd_lend_stall``, ``crd_lend_stall_small``
+   * - stalled ports holding most of the egress buffer in one-cell packets
+     - ``crd_nobuf_stall``
+   * - a lost tail of one flow, and exactly 64 lost cells of one flow
+     - ``crd_lost_tail``, ``crd_lost_64``
+   * - 64-byte packets for one port above 100 GbE line rate
+     - ``egr_short_rate``
+   * - bank sleep while the cells of most OMs wait for credits
+     - ``chassis_pwr_banks_nogrant``
 
 4 Cases for units not built yet
 ===============================
@@ -439,6 +449,17 @@ the tests check every cell against that bound instead of the exact slot.
        bank-cycles enabled; measured load between 40 and 221 cells; every
        cell within the lateness bound of the model's slot, with the model
        taking the grants and appends of the run
+   * - ``chassis_pwr_banks_nogrant``
+     - bank sleep on, ``BANK_WAKE`` 7, every ``SHARED_THRESH`` 7872, A(c) =
+       0 from the first slot start; the other seven cores grant nothing
+       (``EGR_PORT_CAP`` 0, host ports stalled) while all eight channels of
+       core 2 offer packets of 1,200 to 9,600 bytes for those cores at the
+       full beat rate for 1,200 slots; then the caps return to 1024 and every
+       port is ready
+     - no channel of core 2 holds ``tready`` low under an offered beat for
+       more than ``BANK_WAKE`` + 16 = 23 cycles (interface section 15.6);
+       every packet delivered or refused at admission and counted in
+       ``ING_DROP_ADMIT``
    * - ``chassis_pwr_regs``
      - reset values and fields of every power register, the bank-cycle
        counter, a bank hold, bank sleep on and off around traffic
@@ -734,13 +755,17 @@ names, because the spec does not say how a core knows it.
      - every departure slot and row against the model with credit rules
        (sections 2 and 5)
 
-The credit tests are listed in the table below. The ``crd_small_*`` and
-``crd_one_om`` tests run on the small chassis build (``make
+The credit tests are listed in the table below. The ``crd_small_*``,
+``crd_one_om`` and ``crd_lend_stall_small`` tests run on the small chassis build (``make
 chassis_small``), in which every core has a 512-cell egress buffer and the
 credit reset values of that size. ``crd_stall`` runs about 12,500 slots, far
 past the three minutes that a test of ``make test`` may take, so its full
 build run is listed in ``dv/tests/long.txt`` and run by ``make test_long``
 outside CI. Its small build run, ``crd_stall_small``, is in the test list.
+A test that gives A(c) = 0 "from the first slot start" commits it before the
+first sync pulse, so that no flow is granted the reset allowance at rest.
+Those grants would stay charged to their ports after a later decrease, 128
+cells at each port, which is above the caps that these tests set.
 
 .. list-table:: Credit tests
    :header-rows: 1
@@ -801,6 +826,45 @@ outside CI. Its small build run, ``crd_stall_small``, is in the test list.
        credits do not bind
      - delivered at least 99% of offered; mean first-stage delay within 10%
        of the model without credit rules
+   * - ``crd_lend_stall``, ``crd_lend_stall_small``
+     - A(c) = 0 from the first slot start and ``EGR_PORT_CAP`` 200 (100 on
+       the 512-cell buffer); ports 0 to 2 of OM 0 hold ``tready`` low for
+       1,000 slots while each other core offers, with probability 0.15 in
+       each slot, a packet of 1 to 9,600 bytes and random class for one of
+       them; then every port is ready and nothing more is offered
+     - every byte sent to the three ports delivered after the release and
+       every packet delivered; zero ``RSQ_NO_BUFFER``, ``EBM_DROP_GAP`` and
+       ``EBM_DROP_TIMEOUT`` at OM 0; ``ECS_NO_SPACE`` of the three ports
+       unchanged over 200 slots at rest, where no flow has room
+   * - ``crd_nobuf_stall``
+     - A(c) = 0 from the first slot start, ``EGR_PORT_CAP`` 1024; seven
+       ports of OM 3 hold ``tready`` low while each other core offers a
+       packet of 1 to 240 bytes for a random port and class of OM 3 in every
+       slot for 1,300 slots; then every port is ready
+     - ``RSQ_NO_BUFFER`` of OM 3, summed over the sources, 0 at the end of
+       the stall; every packet delivered
+   * - ``crd_lost_tail``
+     - A(c) = 0 from the first slot start, ``EGR_PORT_CAP`` 64; the
+       fabric-element model drops every one of 64 one-cell packets of flow
+       (2, port 1, class 2) to OM 5 whole; core 2 then sends a cell for port
+       4 of OM 5, and core 6 a 1,000-byte packet for port 1
+     - ``RSQ_LOST`` of source 2 at OM 5 is 64; port 1 grants again and
+       delivers the packet of core 6
+   * - ``crd_lost_64``
+     - as ``crd_lost_tail`` with ``EGR_PORT_CAP`` 96, but the flow itself
+       sends a packet after its 64 lost cells, so its next cell shows no
+       flow_seq gap; port 1 then holds ``tready`` low while core 6 offers
+       192 one-cell packets for it, and is ready again after 600 slots
+     - the flow's packet delivered and ``RSQ_LOST`` 64; exactly 96 cells
+       reach the stalled port, its cap, because nothing else is stored or in
+       flight for it; every packet of core 6 delivered
+   * - ``egr_short_rate``
+     - the seven other cores offer 64-byte packets for port 5 of OM 4,
+       1.60 a slot in all, random source, channel and class, for 2,000
+       slots; the port is always ready
+     - the port delivers at least 1.55 packets a slot over slots 800 to
+       2,000 of the offer, which is the 148.8 Mpps of 100 GbE (84 bytes a
+       packet with preamble and gap) at a 10.417 ns slot
 
 The trans-diagonal target is measured with the same provisioning by
 ``make measure MEASURE_RUNS="transdiag_free:0.3 transdiag_free:0.6

@@ -1037,6 +1037,7 @@ module mqv_tb_test
   `include "dv/tb/mqv_tb_power_tests.sv"
   `include "dv/tb/mqv_tb_credit_tests.sv"
   `include "dv/tb/mqv_tb_restart_tests.sv"
+  `include "dv/tb/mqv_tb_egress_tests.sv"
 
   // ==========================================================================
   // Measurement on the small egress buffer
@@ -1146,9 +1147,11 @@ module mqv_tb_test
       sync_base[c]   = 0;
       sync_errors[c] = 0;
       for (int p = 0; p < NumChans; p++) begin
-        quantum[c][p]          = 240;
-        sink_ready_pct[c][p]   = 100;
-        src_stall_cycles[c][p] = 0;
+        quantum[c][p]           = 240;
+        sink_ready_pct[c][p]    = 100;
+        src_stall_cycles[c][p]  = 0;
+        src_stall_run[c][p]     = 0;
+        src_stall_longest[c][p] = 0;
       end
     end
     core_rst_no  = '1;
@@ -1187,6 +1190,7 @@ module mqv_tb_test
 
     wait_cycles(10);
     release_at_safe_cycle('1);
+    egr_early(test_name);
     wait_synced();
 
     // Each test task is called from one place only, because every call site
@@ -1239,6 +1243,9 @@ module mqv_tb_test
           "crd_short_pkts", "crd_deep_voq", "crd_dis_skew", "crd_fill", "crd_lost_grant",
           "crd_td_free":
       crd_select(test_name);
+      "crd_lend_stall", "crd_nobuf_stall", "crd_lost_tail", "crd_lost_64", "pwr_banks_nogrant",
+          "egr_short_rate":
+      egr_select(test_name);
       default:                       dis_select(test_name);
     endcase
     if (final_run) run_final_checks();
