@@ -552,9 +552,9 @@ down link, and its outage loses 269 cells of the pair against the more than
    * - ``crd_lend_stall``, ``crd_lend_stall_small``
      - Ports 0 to 2 of OM 0 stall for 1,000 slots at a cap of 200 cells (100
        on the 512-cell buffer) with no standing allowance. After the release
-       940 of 1,070 packets are never delivered (1,026 on the small build),
+       327 of 382 packets are never delivered (315 on the small build),
        ``ECS_NO_SPACE`` of the three ports counts every slot at rest and
-       ``CRD_FREE`` reads 3,376 (294). The lending rule of interface section
+       ``CRD_FREE`` reads 3,376 (293). The lending rule of interface section
        14.6 keeps the owner only while its flow is open. Grants lent before
        the owner's eop is released but used after it start the flow's next
        packet, and their cells stay in L_p although no later loan goes to

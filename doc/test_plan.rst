@@ -829,7 +829,7 @@ cells at each port, which is above the caps that these tests set.
    * - ``crd_lend_stall``, ``crd_lend_stall_small``
      - A(c) = 0 from the first slot start and ``EGR_PORT_CAP`` 200 (100 on
        the 512-cell buffer); ports 0 to 2 of OM 0 hold ``tready`` low for
-       1,000 slots while each other core offers, with probability 0.15 in
+       1,000 slots while each other core offers, with probability 0.06 in
        each slot, a packet of 1 to 9,600 bytes and random class for one of
        them; then every port is ready and nothing more is offered
      - every byte sent to the three ports delivered after the release and

@@ -13,7 +13,7 @@ localparam int          EgrLendPorts      = 3;
 localparam int          EgrLendCap        = 200;
 localparam int          EgrLendCapSmall   = 100;
 localparam int          EgrLendSlots      = 1000;
-localparam int          EgrLendPct        = 15;
+localparam int          EgrLendPct        = 6;
 localparam int          EgrRestSlots      = 200;
 localparam int          EgrNobufOm        = 3;
 localparam int          EgrNobufReady     = 6;
@@ -94,11 +94,13 @@ endtask
 // Loans across packet ends (stalled host ports)
 // ============================================================================
 
-// Ports 0 to 2 of OM 0 hold tready low for 1,000 slots while the other
-// cores offer packets of 1 to 9,600 bytes for them, with no standing
-// allowance and a port cap of 200 cells (100 on the 512-cell build). The
-// ports reach the cap and lend their held-back packet from owner to owner.
-// After the release every packet must be delivered.
+// Ports 0 to 2 of OM 0 hold tready low for 1,000 slots while each other
+// core offers, with probability 0.06 in each slot, a packet of 1 to 9,600
+// bytes for one of them, with no standing allowance and a port cap of 200
+// cells (100 on the 512-cell build). The ports reach the cap and lend their
+// held-back packet from owner to owner. After the release every packet must
+// be delivered. The offer is kept low so that the drain after the release
+// stays near 4,000 slots.
 task automatic test_crd_lend_stall();
   int          cap;
   longint      left;
