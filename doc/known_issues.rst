@@ -538,10 +538,15 @@ down link, and its outage loses 269 cells of the pair against the more than
        test in time, so the monitor is unchanged.
    * - ``crd_stall_small``
      - The small build run of ``crd_stall`` (new). While port 2 of core 5
-       is stalled, the other ports of core 5 deliver 97.7% to 100.4% of the
-       bytes sent to them, 82 cells reach the stalled port against a cap of
-       128, no counter of core 5 shows an overflow or a drop, and the
-       stalled port delivers every byte after the stall. The check that
+       is stalled, the other ports of core 5 deliver 81.4% to 85.7% of the
+       bytes sent to them, below the 95% that the test asks. The stalled
+       port holds the pool of 64 cells, so those ports live on their share
+       of 16 cells and on loans, and a loan owner whose lent grants are on
+       their way is kept even while it cannot take a loan (interface
+       section 14.6), so the port lends nothing for up to a round trip
+       after each owner's packet. 79 cells reach the stalled port against a
+       cap of 128, no counter of core 5 shows an overflow or a drop, and
+       the stalled port delivers every byte after the stall. The check that
        every ready port with cells waiting receives a cell in every 100-slot
        window fails in 6 of 6,238 windows, all on other cores (core 1 ports
        1, 3, 4 and 6, core 6 ports 1 and 7), under uniform 0.3 traffic
