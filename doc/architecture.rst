@@ -117,7 +117,13 @@ set of bank sleep restricts the usable banks. A counter of the cycles in
 which banks 2 to 7 were unusable holds the rotation start at bank 0 once it
 reaches eight, which gathers the writes of a small set in bank 0. The fill
 measure of the power controller is limited by the sum of credited waiting
-cells, which the load monitor forms beside its per-OM sums in phase 3.
+cells, which the load monitor forms beside its per-OM sums in phase 3. The
+controller registers one flag per bank that tells whether the bank holds at
+most 960 cells, and the demand term of the set size adds the banks of the
+set without it. While a bank of the set wakes, each awake bank counts its
+writes and leaves the usable banks after four. The count adds the registered
+write of the cycle before, so the gate is formed from flops and reaches the
+allocator ahead of the dequeue decode.
 
 The allocator cannot work from the read banks of the cycle before. A write
 planned that way must give way to a new read of its bank, and about a

@@ -2122,32 +2122,47 @@ below and changes A by the rules that follow it.
        (section 6.2)
    * - N
      - bank reads and writes of all banks in slots p - 4 to p - 1
+   * - O
+     - banks among 0 to A - 1 that hold at most 960 cells (at least 64 free)
+       in the last cycle of slot p - 1
+   * - O'
+     - the same count over banks 0 to A - 2
 
-* A grows when the largest of F, the rounded-up half of D, and A + 1 where H
-  is at least A x ``BANK_FILL`` or N is above 8 A, is above A. A then takes
-  that value, limited to 8.
+* A grows when the largest of F, A - O plus the rounded-up half of D, and
+  A + 1 where H is at least A x ``BANK_FILL`` or N is above 8 A, is above A.
+  A then takes that value, limited to 8.
 * Otherwise A shrinks by one, to at least F, when H is below
   (A - 1) x ``BANK_FILL`` - ``BANK_FILL`` / 2, N is at most 4 (A - 1) and D
-  is at most 2 (A - 1) at ``BANK_HOLD`` consecutive slot starts without a
-  change of A.
+  is at most 2 O' at ``BANK_HOLD`` consecutive slot starts without a change
+  of A.
 * Otherwise A is kept.
 
 A channel at the full beat rate writes about one cell per slot, and a group
 picks at most one cell per slot, so D counts the bank accesses per slot that
-the traffic can ask for. A cell that waits for its grant cannot be read, so a
-group whose cells all wait for credits is left out of D, and H counts no more
-cells than C. Cells held for a credit round trip (section 14.11) therefore
-stay in their banks without growing the set, and count once their grant
-arrives. The set is kept at no more than half of the budget of four accesses
-per bank and slot, so the awake banks can take a rise of the demand while the
-added banks wake. Demand takes the set to its size in one
-step, while fill and access rate add one bank per slot. Writes are placed as
-in section 11, within the active banks that are awake. While banks 2 to 7
-have been unable to take a write for eight cycles, as in a set of one or two
-banks, each write takes the lowest bank that can take it, so bank 1 takes
-only the writes that bank 0 cannot and empties soon after it leaves the set.
-Otherwise writes rotate over the banks. Reads go to the bank that holds the
-cell, in or out of the set.
+the traffic can ask for, and the set keeps the rounded-up half of D banks
+with room beside the banks that are nearly full. A cell that waits for its
+grant cannot be read, so a group whose cells all wait for credits is left out
+of D, and H counts no more cells than C. Cells held for a credit round trip
+(section 14.11) therefore stay in their banks without growing the set by
+fill, and count once their grant arrives. Once they leave a bank fewer than
+64 free cells, the bank no longer counts in O and the set grows past it, up
+to all eight banks, where admission (section 4.2) refuses further packets.
+A bank leaves O while it still has more free cells than it can take before
+an added bank wakes. The set is kept at no more than half of the budget of
+four accesses per bank and slot, so the awake banks can take a rise of the
+demand while the added banks wake. Demand takes the set to its size in one
+step, while fill and access rate add one bank a slot.
+
+Writes are placed as in section 11, within the active banks that are awake.
+While a bank of the set is WAKING, each AWAKE bank of the set takes at most
+four writes, counted from the cycle before the first cycle of the wake, and
+the other cells wait in their channels until the wake ends. The cells of a
+burst are therefore spread over the grown set instead of gathering in the
+banks that were already awake. While banks 2 to 7 have been unable to take a
+write for eight cycles, as in a set of one or two banks, each write takes the
+lowest bank that can take it, so bank 1 takes only the writes that bank 0
+cannot and empties soon after it leaves the set. Otherwise writes rotate over
+the banks. Reads go to the bank that holds the cell, in or out of the set.
 
 Each bank is AWAKE, SLEEP or WAKING. A bank outside the active set that
 holds no cell and has had no access for two cycles enters SLEEP: its cell
@@ -2178,13 +2193,15 @@ its packet's arrival. With bank sleep off every cell departs in its slot.
 A cell can also depart earlier than section 6 gives, when a cell ahead of it
 in its group was delayed. The overload row of section 12.1 follows the VOQ
 counts, so after a delayed join a row bit can differ from the one section
-12.1 gives for up to L slots. The bound holds as long as no bank is asked
-for more than 4k + 4 reads in any k consecutive slots. The demand rule keeps
-half of the access budget of the set free for reads, but it does not bound
-the reads of one bank, so a rise of D by more than 2A within ``BANK_WAKE``
-cycles, with the cells of many groups held in one bank, can delay a cell
-further. Grants that arrive for many groups together, whose cells waited for
-credits in one bank, are such a rise.
+12.1 gives for up to L slots.
+
+Section 6.3 and the bound above hold as long as no bank is asked for more
+than 4k + 4 reads in any k consecutive slots. The demand rule keeps half of
+the access budget of the set free for reads, and a wake leaves at most four
+cells of a burst in each awake bank. Neither bounds the cells that wait for
+credits in a set of one or two banks, which gather in bank 0. Grants that
+arrive for many groups together, each with several such cells, can ask more
+reads of bank 0 than that, and a picked cell then misses slot p + 4.
 
 15.7 Clock gates
 ----------------

@@ -55,6 +55,17 @@ module mqv_ibm_pwr
   // Each busy channel or group may take one access per slot, and a bank
   // keeps half of its four for the wake time of the next one
   localparam int unsigned DemandPerBank = SlotBeats / 2;
+  // A bank with fewer free cells than this no longer counts toward the
+  // demand, so the set grows while the bank can still take the writes of
+  // a wake
+  localparam int unsigned BankCells = Cfg.IbufCells / Cfg.IbufBanks;
+  localparam int unsigned ReserveCells = 64;
+  localparam int unsigned OpenUsed = BankCells - ReserveCells;
+  // While fewer than half of the set are awake, an awake bank of it takes
+  // at most one slot of writes, which it can read back inside the read
+  // bound of any slot
+  localparam int unsigned WakeQuota = SlotBeats;
+  localparam int unsigned QuotaBits = $clog2(WakeQuota + 1);
   typedef enum logic [1:0] {
     BankAwake  = 2'd0,
     BankSleep  = 2'd1,
@@ -157,6 +168,30 @@ module mqv_ibm_pwr
     end
   end
 
+  // Banks with room, as of the cycle before
+  logic [NumBanks-1:0] open_q;
+  logic [ SetBits-1:0] open_set;
+  logic [ SetBits-1:0] open_less;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '1;
+    end else begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        open_q[b] <= (32'(used_i[b]) <= OpenUsed);
+      end
+    end
+  end
+
+  always_comb begin
+    open_set  = '0;
+    open_less = '0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      open_set  = open_set + SetBits'(open_q[b] && in_set[b]);
+      open_less = open_less + SetBits'(open_q[b] && (SetBits'(b + 1) < size_q));
+    end
+  end
+
   // Channels writing and groups reading
   logic [DemandBits-1:0] demand_q;
 
@@ -174,7 +209,7 @@ module mqv_ibm_pwr
 
   logic [      SetBits-1:0] size_min;
   logic [      SetBits-1:0] size_less;
-  logic [      SetBits-1:0] size_demand;
+  logic [        SetBits:0] size_demand;
   logic [      SetBits-1:0] size_grow;
   logic [    BoundBits-1:0] grow_bound;
   logic [    BoundBits-1:0] shrink_bound;
@@ -198,18 +233,22 @@ module mqv_ibm_pwr
     shrink_bound = BoundBits'(size_less) * BoundBits'(cfg_i.bank_fill);
     shrink_need = (cfg_i.bank_hold == '0) ? HoldCountBits'(1) : cfg_i.bank_hold;
 
-    // Demand takes the set straight to its size, fill and rate one bank a slot
+    // Demand takes the set straight to its size, counting only the banks
+    // with room, while fill and rate add one bank a slot
     if (32'(demand_q) > DemandPerBank * NumBanks) begin
-      size_demand = SetBits'(NumBanks);
+      size_demand = (SetBits + 1)'(NumBanks);
     end else begin
-      size_demand = SetBits'((demand_q + DemandBits'(1)) >> 1);
+      size_demand = (SetBits + 1)'((demand_q + DemandBits'(1)) >> 1);
     end
-    size_grow = size_q;
+    size_demand = size_demand + (SetBits + 1)'(size_q - open_set);
+    size_grow   = size_q;
     if ((32'(held) >= 32'(grow_bound)) || (32'(rate) > GrowRate * 32'(size_q))) begin
       size_grow = size_q + SetBits'(1);
     end
-    if (size_demand > size_grow) begin
-      size_grow = size_demand;
+    if (32'(size_demand) > NumBanks) begin
+      size_grow = SetBits'(NumBanks);
+    end else if (SetBits'(size_demand) > size_grow) begin
+      size_grow = SetBits'(size_demand);
     end
     if (size_min > size_grow) begin
       size_grow = size_min;
@@ -223,7 +262,7 @@ module mqv_ibm_pwr
     shrink_ok = (size_q > size_min) &&
         (32'(held) + 32'(cfg_i.bank_fill >> 1) < 32'(shrink_bound)) &&
         (32'(rate) <= ShrinkRate * 32'(size_less)) &&
-        (32'(demand_q) <= DemandPerBank * 32'(size_less));
+        (32'(demand_q) <= DemandPerBank * 32'(open_less));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -287,16 +326,6 @@ module mqv_ibm_pwr
   end
 
   always_comb begin
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      write_ok_o[b] = in_set[b] && (state_q[b] == BankAwake);
-      ram_pd_o[b]   = (state_q[b] == BankSleep);
-      bank_en_o[b]  = (state_q[b] != BankSleep);
-    end
-  end
-
-  assign set_size_o = size_q;
-
-  always_comb begin
     waking_o = 1'b0;
     for (int unsigned b = 0; b < NumBanks; b++) begin
       if (in_set[b] && state_q[b] == BankWaking) begin
@@ -304,6 +333,47 @@ module mqv_ibm_pwr
       end
     end
   end
+
+  // Writes of each bank while the awake banks are short. The write of the
+  // cycle before is added from its register, so the quota stays off the
+  // allocator's path and may count one write from just before.
+  logic [ SetBits-1:0]                awake_set;
+  logic                               short_set;
+  logic [NumBanks-1:0][QuotaBits-1:0] wake_writes_q;
+  logic [NumBanks-1:0]                quota_ok;
+
+  always_comb begin
+    awake_set = '0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      awake_set = awake_set + SetBits'(in_set[b] && state_q[b] == BankAwake);
+    end
+    short_set = ({awake_set, 1'b0} < {1'b0, size_q});
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_writes_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        if (!short_set) begin
+          wake_writes_q[b] <= '0;
+        end else if (write_q[b] && 32'(wake_writes_q[b]) < WakeQuota) begin
+          wake_writes_q[b] <= wake_writes_q[b] + QuotaBits'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      quota_ok[b]   = !short_set || (32'(wake_writes_q[b]) + 32'(write_q[b]) < WakeQuota);
+      write_ok_o[b] = in_set[b] && (state_q[b] == BankAwake) && quota_ok[b];
+      ram_pd_o[b]   = (state_q[b] == BankSleep);
+      bank_en_o[b]  = (state_q[b] != BankSleep);
+    end
+  end
+
+  assign set_size_o = size_q;
 
   // ==========================================================================
   // Measured load

@@ -189,6 +189,9 @@ module tb_mqv_ibm;
   int wr_abort_pct;
   int wr_gap_pct;
   int wr_max_cells;
+  int wr_min_cells;
+  int wr_left[NumChans];  // packets still to start per channel, -1 without limit
+  bit bank_forced;
   int wr_pace;  // cycles between cells of a packet, 0 back to back
   bit wr_overlap;
   int rd_mode;  // 0 none, 1 one per group per slot, 2 one per cycle
@@ -237,6 +240,7 @@ module tb_mqv_ibm;
   int tx_cells;
   int enq_events;
   int aborts;
+  int refused;
   longint first_deq_cyc;
   longint last_tx_cyc;
 
@@ -305,6 +309,9 @@ module tb_mqv_ibm;
     end
     if (pkt.cells > wr_max_cells) begin
       pkt.cells = wr_max_cells;
+    end
+    if (pkt.cells < wr_min_cells) begin
+      pkt.cells = wr_min_cells + $urandom % (wr_max_cells - wr_min_cells + 1);
     end
     if (exact != 0) begin
       pkt.cells = exact;
@@ -545,8 +552,13 @@ module tb_mqv_ibm;
       // The next packet's first cell may be shown beside the previous end
       may_start = (ch_end_q[c].size() == 0) ||
           (wr_overlap && ch_end_q[c].size() == 1 && ch_end_shown[c]);
-      if (!ch_busy[c] && wr_on && may_start && ($urandom % 100) >= wr_gap_pct) begin
-        void'(new_packet(c, 0));
+      if (!ch_busy[c] && wr_on && may_start && wr_left[c] != 0 &&
+          ($urandom % 100) >= wr_gap_pct) begin
+        if (new_packet(c, 0)) begin
+          if (wr_left[c] > 0) wr_left[c]--;
+        end else begin
+          refused++;
+        end
       end
       if (ch_end_q[c].size() != 0 && !ch_end_shown[c] && ($urandom % 100) >= wr_gap_pct) begin
         ch_end_shown[c] = 1;
@@ -642,6 +654,8 @@ module tb_mqv_ibm;
     wr_abort_pct = 10;
     wr_gap_pct   = 30;
     wr_max_cells = Cfg.MaxPktCells;
+    wr_min_cells = 1;
+    foreach (wr_left[c]) wr_left[c] = -1;
     wr_pace      = 0;
     wr_overlap   = 1;
     rd_mode      = 0;
@@ -763,6 +777,7 @@ module tb_mqv_ibm;
   // Writes pinned to one bank so that eight reads meet there
   task automatic fill_one_bank(input int bank, input int voqs[], input int cells);
     @(negedge clk);
+    bank_forced = 1;
     force dut.bank_active = NumBanks'(1) << bank;
     for (int i = 0; i < voqs.size(); i++) begin
       int c;
@@ -777,6 +792,7 @@ module tb_mqv_ibm;
     while (!writers_idle()) @(negedge clk);
     repeat (4) @(negedge clk);
     release dut.bank_active;
+    bank_forced = 0;
     for (int i = 0; i < voqs.size(); i++) begin
       check(int'(dut.u_voq.head_q[voqs[i]][IdxBits+:3]) == bank, $sformatf(
             "voq %0d head not in bank %0d", voqs[i], bank));
@@ -924,6 +940,8 @@ module tb_mqv_ibm;
   int     ref_hist     [       4];
   int     ref_shrink;
   int     ref_demand;
+  int     ref_used     [NumBanks];
+  int     wake_writes  [NumBanks];
   int     ref_mismatch;
   int     waking_cycles[NumBanks];
   int     set_max;
@@ -946,6 +964,8 @@ module tb_mqv_ibm;
       ref_shrink   = 0;
       ref_demand   = 0;
       foreach (ref_hist[k]) ref_hist[k] = 0;
+      foreach (ref_used[b]) ref_used[b] = 0;
+      foreach (wake_writes[b]) wake_writes[b] = 0;
       foreach (waking_cycles[b]) waking_cycles[b] = 0;
     end else begin
       int held_now;
@@ -955,6 +975,9 @@ module tb_mqv_ibm;
       int demand_now;
       int grown;
       int fill_held;
+      int open_set;
+      int open_less;
+      int awake_now;
 
       if (int'(dut.u_pwr.size_q) != ref_size) begin
         ref_mismatch++;
@@ -988,16 +1011,26 @@ module tb_mqv_ibm;
       end else if (slot_start) begin
         // The fill counts no more cells than are credited
         fill_held = (int'(credited) < ref_held) ? int'(credited) : ref_held;
+        // Banks of the set with at least 64 free cells
+        open_set  = 0;
+        open_less = 0;
+        for (int b = 0; b < ref_size; b++) begin
+          if (ref_used[b] <= BankCells - 64) begin
+            open_set++;
+            if (b < ref_size - 1) open_less++;
+          end
+        end
         grown = ref_size;
         if (fill_held >= ref_size * fill || rate > 8 * ref_size) grown = ref_size + 1;
-        if ((ref_demand + 1) / 2 > grown) grown = (ref_demand + 1) / 2;
+        if (ref_size - open_set + (ref_demand + 1) / 2 > grown)
+          grown = ref_size - open_set + (ref_demand + 1) / 2;
         if (size_floor() > grown) grown = size_floor();
         if (grown > NumBanks) grown = NumBanks;
         if (grown > ref_size) begin
           ref_size   = grown;
           ref_shrink = 0;
         end else if (ref_size > size_floor() && fill_held < (ref_size - 1) * fill - fill / 2 &&
-                     rate <= 4 * (ref_size - 1) && ref_demand <= 2 * (ref_size - 1)) begin
+                     rate <= 4 * (ref_size - 1) && ref_demand <= 2 * open_less) begin
           ref_shrink++;
           if (ref_shrink >= ((pwr_cfg.bank_hold == 0) ? 1 : int'(pwr_cfg.bank_hold))) begin
             ref_size--;
@@ -1017,6 +1050,7 @@ module tb_mqv_ibm;
       end
       ref_held   = held_now;
       ref_demand = demand_now;
+      for (int b = 0; b < NumBanks; b++) ref_used[b] = int'(dut.bank_used[b]);
 
       // A bank wakes in exactly BANK_WAKE cycles and sleeps only empty
       for (int b = 0; b < NumBanks; b++) begin
@@ -1039,6 +1073,23 @@ module tb_mqv_ibm;
             (cell_valid & ~cell_ready) != '0) begin
           held_cycles++;
           break;
+        end
+      end
+
+      // While fewer than half of the set are awake, an awake bank takes at
+      // most one slot of writes
+      awake_now = 0;
+      for (int b = 0; b < int'(dut.u_pwr.size_q); b++) begin
+        if (dut.u_pwr.state_q[b] == 2'd0) awake_now++;
+      end
+      for (int b = 0; b < NumBanks; b++) begin
+        if (2 * awake_now >= int'(dut.u_pwr.size_q)) begin
+          wake_writes[b] = 0;
+        end else if (dut.wr_v[b] && !bank_forced) begin
+          wake_writes[b]++;
+          check(wake_writes[b] <= 4, $sformatf(
+                "bank %0d took %0d writes while %0d of %0d banks were awake", b, wake_writes[b],
+                awake_now, dut.u_pwr.size_q));
         end
       end
 
@@ -1279,6 +1330,105 @@ module tb_mqv_ibm;
     pwr_cfg = MqvPwrCfgReset;
   endtask
 
+  // Longest run of cycles in which a channel offered a cell that was not taken
+  longint stall_run[NumChans];
+  longint stall_max;
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NumChans; c++) begin
+      if (rst_n && cell_valid[c] && !cell_ready[c]) begin
+        stall_run[c]++;
+      end else begin
+        stall_run[c] = 0;
+      end
+      if (stall_run[c] > stall_max) stall_max = stall_run[c];
+    end
+  end
+
+  // Every channel writes at the host rate for groups that never pick, so the
+  // cells fill the set while the channel and fill measures stay flat. The
+  // set must grow until admission refuses, and no channel may stall longer
+  // than the wake of a bank.
+  task automatic run_no_grant();
+    longint start;
+    int     last_refused;
+
+    idle_knobs();
+    @(negedge clk);
+    pwr_cfg            = MqvPwrCfgReset;
+    pwr_cfg.bank_sleep = 1'b1;
+    pwr_cfg.bank_wake  = 6'd7;
+    repeat (4 * (int'(pwr_cfg.bank_hold) + 2) * NumBanks) @(negedge clk);
+    stats_clear();
+    last_wait_max = 0;
+    stall_max     = 0;
+    refused       = 0;
+    wr_abort_pct  = 0;
+    wr_gap_pct    = 0;
+    wr_pace       = 4;
+    wr_on         = 1;
+    start         = cyc;
+    while (refused < 8 * NumChans && cyc < start + 12_000) @(negedge clk);
+    last_refused = refused;
+    wr_on        = 0;
+    while (!writers_idle() && cyc < start + 14_000) @(negedge clk);
+    $display(
+        "no grants: %0d cells held after %0d cycles, set %0d, %0d refusals, channel stall %0d, last cell wait %0d",
+        buf_cells, cyc - start, set_max, last_refused, stall_max, last_wait_max);
+    check(writers_idle(), "no grants: accepted packets not written");
+    check(last_refused >= 8 * NumChans, $sformatf(
+          "no grants: admission refused %0d packets with %0d cells held", last_refused, buf_cells));
+    check(last_wait_max <= int'(pwr_cfg.bank_wake) + BurstWaitCycles, $sformatf(
+          "no grants: a packet end waited %0d cycles for its last cell, bound %0d",
+          last_wait_max, int'(pwr_cfg.bank_wake) + BurstWaitCycles));
+    check(stall_max <= int'(pwr_cfg.bank_wake) + BurstWaitCycles, $sformatf(
+          "no grants: a channel offered one cell for %0d cycles", stall_max));
+    check(set_max == NumBanks, $sformatf("no grants: set reached %0d", set_max));
+    idle_knobs();
+    drain_all("no grants");
+    pwr_cfg = MqvPwrCfgReset;
+  endtask
+
+  // Rounds of 60 packets of 2 to 8 cells on every channel into the idle set
+  // with a slow wake, read at phase 3 by every group. The cells written
+  // while the added banks wake are read by all groups at once, and every
+  // read must meet its deadline.
+  task automatic run_burst_rounds();
+    int late_before;
+
+    idle_knobs();
+    @(negedge clk);
+    pwr_cfg            = MqvPwrCfgReset;
+    pwr_cfg.bank_sleep = 1'b1;
+    pwr_cfg.bank_min   = 4'd1;
+    pwr_cfg.bank_fill  = 6'd22;
+    pwr_cfg.bank_hold  = 8'd13;
+    pwr_cfg.bank_wake  = 6'd41;
+    late_before        = late_cells;
+    for (int round = 0; round < 6; round++) begin
+      repeat (4 * (int'(pwr_cfg.bank_hold) + 2) * NumBanks) @(negedge clk);
+      check(dut.u_pwr.size_q == 1, $sformatf("burst round %0d: idle set %0d", round,
+                                             dut.u_pwr.size_q));
+      while (cyc % 4 != 1) @(negedge clk);
+      foreach (wr_left[c]) wr_left[c] = 60;
+      wr_abort_pct = 0;
+      wr_gap_pct   = 0;
+      wr_min_cells = 2;
+      wr_max_cells = 8;
+      wr_pace      = 4;
+      wr_on        = 1;
+      rd_mode      = 1;
+      rd_phase3    = 1;
+      rd_pct       = 100;
+      while (wr_left.sum() != 0) @(negedge clk);
+      drain_all($sformatf("burst round %0d", round));
+      idle_knobs();
+    end
+    check(late_cells == late_before, $sformatf("burst rounds: %0d cells missed their slot",
+                                               late_cells - late_before));
+    pwr_cfg = MqvPwrCfgReset;
+  endtask
+
   // Slot starts seen since reset, which the load periods of 256 slots count
   longint load_slots;
 
@@ -1323,6 +1473,7 @@ module tb_mqv_ibm;
     pwr_cfg      = MqvPwrCfgReset;
     bank_hold    = '0;
     ref_mismatch = 0;
+    bank_forced  = 0;
     stats_clear();
     // A real falling edge, so the flops reset before the first clock edge
     rst_n = 1'b1;
@@ -1344,6 +1495,8 @@ module tb_mqv_ibm;
     run_bank_sleep();
     run_burst_idle_set();
     run_gather();
+    run_no_grant();
+    run_burst_rounds();
     run_load();
 
     check(late_cells == 0, $sformatf("%0d cells missed their slot", late_cells));
