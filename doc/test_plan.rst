@@ -365,9 +365,12 @@ the tests check every cell against that bound instead of the exact slot.
        traffic,
        ``BANK_MIN`` 3 with a 3-cycle ``BANK_WAKE``, bank sleep off, 256
        slots of writes for the measured load, a burst of all eight
-       channels into the one-bank idle set, and six packets of one channel
-       into a two-bank set; the cells of the groups that may pick stand
-       for the credited cells
+       channels into the one-bank idle set, six packets of one channel
+       into a two-bank set, every channel at the host rate for groups that
+       never pick with a 7-cycle ``BANK_WAKE``, and six rounds of 60
+       packets of 2 to 8 cells on every channel into the idle set with a
+       41-cycle ``BANK_WAKE``, read at phase 3; the cells of the groups that
+       may pick stand for the credited cells
      - the active set equals a cycle-by-cycle rewrite of the rule of 15.6;
        writes only to awake banks of the set; a bank wakes in exactly
        ``BANK_WAKE`` cycles and sleeps only empty; every cell by its
@@ -379,7 +382,10 @@ the tests check every cell against that bound instead of the exact slot.
        and falls back to 1; the measured
        load equals the writes of the period; cells held while banks wake
        are written in order within the bound, and the wait event matches the
-       testbench's own count
+       testbench's own count; no bank takes more than four writes while the
+       set wakes; with groups that never pick the set reaches 8 and
+       admission refuses packets, no channel offers one cell for more than
+       ``BANK_WAKE`` + 16 cycles, and every last cell is written within that
    * - ``unit_link_pm``
      - the sleep and wake state machine of one link alone: idle sleep, a
        pick on a sleeping link at each ``WAKE_SLOTS`` from 0 to 3, sleep not
@@ -439,6 +445,13 @@ the tests check every cell against that bound instead of the exact slot.
        bank-cycles enabled; measured load between 40 and 221 cells; every
        cell within the lateness bound of the model's slot, with the model
        taking the grants and appends of the run
+   * - ``chassis_pwr_banks_burst``
+     - bank sleep on with ``BANK_MIN`` 1, ``BANK_FILL`` 22, ``BANK_HOLD`` 13
+       and ``BANK_WAKE`` 41; 18 rounds in which every channel of every core
+       starts 60 packets of 256 to 1,756 bytes together, for every OM in
+       turn, each followed by a drain and a return to the idle set
+     - the static departure assertion of every TX link stays silent; one
+       awake bank in every idle core before and after
    * - ``chassis_pwr_regs``
      - reset values and fields of every power register, the bank-cycle
        counter, a bank hold, bank sleep on and off around traffic

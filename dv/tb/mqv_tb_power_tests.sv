@@ -249,6 +249,47 @@ task automatic test_pwr_banks();
   finish_checks(0, 7'h40, 7'h00, 0);
 endtask
 
+// Rounds of bursts into the one-bank idle set with a slow wake: every channel
+// of every core starts 60 packets together, for every OM in turn, and the
+// chassis drains between rounds. The cells placed while the added banks wake
+// are read by every group once the grants return, and the static departure
+// assertion of the TX links must stay silent. The lateness is printed but
+// not checked, because strict priority holds delayed low-class cells behind
+// later ones at this load.
+task automatic test_pwr_banks_burst();
+  localparam int Rounds = 18;
+  localparam int RoundPkts = 60;
+  localparam int BurstWake = 41;
+  localparam int BurstFill = 22;
+  localparam int BurstHold = 13;
+  longint late;
+  longint over;
+  int     worst;
+  set_sinks(100, 100);
+  apb_write_all(RegPwrCtrl, PwrCtrlBanks);
+  apb_write_all(RegBankSleep, {8'(BurstHold), 4'd0, 4'd1, 2'd0, 6'(BurstFill), 2'd0, 6'(BurstWake)});
+  commit_all();
+  wait_slots(8 * (BurstHold + 2));
+  pwr_check_idle_set("idle");
+
+  first_slot = slot_i;
+  for (int round = 0; round < Rounds; round++) begin
+    next_slot();
+    for (int c = 0; c < cores_n; c++)
+    for (int ch = 0; ch < ports_n; ch++)
+    for (int k = 0; k < RoundPkts; k++)
+    void'(sb_offer(c, ch, (ch + k) % NumCores, $urandom_range(ports_n - 1, 0), $urandom_range(3, 0),
+                   $urandom_range(1756, 256)));
+    drain(20_000, 3_000);
+    wait_slots(8 * (BurstHold + 2));
+  end
+  pwr_check_idle_set("after the rounds");
+  sb_late_cells(quantum, first_slot, slot_i, pwr_late_bound(BurstWake), late, over, worst);
+  $display("  bursts: %0d cells late, %0d beyond the bound of %0d slots, at most %0d slots", late,
+           over, pwr_late_bound(BurstWake), worst);
+  finish_checks(0, 7'h40, 7'h00, 0);
+endtask
+
 // Power registers: reset values, fields, holds and counters
 task automatic test_pwr_regs();
   logic   [31:0] value;
@@ -990,6 +1031,7 @@ endtask
 task automatic pwr_select(string name);
   case (name)
     "pwr_banks": test_pwr_banks();
+    "pwr_banks_burst": test_pwr_banks_burst();
     "pwr_regs":  test_pwr_regs();
     "pwr_sleep_uniform": test_pwr_sleep_uniform();
     "pwr_sleep_arbiter": test_pwr_sleep_arbiter();

@@ -1232,7 +1232,7 @@ module mqv_tb_test
           "rst_link_short", "rst_link_long", "rst_crc_rate", "rst_crc_burst", "rst_dis_drop",
           "rst_core", "rst_arb", "rst_reset_down", "rst_fabric", "pwr_reset":
       rst_select(test_name);
-      "pwr_banks", "pwr_regs", "pwr_sleep_uniform", "pwr_sleep_arbiter", "pwr_sleep_oneway",
+      "pwr_banks", "pwr_banks_burst", "pwr_regs", "pwr_sleep_uniform", "pwr_sleep_arbiter", "pwr_sleep_oneway",
           "pwr_sleep_rx", "pwr_sleep_rxdown":
       pwr_select(test_name);
       "crd_small_uniform", "crd_small_bursty", "crd_small_transdiag", "crd_stall", "crd_one_om",
