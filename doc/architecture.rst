@@ -120,8 +120,8 @@ measure of the power controller is limited by the sum of credited waiting
 cells, which the load monitor forms beside its per-OM sums in phase 3. The
 controller registers one flag per bank that tells whether the bank holds at
 most 960 cells, and the demand term of the set size adds the banks of the
-set without it. While a bank of the set wakes, each awake bank counts its
-writes and leaves the usable banks after four. The count adds the registered
+set without it. While at most a quarter of the set is awake, each awake
+bank counts its writes and leaves the usable banks after eight. The count adds the registered
 write of the cycle before, so the gate is formed from flops and reaches the
 allocator ahead of the dequeue decode.
 

@@ -2154,15 +2154,16 @@ demand while the added banks wake. Demand takes the set to its size in one
 step, while fill and access rate add one bank a slot.
 
 Writes are placed as in section 11, within the active banks that are awake.
-While a bank of the set is WAKING, each AWAKE bank of the set takes at most
-four writes, counted from the cycle before the first cycle of the wake, and
-the other cells wait in their channels until the wake ends. The cells of a
-burst are therefore spread over the grown set instead of gathering in the
-banks that were already awake. While banks 2 to 7 have been unable to take a
-write for eight cycles, as in a set of one or two banks, each write takes the
-lowest bank that can take it, so bank 1 takes only the writes that bank 0
-cannot and empties soon after it leaves the set. Otherwise writes rotate over
-the banks. Reads go to the bank that holds the cell, in or out of the set.
+While at most a quarter of the banks of the set are AWAKE, as after a burst
+into a small set, each of them takes at most eight writes, counted from the
+cycle before the first such cycle. The other cells wait in their channels
+until more banks are awake, so the cells of the burst are spread over the
+grown set instead of gathering in the banks that were already awake. While
+banks 2 to 7 have been unable to take a write for eight cycles, as in a set of
+one or two banks, each write takes the lowest bank that can take it, so bank 1
+takes only the writes that bank 0 cannot and empties soon after it leaves the
+set. Otherwise writes rotate over the banks. Reads go to the bank that holds
+the cell, in or out of the set.
 
 Each bank is AWAKE, SLEEP or WAKING. A bank outside the active set that
 holds no cell and has had no access for two cycles enters SLEEP: its cell
@@ -2195,13 +2196,14 @@ in its group was delayed. The overload row of section 12.1 follows the VOQ
 counts, so after a delayed join a row bit can differ from the one section
 12.1 gives for up to L slots.
 
-Section 6.3 and the bound above hold as long as no bank is asked for more
-than 4k + 4 reads in any k consecutive slots. The demand rule keeps half of
-the access budget of the set free for reads, and a wake leaves at most four
-cells of a burst in each awake bank. Neither bounds the cells that wait for
-credits in a set of one or two banks, which gather in bank 0. Grants that
-arrive for many groups together, each with several such cells, can ask more
-reads of bank 0 than that, and a picked cell then misses slot p + 4.
+Section 6.3 and the bound above hold as long as no bank is asked for more than
+4k + 4 reads in any k consecutive slots. The demand rule keeps half of the
+access budget of the set free for reads, and a burst leaves at most eight
+cells in each bank that is awake while at least three quarters of the set
+wake. Neither bounds the cells that wait for credits in a set of one or two
+banks, which gather in bank 0. Grants that arrive for many groups together,
+each with several such cells, can ask more reads of bank 0 than that, and a
+picked cell then misses slot p + 4.
 
 15.7 Clock gates
 ----------------

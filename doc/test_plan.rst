@@ -382,10 +382,11 @@ the tests check every cell against that bound instead of the exact slot.
        and falls back to 1; the measured
        load equals the writes of the period; cells held while banks wake
        are written in order within the bound, and the wait event matches the
-       testbench's own count; no bank takes more than four writes while the
-       set wakes; with groups that never pick the set reaches 8 and
-       admission refuses packets, no channel offers one cell for more than
-       ``BANK_WAKE`` + 16 cycles, and every last cell is written within that
+       testbench's own count; no bank takes more than eight writes while at
+       most a quarter of the set is awake; with groups that never pick the
+       set reaches 8 and admission refuses packets, no channel offers one
+       cell for more than ``BANK_WAKE`` + 16 cycles, and every last cell is
+       written within that
    * - ``unit_link_pm``
      - the sleep and wake state machine of one link alone: idle sleep, a
        pick on a sleeping link at each ``WAKE_SLOTS`` from 0 to 3, sleep not

@@ -61,10 +61,10 @@ module mqv_ibm_pwr
   localparam int unsigned BankCells = Cfg.IbufCells / Cfg.IbufBanks;
   localparam int unsigned ReserveCells = 64;
   localparam int unsigned OpenUsed = BankCells - ReserveCells;
-  // While fewer than half of the set are awake, an awake bank of it takes
-  // at most one slot of writes, which it can read back inside the read
-  // bound of any slot
-  localparam int unsigned WakeQuota = SlotBeats;
+  // While at most a quarter of the set is awake, an awake bank of it takes
+  // at most two slots of writes, which any groups read back within the
+  // read bound of one slot and its spare
+  localparam int unsigned WakeQuota = 2 * SlotBeats;
   localparam int unsigned QuotaBits = $clog2(WakeQuota + 1);
   typedef enum logic [1:0] {
     BankAwake  = 2'd0,
@@ -347,7 +347,7 @@ module mqv_ibm_pwr
     for (int unsigned b = 0; b < NumBanks; b++) begin
       awake_set = awake_set + SetBits'(in_set[b] && state_q[b] == BankAwake);
     end
-    short_set = ({awake_set, 1'b0} < {1'b0, size_q});
+    short_set = ({awake_set, 2'b00} <= {2'b00, size_q});
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1076,18 +1076,18 @@ module tb_mqv_ibm;
         end
       end
 
-      // While fewer than half of the set are awake, an awake bank takes at
-      // most one slot of writes
+      // While at most a quarter of the set is awake, an awake bank takes at
+      // most two slots of writes
       awake_now = 0;
       for (int b = 0; b < int'(dut.u_pwr.size_q); b++) begin
         if (dut.u_pwr.state_q[b] == 2'd0) awake_now++;
       end
       for (int b = 0; b < NumBanks; b++) begin
-        if (2 * awake_now >= int'(dut.u_pwr.size_q)) begin
+        if (4 * awake_now > int'(dut.u_pwr.size_q)) begin
           wake_writes[b] = 0;
         end else if (dut.wr_v[b] && !bank_forced) begin
           wake_writes[b]++;
-          check(wake_writes[b] <= 4, $sformatf(
+          check(wake_writes[b] <= 8, $sformatf(
                 "bank %0d took %0d writes while %0d of %0d banks were awake", b, wake_writes[b],
                 awake_now, dut.u_pwr.size_q));
         end
