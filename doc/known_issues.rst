@@ -340,23 +340,26 @@ design. None of them fails a test on main.
        control wake (S1) is covered by the restart model, within the limits
        listed in the same section.
    * - ingress buffer manager, bank sleep
-     - The lateness bound of interface section 15.6 rests on the write wait
-       of a burst into a small set. The demand rule does not bound the cells
-       that one bank holds, so a rise of the demand by more than twice the
-       set size within ``BANK_WAKE`` cycles, with the cells of many groups
-       in one bank, can ask more than 4k + 4 reads of that bank in k slots
-       and delay a cell further. It was not seen in ``unit_ibm`` or the
-       chassis tests. Strict priority can also hold a delayed class-3 cell
-       behind class-0 cells that joined after it, which the bound does not
-       cover at high load with bank sleep on. The fill rule counts no more
+     - The lateness bound of interface section 15.6 and the departure slot
+       of section 6.3 rest on at most 4k + 4 reads of a bank in k slots.
+       A burst places at most eight cells in each awake bank while at most
+       a quarter of the set is awake, but the fill rule counts no more
        cells than are credited, and a set of one or two banks gathers its
        writes in bank 0, so the cells that wait for credits pile up in
-       bank 0. Grants that reach many groups in a few slots then ask for
-       reads of bank 0 that the set did not grow for. In
-       ``chassis_pwr_banks`` 155 cells were late, by at most 7 slots against
-       the bound of 10 (commit ``7b6655d``). A bank that leaves the active
-       set stays awake while it holds cells, which can be a credit round
-       trip (about 80 slots in the testbench fabric).
+       bank 0. Grants that reach many groups in a few slots can then ask
+       more reads of bank 0 than the bound, and a picked cell would miss
+       slot p + 4 (assertion ``a_static_on_time`` of ``mqv_link_tx``). It
+       was not seen in ``unit_ibm`` or the chassis tests. Strict priority
+       can also hold a delayed class-2 or class-3 cell behind
+       higher-priority cells that joined after it, which the bound does not
+       cover at high load with bank sleep on. In ``chassis_pwr_banks_burst``
+       (every channel at the full rate) 13 cells left more than the bound
+       of 17 slots after the model, by up to 47 slots, with testbench seed
+       1 (commit ``4ab7b1a``), and 6 cells, by up to 19 slots, with seed 2.
+       The test prints this figure and does not check it. A bank that leaves the active set stays
+       awake while it holds cells, which can be a credit round trip (about
+       80 slots in the testbench fabric), and the banks that cells of OMs
+       without grants fill stay awake until those cells leave.
    * - power counters
      - ``BANK_WAIT_CYCLES`` counts the event that ``unit_ibm`` checks
        against the testbench's own count, but no test reads the register
