@@ -1449,11 +1449,14 @@ hold:
 * U_p + k is at most C (``EGR_PORT_CAP``);
 * O_p + k is at most M, or the pool use plus 16 is at most N - 8 (M + 40);
 * the egress buffer's count of free cells less the sum of F_x over the
-  sources is at least 16.
+  sources is at least 24.
 
 No grant of any kind is made while the last condition fails. Eight ports grant
 at most 16 cells in a slot, so the margins of 16 keep one slot's grants
-within the pool and the free cells. The sum of O_p stays at most N - 320, and
+within the pool and the free cells. The eight further free cells cover the
+egress cell that each RX link holds ready (section 7.1), so a granted cell
+never finds none ready for its link while another link holds the last free
+cells. The sum of O_p stays at most N - 320, and
 with the loans the sum of U_p stays at most N. The bound assumes a constant M.
 A commit that changes M while a port holds more than M ordinary cells can
 overbook the pool until that excess drains, and only the free cell condition

@@ -284,16 +284,10 @@ design. None of them fails a test on main.
        column) would take about 37,000 um2 by its LEF size. Layout has not
        been run on the unit.
    * - egress buffer
-     - A lane holds at most one token, and the resequencer writes a cell
-       only into the token of its own lane. While fewer than eight cells are
-       free some lanes hold none, and a cell arriving on such a lane is
-       refused with ``RSQ_NO_BUFFER`` although another lane's token is
-       free. Section 14.6 of the interface lets the free cells fall to the
-       reservations in flight, so the last cells granted into a full buffer
-       can meet this. The allocator levels the free lists of the banks only
-       as it draws cells, so cells freed for a long time from one bank
-       alone, while the others are full, would leave that bank's one write
-       per cycle for eight lanes.
+     - The allocator levels the free lists of the banks only as it draws
+       cells, so cells freed for a long time from one bank alone, while the
+       others are full, would leave that bank's one write per cycle for
+       eight lanes. No test makes this case.
    * - dispatcher
      - 17,967 flops, 10,496 of them in the per-VOQ join bins and visible
        counts, which are read in full in every cycle, so no part of the unit

@@ -497,7 +497,7 @@ module mqv_ecs
     end
     pool_ok   = $signed({2'b00, pool_used}) + (TotalBits + 2)'(GrantMargin) <= pool_size;
     free_left = $signed({2'b00, TotalBits'(ebuf_free_i)}) - $signed({2'b00, inflight_total_q});
-    free_ok   = free_left >= (TotalBits + 2)'(GrantMargin);
+    free_ok   = free_left >= (TotalBits + 2)'(FreeMargin);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -442,6 +442,8 @@ package mqv_pkg;
   localparam int unsigned PaceCharge      = 16 * PayloadBytes;
   localparam int unsigned PaceCap         = 16 * PaceCharge;
   localparam int unsigned GrantMargin     = 16;
+  // Free cells kept past the margin for the write token of each of eight RX lanes
+  localparam int unsigned FreeMargin      = GrantMargin + 8;
   localparam int unsigned LendCells       = 40;
 
   // Request field (bits 58:46) or grant field (bits 71:59) of a header

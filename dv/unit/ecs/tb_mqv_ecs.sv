@@ -536,7 +536,7 @@ module tb_mqv_ecs;
     pool_ok = pool_used + Margin <= pool_size;
     f_total = 0;
     for (int x = 0; x < NumCores; x++) f_total += m_F[x];
-    free_ok = free_in - f_total >= Margin;
+    free_ok = free_in - f_total >= FreeMargin;
     m_free = (free_in > f_total) ? free_in - f_total : 0;
 
     // Grant decision of every port
