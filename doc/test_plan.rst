@@ -909,9 +909,10 @@ cells at each port, which is above the caps that these tests set.
        sends a packet after its 64 lost cells, so its next cell shows no
        flow_seq gap; port 1 then holds ``tready`` low while core 6 offers
        192 one-cell packets for it, and is ready again after 600 slots
-     - the flow's packet delivered and ``RSQ_LOST`` 64; exactly 96 cells
-       reach the stalled port, its cap, because nothing else is stored or in
-       flight for it; every packet of core 6 delivered
+     - the flow's packet delivered and ``RSQ_LOST`` 64; 96 to 99 cells
+       reach the stalled port, its cap and the three that its master may
+       read ahead, because nothing else is stored or in flight for it; every
+       packet of core 6 delivered
    * - ``egr_short_rate``
      - the seven other cores offer 64-byte packets for port 5 of OM 4,
        1.60 a slot in all, random source, channel and class, for 2,000

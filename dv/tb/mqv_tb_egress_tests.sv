@@ -280,9 +280,12 @@ task automatic test_crd_lost_64();
   arrived = crd_port_arrived(EgrLostOm, EgrLostPort) - arrived;
   $display("  core %0d port %0d: %0d cells reached the stalled port, cap %0d", EgrLostOm,
            EgrLostPort, arrived, EgrLost64Cap);
-  check_eq(arrived, EgrLost64Cap, $sformatf(
-           "core %0d port %0d: cells reaching the stalled port after the loss of 64 cells",
-           EgrLostOm, EgrLostPort));
+  // The master reads up to three cells ahead of the stalled beat and frees
+  // each as it reads it, so the port is charged for the cap and holds up to
+  // three cells more
+  check(arrived >= EgrLost64Cap && arrived <= EgrLost64Cap + 3, $sformatf(
+        "core %0d port %0d: cells reaching the stalled port after the loss of 64 cells: expected %0d to %0d, seen %0d",
+        EgrLostOm, EgrLostPort, EgrLost64Cap, EgrLost64Cap + 3, arrived));
 
   sink_ready_pct[EgrLostOm][EgrLostPort] = 100;
   drain(4_000, 500);
