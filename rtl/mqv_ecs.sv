@@ -553,6 +553,7 @@ module mqv_ecs
         .free_ok_i   (free_ok),
         .pool_ok_i   (pool_ok_q),
         .hold_i      (hold),
+        .settle_i    (settled),
         .release_i   (release_d[p]),
         .refund_i    (refund_q[p]),
         .rel_valid_i (port_rel_valid),

@@ -35,6 +35,8 @@ module mqv_ecs_port
     input  logic                                pool_ok_i,
     // Sources whose grants are dropped at apply
     input  logic            [     NumCores-1:0] hold_i,
+    // Sources that settle, every cycle
+    input  logic            [     NumCores-1:0] settle_i,
     // Cells taken off the port and refunds, every cycle
     input  logic            [CellCountBits-1:0] release_i,
     input  logic            [             14:0] refund_i,
@@ -434,6 +436,8 @@ module mqv_ecs_port
   // A flow owes the grants that no release of it has used yet, and a
   // release uses the grant of its own cell and those of the cells skipped.
   // Due counts the owner's grants up to its last lent grant not yet used.
+  // A settling source has used or lost every grant, so its counts restart
+  // from the grants of the cycle, as its charge does.
   function automatic cells_t released_of(entry_t entry);
     cells_t count;
     count = '0;
@@ -450,6 +454,7 @@ module mqv_ecs_port
   endfunction
 
   logic   [PairEntries-1:0][1:0] grants_to;
+  cells_t [PairEntries-1:0]      owed_kept;
   cells_t                        lent_due;
   cells_t                        owner_released;
 
@@ -457,9 +462,10 @@ module mqv_ecs_port
     for (int unsigned e = 0; e < PairEntries; e++) begin
       grants_to[e] = 2'(grant1_live && grant1_entry_q == entry_t'(e))
           + 2'(grant2_live && grant2_entry_q == entry_t'(e));
+      owed_kept[e] = settle_i[e/4] ? '0 : owed_q[e];
     end
     lent_due =
-        taken_down(owed_q[grant1_entry_q] + cells_t'(lent_grants), released_of(grant1_entry_q));
+        taken_down(owed_kept[grant1_entry_q] + cells_t'(lent_grants), released_of(grant1_entry_q));
     owner_released = released_of(owner_q);
   end
 
@@ -472,12 +478,12 @@ module mqv_ecs_port
         if (hold_i[e/4]) begin
           owed_q[e] <= '0;
         end else begin
-          owed_q[e] <= taken_down(owed_q[e] + cells_t'(grants_to[e]), released_of(entry_t'(e)));
+          owed_q[e] <= taken_down(owed_kept[e] + cells_t'(grants_to[e]), released_of(entry_t'(e)));
         end
       end
       if (lent_grants != '0) begin
         due_q <= lent_due;
-      end else if (hold_i[owner_q[4:2]]) begin
+      end else if (hold_i[owner_q[4:2]] || settle_i[owner_q[4:2]]) begin
         due_q <= '0;
       end else begin
         due_q <= taken_down(due_q, owner_released);

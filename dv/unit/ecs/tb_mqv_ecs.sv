@@ -385,6 +385,10 @@ module tb_mqv_ecs;
         f = x * 32 + e;
         if (mod64(m_G[f]) != m_expect[f]) m_open[f] = 0;
         m_expect[f] = mod64(m_G[f]);
+        m_owed[f] = 0;
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        if (m_owner[p] / 4 == x) m_due[p] = 0;
       end
       settles++;
     end
@@ -1525,6 +1529,69 @@ module tb_mqv_ecs;
                                            settles - settled_before));
   endtask
 
+  // The loan owner loses its lent cells at the tail of its flow while the
+  // port sits at its cap. Once the owner's source settles, another flow's
+  // open packet must get the loan that completes it.
+  task automatic case_owner_settles();
+    int     waiting;
+    int     owner;
+    longint waiting_base;
+    longint owner_base;
+    int     settled_before;
+    foreach (open_pkt[f]) if (open_pkt[f]) im_add_packet(f, 1, 64);
+    use_credits("credits used before the owner settles");
+    ccfg.port_cap = 13'd8;
+    host_stall[1] = 1;
+    waiting       = fidx(4, 1, 0);
+    owner         = fidx(3, 1, 0);
+    waiting_base  = im_S[waiting];
+    owner_base    = im_S[owner];
+
+    // Four cells of an open packet
+    for (int k = 0; k < 4; k++) begin
+      im_cells[waiting].push_back(240);
+      im_sop[waiting].push_back(k == 0);
+      im_eop[waiting].push_back(1'b0);
+    end
+    im_E[waiting] += 4;
+    for (int k = 0; k < 200 && !m_open[waiting]; k++) run_cycles(4);
+    check(m_open[waiting] && m_U[1] == 4, $sformatf(
+          "owner settles: waiting packet open %0d with %0d cells charged", m_open[waiting], m_U[1]));
+
+    // Four ordinary grants reach the cap and the last six cells are lent
+    settled_before = settles;
+    im_add_packet(owner, 10, 200);
+    for (int k = 0; k < 200 && im_S[owner] - owner_base < 4; k++) run_cycles(4);
+    check(im_S[owner] - owner_base == 4, $sformatf("owner settles: %0d ordinary grants",
+                                                   im_S[owner] - owner_base));
+    lose_run[owner] = 6;
+    for (int k = 0; k < 400 && (im_S[owner] - owner_base < 10 || settles == settled_before); k++) begin
+      run_cycles(4);
+    end
+    check(m_cnt_lent[1] >= 6 && settles > settled_before, $sformatf(
+          "owner settles: %0d lent grants, source settled %0d times", m_cnt_lent[1],
+          settles - settled_before));
+
+    // The rest of the waiting packet needs a loan
+    for (int k = 0; k < 3; k++) begin
+      im_cells[waiting].push_back((k == 2) ? 100 : 240);
+      im_sop[waiting].push_back(1'b0);
+      im_eop[waiting].push_back(k == 2);
+    end
+    im_E[waiting] += 3;
+    for (int k = 0; k < 200 && port_pkts[1].size() == 0; k++) run_cycles(4);
+    check(im_S[waiting] - waiting_base == 7 && port_pkts[1].size() == 1, $sformatf(
+          "owner settles: %0d of 7 cells of the waiting packet granted, %0d packets complete",
+          im_S[waiting] - waiting_base, port_pkts[1].size()));
+
+    // A new packet of the owner's flow drops its open cells
+    host_stall[1] = 0;
+    im_add_packet(owner, 1, 64);
+    drain("owner settles");
+    check_uncharged("owner settles");
+    ccfg.port_cap = MqvCreditCfgReset.port_cap;
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -1944,6 +2011,7 @@ module tb_mqv_ecs;
     case_lost_tail();
     case_lost_lap();
     case_lost_random();
+    case_owner_settles();
 
     $display("grants by port %0d %0d %0d %0d %0d %0d %0d %0d, loans %0d", m_cnt_grants[0],
              m_cnt_grants[1], m_cnt_grants[2], m_cnt_grants[3], m_cnt_grants[4], m_cnt_grants[5],
