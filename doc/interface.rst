@@ -1478,10 +1478,9 @@ Otherwise the new owner is the first flow that is open and has room within
 its request, in the order of index 4 x source + class from the port's lend
 pointer LP (0 after reset), and LP becomes that index plus 1. If no flow
 qualifies, the port has no owner and grants nothing. A second lent grant goes
-to the owner if its request has room for two. A RESTART of a source clears
-the counts of its flows, and the due when the source owns the loan. Cells
-lost at the tail of the owner's flow keep its due, as they keep U_p, until
-the flow's next release or a RESTART.
+to the owner if its request has room for two. A RESTART of a source, and the
+settling of a source, clear the counts of its flows and the due when the
+source owns the loan.
 
 A lent grant that the owner's source uses after the owner's eop is released
 opens the flow's next packet, and the owner is kept until that packet is

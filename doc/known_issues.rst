@@ -462,11 +462,12 @@ design. None of them fails a test on main.
      - The loan owner is kept while its flow is open or its due is above 0
        (interface section 14.6), also while it has no room to take a loan.
        Cells of the owner lost at the tail of its flow keep the due until
-       the flow's next release or a RESTART, and a packet whose eop is lost
-       keeps the flow open as long. Meanwhile the port lends to no other
-       flow, so its open packets wait while no ordinary grant fits. A
-       configuration with W = 0 makes no loan at all, because a loan must
-       lie within the request.
+       its source settles, which a standing allowance above 0 or a source
+       that keeps sending puts off, or until the flow's next release or a
+       RESTART. A packet whose eop is lost keeps the flow open as long.
+       Meanwhile the port lends to no other flow, so its open packets wait
+       while no ordinary grant fits. A configuration with W = 0 makes no
+       loan at all, because a loan must lie within the request.
    * - credit accounting, provisioning
      - With the provisioning of the trans-diagonal target (W = 48,
        A(c) = 14, ``EGR_RATE`` 65535), the reference model with credit rules

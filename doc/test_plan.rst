@@ -179,6 +179,10 @@ The cover points below must each be hit by at least one test of the list.
      - ``crd_nobuf_stall``
    * - a lost tail of one flow, and exactly 64 lost cells of one flow
      - ``crd_lost_tail``, ``crd_lost_64``
+   * - a loan owner at the cap whose lent cells are lost at the tail of its
+       flow, then its source settles and another flow's open packet needs a
+       loan to complete
+     - ``unit_ecs``
    * - 64-byte packets for one port above 100 GbE line rate
      - ``egr_short_rate``
    * - bank sleep while the cells of most OMs wait for credits
