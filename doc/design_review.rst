@@ -13,6 +13,14 @@ second review of the plan added the findings S1 to S6. Findings whose unit is
 not built yet say so, and their rule is already written into the
 specification (``doc/interface.rst``, sections 12 to 14).
 
+A review of later changes to the specification, made from the requirements
+and ``doc/interface.rst`` without the RTL, added the findings C1 to C7. It
+covered the settling of a source, the loan owner and the free cell margin
+(section 14.6), the host egress master (section 7.3), the egress cell held
+ready per RX link (section 7.1), the growth and write cap of the bank set
+(section 15.6) and the arbiter flag (section 12.3). These findings are not
+fixed yet and are listed in ``doc/known_issues.rst`` section 3.
+
 2 Findings
 ==========
 
@@ -187,3 +195,81 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        twice per slot.
      - ``unit_ecs`` (pacing in bytes, two grants per slot);
        ``crd_short_pkts`` (300-byte packets at line rate on every port)
+   * - C1
+     - On the 4,096-cell build every port holds open packets in its share and
+       the pool, the pool is full to within 7 cells, and the owner flow of
+       each port has one ordinary cell of a 40-cell packet. The eight ports
+       lend in step. The free cell condition of 24 fails once the loans pass
+       296 cells, with 38 lent per port, so every owner still lacks one cell,
+       nothing drains and no grant is made again. With the former margin of
+       16 the loans reach 39 per port and the packets complete.
+     - hang
+     - none yet
+     - none yet, listed in ``doc/known_issues.rst``
+   * - C2
+     - On the 512-cell build (A(c) of 0) the loan owner f of port p has an
+       open packet, and its next 64 cells are lost in the fabric without a
+       link-down. Its source sends one cell of another flow and then nothing
+       for f, so the 64 cells are skipped and the source settles. G_f mod 64
+       equals the expected value, so f stays open and is kept as owner with
+       no room in its request. The next time no ordinary grant of p fits, p
+       lends nothing and its open packets wait until the source sends f again
+       or restarts.
+     - hang
+     - none yet
+     - none yet, listed in ``doc/known_issues.rst``
+   * - C3
+     - The owner of port p has 39 lent cells of a 40-cell packet stored and
+       its eop is lost. Its source sends one cell of another flow and
+       settles. The settle ends the owner, but the 39 cells stay in the open
+       packet at reassembly and in L_p, so the next owner can borrow one
+       cell. While no ordinary grant of p fits, p grants at most that cell
+       until the reassembly timeout drops the packet, about
+       ``REASM_TIMEOUT`` slots later. Section 14.6 states that every lent
+       cell belongs to a complete packet or to the owner.
+     - performance
+     - none yet
+     - none yet, listed in ``doc/known_issues.rst``
+   * - C4
+     - Source x has lost cells in K(x, p). Its last accepted cell is
+       released in cycle c and a restart of x is pulsed in cycle c. In cycle
+       c + 1 the settle condition holds on the counts up to cycle c, and the
+       restart clears the state of x. Both rules take K(x, p) from U_p, and
+       section 14.6 does not say that only one of them acts. Taken twice,
+       U_p falls below the port's stored cells and the pool is overbooked.
+     - spec ambiguity
+     - none yet
+     - none yet, listed in ``doc/known_issues.rst``
+   * - C5
+     - With bank sleep on and ``BANK_WAKE`` 7, cells for OMs that grant
+       nothing fill banks 0 to 6 to 1,024 cells and leave room in bank 7. At
+       rest D is 0, so the set shrinks to bank 0. A 64-byte packet then
+       arrives in phase 0 of a slot. Each slot start finds one more full
+       bank (A - O + 1 is A + 1), so bank 7 joins the set at the seventh slot
+       start and the cell is written 28 cycles after its beat, against
+       ``BANK_WAKE`` + 16 = 23 cycles in section 15.6.
+     - performance
+     - none yet
+     - none yet, listed in ``doc/known_issues.rst``
+   * - C6
+     - With bank sleep on, ``BANK_WAKE`` 48 and a set of bank 0 alone, six
+       channels start 16-cell packets to six OMs with credits provisioned.
+       D = 6 takes the set to three banks. One of three is awake, more than
+       a quarter, so no write cap applies and bank 0 takes the first eight
+       cells of each packet. Once the packets join, the six groups ask bank 0
+       for six reads per slot for eight slots, 48 against 4k + 4 = 36, and
+       picked cells miss slot p + 4. Section 15.6 excepts only cells waiting
+       for credits in a set of one or two banks.
+     - performance
+     - none yet
+     - none yet, listed in ``doc/known_issues.rst``
+   * - C7
+     - A host master picks its next packet in the cycle after it reads the
+       last cell of the previous one. In that cycle the eop of a class 0
+       packet joins while a class 3 packet waits complete. Section 7.3 orders
+       only packets that complete later than the pick, and section 11 gives
+       no outcome, so the reference model and the design may send either
+       first.
+     - spec ambiguity
+     - none yet
+     - none yet, listed in ``doc/known_issues.rst``

@@ -551,6 +551,67 @@ design. None of them fails a test on main.
        well inside the 64-slot keep-alive, which shortens sleep at low load.
        Seen in a traced run of ``chassis_pwr_sleep_rxdown``. The uniform 0.1
        run still meets the link-sleep target.
+   * - egress credit scheduler, free cell margin
+     - The free cell condition of 24 cells (interface section 14.6) is not
+       taken out of the pool, so the loans of all eight ports cannot reach 40
+       cells while the pool is full (review finding C1). With the pool full
+       to within 7 cells on the 4,096-cell build, every port holding open
+       packets and each owner one ordinary cell of a 40-cell packet, ports
+       that lend in step stop at 38 lent cells each when the loans pass 296,
+       and no owner completes. Nothing then drains and no grant is made
+       again. A pool of N - 8 (M + 40) - 24 cells would keep every loan
+       within the condition, with the same change to the commit check and
+       to the provisioning rule of section 14.11. If the cells held ready
+       by the RX links are not counted as free, a further 8 are needed.
+   * - egress credit scheduler, settling
+     - A source settles with the expected value of each flow set to G_f
+       mod 64, and only a flow whose expected value changes is closed
+       (interface section 14.6). When the owner's tail loses a multiple of
+       64 cells, the value does not change, so the owner stays open and is
+       kept with no room in its request, and the port lends nothing until
+       its source sends the flow again or restarts (review finding C2). A
+       possible fix is to close at the settle every flow of the source whose
+       grants not yet used are above 0.
+   * - egress credit scheduler, reassembly
+     - A settle ends the owner whose eop was lost, but the lent cells of its
+       open packet stay stored at reassembly and in L_p until the
+       reassembly timeout, about ``REASM_TIMEOUT`` slots later. A port whose
+       ordinary grants do not fit can lend the next owner only the rest of
+       the 40 cells meanwhile (review finding C3). Having reassembly drop the
+       open packet of every flow that the settle closes, counted in
+       ``EBM_DROP_GAP``, would free those cells at once, because their
+       missing cells are known to be lost.
+   * - egress credit scheduler, specification
+     - A settle of source x in cycle c + 1, on the counts up to cycle c, and
+       the clearing of a restart of x pulsed in cycle c both take K(x, p)
+       from U_p (interface sections 14.6 and 14.10). The specification does
+       not say that only one of them acts in that cycle, and taken twice
+       they leave U_p below the port's stored cells (review finding C4). A
+       restart clear should suppress a settle of the same cycle.
+   * - ingress buffer manager, bank sleep
+     - The growth rule of interface section 15.6 adds one bank per slot
+       start while each bank added is nearly full, and the shrink rule lets
+       the set shrink at rest onto banks that are full. With banks 0 to 6
+       full of cells for OMs that grant nothing, the set shrunk to bank 0 and
+       ``BANK_WAKE`` 7, a one-beat packet taken in phase 0 of a slot is
+       written 28 cycles after its beat, against ``BANK_WAKE`` + 16 = 23
+       (review finding C5). Shrinking only while O' is at least 1, or
+       growing at once past every full bank, would keep the bound.
+   * - ingress buffer manager, bank sleep
+     - The write cap acts only while at most a quarter of the set is AWAKE
+       (interface section 15.6). A set of one bank that demand takes to
+       three has one of three banks awake, so the cap does not apply and
+       bank 0 takes every write for ``BANK_WAKE`` cycles. With ``BANK_WAKE``
+       48, six channels sending 16-cell packets to six OMs with credits put
+       the first eight cells of each packet in bank 0, and the six groups
+       then ask it for 48 reads in eight slots, against 36, so picked cells
+       miss slot p + 4 (review finding C6). Applying the cap while any bank
+       of the set is WAKING would close the case.
+   * - host egress, specification
+     - Interface section 7.3 orders a packet picked ahead before a packet of
+       a lower class number that completes later, but gives no outcome when
+       the eop of such a packet joins in the cycle of the pick, and section
+       11 does not list the case (review finding C7).
 
 
 4 Failing tests
