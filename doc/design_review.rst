@@ -271,5 +271,6 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        no outcome, so the reference model and the design may send either
        first.
      - spec ambiguity
-     - none yet
+     - Section 7.3 and the table of section 11 state the design's outcome:
+       a pick sees only packets whose eop joined before its cycle.
      - none yet, listed in ``doc/known_issues.rst``

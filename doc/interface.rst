@@ -633,7 +633,9 @@ time, at most one in every second cycle, and holds up to three cells ahead
 of the beats it sends. It frees each cell as it reads it. It picks the next
 packet in the cycle after the read of the last cell of the previous one, or
 once a packet completes if none waits, so a packet picked ahead leaves before
-a packet of a lower class number that completes later. While packets of one cell and at most 128 bytes wait complete and
+a packet of a lower class number that completes later. A pick chooses among
+the packets whose eop cell joined before its cycle, so a packet whose eop
+joins in the cycle of a pick waits for the next pick. While packets of one cell and at most 128 bytes wait complete and
 ``tready`` is high, a master therefore starts a packet in every second
 cycle, which is 192 million packets per second. A cell read waits while a
 cell write or the read of another master or of a drop walker takes its
@@ -893,6 +895,10 @@ below.
      - the skip wins and the cell is counted late
    * - a counter increment and an APB read
      - section 9.3
+   * - a host master's pick and the join of an eop cell for its port in one
+       cycle
+     - the pick sees only packets whose eop joined before the cycle (section
+       7.3)
 
 12 Discharge slots and the central arbiter
 ==========================================

@@ -607,11 +607,10 @@ design. None of them fails a test on main.
        then ask it for 48 reads in eight slots, against 36, so picked cells
        miss slot p + 4 (review finding C6). Applying the cap while any bank
        of the set is WAKING would close the case.
-   * - host egress, specification
-     - Interface section 7.3 orders a packet picked ahead before a packet of
-       a lower class number that completes later, but gives no outcome when
-       the eop of such a packet joins in the cycle of the pick, and section
-       11 does not list the case (review finding C7).
+   * - host egress, pick and join in one cycle
+     - Interface sections 7.3 and 11 give the outcome when the eop of a
+       packet joins in the cycle of a host master's pick (review finding
+       C7), but no test makes the case on purpose.
 
 
 4 Failing tests
