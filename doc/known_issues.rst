@@ -593,17 +593,36 @@ down link, and its outage loses 269 cells of the pair against the more than
        test in time, so the monitor is unchanged.
    * - ``crd_stall_small``
      - The small build run of ``crd_stall`` (new). While port 2 of core 5
-       is stalled, the other ports of core 5 deliver 81.4% to 85.7% of the
+       is stalled, the other ports of core 5 deliver 82.8% to 86.5% of the
        bytes sent to them, below the 95% that the test asks. The stalled
-       port holds the pool of 64 cells, so those ports live on their share
-       of 16 cells and on loans, and a loan owner whose lent grants are on
-       their way is kept even while it cannot take a loan (interface
-       section 14.6), so the port lends nothing for up to a round trip
-       after each owner's packet. 79 cells reach the stalled port against a
-       cap of 128, no counter of core 5 shows an overflow or a drop, and
-       the stalled port delivers every byte after the stall. The check that
-       every ready port with cells waiting receives a cell in every 100-slot
-       window fails in 6 of 6,238 windows, all on other cores (core 1 ports
+       port holds 66 ordinary and 13 lent cells. Its excess of 50 cells over
+       the share leaves 14 cells of the pool of 64, below the margin of 16
+       that a grant from the pool needs, so the other ports live on their
+       share of 16 cells and on loans. A trace of the grant decisions of
+       core 5 over 9,000 slots of the stall shows each of those ports with
+       its ordinary part at the share in 98% of the slots and 11 flows with
+       open packets on average. Every decrease comes off the lent part
+       first, and that part is above 0 in 87% of the slots. The ports make
+       ordinary grants in 1.5% of the slots and lent grants in 8.2%. The
+       owner rule of interface section 14.6 lets one packet at a time
+       borrow. In 81% of the slots a port grants
+       nothing because its owner's packet is open with every requested cell
+       granted and its lent cells still on their way, and in a further 9%
+       because the owner's packet has closed with lent grants still unused.
+       In over 99% of those slots other open flows have room in their
+       requests. An owner keeps the loan for 62 slots on average, about one
+       round trip. Lending to a second open flow in that time would place
+       lent cells in two open packets. With packets of up to 40 cells and a
+       held-back packet of 40 cells neither may then complete while the
+       share holds open packets, which is the deadlock of
+       ``crd_lend_stall``. The owner could be released safely only when its
+       cells on their way are known to complete its packets, and a request
+       count does not show where a packet ends, so the rule is kept. 81
+       cells reach the stalled port against a cap of 128, no counter of
+       core 5 shows an overflow or a drop, and the stalled port delivers
+       every byte after the stall. The check that every ready port with
+       cells waiting receives a cell in every 100-slot window fails in 6 of
+       6,239 windows, all on other cores (core 1 ports
        1, 3, 4 and 6, core 6 ports 1 and 7), under uniform 0.3 traffic
        with every other host port always ready. The measurement runs of
        uniform traffic on the small build starved no port (section 2).
