@@ -648,6 +648,32 @@ down link, and its outage loses 269 cells of the pair against the more than
        flow, only 35 cells reach the stalled port against its cap of 96. The
        later release shows a flow_seq gap of 0 (mod 64), so by the same rule
        of section 14.6 the lost cells are never taken off U_p.
+   * - ``crd_lost_tail_allow``
+     - 64 one-cell packets of flow (2, 1, 2) to OM 5 are lost in the fabric
+       with ``CRD_ALLOW`` at its reset value of 4 and a port cap of 192, 64
+       above the 128 cells that the allowances of port 1 hold. ``RSQ_LOST``
+       reads 64 and a later 1,000-byte packet of core 6 is delivered. With
+       port 1 then stalled, 20 cells reach it where 80 to 83 are expected
+       (the cap less the 112 allowance cells of the other cores' flows, and
+       the three cells that the master reads ahead), so the 64 skipped cells
+       still take the port's room. Interface section 14.6 takes a lost tail
+       back only when its source settles, with F_x at 0, and an allowance
+       above 0 keeps F_x above 0 for as long as any flow of the source is
+       idle, so under the reset allowance the room is never returned. The
+       512-cell build, with an allowance of 0, passes.
+   * - ``crd_lost_owner``
+     - Under the reset allowance of 4, port 1 of OM 5 is stalled, flows
+       (2, 1, 2) and (6, 1, 1) each have a 40-cell packet open, and a cap
+       just above the allowances leaves the port only loans. Flow (2, 1, 2)
+       takes 36 lent grants and its last 39 cells are lost. ``RSQ_LOST``
+       reads 39, but 1,500 slots after the skip flow (6, 1, 1) has no lent
+       grant and 6 of its 40 cells, so its packet cannot complete until the
+       host drains other packets. Source 2 never settles while its idle
+       flows hold their allowances (interface section 14.6), so the owner's
+       due is never cleared and the lost owner keeps the loan. A port whose
+       charge is all open packets then never completes one. The 512-cell
+       build, with an allowance of 0, passes (17 lent grants, packet
+       complete 200 slots after the skip).
    * - ``chassis_pwr_banks_nogrant``
      - With bank sleep on, ``BANK_WAKE`` 7 and every ``SHARED_THRESH`` at
        7872, core 2 offers packets at the full beat rate for seven cores that

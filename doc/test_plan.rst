@@ -179,10 +179,14 @@ The cover points below must each be hit by at least one test of the list.
      - ``crd_nobuf_stall``
    * - a lost tail of one flow, and exactly 64 lost cells of one flow
      - ``crd_lost_tail``, ``crd_lost_64``
+   * - a lost tail of one flow under the reset standing allowance
+     - ``crd_lost_tail_allow``, ``crd_lost_tail_allow_small``
    * - a loan owner at the cap whose lent cells are lost at the tail of its
        flow, then its source settles and another flow's open packet needs a
        loan to complete
-     - ``unit_ecs``
+     - ``unit_ecs``, ``crd_lost_owner``, ``crd_lost_owner_small``
+   * - a CRC burst over cells of several flows for one stalled port
+     - ``crd_lost_crc``, ``crd_lost_crc_small``
    * - 64-byte packets for one port above 100 GbE line rate
      - ``egr_short_rate``
    * - bank sleep while the cells of most OMs wait for credits
@@ -917,6 +921,38 @@ cells at each port, which is above the caps that these tests set.
        reach the stalled port, its cap and the three that its master may
        read ahead, because nothing else is stored or in flight for it; every
        packet of core 6 delivered
+   * - ``crd_lost_tail_allow``, ``crd_lost_tail_allow_small``
+     - as ``crd_lost_tail`` with ``CRD_ALLOW`` at its reset value and
+       ``EGR_PORT_CAP`` 64 above the 8 sum(A(c)) cells that the allowances of
+       the port's 32 flows hold (192, or 64 on the 512-cell buffer); then
+       port 1 holds ``tready`` low while core 6 offers twice the cap in
+       one-cell packets of every class, and is ready again after 600 slots
+     - ``RSQ_LOST`` 64 and the packet of core 6 delivered; the cap less the
+       7 sum(A(c)) cells that the allowances of the other cores hold in
+       flight reaches the stalled port, and up to three cells more (80 to
+       83, or 64 to 67), because the skipped cells no longer count against
+       the port
+   * - ``crd_lost_owner``, ``crd_lost_owner_small``
+     - reset allowance, port 1 of OM 5 stalled with ``EGR_RATE`` 520; 40-cell
+       packets of flows (2, 1, 2) and (6, 1, 1) until a cell of each has
+       arrived, then ``EGR_PORT_CAP`` 8 sum(A(c)) + 1 at OM 5, so port 1
+       grants only loans and flow (2, 1, 2), the lower index, owns them;
+       every later cell of that flow is dropped whole, and core 2 then sends
+       a cell for port 4
+     - the owner lent at least one grant and the other flow none while its
+       cells are lost; ``RSQ_LOST`` of source 2 equals the cells dropped;
+       the packet of core 6 has every cell at OM 5 within 1,500 slots,
+       while port 1 is still stalled, on loans after source 2 settles
+   * - ``crd_lost_crc``, ``crd_lost_crc_small``
+     - reset configuration; port 6 of OM 3 holds ``tready`` low for 600
+       slots while each other core offers, with probability 0.03 in each
+       slot, a packet of 1 to 2,400 bytes and random class for it; in slot
+       80 of the stall the next three DATA cells on each of RX links 1 to 7
+       of OM 3 fail their CRC; offers go on for 300 slots after the release,
+       and after the drain the other cores offer 16 more packets for the port
+     - every corruption made and no link down; every packet delivered once
+       or counted lost (section 2); ``ECS_GRANTS`` of the port rises and all
+       16 later packets are delivered
    * - ``egr_short_rate``
      - the seven other cores offer 64-byte packets for port 5 of OM 4,
        1.60 a slot in all, random source, channel and class, for 2,000
