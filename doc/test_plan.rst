@@ -187,6 +187,10 @@ The cover points below must each be hit by at least one test of the list.
      - ``egr_short_rate``
    * - bank sleep while the cells of most OMs wait for credits
      - ``chassis_pwr_banks_nogrant``
+   * - bank sleep with half of the OMs silent, with random bank settings,
+       and bursts of every channel into the set at its floor
+     - ``chassis_pwr_banks_mixed``, ``chassis_pwr_banks_random1`` to
+       ``chassis_pwr_banks_random3``, ``chassis_pwr_banks_idle_burst``
 
 4 Cases for units not built yet
 ===============================
@@ -518,6 +522,38 @@ the tests check every cell against that bound instead of the exact slot.
        turn, each followed by a drain and a return to the idle set
      - the static departure assertion of every TX link stays silent; one
        awake bank in every idle core before and after
+   * - ``chassis_pwr_banks_mixed``
+     - bank sleep on at the reset ``BANK_SLEEP``, every ``SHARED_THRESH``
+       7872, A(c) = 0 from the first slot start; OMs 1, 3, 5 and 7 grant
+       nothing (``EGR_PORT_CAP`` 0, host ports stalled) and OMs 0, 2, 4
+       and 6 grant; all eight channels of core 2 offer packets of 256 to
+       9,600 bytes for every OM at the full beat rate for 2,400 slots; then
+       the caps return to 1024 and every port is ready
+     - no channel of core 2 holds ``tready`` low under an offered beat for
+       more than ``BANK_WAKE`` + 16 cycles, and no low ``tready`` shows a
+       last cell unwritten past that bound (interface section 15.6); every
+       refusal with the buffer or the VOQ at its threshold by the replay
+       below, and no packet admitted above the shared threshold; every
+       admitted packet delivered
+   * - ``chassis_pwr_banks_random1`` to ``chassis_pwr_banks_random3``
+     - bank sleep on with ``BANK_WAKE``, ``BANK_FILL``, ``BANK_MIN`` and
+       ``BANK_HOLD`` drawn over their fields from seeds 1 to 3; bursty
+       traffic on every core at a load of 0.3 to 0.9 drawn from the same
+       seed, packets of 256 to 1,500 bytes sent at the full beat rate, for
+       1,500 slots
+     - the ``tready`` and last-cell checks of ``chassis_pwr_banks_mixed`` on
+       all 64 channels; the static departure assertion of every TX link
+       stays silent; admission as below; every admitted packet delivered;
+       late cells against the lateness bound printed, not checked
+   * - ``chassis_pwr_banks_idle_burst``
+     - three rounds at (``BANK_WAKE``, ``BANK_FILL``, ``BANK_MIN``,
+       ``BANK_HOLD``) of (16, 12, 1, 16), (63, 12, 2, 16) and
+       (41, 22, 0, 13); each idles 600 slots and until every set is at its
+       floor, then every channel of every core starts 24 packets of 256 to
+       1,756 bytes at once at the full beat rate
+     - every set at its floor before each burst; the ``tready`` and
+       last-cell checks on all 64 channels in every round; no packet
+       refused at admission; every packet delivered
    * - ``chassis_pwr_regs``
      - reset values and fields of every power register, the bank-cycle
        counter, a bank hold, bank sleep on and off around traffic
@@ -573,6 +609,29 @@ the tests check every cell against that bound instead of the exact slot.
      - links asleep in at least 50% of link-slots and at most 25% of
        bank-cycles enabled; every measurement run prints both figures, and
        only this one turns bank sleep on
+
+The bank tests ``chassis_pwr_banks_mixed``, ``chassis_pwr_banks_random1``
+to ``chassis_pwr_banks_random3`` and ``chassis_pwr_banks_idle_burst`` judge
+the host channels from the ports alone. A channel lowers ``tready`` only
+while it holds three cells and two beats that the buffer has not taken
+(interface section 4.1), and it keeps its order. When the beats accepted
+since the last beat of a packet fill fewer than three cells besides the two
+newest, a low ``tready`` therefore shows that the packet's last cell is
+still unwritten. Such a cycle counts as a failure once it is more than
+``BANK_WAKE`` + 18 cycles after that beat, two cycles more than the bound of
+section 15.6, because ``tready`` may rise a cycle after the write. The same
+tests check the longest run of ``tready`` low under an offered beat against
+``BANK_WAKE`` + 16 cycles.
+
+Admission is checked by a replay of every accepted beat after the drain,
+when each packet is known to be admitted or refused. At the first beat of a
+packet the cells of the admitted packets accepted so far, less the data
+cells that the core sent up to three slots before, bound the shared count of
+section 4.2 from above, and the admitted cells of the VOQ bound its count.
+A refusal with both bounds below their thresholds fails. From below, each
+channel may hold five cells, the counts may be nine cells old, and a cell is
+read at most six slots before it departs, and a packet admitted with that
+lower bound at its shared threshold fails as well.
 
 The restart tests run the per-peer procedure of interface section 15.4 and
 check the losses of section 15.5 at the end. A packet that is not delivered

@@ -1039,6 +1039,7 @@ module mqv_tb_test
   `include "dv/tb/mqv_tb_credit_tests.sv"
   `include "dv/tb/mqv_tb_restart_tests.sv"
   `include "dv/tb/mqv_tb_egress_tests.sv"
+  `include "dv/tb/mqv_tb_bank_tests.sv"
 
   // ==========================================================================
   // Measurement on the small egress buffer
@@ -1193,6 +1194,7 @@ module mqv_tb_test
     wait_cycles(10);
     release_at_safe_cycle('1);
     egr_early(test_name);
+    bank_early(test_name);
     wait_synced();
 
     // Each test task is called from one place only, because every call site
@@ -1248,6 +1250,8 @@ module mqv_tb_test
       "crd_lend_stall", "crd_nobuf_stall", "crd_lost_tail", "crd_lost_64", "pwr_banks_nogrant",
           "egr_short_rate":
       egr_select(test_name);
+      "pwr_banks_mixed", "pwr_banks_random", "pwr_banks_idle_burst":
+      bank_select(test_name);
       default:                       dis_select(test_name);
     endcase
     if (final_run) run_final_checks();

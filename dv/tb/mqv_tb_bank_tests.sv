@@ -1,0 +1,559 @@
+// ============================================================================
+// mqv_tb_bank_tests.sv : bank sleep growth and channel bound tests
+// ============================================================================
+
+// verilog_format: off
+localparam int          BankSharedMax    = 7872;
+localparam int          BankVoqReset     = 1024;
+localparam int          BankWakeReset    = 16;
+localparam int          BankBoundExtra   = 16;
+localparam int          BankReadySlack   = 2;
+localparam int          BankHeldShow     = 4;
+localparam int          BankRefuseShow   = 5;
+localparam int          BankMixedCore    = 2;
+localparam int          BankMixedSlots   = 2400;
+localparam int          BankMixedQueued  = 2;
+localparam int          BankMinBytes     = 256;
+localparam int          BankArriveSlots  = 1000;
+localparam int          BankRandomMax    = 1500;
+localparam int          BankIdleSlots    = 600;
+localparam int          BankIdleWait     = 2000;
+localparam int          BankBurstPkts    = 24;
+localparam int          BankBurstMax     = 1756;
+localparam int          BankHeldCells    = 3;
+localparam int          BankChanHeld     = 5;
+localparam int          BankAgeCells     = 9;
+localparam int          BankReadEarly    = 3;
+localparam int          BankReadLate     = 6;
+localparam logic [7:0]  BankMixedIdle    = 8'b1010_1010;
+// verilog_format: on
+
+// Reset SHARED_THRESH of classes 0 to 3
+localparam int BankSharedReset[NumCls] = '{7872, 7488, 6912, 6144};
+
+int     bank_bound;
+bit     bank_mon_on = 0;
+bit     bank_log_on = 0;
+int     bank_shared     [NumCls];
+int     bank_voq_thresh [NumCls];
+longint bank_held_cnt   [NumCores][NumChans];
+longint bank_held_worst [NumCores][NumChans];
+int     bank_held_slot  [NumCores][NumChans];
+
+// Beats of every host channel, for the admission replay
+longint      bank_log_cycle[$];
+int          bank_log_key  [$];
+int          bank_log_bytes[$];
+int unsigned bank_first_id;
+
+// Data cells sent by each core, sampled at every slot start of the log
+longint bank_dep      [NumCores][$];
+int     bank_dep_first;
+
+// ============================================================================
+// Host channel monitor
+// ============================================================================
+
+// A channel lowers tready only while it holds three cells and two beats that
+// the buffer has not taken. When the beats accepted since the last beat of a
+// packet fill fewer than three cells besides the two newest, a low tready
+// proves that the packet's last cell is still unwritten. The slack covers a
+// registered tready that rises a cycle after the write.
+for (genvar c = 0; c < NumCores; c++) begin : g_bank_mon
+  for (genvar ch = 0; ch < NumChans; ch++) begin : g_chan
+    mqv_axis_req_t req;
+    mqv_axis_rsp_t rsp;
+    longint        end_cycle;
+    bit            ended;
+    int            pkt_bytes;
+    int            post_cells;
+    int            newest_cells;
+    int            second_cells;
+
+    assign req = tb_mqv_chassis.in_req[c][ch];
+    assign rsp = tb_mqv_chassis.in_rsp[c][ch];
+
+    always @(posedge clk_i) begin
+      int prior;
+      int added;
+      if (!core_rst_no[c]) begin
+        ended        = 0;
+        pkt_bytes    = 0;
+        post_cells   = 0;
+        newest_cells = 0;
+        second_cells = 0;
+      end else if (req.tvalid && rsp.tready) begin
+        prior = pkt_bytes;
+        pkt_bytes += $countones(req.tkeep);
+        added        = cells_of(pkt_bytes) - cells_of(prior);
+        post_cells += added;
+        second_cells = newest_cells;
+        newest_cells = added;
+        if (bank_log_on) begin
+          bank_log_cycle.push_back(cycle_i);
+          bank_log_key.push_back(c * NumChans + ch + (prior == 0 ? 256 : 0) + (req.tlast ? 512 : 0));
+          bank_log_bytes.push_back(pkt_bytes);
+        end
+        if (req.tlast) begin
+          end_cycle    = cycle_i;
+          ended        = 1;
+          pkt_bytes    = 0;
+          post_cells   = 0;
+          newest_cells = 0;
+          second_cells = 0;
+        end
+      end else if (req.tvalid && !rsp.tready && bank_mon_on && ended &&
+                   post_cells - newest_cells - second_cells < BankHeldCells &&
+                   cycle_i - end_cycle > longint'(bank_bound + BankReadySlack)) begin
+        bank_held_cnt[c][ch]++;
+        if (cycle_i - end_cycle > bank_held_worst[c][ch]) begin
+          bank_held_worst[c][ch] = cycle_i - end_cycle;
+          bank_held_slot[c][ch]  = slot_i;
+        end
+      end
+    end
+  end
+end
+
+// ============================================================================
+// Helpers
+// ============================================================================
+
+function automatic logic [31:0] bank_sleep_word(int wake, int fill, int min, int hold);
+  return {8'(hold), 4'd0, 4'(min), 2'd0, 6'(fill), 2'd0, 6'(wake)};
+endfunction
+
+// Floor of the active set for a BANK_MIN value
+function automatic int bank_floor(int min);
+  if (min == 0) return 1;
+  if (min > 8) return 8;
+  return min;
+endfunction
+
+task automatic bank_configure(int wake, int fill, int min, int hold);
+  apb_write_all(RegPwrCtrl, PwrCtrlBanks);
+  apb_write_all(RegBankSleep, bank_sleep_word(wake, fill, min, hold));
+  for (int c = 0; c < NumCls; c++) begin
+    bank_shared[c]     = BankSharedReset[c];
+    bank_voq_thresh[c] = BankVoqReset;
+  end
+  bank_bound = wake + BankBoundExtra;
+  $display("  BANK_WAKE %0d, BANK_FILL %0d, BANK_MIN %0d, BANK_HOLD %0d, bound %0d cycles", wake,
+           fill, min, hold, bank_bound);
+endtask
+
+task automatic bank_watch_start();
+  for (int c = 0; c < NumCores; c++) begin
+    for (int ch = 0; ch < NumChans; ch++) begin
+      src_stall_run[c][ch]     = 0;
+      src_stall_longest[c][ch] = 0;
+      bank_held_cnt[c][ch]     = 0;
+      bank_held_worst[c][ch]   = 0;
+      bank_held_slot[c][ch]    = 0;
+    end
+  end
+  bank_mon_on = 1;
+endtask
+
+// Logging starts with every source idle, so the n-th packet that starts on a
+// channel is the n-th packet offered on it from bank_first_id
+task automatic bank_log_start();
+  bank_first_id  = next_id;
+  bank_dep_first = slot_i;
+  bank_log_on    = 1;
+  fork
+    while (bank_log_on) begin
+      for (int c = 0; c < NumCores; c++) begin
+        longint sent;
+        sent = 0;
+        for (int l = 0; l < NumLinks; l++) sent += tx_data_cnt[c][l];
+        bank_dep[c].push_back(sent);
+      end
+      next_slot();
+    end
+  join_none
+endtask
+
+// Longest tready low under an offered beat, and cycles that prove a last
+// cell held past the bound, against BANK_WAKE + 16 on every channel
+function automatic void bank_check_channels(string what, bit [NumCores-1:0] cores);
+  int     longest;
+  int     worst_core;
+  int     worst_chan;
+  longint held;
+  int     shown;
+  longest    = 0;
+  worst_core = 0;
+  worst_chan = 0;
+  held       = 0;
+  shown      = 0;
+  for (int c = 0; c < NumCores; c++) begin
+    if (!cores[c]) continue;
+    for (int ch = 0; ch < NumChans; ch++) begin
+      if (src_stall_longest[c][ch] > longest) begin
+        longest    = src_stall_longest[c][ch];
+        worst_core = c;
+        worst_chan = ch;
+      end
+      held += bank_held_cnt[c][ch];
+      if (bank_held_cnt[c][ch] != 0 && shown < BankHeldShow) begin
+        shown++;
+        $display("    core %0d channel %0d: a last cell unwritten %0d cycles after its beat, slot %0d",
+                 c, ch, bank_held_worst[c][ch], bank_held_slot[c][ch]);
+      end
+    end
+    $display("  %s: core %0d, longest tready low per channel %0d %0d %0d %0d %0d %0d %0d %0d", what,
+             c, src_stall_longest[c][0], src_stall_longest[c][1], src_stall_longest[c][2],
+             src_stall_longest[c][3], src_stall_longest[c][4], src_stall_longest[c][5],
+             src_stall_longest[c][6], src_stall_longest[c][7]);
+  end
+  $display("  %s: longest tready low %0d cycles (core %0d channel %0d, slot %0d), bound %0d", what,
+           longest, worst_core, worst_chan, src_stall_longest_slot[worst_core][worst_chan],
+           bank_bound);
+  check(longest <= bank_bound, $sformatf(
+        "%s: core %0d channel %0d: tready low for %0d cycles with a beat offered, bound BANK_WAKE + 16 = %0d",
+        what, worst_core, worst_chan, longest, bank_bound));
+  check_eq(held, 0, $sformatf(
+           "%s: cycles with a last cell unwritten more than BANK_WAKE + 16 + %0d cycles after its beat",
+           what, BankReadySlack));
+endfunction
+
+// Until every offered packet has had its last beat accepted
+task automatic bank_wait_arrived(int limit_slots);
+  for (int n = 0; n < limit_slots && n_arrived < n_offered; n++) next_slot();
+  check_eq(n_arrived, n_offered, "packets with their last beat accepted at the end of the offer");
+endtask
+
+function automatic longint bank_departed(int core, int slot);
+  int index;
+  if (bank_dep[core].size() == 0) return 0;
+  index = slot - bank_dep_first;
+  if (index < 0) return bank_dep[core][0];
+  if (index >= bank_dep[core].size()) return bank_dep[core][bank_dep[core].size()-1];
+  return bank_dep[core][index];
+endfunction
+
+// ============================================================================
+// Admission replay
+// ============================================================================
+
+// Replays the logged beats once every packet has left or been refused. At
+// the first beat of each packet the cells of the admitted packets accepted so
+// far, less the cells the core has sent, bound the counts of section 4.2
+// from above. Reads precede departures, so cells sent up to three slots
+// before the first beat were read more than four cycles before it. A refusal
+// with both bounds under their thresholds is an error. From below, the
+// channels may hold five cells each, the counts may be nine cells old and a
+// cell is read at most six slots before it departs, and a packet admitted
+// with that lower bound at its shared threshold is an error as well.
+function automatic void bank_admission_replay(output longint refused, output longint bad_refused,
+                                              output longint bad_admitted);
+  int unsigned ids       [NumCores][NumChans][$];
+  int          next_pkt  [NumCores][NumChans];
+  int          arr_index [int unsigned];
+  longint      done_cells[NumCores];
+  int          open_cells[NumCores][NumChans];
+  int unsigned open_id   [NumCores][NumChans];
+  bit          open_admit[NumCores][NumChans];
+  int          open_voq  [NumCores][NumChans];
+  longint      voq_cells [NumCores][NumVoqs];
+  int          decide_key[$];
+  int          decide_own[$];
+  int          i;
+  int          j;
+  int          shown;
+
+  refused      = 0;
+  bad_refused  = 0;
+  bad_admitted = 0;
+  shown        = 0;
+  foreach (arrival_list[k]) begin
+    if (arrival_list[k].id < bank_first_id) continue;
+    ids[arrival_list[k].pkt.src][arrival_list[k].pkt.chan].push_back(arrival_list[k].id);
+    arr_index[arrival_list[k].id] = k;
+  end
+  for (int c = 0; c < NumCores; c++) begin
+    done_cells[c] = 0;
+    for (int ch = 0; ch < NumChans; ch++) begin
+      next_pkt[c][ch]   = 0;
+      open_cells[c][ch] = 0;
+      open_admit[c][ch] = 0;
+    end
+    for (int v = 0; v < NumVoqs; v++) voq_cells[c][v] = 0;
+  end
+
+  i = 0;
+  while (i < bank_log_cycle.size()) begin
+    j = i;
+    while (j < bank_log_cycle.size() && bank_log_cycle[j] == bank_log_cycle[i]) j++;
+
+    // Beats of the cycle
+    decide_key.delete();
+    decide_own.delete();
+    for (int k = i; k < j; k++) begin
+      int c;
+      int ch;
+      int now;
+      c  = (bank_log_key[k] & 255) / NumChans;
+      ch = (bank_log_key[k] & 255) % NumChans;
+      if (bank_log_key[k] & 256) begin
+        if (next_pkt[c][ch] >= ids[c][ch].size()) begin
+          fail($sformatf("admission replay: core %0d channel %0d started more packets than arrived",
+                         c, ch));
+          return;
+        end
+        open_id[c][ch]    = ids[c][ch][next_pkt[c][ch]++];
+        open_admit[c][ch] = admitted.exists(open_id[c][ch]);
+        open_voq[c][ch]   = voq_flat(arrival_list[arr_index[open_id[c][ch]]].pkt.om,
+                                     arrival_list[arr_index[open_id[c][ch]]].pkt.port,
+                                     arrival_list[arr_index[open_id[c][ch]]].pkt.cls);
+        open_cells[c][ch] = 0;
+        decide_key.push_back(c * NumChans + ch);
+      end
+      now = open_admit[c][ch] ? cells_of(bank_log_bytes[k]) : 0;
+      voq_cells[c][open_voq[c][ch]] += now - open_cells[c][ch];
+      open_cells[c][ch] = now;
+      if (bank_log_key[k] & 256) decide_own.push_back(now);
+      if (bank_log_key[k] & 512) begin
+        done_cells[c] += open_cells[c][ch];
+        open_cells[c][ch] = 0;
+      end
+    end
+
+    // Decisions of the cycle, each packet's own cells left out
+    foreach (decide_key[n]) begin
+      int          c;
+      int          ch;
+      int          slot;
+      int          cls;
+      int          own;
+      int unsigned id;
+      longint      total;
+      longint      upper;
+      longint      lower;
+      longint      voq_upper;
+      c     = decide_key[n] / NumChans;
+      ch    = decide_key[n] % NumChans;
+      id    = open_id[c][ch];
+      cls   = arrival_list[arr_index[id]].pkt.cls;
+      slot  = int'(bank_log_cycle[i] / CyclesPerSlot);
+      own   = decide_own[n];
+      total = done_cells[c] - own;
+      for (int other = 0; other < NumChans; other++) total += open_cells[c][other];
+      voq_upper = voq_cells[c][open_voq[c][ch]] - own;
+      upper     = total - bank_departed(c, slot - BankReadEarly);
+      lower     = total - BankChanHeld * NumChans - BankAgeCells - bank_departed(c, slot + BankReadLate);
+      if (!open_admit[c][ch]) begin
+        refused++;
+        if (upper < bank_shared[cls] && voq_upper < bank_voq_thresh[cls]) begin
+          bad_refused++;
+          if (shown++ < BankRefuseShow)
+            $display("    packet %0d of core %0d channel %0d class %0d refused in slot %0d with at most %0d cells held (SHARED_THRESH %0d) and %0d in its VOQ (VOQ_THRESH %0d)",
+                     id, c, ch, cls, slot, upper, bank_shared[cls], voq_upper, bank_voq_thresh[cls]);
+        end
+      end else if (lower >= bank_shared[cls]) begin
+        bad_admitted++;
+        if (shown++ < BankRefuseShow)
+          $display("    packet %0d of core %0d channel %0d class %0d admitted in slot %0d with at least %0d cells held (SHARED_THRESH %0d)",
+                   id, c, ch, cls, slot, lower, bank_shared[cls]);
+      end
+    end
+    i = j;
+  end
+endfunction
+
+task automatic bank_check_admission(string what);
+  longint refused;
+  longint bad_refused;
+  longint bad_admitted;
+  bank_log_on = 0;
+  sb_final_accounting(0);
+  bank_admission_replay(refused, bad_refused, bad_admitted);
+  $display("  %s: %0d packets refused at admission, %0d of them below both thresholds, %0d admitted above the shared threshold",
+           what, refused, bad_refused, bad_admitted);
+  check_eq(bad_refused, 0, $sformatf("%s: packets refused below both admission thresholds", what));
+  check_eq(bad_admitted, 0, $sformatf("%s: packets admitted above the shared threshold", what));
+endtask
+
+// Waits until every core's active set is at its floor
+task automatic bank_wait_floor(int floor, int limit_slots, string when);
+  logic [31:0] status;
+  int          at_floor;
+  int          waited;
+  at_floor = 0;
+  waited   = 0;
+  while (at_floor < cores_n && waited < limit_slots) begin
+    at_floor = 0;
+    for (int c = 0; c < cores_n; c++) begin
+      apb_read(c, RegPwrStatus, status);
+      if (status[30:28] + 1 == floor) at_floor++;
+    end
+    wait_slots(8);
+    waited += 8;
+  end
+  for (int c = 0; c < cores_n; c++) begin
+    apb_read(c, RegPwrStatus, status);
+    check_eq(status[30:28] + 1, floor, $sformatf("core %0d %s: active set size", c, when));
+  end
+endtask
+
+// ============================================================================
+// Half of the OMs without grants
+// ============================================================================
+
+// Bank sleep on at its reset settings and every SHARED_THRESH at 7872. OMs
+// 1, 3, 5 and 7 grant nothing (port cap 0, no standing allowance, host ports
+// stalled) and OMs 0, 2, 4 and 6 grant. All eight channels of core 2 offer
+// packets of 256 to 9,600 bytes for every OM at the full beat rate. The
+// cells for the silent half fill the buffer until admission refuses, while
+// the granting half is read at the static rate.
+task automatic test_pwr_banks_mixed();
+  set_sinks(100, 100);
+  crd_set_allow(0);
+  bank_configure(BankWakeReset, 12, 1, 16);
+  for (int c = 0; c < NumCls; c++) begin
+    apb_write_all(RegSharedThresh + 12'(4 * c), 32'(BankSharedMax));
+    bank_shared[c] = BankSharedMax;
+  end
+  for (int x = 0; x < cores_n; x++) if (BankMixedIdle[x]) apb_write(x, RegEgrPortCap, 32'd0);
+  commit_all();
+  for (int x = 0; x < cores_n; x++)
+    if (BankMixedIdle[x]) for (int p = 0; p < ports_n; p++) sink_ready_pct[x][p] = 0;
+  wait_slots(8 * (16 + 2));
+  first_slot  = slot_i;
+  src_gap_pct = 0;
+  bank_watch_start();
+  bank_log_start();
+
+  for (int n = 0; n < BankMixedSlots; n++) begin
+    next_slot();
+    for (int ch = 0; ch < ports_n; ch++)
+      while (src_q[BankMixedCore][ch].size() < BankMixedQueued)
+        void'(sb_offer(BankMixedCore, ch, $urandom_range(NumCores - 1, 0),
+                       $urandom_range(NumChans - 1, 0), $urandom_range(NumCls - 1, 0),
+                       $urandom_range(MaxPktBytes, BankMinBytes)));
+  end
+  bank_wait_arrived(BankArriveSlots);
+  bank_mon_on = 0;
+  bank_check_channels("offer", NumCores'(1) << BankMixedCore);
+
+  // Grants return
+  for (int x = 0; x < cores_n; x++) if (BankMixedIdle[x]) apb_write(x, RegEgrPortCap, 32'd1024);
+  commit_all();
+  set_sinks(100, 100);
+  drain(40_000, 3_000);
+  bank_check_admission("mixed");
+  finish_checks(0, 7'h60, 7'h00, 0);
+endtask
+
+// ============================================================================
+// Random bank settings under bursty traffic
+// ============================================================================
+
+// BANK_WAKE, BANK_FILL, BANK_MIN and BANK_HOLD drawn over their whole fields
+// from the run's seed, and bursty traffic at a load of 0.3 to 0.9 on every
+// core. Sources send at the full beat rate within a packet. A cell that misses
+// slot p + 4 stops the run through the TX links' own assertion.
+task automatic test_pwr_banks_random();
+  int     wake;
+  int     fill;
+  int     min;
+  int     hold;
+  real    load;
+  longint late;
+  longint over;
+  int     worst;
+  wake = $urandom_range(63, 0);
+  fill = $urandom_range(63, 0);
+  min  = $urandom_range(15, 0);
+  hold = $urandom_range(255, 0);
+  load = 0.3 + 0.6 * real'($urandom_range(1000, 0)) / 1000.0;
+  set_sinks(100, 100);
+  bank_configure(wake, fill, min, hold);
+  commit_all();
+  wait_slots(8 * (16 + 2));
+  $display("  bursty load %0.3f, packets of %0d to %0d bytes", load, BankMinBytes, BankRandomMax);
+
+  first_slot  = slot_i;
+  src_gap_pct = 0;
+  bank_watch_start();
+  bank_log_start();
+  traffic_setup(PatBursty, load, BankMinBytes, BankRandomMax);
+  traffic_run(run_slots);
+  bank_wait_arrived(BankArriveSlots);
+  bank_mon_on = 0;
+  bank_check_channels("random", '1);
+
+  drain(20_000, 3_000);
+  sb_late_cells(quantum, first_slot, slot_i, pwr_late_bound(wake), late, over, worst);
+  $display("  random: %0d cells late, %0d beyond the bound of %0d slots, at most %0d slots", late,
+           over, pwr_late_bound(wake), worst);
+  bank_check_admission("random");
+  finish_checks(0, 7'h60, 7'h00, 0);
+endtask
+
+// ============================================================================
+// Bursts into the idle set
+// ============================================================================
+
+// Each round idles the chassis until every active set is at its floor, then
+// every channel of every core starts 24 packets of 256 to 1,756 bytes at
+// once, at the full beat rate. No packet may be refused, and every one must
+// be delivered.
+task automatic test_pwr_banks_idle_burst();
+  localparam int Rounds = 3;
+  localparam int RoundWake[Rounds] = '{16, 63, 41};
+  localparam int RoundFill[Rounds] = '{12, 12, 22};
+  localparam int RoundMin [Rounds] = '{1, 2, 0};
+  localparam int RoundHold[Rounds] = '{16, 16, 13};
+  longint refused;
+  set_sinks(100, 100);
+  src_gap_pct = 0;
+  first_slot  = slot_i;
+  for (int round = 0; round < Rounds; round++) begin
+    bank_configure(RoundWake[round], RoundFill[round], RoundMin[round], RoundHold[round]);
+    commit_all();
+    wait_slots(BankIdleSlots);
+    bank_wait_floor(bank_floor(RoundMin[round]), BankIdleWait, "after the idle time");
+
+    bank_watch_start();
+    if (round == 0) bank_log_start();
+    next_slot();
+    for (int c = 0; c < cores_n; c++)
+      for (int ch = 0; ch < ports_n; ch++)
+        for (int k = 0; k < BankBurstPkts; k++)
+          void'(sb_offer(c, ch, $urandom_range(NumCores - 1, 0), $urandom_range(ports_n - 1, 0),
+                         $urandom_range(NumCls - 1, 0), $urandom_range(BankBurstMax, BankMinBytes)));
+    bank_wait_arrived(BankArriveSlots);
+    bank_mon_on = 0;
+    bank_check_channels($sformatf("round %0d", round), '1);
+    drain(20_000, 3_000);
+  end
+
+  bank_check_admission("bursts");
+  refused = 0;
+  for (int c = 0; c < cores_n; c++) for (int ch = 0; ch < ports_n; ch++) refused += acc_no_tx[c][ch];
+  check_eq(refused, 0, "bursts: packets refused at admission");
+  finish_checks(0, 7'h40, 7'h00, 0);
+endtask
+
+// ============================================================================
+// Selection
+// ============================================================================
+
+// Without a standing allowance from the first slot start, an OM would grant
+// every idle flow its allowance before its port cap of 0 applies
+task automatic bank_early(string name);
+  if (name != "pwr_banks_mixed") return;
+  crd_set_allow(0);
+  apb_write_all(RegCommit, 32'h0);
+endtask
+
+task automatic bank_select(string name);
+  case (name)
+    "pwr_banks_mixed":      test_pwr_banks_mixed();
+    "pwr_banks_random":     test_pwr_banks_random();
+    "pwr_banks_idle_burst": test_pwr_banks_idle_burst();
+    default:                fail($sformatf("no test named %s", name));
+  endcase
+endtask
