@@ -536,8 +536,9 @@ the tests check every cell against that bound instead of the exact slot.
        below, and no packet admitted above the shared threshold; every
        admitted packet delivered
    * - ``chassis_pwr_banks_random1`` to ``chassis_pwr_banks_random3``
-     - bank sleep on with ``BANK_WAKE``, ``BANK_FILL``, ``BANK_MIN`` and
-       ``BANK_HOLD`` drawn over their fields from seeds 1 to 3; bursty
+     - bank sleep on with ``BANK_WAKE``, ``BANK_FILL`` and ``BANK_HOLD``
+       drawn over their fields and ``BANK_MIN`` from 0 to 8 (9 to 15 act as
+       8), from seeds 1 to 3; bursty
        traffic on every core at a load of 0.3 to 0.9 drawn from the same
        seed, packets of 256 to 1,500 bytes sent at the full beat rate, for
        1,500 slots

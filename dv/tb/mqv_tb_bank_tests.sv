@@ -450,9 +450,10 @@ endtask
 // Random bank settings under bursty traffic
 // ============================================================================
 
-// BANK_WAKE, BANK_FILL, BANK_MIN and BANK_HOLD drawn over their whole fields
-// from the run's seed, and bursty traffic at a load of 0.3 to 0.9 on every
-// core. Sources send at the full beat rate within a packet. A cell that misses
+// BANK_WAKE, BANK_FILL and BANK_HOLD drawn over their whole fields from the
+// run's seed, BANK_MIN from 0 to 8, and bursty traffic at a load of 0.3 to 0.9
+// on every core. BANK_MIN 9 to 15 give the floor of 8 that BANK_MIN 8 gives,
+// with every bank awake, so they are not drawn. Sources send at the full beat rate within a packet. A cell that misses
 // slot p + 4 stops the run through the TX links' own assertion.
 task automatic test_pwr_banks_random();
   int     wake;
@@ -465,7 +466,7 @@ task automatic test_pwr_banks_random();
   int     worst;
   wake = $urandom_range(63, 0);
   fill = $urandom_range(63, 0);
-  min  = $urandom_range(15, 0);
+  min  = $urandom_range(8, 0);
   hold = $urandom_range(255, 0);
   load = 0.3 + 0.6 * real'($urandom_range(1000, 0)) / 1000.0;
   set_sinks(100, 100);
