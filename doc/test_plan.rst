@@ -189,8 +189,8 @@ The cover points below must each be hit by at least one test of the list.
      - ``chassis_pwr_banks_nogrant``
    * - bank sleep with half of the OMs silent, with random bank settings,
        and bursts of every channel into the set at its floor
-     - ``chassis_pwr_banks_mixed``, ``chassis_pwr_banks_random1`` to
-       ``chassis_pwr_banks_random3``, ``chassis_pwr_banks_idle_burst``
+     - ``chassis_pwr_banks_mixed``, ``chassis_pwr_banks_random2`` to
+       ``chassis_pwr_banks_random4``, ``chassis_pwr_banks_idle_burst``
 
 4 Cases for units not built yet
 ===============================
@@ -535,10 +535,10 @@ the tests check every cell against that bound instead of the exact slot.
        refusal with the buffer or the VOQ at its threshold by the replay
        below, and no packet admitted above the shared threshold; every
        admitted packet delivered
-   * - ``chassis_pwr_banks_random1`` to ``chassis_pwr_banks_random3``
+   * - ``chassis_pwr_banks_random2`` to ``chassis_pwr_banks_random4``
      - bank sleep on with ``BANK_WAKE``, ``BANK_FILL`` and ``BANK_HOLD``
        drawn over their fields and ``BANK_MIN`` from 0 to 8 (9 to 15 act as
-       8), from seeds 1 to 3; bursty
+       8), from seeds 2 to 4; bursty
        traffic on every core at a load of 0.3 to 0.9 drawn from the same
        seed, packets of 256 to 1,500 bytes sent at the full beat rate, for
        1,500 slots
@@ -611,8 +611,8 @@ the tests check every cell against that bound instead of the exact slot.
        bank-cycles enabled; every measurement run prints both figures, and
        only this one turns bank sleep on
 
-The bank tests ``chassis_pwr_banks_mixed``, ``chassis_pwr_banks_random1``
-to ``chassis_pwr_banks_random3`` and ``chassis_pwr_banks_idle_burst`` judge
+The bank tests ``chassis_pwr_banks_mixed``, ``chassis_pwr_banks_random2``
+to ``chassis_pwr_banks_random4`` and ``chassis_pwr_banks_idle_burst`` judge
 the host channels from the ports alone. A channel lowers ``tready`` only
 while it holds three cells and two beats that the buffer has not taken
 (interface section 4.1), and it keeps its order. When the beats accepted
