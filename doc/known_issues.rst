@@ -591,6 +591,20 @@ down link, and its outage loses 269 cells of the pair against the more than
        counts the voided grants as issued. A corrected monitor passed this
        test and 23 other chassis tests, but was not run on every chassis
        test in time, so the monitor is unchanged.
+   * - ``egr_short_all``
+     - The seven other cores offer 64-byte packets for each of the eight
+       ports of OM 4, 1.55 a slot per port (148.8 Mpps, 100 GbE line rate),
+       for 2,000 slots with every port ready. Each port must deliver 1.55
+       packets a slot over slots 800 to 2,000, and delivers 0.870 to 0.878
+       (83.5 to 84.3 Mpps). OM 4 receives 6.994 DATA cells a slot against
+       12.4 offered, and every packet is delivered after the offer. A cell
+       carries one packet segment, and in a static slot each core has one
+       link toward OM 4 (interface section 5.4), so OM 4 receives at most
+       seven cells a slot from the other cores. Load toward one OM fills no
+       cyclic diagonal, so no discharge slot adds links (section 12). All
+       eight ports at 100 GbE therefore need packets of at least about 130
+       bytes from seven sources, and the requirement of eight 100 GbE
+       channels is not met for shorter packets.
    * - ``crd_stall_small``
      - The small build run of ``crd_stall`` (new). While port 2 of core 5
        is stalled, the other ports of core 5 deliver 81.4% to 85.7% of the

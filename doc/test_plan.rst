@@ -185,6 +185,14 @@ The cover points below must each be hit by at least one test of the list.
      - ``unit_ecs``
    * - 64-byte packets for one port above 100 GbE line rate
      - ``egr_short_rate``
+   * - complete packets of several classes waiting at one host master
+       under random ``tready``
+     - ``egr_prio_mix``
+   * - ``tready`` falling and rising on last beats and on single-beat
+       packets
+     - ``egr_tready_edge``
+   * - 64-byte packets at 100 GbE line rate on all eight ports of one OM
+     - ``egr_short_all``
    * - bank sleep while the cells of most OMs wait for credits
      - ``chassis_pwr_banks_nogrant``
 
@@ -924,6 +932,45 @@ cells at each port, which is above the caps that these tests set.
      - the port delivers at least 1.55 packets a slot over slots 800 to
        2,000 of the offer, which is the 148.8 Mpps of 100 GbE (84 bytes a
        packet with preamble and gap) at a 10.417 ns slot
+   * - ``egr_prio_mix``
+     - the seven other cores offer 0.2 packets a slot for port 2 of OM 4
+       for 3,000 slots, random class, source and channel, 60% of 1 to 64
+       bytes, 25% of 65 to 1,500 and 15% of 1,501 to 9,600; the port's
+       ``tready`` is drawn each cycle at a rate redrawn every 100 slots from
+       30% to 100%
+     - every packet delivered whole, in flow order, and no packet started
+       while a packet of a lower class number was complete at the earliest
+       cycle of the choice (master reference below)
+   * - ``egr_tready_edge``
+     - as ``egr_prio_mix`` at 1.2 packets a slot for 1,500 slots, 50% of 1
+       to 64 bytes, 40% of 65 to 192 and 10% of 193 to 2,000; ``tready``
+       is set between edges from the beat on the bus, in modes of 64 cycles:
+       random, toggling every cycle, and raised under a refused last beat
+       and dropped under the beat after a last beat or before one
+     - ``tvalid`` held and every field stable until the handshake,
+       ``tkeep`` all ones before the last beat and exactly the packet's
+       remaining bytes on it, ``tlast`` on the packet's last beat, and at
+       least 50 cycles each in which ``tready`` falls or rises under a last
+       beat and under a single-beat packet
+   * - ``egr_short_all``
+     - the seven other cores offer 64-byte packets for each of the eight
+       ports of OM 4, 1.55 a slot per port, random source, channel and
+       class, for 2,000 slots; every port always ready
+     - every port delivers at least 1.55 packets a slot over slots 800 to
+       2,000, less eight packets for latency jitter at the window ends;
+       every packet delivered after the offer
+
+The master reference of ``egr_prio_mix`` and ``egr_tready_edge`` watches the
+RX links of OM 4 and takes a packet of the port as complete no earlier than
+the cycle in which every cell of its source up to its eop cell, in pair_seq
+order, has arrived, and surely 48 cycles later. A packet that starts must be
+the oldest complete packet of its flow. The master chooses it in the cycle
+after the read of the previous packet's last cell (interface section 7.3),
+which it makes at most three cells ahead of the beats it sends, so the
+choice comes no earlier than the handshake of the last beat of the cell five
+before that last cell, or the packet's own completion if that is later. A
+packet of a lower class number that was surely complete by then and leaves
+later is counted as an inversion.
 
 The trans-diagonal target is measured with the same provisioning by
 ``make measure MEASURE_RUNS="transdiag_free:0.3 transdiag_free:0.6

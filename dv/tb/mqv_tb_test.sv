@@ -1039,6 +1039,7 @@ module mqv_tb_test
   `include "dv/tb/mqv_tb_credit_tests.sv"
   `include "dv/tb/mqv_tb_restart_tests.sv"
   `include "dv/tb/mqv_tb_egress_tests.sv"
+  `include "dv/tb/mqv_tb_master_tests.sv"
 
   // ==========================================================================
   // Measurement on the small egress buffer
@@ -1248,6 +1249,7 @@ module mqv_tb_test
       "crd_lend_stall", "crd_nobuf_stall", "crd_lost_tail", "crd_lost_64", "pwr_banks_nogrant",
           "egr_short_rate":
       egr_select(test_name);
+      "egr_prio_mix", "egr_tready_edge", "egr_short_all": mst_select(test_name);
       default:                       dis_select(test_name);
     endcase
     if (final_run) run_final_checks();
