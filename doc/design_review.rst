@@ -18,8 +18,9 @@ and ``doc/interface.rst`` without the RTL, added the findings C1 to C7. It
 covered the settling of a source, the loan owner and the free cell margin
 (section 14.6), the host egress master (section 7.3), the egress cell held
 ready per RX link (section 7.1), the growth and write cap of the bank set
-(section 15.6) and the arbiter flag (section 12.3). These findings are not
-fixed yet and are listed in ``doc/known_issues.rst`` section 3.
+(section 15.6) and the arbiter flag (section 12.3). C4 and C7 were closed in
+the specification. The others are not fixed yet and are listed in
+``doc/known_issues.rst`` section 3.
 
 2 Findings
 ==========
@@ -238,8 +239,10 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        section 14.6 does not say that only one of them acts. Taken twice,
        U_p falls below the port's stored cells and the pool is overbooked.
      - spec ambiguity
+     - The design already blocks a settle in the cycle of a restart pulse
+       and in the cycle after it. Section 14.10 now says that K(x, p) is
+       taken once.
      - none yet
-     - none yet, listed in ``doc/known_issues.rst``
    * - C5
      - With bank sleep on and ``BANK_WAKE`` 7, cells for OMs that grant
        nothing fill banks 0 to 6 to 1,024 cells and leave room in bank 7. At

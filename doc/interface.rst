@@ -1712,7 +1712,8 @@ x and p, and decreases by 1 for each cell of x and p accepted (with or
 without an egress cell) and by g for each gap counted for a flow of x and p
 (section 14.6), and it becomes 0 when x settles. A restart of x takes
 K(x, p) from U_p and sets it to 0, and it clears the count of cells of x
-accepted and not yet released. The cells of x that are stored therefore
+accepted and not yet released. Source x does not settle in that cycle or
+the next, so K(x, p) is taken from U_p once. The cells of x that are stored therefore
 stay charged until they are freed, and the cells in flight or skipped are
 taken back at once. Like every decrease of U_p, this one comes off L_p
 first.

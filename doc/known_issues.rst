@@ -561,8 +561,12 @@ design. None of them fails a test on main.
        and no owner completes. Nothing then drains and no grant is made
        again. A pool of N - 8 (M + 40) - 24 cells would keep every loan
        within the condition, with the same change to the commit check and
-       to the provisioning rule of section 14.11. If the cells held ready
-       by the RX links are not counted as free, a further 8 are needed.
+       to the provisioning rule of section 14.11. That pool was tried with
+       the commit check and the provisioning rule changed to match. It takes
+       the pool of the 512-cell build from 64 to 40 cells, and
+       ``crd_small_bursty``, which passes on main, then left three 100-slot
+       windows without a cell at three ports, so the change is not in the
+       design.
    * - egress credit scheduler, settling
      - A source settles with the expected value of each flow set to G_f
        mod 64, and only a flow whose expected value changes is closed
@@ -581,13 +585,6 @@ design. None of them fails a test on main.
        open packet of every flow that the settle closes, counted in
        ``EBM_DROP_GAP``, would free those cells at once, because their
        missing cells are known to be lost.
-   * - egress credit scheduler, specification
-     - A settle of source x in cycle c + 1, on the counts up to cycle c, and
-       the clearing of a restart of x pulsed in cycle c both take K(x, p)
-       from U_p (interface sections 14.6 and 14.10). The specification does
-       not say that only one of them acts in that cycle, and taken twice
-       they leave U_p below the port's stored cells (review finding C4). A
-       restart clear should suppress a settle of the same cycle.
    * - ingress buffer manager, bank sleep
      - The growth rule of interface section 15.6 adds one bank per slot
        start while each bank added is nearly full, and the shrink rule lets
@@ -711,36 +708,6 @@ down link, and its outage loses 269 cells of the pair against the more than
        The check, which counts a port as backlogged on any waiting cell,
        therefore asks more than the specification. It is kept as written
        until the specification gives a bound for this case.
-   * - ``crd_lend_stall``, ``crd_lend_stall_small``
-     - Ports 0 to 2 of OM 0 stall for 1,000 slots at a cap of 200 cells (100
-       on the 512-cell buffer) with no standing allowance. After the release
-       327 of 382 packets are never delivered (315 on the small build),
-       ``ECS_NO_SPACE`` of the three ports counts every slot at rest and
-       ``CRD_FREE`` reads 3,376 (293). The lending rule of interface section
-       14.6 keeps the owner only while its flow is open. Grants lent before
-       the owner's eop is released but used after it start the flow's next
-       packet, and their cells stay in L_p although no later loan goes to
-       that packet. Once such cells make up L_p with U_p at the cap, the
-       port grants nothing.
-   * - ``crd_nobuf_stall``
-     - With seven ports of OM 3 stalled under one-cell packets,
-       ``RSQ_NO_BUFFER`` of OM 3 reaches 388 over the sources while about
-       3,780 cells of the 4,096-cell buffer are held, and 389 packets are
-       lost. Interface section 7.1 makes every such refusal an error. The
-       cause is the token limit of the egress buffer given in section 3.
-   * - ``crd_lost_tail``
-     - 64 one-cell packets of one flow are lost in the fabric at a port cap
-       of 64. ``RSQ_LOST`` reads 64, but port 1 of OM 5 makes no grant in the
-       1,500 slots after the skip and the 1,000-byte packet of core 6 is
-       never delivered. Interface section 14.6 takes skipped cells off U_p
-       only through the flow_seq gap of the flow's next release, so a lost
-       tail stays charged to the port, which then sits at its cap with
-       nothing stored.
-   * - ``crd_lost_64``
-     - After exactly 64 lost cells of one flow and one later packet of that
-       flow, only 35 cells reach the stalled port against its cap of 96. The
-       later release shows a flow_seq gap of 0 (mod 64), so by the same rule
-       of section 14.6 the lost cells are never taken off U_p.
    * - ``crd_lost_tail_allow``
      - 64 one-cell packets of flow (2, 1, 2) to OM 5 are lost in the fabric
        with ``CRD_ALLOW`` at its reset value of 4 and a port cap of 192, 64
@@ -767,22 +734,6 @@ down link, and its outage loses 269 cells of the pair against the more than
        charge is all open packets then never completes one. The 512-cell
        build, with an allowance of 0, passes (17 lent grants, packet
        complete 200 slots after the skip).
-   * - ``chassis_pwr_banks_nogrant``
-     - With bank sleep on, ``BANK_WAKE`` 7 and every ``SHARED_THRESH`` at
-       7872, core 2 offers packets at the full beat rate for seven cores that
-       grant nothing. After 284 packets, none of them refused at admission,
-       all eight channels hold ``tready`` low under an offered beat for about
-       1,940 cycles, to the end of the offer, against the bound of 23 cycles
-       of interface section 15.6. Under the growth rules of that section
-       cells that wait for credits grow the active set through neither H,
-       which counts no more than the credited cells, nor D or N once the
-       awake banks are full, so the set stays small while admission still
-       has room.
-   * - ``egr_short_rate``
-     - Port 5 of OM 4 delivers 1.185 packets of 64 bytes a slot (113.8 Mpps)
-       over slots 800 to 2,000 against the 1.55 of 100 GbE, with 1.60 a slot
-       offered, which is one packet every 3.4 cycles on a port that is
-       always ready. Interface section 7.3 gives the master no packet rate.
 
 5 Waived mutants
 ================
