@@ -53,11 +53,15 @@ AXI4-Stream masters. One clock of 384 MHz drives the whole core.
   hit by a loss (including a loss of a multiple of 64 cells of one flow), a
   reassembly timeout that runs only after a skip of the packet's source, so
   fault-free traffic never times out, and strict-priority output per port.
+  Each host master starts a packet in every second cycle, so one-cell
+  packets leave at 192 million a second per port. Egress cells are drawn
+  from the bank with the most free cells.
 - APB4 registers with shadow configuration committed on a slot boundary,
   48-bit counters, sticky interrupts, and the C header `sw/mqv_regs.h`.
 - Bank sleep in the ingress buffer, off after reset: the allocator fills the
   fewest awake banks, the active set grows with fill, access rate and the
-  channels and groups in use and falls to one bank when idle, a bank
+  channels and groups in use, grows past banks that are nearly full and
+  falls to one bank when idle, a bank
   outside it powers its cell RAM down, and a cell that waits for a waking
   bank is held at its host channel with `tready` low and counted. Clock
   gates on the ingress banks, both sides of each host channel, the TX and
@@ -72,7 +76,9 @@ AXI4-Stream masters. One clock of 384 MHz drives the whole core.
   refund on arrival and up to two grants per slot, weights classes and
   sources, reserves an egress cell for every grant, caps each port and
   guarantees it a share, and lends one maximum-size packet of space to one
-  open packet at a time. Requests and grants ride the headers of cells that
+  open packet at a time, keeping the owner until its lent grants are used.
+  Cells lost in the fabric are taken off their port's charge through the
+  flow's next gap or, when their source has no grant left unused, at once. Requests and grants ride the headers of cells that
   go anyway and are taken only from the pair's static path. The overload row
   counts each VOQ's waiting cells only up to its balance.
 - RESTART: a core leaving reset sends RESTART cells on every link for one
