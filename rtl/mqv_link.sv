@@ -88,6 +88,32 @@ module mqv_link
   assign depart_slot = slot_i[TargetBits-1:0] + target_t'(1);
 
   // ==========================================================================
+  // Core number strap
+  // ==========================================================================
+
+  // Run flag, set at the first edge after the release
+  logic     run_q;
+  core_id_t core_id_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  // The strap copy loads on every edge until the run flag is set and holds
+  // after, so no path runs from core_id_i to an output. It has no reset value
+  // because the reset synchroniser holds rst_ni low for two edges after the
+  // release, which load it, and the run flag keeps rst_ni off its data pin.
+  always_ff @(posedge clk_i) begin
+    if (!run_q) begin
+      core_id_q <= core_id_i;
+    end
+  end
+
+  // ==========================================================================
   // Piggyback fields of the slot
   // ==========================================================================
 
@@ -181,7 +207,7 @@ module mqv_link
     end else begin
       for (int r = 0; r < NumLinks; r++) begin
         if (rx_hdr_valid_o[r] && rx_o[r].hdr.dec_arbiter &&
-            rx_o[r].hdr.src == core_id_t'(core_id_i - core_id_t'(r))) begin
+            rx_o[r].hdr.src == core_id_t'(core_id_q - core_id_t'(r))) begin
           arb_core_q  <= rx_o[r].hdr.src;
           arb_known_q <= 1'b1;
         end
@@ -189,7 +215,7 @@ module mqv_link
     end
   end
 
-  assign arb_link  = link_id_t'(arb_core_q - core_id_i);
+  assign arb_link  = link_id_t'(arb_core_q - core_id_q);
   // A row that is not zero holds the link awake, and a change is a message
   assign row_hold  = arb_known_q && !hdr_dec_i.arbiter && (row_i != '0);
   assign row_moved = arb_known_q && !hdr_dec_i.arbiter && (row_i != row_q);
@@ -208,7 +234,7 @@ module mqv_link
       restart_wake_q <= '0;
     end else begin
       for (int l = 0; l < NumLinks; l++) begin
-        if (peer_restart_i[core_id_t'(core_id_i+core_id_t'(l))]) begin
+        if (peer_restart_i[core_id_t'(core_id_q+core_id_t'(l))]) begin
           restart_wake_q[l] <= 1'b1;
         end else if (slot_edge) begin
           restart_wake_q[l] <= 1'b0;
@@ -220,7 +246,7 @@ module mqv_link
   always_comb begin
     for (int l = 0; l < NumLinks; l++) begin
       core_id_t dst;
-      dst = core_id_t'(core_id_i + core_id_t'(l));
+      dst = core_id_t'(core_id_q + core_id_t'(l));
       tx_allowed[l] = sleep_ok && !tx_owed[l] && !dec_view_i.depart.discharge;
       tx_wake[l] = peer_restart_i[dst] || restart_wake_q[l] || (row_hold && link_id_t'(l) == arb_link);
       tx_msg[l] = ctrl_wake_i[dst] || (row_moved && link_id_t'(l) == arb_link);
@@ -263,7 +289,7 @@ module mqv_link
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .clk_hold_i     (tx_hold_i[l]),
-        .core_id_i      (core_id_i),
+        .core_id_i      (core_id_q),
         .link_i         (link_id_t'(l)),
         .enable_i       (tx_enable[l]),
         .restart_i      (tx_restart_i[l]),
@@ -308,7 +334,7 @@ module mqv_link
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .clk_hold_i    (rx_hold_i[l]),
-        .core_id_i     (core_id_i),
+        .core_id_i     (core_id_q),
         .link_i        (link_id_t'(l)),
         .down_crc_i    (cfg_i.down_crc),
         .up_good_i     (cfg_i.up_good),
@@ -340,7 +366,7 @@ module mqv_link
         .slot_edge_i    (slot_edge),
         .active_i       (tx_enable[l]),
         .restart_i      (tx_restart_i[l]),
-        .peer_quiet_i   (peer_quiet_i[core_id_t'(core_id_i+core_id_t'(l))]),
+        .peer_quiet_i   (peer_quiet_i[core_id_t'(core_id_q+core_id_t'(l))]),
         .allowed_i      (tx_allowed[l]),
         .hold_i         (tx_hold_i[l]),
         .pick_i         (tx_pick_i[l]),
@@ -367,7 +393,7 @@ module mqv_link
   // Core j is reached on static link (j - i) mod 8
   always_comb begin
     for (int unsigned j = 0; j < Cfg.NumCores; j++) begin
-      crd_sent_o[j] = link_sent[link_id_t'(core_id_t'(j)-core_id_i)];
+      crd_sent_o[j] = link_sent[link_id_t'(core_id_t'(j)-core_id_q)];
     end
   end
 
@@ -388,6 +414,9 @@ module mqv_link
   a_enable_follows_cfg :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !hdr_dec_i.arbiter |-> tx_enable == cfg_i.tx_enable);
+
+  a_strap_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) core_id_q == core_id_i);
 
   a_tx_silent_unsynced :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !synced_i |-> lnk_tx_valid_o == '0);
