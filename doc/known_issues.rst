@@ -114,13 +114,14 @@ make target that measured it.
        the link entry read with the last cell, has not been timed since.
        On commit ``e9e42f4``
        ``mqv_link`` (the eight links with their clock gates and sleep
-       control) has -260.8 ps on 20 ends (1,074,419 cells, 217,244 flops).
-       Every failing path runs from the ``core_id_i`` strap through the
+       control) had -260.8 ps on 20 ends (1,074,419 cells, 217,244 flops).
+       Every failing path ran from the ``core_id_i`` strap through the
        destination decode to an output (``ctrl_tx_o``, ``crd_sent_o``,
-       ``tx_dis_depart_o``, ``tx_static_depart_o``), so it takes both port
-       budgets. The strap is static while the core is out of reset, and no
-       register path fails. Registering the strap inside the unit would end
-       these paths, and has not been done. On the same commit
+       ``tx_dis_depart_o``, ``tx_static_depart_o``), so it took both port
+       budgets. With the strap registered inside the unit (commit
+       ``169c68f``) it has no failing path and +7.8 ps (1,073,560 cells,
+       217,240 flops), on the path from ``synced_i`` to ``crd_sent_o``, which
+       runs from port to port. On commit ``e9e42f4``
        ``mqv_load_mon`` has +542.8 ps, ``mqv_restart`` +887.8 ps and
        ``mqv_slot_timer`` +898.0 ps. The whole ``mqv_core`` has not been
        synthesized. It was last stopped after 61 minutes in its technology

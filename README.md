@@ -193,7 +193,7 @@ shorter dequeue chain, and have not been measured again.
 | `mqv_link_tx` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 111,260 cells, 22,772 flops, no macro, worst setup slack +611 ps, synthesis 6 min 31 s wall (5 min 27 s of Yosys processor time) | `make synth` |
 | `mqv_pair_seq` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 29,211 cells, 1,608 flops, no macro, worst setup slack +586 ps, synthesis 2 min 34 s wall (1 min 54 s of Yosys processor time) | `make synth` |
 | `mqv_link_rx` synthesized and timed at 384 MHz, slow corner, on commit 1f76fb3 | 18,686 cells, 4,119 flops, no macro, worst setup slack +1,531 ps, synthesis 1 min 32 s wall (1 min 02 s of Yosys processor time) | `make synth` |
-| `mqv_link` (eight TX and RX links with clock gates and sleep control) synthesized and timed at 384 MHz, slow corner, on commit e9e42f4 | 1,074,419 cells, 217,244 flops, no macro, worst setup slack -260.8 ps on 20 ends, every one a path from the `core_id_i` strap to an output (listed), synthesis 38 min 29 s wall on a loaded machine | `make synth` |
+| `mqv_link` (eight TX and RX links with clock gates and sleep control) synthesized and timed at 384 MHz, slow corner, on commit 169c68f | 1,073,560 cells, 217,240 flops, no macro, worst setup slack +7.8 ps, from `synced_i` to `crd_sent_o` (port to port), hold +21.4 ps at the fast corner, synthesis 68 min 49 s wall on a loaded machine; before the strap was registered, -260.8 ps on 20 ends from `core_id_i` to the outputs (e9e42f4) | `make synth` |
 | `mqv_load_mon` with the credited-cell sum, on commit e9e42f4 | 45,008 cells, 1,766 flops, no macro, worst setup slack +542.8 ps, synthesis 1 min 59 s wall | `make synth` |
 | `mqv_restart` and `mqv_slot_timer`, on commit e9e42f4 | 2,249 cells and 202 flops, +887.8 ps; 128 cells and 19 flops, +898.0 ps | `make synth` |
 | `mqv_reseq` synthesized and timed at 384 MHz, slow corner, on commit 2f1a0fa | 150,368 cells, 7,271 flops, 36 macros, worst setup slack +106 ps, synthesis 23 min 02 s wall (8 min 26 s of Yosys processor time); the entry ages before their rows were registered gave -601 ps on 49d9aec | `make synth` |
