@@ -227,18 +227,17 @@ make target that measured it.
        reassembly or let a port hold space it does not own (interface
        section 15.9).
    * - ``.ci/run`` in under 15 minutes
-     - 59 min 52 s on a clean clone of commit ``447cbdd`` on six cores
-       beside three simulation jobs, with 7,426 s of processor time. On two
-       cores (``taskset -c 0,1``) the same commit took 59 min 54 s with
-       7,103 s, which meets the two-core limit of an hour by 6 s. The four
-       mutant rows drawn after that run add about 40 s of processor time
+     - 54 min 8 s on a clean clone of commit ``1a7300e`` on eight jobs,
+       beside a synthesis run at low priority, with 17,140 s of processor
+       time. No two-core run was made. At that processor time it would take
+       at least 2 h 23 min, so the two-core limit of an hour, met on
+       ``447cbdd`` (59 min 54 s, 7,103 s), is now missed as well
        (``.ci/run``)
-     - The chassis tests, the mutant rows, the unit builds and the two
-       chassis builds take most of the processor time
-       (``doc/test_plan.rst`` section 9.3). The two-core run of
-       ``49d9aec``, before the chassis build was started first and the
-       mutant rows were ranked, took 72 min 3 s with 7,121 s, and its cores
-       were idle for 1,525 s.
+     - The chassis tests take 6,805 s of processor time for 72 tests and
+       the small build's 1,620 s for 9, against 58 and 5 tests on
+       ``447cbdd``. The mutant rows take 3,333 s and the two chassis
+       builds 2,032 s on a clean clone (``doc/test_plan.rst`` section
+       9.3 gives the older split).
 
 3 Weaknesses found by tests, probes and review
 ==============================================

@@ -146,8 +146,8 @@ and shared by the eight instances, so the generated C++ shrinks from about
 ## Measured results
 
 The figures below were measured on main, each by the make target named. The
-test list and mutant figures and the CI times come from the `.ci/run` of
-commit 447cbdd on a clean clone, and the build times from that of 4ed40cc. Rows marked "without
+test list, mutant, build and CI figures come from the `.ci/run` of commit
+1a7300e on a clean clone. Rows marked "without
 credits" were measured before credits and RESTART were wired into the core.
 The figures with credits name their commit. Those of commit 47d80c2 predate
 link sleep, the resequencer's loss-skip rule and the ingress buffer's
@@ -157,10 +157,10 @@ shorter dequeue chain, and have not been measured again.
 |---|---|---|
 | lint: Verilator `-Wall` and slang on `mqv_core` | clean | `make lint` |
 | elaboration of the core in Yosys, each module and the flattened core | clean, 209 s of processor time and 2.8 GB peak memory, against 158 s and 0.7 GB for the check of each module alone (`/usr/bin/time -v`, at a machine load of about 20) | `make elab` |
-| chassis model build (hierarchical, in one job pool with the unit builds) | 626 s of processor time for the full build and 468 s for the small one, in the CI run of commit 4ed40cc | `make chassis` |
-| test list: 15 unit and model tests, 58 chassis tests (5 of them on the small egress buffer) | in the CI run of commit 447cbdd, 70 pass and 3 listed in `doc/known_issues.rst` fail: `chassis_rst_reset_down` (the credit monitor's cut across a restart), `crd_stall_small` (six 100-slot windows shorter than the first-grant round trip) and `chassis_pwr_sleep_rxdown`, whose DATA case was rebuilt afterwards and passes on its own (`dv/scripts/run_tests.sh`); chassis tests 14 to 150 s of processor time each | `make test` |
-| mutants: 45 rows | 41 killed, 2 proved equivalent by eqy (M11, M31), 2 waived (M05, M43); rows M51 to M54 were drawn after the CI run of commit 447cbdd and run alone | `make mutants` |
-| whole CI run, commit 447cbdd | two cores (`taskset -c 0,1`) on a clean clone: 59 min 54 s, 7,103 s of processor time (6,655 s user, 449 s system), green; six cores beside three simulation jobs: 59 min 52 s, 7,426 s of processor time; the two-core run of commit 49d9aec, before the CI scheduling changes, took 72 min 3 s (target under 15 min, missed; two-core target under an hour, met on 447cbdd by 6 s, and the four mutant rows added since cost about 40 s of processor time) | `.ci/run` |
+| chassis model build (hierarchical, in one job pool with the unit builds) | 1,209 s of processor time for the full build and 823 s for the small one, in the CI run of commit 1a7300e, with 9.5% ccache hits on a clean clone | `make chassis` |
+| test list: 15 unit and model tests, 81 chassis tests (9 of them on the small egress buffer) | in the CI run of commit 1a7300e, 91 pass and 5 listed in `doc/known_issues.rst` fail: `chassis_rst_reset_down` (the credit monitor's cut across a restart), `crd_stall_small` (the kept loan owner), `crd_lost_tail_allow` and `crd_lost_owner` (lost cells under a standing allowance), and `egr_short_all` (64-byte packets on all eight ports at once); chassis tests 29 to 493 s of processor time each | `make test` |
+| mutants: 45 rows | in the CI run of commit 1a7300e, 41 killed, 2 proved equivalent by eqy (M11, M31), 2 waived (M05, M43) | `make mutants` |
+| whole CI run, commit 1a7300e | eight jobs on a clean clone with an empty HOME: 54 min 8 s, 17,140 s of processor time (16,623 s user, 517 s system), green, beside a synthesis run at low priority (target under 15 min, missed; no two-core run was made, and at this processor time one would also miss the two-core hour that commit 447cbdd met with 59 min 54 s, listed) | `.ci/run` |
 | trans-diagonal at 0.3, 0.6 and 0.9, 15,000 + 35,000 slots, without credits | 100.000% of offered delivered at each load, mean first-stage delay 13.79, 113.71 and 140.20 slots, equal to the reference model's; 0 out of order, 0 duplicated | `make measure` |
 | uniform at 0.3, 0.6 and 0.9, without credits | 100.000% delivered, mean first-stage delay 9.24, 10.00 and 11.33 slots, equal to the model's; 0 out of order, 0 duplicated | `make measure` |
 | bursty at 0.3, 0.6 and 0.9, without credits | 100.000% delivered, mean first-stage delay 18.19, 28.74 and 50.57 slots, equal to the model's; 0 out of order, 0 duplicated; at 0.9 with the reset `REASM_TIMEOUT`, no packet dropped | `make measure` |
@@ -172,7 +172,7 @@ shorter dequeue chain, and have not been measured again.
 | `crd_stall`, one host port stalled for 10,000 slots, commit 47d80c2 | pass; during the stall the other ports receive 99.2 to 101.4% of their bytes | `make test_long` |
 | `chassis_rst_reserve`, ten hot resets of one core, commit 47d80c2 | pass, no cell lost on the fabric | `make test_long` |
 | `chassis_rst_link_long`, a 600-slot outage of one pair, testbench of e90e3bd | pass, 269 cells of the pair lost and counted (scenario needs over 256) | `make test_long` |
-| uniform at 0.1 with bank and link sleep on, with credits, commit 7b6655d | 100.000% delivered, 0 out of order, 0 duplicated; 62.13% of link-slots asleep (target at least 50%); 22.54% of bank-cycles enabled (target at most 25%); 226 cells late, at most 6 slots against the bound of 10; mean first-stage delay 24.1934 slots against the model's 24.1923; 110,562 dedicated control cells | `make measure` |
+| uniform at 0.1 with bank and link sleep on, with credits, commit 4cc9b7a (the design of this release but the registered strap copy of the links) | 100.000% delivered, 0 out of order, 0 duplicated; 63.52% of link-slots asleep (target at least 50%); 22.58% of bank-cycles enabled (target at most 25%); 208 cells late, at most 6 slots against the bound of 10; mean first-stage delay 24.2938 slots against the model's 24.2929; 77,606 dedicated control cells; 1,116 s of processor time | `make measure` |
 | uniform, bursty and trans-diagonal at 0.3 with link sleep on, with credits, commit 7573faf | 100.000% delivered; mean first-stage delay equal to the model's; dedicated control cells over the whole run 526, 26,292 and 785 (target 0 above 0.3, listed); the trans-diagonal run departed 236 cells in another slot than the model's, so trans-diagonal runs now keep link sleep off | `make measure` |
 | dedicated control cells over the 35,000 measured slots with link sleep on, reset configuration, commit c3e9db7 | bursty 0.6: 22, on six links of core 3 (target 0 above 0.3, missed, listed); bursty 0.9, trans-diagonal 0.6 and 0.9: 0; each run 100.000% delivered and equal to the model cell for cell; uniform 0.35, 0.6 and 0.9, bursty 0.35 and trans-diagonal 0.35 not finished | `make measure MEASURE_SET=ctrl` |
 | one 50,000-slot chassis run | 12 min 20 s wall, three runs at once on an idle 8-core machine | `make measure` |
