@@ -109,9 +109,11 @@ make target that measured it.
        With the refill restructured (commit ``9e4a7cb``) it has 948,349
        cells, 99,133 flops and 192 macros and no failing path, with +73.5 ps
        on the path from the allocator's bank write select to ``out_free_o``
-       (``doc/architecture.rst`` section 4). The packet pick of the host
-       masters, which now drives the queue pop in the same cycle and takes
-       the link entry read with the last cell, has not been timed since.
+       (``doc/architecture.rst`` section 4). On commit ``844a6e4``, with
+       the host masters' packet pick driving the queue pop in the same cycle
+       and the token drawn from the bank with the fullest free list, it has
+       963,068 cells, 98,941 flops and 192 macros and +45.0 ps on the same
+       path, and ``mqv_link_rx`` has +1,478.5 ps.
        On commit ``e9e42f4``
        ``mqv_link`` (the eight links with their clock gates and sleep
        control) had -260.8 ps on 20 ends (1,074,419 cells, 217,244 flops).

@@ -198,12 +198,12 @@ shorter dequeue chain, and have not been measured again.
 | `mqv_arbiter` before the reset left the gate enable, on commit 9a9ef99 | 71,507 cells, 1,796 flops, no macro, worst setup slack -3,460 ps on one end, from `rst_ni` into the enable of the engine's clock gate through the unbuffered reset net (listed); worst logic path +602 ps, synthesis 37 min 08 s wall (33 min 42 s of Yosys processor time) | `make synth` |
 | `mqv_link_tx` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 111,260 cells, 22,772 flops, no macro, worst setup slack +611 ps, synthesis 6 min 31 s wall (5 min 27 s of Yosys processor time) | `make synth` |
 | `mqv_pair_seq` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 29,211 cells, 1,608 flops, no macro, worst setup slack +586 ps, synthesis 2 min 34 s wall (1 min 54 s of Yosys processor time) | `make synth` |
-| `mqv_link_rx` synthesized and timed at 384 MHz, slow corner, on commit 1f76fb3 | 18,686 cells, 4,119 flops, no macro, worst setup slack +1,531 ps, synthesis 1 min 32 s wall (1 min 02 s of Yosys processor time) | `make synth` |
+| `mqv_link_rx` synthesized and timed at 384 MHz, slow corner, on commit 844a6e4 | 18,788 cells, 4,129 flops, no macro, worst setup slack +1,478.5 ps, synthesis 54 s (+1,531 ps on 1f76fb3) | `make synth` |
 | `mqv_link` (eight TX and RX links with clock gates and sleep control) synthesized and timed at 384 MHz, slow corner, on commit 169c68f | 1,073,560 cells, 217,240 flops, no macro, worst setup slack +7.8 ps, from `synced_i` to `crd_sent_o` (port to port), hold +21.4 ps at the fast corner, synthesis 68 min 49 s wall on a loaded machine; before the strap was registered, -260.8 ps on 20 ends from `core_id_i` to the outputs (e9e42f4) | `make synth` |
 | `mqv_load_mon` with the credited-cell sum, on commit e9e42f4 | 45,008 cells, 1,766 flops, no macro, worst setup slack +542.8 ps, synthesis 1 min 59 s wall | `make synth` |
 | `mqv_restart` and `mqv_slot_timer`, on commit e9e42f4 | 2,249 cells and 202 flops, +887.8 ps; 128 cells and 19 flops, +898.0 ps | `make synth` |
 | `mqv_reseq` synthesized and timed at 384 MHz, slow corner, on commit 2f1a0fa | 150,368 cells, 7,271 flops, 36 macros, worst setup slack +106 ps, synthesis 23 min 02 s wall (8 min 26 s of Yosys processor time); the entry ages before their rows were registered gave -601 ps on 49d9aec | `make synth` |
-| `mqv_ebm` synthesized and timed at 384 MHz, slow corner, on commit 9e4a7cb | 948,349 cells, 99,133 flops, 192 macros, worst setup slack +73.5 ps, synthesis 92 min 10 s wall (28 min 43 s of Yosys processor time); before the token refill was restructured, -1,135 ps on 363 ends (a90ab74) | `make synth` |
+| `mqv_ebm` synthesized and timed at 384 MHz, slow corner, on commit 844a6e4 | 963,068 cells, 98,941 flops, 192 macros, worst setup slack +45.0 ps from the allocator's bank lane state to `out_free_o`, hold +19.4 ps at the fast corner, synthesis 53 min 9 s wall at low priority beside the CI run; on 9e4a7cb, before the master's packet pick and the token order changed, +73.5 ps; before the token refill was restructured, -1,135 ps on 363 ends (a90ab74) | `make synth` |
 | `mqv_ecs` synthesized and timed at 384 MHz, slow corner, on commit 555ef0e | 126,937 cells, 11,443 flops, no macro, worst setup slack +312 ps, synthesis 71 min 30 s wall (10 min 25 s of Yosys processor time) | `make synth` |
 | `mqv_regs` synthesized and timed at 384 MHz, slow corner, on commit 5ef0713 | 79,511 cells, 17,705 flops, no macro, worst setup slack +161 ps, no path from `rst_ni`, synthesis 26 min 29 s wall (5 min 16 s of Yosys processor time) | `make synth` |
 | `mqv_regs` before the run flag, on commit 6e8f07e | 79,582 cells, 17,702 flops, no macro, worst setup slack -49,846 ps from `rst_ni` to `pready` through the unbuffered reset net (listed); worst logic path +161 ps, synthesis 12 min 48 s wall (10 min 27 s of Yosys processor time) | `make synth` |
