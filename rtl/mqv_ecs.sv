@@ -62,6 +62,7 @@ module mqv_ecs
   localparam int unsigned FlowBits = $clog2(NumFlows);
   localparam int unsigned TotalBits = CellCountBits + 2;
   localparam int unsigned UnreleasedBits = $clog2(Cfg.WindowCells) + 2;
+  localparam int unsigned ReleasedBits = $clog2(RelLanes + 1);
 
   typedef logic [CreditCountBits-1:0] msg_count_t;
   typedef logic [CreditEntryBits-1:0] entry_t;
@@ -443,16 +444,17 @@ module mqv_ecs
   // to keep it off the path through the port release sum.
   logic [NumCores-1:0][UnreleasedBits-1:0] unreleased_q;
   logic [NumCores-1:0][UnreleasedBits-1:0] unreleased_next;
+  logic [NumCores-1:0][  ReleasedBits-1:0] src_released;
   logic [NumCores-1:0]                     settled_d;
 
   always_comb begin
     for (int unsigned x = 0; x < NumCores; x++) begin
-      unreleased_next[x] = unreleased_q[x] + UnreleasedBits'(acc_src_q[x]);
+      src_released[x] = '0;
       for (int unsigned l = 0; l < RelLanes; l++) begin
-        if (rel_valid_q[l] && rel_flow_q[l][7:5] == core_id_t'(x)) begin
-          unreleased_next[x] = unreleased_next[x] - UnreleasedBits'(1);
-        end
+        src_released[x] += ReleasedBits'(rel_valid_q[l] && rel_flow_q[l][7:5] == core_id_t'(x));
       end
+      unreleased_next[x] = unreleased_q[x] + UnreleasedBits'(acc_src_q[x])
+          - UnreleasedBits'(src_released[x]);
       settled_d[x] = !restart_q[x] && !peer_restart_i[x] && (inflight_next[x] == '0)
           && (unreleased_next[x] == '0) && (|charged_next[x]);
     end
@@ -535,7 +537,8 @@ module mqv_ecs
     end
 
     mqv_ecs_port #(
-        .Cfg(Cfg)
+        .Cfg     (Cfg),
+        .RelLanes(RelLanes)
     ) u_port (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
@@ -861,15 +864,12 @@ module mqv_ecs
   for (genvar x = 0; x < NumCores; x++) begin : g_settled
     a_unreleased_floor :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        {1'b0, unreleased_q[x]} + (UnreleasedBits + 1)'(acc_src_q[x]) >= (UnreleasedBits + 1)'(
-        (rel_valid_q[0] && rel_flow_q[0][7:5] == core_id_t'(x))
-        + (rel_valid_q[1] && rel_flow_q[1][7:5] == core_id_t'(x))));
+        {1'b0, unreleased_q[x]} + (UnreleasedBits + 1)'(acc_src_q[x])
+        >= (UnreleasedBits + 1)'(src_released[x]));
 
     a_settled_quiet :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        settled[x] |-> acc_src_q[x] == '0 && lost_q[x] == '0
-        && !(rel_valid_q[0] && rel_flow_q[0][7:5] == core_id_t'(x))
-        && !(rel_valid_q[1] && rel_flow_q[1][7:5] == core_id_t'(x))
+        settled[x] |-> acc_src_q[x] == '0 && lost_q[x] == '0 && src_released[x] == '0
         && !(rel_live[0] && rel_i[0].flow.src == core_id_t'(x))
         && !(rel_live[1] && rel_i[1].flow.src == core_id_t'(x)));
   end

@@ -8,8 +8,8 @@ module mqv_ecs_port
     parameter mqv_cfg_t Cfg = MqvDefaultCfg,
     localparam int unsigned NumCores = Cfg.NumCores,
     localparam int unsigned CellCountBits = $clog2(Cfg.EbufCells + 1),
-    localparam int unsigned LentBits = $clog2(LendCells + 1),
-    localparam int unsigned RelLanes = 2
+    parameter int unsigned RelLanes = 2,
+    localparam int unsigned LentBits = $clog2(LendCells + 1)
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
