@@ -319,13 +319,40 @@ the table below.
 A DATA cell carries a packet segment. An IDLE cell has src set, dst set to the
 link's destination in its slot (section 12.5), the row and decision fields
 set as for every cell, the request and grant fields of its destination
-(section 14.4), every other field 0 and a zero payload. SLEEP and RESTART cells are
-described in sections 15.2 to 15.4.
+(section 14.4), the sequence report below, every other field 0 and a zero
+payload. SLEEP and RESTART cells are described in sections 15.2 to 15.4.
 
-pair_seq starts at 0 after reset for every destination and increases by one
-for each DATA cell sent to that destination and for each staged cell dropped
-in its discharge slot. flow_seq starts at 0 after reset
-for every VOQ and increases by one for each DATA cell of that VOQ.
+A DATA cell takes its pair_seq and flow_seq when it enters a TX queue, which
+is called stamping. pair_seq starts at 0 after reset for every destination
+and increases by one for each DATA cell stamped toward that destination, so
+every DATA cell sent and every staged cell dropped in its discharge slot
+holds one. Each VOQ keeps a stamp count, the DATA cells of the VOQ stamped
+mod 128, 0 after reset. A cell's flow_seq is the low six bits of the count
+before its own stamp.
+
+The sequence report of an IDLE or SLEEP cell describes the VOQ that the
+request field of the cell names (section 14.6). The cell's stamp values are
+read in one cycle, the cycle in which the request field is loaded (section
+14.10), so every cell of that VOQ with pair_seq below P is counted and none
+at P or above. A cell whose request field is all zero carries no report, and
+the fields of the table below are then 0.
+
+.. list-table:: Sequence report of an IDLE or SLEEP cell
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Content
+   * - eop
+     - 1, the cell carries a report
+   * - port, class
+     - the port and class of the VOQ, as in the request field
+   * - pair_seq
+     - P, the pair_seq of the next DATA cell stamped toward dst
+   * - flow_seq
+     - bits 5:0 of the VOQ's stamp count
+   * - sop
+     - bit 6 of the VOQ's stamp count
 
 5.2 TX timing
 -------------
@@ -502,6 +529,9 @@ visible.
 
 Entries are released in pair_seq order from the head, up to eight per slot
 for the whole core. A lost entry is released as a loss notice to reassembly.
+For the egress credit scheduler the resequencer presents, for each source
+in every cycle, its head and a flag that no release of the source has left
+the window without reaching the scheduler (section 14.6).
 
 When the head entry is missing and any later entry of the window is present,
 a loss timer runs, counting slot starts. At the slot start at which it reaches
@@ -1415,13 +1445,48 @@ by 1 for each stored cell of p freed (read by the port's master, or dropped
 by reassembly), by 1 for each cell of p accepted without an egress cell
 (``RSQ_NO_BUFFER``), by g when the resequencer releases a cell or loss
 notice of flow f of port p whose flow_seq is g (mod 64) beyond the flow's
-expected value, and by K(x, p) when source x settles, as described below.
-The expected value is 0 after reset and the released flow_seq plus 1 after
-each release of the flow, so g counts the cells of the flow skipped before
-it, less any multiple of 64.
+expected count, by n when a sequence report of a flow of p resolves, and by
+K(x, p) when source x settles, as described below. The expected count e_f
+of a flow is a count mod 128, 0 after reset. A release with gap g adds
+g + 1 to it, so its low six bits are the released flow_seq plus 1, and g
+counts the cells of the flow skipped before the release, less any multiple
+of 64.
 
 Cells lost at the tail of a flow show no gap, and neither do 64 cells of a
-flow lost at once. They are taken back when their source settles. For each
+flow lost at once. The sequence reports of the flow's VOQ take them back.
+The scheduler takes the report of an IDLE or SLEEP cell (section 5.1) under
+the rules of section 14.3 for a request field, from RX link r, 0 to 7, and
+source (i - r) mod 8, so the internal pair gives reports too. A report names
+flow f of source x, its stamp count s and its position P. The scheduler
+holds at most one report per source and ignores a report of x that arrives
+while one is held.
+
+The resequencer presents for each source x its head H_x and a flag D_x, set
+while no release of x has left the window without reaching the scheduler
+(section 7.1). A held report of x resolves in cycle c when H_x equals P and
+D_x is set, as presented in cycle c - 1. Every cell of x with pair_seq below
+P has then been released to the scheduler or declared lost, and none at P
+or above has been released, so the n = (s - e_f) mod 128 cells of the flow
+that e_f does not count were lost. The resolution takes n from U_p and from
+K(x, p), lowers the flow's count of grants not yet used (below) and the
+owner's due by n, each down to 0, and sets e_f to s. A flow whose count
+changes is no longer open. F_x does not change, because the lost cells left
+it when they were declared lost. A held report whose (P - H_x) mod 512 lies
+in 256 to 511, behind the head, is dropped without effect, and a resolved
+report is dropped. At most one report resolves per cycle, the one of the
+lowest source, and the others wait. The resolution counts as an event
+presented in cycle c (section 14.8). The count is exact while fewer than 128
+cells of one flow are lost and not yet counted, and n never exceeds K(x, p).
+
+Request entries rotate over the 32 VOQs of a pair while none changes
+(section 14.4), so on a pair without DATA the lost cells of a flow are
+released within about 32 slots of their skip. A pair that sends DATA in
+every static slot carries no report, and its lost cells stay charged until
+its next IDLE or SLEEP cell, a gap of the flow or the settle below. Cells
+lost at the end of a pair's DATA stream, with no later cell of the pair, are
+never skipped (section 7.1) and stay in F_x.
+
+For each
 source x the scheduler counts the cells of x accepted and not yet released,
 0 after reset. A release that is ignored under section 14.10 does not
 decrease this count. Source x settles in cycle c when F_x and this count
@@ -1429,14 +1494,13 @@ are 0 and some K(x, p) is above 0 (section 14.10), with the counts taken
 after the grants applied up to cycle c and the events presented up to
 cycle c - 1. Every grant to x has then been used and its cell accepted or
 declared lost, so K(x, p) holds lost cells only. The settling counts as an
-event presented in cycle c (section 14.8). Every K(x, p) is taken from U_p and becomes 0,
-and the expected value of each flow f of x becomes G_f mod 64, the flow_seq
-of its next cell, so later releases count no gap for the cells taken back.
-A flow whose expected value changes is no longer open. A source settles
-only when none of its grants is left unused, so a standing allowance A(c)
-above 0, or a source that keeps sending, holds the lost cells in U_p
-until then, except those that a later release of their flow counts in its
-gap. U_p is never below the port's stored cells plus its cells in flight.
+event presented in cycle c (section 14.8). Every K(x, p) is taken from U_p and
+becomes 0, and the expected count of each flow f of x becomes G_f, the stamp
+count of its next cell, so later releases count no gap for the cells taken
+back. A flow whose expected count changes is no longer open. A standing
+allowance A(c) above 0 keeps an idle flow's grants unused, so such a source
+does not settle and its lost cells are taken back by the reports alone. U_p
+is never below the port's stored cells plus its cells in flight.
 
 U_p is split into a lent part L_p, 0 after reset, and an ordinary part
 O_p = U_p - L_p. Every decrease of U_p is taken from L_p first, down to 0, and
@@ -1478,7 +1542,7 @@ unchanged.
 
 For each of its flows the port counts the grants not yet used, 0 after reset.
 A grant adds 1, and a release of a cell or loss notice of the flow whose
-flow_seq is g beyond the expected value uses g + 1, down to 0. The owner's
+flow_seq is g beyond the expected count uses g + 1, down to 0. The owner's
 due is the number of its grants up to its last lent grant not yet used. When
 lent grants are applied it becomes the owner's count, which includes them,
 and it falls with the owner's releases in the same way. The owner is kept while its flow is open or
@@ -1489,7 +1553,7 @@ pointer LP (0 after reset), and LP becomes that index plus 1. If no flow
 qualifies, the port has no owner and grants nothing. A second lent grant goes
 to the owner if its request has room for two. A RESTART of a source, and the
 settling of a source, clear the counts of its flows and the due when the
-source owns the loan.
+source owns the loan. A resolved report lowers them as given above.
 
 A lent grant that the owner's source uses after the owner's eop is released
 opens the flow's next packet, and the owner is kept until that packet is
@@ -1559,6 +1623,10 @@ table below. The names in parentheses are signals of ``mqv_core``.
      - the cycle the resequencer classifies it
    * - cells declared lost
      - the cycle of the skip
+   * - sequence report of a forwarded header
+     - the cycle link RX forwards the header (``rx_hdr_valid``, ``rx_hdr``)
+   * - head and release flag of a source
+     - every cycle, from the resequencer
    * - release of a cell or loss notice to reassembly
      - the cycle of the release handshake
    * - stored cell freed (read by the port's master, or dropped by
@@ -1697,8 +1765,9 @@ and both take the restart pulse and quiet level of the restart unit
 * IM side: for every VOQ of OM x, S and G become 0 and E becomes the waiting
   count, so the balance is 0 and no cell leaves on an old credit. The
   request entries of the pair are marked.
-* OM side: R_f, G_f, the sent counts, the marks, the expected flow_seq and
-  the open state of x's flows become 0, F_x is released, and each port's U_p
+* OM side: R_f, G_f, the sent counts, the marks, the expected count and
+  the open state of x's flows become 0, x's held report is dropped, F_x is
+  released, and each port's U_p
   loses the cells of x still charged to it. A loan owned by a flow of x ends,
   because the flow is no longer open. No register counts the released
   reservations.
@@ -1736,7 +1805,8 @@ c.
        result counts for decisions from cycle c + 2, as any event (section
        14.8).
    * - c + 1 to the end of the quiet period
-     - Request fields of x and the sent reports of the pair are ignored. A
+     - Request fields and sequence reports of x and the sent reports of the
+       pair are ignored. A
        grant of x decided earlier is dropped when it would be applied. It is
        neither counted nor charged to B_p.
    * - c + 1 to the first cell of x accepted after the quiet period
@@ -1756,10 +1826,10 @@ fields are loaded into the cell at phase 0 of the slot before it leaves.
 Only a cell loaded before the procedure runs can still carry a count from
 before it, so the last such cell leaves at most one slot after the procedure.
 
-The expected flow_seq of 0 is exact only when the next cell of each VOQ of x
-toward this core carries flow_seq 0, which holds after a reset of x. A
-link-up restart must therefore restart the flow_seq of the pair's VOQs as it
-restarts pair_seq. Otherwise the first release of each flow of x counts a
+The expected count of 0 is exact only when the next cell of each VOQ of x
+toward this core carries stamp count 0, which holds after a reset of x. A
+link-up restart must therefore restart the stamp counts of the pair's VOQs
+as it restarts pair_seq. Otherwise the first release of each flow of x counts a
 false gap, and U_p falls below the cells that it holds.
 
 14.11 Provisioning and reset values
@@ -1993,8 +2063,9 @@ dedicated control cell is sent.
 15.3 Receiving a SLEEP cell
 ---------------------------
 
-A SLEEP cell has type 2, src, dst, row, request, grant and decision fields
-as an IDLE cell has (section 5.1), every other field 0 and a zero payload. A
+A SLEEP cell has type 2, src, dst, row, request, grant, sequence report and
+decision fields as an IDLE cell has (section 5.1), every other field 0 and a
+zero payload. A
 RESTART cell has type 3, src and dst set and every other field 0.
 
 An RX link that receives a SLEEP cell with a good CRC and dst equal to
