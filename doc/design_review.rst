@@ -22,6 +22,14 @@ ready per RX link (section 7.1), the growth and write cap of the bank set
 the specification. The others are not fixed yet and are listed in
 ``doc/known_issues.rst`` section 3.
 
+A review of the sequence report, a rule that is not yet in the
+specification, added the findings D1 to D8. The report is carried by IDLE
+and SLEEP cells and gives the stamp count of one VOQ and the pair_seq at
+which it was read, so that the egress credit scheduler releases the charge
+of cells lost in the fabric. The review was made from ``doc/interface.rst``
+(sections 5, 6.3, 7.1 to 7.4, 12.5, 14 and 15) without the RTL. All eight
+findings are open, and each row gives the fix proposed.
+
 2 Findings
 ==========
 
@@ -277,3 +285,126 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
      - Section 7.3 and the table of section 11 state the design's outcome:
        a pick sees only packets whose eop joined before its cycle.
      - none yet, listed in ``doc/known_issues.rst``
+   * - D1
+     - An outage restarts the pair from x at core j. The flush of x's window
+       (128 present and 128 missing entries) outlasts j's quiet period by
+       about 66 slots. After the quiet period j grants the allowance of flow
+       f, x sends four cells of f (pair_seq 0 to 3) and then an IDLE cell
+       whose report gives s = 4 and P = 4. The report is taken, because
+       request fields of x are taken again, and the flush head still runs in
+       the old numbering. When the flush head reaches 4, e_f is still 0
+       because releases of x are ignored, so n = 4 is taken from U_p and
+       K(x, p) while the four cells are in flight. Each of them accepted
+       after the flush lowers K(x, p) again, and U_p falls below the cells
+       that the port holds.
+     - over-release
+     - Proposed, open. A report of x is neither taken nor held from the
+       restart pulse of x until the first cell of x accepted after the quiet
+       period, the span in which section 14.10 ignores the releases and
+       losses of x.
+     - none yet
+   * - D2
+     - On the 512-cell build (A(c) of 0) the tail cell of flow f at
+       pair_seq 12 is lost, cell 13 of another flow of x is accepted and 12
+       is skipped. The report of f (s counts cell 12, P = 14) is held while
+       the release of cell 13 waits for a release lane. Once 13 is released,
+       the resolution and the settle of x both hold in cycle c on the events
+       up to c - 1. The resolution takes n = 1 from U_p and K(x, p), and the
+       settle takes the K(x, p) that still counts that cell, so U_p loses it
+       twice. A resolution in the cycle that clears the state of x after a
+       restart pulse does the same.
+     - over-release
+     - Proposed, open. A settle of x and a restart pulse of x drop x's
+       report in their own cycle, so no report of x is resolved in the cycle
+       of a settle or in the cycle that clears the state of x.
+     - none yet
+   * - D3
+     - Cells of flow f with flow_seq 0 to 4 take pair_seq 100 to 104 and all
+       arrive, and the report gives s = 5 and P = 105. The release of 104 is
+       presented in cycle c - 1, so H_x = 105 and D_x hold and the report
+       resolves in cycle c. Under section 14.8 that release counts from
+       cycle c + 1, and the rule does not say which events e_f includes. Read
+       then, e_f is 4 and n = 1 is taken. The release then finds e_f = 5 and
+       counts a gap of 63, and the next report of f gives
+       n = (5 - 69) mod 128 = 64, so U_p falls 128 cells too low.
+     - over-release
+     - Proposed, open. The resolution reads e_f, K(x, p) and the counts of
+       unused grants after every event presented up to cycle c - 1, as the
+       settle does. D_x is low from the read of an entry of x until its
+       release is presented.
+     - none yet
+   * - D4
+     - A discharge slot brings cells of x with pair_seq P - 4 to P + 3 on
+       eight links, and the report of f, whose tail cell at P - 6 was
+       skipped, is held. Their releases follow one another, so when the head
+       reaches P the release of P - 1 is still in the read pipeline and D_x
+       is low. In the next cycle the head is P + 1 and the report is dropped.
+       A skip that covers P, or another source that takes the one resolution
+       of the cycle, drops the report the same way. The lost cell stays
+       charged until a later report of f meets the head exactly.
+     - leak
+     - Proposed, open. The resequencer does not release or skip the entry at
+       P of a source with a held report until the report is resolved. A skip
+       that covers P stops at P and goes on once the report is resolved.
+     - none yet
+   * - D5
+     - The tail of flow f of x is lost and its VOQ is idle, so its request
+       count no longer changes. Another VOQ of the pair is credit bound, the
+       pair sends IDLE cells between its DATA cells, and each grant applied
+       changes that VOQ's request count. A pending entry is chosen before any
+       entry that is not pending, so every IDLE cell names the busy VOQ and f
+       is not reported while it runs. With no entry pending the pointer
+       still advances at each DATA cell, so a pair that sends DATA and IDLE
+       in alternate slots names only 16 VOQs. The internal pair advances it
+       in every slot, so link 0 asleep reports only the VOQs that its
+       keep-alive period lands on. An idle pair whose link sleeps reports a
+       VOQ once in 32 keep-alive periods, not once in 32 slots.
+     - leak
+     - Proposed, open. The report names the VOQ of a pointer of its own for
+       each pair, which advances by one at each cell with a report that link
+       TX reports sent. The report period of a sleeping link is stated.
+     - none yet
+   * - D6
+     - Port p is at its share with the pool full, and its owner f has a
+       30-cell packet open on lent grants. Earlier 64 cells of f were lost at
+       once without a link-down, and the release after them counted no gap,
+       so e_f is 64 short. A report of f now resolves with n = 64 and marks
+       f not open. The owner passes on once f's due is 0, and the next cells
+       of f are in sequence and without sop, so f is not open again before
+       its eop. The packet can only complete on ordinary grants, which do not
+       fit, and the reassembly timeout does not run for it unless x skips
+       again, so the packet and the space it holds wait for good.
+     - hang
+     - Proposed, open. The resolution closes the flow only when n mod 64 is
+       not 0, which is a lost tail. A multiple of 64 is a loss that an
+       earlier release of the flow has already passed.
+     - none yet
+   * - D7
+     - Sections 5.1 and 15.3 give 0 for the header fields that the report
+       reuses, and section 14.6 keeps a 6-bit expected value. The stamp at
+       the TX-queue push does not exclude a cell toward x that reaches a TX
+       queue in the quiet period. Section 15.4 drops it without pair_seq or
+       flow_seq, and stamped it would add one to s that no grant of the new
+       pair state backs. The rule does not say whether P and N_v are read
+       before or after a stamp of the same cycle, and it leaves open whether
+       a report that loses the one resolution of a cycle is kept.
+     - text
+     - Proposed, open. The report fields go into the header table of section
+       5.1 and into section 15.3, and the 7-bit e_f into section 14.6. Cells
+       dropped under section 15.4 are not stamped. Both counts are read
+       before the stamps of their cycle, and a report not resolved in its
+       cycle is kept.
+     - none yet
+   * - D8
+     - A pair whose static link sends DATA in every static slot carries no
+       report. The lost tail of a flow, or 64 cells lost at once, then stays
+       charged while the pair is busy, which is the load at which the port
+       needs the space. The lost tail of a whole pair (no later DATA cell, so
+       no skip) stays in F_x and blocks every later report of x. Both limits
+       are stated with the rule but not in section 14.6.
+     - leak
+     - Proposed, open. Section 14.6 states both limits. If the first must
+       go, a static slot that has carried no report for 64 slots sends an
+       IDLE cell with one, at the cost of the fixed departure slot of section
+       6.3.
+     - none yet
