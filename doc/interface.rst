@@ -323,19 +323,23 @@ set as for every cell, the request and grant fields of its destination
 payload. SLEEP and RESTART cells are described in sections 15.2 to 15.4.
 
 A DATA cell takes its pair_seq and flow_seq when it enters a TX queue, which
-is called stamping. pair_seq starts at 0 after reset for every destination
+is called stamping. A cell dropped on entry under section 15.4 is not
+stamped. pair_seq starts at 0 after reset for every destination
 and increases by one for each DATA cell stamped toward that destination, so
 every DATA cell sent and every staged cell dropped in its discharge slot
 holds one. Each VOQ keeps a stamp count, the DATA cells of the VOQ stamped
 mod 128, 0 after reset. A cell's flow_seq is the low six bits of the count
 before its own stamp.
 
-The sequence report of an IDLE or SLEEP cell describes the VOQ that the
-request field of the cell names (section 14.6). The cell's stamp values are
-read in one cycle, the cycle in which the request field is loaded (section
-14.10), so every cell of that VOQ with pair_seq below P is counted and none
-at P or above. A cell whose request field is all zero carries no report, and
-the fields of the table below are then 0.
+The sequence report of an IDLE or SLEEP cell describes one VOQ of the
+cell's destination (section 14.6). Each TX link keeps a report pointer, 0
+after reset, and its cell names VOQ {dst, pointer}. The pointer advances by
+one for each IDLE or SLEEP cell with a report that the link sends in a
+static slot. The stamp values are read in the cycle in which the cell's
+request field is loaded (section 14.10), before the stamps of that cycle, so
+every cell of the VOQ with pair_seq below P is counted and none at P or
+above. A cell toward a core in its restart or quiet period carries no
+report, and the fields of the table below are then 0.
 
 .. list-table:: Sequence report of an IDLE or SLEEP cell
    :header-rows: 1
@@ -346,7 +350,7 @@ the fields of the table below are then 0.
    * - eop
      - 1, the cell carries a report
    * - port, class
-     - the port and class of the VOQ, as in the request field
+     - the port and class of the VOQ
    * - pair_seq
      - P, the pair_seq of the next DATA cell stamped toward dst
    * - flow_seq
@@ -1459,32 +1463,48 @@ the rules of section 14.3 for a request field, from RX link r, 0 to 7, and
 source (i - r) mod 8, so the internal pair gives reports too. A report names
 flow f of source x, its stamp count s and its position P. The scheduler
 holds at most one report per source and ignores a report of x that arrives
-while one is held.
+while one is held. From a restart pulse of x until the first cell of x
+accepted after the quiet period, the span in which releases and losses of x
+are ignored (section 14.10), it takes and holds no report of x.
 
 The resequencer presents for each source x its head H_x and a flag D_x, set
 while no release of x has left the window without reaching the scheduler
-(section 7.1). A held report of x resolves in cycle c when H_x equals P and
-D_x is set, as presented in cycle c - 1. Every cell of x with pair_seq below
-P has then been released to the scheduler or declared lost, and none at P
-or above has been released, so the n = (s - e_f) mod 128 cells of the flow
-that e_f does not count were lost. The resolution takes n from U_p and from
-K(x, p), lowers the flow's count of grants not yet used (below) and the
-owner's due by n, each down to 0, and sets e_f to s. A flow whose count
-changes is no longer open. F_x does not change, because the lost cells left
-it when they were declared lost. A held report whose (P - H_x) mod 512 lies
-in 256 to 511, behind the head, is dropped without effect, and a resolved
-report is dropped. At most one report resolves per cycle, the one of the
-lowest source, and the others wait. The resolution counts as an event
+(section 7.1). D_x is clear from the read of an entry of x out of the
+window until its release is presented to the scheduler. A held report of x
+resolves in cycle c when H_x equals P and D_x is set, as presented in cycle
+c - 1. Every cell of x with pair_seq below P has then been released to the
+scheduler or declared lost, and none at P or above has been released. The
+resolution reads e_f, K(x, p) and the counts of unused grants after every
+event presented up to cycle c - 1, as the settle does, so the
+n = (s - e_f) mod 128 cells of the flow that e_f does not count were lost.
+It takes n from U_p and from K(x, p), lowers the flow's count of grants not
+yet used (below) and the owner's due by n, each down to 0, and sets e_f to
+s. The flow is no longer open when n mod 64 is not 0, which is a lost tail.
+A multiple of 64 may be a loss that a later release of the flow has already
+passed in sequence, so it leaves the open state as it is. F_x does not
+change, because the lost cells left it when they were declared lost.
+
+A held report whose (P - H_x) mod 512 lies in 256 to 511, behind the head,
+is dropped without effect, and a resolved report is dropped. A settle of x
+and a restart pulse of x drop x's report in their own cycle, so that no
+report resolves in the cycle of a settle or of a restart. At most one report
+resolves per cycle, the one of the lowest source, and a report that could
+resolve in the same cycle is kept. The resolution counts as an event
 presented in cycle c (section 14.8). The count is exact while fewer than 128
 cells of one flow are lost and not yet counted, and n never exceeds K(x, p).
 
-Request entries rotate over the 32 VOQs of a pair while none changes
-(section 14.4), so on a pair without DATA the lost cells of a flow are
-released within about 32 slots of their skip. A pair that sends DATA in
-every static slot carries no report, and its lost cells stay charged until
-its next IDLE or SLEEP cell, a gap of the flow or the settle below. Cells
-lost at the end of a pair's DATA stream, with no later cell of the pair, are
-never skipped (section 7.1) and stay in F_x.
+On an awake pair without DATA the report pointer names each of the 32 VOQs
+once in 32 slots, so the lost cells of a flow are released within about 32
+slots of their skip and the release of the cells before it. A sleeping link
+sends a report with each keep-alive SLEEP cell (section 15.2). A report that
+the head passes before it resolves is replaced by a later one, and once the
+pair has no DATA on its way the head stays at the P of every later
+report. A pair that sends DATA in every static slot carries no report, and
+its lost cells stay charged until its next IDLE or SLEEP cell, a gap of the
+flow or the settle below. Cells lost at the end of a pair's DATA stream,
+with no later cell of the pair, are never skipped (section 7.1). They stay
+in F_x, and the head of x waits before them, so every later report of x
+waits until a later cell of x lets the resequencer skip them.
 
 For each
 source x the scheduler counts the cells of x accepted and not yet released,
