@@ -7,7 +7,7 @@ out=${1:-build/murphi}
 mkdir -p "$out"
 command -v rumur >/dev/null || { echo "rumur missing (apt-get install rumur)"; exit 1; }
 status=0
-for model in mqv_fabric mqv_staging mqv_restart mqv_lend; do
+for model in mqv_fabric mqv_staging mqv_restart mqv_lend mqv_report; do
   rumur "dv/murphi/$model.m" --output "$out/$model.c"
   cc -O2 -mcx16 -o "$out/$model" "$out/$model.c" -lpthread
   start=$(date +%s)
