@@ -208,8 +208,8 @@ end;
 
 -- The scheduler looks at its report every cycle, so it drops a report that
 -- the head has passed before the head moves again. A report on its way
--- arrives within the skew, so the head never passes its P by more than half
--- the pair_seq space before the report is taken or lost.
+-- arrives within the skew, so the head passes its P by at most SKEW_CELLS
+-- before the report is taken or lost. Beyond HALF_SEQ the drop test aliases.
 function head_may_move(step : span_t) : boolean;
 var passed : ghost_t;
 begin
