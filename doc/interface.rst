@@ -2631,3 +2631,48 @@ robin), the request window W and the allowance A(c) (every appended cell is
 requested at once, so an open flow stays a candidate until its packet is
 granted and a loan is always within the request), losses, gaps, RESTART and
 the resequencer.
+
+The Murphi model ``dv/murphi/mqv_report.m`` checks the sequence report of
+section 14.6 on one pair with two VOQs at two ports. The input module stamps
+cells against grants with W and A(c) of 1, the fabric loses any DATA cell and
+reorders them, reports are produced at any time and may be lost, delayed or
+overtaken by one cell, and the resequencer releases in order through a
+release queue and skips missing entries behind a present one. pair_seq is
+held mod 8, the counts mod 8 and flow_seq mod 4, so that wrap and the
+multiple-of-64 case appear, with wider ghost counts beside them. The model
+checks that the charge of a flow never falls below its unused grants plus
+its cells in flight, that n never exceeds the charge, that a report never
+counts a cell still to be released, that the charge is exact after every
+resolution, and that every lost charge can still be released (a liveness
+property). With the sizes of the file it explores 2,157,464 states in 57 s
+(``make model``). Each rule was changed in turn and the model produced the
+counterexample given in the table below.
+
+.. list-table:: Sequence report model counterexamples
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rule changed
+     - Counterexample
+   * - resolve without D_x
+     - a cell of the flow is in the release queue when the head reaches P,
+       and the report counts the delivered cell as lost
+   * - resolve when the head has passed P
+     - a cell stamped at P is released and e_f passes s, so n is
+       (s - e_f) mod 8 = 7, above the charge
+   * - counts as wide as flow_seq
+     - four cells of one flow are lost, each skipped behind a cell of the
+       other flow, and the report gives n = 0 mod 4, so all four stay
+       charged
+   * - P read after a stamp that the count misses
+     - the report counts one cell fewer below P than there are, and once
+       that cell is released n is 7, above the charge
+
+The model leaves out restarts and quiet periods, message loss of requests
+and grants, loss notices, several classes per port, loans and the owner's
+due, the open state, the limit of one resolution per cycle, and eight or
+more lost cells of one flow before a resolution. A report is kept only
+while the head is less than 256 beyond its P when it arrives. DATA cells
+sent after a report overtake it by at most the 32-slot skew, which is at
+most about 231 cells of the pair, so a late report is dropped as behind the
+head and never taken for one ahead of it.
