@@ -8,6 +8,7 @@ module mqv_tb_core_monitor
   import mqv_tb_sb_pkg::*;
   import mqv_tb_dis_pkg::fe_src_hit;
   import mqv_tb_crd_pkg::crd_sent;
+  import mqv_tb_rep_pkg::*;
 (
     input int                                  core_i,
     input logic                                clk_i,
@@ -67,6 +68,7 @@ module mqv_tb_core_monitor
     end
     for (int d = 0; d < NumCores; d++) exp_pair[d] = 0;
     for (int v = 0; v < NumVoqs; v++) exp_flow[v] = 0;
+    rep_core_clear(core_i);
   endfunction
 
   initial begin
@@ -99,6 +101,7 @@ module mqv_tb_core_monitor
     bit              ok;
     int              voq;
     int              gap;
+    bit              restarted;
 
     hdr = cell_hdr(bits);
     crc = cell_crc(bits);
@@ -124,15 +127,16 @@ module mqv_tb_core_monitor
       );
 
     case (hdr.ctype)
+      // The report fields of IDLE and SLEEP cells are checked apart
       CellIdle: begin
-        ok = hdr.port == '0 && hdr.cls == '0 && hdr.pair_seq == '0 && hdr.flow_seq == '0 &&
-            !hdr.sop && !hdr.eop && hdr.len == '0 && bits[8*CrcByteOffset-1:8*HdrBytes] == '0;
+        ok = hdr.len == '0 && bits[8*CrcByteOffset-1:8*HdrBytes] == '0;
         if (!ok)
           shown[link] = fail_few(
               shown[link],
               $sformatf(
-                  "%s: IDLE cell with a field or payload not 0", cell_where(link, slot))
+                  "%s: IDLE cell with a length or payload not 0", cell_where(link, slot))
           );
+        rep_cell(core_i, link, slot, hdr);
         tx_idle_cnt[core_i][link]++;
       end
       CellData: begin
@@ -140,7 +144,8 @@ module mqv_tb_core_monitor
         gap = (int'(hdr.pair_seq) - exp_pair[hdr.dst] + 512) % 512;
         // A pair restart sends pair_seq 0 next, with the staged cells dropped,
         // and restarts the flow_seq of every VOQ of the pair
-        if (gap != 0 && hdr.pair_seq == '0) begin
+        restarted = gap != 0 && hdr.pair_seq == '0;
+        if (restarted) begin
           sb_rst_pair_zero(core_i, int'(hdr.dst));
           for (int e = 0; e < NumVoqs / NumCores; e++)
           exp_flow[int'(hdr.dst)*(NumVoqs/NumCores)+e] = 0;
@@ -172,6 +177,8 @@ module mqv_tb_core_monitor
           );
         exp_pair[hdr.dst] = (int'(hdr.pair_seq) + 1) % 512;
         exp_flow[voq]     = (int'(hdr.flow_seq) + 1) % 64;
+        rep_data(core_i, int'(hdr.dst), int'({hdr.port, hdr.cls}), int'(hdr.pair_seq),
+                 int'(hdr.flow_seq), slot, restarted);
         if (hdr.len == '0 || int'(hdr.len) > PayloadBytes)
           shown[link] = fail_few(
               shown[link], $sformatf("%s: DATA cell length %0d", cell_where(link, slot), hdr.len)
@@ -181,14 +188,14 @@ module mqv_tb_core_monitor
         crd_sent(core_i, voq, slot);
       end
       CellSleep: begin
-        ok = hdr.port == '0 && hdr.cls == '0 && hdr.pair_seq == '0 && hdr.flow_seq == '0 &&
-            !hdr.sop && !hdr.eop && hdr.len == '0 && bits[8*CrcByteOffset-1:8*HdrBytes] == '0;
+        ok = hdr.len == '0 && bits[8*CrcByteOffset-1:8*HdrBytes] == '0;
         if (!ok)
           shown[link] = fail_few(
               shown[link],
               $sformatf(
-                  "%s: SLEEP cell with a field or payload not 0", cell_where(link, slot))
+                  "%s: SLEEP cell with a length or payload not 0", cell_where(link, slot))
           );
+        rep_cell(core_i, link, slot, hdr);
         if (int'(hdr.dst) != (core_i + link) % NumCores)
           shown[link] = fail_few(
               shown[link],
@@ -328,6 +335,9 @@ module mqv_tb_core_monitor
       synced      = 1;
       synced_slot = slot_i;
     end
+
+    // Reports whose wait is over
+    if (core_rst_ni && phase_i == 0) rep_tick(core_i, slot_i);
 
     // TX links
     if (core_rst_ni && since_release >= 3) begin

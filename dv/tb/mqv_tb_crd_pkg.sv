@@ -6,6 +6,10 @@ package mqv_tb_crd_pkg;
 
   import mqv_pkg::*;
   import mqv_tb_pkg::*;
+  import mqv_tb_rep_pkg::rep_init;
+  import mqv_tb_rep_pkg::rep_restart;
+  import mqv_tb_rep_pkg::rep_restart_quiet;
+  import mqv_tb_rep_pkg::RepForever;
 
   // ==========================================================================
   // Figures of interface section 14
@@ -201,6 +205,7 @@ package mqv_tb_crd_pkg;
     last = (cycle / CyclesPerSlot + quiet_slots[core] + extra_slots + 1) * CyclesPerSlot;
     if (cycle >= quiet_end[core][peer]) quiet_from[core][peer] = cycle;
     if (last > quiet_end[core][peer]) quiet_end[core][peer] = last;
+    rep_restart_quiet(core, peer, quiet_end[core][peer]);
   endfunction
 
   // Inside a quiet period by a margin at both ends, where the core's own
@@ -225,6 +230,7 @@ package mqv_tb_crd_pkg;
     for (int x = 0; x < NumCores; x++) begin
       quiet_end[core][x]  = 64'h7fff_ffff_ffff_ffff;
       quiet_from[core][x] = 0;
+      rep_restart(core, x, RepForever);
     end
   endfunction
 
@@ -296,6 +302,7 @@ package mqv_tb_crd_pkg;
     snd_old_cells   = 0;
     snd_voids       = 0;
     crd_quiet_bad   = 0;
+    rep_init();
     for (int k = 0; k < CyclesPerSlot; k++) picks_by_phase[k] = 0;
     trc_core = -1;
     trc_line.delete();
@@ -631,6 +638,7 @@ package mqv_tb_crd_pkg;
   // restarts the internal pair of the core.
   function automatic void crd_pair_down(int core, int peer);
     crd_send_void(core, peer, crd_now);
+    rep_restart(core, peer, RepForever);
     pair_open[core][peer]    = 1;
     pair_open[peer][core]    = 1;
     pair_im_done[core][peer] = 0;

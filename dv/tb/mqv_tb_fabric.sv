@@ -272,6 +272,12 @@ module mqv_tb_fabric
       if (crc_ok && !misrouted && !is_data && hdr.ctype == CellIdle) fe_idle_out[link_i][j]++;
     end
 
+    // IDLE and SLEEP cells carry a sequence report in eop, taken only on the
+    // sender's static path, RX link 0 included
+    if (forward && (hdr.ctype == CellIdle || hdr.ctype == CellSleep) && hdr.eop &&
+        int'(hdr.src) == (j - link_i + NumCores) % NumCores)
+      fe_report_fwd[int'(hdr.src)][j][int'({hdr.port, hdr.cls})]++;
+
     // RESTART is heard only on the sender's static path while the link is up
     if (hdr.ctype == CellRestart && !misrouted &&
         int'(hdr.src) == (j - link_i + NumCores) % NumCores) begin
@@ -364,6 +370,7 @@ module mqv_tb_fabric
           fe_src_maybe[i][j]     = 0;
           fe_restart_heard[i][j] = 0;
           fe_restart_maybe[i][j] = 0;
+          for (int e = 0; e < 32; e++) fe_report_fwd[i][j][e] = 0;
         end
       end
 

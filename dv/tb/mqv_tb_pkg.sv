@@ -387,6 +387,10 @@ package mqv_tb_pkg;
   longint fe_restart_heard[NumCores][NumCores];
   longint fe_restart_maybe[NumCores][NumCores];
 
+  // Sequence reports that reach the receiver on the pair's static path, per
+  // (source, receiving core, VOQ entry {port, class})
+  longint fe_report_fwd[NumCores][NumCores][32];
+
   // TX tallies per (core, link), from that core's reset
   longint tx_data_cnt[NumCores][NumLinks];
   longint tx_idle_cnt[NumCores][NumLinks];
@@ -465,6 +469,7 @@ package mqv_tb_pkg;
     for (int s = 0; s < NumCores; s++) begin
       fe_restart_heard[s][core] = 0;
       fe_restart_maybe[s][core] = 0;
+      for (int e = 0; e < 32; e++) fe_report_fwd[s][core][e] = 0;
     end
     tx_enable_cfg[core] = 8'hFF;
     tx_enable_changes[core].delete();

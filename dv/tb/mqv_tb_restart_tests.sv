@@ -245,6 +245,7 @@ task automatic rst_final();
   check(!pkts.exists(rst_probe_ids[k]), $sformatf(
         "restart: probe packet %0d to or from a restarted core not delivered", rst_probe_ids[k]));
   crd_final(1);
+  rep_final();
   rst_check_rest();
 
   // Counters of every core

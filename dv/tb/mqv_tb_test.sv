@@ -13,6 +13,8 @@ module mqv_tb_test
   import mqv_model_pkg::PatTransDiag;
   import mqv_tb_dis_pkg::*;
   import mqv_tb_crd_pkg::*;
+  import mqv_tb_rep_pkg::rep_final;
+  import mqv_tb_rep_pkg::rep_on;
 (
     input  logic                  clk_i,
     input  longint                cycle_i,
@@ -532,6 +534,7 @@ module mqv_tb_test
     credit_settle();
     sb_final_accounting(final_faults);
     crd_final(final_faults);
+    rep_final();
     check_counters(final_faults, final_irq_allowed, final_irq_required);
     compare_with_model(final_must_match);
     $display(

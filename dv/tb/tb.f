@@ -1,6 +1,7 @@
 dv/model/mqv_model_pkg.sv
 dv/model/mqv_dis_model_pkg.sv
 dv/tb/mqv_tb_pkg.sv
+dv/tb/mqv_tb_report.sv
 dv/tb/mqv_tb_crd_pkg.sv
 dv/tb/mqv_tb_dis_pkg.sv
 dv/tb/mqv_tb_scoreboard.sv
