@@ -86,6 +86,17 @@ task automatic egr_wait_dropped(int src, int om, int limit_slots);
            EgrLostPort, EgrLostCls, om, limit_slots));
 endtask
 
+// The fabric drops the next cells of one flow whole, while the source
+// offers exactly that many one-cell packets of it on every channel in turn
+task automatic egr_lose_cells(int src, int om, int port, int cls, int cells, int limit_slots);
+  fe_flow_drop_port[src][om] = port;
+  fe_flow_drop_cls[src][om]  = cls;
+  fe_flow_drop[src][om]      = cells;
+  for (int k = 0; k < cells; k++)
+    void'(sb_offer(src, k % NumChans, om, port, cls, $urandom_range(PayloadBytes, 1)));
+  egr_wait_dropped(src, om, limit_slots);
+endtask
+
 task automatic egr_wait_delivered(int unsigned id, int limit_slots);
   for (int n = 0; n < limit_slots && pkts.exists(id); n++) next_slot();
 endtask
@@ -205,13 +216,7 @@ task automatic test_crd_lost_tail();
   first_slot = slot_i;
 
   // Lost tail
-  fe_flow_drop_port[EgrLostSrc][EgrLostOm] = EgrLostPort;
-  fe_flow_drop_cls[EgrLostSrc][EgrLostOm]  = EgrLostCls;
-  fe_flow_drop[EgrLostSrc][EgrLostOm]      = EgrLostCells;
-  for (int k = 0; k < EgrLostCells; k++)
-    void'(sb_offer(EgrLostSrc, k % NumChans, EgrLostOm, EgrLostPort, EgrLostCls,
-                   $urandom_range(PayloadBytes, 1)));
-  egr_wait_dropped(EgrLostSrc, EgrLostOm, 1000);
+  egr_lose_cells(EgrLostSrc, EgrLostOm, EgrLostPort, EgrLostCls, EgrLostCells, 1000);
 
   // A later cell of the source lets the resequencer skip the tail
   void'(sb_offer(EgrLostSrc, 0, EgrLostOm, EgrLostOther, EgrLostCls, 100));
@@ -251,13 +256,7 @@ task automatic test_crd_lost_64();
   commit_all();
   first_slot = slot_i;
 
-  fe_flow_drop_port[EgrLostSrc][EgrLostOm] = EgrLostPort;
-  fe_flow_drop_cls[EgrLostSrc][EgrLostOm]  = EgrLostCls;
-  fe_flow_drop[EgrLostSrc][EgrLostOm]      = EgrLostCells;
-  for (int k = 0; k < EgrLostCells; k++)
-    void'(sb_offer(EgrLostSrc, k % NumChans, EgrLostOm, EgrLostPort, EgrLostCls,
-                   $urandom_range(PayloadBytes, 1)));
-  egr_wait_dropped(EgrLostSrc, EgrLostOm, 1000);
+  egr_lose_cells(EgrLostSrc, EgrLostOm, EgrLostPort, EgrLostCls, EgrLostCells, 1000);
 
   // The flow sends again
   again = sb_offer(EgrLostSrc, 0, EgrLostOm, EgrLostPort, EgrLostCls, 200);

@@ -70,13 +70,7 @@ task automatic test_crd_lost_tail_allow();
   first_slot = slot_i;
 
   // Lost tail
-  fe_flow_drop_port[EgrLostSrc][EgrLostOm] = EgrLostPort;
-  fe_flow_drop_cls[EgrLostSrc][EgrLostOm]  = EgrLostCls;
-  fe_flow_drop[EgrLostSrc][EgrLostOm]      = EgrLostCells;
-  for (int k = 0; k < EgrLostCells; k++)
-    void'(sb_offer(EgrLostSrc, k % NumChans, EgrLostOm, EgrLostPort, EgrLostCls,
-                   $urandom_range(PayloadBytes, 1)));
-  egr_wait_dropped(EgrLostSrc, EgrLostOm, LostDropSlots);
+  egr_lose_cells(EgrLostSrc, EgrLostOm, EgrLostPort, EgrLostCls, EgrLostCells, LostDropSlots);
 
   // Skip, then a packet of another source
   void'(sb_offer(EgrLostSrc, 0, EgrLostOm, EgrLostOther, EgrLostCls, 100));
