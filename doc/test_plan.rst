@@ -196,6 +196,15 @@ The cover points below must each be hit by at least one test of the list.
      - ``unit_ecs``, ``crd_lost_owner``, ``crd_lost_owner_small``
    * - a CRC burst over cells of several flows for one stalled port
      - ``crd_lost_crc``, ``crd_lost_crc_small``
+   * - exactly 64 lost cells of one flow under the reset standing
+       allowance, released by the sequence report after the skip
+     - ``crd_lost_64_allow``, ``crd_lost_64_allow_small``
+   * - a lost tail while its source keeps other flows of the pair busy,
+       released by the sequence reports once the pair sends IDLE cells
+     - ``crd_lost_busy_pair``
+   * - a staged cell dropped in its discharge slot below the pair_seq of a
+       sequence report
+     - ``chassis_dis_stage_drop``, ``chassis_rst_dis_drop``
    * - 64-byte packets for one port above 100 GbE line rate
      - ``egr_short_rate``
    * - complete packets of several classes waiting at one host master
@@ -1030,6 +1039,29 @@ cells at each port, which is above the caps that these tests set.
      - every corruption made and no link down; every packet delivered once
        or counted lost (section 2); ``ECS_GRANTS`` of the port rises and all
        16 later packets are delivered
+   * - ``crd_lost_64_allow``, ``crd_lost_64_allow_small``
+     - as ``crd_lost_64`` with ``CRD_ALLOW`` at its reset value and
+       ``EGR_PORT_CAP`` 64 above the allowances of the port's 32 flows (192,
+       or 64 on the 512-cell buffer); 200 slots after the flow's packet is
+       delivered, port 1 holds ``tready`` low while core 6 offers twice the
+       cap in one-cell packets of every class, and is ready again after 600
+       slots
+     - the flow's packet delivered and ``RSQ_LOST`` 64; at least one report
+       of VOQ (5, 1, 2) heard by OM 5 after the skip; ``ECS_GRANTS`` of
+       port 1 rises by the cap less 8 sum(A(c)), and up to three more for the
+       cells that the master reads ahead (64 to 67), and the cap less
+       7 sum(A(c)) cells reach the stalled port, and up to three more (80 to
+       83, or 64 to 67), because the report took the 64 cells off the port
+   * - ``crd_lost_busy_pair``
+     - reset allowance and ``EGR_PORT_CAP`` as ``crd_lost_64_allow``; core 2
+       queues five 4,800-byte packets of class 3 on each channel for ports 0
+       and 2 to 7 of OM 5, then 64 one-cell packets of flow (2, 1, 2), which
+       the fabric-element model drops whole; after the drain the pair is
+       idle for 200 slots, then port 1 is filled as in ``crd_lost_64_allow``
+     - core 2 sends DATA to OM 5 in at least 95% of the 150 slots after the
+       drop, and ``RSQ_LOST`` of source 2 is 64 at their end; at least one
+       report of VOQ (5, 1, 2) heard on the idle pair; the same
+       ``ECS_GRANTS`` and arrival figures as ``crd_lost_64_allow``
    * - ``egr_short_rate``
      - the seven other cores offer 64-byte packets for port 5 of OM 4,
        1.60 a slot in all, random source, channel and class, for 2,000

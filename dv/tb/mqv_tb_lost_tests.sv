@@ -19,6 +19,13 @@ localparam int LostCrcBurstAt    = 80;
 localparam int LostCrcBurst      = 3;
 localparam int LostCrcAfter      = 300;
 localparam int LostCrcLater      = 16;
+localparam int LostReportSlots   = 200;
+localparam int LostBusyCls       = 3;
+localparam int LostBusyPorts     = 7;
+localparam int LostBusyPkts      = 5;
+localparam int LostBusyBytes     = 4800;
+localparam int LostBusySlots     = 150;
+localparam int LostBusyPct       = 95;
 // verilog_format: on
 
 // ============================================================================
@@ -42,6 +49,47 @@ task automatic lost_crc_offer(int pct);
                    $urandom_range(NumCls - 1, 0), $urandom_range(LostCrcMaxBytes, 1)));
   end
 endtask
+
+// Port 1 of OM 5 holds tready low while core 6 offers twice the cap in
+// one-cell packets of every class. At rest each of the port's 32 flows holds
+// its allowance in flight, so the port must grant the cap less the 8 sum(A)
+// cells of those, and up to three more for the cells that its master reads
+// ahead and frees. The cells that reach the port add the allowances of core
+// 6's own flows.
+task automatic lost_fill_cap(int cap, string when);
+  int     room;
+  int     held;
+  longint grants_before;
+  longint grants_after;
+  longint arrived;
+  room = cap - NumCores * lost_allow_sum();
+  held = (NumCores - 1) * lost_allow_sum();
+  sink_ready_pct[EgrLostOm][EgrLostPort] = 0;
+  wait_slots(4);
+  crd_read48(EgrLostOm, RegEcsGrants + 12'(32 * EgrLostPort), grants_before);
+  arrived = crd_port_arrived(EgrLostOm, EgrLostPort);
+  for (int k = 0; k < 2 * cap; k++)
+    void'(sb_offer(EgrLostLater, k % NumChans, EgrLostOm, EgrLostPort, k % NumCls,
+                   $urandom_range(PayloadBytes, 1)));
+  wait_slots(LostFillSlots);
+  arrived = crd_port_arrived(EgrLostOm, EgrLostPort) - arrived;
+  crd_read48(EgrLostOm, RegEcsGrants + 12'(32 * EgrLostPort), grants_after);
+  $display("  core %0d port %0d stalled %s: %0d cells granted and %0d arrived, cap %0d, %0d held as allowances",
+           EgrLostOm, EgrLostPort, when, grants_after - grants_before, arrived, cap,
+           NumCores * lost_allow_sum());
+  check_range(grants_after - grants_before, room, room + 3, $sformatf(
+              "core %0d port %0d: ECS_GRANTS of the stalled port %s", EgrLostOm, EgrLostPort,
+              when));
+  check_range(arrived, cap - held, cap - held + 3, $sformatf(
+              "core %0d port %0d: cells reaching the stalled port %s", EgrLostOm, EgrLostPort,
+              when));
+  sink_ready_pct[EgrLostOm][EgrLostPort] = 100;
+endtask
+
+// Reports of VOQ 5.1.2 that OM 5 heard from core 2 since a count was taken
+function automatic longint lost_reports();
+  return fe_report_fwd[EgrLostSrc][EgrLostOm][EgrLostPort*NumCls+EgrLostCls];
+endfunction
 
 // ============================================================================
 // Lost tail under the standing allowance
@@ -105,6 +153,122 @@ task automatic test_crd_lost_tail_allow();
               EgrLostOm, EgrLostPort));
 
   sink_ready_pct[EgrLostOm][EgrLostPort] = 100;
+  drain(4_000, 500);
+  crd_expect_built();
+  finish_checks(1);
+endtask
+
+// ============================================================================
+// Exactly 64 lost cells under the standing allowance
+// ============================================================================
+
+// As crd_lost_64 with CRD_ALLOW at its reset value and EGR_PORT_CAP 64 above
+// the allowances of the port's 32 flows. The flow's next cell shows no
+// flow_seq gap and the source never settles while its allowances stand, so
+// only the sequence reports of VOQ 5.1.2 that follow the skip can take the
+// 64 cells off port 1.
+task automatic test_crd_lost_64_allow();
+  int          cap;
+  longint      value;
+  longint      reports;
+  int unsigned again;
+  cap = NumCores * lost_allow_sum() + LostRoom;
+  set_sinks(100, 100);
+  apb_write_all(RegEgrPortCap, 32'(cap));
+  commit_all();
+  first_slot = slot_i;
+
+  // Loss, then the flow sends again
+  egr_lose_cells(EgrLostSrc, EgrLostOm, EgrLostPort, EgrLostCls, EgrLostCells, LostDropSlots);
+  again = sb_offer(EgrLostSrc, 0, EgrLostOm, EgrLostPort, EgrLostCls, 200);
+  egr_wait_delivered(again, LostLoanSlots);
+  check(!pkts.exists(again), $sformatf(
+        "packet %0d of flow %0d.%0d.%0d not delivered after the loss of 64 cells", again,
+        EgrLostSrc, EgrLostPort, EgrLostCls));
+  reports = lost_reports();
+  wait_slots(LostReportSlots);
+  crd_read48(EgrLostOm, rsq_addr(EgrLostSrc, RsqLost), value);
+  check_eq(value, EgrLostCells, $sformatf("core %0d source %0d: RSQ_LOST after the loss",
+                                          EgrLostOm, EgrLostSrc));
+  $display("  core %0d: %0d reports of VOQ %0d.%0d.%0d from core %0d heard in the %0d slots after the skip",
+           EgrLostOm, lost_reports() - reports, EgrLostOm, EgrLostPort, EgrLostCls, EgrLostSrc,
+           LostReportSlots);
+  if (rep_on)
+    check(lost_reports() > reports, $sformatf(
+          "core %0d: no report of VOQ %0d.%0d.%0d from core %0d heard after the skip", EgrLostOm,
+          EgrLostOm, EgrLostPort, EgrLostCls, EgrLostSrc));
+
+  lost_fill_cap(cap, "after the loss of 64 cells");
+  drain(4_000, 500);
+  crd_expect_built();
+  finish_checks(1);
+endtask
+
+// ============================================================================
+// Lost tail of a busy pair
+// ============================================================================
+
+// Core 2 first queues five 4,800-byte packets of class 3 on each channel,
+// for ports 0 and 2 to 7 of OM 5, so that its static link to OM 5 sends DATA
+// in nearly every slot and carries no report. The 64 one-cell packets of
+// flow 2.1.2 queue behind them, go first on the link by their class, and are
+// dropped whole, and the resequencer skips them behind the busy cells. Once
+// the busy flows drain, the pair sends IDLE cells, whose reports of VOQ
+// 5.1.2 must release the 64 cells, so that port 1 takes its cap again as in
+// crd_lost_64_allow.
+task automatic test_crd_lost_busy_pair();
+  int     cap;
+  int     link;
+  int     sent;
+  int     port;
+  longint data_before;
+  longint value;
+  longint reports;
+  cap  = NumCores * lost_allow_sum() + LostRoom;
+  link = (EgrLostOm - EgrLostSrc + NumCores) % NumCores;
+  set_sinks(100, 100);
+  apb_write_all(RegEgrPortCap, 32'(cap));
+  commit_all();
+  first_slot = slot_i;
+
+  // Busy flows, then the lost tail behind them
+  for (int n = 0; n < LostBusyPkts; n++) begin
+    for (int ch = 0; ch < NumChans; ch++) begin
+      port = (ch + n) % LostBusyPorts;
+      if (port >= EgrLostPort) port++;
+      void'(sb_offer(EgrLostSrc, ch, EgrLostOm, port, LostBusyCls, LostBusyBytes));
+    end
+  end
+  egr_lose_cells(EgrLostSrc, EgrLostOm, EgrLostPort, EgrLostCls, EgrLostCells, LostDropSlots);
+
+  // The pair stays busy past the skip
+  data_before = tx_data_cnt[EgrLostSrc][link];
+  reports     = lost_reports();
+  wait_slots(LostBusySlots);
+  sent = int'(tx_data_cnt[EgrLostSrc][link] - data_before);
+  crd_read48(EgrLostOm, rsq_addr(EgrLostSrc, RsqLost), value);
+  $display("  core %0d link %0d: %0d DATA cells in the %0d slots after the drop, %0d reports of VOQ %0d.%0d.%0d heard",
+           EgrLostSrc, link, sent, LostBusySlots, lost_reports() - reports, EgrLostOm,
+           EgrLostPort, EgrLostCls);
+  check(sent * 100 >= LostBusySlots * LostBusyPct, $sformatf(
+        "core %0d link %0d: %0d DATA cells in the %0d slots after the lost tail, the pair must stay busy",
+        EgrLostSrc, link, sent, LostBusySlots));
+  check_eq(value, EgrLostCells, $sformatf(
+           "core %0d source %0d: RSQ_LOST while the pair is busy", EgrLostOm, EgrLostSrc));
+
+  // Idle pair
+  drain(8_000, 1_000);
+  reports = lost_reports();
+  wait_slots(LostReportSlots);
+  $display("  core %0d: %0d reports of VOQ %0d.%0d.%0d from core %0d heard in %0d slots of the idle pair",
+           EgrLostOm, lost_reports() - reports, EgrLostOm, EgrLostPort, EgrLostCls, EgrLostSrc,
+           LostReportSlots);
+  if (rep_on)
+    check(lost_reports() > reports, $sformatf(
+          "core %0d: no report of VOQ %0d.%0d.%0d from core %0d heard on the idle pair",
+          EgrLostOm, EgrLostOm, EgrLostPort, EgrLostCls, EgrLostSrc));
+
+  lost_fill_cap(cap, "after the lost tail of the busy pair");
   drain(4_000, 500);
   crd_expect_built();
   finish_checks(1);
@@ -276,6 +440,8 @@ task automatic lost_select(string name);
     "crd_lost_tail_allow": test_crd_lost_tail_allow();
     "crd_lost_owner":      test_crd_lost_owner();
     "crd_lost_crc":        test_crd_lost_crc();
+    "crd_lost_64_allow":   test_crd_lost_64_allow();
+    "crd_lost_busy_pair":  test_crd_lost_busy_pair();
     default:               fail($sformatf("no test named %s", name));
   endcase
 endtask

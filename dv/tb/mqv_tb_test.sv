@@ -1255,7 +1255,8 @@ module mqv_tb_test
       "crd_lend_stall", "crd_nobuf_stall", "crd_lost_tail", "crd_lost_64", "pwr_banks_nogrant",
           "egr_short_rate":
       egr_select(test_name);
-      "crd_lost_tail_allow", "crd_lost_owner", "crd_lost_crc":
+      "crd_lost_tail_allow", "crd_lost_owner", "crd_lost_crc", "crd_lost_64_allow",
+          "crd_lost_busy_pair":
       lost_select(test_name);
       "pwr_banks_mixed", "pwr_banks_random", "pwr_banks_idle_burst":
       bank_select(test_name);
