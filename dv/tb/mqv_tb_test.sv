@@ -13,6 +13,8 @@ module mqv_tb_test
   import mqv_model_pkg::PatTransDiag;
   import mqv_tb_dis_pkg::*;
   import mqv_tb_crd_pkg::*;
+  import mqv_tb_rep_pkg::rep_final;
+  import mqv_tb_rep_pkg::rep_on;
 (
     input  logic                  clk_i,
     input  longint                cycle_i,
@@ -532,6 +534,7 @@ module mqv_tb_test
     credit_settle();
     sb_final_accounting(final_faults);
     crd_final(final_faults);
+    rep_final();
     check_counters(final_faults, final_irq_allowed, final_irq_required);
     compare_with_model(final_must_match);
     $display(
@@ -1252,7 +1255,8 @@ module mqv_tb_test
       "crd_lend_stall", "crd_nobuf_stall", "crd_lost_tail", "crd_lost_64", "pwr_banks_nogrant",
           "egr_short_rate":
       egr_select(test_name);
-      "crd_lost_tail_allow", "crd_lost_owner", "crd_lost_crc":
+      "crd_lost_tail_allow", "crd_lost_owner", "crd_lost_crc", "crd_lost_64_allow",
+          "crd_lost_busy_pair":
       lost_select(test_name);
       "pwr_banks_mixed", "pwr_banks_random", "pwr_banks_idle_burst":
       bank_select(test_name);
