@@ -1042,6 +1042,7 @@ module mqv_tb_test
   `include "dv/tb/mqv_tb_lost_tests.sv"
   `include "dv/tb/mqv_tb_bank_tests.sv"
   `include "dv/tb/mqv_tb_master_tests.sv"
+  `include "dv/tb/mqv_tb_report_tests.sv"
 
   // ==========================================================================
   // Measurement on the small egress buffer
@@ -1257,6 +1258,8 @@ module mqv_tb_test
       "pwr_banks_mixed", "pwr_banks_random", "pwr_banks_idle_burst":
       bank_select(test_name);
       "egr_prio_mix", "egr_tready_edge", "egr_short_all": mst_select(test_name);
+      "rpt_restart_flush", "rpt_busy_voq", "rpt_owner_64", "rpt_settle_same":
+      report_select(test_name);
       default:                       dis_select(test_name);
     endcase
     if (final_run) run_final_checks();
