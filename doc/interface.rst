@@ -1517,7 +1517,8 @@ declared lost, so K(x, p) holds lost cells only. The settling counts as an
 event presented in cycle c (section 14.8). Every K(x, p) is taken from U_p and
 becomes 0, and the expected count of each flow f of x becomes G_f, the stamp
 count of its next cell, so later releases count no gap for the cells taken
-back. A flow whose expected count changes is no longer open. A standing
+back. A flow whose expected count changes by other than a multiple of 64
+is no longer open, for the reason given for a resolution above. A standing
 allowance A(c) above 0 keeps an idle flow's grants unused, so such a source
 does not settle and its lost cells are taken back by the reports alone. U_p
 is never below the port's stored cells plus its cells in flight.
