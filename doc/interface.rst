@@ -1332,7 +1332,7 @@ A core takes request and grant fields only from the headers that link RX
 forwards (good CRC, dst equal to ``core_id_i``, link up, any cell type) on the
 pair's static path, which is RX link r, 1 to 7, with src = (i - r) mod 8.
 Fields of cells on other links, such as copies sent in discharge slots, and
-all fields on RX link 0 are ignored. The pair from core i to itself is
+all request and grant fields on RX link 0 are ignored. The pair from core i to itself is
 internal. Its fields pass inside the core (section 14.8) and follow the same
 rules.
 
