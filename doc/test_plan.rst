@@ -61,14 +61,14 @@ The checks below run in every chassis test.
    * - egress space
      - ``RSQ_NO_BUFFER`` is zero for every source
    * - sequence reports
-     - every IDLE and SLEEP cell with a valid request field carries the
-       report of that VOQ (eop 1, port and class of the VOQ), and every
-       other one has the five report fields at 0; outside the restart and
-       quiet periods of its pair, plus two slots, the report's pair_seq P
-       lies above every cell of the pair sent in an earlier slot, and its
-       count equals the DATA cells of the VOQ with pair_seq below P since
-       the pair's last restart (interface 5.1, 14.4), checked once those
-       cells have left or 32 slots have passed
+     - every IDLE and SLEEP cell carries a report (eop 1) of the VOQ that its
+       link's report pointer names, the pointer advancing only in static
+       slots, except toward a core in its restart or quiet period, where
+       the five report fields are 0; outside those periods, plus two slots,
+       the report's pair_seq P lies above every cell of the pair sent in an
+       earlier slot, and its count equals the DATA cells of the VOQ stamped
+       below P since the pair's last restart (interface 5.1, 14.6), checked
+       once those cells have left or 32 slots have passed
    * - watchdog
      - no test runs past its cycle budget. When it stops a test, the
        testbench lists, for every core, which of its progress counts (host

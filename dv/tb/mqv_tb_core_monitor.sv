@@ -7,6 +7,7 @@ module mqv_tb_core_monitor
   import mqv_tb_pkg::*;
   import mqv_tb_sb_pkg::*;
   import mqv_tb_dis_pkg::fe_src_hit;
+  import mqv_tb_dis_pkg::fe_route_of;
   import mqv_tb_crd_pkg::crd_sent;
   import mqv_tb_rep_pkg::*;
 (
@@ -136,7 +137,7 @@ module mqv_tb_core_monitor
               $sformatf(
                   "%s: IDLE cell with a length or payload not 0", cell_where(link, slot))
           );
-        rep_cell(core_i, link, slot, hdr);
+        rep_cell(core_i, link, slot, hdr, fe_route_of(link, slot) < 0);
         tx_idle_cnt[core_i][link]++;
       end
       CellData: begin
@@ -195,7 +196,7 @@ module mqv_tb_core_monitor
               $sformatf(
                   "%s: SLEEP cell with a length or payload not 0", cell_where(link, slot))
           );
-        rep_cell(core_i, link, slot, hdr);
+        rep_cell(core_i, link, slot, hdr, fe_route_of(link, slot) < 0);
         if (int'(hdr.dst) != (core_i + link) % NumCores)
           shown[link] = fail_few(
               shown[link],

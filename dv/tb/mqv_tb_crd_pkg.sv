@@ -8,7 +8,6 @@ package mqv_tb_crd_pkg;
   import mqv_tb_pkg::*;
   import mqv_tb_rep_pkg::rep_init;
   import mqv_tb_rep_pkg::rep_restart;
-  import mqv_tb_rep_pkg::rep_restart_quiet;
   import mqv_tb_rep_pkg::RepForever;
 
   // ==========================================================================
@@ -205,7 +204,7 @@ package mqv_tb_crd_pkg;
     last = (cycle / CyclesPerSlot + quiet_slots[core] + extra_slots + 1) * CyclesPerSlot;
     if (cycle >= quiet_end[core][peer]) quiet_from[core][peer] = cycle;
     if (last > quiet_end[core][peer]) quiet_end[core][peer] = last;
-    rep_restart_quiet(core, peer, quiet_end[core][peer]);
+    rep_restart(core, peer, cycle, quiet_end[core][peer]);
   endfunction
 
   // Inside a quiet period by a margin at both ends, where the core's own
@@ -230,7 +229,7 @@ package mqv_tb_crd_pkg;
     for (int x = 0; x < NumCores; x++) begin
       quiet_end[core][x]  = 64'h7fff_ffff_ffff_ffff;
       quiet_from[core][x] = 0;
-      rep_restart(core, x, RepForever);
+      rep_restart(core, x, crd_now, RepForever);
     end
   endfunction
 
@@ -638,7 +637,7 @@ package mqv_tb_crd_pkg;
   // restarts the internal pair of the core.
   function automatic void crd_pair_down(int core, int peer);
     crd_send_void(core, peer, crd_now);
-    rep_restart(core, peer, RepForever);
+    rep_restart(core, peer, crd_now, RepForever);
     pair_open[core][peer]    = 1;
     pair_open[peer][core]    = 1;
     pair_im_done[core][peer] = 0;

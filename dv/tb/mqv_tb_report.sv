@@ -45,6 +45,8 @@ package mqv_tb_rep_pkg;
   int       rep_top_slot [NumCores][NumCores];
   longint   rep_holes    [NumCores][NumCores][$];
   longint   rep_blind    [NumCores][NumCores];
+  longint   rep_quiet_from[NumCores][NumCores];
+  longint   rep_quiet_to [NumCores][NumCores];
   bit       rep_stale    [NumCores][NumCores];
   rep_t     rep_wait     [NumCores][NumCores][$];
 
@@ -52,6 +54,9 @@ package mqv_tb_rep_pkg;
   rep_obs_t rep_obs      [NumCores][NumVoqs][$];
   rep_obs_t rep_old      [NumCores][NumVoqs];
   bit       rep_has_old  [NumCores][NumVoqs];
+
+  // Report pointer of each TX link
+  int       rep_ptr      [NumCores][NumLinks];
 
   int       rep_shown    [NumCores];
 
@@ -95,9 +100,12 @@ package mqv_tb_rep_pkg;
     rep_bad     = 0;
     for (int c = 0; c < NumCores; c++) begin
       rep_shown[c] = 0;
+      for (int l = 0; l < NumLinks; l++) rep_ptr[c][l] = 0;
       for (int d = 0; d < NumCores; d++) begin
         rep_clear_pair(c, d);
-        rep_blind[c][d] = RepForever;
+        rep_blind[c][d]      = RepForever;
+        rep_quiet_from[c][d] = 0;
+        rep_quiet_to[c][d]   = RepForever;
       end
     end
   endfunction
@@ -105,6 +113,7 @@ package mqv_tb_rep_pkg;
   // The sending core itself is in reset. Its quiet periods, which end the
   // blind time, are set by the credit streams.
   function automatic void rep_core_clear(int core);
+    for (int l = 0; l < NumLinks; l++) rep_ptr[core][l] = 0;
     for (int d = 0; d < NumCores; d++) rep_clear_pair(core, d);
   endfunction
 
@@ -196,18 +205,24 @@ package mqv_tb_rep_pkg;
     end
   endfunction
 
-  // The testbench expects core to restart its pair toward peer, up to two
-  // slots before the core does. Reports taken before the end of the quiet
-  // period plus that margin are not checked, and the pair's counts are
-  // cleared at the first cell that shows the restart.
-  function automatic void rep_restart(int core, int peer, longint blind_end);
+  // The testbench expects core to restart its pair toward peer in cycle
+  // from, up to two slots before the core does, with a quiet period that
+  // ends in cycle quiet_end (RepForever while a link is down or the core is
+  // in reset). Reports taken before the end plus that margin are not
+  // checked, and the pair's counts are cleared at the first cell that shows
+  // the restart. Within the margins at both ends no report may be sent.
+  function automatic void rep_restart(int core, int peer, longint from, longint quiet_end);
     rep_flush(core, peer);
-    rep_blind[core][peer] = blind_end;
+    if (from >= rep_quiet_to[core][peer])
+      rep_quiet_from[core][peer] = from + RepSlackSlots * CyclesPerSlot;
+    if (quiet_end == RepForever) begin
+      rep_blind[core][peer]    = RepForever;
+      rep_quiet_to[core][peer] = RepForever;
+    end else begin
+      rep_blind[core][peer]    = quiet_end + RepSlackSlots * CyclesPerSlot;
+      rep_quiet_to[core][peer] = quiet_end - RepSlackSlots * CyclesPerSlot;
+    end
     rep_stale[core][peer] = 1;
-  endfunction
-
-  function automatic void rep_restart_quiet(int core, int peer, longint quiet_end);
-    rep_restart(core, peer, quiet_end + RepSlackSlots * CyclesPerSlot);
   endfunction
 
   // ==========================================================================
@@ -258,34 +273,44 @@ package mqv_tb_rep_pkg;
     rep_settle(core, dst, slot);
   endfunction
 
-  // Header of an IDLE or SLEEP cell. The report must follow the request
-  // field, and its content is checked once the cells below P have left.
-  function automatic void rep_cell(int core, int link, int slot, mqv_hdr_t hdr);
+  // Header of an IDLE or SLEEP cell. Every such cell carries a report,
+  // except toward a core in its restart or quiet period, and names the VOQ
+  // of its link's report pointer, which only static slots advance. The
+  // content is checked once the cells below P have left.
+  function automatic void rep_cell(int core, int link, int slot, mqv_hdr_t hdr, bit static_slot);
     int     dst;
     int     ahead;
     longint load;
     rep_t   r;
     if (!rep_on) return;
     dst = int'(hdr.dst);
-    if (!hdr.req_valid) begin
-      if (hdr.eop || hdr.sop || hdr.port != '0 || hdr.cls != '0 || hdr.pair_seq != '0 ||
-          hdr.flow_seq != '0)
-        rep_fail(core, $sformatf(
-                 "TX core %0d link %0d slot %0d: cell of type %0d without a request field carries report fields (header %024h)",
-                 core, link, slot, hdr.ctype, hdr[95:0]));
-      return;
-    end
-    if (!hdr.eop || {hdr.port, hdr.cls} != hdr.req_voq) begin
-      rep_fail(core, $sformatf(
-               "TX core %0d link %0d slot %0d: cell of type %0d with request field of VOQ %0d.%0d.%0d carries eop %0d and VOQ %0d.%0d.%0d, expected a report of it",
-               core, link, slot, hdr.ctype, dst, hdr.req_voq[4:2], hdr.req_voq[1:0], hdr.eop,
-               dst, hdr.port, hdr.cls));
-      return;
-    end
-    rep_seen++;
 
-    // P and N are read at phase 0 of the slot before the cell
+    // P and the stamp count are read at phase 0 of the slot before the cell
     load = longint'(slot - 1) * CyclesPerSlot;
+    if (!hdr.eop) begin
+      if (hdr.sop || hdr.port != '0 || hdr.cls != '0 || hdr.pair_seq != '0 || hdr.flow_seq != '0)
+        rep_fail(core, $sformatf(
+                 "TX core %0d link %0d slot %0d: cell of type %0d without a report carries report fields (header %024h)",
+                 core, link, slot, hdr.ctype, hdr[95:0]));
+      else if (load >= rep_blind[core][dst])
+        rep_fail(core, $sformatf(
+                 "TX core %0d link %0d slot %0d: cell of type %0d toward %0d carries no report outside a restart or quiet period",
+                 core, link, slot, hdr.ctype, dst));
+      return;
+    end
+    if (load >= rep_quiet_from[core][dst] && load < rep_quiet_to[core][dst]) begin
+      rep_fail(core, $sformatf(
+               "TX core %0d link %0d slot %0d: report toward %0d in its restart or quiet period",
+               core, link, slot, dst));
+      return;
+    end
+    if (int'({hdr.port, hdr.cls}) != rep_ptr[core][link])
+      rep_fail(core, $sformatf(
+               "TX core %0d link %0d slot %0d: report of VOQ %0d.%0d.%0d, the link's report pointer is %0d.%0d",
+               core, link, slot, dst, hdr.port, hdr.cls, rep_ptr[core][link] / NumCls,
+               rep_ptr[core][link] % NumCls));
+    if (static_slot) rep_ptr[core][link] = (int'({hdr.port, hdr.cls}) + 1) % RepEntries;
+    rep_seen++;
     if (load < rep_blind[core][dst]) begin
       rep_skipped++;
       return;
@@ -302,7 +327,7 @@ package mqv_tb_rep_pkg;
                rep_before[core][dst] % RepPairMod));
       return;
     end
-    r.entry = int'(hdr.req_voq);
+    r.entry = int'({hdr.port, hdr.cls});
     r.count = int'({hdr.sop, hdr.flow_seq});
     r.pos   = rep_before[core][dst] + 1 + ahead;
     r.slot  = slot;
