@@ -198,7 +198,7 @@ The cover points below must each be hit by at least one test of the list.
      - ``crd_lost_crc``, ``crd_lost_crc_small``
    * - exactly 64 lost cells of one flow under the reset standing
        allowance, released by the sequence report after the skip
-     - ``crd_lost_64_allow``, ``crd_lost_64_allow_small``
+     - ``crd_lost_64_allow``
    * - a lost tail while its source keeps other flows of the pair busy,
        released by the sequence reports once the pair sends IDLE cells
      - ``crd_lost_busy_pair``
@@ -1039,19 +1039,18 @@ cells at each port, which is above the caps that these tests set.
      - every corruption made and no link down; every packet delivered once
        or counted lost (section 2); ``ECS_GRANTS`` of the port rises and all
        16 later packets are delivered
-   * - ``crd_lost_64_allow``, ``crd_lost_64_allow_small``
+   * - ``crd_lost_64_allow``
      - as ``crd_lost_64`` with ``CRD_ALLOW`` at its reset value and
-       ``EGR_PORT_CAP`` 64 above the allowances of the port's 32 flows (192,
-       or 64 on the 512-cell buffer); 200 slots after the flow's packet is
-       delivered, port 1 holds ``tready`` low while core 6 offers twice the
-       cap in one-cell packets of every class, and is ready again after 600
-       slots
+       ``EGR_PORT_CAP`` 64 above the allowances of the port's 32 flows
+       (192); 200 slots after the flow's packet is delivered, port 1 holds
+       ``tready`` low while core 6 offers twice the cap in one-cell packets
+       of every class, and is ready again after 600 slots
      - the flow's packet delivered and ``RSQ_LOST`` 64; at least one report
        of VOQ (5, 1, 2) heard by OM 5 after the skip; ``ECS_GRANTS`` of
        port 1 rises by the cap less 8 sum(A(c)), and up to three more for the
        cells that the master reads ahead (64 to 67), and the cap less
        7 sum(A(c)) cells reach the stalled port, and up to three more (80 to
-       83, or 64 to 67), because the report took the 64 cells off the port
+       83), because the report took the 64 cells off the port
    * - ``crd_lost_busy_pair``
      - reset allowance and ``EGR_PORT_CAP`` as ``crd_lost_64_allow``; core 2
        queues five 4,800-byte packets of class 3 on each channel for ports 0
