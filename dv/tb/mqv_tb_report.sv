@@ -275,7 +275,8 @@ package mqv_tb_rep_pkg;
 
   // Header of an IDLE or SLEEP cell. Every such cell carries a report,
   // except toward a core in its restart or quiet period, and names the VOQ
-  // of its link's report pointer, which only static slots advance. The
+  // of its link's report pointer, which every cell toward the link's static
+  // destination advances, in a discharge slot of that shift too. The
   // content is checked once the cells below P have left.
   function automatic void rep_cell(int core, int link, int slot, mqv_hdr_t hdr, bit static_slot);
     int     dst;
@@ -309,7 +310,8 @@ package mqv_tb_rep_pkg;
                "TX core %0d link %0d slot %0d: report of VOQ %0d.%0d.%0d, the link's report pointer is %0d.%0d",
                core, link, slot, dst, hdr.port, hdr.cls, rep_ptr[core][link] / NumCls,
                rep_ptr[core][link] % NumCls));
-    if (static_slot) rep_ptr[core][link] = (int'({hdr.port, hdr.cls}) + 1) % RepEntries;
+    if (static_slot || dst == (core + link) % NumCores)
+      rep_ptr[core][link] = (int'({hdr.port, hdr.cls}) + 1) % RepEntries;
     rep_seen++;
     if (load < rep_blind[core][dst]) begin
       rep_skipped++;
