@@ -334,8 +334,9 @@ before its own stamp.
 The sequence report of an IDLE or SLEEP cell describes one VOQ of the
 cell's destination (section 14.6). Each TX link keeps a report pointer, 0
 after reset, and its cell names VOQ {dst, pointer}. The pointer advances by
-one for each IDLE or SLEEP cell with a report that the link sends in a
-static slot. The stamp values are read in the cycle in which the cell's
+one for each IDLE or SLEEP cell with a report that carries the pair's
+messages (section 14.4), which is a cell toward the link's static
+destination in a static slot or in a discharge slot of the link's shift. The stamp values are read in the cycle in which the cell's
 request field is loaded (section 14.10), before the stamps of that cycle, so
 every cell of the VOQ with pair_seq below P is counted and none at P or
 above. A cell toward a core in its restart or quiet period carries no
