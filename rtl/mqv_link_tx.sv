@@ -33,6 +33,9 @@ module mqv_link_tx
     input  mqv_tx_cell_t                       tx_i,
     input  pair_seq_t                          pair_seq_i,
     input  flow_seq_t                          flow_seq_i,
+    output mqv_voq_t                           report_voq_o,
+    input  pair_seq_t                          report_pair_i,
+    input  stamp_count_t                       report_count_i,
     input  logic                               static_due_i,
     output logic                               static_depart_o,
     output logic                               dis_depart_o,
@@ -66,6 +69,7 @@ module mqv_link_tx
   localparam int unsigned TailBits = BodyBits - (SlotBeats - 1) * BeatBits;
   localparam int unsigned DropCntW = 3;
   localparam int unsigned DropMax = 2 ** DropCntW - 1;
+  localparam int unsigned EntryBits = $bits(mqv_voq_t) - $bits(core_id_t);
 
   typedef enum logic [2:0] {
     TxDown    = 3'd0,
@@ -93,6 +97,7 @@ module mqv_link_tx
   typedef logic [DisCntW-1:0] dis_cnt_t;
   typedef logic [BodyBits-1:0] body_t;
   typedef logic [TailBits-1:0] tail_t;
+  typedef logic [EntryBits-1:0] pointer_t;
 
   // Only the piggyback fields of the slot header are used
   localparam mqv_hdr_t PiggyMask = '{
@@ -193,6 +198,9 @@ module mqv_link_tx
   logic                     take_data_q;
   mqv_hdr_t                 piggy_q;
   mqv_hdr_t                 slot_piggy;
+  logic                     pair_open;
+  pointer_t                 report_ptr_q;
+  logic                     report_step;
 
   core_id_t                 static_dst;
   mqv_hdr_t                 build_hdr;
@@ -470,9 +478,17 @@ module mqv_link_tx
   // The pair's messages go with the static cell of the slot, except RESTART
   assign crd_sent_o = sending && (slot_dst == static_dst) && !restart_slot;
 
-  // A pair in its restart or quiet period gets empty credit fields. A field
-  // chosen before the restart would otherwise carry a count from before it,
-  // and could reach the peer after the peer's own quiet period has ended.
+  // Sequence report of the slot, VOQ {slot_dst, pointer}. Its counts are
+  // read from the stamp registers in this same cycle, before this cycle's
+  // stamps, so a cell stamped now is not counted in them.
+  assign report_voq_o = mqv_voq_t'({slot_dst, report_ptr_q});
+
+  // A pair in its restart or quiet period gets empty credit and report
+  // fields. A field chosen before the restart would otherwise carry a count
+  // from before it, and could reach the peer after the peer's own quiet
+  // period has ended.
+  assign pair_open = !peer_restart_i[slot_dst] && !peer_quiet_i[slot_dst];
+
   always_comb begin
     slot_piggy           = slot_hdr_i & PiggyMask;
     slot_piggy.req_valid = 1'b0;
@@ -481,16 +497,36 @@ module mqv_link_tx
     slot_piggy.gnt_valid = 1'b0;
     slot_piggy.gnt_flow  = '0;
     slot_piggy.gnt_count = '0;
-    if (!peer_restart_i[slot_dst] && !peer_quiet_i[slot_dst]) begin
+    if (pair_open) begin
       slot_piggy.req_valid = crd_req_i[slot_dst].valid;
       slot_piggy.req_voq   = crd_req_i[slot_dst].entry;
       slot_piggy.req_count = crd_req_i[slot_dst].count;
       slot_piggy.gnt_valid = crd_gnt_i[slot_dst].valid;
       slot_piggy.gnt_flow  = crd_gnt_i[slot_dst].entry;
       slot_piggy.gnt_count = crd_gnt_i[slot_dst].count;
+      slot_piggy.eop       = 1'b1;
+      slot_piggy.port      = report_voq_o.port;
+      slot_piggy.cls       = report_voq_o.cls;
+      slot_piggy.pair_seq  = report_pair_i;
+      slot_piggy.flow_seq  = report_count_i[FlowSeqBits-1:0];
+      slot_piggy.sop       = report_count_i[FlowSeqBits];
     end
   end
   assign dis_depart_o = pop_dis;
+
+  // The pointer moves at the take of an IDLE or SLEEP cell with a report on
+  // the pair's own path, the cells that carry the pair's messages. It moves
+  // even when a realign later cuts the cell, because the receiver takes
+  // reports of any VOQ in any order.
+  assign report_step  = crd_sent_o && !take_data && pair_open;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_ptr_q <= '0;
+    end else if (report_step) begin
+      report_ptr_q <= report_ptr_q + pointer_t'(1);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
