@@ -75,14 +75,17 @@ module mqv_link
   localparam int unsigned NumLinks = Cfg.NumLinks;
   localparam int unsigned NumCores = Cfg.NumCores;
 
-  logic      [NumLinks-1:0] link_sent;
+  logic         [NumLinks-1:0] link_sent;
 
-  logic      [NumLinks-1:0] stamp;
-  mqv_voq_t  [NumLinks-1:0] stamp_voq;
-  pair_seq_t [NumLinks-1:0] pair_seq;
-  flow_seq_t [NumLinks-1:0] flow_seq;
-  mqv_hdr_t                 slot_hdr;
-  target_t                  depart_slot;
+  logic         [NumLinks-1:0] stamp;
+  mqv_voq_t     [NumLinks-1:0] stamp_voq;
+  pair_seq_t    [NumLinks-1:0] pair_seq;
+  flow_seq_t    [NumLinks-1:0] flow_seq;
+  mqv_voq_t     [NumLinks-1:0] report_voq;
+  pair_seq_t    [NumLinks-1:0] report_pair;
+  stamp_count_t [NumLinks-1:0] report_count;
+  mqv_hdr_t                    slot_hdr;
+  target_t                     depart_slot;
 
   // A link takes at phase 0 the cell for the next slot
   assign depart_slot = slot_i[TargetBits-1:0] + target_t'(1);
@@ -269,13 +272,16 @@ module mqv_link
   mqv_pair_seq #(
       .Cfg(Cfg)
   ) u_pair_seq (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .restart_i (peer_restart_i),
-      .stamp_i   (stamp),
-      .voq_i     (stamp_voq),
-      .pair_seq_o(pair_seq),
-      .flow_seq_o(flow_seq)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .restart_i     (peer_restart_i),
+      .stamp_i       (stamp),
+      .voq_i         (stamp_voq),
+      .pair_seq_o    (pair_seq),
+      .flow_seq_o    (flow_seq),
+      .report_voq_i  (report_voq),
+      .report_pair_o (report_pair),
+      .report_count_o(report_count)
   );
 
   // ==========================================================================
@@ -312,6 +318,9 @@ module mqv_link
         .tx_i           (tx_i[l]),
         .pair_seq_i     (pair_seq[l]),
         .flow_seq_i     (flow_seq[l]),
+        .report_voq_o   (report_voq[l]),
+        .report_pair_i  (report_pair[l]),
+        .report_count_i (report_count[l]),
         .static_due_i   (tx_static_due_i[l]),
         .static_depart_o(tx_static_depart_o[l]),
         .dis_depart_o   (tx_dis_depart_o[l]),
