@@ -54,6 +54,18 @@ module tb_mqv_link;
     FaultNoSof   = 4
   } fault_e;
 
+  // What the sequence report of a cell shows, for the closing tallies
+  typedef struct packed {
+    logic valid;
+    logic zero;
+    logic same_cycle;
+    logic other_dst;
+    logic count_wrap;
+    logic pair_wrap;
+    logic restarted;
+    logic after_dead;
+  } report_t;
+
   // Cell held in a TX queue of the model
   typedef struct packed {
     mqv_tx_cell_t tx;
@@ -62,12 +74,17 @@ module tb_mqv_link;
     logic         dead;
   } qcell_t;
 
-  // Cell expected on a TX link
+  // Cell expected on a TX link. A cell of a core in sleep mode may be
+  // missing or go out as SLEEP, which the wire shows at its first beat.
   typedef struct packed {
     logic [63:0] start;
     logic        data;
     logic        fill;
     logic        restart;
+    logic        maybe;
+    logic        sleep;
+    logic        step;
+    report_t     report;
     image_t      image;
   } send_t;
 
@@ -137,8 +154,49 @@ module tb_mqv_link;
   endfunction
 
   // Restart controls of each core, read by the header model
-  logic [NumCores-1:0] peer_restart[NumCores];
-  logic [NumCores-1:0] peer_quiet  [NumCores];
+  logic         [NumCores-1:0] peer_restart  [NumCores];
+  logic         [NumCores-1:0] peer_quiet    [NumCores];
+
+  // Report state of the model: the counts before the stamps of the cycle,
+  // each link's pointer, and the stamps since the last restart unwrapped
+  pair_seq_t                   pair_snap     [NumCores] [NumCores];
+  stamp_count_t                flow_snap     [NumCores] [ NumVoqs];
+  logic         [         4:0] report_ptr    [NumCores] [NumLinks];
+  int                          pair_total    [NumCores] [NumCores];
+  int                          flow_total    [NumCores] [ NumVoqs];
+  logic                        restarted     [NumCores] [NumCores];
+  logic                        dead_seen     [NumCores] [NumCores];
+  int                          report_voq_now[NumCores] [NumLinks];
+
+  // Sequence report of an IDLE or SLEEP cell from link l toward hdr.dst,
+  // from the counts as they stood before the stamps of the cycle
+  function automatic mqv_hdr_t add_report(mqv_hdr_t hdr, int c, int l, output report_t report);
+    int dst;
+    int voq;
+    dst                  = int'(hdr.dst);
+    voq                  = dst * (NumVoqs / NumCores) + int'(report_ptr[c][l]);
+    report               = '0;
+    report_voq_now[c][l] = -1;
+    if (peer_restart[c][dst] || peer_quiet[c][dst]) begin
+      report.zero = 1'b1;
+      return hdr;
+    end
+    report_voq_now[c][l] = voq;
+    report.valid         = 1'b1;
+    report.other_dst     = (dst != (c + l) % NumCores);
+    // One stamp of the cycle may already be in the totals
+    report.count_wrap    = (flow_total[c][voq] > 128);
+    report.pair_wrap     = (pair_total[c][dst] > 512);
+    report.restarted     = restarted[c][dst];
+    report.after_dead    = dead_seen[c][dst];
+    hdr.eop              = 1'b1;
+    hdr.port             = port_id_t'(report_ptr[c][l] >> 2);
+    hdr.cls              = cls_t'(report_ptr[c][l]);
+    hdr.pair_seq         = pair_snap[c][dst];
+    hdr.flow_seq         = flow_seq_t'(flow_snap[c][voq]);
+    hdr.sop              = flow_snap[c][voq][FlowSeqBits];
+    return hdr;
+  endfunction
 
   // Fixed credit fields per pair, so that every cell shows which pair's
   // fields it carries
@@ -177,14 +235,24 @@ module tb_mqv_link;
     return {zlib_crc(body), body};
   endfunction
 
-  // The IDLE cell of a static slot, with the credit fields of the moment
-  function automatic image_t idle_now(int c, int l);
+  // The IDLE cell of a static slot, with the credit fields and the report
+  // of the moment
+  function automatic image_t idle_now(int c, int l, output report_t report);
     mqv_hdr_t hdr = '0;
     hdr.dec_arbiter = (c == ArbCore);
     hdr.ctype       = CellIdle;
     hdr.src         = core_id_t'(c);
     hdr.dst         = core_id_t'((c + l) % NumCores);
+    hdr             = add_report(hdr, c, l, report);
     return make_image(hdr, '0);
+  endfunction
+
+  // The same cell sent as SLEEP
+  function automatic image_t as_sleep(image_t image);
+    body_t body;
+    body      = image[CellBits-33:0];
+    body[1:0] = 2'(CellSleep);
+    return {zlib_crc(body), body};
   endfunction
 
   // A RESTART cell carries src, dst and type only
@@ -368,6 +436,9 @@ module tb_mqv_link;
   logic               restart_req    [NumCores] [NumCores];
   int                 quiet_left     [NumCores] [NumCores];
   int                 send_left      [NumCores] [NumLinks];
+  int                 hot_voq        [NumCores];
+  int                 aim_left       [NumCores] [NumLinks];
+  mqv_pwr_cfg_t       pwr_req        [NumCores];
 
   // ==========================================================================
   // Stimulus and fabric state
@@ -398,7 +469,7 @@ module tb_mqv_link;
   qcell_t             dis_q          [NumCores] [NumLinks] [        $];
   send_t              sends          [NumCores] [NumLinks] [        $];
   pair_seq_t          pair_cnt       [NumCores] [NumCores];
-  flow_seq_t          flow_cnt       [NumCores] [ NumVoqs];
+  stamp_count_t       flow_cnt       [NumCores] [ NumVoqs];
   logic               alive          [NumCores];
   logic               prev_synced    [NumCores];
   logic         [1:0] prev_phase     [NumCores];
@@ -408,6 +479,10 @@ module tb_mqv_link;
   longint             taken_cyc      [NumCores] [NumLinks];
   int                 held_core;
   int unsigned        held_departs;
+
+  // VOQ stamped by each lane in this cycle, and the cores in link sleep
+  int                 stamp_voq_now  [NumCores] [NumLinks];
+  logic               sleep_mode     [NumCores];
 
   logic               rxm_in_cell    [NumCores] [NumLinks];
   int                 rxm_index      [NumCores] [NumLinks];
@@ -437,6 +512,16 @@ module tb_mqv_link;
   int unsigned        dead_static;
   int unsigned        dead_staged;
   int unsigned        dead_pushed;
+  int unsigned        rep_idle;
+  int unsigned        rep_sleep;
+  int unsigned        rep_zero;
+  int unsigned        rep_same_idle;
+  int unsigned        rep_same_sleep;
+  int unsigned        rep_other_dst;
+  int unsigned        rep_count_wrap;
+  int unsigned        rep_pair_wrap;
+  int unsigned        rep_restarted;
+  int unsigned        rep_after_dead;
 
   // ==========================================================================
   // Model helpers
@@ -456,6 +541,32 @@ module tb_mqv_link;
     hdr.eop         = q.tx.eop;
     hdr.len         = q.tx.len;
     return make_image(hdr, mask_payload(q.tx.data, q.tx.len), slot_dst);
+  endfunction
+
+  function automatic void count_report(send_t send);
+    if (send.report.zero) rep_zero++;
+    if (!send.report.valid) return;
+    if (send.sleep) rep_sleep++;
+    else rep_idle++;
+    if (send.report.same_cycle && send.sleep) rep_same_sleep++;
+    if (send.report.same_cycle && !send.sleep) rep_same_idle++;
+    if (send.report.other_dst) rep_other_dst++;
+    if (send.report.count_wrap) rep_count_wrap++;
+    if (send.report.pair_wrap) rep_pair_wrap++;
+    if (send.report.restarted) rep_restarted++;
+    if (send.report.after_dead) rep_after_dead++;
+  endfunction
+
+  // Pointer that the take at the coming slot edge reads, with the step of a
+  // sleep mode cell whose first beat is on the wire
+  function automatic logic [4:0] next_report_ptr(int c, int l);
+    logic [4:0] ptr;
+    ptr = report_ptr[c][l];
+    if (sends[c][l].size() != 0 && sends[c][l][0].maybe && sends[c][l][0].step &&
+        sends[c][l][0].start == 64'(cyc) && tx_lvalid[c][l] && tx_sof[c][l]) begin
+      ptr++;
+    end
+    return ptr;
   endfunction
 
   function automatic void push_ev(int c, int l, ev_kind_e kind);
@@ -486,10 +597,19 @@ module tb_mqv_link;
       rxm_last_cyc[c][l] = -10;
       unreleased[c][l]   = 0;
       owed[c][l]         = 0;
+      report_ptr[c][l]   = '0;
     end
     dis_tab[c].delete();
-    for (int d = 0; d < NumCores; d++) pair_cnt[c][d] = '0;
-    for (int v = 0; v < NumVoqs; v++) flow_cnt[c][v] = '0;
+    for (int d = 0; d < NumCores; d++) begin
+      pair_cnt[c][d]   = '0;
+      pair_total[c][d] = 0;
+      restarted[c][d]  = 1'b0;
+      dead_seen[c][d]  = 1'b0;
+    end
+    for (int v = 0; v < NumVoqs; v++) begin
+      flow_cnt[c][v]   = '0;
+      flow_total[c][v] = 0;
+    end
     alive[c]       = 1'b0;
     prev_synced[c] = 1'b0;
     prev_phase[c]  = '0;
@@ -568,14 +688,32 @@ module tb_mqv_link;
         // this cycle
         for (int x = 0; x < NumCores; x++) begin
           if (!peer_restart[c][x]) continue;
-          pair_cnt[c][x] = '0;
-          for (int v = 0; v < NumVoqs; v++) if (v / (NumVoqs / NumCores) == x) flow_cnt[c][v] = '0;
+          pair_cnt[c][x]   = '0;
+          pair_total[c][x] = 0;
+          restarted[c][x]  = 1'b1;
+          dead_seen[c][x]  = 1'b0;
+          for (int v = 0; v < NumVoqs; v++) begin
+            if (v / (NumVoqs / NumCores) == x) begin
+              flow_cnt[c][v]   = '0;
+              flow_total[c][v] = 0;
+            end
+          end
           for (int l = 0; l < NumLinks; l++) begin
             foreach (st_q[c][l][k])
             if (int'(st_q[c][l][k].tx.voq.om) == x) st_q[c][l][k].dead = 1'b1;
             foreach (dis_q[c][l][k])
             if (int'(dis_q[c][l][k].tx.voq.om) == x) dis_q[c][l][k].dead = 1'b1;
           end
+        end
+
+        // Counts that the reports of this cycle read
+        if (synced[c] && phase[c] == 2'd0) begin
+          for (int d = 0; d < NumCores; d++) pair_snap[c][d] = pair_cnt[c][d];
+          for (int v = 0; v < NumVoqs; v++) flow_snap[c][v] = flow_cnt[c][v];
+        end
+        for (int l = 0; l < NumLinks; l++) begin
+          report_voq_now[c][l] = -1;
+          stamp_voq_now[c][l]  = -1;
         end
 
         for (int l = 0; l < NumLinks; l++) begin
@@ -599,6 +737,25 @@ module tb_mqv_link;
           if (kill) begin
             foreach (sends[c][l][s]) if (sends[c][l][s].data) push_ev(c, l, EvStageDrop);
             sends[c][l].delete();
+          end
+
+          // A cell of a core in sleep mode shows at its first beat whether
+          // it was sent and as which type, and only a sent cell moves the
+          // report pointer
+          if (sends[c][l].size() != 0 && sends[c][l][0].maybe &&
+              sends[c][l][0].start == 64'(cyc)) begin
+            if (tx_lvalid[c][l] && tx_sof[c][l]) begin
+              mqv_hdr_t seen;
+              seen = mqv_hdr_t'(tx_data[c][l][95:0]);
+              if (seen.ctype == CellSleep) begin
+                sends[c][l][0].sleep = 1'b1;
+                sends[c][l][0].image = as_sleep(sends[c][l][0].image);
+              end
+              sends[c][l][0].maybe = 1'b0;
+              if (sends[c][l][0].step) report_ptr[c][l]++;
+            end else begin
+              void'(sends[c][l].pop_front());
+            end
           end
 
           // Take at phase 0 for the next slot. In a discharge slot a link
@@ -626,15 +783,21 @@ module tb_mqv_link;
             if (link_on && !cfg[c].tx_enable[l]) deferred_sends++;
             en_hist[c][l] = {en_hist[c][l][1:0], cfg[c].tx_enable[l]};
             // The pair's fields go when the static link sends to its own OM,
-            // and never with a RESTART cell
-            `CHECK(crd_sent[c][(c+l)%NumCores] == (link_on && (dis_tab[c].exists(depart
-                       ) ? dis_tab[c][depart] == l : !tx_restart[c][l])),
-                       ("core %0d link %0d sent report %0b", c, l, crd_sent[c][(c+l)%NumCores]))
+            // and never with a RESTART cell. A sleeping link sends no cell
+            // and so no fields.
+            `CHECK(
+                crd_sent[c][(c+l)%NumCores] == (link_on && (dis_tab[c].exists(depart
+                    ) ? dis_tab[c][depart] == l : !tx_restart[c][l])) || (sleep_mode[c] && !crd_sent[c][(c+l)%NumCores]),
+                    ("core %0d link %0d sent report %0b", c, l, crd_sent[c][(c+l)%NumCores]))
             if (crd_sent[c][(c+l)%NumCores]) sent_reports++;
             if (link_on) begin
               send.start   = 64'(cyc + SlotBeats);
               send.fill    = 1'b0;
               send.restart = 1'b0;
+              send.maybe   = sleep_mode[c];
+              send.sleep   = 1'b0;
+              send.step    = 1'b0;
+              send.report  = '0;
               if (dis_tab[c].exists(depart)) begin
                 if (due && !dis_q[c][l][0].dead) begin
                   send.data = 1'b1;
@@ -650,12 +813,14 @@ module tb_mqv_link;
                     dead_staged++;
                   end
                   hdr.dec_arbiter = (c == ArbCore);
-                  hdr.ctype  = CellIdle;
-                  hdr.src    = core_id_t'(c);
-                  hdr.dst    = core_id_t'(c + dis_tab[c][depart]);
-                  send.data  = 1'b0;
-                  send.fill  = 1'b1;
-                  send.image = make_image(hdr, '0);
+                  hdr.ctype       = CellIdle;
+                  hdr.src         = core_id_t'(c);
+                  hdr.dst         = core_id_t'(c + dis_tab[c][depart]);
+                  hdr             = add_report(hdr, c, l, send.report);
+                  send.data       = 1'b0;
+                  send.fill       = 1'b1;
+                  send.step       = send.report.valid && dis_tab[c][depart] == l;
+                  send.image      = make_image(hdr, '0);
                 end
                 if (st_q[c][l].size() != 0 && owed[c][l] != 0) held_static++;
               end else if (st_q[c][l].size() != 0 && owed[c][l] != 0 &&
@@ -679,9 +844,18 @@ module tb_mqv_link;
                 end
                 send.data    = 1'b0;
                 send.restart = tx_restart[c][l];
-                send.image   = tx_restart[c][l] ? restart_image(c, l) : idle_now(c, l);
-                if (tx_restart[c][l]) restart_sent++;
+                if (tx_restart[c][l]) begin
+                  send.image = restart_image(c, l);
+                  restart_sent++;
+                end else begin
+                  send.image = idle_now(c, l, send.report);
+                  send.step  = send.report.valid;
+                end
               end
+
+              // The pointer moves with each IDLE or SLEEP cell with a report
+              // on the pair's own path
+              if (send.step && !send.maybe) report_ptr[c][l]++;
               sends[c][l].push_back(send);
             end
             if ((due || stale) && !take_dis) begin
@@ -700,13 +874,17 @@ module tb_mqv_link;
             qcell_t q;
             q.tx = tx_cell[c][l];
             q.pair_seq = pair_cnt[c][tx_cell[c][l].voq.om];
-            q.flow_seq = flow_cnt[c][voq_index(tx_cell[c][l].voq)];
+            q.flow_seq = flow_seq_t'(flow_cnt[c][voq_index(tx_cell[c][l].voq)]);
             q.dead = peer_restart[c][tx_cell[c][l].voq.om] || peer_quiet[c][tx_cell[c][l].voq.om];
             if (q.dead) begin
               dead_pushed++;
+              dead_seen[c][tx_cell[c][l].voq.om] = 1'b1;
             end else begin
               pair_cnt[c][tx_cell[c][l].voq.om]++;
               flow_cnt[c][voq_index(tx_cell[c][l].voq)]++;
+              pair_total[c][tx_cell[c][l].voq.om]++;
+              flow_total[c][voq_index(tx_cell[c][l].voq)]++;
+              stamp_voq_now[c][l] = int'(voq_index(tx_cell[c][l].voq));
             end
             if (q.tx.discharge) begin
               int lead;
@@ -730,9 +908,10 @@ module tb_mqv_link;
                 tx_lvalid[c][l] && tx_sof[c][l] == (b == 0) && phase[c] == 2'(b) && tx_data[c][l] == sends[c][l][0].image[BeatBits*b+:BeatBits],
                 ("core %0d link %0d beat %0d wrong (valid %0b sof %0b)", c, l, b, tx_lvalid[c][l], tx_sof[c][l]))
             if (b == SlotBeats - 1) begin
-              if (!sends[c][l][0].restart) begin
+              if (!sends[c][l][0].restart && !sends[c][l][0].sleep) begin
                 push_ev(c, l, sends[c][l][0].data ? EvCellsTx : EvIdleTx);
               end
+              if (!sends[c][l][0].data && !sends[c][l][0].restart) count_report(sends[c][l][0]);
               if (sends[c][l][0].fill) push_ev(c, l, EvIdleFill);
               void'(sends[c][l].pop_front());
             end
@@ -740,7 +919,17 @@ module tb_mqv_link;
             `CHECK(!tx_lvalid[c][l] && !tx_sof[c][l],
                    ("core %0d link %0d drives a beat with none due", c, l))
           end
-          `CHECK(!tx_sleep[c][l], ("core %0d link %0d sleep raised", c, l))
+          `CHECK(!tx_sleep[c][l] || sleep_mode[c], ("core %0d link %0d sleep raised", c, l))
+        end
+
+        // A report whose VOQ took a stamp in the cycle of the read
+        for (int l = 0; l < NumLinks; l++) begin
+          if (report_voq_now[c][l] < 0) continue;
+          for (int k = 0; k < NumLinks; k++) begin
+            if (stamp_voq_now[c][k] == report_voq_now[c][l]) begin
+              sends[c][l][sends[c][l].size()-1].report.same_cycle = 1'b1;
+            end
+          end
         end
         if (synced[c] && phase[c] == 2'd0) dis_tab[c].delete(int'(slot[c] + 1) % 128);
       end
@@ -902,7 +1091,8 @@ module tb_mqv_link;
 
     /*verilator unroll_disable*/
     for (int c = 0; c < NumCores; c++) begin
-      cfg[c] = cfg_req[c];
+      cfg[c]     = cfg_req[c];
+      pwr_cfg[c] = pwr_req[c];
 
       // Reset, released on an RX sof when asked
       if (rst_req[c]) begin
@@ -992,7 +1182,26 @@ module tb_mqv_link;
           void'(dis_todo[c][l].pop_front());
           dis_discarded++;
         end
-        if (!drv_valid[c][l] && (dis_todo[c][l].size() != 0 || $urandom_range(
+        // An aimed cell enters at a slot edge, toward the VOQ whose report
+        // that edge reads, in a slot that sends no DATA cell
+        if (!drv_valid[c][l] && dis_todo[c][l].size() == 0 && aim_left[c][l] != 0 && rst_n[c] &&
+            core_synced[c] && core_phase[c] == 2'd0 && !st_due[c][l] &&
+            st_q[c][l].size() < StDepth) begin
+          mqv_tx_cell_t fresh;
+          logic [4:0] ptr;
+          ptr             = next_report_ptr(c, l);
+          fresh           = '0;
+          fresh.data      = random_payload();
+          fresh.voq.om    = core_id_t'((c + l) % NumCores);
+          fresh.voq.port  = port_id_t'(ptr >> 2);
+          fresh.voq.cls   = cls_t'(ptr);
+          fresh.len       = cell_len_t'(PayloadBytes);
+          fresh.sop       = 1'b1;
+          fresh.eop       = 1'b1;
+          drv_cell[c][l]  = fresh;
+          drv_valid[c][l] = 1'b1;
+          aim_left[c][l]--;
+        end else if (!drv_valid[c][l] && (dis_todo[c][l].size() != 0 || $urandom_range(
                 99
             ) < load_pct[c])) begin
           mqv_tx_cell_t fresh;
@@ -1000,6 +1209,10 @@ module tb_mqv_link;
           fresh.voq.om = core_id_t'((c + l) % NumCores);
           fresh.voq.port = port_id_t'($urandom_range(7));
           fresh.voq.cls = cls_t'($urandom_range(3));
+          if (hot_voq[c] >= 0) begin
+            fresh.voq.port = port_id_t'(hot_voq[c] >> 2);
+            fresh.voq.cls  = cls_t'(hot_voq[c]);
+          end
           fresh.len = ($urandom_range(3) == 0) ? cell_len_t'($urandom_range(1, PayloadBytes)) :
               cell_len_t'(PayloadBytes);
           fresh.sop = 1'($urandom);
@@ -1186,6 +1399,9 @@ module tb_mqv_link;
       cfg_req[c]        = MqvRtCfgReset;
       cfg[c]            = MqvRtCfgReset;
       pwr_cfg[c]        = MqvPwrCfgReset;
+      pwr_req[c]        = MqvPwrCfgReset;
+      hot_voq[c]        = -1;
+      sleep_mode[c]     = 1'b0;
       tx_pick[c]        = '0;
       release_cyc[c]    = 0;
       due_pct[c]        = 75;
@@ -1218,6 +1434,7 @@ module tb_mqv_link;
         drv_cell[c][l]  = '0;
         up_req[c][l]    = 1'b1;
         in_index[c][l]  = '0;
+        aim_left[c][l]  = 0;
       end
     end
     /*verilator unroll_disable*/
@@ -1251,6 +1468,16 @@ module tb_mqv_link;
     dead_static         = 0;
     dead_staged         = 0;
     dead_pushed         = 0;
+    rep_idle            = 0;
+    rep_sleep           = 0;
+    rep_zero            = 0;
+    rep_same_idle       = 0;
+    rep_same_sleep      = 0;
+    rep_other_dst       = 0;
+    rep_count_wrap      = 0;
+    rep_pair_wrap       = 0;
+    rep_restarted       = 0;
+    rep_after_dead      = 0;
 
     // Link thresholds differ per core, including the zero settings
     cfg_req[2].down_crc = 4'd2;
@@ -1273,6 +1500,84 @@ module tb_mqv_link;
     fail_mark = n_fail;
     wait_slots(600);
     `CHECK(n_fail == fail_mark, ("static traffic phase failed"))
+
+    // Every link of core 1 stamps one VOQ past 128 cells and its pair past
+    // 512, and the idle slots at the end name every VOQ in a report
+    $display("[%0d] phase: report wrap", cyc);
+    fail_mark   = n_fail;
+    load_pct[1] = 100;
+    hot_voq[1]  = 22;
+    wait_slots(200);
+    hot_voq[1] = -1;
+    wait_slots(200);
+    load_pct[1] = 0;
+    wait_slots(50);
+    `CHECK(
+        rep_count_wrap >= NumLinks && rep_pair_wrap > 0,
+        ("reports past the wrap: %0d of a count, %0d of pair_seq", rep_count_wrap, rep_pair_wrap))
+    `CHECK(n_fail == fail_mark, ("report wrap phase failed"))
+
+    // Core 0 stamps the reported VOQ in the cycle in which each IDLE cell
+    // reads its report, every second slot
+    $display("[%0d] phase: report with a stamp in its cycle", cyc);
+    begin
+      int mark_same;
+      mark_same   = rep_same_idle;
+      load_pct[0] = 0;
+      due_pct[0]  = 100;
+      wait_slots(10);
+      for (int l = 0; l < NumLinks; l++) aim_left[0][l] = 12;
+      wait_slots(40);
+      `CHECK(rep_same_idle - mark_same >= 12 * NumLinks,
+             ("%0d IDLE reports with a stamp in their cycle, expected %0d", rep_same_idle - mark_same,
+              12 * NumLinks))
+    end
+
+    // Core 0 in link sleep without releases: SLEEP cells and keep-alives
+    // carry reports, and cells stamped at the keep-alive wake reach them
+    $display("[%0d] phase: SLEEP reports", cyc);
+    begin
+      int   mark_sleep;
+      int   mark_same;
+      logic seen_asleep[NumLinks];
+      logic aimed      [NumLinks];
+      mark_sleep    = rep_sleep;
+      mark_same     = rep_same_sleep;
+      due_pct[0]    = 0;
+      sleep_mode[0] = 1'b1;
+      wait_cycles(1);
+      pwr_req[0].link_sleep = 1'b1;
+      for (int l = 0; l < NumLinks; l++) begin
+        seen_asleep[l] = 1'b0;
+        aimed[l]       = 1'b0;
+      end
+      for (int n = 0; n < 170 * SlotBeats; n++) begin
+        @(posedge clk);
+        for (int l = 0; l < NumLinks; l++) begin
+          if (tx_sleep[0][l]) begin
+            seen_asleep[l] = 1'b1;
+          end else if (seen_asleep[l] && !aimed[l]) begin
+            aim_left[0][l] = StDepth;
+            aimed[l]       = 1'b1;
+          end
+        end
+      end
+      pwr_req[0].link_sleep = 1'b0;
+      wait_slots(6);
+      sleep_mode[0] = 1'b0;
+      for (int l = 0; l < NumLinks; l++) begin
+        `CHECK(aimed[l] && st_q[0][l].size() == StDepth,
+               ("core 0 link %0d slept %0b with %0d cells held", l, aimed[l], st_q[0][l].size()))
+        aim_left[0][l] = 0;
+      end
+      due_pct[0] = 75;
+      `CHECK(rep_sleep - mark_sleep >= 3 * NumLinks,
+             ("%0d SLEEP cells with a report, expected %0d", rep_sleep - mark_sleep, 3 * NumLinks))
+      `CHECK(rep_same_sleep - mark_same == NumLinks,
+             ("%0d SLEEP reports with a stamp in their cycle, expected %0d",
+              rep_same_sleep - mark_same, NumLinks))
+      wait_slots(10);
+    end
 
     // Random corrupted cells, some in runs that take links down
     $display("[%0d] phase: corruption", cyc);
@@ -1458,6 +1763,7 @@ module tb_mqv_link;
                cyc, tally[EvIdleFill], tally[EvStageDrop], held_static, dis_discarded);
     end
     `CHECK(sent_reports > 1000, ("pair sent reports %0d", sent_reports))
+    `CHECK(rep_other_dst > 0, ("no fill cell reported toward a discharge OM"))
 
     // Slot timer realign under traffic
     $display("[%0d] phase: realign", cyc);
@@ -1544,6 +1850,9 @@ module tb_mqv_link;
       `CHECK(dead_staged > 0 && dead_static > 0 && dead_pushed > 0,
              ("dead cells: %0d staged, %0d static, %0d offered", dead_staged, dead_static,
               dead_pushed))
+      `CHECK(rep_zero > 0 && rep_restarted > 0 && rep_after_dead > 0,
+             ("reports: %0d empty in a quiet period, %0d after a restart, %0d after a drop",
+              rep_zero, rep_restarted, rep_after_dead))
       $display("[%0d] restart: RESTART sent %0d, dropped %0d static, %0d staged, %0d offered", cyc,
                restart_sent, dead_static, dead_staged, dead_pushed);
     end
@@ -1588,6 +1897,10 @@ module tb_mqv_link;
              tally[EvIdleRx]);
     $display("[%0d] events: crc_err %0d (framing %0d) misroute %0d down %0d", cyc, tally[EvCrcErr],
              frame_errors, tally[EvMisroute], tally[EvDown]);
+    $display("[%0d] reports: IDLE %0d SLEEP %0d empty %0d, stamp in cycle %0d/%0d, fill %0d", cyc,
+             rep_idle, rep_sleep, rep_zero, rep_same_idle, rep_same_sleep, rep_other_dst);
+    $display("[%0d] reports: count wrap %0d pair wrap %0d after restart %0d after drop %0d", cyc,
+             rep_count_wrap, rep_pair_wrap, rep_restarted, rep_after_dead);
     $display("%0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "tb_mqv_link failed");
     $finish;
