@@ -289,6 +289,12 @@ so the skips of every source that expires at one slot start land together in
 phase 2. A non-head cell accepted before phase 2 shortens the skip to the
 entries before it, and an accepted head cell cancels it.
 
+Each source's head and drain flag go to the egress credit scheduler. The
+flag is cleared in the cycle in which an entry of the source is read out of
+the window, and it stays clear while the entry waits in the read register or
+the release queue. It is set again in the cycle of the entry's release
+handshake, two cycles after the read at the earliest.
+
 2.9 Egress buffer and reassembly
 --------------------------------
 

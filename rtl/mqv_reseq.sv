@@ -41,6 +41,8 @@ module mqv_reseq
     output mqv_acc_ev_t [NumLanes-1:0]               acc_o,
     output logic        [  NumSrc-1:0]               lost_valid_o,
     output logic        [  NumSrc-1:0][LostBits-1:0] lost_cells_o,
+    output pair_seq_t   [  NumSrc-1:0]               head_o,
+    output logic        [  NumSrc-1:0]               drained_o,
 
     output mqv_reseq_ev_t              ev_o,
     output logic          [NumSrc-1:0] quiet_drop_o
@@ -406,8 +408,11 @@ module mqv_reseq
     end
   end
 
+  logic [NumSrc-1:0] out_held;
+
   mqv_reseq_out #(
-      .Depth(OutDepth)
+      .Depth (OutDepth),
+      .NumSrc(NumSrc)
   ) u_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -416,8 +421,27 @@ module mqv_reseq
       .rel_valid_o(rel_valid_o),
       .rel_o      (rel_o),
       .rel_ready_i(rel_ready_i),
-      .count_o    (out_count)
+      .count_o    (out_count),
+      .held_src_o (out_held)
   );
+
+  // Head and drain flag of each source. The head in cycle c counts the
+  // entries read and skipped before c. The flag is set in cycle c exactly
+  // when every entry of the source read in c or before has passed the
+  // release handshake in c or earlier. An entry read in cycle r therefore
+  // clears it from r, through the read register and the queue, until the
+  // cycle of its handshake, which is r + 2 at the earliest.
+  always_comb begin
+    for (int s = 0; s < NumSrc; s++) begin
+      drained_o[s] = !out_held[s];
+      for (int r = 0; r < 2; r++) begin
+        if (rd_valid[r] && rd_src[r] == src_t'(s)) drained_o[s] = 1'b0;
+        if (rd_valid_q[r] && rd_src_q[r] == src_t'(s)) drained_o[s] = 1'b0;
+      end
+    end
+  end
+
+  assign head_o = head_q;
 
   // ==========================================================================
   // Loss skip: find the first present entry, then apply
@@ -880,6 +904,39 @@ module mqv_reseq
   a_rel_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(out_count) + 32'(inflight_q) <= OutDepth);
+
+  // Entries read and not yet through the release handshake, per source
+  logic [NumSrc-1:0][4:0] rel_pending_q;
+  logic [NumSrc-1:0][1:0] rel_read;
+  logic [NumSrc-1:0][1:0] rel_shaken;
+
+  always_comb begin
+    for (int s = 0; s < NumSrc; s++) begin
+      rel_read[s]   = '0;
+      rel_shaken[s] = '0;
+      for (int r = 0; r < 2; r++) begin
+        rel_read[s] = rel_read[s] + 2'(rd_valid[r] && rd_src[r] == src_t'(s));
+        rel_shaken[s] = rel_shaken[s]
+            + 2'(rel_ready_i && rel_valid_o[r] && rel_o[r].flow.src == core_id_t'(s));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_pending_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSrc; s++) begin
+        rel_pending_q[s] <= rel_pending_q[s] + 5'(rel_read[s]) - 5'(rel_shaken[s]);
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NumSrc; s++) begin : g_drained_sva
+    a_drained_exact :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        drained_o[s] == (rel_pending_q[s] + 5'(rel_read[s]) == 5'(rel_shaken[s])));
+  end
 
   initial begin
     assert (Window >= 4 && Window <= 256 && (Window & (Window - 1)) == 0)

@@ -6,6 +6,7 @@ module mqv_reseq_out
   import mqv_pkg::*;
 #(
     parameter int unsigned Depth = 8,
+    parameter int unsigned NumSrc = 8,
     localparam int unsigned PtrBits = $clog2(Depth),
     localparam int unsigned CountBits = $clog2(Depth + 1)
 ) (
@@ -20,7 +21,9 @@ module mqv_reseq_out
     output mqv_rel_cell_t [1:0] rel_o,
     input  logic                rel_ready_i,
 
-    output logic [CountBits-1:0] count_o
+    output logic [CountBits-1:0] count_o,
+    // Sources with an entry that stays after this cycle's pops
+    output logic [   NumSrc-1:0] held_src_o
 );
 
   mqv_rel_cell_t                 mem_q    [Depth];
@@ -43,6 +46,18 @@ module mqv_reseq_out
   assign pop_num = rel_ready_i ? 2'(rel_valid_o[0]) + 2'(rel_valid_o[1]) : 2'd0;
   assign push_num = 2'(push_i[0]) + 2'(push_i[1]);
   assign count_o = count_q;
+
+  always_comb begin
+    held_src_o = '0;
+    for (int i = 0; i < Depth; i++) begin
+      automatic logic [PtrBits-1:0] slot = PtrBits'((int'(rd_ptr_q) + i) % Depth);
+      for (int s = 0; s < NumSrc; s++) begin
+        if (i < int'(count_q) && i >= int'(pop_num) && mem_q[slot].flow.src == core_id_t'(s)) begin
+          held_src_o[s] = 1'b1;
+        end
+      end
+    end
+  end
 
   // ==========================================================================
   // Pointers

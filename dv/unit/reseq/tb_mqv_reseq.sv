@@ -70,6 +70,8 @@ module tb_mqv_reseq #(
   logic          [  NumSrc-1:0]       peer_restart;
   logic          [  NumSrc-1:0]       peer_quiet;
   logic          [  NumSrc-1:0]       quiet_drop;
+  pair_seq_t     [  NumSrc-1:0]       rsq_head;
+  logic          [  NumSrc-1:0]       rsq_drained;
 
   mqv_reseq #(
       .Cfg(Cfg)
@@ -94,6 +96,8 @@ module tb_mqv_reseq #(
       .acc_o        (acc),
       .lost_valid_o (lost_valid),
       .lost_cells_o (lost_cells),
+      .head_o       (rsq_head),
+      .drained_o    (rsq_drained),
       .ev_o         (ev),
       .quiet_drop_o (quiet_drop)
   );
@@ -302,6 +306,7 @@ module tb_mqv_reseq #(
   bit token_ok[NumLanes];
   bit ready_random = 0;
   int ready_pct = 100;
+  bit ready_stall = 0;
 
   task automatic ebm_reset();
     free_q.delete();
@@ -325,7 +330,7 @@ module tb_mqv_reseq #(
       alloc_valid[l] <= token_ok[l] && !starve[l];
       alloc_addr[l]  <= 12'(token[l]);
     end
-    rel_ready <= ready_random ? ($urandom_range(99) < ready_pct) : 1'b1;
+    rel_ready <= !ready_stall && (ready_random ? ($urandom_range(99) < ready_pct) : 1'b1);
   end
 
   // ==========================================================================
@@ -592,6 +597,67 @@ module tb_mqv_reseq #(
   end
 
   // ==========================================================================
+  // Head and drain flag toward the egress credit scheduler
+  // ==========================================================================
+
+  // Positions of each source that are released through the handshake or
+  // skipped, and the first position from which they are not all done. The
+  // flag of a cycle must be set exactly when that position is the head and
+  // the source reads no entry in the cycle, with the handshakes of the cycle
+  // counted and its skip not yet. A read shows as a head move without a
+  // skip in the next cycle, so each cycle is checked one cycle later.
+  bit     hd_check = 0;
+  bit     hd_done       [NumSrc][SeqSpace];
+  int     hd_end        [NumSrc];
+  bit     hd_seen;
+  bit     hd_was_drained[NumSrc];
+  int     hd_was_head   [NumSrc];
+  int     hd_was_end    [NumSrc];
+  int     hd_was_skip   [NumSrc];
+  longint hd_waits;
+  longint hd_skip_ahead;
+
+  function automatic void hd_reset();
+    foreach (hd_done[s, q]) hd_done[s][q] = 1'b0;
+    foreach (hd_end[s]) hd_end[s] = 0;
+    hd_seen       = 0;
+    hd_waits      = 0;
+    hd_skip_ahead = 0;
+  endfunction
+
+  function automatic void hd_advance(input int s);
+    while (hd_done[s][hd_end[s]]) begin
+      hd_done[s][hd_end[s]] = 1'b0;
+      hd_end[s] = (hd_end[s] + 1) % SeqSpace;
+    end
+  endfunction
+
+  task automatic hd_step();
+    for (int s = 0; s < NumSrc; s++) begin
+      hd_advance(s);
+      if (hd_seen) begin
+        automatic bit read = int'(rsq_head[s]) != (hd_was_head[s] + hd_was_skip[s]) % SeqSpace;
+        check(hd_was_drained[s] == (hd_was_end[s] == hd_was_head[s] && !read), $sformatf(
+              "src %0d drain flag %0b with head %0d, releases done up to %0d, read %0b", s,
+              hd_was_drained[s], hd_was_head[s], hd_was_end[s], read));
+      end
+      hd_was_drained[s] = rsq_drained[s];
+      hd_was_head[s]    = int'(rsq_head[s]);
+      hd_was_end[s]     = hd_end[s];
+      hd_was_skip[s]    = lost_valid[s] ? int'(lost_cells[s]) : 0;
+      if (!rsq_drained[s]) hd_waits++;
+      if (lost_valid[s]) begin
+        if (hd_end[s] != int'(rsq_head[s])) hd_skip_ahead++;
+        for (int k = 0; k < int'(lost_cells[s]); k++) begin
+          hd_done[s][(int'(rsq_head[s]) + k) % SeqSpace] = 1'b1;
+        end
+        hd_advance(s);
+      end
+    end
+    hd_seen = 1;
+  endtask
+
+  // ==========================================================================
   // Checks on the DUT outputs
   // ==========================================================================
 
@@ -628,6 +694,7 @@ module tb_mqv_reseq #(
             end else begin
               automatic expect_t  e = m_rel[s].pop_front();
               automatic mqv_hdr_t h = header_of(s, e.seq, e.tag);
+              hd_done[s][e.seq] = 1'b1;
               check(rel[k].lost == e.lost, $sformatf("src %0d seq %0d lost flag", s, e.seq));
               check(int'(rel[k].skip_total) == e.skip_total, $sformatf(
                     "src %0d seq %0d skip_total %0d expected %0d",
@@ -653,6 +720,7 @@ module tb_mqv_reseq #(
         end
         check(!(rel_valid[1] && !rel_valid[0]), "lane 1 valid without lane 0");
       end
+      if (hd_check) hd_step();
 
       // counter pulses
       for (int s = 0; s < NumSrc; s++) begin
@@ -726,6 +794,9 @@ module tb_mqv_reseq #(
       lane_last[l] = -100;
     end
     ready_random = 0;
+    ready_stall = 0;
+    hd_check = 0;
+    hd_reset();
     restart_clear();
     flush_longest = 0;
     cfg = MqvRtCfgReset;
@@ -794,6 +865,13 @@ module tb_mqv_reseq #(
 
   task automatic end_test(input int max_cycles);
     drain(max_cycles);
+    if (hd_check) begin
+      for (int s = 0; s < NumSrc; s++) begin
+        check(int'(rsq_head[s]) == m_head[s] && rsq_drained[s], $sformatf(
+              "src %0d head %0d drained %0b at rest, model head %0d", s, rsq_head[s],
+              rsq_drained[s], m_head[s]));
+      end
+    end
     check_counters();
     check_apb_counters();
     $display("[%s] done at cycle %0d, %0d releases", test_name, cycle, rel_count);
@@ -1232,6 +1310,35 @@ module tb_mqv_reseq #(
 
     begin_test("reorder with lost cells", 48);
     t_reorder(3000, 2, 0);
+    end_test(200_000);
+
+    // Releases held in the output queue for long stretches, with skips
+    // behind them, while every cycle's head and drain flag are checked
+    begin_test("head and drain flag under backpressure", 48);
+    hd_check = 1;
+    t_reorder(3000, 2, 1);
+    fork
+      begin
+        for (int k = 0; k < 60; k++) begin
+          repeat (200) @(posedge clk);
+          ready_stall = 1;
+          repeat (8 + $urandom_range(16)) @(posedge clk);
+          ready_stall = 0;
+        end
+      end
+    join_none
+    end_test(200_000);
+    disable fork;
+    ready_stall = 0;
+    $display("drain flag clear in %0d source cycles, %0d skips behind a release on its way",
+             hd_waits, hd_skip_ahead);
+    check(hd_waits > 10000 && hd_skip_ahead > 0, $sformatf(
+          "backpressure held releases: %0d waiting source cycles, %0d skips ahead",
+          hd_waits, hd_skip_ahead));
+
+    begin_test("head and drain flag, reorder with backpressure", 48);
+    hd_check = 1;
+    t_reorder(2000, 0, 1);
     end_test(200_000);
 
     begin_test("eight per slot, one source", 48);
