@@ -366,14 +366,23 @@ pair from a core to itself is passed inside ``mqv_core``.
 2.11 Egress credit scheduler
 ----------------------------
 
-The scheduler holds R_f, G_f, the sent counts, marks, expected flow_seq and
-open state of 256 flows, the reservations in flight per source and the
-charged and lent cells per port. Each ``mqv_ecs_port`` makes the two grant
+The scheduler holds R_f, G_f, the sent counts, marks, the 7-bit expected
+count and open state of 256 flows, the reservations in flight per source and
+the charged and lent cells per port. Each ``mqv_ecs_port`` makes the two grant
 decisions of its port in phases 2 and 3 from the pacing level, the class and
 source weights and the space test. The free count of the egress buffer is
 sampled in phase 1. Grants are applied in phase 0 of the next slot and carried
 back to the sources in the grant fields, and the grant of the internal pair
 goes straight to credit accounting.
+
+One sequence report per source is held in flops. The resequencer's heads
+and drain flags are registered, and a report resolves in the next cycle when
+they meet it, one per cycle with the lowest source first. The lost count is
+the report's stamp count less the flow's expected count, read with the
+releases of the cycle before forwarded from the release lanes. It is
+registered and applied in the following cycle to the port's charged count,
+the source's charge and the flow's unused grants, in the same way as a
+release gap, and the release lanes forward the new expected count.
 
 2.12 Registers
 --------------

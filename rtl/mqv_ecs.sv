@@ -26,7 +26,7 @@ module mqv_ecs
     // Request intake
     input  logic            [     NumLinks-1:0]                    rx_hdr_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only src and the request field of a header are read
+    // Only the type, src, request field and report of a header are read
     input  mqv_hdr_t        [     NumLinks-1:0]                    rx_hdr_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  mqv_credit_msg_t                                        int_req_i,
@@ -44,6 +44,8 @@ module mqv_ecs
     // Payload address, length and skip count of a release are not needed
     input  mqv_rel_cell_t   [     RelLanes-1:0]                    rel_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  pair_seq_t       [     NumCores-1:0]                    head_i,
+    input  logic            [     NumCores-1:0]                    drained_i,
     // Egress buffer
     input  logic            [     NumPorts-1:0]                    out_free_i,
     input  logic            [    DropLanes-1:0]                    drop_free_i,
@@ -73,23 +75,23 @@ module mqv_ecs
   // Flow table, index {source, port, class}
   // ==========================================================================
 
-  msg_count_t [NumFlows-1:0] heard_q;
-  msg_count_t [NumFlows-1:0] granted_q;
-  msg_count_t [NumFlows-1:0] sent_q;
-  logic       [NumFlows-1:0] mark_old_q;
-  logic       [NumFlows-1:0] mark_new_q;
-  flow_seq_t  [NumFlows-1:0] expect_q;
-  logic       [NumFlows-1:0] open_q;
+  msg_count_t   [NumFlows-1:0] heard_q;
+  msg_count_t   [NumFlows-1:0] granted_q;
+  msg_count_t   [NumFlows-1:0] sent_q;
+  logic         [NumFlows-1:0] mark_old_q;
+  logic         [NumFlows-1:0] mark_new_q;
+  stamp_count_t [NumFlows-1:0] expect_q;
+  logic         [NumFlows-1:0] open_q;
 
   // ==========================================================================
   // Slot phases
   // ==========================================================================
 
-  logic                      take_q;
-  logic                      choose_q;
-  logic                      second_q;
-  logic                      apply_q;
-  logic                      loaded_q;
+  logic                        take_q;
+  logic                        choose_q;
+  logic                        second_q;
+  logic                        apply_q;
+  logic                        loaded_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -273,25 +275,33 @@ module mqv_ecs
   end
 
   // ==========================================================================
-  // Releases: expected flow_seq, open packets and skipped cells
+  // Releases: expected counts, open packets and skipped cells
   // ==========================================================================
 
-  // Lane results are formed from the table with the writes of the lanes one
-  // stage ahead forwarded, and a second lane of the same flow follows the
-  // first. The later lane wins the table write.
-  logic      [RelLanes-1:0] rel_live;
-  logic      [RelLanes-1:0] rel_valid_q;
-  flow_idx_t [RelLanes-1:0] rel_flow_q;
-  flow_seq_t [RelLanes-1:0] rel_gap_q;
-  flow_seq_t [RelLanes-1:0] rel_expect_q;
-  logic      [RelLanes-1:0] rel_open_q;
+  // Lane results are formed from the table with the writes of the lanes and
+  // of a resolved report one stage ahead forwarded, and a second lane of the
+  // same flow follows the first. The later lane wins the table write.
+  logic         [RelLanes-1:0] rel_live;
+  logic         [RelLanes-1:0] rel_valid_q;
+  flow_idx_t    [RelLanes-1:0] rel_flow_q;
+  flow_seq_t    [RelLanes-1:0] rel_gap_q;
+  stamp_count_t [RelLanes-1:0] rel_expect_q;
+  logic         [RelLanes-1:0] rel_open_q;
 
-  flow_idx_t [RelLanes-1:0] rel_flow_d;
-  flow_seq_t [RelLanes-1:0] rel_gap_d;
-  flow_seq_t [RelLanes-1:0] rel_expect_d;
-  logic      [RelLanes-1:0] rel_open_d;
-  flow_seq_t [RelLanes-1:0] expect_before;
-  logic      [RelLanes-1:0] open_before;
+  flow_idx_t    [RelLanes-1:0] rel_flow_d;
+  flow_seq_t    [RelLanes-1:0] rel_gap_d;
+  stamp_count_t [RelLanes-1:0] rel_expect_d;
+  logic         [RelLanes-1:0] rel_open_d;
+  stamp_count_t [RelLanes-1:0] count_before;
+  flow_seq_t    [RelLanes-1:0] expect_before;
+  logic         [RelLanes-1:0] open_before;
+
+  // Resolved report, applied in the cycle after its resolution
+  logic                        res_valid_q;
+  flow_idx_t                   res_flow_q;
+  stamp_count_t                res_count_q;
+  stamp_count_t                res_cells_q;
+  logic                        res_open_q;
 
   // Open after a release: a loss notice closes, a sop opens unless it is also
   // eop, and any other cell keeps the packet only when in sequence
@@ -307,31 +317,38 @@ module mqv_ecs
 
   always_comb begin
     for (int unsigned l = 0; l < RelLanes; l++) begin
-      rel_live[l]      = rel_valid_i[l] && !hold_old[rel_i[l].flow.src];
-      rel_flow_d[l]    = rel_i[l].flow;
-      expect_before[l] = expect_q[rel_flow_d[l]];
-      open_before[l]   = open_q[rel_flow_d[l]];
+      rel_live[l]     = rel_valid_i[l] && !hold_old[rel_i[l].flow.src];
+      rel_flow_d[l]   = rel_i[l].flow;
+      count_before[l] = expect_q[rel_flow_d[l]];
+      open_before[l]  = open_q[rel_flow_d[l]];
+      if (res_valid_q && res_flow_q == rel_flow_d[l]) begin
+        count_before[l] = res_count_q;
+        open_before[l]  = res_open_q;
+      end
       for (int unsigned k = 0; k < RelLanes; k++) begin
         if (rel_valid_q[k] && rel_flow_q[k] == rel_flow_d[l]) begin
-          expect_before[l] = rel_expect_q[k];
-          open_before[l]   = rel_open_q[k];
+          count_before[l] = rel_expect_q[k];
+          open_before[l]  = rel_open_q[k];
         end
       end
+      expect_before[l] = flow_seq_t'(count_before[l]);
     end
+    // A release with gap g adds g + 1 to the expected count
     rel_gap_d[0] = rel_i[0].flow_seq - expect_before[0];
-    rel_expect_d[0] = rel_i[0].flow_seq + flow_seq_t'(1);
+    rel_expect_d[0] = count_before[0] + stamp_count_t'(rel_gap_d[0]) + stamp_count_t'(1);
     rel_open_d[0] =
         open_after(rel_i[0].lost, rel_i[0].sop, rel_i[0].eop, open_before[0], rel_gap_d[0]);
     if (rel_live[0] && rel_flow_d[0] == rel_flow_d[1]) begin
-      rel_gap_d[1] = rel_i[1].flow_seq - rel_expect_d[0];
+      rel_gap_d[1] = rel_i[1].flow_seq - flow_seq_t'(rel_expect_d[0]);
+      rel_expect_d[1] = rel_expect_d[0] + stamp_count_t'(rel_gap_d[1]) + stamp_count_t'(1);
       rel_open_d[1] =
           open_after(rel_i[1].lost, rel_i[1].sop, rel_i[1].eop, rel_open_d[0], rel_gap_d[1]);
     end else begin
       rel_gap_d[1] = rel_i[1].flow_seq - expect_before[1];
+      rel_expect_d[1] = count_before[1] + stamp_count_t'(rel_gap_d[1]) + stamp_count_t'(1);
       rel_open_d[1] =
           open_after(rel_i[1].lost, rel_i[1].sop, rel_i[1].eop, open_before[1], rel_gap_d[1]);
     end
-    rel_expect_d[1] = rel_i[1].flow_seq + flow_seq_t'(1);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -369,6 +386,7 @@ module mqv_ecs
   cells_t     [ NumCores-1:0]               inflight_q;
   cells_t     [ NumCores-1:0]               inflight_next;
   cells_t     [ NumCores-1:0][NumPorts-1:0] charged_q;
+  cells_t     [ NumCores-1:0][NumPorts-1:0] charged_seen;
   cells_t     [ NumCores-1:0][NumPorts-1:0] charged_next;
   cells_t     [ NumPorts-1:0]               source_cut;
   logic       [ NumCores-1:0]               settled;
@@ -390,21 +408,26 @@ module mqv_ecs
 
   // Cells charged to each port per source, so that a restart of the source
   // can take back those that will never arrive or be counted as a gap. A
-  // settled source has no accept or gap in the cycle, so its charge starts
-  // again from the grants alone.
+  // settled source has no accept, gap or report in the cycle, so its charge
+  // starts again from the grants alone.
   always_comb begin
     for (int unsigned x = 0; x < NumCores; x++) begin
       for (int unsigned p = 0; p < NumPorts; p++) begin
-        charged_next[x][p] = (settled[x] ? '0 : charged_q[x][p]) - cells_t'(acc_pair_q[x][p]);
-        for (int unsigned k = 0; k < 2; k++) begin
-          charged_next[x][p] = charged_next[x][p]
-              + cells_t'(grant[p][k].valid && grant[p][k].src == core_id_t'(x));
-        end
+        charged_seen[x][p] = (settled[x] ? '0 : charged_q[x][p]) - cells_t'(acc_pair_q[x][p]);
         for (int unsigned l = 0; l < RelLanes; l++) begin
           if (rel_valid_q[l] && rel_flow_q[l][7:5] == core_id_t'(x)
               && rel_flow_q[l][4:2] == port_id_t'(p)) begin
-            charged_next[x][p] = charged_next[x][p] - cells_t'(rel_gap_q[l]);
+            charged_seen[x][p] = charged_seen[x][p] - cells_t'(rel_gap_q[l]);
           end
+        end
+        if (res_valid_q && res_flow_q[7:5] == core_id_t'(x) && res_flow_q[4:2] == port_id_t'(p))
+        begin
+          charged_seen[x][p] = charged_seen[x][p] - cells_t'(res_cells_q);
+        end
+        charged_next[x][p] = charged_seen[x][p];
+        for (int unsigned k = 0; k < 2; k++) begin
+          charged_next[x][p] = charged_next[x][p]
+              + cells_t'(grant[p][k].valid && grant[p][k].src == core_id_t'(x));
         end
       end
     end
@@ -472,6 +495,115 @@ module mqv_ecs
     end
   end
 
+  // ==========================================================================
+  // Sequence reports
+  // ==========================================================================
+
+  // Each source holds one report. A report of x comes from its static link,
+  // RX link 0 for this core itself, and is not taken from the restart pulse
+  // of x to its first cell accepted after the quiet period, nor in the cycle
+  // in which x settles, and both drop the one held. The resolution in cycle
+  // c sees head and drain flag as registered from cycle c - 1, and reads the
+  // expected count with the releases presented in c - 1 forwarded from the
+  // release lanes. Its counts are applied in c + 1, as a release's are.
+  logic         [NumCores-1:0] report_q;
+  entry_t       [NumCores-1:0] report_entry_q;
+  stamp_count_t [NumCores-1:0] report_count_q;
+  pair_seq_t    [NumCores-1:0] report_pos_q;
+  pair_seq_t    [NumCores-1:0] rsq_head_q;
+  logic         [NumCores-1:0] rsq_drained_q;
+  logic         [NumCores-1:0] report_in;
+  entry_t       [NumCores-1:0] report_in_entry;
+  stamp_count_t [NumCores-1:0] report_in_count;
+  pair_seq_t    [NumCores-1:0] report_in_pos;
+  logic         [NumCores-1:0] report_ready;
+  logic         [NumCores-1:0] report_behind;
+  logic         [NumCores-1:0] resolve;
+  stamp_count_t [NumCores-1:0] report_lost;
+  logic         [NumCores-1:0] report_open;
+
+  always_comb begin
+    logic taken;
+    for (int unsigned x = 0; x < NumCores; x++) begin
+      link_id_t     link;
+      pair_seq_t    offset;
+      flow_idx_t    flow;
+      stamp_count_t expected;
+      logic         opened;
+      link = link_id_t'(core_id_i - core_id_t'(x));
+      report_in[x] = rx_hdr_valid_i[link] && rx_hdr_i[link].src == core_id_t'(x)
+          && (rx_hdr_i[link].ctype == CellIdle || rx_hdr_i[link].ctype == CellSleep)
+          && rx_hdr_i[link].eop && !peer_restart_i[x] && !hold[x] && !flushing_q[x]
+          && !settled_d[x];
+      report_in_entry[x] = {rx_hdr_i[link].port, rx_hdr_i[link].cls};
+      report_in_count[x] = {rx_hdr_i[link].sop, rx_hdr_i[link].flow_seq};
+      report_in_pos[x] = rx_hdr_i[link].pair_seq;
+
+      offset = report_pos_q[x] - rsq_head_q[x];
+      report_ready[x] = report_q[x] && offset == '0 && rsq_drained_q[x];
+      report_behind[x] = report_q[x] && offset[PairSeqBits-1];
+
+      flow = {core_id_t'(x), report_entry_q[x]};
+      expected = expect_q[flow];
+      opened = open_q[flow];
+      for (int unsigned l = 0; l < RelLanes; l++) begin
+        if (rel_valid_q[l] && rel_flow_q[l] == flow) begin
+          expected = rel_expect_q[l];
+          opened   = rel_open_q[l];
+        end
+      end
+      report_lost[x] = report_count_q[x] - expected;
+      report_open[x] = opened && (flow_seq_t'(report_lost[x]) == '0);
+    end
+
+    // One report resolves per cycle, the lowest source first
+    taken = 1'b0;
+    for (int unsigned x = 0; x < NumCores; x++) begin
+      resolve[x] = report_ready[x] && !settled_d[x] && !peer_restart_i[x] && !taken;
+      taken      = taken || resolve[x];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_q       <= '0;
+      report_entry_q <= '0;
+      report_count_q <= '0;
+      report_pos_q   <= '0;
+      rsq_head_q     <= '0;
+      rsq_drained_q  <= '0;
+      res_valid_q    <= 1'b0;
+      res_flow_q     <= '0;
+      res_count_q    <= '0;
+      res_cells_q    <= '0;
+      res_open_q     <= 1'b0;
+    end else begin
+      rsq_head_q    <= head_i;
+      rsq_drained_q <= drained_i;
+      for (int unsigned x = 0; x < NumCores; x++) begin
+        if (!report_q[x]) begin
+          if (report_in[x]) begin
+            report_q[x]       <= 1'b1;
+            report_entry_q[x] <= report_in_entry[x];
+            report_count_q[x] <= report_in_count[x];
+            report_pos_q[x]   <= report_in_pos[x];
+          end
+        end else if (peer_restart_i[x] || settled_d[x] || resolve[x] || report_behind[x]) begin
+          report_q[x] <= 1'b0;
+        end
+      end
+      res_valid_q <= |resolve;
+      for (int unsigned x = 0; x < NumCores; x++) begin
+        if (resolve[x]) begin
+          res_flow_q  <= {core_id_t'(x), report_entry_q[x]};
+          res_count_q <= report_count_q[x];
+          res_cells_q <= report_lost[x];
+          res_open_q  <= report_open[x];
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned p = 0; p < NumPorts; p++) begin
       release_d[p] = cells_t'(nobuf_q[p]) + cells_t'(freed_q[p]) + source_cut[p];
@@ -479,6 +611,9 @@ module mqv_ecs
         if (rel_valid_q[l] && rel_flow_q[l][4:2] == port_id_t'(p)) begin
           release_d[p] = release_d[p] + cells_t'(rel_gap_q[l]);
         end
+      end
+      if (res_valid_q && res_flow_q[4:2] == port_id_t'(p)) begin
+        release_d[p] = release_d[p] + cells_t'(res_cells_q);
       end
     end
   end
@@ -536,6 +671,9 @@ module mqv_ecs
       assign port_rel_cls[l]   = rel_flow_q[l][1:0];
     end
 
+    logic port_res_valid;
+    assign port_res_valid = res_valid_q && res_flow_q[4:2] == port_id_t'(p);
+
     mqv_ecs_port #(
         .Cfg     (Cfg),
         .RelLanes(RelLanes)
@@ -563,6 +701,10 @@ module mqv_ecs
         .rel_src_i   (port_rel_src),
         .rel_cls_i   (port_rel_cls),
         .rel_gap_i   (rel_gap_q),
+        .res_valid_i (port_res_valid),
+        .res_src_i   (res_flow_q[7:5]),
+        .res_cls_i   (res_flow_q[1:0]),
+        .res_cells_i (res_cells_q),
         .grant_o     (grant[p]),
         .excess_o    (excess[p]),
         .used_o      (port_used_o[p]),
@@ -771,9 +913,13 @@ module mqv_ecs
       end
       for (int unsigned f = 0; f < NumFlows; f++) begin
         if (settled[f/PairEntries]) begin
-          expect_q[f] <= flow_seq_t'(granted_q[f]);
-          open_q[f]   <= open_q[f] && (expect_q[f] == flow_seq_t'(granted_q[f]));
+          expect_q[f] <= granted_q[f];
+          open_q[f]   <= open_q[f] && (expect_q[f] == granted_q[f]);
         end
+      end
+      if (res_valid_q) begin
+        expect_q[res_flow_q] <= res_count_q;
+        open_q[res_flow_q]   <= res_open_q;
       end
       for (int unsigned l = 0; l < RelLanes; l++) begin
         if (rel_valid_q[l]) begin
@@ -901,6 +1047,49 @@ module mqv_ecs
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           {1'b0, charged_next[x][p]} <= {1'b0, charged_q[x][p]} + (CellCountBits + 1)'(2));
     end
+  end
+
+  // A report resolves only at its position with nothing on its way, releases
+  // no more than the cells charged, and meets no release of its flow
+  for (genvar x = 0; x < NumCores; x++) begin : g_report
+    a_report_position :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        resolve[x] |-> report_q[x] && rsq_head_q[x] == report_pos_q[x] && rsq_drained_q[x]);
+
+    a_report_charge :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        resolve[x] |-> cells_t'(report_lost[x]) <= charged_seen[x][report_entry_q[x][4:2]]);
+
+    a_report_release :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        resolve[x] |-> !(rel_live[0] && rel_i[0].flow == {core_id_t'(x), report_entry_q[x]})
+        && !(rel_live[1] && rel_i[1].flow == {core_id_t'(x), report_entry_q[x]}));
+
+    // The pulse that drops the report may come with the quiet level
+    a_report_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        report_q[x] && !peer_restart_i[x] |-> !hold[x] && !flushing_q[x]);
+  end
+
+  a_report_apply :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      res_valid_q |-> !(rel_valid_q[0] && rel_flow_q[0] == res_flow_q)
+      && !(rel_valid_q[1] && rel_flow_q[1] == res_flow_q));
+
+  // Every port is charged at least the cells in flight to it that the
+  // scheduler counts, the rest being stored cells
+  for (genvar p = 0; p < NumPorts; p++) begin : g_used
+    logic [CellCountBits+2:0] inflight_sum;
+    always_comb begin
+      inflight_sum = '0;
+      for (int unsigned x = 0; x < NumCores; x++) begin
+        inflight_sum = inflight_sum + (CellCountBits + 3)'(charged_q[x][p]);
+      end
+    end
+
+    a_used_floor :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (CellCountBits + 3)'(port_used_o[p]) >= inflight_sum);
   end
 
   // Grants sit in the cycle after phase 3

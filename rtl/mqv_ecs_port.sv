@@ -45,6 +45,11 @@ module mqv_ecs_port
     input  core_id_t        [     RelLanes-1:0] rel_src_i,
     input  cls_t            [     RelLanes-1:0] rel_cls_i,
     input  flow_seq_t       [     RelLanes-1:0] rel_gap_i,
+    // Resolved report of one of the port's flows and its lost cells
+    input  logic                                res_valid_i,
+    input  core_id_t                            res_src_i,
+    input  cls_t                                res_cls_i,
+    input  stamp_count_t                        res_cells_i,
     // Grants of the slot, valid with apply_i
     output mqv_grant_t      [              1:0] grant_o,
     output logic            [CellCountBits-1:0] excess_o,
@@ -435,6 +440,7 @@ module mqv_ecs_port
 
   // A flow owes the grants that no release of it has used yet, and a
   // release uses the grant of its own cell and those of the cells skipped.
+  // A resolved report uses those of the lost cells that it counts.
   // Due counts the owner's grants up to its last lent grant not yet used.
   // A settling source has used or lost every grant, so its counts restart
   // from the grants of the cycle, as its charge does.
@@ -445,6 +451,9 @@ module mqv_ecs_port
       if (rel_valid_i[l] && {rel_src_i[l], rel_cls_i[l]} == entry) begin
         count = count + cells_t'(rel_gap_i[l]) + cells_t'(1);
       end
+    end
+    if (res_valid_i && {res_src_i, res_cls_i} == entry) begin
+      count = count + cells_t'(res_cells_i);
     end
     return count;
   endfunction

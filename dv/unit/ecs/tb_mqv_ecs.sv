@@ -49,6 +49,8 @@ module tb_mqv_ecs;
   logic            [     NumCores-1:0][8:0] lost_cells;
   logic            [              1:0]    rel_valid;
   mqv_rel_cell_t   [              1:0]    rel;
+  pair_seq_t       [     NumCores-1:0]    rsq_head;
+  logic            [     NumCores-1:0]    rsq_drained;
   logic            [     NumPorts-1:0]    out_free;
   logic            [              1:0]    drop_free;
   port_id_t        [              1:0]    drop_port;
@@ -82,6 +84,8 @@ module tb_mqv_ecs;
       .lost_cells_i  (lost_cells),
       .rel_valid_i   (rel_valid),
       .rel_i         (rel),
+      .head_i        (rsq_head),
+      .drained_i     (rsq_drained),
       .out_free_i    (out_free),
       .drop_free_i   (drop_free),
       .drop_port_i   (drop_port),
@@ -187,6 +191,8 @@ module tb_mqv_ecs;
   mqv_grant_t      m_grant_now  [NumPorts][2];
   mqv_grant_t      m_grant_next [NumPorts][2];
   longint m_U_shown    [NumPorts];
+  int     m_expect_shown[NumF];
+  bit     m_open_shown [NumF];
   longint m_L_shown    [NumPorts];
   longint m_F_shown    [NumCores];
   int     m_cnt_grants [NumPorts];
@@ -196,6 +202,25 @@ module tb_mqv_ecs;
   int     m_cnt_wake   [NumCores];
   longint m_K          [NumCores][NumPorts];
   longint m_unreleased [NumCores];
+
+  // Sequence reports: the one held per source, the head and drain flag as
+  // presented in the cycle before, and the outcomes
+  bit     m_rep_valid  [NumCores];
+  bit     m_rep_start  [NumCores];
+  int     m_rep_f      [NumCores];
+  int     m_rep_s      [NumCores];
+  int     m_rep_pos    [NumCores];
+  int     m_head_seen  [NumCores];
+  bit     m_drained_seen[NumCores];
+  bit     m_settled_now[NumCores];
+  bit     m_res_now    [NumCores];
+  int     m_rep_taken;
+  int     m_rep_ignored;
+  int     m_rep_passed;
+  int     m_rep_settle;
+  int     m_resolved;
+  longint m_res_cells;
+  int     m_res_last_n;
 
   // Restart schedule of each source: pulse cycles and one quiet period
   bit     rs_pulse     [NumCores][longint];
@@ -235,6 +260,21 @@ module tb_mqv_ecs;
     end
     foreach (m_K[x, p]) m_K[x][p] = 0;
     foreach (m_unreleased[x]) m_unreleased[x] = 0;
+    foreach (m_rep_valid[x]) begin
+      m_rep_valid[x]    = 0;
+      m_rep_start[x]    = 0;
+      m_head_seen[x]    = 0;
+      m_drained_seen[x] = 1;
+      m_settled_now[x]  = 0;
+      m_res_now[x]      = 0;
+    end
+    m_rep_taken   = 0;
+    m_rep_ignored = 0;
+    m_rep_passed  = 0;
+    m_rep_settle  = 0;
+    m_resolved    = 0;
+    m_res_cells   = 0;
+    m_res_last_n  = 0;
     foreach (m_flushing[x]) begin
       m_flushing[x] = 0;
       flush_done[x] = 0;
@@ -335,6 +375,7 @@ module tb_mqv_ecs;
     m_F[x] = 0;
     m_unreleased[x] = 0;
     m_flushing[x] = 1;
+    m_rep_valid[x] = 0;
     for (int p = 0; p < NumPorts; p++) begin
       if (m_K[x][p] < 0) $display("model: source %0d port %0d charge below zero", x, p);
       model_release(p, m_K[x][p]);
@@ -364,7 +405,7 @@ module tb_mqv_ecs;
     if (r.lost) m_open[f] = 0;
     else if (r.sop) m_open[f] = !r.eop;
     else m_open[f] = m_open[f] && gap == 0 && !r.eop;
-    m_expect[f] = mod64(int'(r.flow_seq) + 1);
+    m_expect[f] = mod128(m_expect[f] + gap + 1);
   endfunction
 
   // A source with nothing in flight and every release in has lost what is
@@ -373,6 +414,7 @@ module tb_mqv_ecs;
   function automatic void model_settle();
     for (int x = 0; x < NumCores; x++) begin
       bit charged;
+      m_settled_now[x] = 0;
       charged = 0;
       for (int p = 0; p < NumPorts; p++) charged |= m_K[x][p] != 0;
       if (m_F[x] != 0 || m_unreleased[x] != 0 || !charged || rs_pulse[x].exists(cycle)) continue;
@@ -383,15 +425,76 @@ module tb_mqv_ecs;
       for (int e = 0; e < Entries; e++) begin
         int f;
         f = x * 32 + e;
-        if (mod64(m_G[f]) != m_expect[f]) m_open[f] = 0;
-        m_expect[f] = mod64(m_G[f]);
+        if (mod128(m_G[f]) != m_expect[f]) m_open[f] = 0;
+        m_expect[f] = mod128(m_G[f]);
         m_owed[f] = 0;
       end
       for (int p = 0; p < NumPorts; p++) begin
         if (m_owner[p] / 4 == x) m_due[p] = 0;
       end
+      m_settled_now[x] = 1;
       settles++;
     end
+  endfunction
+
+  // A held report resolves when the head and drain flag presented in the
+  // cycle before meet its position, one source a cycle, the lowest first.
+  // The lost cells of the flow are the stamp count less the expected count.
+  function automatic void model_resolve();
+    bit picked;
+    picked = 0;
+    for (int x = 0; x < NumCores; x++) begin
+      int offset;
+      m_rep_start[x] = m_rep_valid[x];
+      m_res_now[x]   = 0;
+      if (!m_rep_valid[x]) continue;
+      if (rs_pulse[x].exists(cycle) || m_settled_now[x]) begin
+        if (m_settled_now[x]) m_rep_settle++;
+        m_rep_valid[x] = 0;
+        continue;
+      end
+      offset = (m_rep_pos[x] - m_head_seen[x] + 512) % 512;
+      if (offset == 0 && m_drained_seen[x]) begin
+        int f;
+        int p;
+        int n;
+        if (picked) continue;
+        picked = 1;
+        f = m_rep_f[x];
+        p = (f % 32) / 4;
+        n = mod128(m_rep_s[x] - m_expect[f]);
+        if (n > m_K[x][p]) $display("model: report of flow %0d releases %0d of %0d", f, n, m_K[x][p]);
+        m_K[x][p] -= n;
+        if (n != 0) model_release(p, n);
+        m_owed[f] = (m_owed[f] > n) ? m_owed[f] - n : 0;
+        if (m_owner[p] == x * 4 + f % 4) m_due[p] = (m_due[p] > n) ? m_due[p] - n : 0;
+        m_expect[f] = m_rep_s[x];
+        if (n % 64 != 0) m_open[f] = 0;
+        m_res_now[x]   = 1;
+        m_rep_valid[x] = 0;
+        m_resolved++;
+        m_res_cells += n;
+        m_res_last_n = n;
+      end else if (offset >= 256) begin
+        m_rep_valid[x] = 0;
+        m_rep_passed++;
+      end
+    end
+  endfunction
+
+  // A report of an IDLE or SLEEP cell on the static path, taken when none
+  // was held at the start of the cycle and the source is not held
+  function automatic void model_report(int x, mqv_hdr_t h);
+    if (m_rep_start[x] || rs_pulse[x].exists(cycle) || ignored(x, cycle) || m_flushing[x]
+        || m_settled_now[x]) begin
+      m_rep_ignored++;
+      return;
+    end
+    m_rep_valid[x] = 1;
+    m_rep_f[x]     = x * 32 + int'({h.port, h.cls});
+    m_rep_s[x]     = int'({h.sop, h.flow_seq});
+    m_rep_pos[x]   = int'(h.pair_seq);
+    m_rep_taken++;
   endfunction
 
   function automatic int room_of(int f);
@@ -656,6 +759,16 @@ module tb_mqv_ecs;
   entry_t window      [NumCores][$];
   mqv_rel_cell_t rel_q [$];
   bit     rel_flush   [$];
+  longint rel_at      [$];
+  bit     rel_stall;
+
+  // Pair positions: the next pair_seq stamped toward this OM, the
+  // resequencer's head, and each sender's report pointer
+  int     w_pair      [NumCores];
+  int     w_head      [NumCores];
+  int     rep_ptr     [NumCores];
+  int     report_percent;
+  int     force_voq   [NumCores];
   int     flush_lost  [NumCores];
   int     drop_q      [$];
   int     port_pkts   [NumPorts][$];
@@ -730,6 +843,10 @@ module tb_mqv_ecs;
       lost_n[x] = 0;
       link_due[x] = 0;
       im_deaf[x] = 0;
+      w_pair[x] = 0;
+      w_head[x] = 0;
+      rep_ptr[x] = 0;
+      force_voq[x] = -1;
       for (int k = 0; k < 4; k++) begin
         issued_hist[k][x] = 0;
         resolved_hist[k][x] = 0;
@@ -742,6 +859,7 @@ module tb_mqv_ecs;
     end
     rel_q.delete();
     rel_flush.delete();
+    rel_at.delete();
     drop_q.delete();
     allocated = 0;
   endfunction
@@ -813,6 +931,7 @@ module tb_mqv_ecs;
           if (fcell.due <= im_last_due[x]) fcell.due = im_last_due[x] + 1;
           im_last_due[x] = fcell.due;
           im_S[f]++;
+          w_pair[x] = (w_pair[x] + 1) % 512;
           fabric[x].push_back(fcell);
           im_rr[x] = (im_rr[x] + t + 1) % Entries;
           break;
@@ -844,19 +963,30 @@ module tb_mqv_ecs;
     end
     fabric[x].delete();
     im_last_due[x] = cycle;
+    w_pair[x] = 0;
+    w_head[x] = 0;
     // Releases of x still queued go first, flushed, then the window
     begin
       mqv_rel_cell_t keep [$];
       mqv_rel_cell_t own [$];
+      longint keep_at [$];
+      longint own_at [$];
       foreach (rel_q[k]) begin
-        if (int'(rel_q[k].flow.src) == x) own.push_back(rel_q[k]);
-        else keep.push_back(rel_q[k]);
+        if (int'(rel_q[k].flow.src) == x) begin
+          own.push_back(rel_q[k]);
+          own_at.push_back(rel_at[k]);
+        end else begin
+          keep.push_back(rel_q[k]);
+          keep_at.push_back(rel_at[k]);
+        end
       end
       rel_q.delete();
       rel_flush.delete();
+      rel_at.delete();
       foreach (own[k]) begin
         rel_q.push_back(own[k]);
         rel_flush.push_back(1'b1);
+        rel_at.push_back(own_at[k]);
       end
       foreach (window[x][k]) begin
         if (!window[x][k].missing) begin
@@ -872,11 +1002,13 @@ module tb_mqv_ecs;
           r.lost = window[x][k].fcell.nobuf;
           rel_q.push_back(r);
           rel_flush.push_back(1'b1);
+          rel_at.push_back(cycle);
         end
       end
       foreach (keep[k]) begin
         rel_q.push_back(keep[k]);
         rel_flush.push_back(1'b0);
+        rel_at.push_back(keep_at[k]);
       end
     end
     run = 0;
@@ -921,6 +1053,39 @@ module tb_mqv_ecs;
   // Stimulus per cycle
   // ==========================================================================
 
+  // DATA, IDLE or SLEEP, IDLE when a report is forced
+  function automatic mqv_cell_type_e cell_type(int x);
+    int pick;
+    if (force_voq[x] >= 0) return CellIdle;
+    pick = $urandom_range(7);
+    return (pick < 4) ? CellData : (pick < 7) ? CellIdle : CellSleep;
+  endfunction
+
+  // The sequence report of an IDLE or SLEEP cell, read with the picks of the
+  // slot, or the fields of a DATA cell, which carry no report
+  function automatic void add_report(inout mqv_hdr_t h, input int x);
+    int e;
+    int count;
+    if (h.ctype == CellData) begin
+      h.eop      = 1'($urandom);
+      h.sop      = 1'($urandom);
+      h.pair_seq = pair_seq_t'($urandom);
+      h.flow_seq = flow_seq_t'($urandom);
+      return;
+    end
+    if (force_voq[x] < 0 && $urandom_range(99) >= report_percent) return;
+    e = (force_voq[x] >= 0) ? force_voq[x] : rep_ptr[x];
+    if (force_voq[x] >= 0) force_voq[x] = -1;
+    else rep_ptr[x] = (rep_ptr[x] + 1) % Entries;
+    count      = mod128(im_S[x*32+e]);
+    h.eop      = 1'b1;
+    h.port     = port_id_t'(e / 4);
+    h.cls      = cls_t'(e % 4);
+    h.pair_seq = pair_seq_t'(w_pair[x]);
+    h.flow_seq = flow_seq_t'(count % 64);
+    h.sop      = 1'(count / 64);
+  endfunction
+
   task automatic slot_boundary();
     mqv_credit_msg_t msg;
 
@@ -932,6 +1097,10 @@ module tb_mqv_ecs;
       m_L_shown[p] = m_L[p];
     end
     for (int x = 0; x < NumCores; x++) m_F_shown[x] = m_F[x];
+    foreach (m_expect[f]) begin
+      m_expect_shown[f] = m_expect[f];
+      m_open_shown[f]   = m_open[f];
+    end
 
     // Grant fields shown now, their sent reports and the input modules
     for (int x = 0; x < NumCores; x++) begin
@@ -960,7 +1129,20 @@ module tb_mqv_ecs;
       if (x == int'(CoreId)) begin
         int_req = msg;
         model_request(x, int'(msg.entry), int'(msg.count));
-      end else if ($urandom_range(99) < req_drop_percent) begin
+        // The internal pair's cells come back on RX link 0, whose request
+        // fields are ignored and whose reports are taken
+        if (force_voq[x] >= 0 || $urandom_range(1) == 0) begin
+          link_hdr[0]           = '0;
+          link_hdr[0].ctype     = cell_type(x);
+          link_hdr[0].src       = CoreId;
+          link_hdr[0].dst       = CoreId;
+          link_hdr[0].req_valid = 1'b1;
+          link_hdr[0].req_voq   = 5'($urandom);
+          link_hdr[0].req_count = 7'($urandom);
+          add_report(link_hdr[0], x);
+          link_due[0]           = 1;
+        end
+      end else if (force_voq[x] < 0 && $urandom_range(99) < req_drop_percent) begin
         if ($urandom_range(99) < foreign_percent) begin
           link_hdr[link]           = '0;
           link_hdr[link].src       = core_id_t'((x + 1 + $urandom_range(6)) % NumCores);
@@ -972,12 +1154,13 @@ module tb_mqv_ecs;
         end
       end else begin
         link_hdr[link]           = '0;
-        link_hdr[link].ctype     = ($urandom_range(1) == 0) ? CellIdle : CellData;
+        link_hdr[link].ctype     = cell_type(x);
         link_hdr[link].src       = core_id_t'(x);
         link_hdr[link].dst       = CoreId;
         link_hdr[link].req_valid = 1'b1;
         link_hdr[link].req_voq   = msg.entry;
         link_hdr[link].req_count = msg.count;
+        add_report(link_hdr[link], x);
         link_due[link]           = 1;
       end
     end
@@ -1007,6 +1190,10 @@ module tb_mqv_ecs;
         rx_hdr_valid[r] = 1'b1;
         rx_hdr[r]       = link_hdr[r];
         link_due[r]     = 0;
+        if (int'(link_hdr[r].src) == (int'(CoreId) - r + NumCores) % NumCores && link_hdr[r].eop
+            && (link_hdr[r].ctype == CellIdle || link_hdr[r].ctype == CellSleep)) begin
+          model_report(int'(link_hdr[r].src), link_hdr[r]);
+        end
         if (r != 0 && int'(link_hdr[r].src) == (int'(CoreId) - r + NumCores) % NumCores
             && link_hdr[r].req_valid) begin
           model_request(int'(link_hdr[r].src), int'(link_hdr[r].req_voq),
@@ -1059,6 +1246,7 @@ module tb_mqv_ecs;
       while (window[x].size() > 0) begin
         if (window[x][0].missing && window[x][0].declare <= cycle && run < 255) begin
           void'(window[x].pop_front());
+          w_head[x] = (w_head[x] + 1) % 512;
           run++;
         end else if (window[x][0].missing || run > 0) begin
           break;
@@ -1066,6 +1254,7 @@ module tb_mqv_ecs;
           entry_t        entry;
           mqv_rel_cell_t r;
           entry      = window[x].pop_front();
+          w_head[x]  = (w_head[x] + 1) % 512;
           r          = '0;
           r.flow.src = core_id_t'(x);
           r.flow.port = port_id_t'(entry.fcell.p);
@@ -1077,6 +1266,7 @@ module tb_mqv_ecs;
           r.lost     = entry.fcell.nobuf;
           rel_q.push_back(r);
           rel_flush.push_back(1'b0);
+          rel_at.push_back(cycle);
         end
       end
       run += flush_lost[x];
@@ -1091,8 +1281,10 @@ module tb_mqv_ecs;
       end
     end
 
+    // A cell leaves the window one cycle or more before its release, as in
+    // the resequencer's read pipeline
     taken = 0;
-    while (taken < 2 && rel_q.size() > 0) begin
+    while (taken < 2 && rel_q.size() > 0 && !rel_stall && rel_at[0] < cycle) begin
       mqv_rel_cell_t r;
       int f;
       int p;
@@ -1100,6 +1292,7 @@ module tb_mqv_ecs;
       bit flushed;
       r = rel_q.pop_front();
       flushed = rel_flush.pop_front();
+      void'(rel_at.pop_front());
       rel_valid[taken] = 1'b1;
       rel[taken] = r;
       taken++;
@@ -1185,6 +1378,7 @@ module tb_mqv_ecs;
     drop_free    = '0;
     if (slot_start) slot_boundary();
     model_settle();
+    model_resolve();
     drive_headers();
     drive_arrivals();
     drive_egress();
@@ -1203,6 +1397,18 @@ module tb_mqv_ecs;
     for (int x = 0; x < NumCores; x++) begin
       resolved_hist[now][x] = accepted_n[x] + lost_n[x] + released_n[x];
       m_stale_hist[now][x]  = m_cnt_stale[x];
+    end
+
+    // Head and drain flag of the cycle: every cell below the head has left
+    // the window, and the flag is set when none of them waits for release
+    for (int x = 0; x < NumCores; x++) begin
+      bit waiting;
+      waiting = 0;
+      foreach (rel_q[k]) waiting |= int'(rel_q[k].flow.src) == x;
+      rsq_head[x]       = pair_seq_t'(w_head[x]);
+      rsq_drained[x]    = !waiting;
+      m_head_seen[x]    = w_head[x];
+      m_drained_seen[x] = !waiting;
     end
   endtask
 
@@ -1262,6 +1468,13 @@ module tb_mqv_ecs;
     end
     check(overflow_n == 0, "egress buffer overflow");
 
+    // Reports held and resolved in the same cycles as the model
+    for (int x = 0; x < NumCores; x++) begin
+      check(dut.report_q[x] == m_rep_start[x] && dut.resolve[x] == m_res_now[x], $sformatf(
+            "source %0d report held %0b resolved %0b, model %0b %0b", x, dut.report_q[x],
+            dut.resolve[x], m_rep_start[x], m_res_now[x]));
+    end
+
     if (slot_start) begin
       for (int p = 0; p < NumPorts; p++) begin
         for (int k = 0; k < 2; k++) begin
@@ -1279,6 +1492,15 @@ module tb_mqv_ecs;
         check(gnt[x] == m_field_now[x], $sformatf(
               "grant field to %0d: %0d/%0d/%0d, model %0d/%0d/%0d", x, gnt[x].valid, gnt[x].entry,
               gnt[x].count, m_field_now[x].valid, m_field_now[x].entry, m_field_now[x].count));
+      end
+    end
+    if (synced && phase == 2'd1 && m_started) begin
+      // Expected counts and open state of the flows after the events of the
+      // slot before
+      for (int f = 0; f < NumF; f++) begin
+        check(int'(dut.expect_q[f]) == m_expect_shown[f] && dut.open_q[f] == m_open_shown[f],
+              $sformatf("flow %0d expected count %0d open %0b, model %0d %0b", f,
+                        dut.expect_q[f], dut.open_q[f], m_expect_shown[f], m_open_shown[f]));
       end
     end
     if (synced && phase == 2'd1) begin
@@ -1424,6 +1646,7 @@ module tb_mqv_ecs;
   // withdrawn, so that a source can come to rest with nothing in flight
   task automatic use_credits(input string when);
     ccfg.allow = '0;
+    report_percent = 0;
     traffic_on = 0;
     run_cycles(4 * 100);
     foreach (m_G[f]) begin
@@ -1538,8 +1761,12 @@ module tb_mqv_ecs;
     longint waiting_base;
     longint owner_base;
     int     settled_before;
+    int     rate_was;
     foreach (open_pkt[f]) if (open_pkt[f]) im_add_packet(f, 1, 64);
     use_credits("credits used before the owner settles");
+    // One pick a slot, so that the tail is lost from the fifth cell on
+    rate_was      = im_rate;
+    im_rate       = 1;
     ccfg.port_cap = 13'd8;
     host_stall[1] = 1;
     waiting       = fidx(4, 1, 0);
@@ -1590,6 +1817,388 @@ module tb_mqv_ecs;
     drain("owner settles");
     check_uncharged("owner settles");
     ccfg.port_cap = MqvCreditCfgReset.port_cap;
+    im_rate       = rate_was;
+  endtask
+
+  // ==========================================================================
+  // Sequence reports
+  // ==========================================================================
+
+  // With credits held, a port is charged for them, for the cells of packets
+  // left open and for nothing else
+  task automatic check_charged(input string when);
+    run_cycles(4 * 50);
+    for (int p = 0; p < NumPorts; p++) begin
+      longint expected;
+      expected = 0;
+      for (int x = 0; x < NumCores; x++) begin
+        for (int c = 0; c < 4; c++) begin
+          expected += open_cells[fidx(x, p, c)] + m_G[fidx(x, p, c)] - im_S[fidx(x, p, c)];
+        end
+      end
+      check(longint'(port_used[p]) == expected, $sformatf(
+            "%s: port %0d charged %0d, credits held and cells stored %0d", when, p,
+            port_used[p], expected));
+    end
+  endtask
+
+  // The next IDLE cell of source x carries the report of entry e
+  task automatic force_report(input int x, input int e);
+    force_voq[x] = e;
+    for (int k = 0; k < 8 && force_voq[x] >= 0; k++) run_cycles(4);
+    run_cycles(8);
+  endtask
+
+  // Picks of source x toward this OM are done and every cell that arrived
+  // is released or skipped
+  task automatic settle_world(input int x);
+    for (int k = 0; k < 400; k++) begin
+      bit waiting;
+      waiting = fabric[x].size() != 0 || window[x].size() != 0;
+      foreach (rel_q[j]) waiting |= int'(rel_q[j].flow.src) == x;
+      if (!waiting) break;
+      run_cycles(4);
+    end
+    run_cycles(4 * 4);
+  endtask
+
+  // Credits used, no report but the ones forced, and a standing allowance
+  // of 4 for every class unless told otherwise
+  task automatic report_setup(input string when);
+    foreach (open_pkt[f]) if (open_pkt[f]) im_add_packet(f, 1, 64);
+    use_credits(when);
+    report_percent = 0;
+    ccfg.allow     = MqvCreditCfgReset.allow;
+    run_cycles(4 * 100);
+  endtask
+
+  // A lost tail under the standing allowance: the source never settles, so
+  // only a report of the flow's VOQ takes the cells back
+  task automatic case_report_tail();
+    int     tail;
+    int     other;
+    int     res_before;
+    int     settles_before;
+    longint base;
+    longint held;
+    report_setup("credits used before a lost tail under the allowance");
+    settles_before = settles;
+    tail   = fidx(5, 1, 0);
+    other  = fidx(5, 2, 1);
+    base   = im_S[tail];
+    res_before = m_resolved;
+    lose_run[tail] = 5;
+    for (int k = 0; k < 5; k++) im_add_packet(tail, 1, 64);
+    for (int k = 0; k < 200 && im_S[tail] - base < 5; k++) run_cycles(4);
+    im_add_packet(other, 2, 100);
+    settle_world(5);
+    held = 0;
+    for (int c = 0; c < 4; c++) held += m_G[fidx(5, 1, c)] - im_S[fidx(5, 1, c)];
+    check(settles == settles_before && m_U[1] >= held + 5, $sformatf(
+          "lost tail under the allowance: port 1 charged %0d with %0d credits held, %0d settles",
+          m_U[1], held, settles - settles_before));
+    force_report(5, 1 * 4 + 0);
+    check(m_resolved == res_before + 1 && m_res_last_n == 5, $sformatf(
+          "lost tail under the allowance: %0d reports resolved, last of %0d cells",
+          m_resolved - res_before, m_res_last_n));
+    drain("lost tail released by a report");
+    check_charged("lost tail released by a report");
+  endtask
+
+  // Exactly 64 cells of a flow lost, then an open packet of the flow, whose
+  // first cells show no gap. The report takes the 64 cells back and leaves
+  // the packet open, so its last cell completes it.
+  task automatic case_report_lap();
+    int flow;
+    int res_before;
+    int pkts;
+    longint base;
+    report_setup("credits used before a lost lap under the allowance");
+    flow   = fidx(4, 2, 1);
+    base   = im_S[flow];
+    res_before = m_resolved;
+    lose_run[flow] = 64;
+    for (int k = 0; k < 64; k++) im_add_packet(flow, 1, 120);
+    for (int k = 0; k < 2; k++) begin
+      im_cells[flow].push_back(240);
+      im_sop[flow].push_back(k == 0);
+      im_eop[flow].push_back(1'b0);
+    end
+    im_E[flow] += 2;
+    for (int k = 0; k < 400 && im_S[flow] - base < 66; k++) run_cycles(4);
+    settle_world(4);
+    check(m_open[flow] && m_U[2] >= 64, $sformatf(
+          "lost lap: flow open %0b, port 2 charged %0d", m_open[flow], m_U[2]));
+    force_report(4, 2 * 4 + 1);
+    check(m_resolved == res_before + 1 && m_res_last_n == 64 && m_open[flow], $sformatf(
+          "lost lap: %0d reports resolved, last of %0d cells, flow open %0b",
+          m_resolved - res_before, m_res_last_n, m_open[flow]));
+    pkts = port_pkts[2].size() + int'(pkts_out[2]);
+    im_cells[flow].push_back(100);
+    im_sop[flow].push_back(1'b0);
+    im_eop[flow].push_back(1'b1);
+    im_E[flow] += 1;
+    drain("lost lap released by a report");
+    check(int'(pkts_out[2]) == pkts + 1, "lost lap: the open packet completes after the report");
+    check_charged("lost lap released by a report");
+  endtask
+
+  // The head is at the report's position while releases of the source wait
+  // in the output queue, so the report waits for them
+  task automatic case_report_wait();
+    int flow;
+    int other;
+    int res_before;
+    int pair_base;
+    longint base;
+    report_setup("credits used before a report that waits");
+    flow   = fidx(6, 3, 2);
+    other  = fidx(6, 4, 0);
+    base   = im_S[flow];
+    res_before = m_resolved;
+    lose_run[flow] = 3;
+    for (int k = 0; k < 3; k++) im_add_packet(flow, 1, 64);
+    for (int k = 0; k < 200 && im_S[flow] - base < 3; k++) run_cycles(4);
+    im_add_packet(other, 1, 64);
+    settle_world(6);
+    rel_stall = 1;
+    pair_base = w_pair[6];
+    im_add_packet(other, 2, 200);
+    for (int k = 0; k < 400 && (w_pair[6] != (pair_base + 2) % 512 || w_head[6] != w_pair[6]
+                                || fabric[6].size() != 0); k++) begin
+      run_cycles(4);
+    end
+    force_report(6, 3 * 4 + 2);
+    run_cycles(4 * 10);
+    check(m_rep_valid[6] && m_resolved == res_before && w_head[6] == m_rep_pos[6], $sformatf(
+          "report at the head waits: held %0b, %0d resolved, head %0d, position %0d",
+          m_rep_valid[6], m_resolved - res_before, w_head[6], m_rep_pos[6]));
+    rel_stall = 0;
+    run_cycles(4 * 4);
+    check(m_resolved == res_before + 1 && m_res_last_n == 3, $sformatf(
+          "report after the releases: %0d resolved, last of %0d cells", m_resolved - res_before,
+          m_res_last_n));
+    drain("report that waits");
+    check_charged("report that waits");
+  endtask
+
+  // A report read res_before the flow lost two cells arrives after the head has
+  // passed its position and is dropped. A later report takes the cells back.
+  task automatic case_report_passed();
+    int       flow;
+    int       other;
+    int       res_before;
+    int       passed_before;
+    longint   base;
+    mqv_hdr_t stale;
+    report_setup("credits used before a passed report");
+    flow   = fidx(7, 0, 3);
+    other  = fidx(7, 5, 0);
+    stale           = '0;
+    stale.ctype     = CellIdle;
+    stale.src       = 3'd7;
+    stale.dst       = CoreId;
+    stale.eop       = 1'b1;
+    stale.port      = 3'd0;
+    stale.cls       = 2'd3;
+    stale.pair_seq  = pair_seq_t'(w_pair[7]);
+    stale.flow_seq  = flow_seq_t'(mod64(im_S[flow]));
+    stale.sop       = 1'(mod128(im_S[flow]) / 64);
+    base   = im_S[flow];
+    res_before = m_resolved;
+    passed_before = m_rep_passed;
+    lose_run[flow] = 2;
+    for (int k = 0; k < 2; k++) im_add_packet(flow, 1, 64);
+    for (int k = 0; k < 200 && im_S[flow] - base < 2; k++) run_cycles(4);
+    im_add_packet(other, 3, 100);
+    settle_world(7);
+    inject_hdr  = stale;
+    inject_link = (int'(CoreId) - 7 + NumCores) % NumCores;
+    inject_due  = 1;
+    run_cycles(4 * 4);
+    check(m_rep_passed == passed_before + 1 && m_resolved == res_before, $sformatf(
+          "passed report: %0d dropped, %0d resolved", m_rep_passed - passed_before,
+          m_resolved - res_before));
+    force_report(7, 0 * 4 + 3);
+    check(m_resolved == res_before + 1 && m_res_last_n == 2, $sformatf(
+          "report after the passed one: %0d resolved, last of %0d cells", m_resolved - res_before,
+          m_res_last_n));
+    drain("passed report");
+    check_charged("passed report");
+  endtask
+
+  // Reports in the quiet period of a restart and res_before the source's first
+  // cell after it are ignored, and the next one is taken
+  task automatic case_report_quiet();
+    int ignored_before;
+    int taken_before;
+    int flow;
+    report_setup("credits used before reports in a quiet period");
+    flow = fidx(1, 0, 0);
+    restart_source(1, 30);
+    for (int k = 0; k < 100 && !quiet_at(1, cycle + 8); k++) run_cycles(1);
+    run_cycles(4 * 4);
+    ignored_before = m_rep_ignored;
+    taken_before   = m_rep_taken;
+    force_report(1, 0);
+    for (int k = 0; k < 400 && quiet_at(1, cycle); k++) run_cycles(4);
+    run_cycles(4 * 4);
+    check(m_flushing[1], "no cell of the source accepted after its quiet period yet");
+    force_report(1, 1);
+    check(m_rep_ignored == ignored_before + 2 && m_rep_taken == taken_before, $sformatf(
+          "reports of a restarting source: %0d ignored, %0d taken",
+          m_rep_ignored - ignored_before, m_rep_taken - taken_before));
+    im_add_packet(flow, 1, 64);
+    for (int k = 0; k < 400 && m_flushing[1]; k++) run_cycles(4);
+    force_report(1, 0);
+    check(m_rep_taken == taken_before + 1, "report after the first accepted cell taken");
+    drain("reports in a quiet period");
+    check_charged("reports in a quiet period");
+  endtask
+
+  // The loan owner loses its lent cells at the tail of its flow while the
+  // port sits at its cap, under an allowance of class 3 that keeps the source
+  // from settling. The report of the owner's VOQ closes the flow and ends
+  // its due, so another flow's open packet gets the loan that completes it.
+  task automatic case_report_owner();
+    int     waiting;
+    int     owner;
+    int     res_before;
+    longint waiting_base;
+    longint owner_base;
+    longint held;
+    int     rate_was;
+    foreach (open_pkt[f]) if (open_pkt[f]) im_add_packet(f, 1, 64);
+    use_credits("credits used before the owner's report");
+    rate_was       = im_rate;
+    im_rate        = 1;
+    ccfg.allow     = {6'd4, 6'd0, 6'd0, 6'd0};
+    run_cycles(4 * 100);
+    held = 0;
+    for (int x = 0; x < NumCores; x++) held += m_G[fidx(x, 1, 3)] - im_S[fidx(x, 1, 3)];
+    ccfg.port_cap = 13'(held + 8);
+    host_stall[1] = 1;
+    waiting       = fidx(4, 1, 0);
+    owner         = fidx(3, 1, 0);
+    waiting_base  = im_S[waiting];
+    owner_base    = im_S[owner];
+    res_before        = m_resolved;
+
+    // Four cells of an open packet
+    for (int k = 0; k < 4; k++) begin
+      im_cells[waiting].push_back(240);
+      im_sop[waiting].push_back(k == 0);
+      im_eop[waiting].push_back(1'b0);
+    end
+    im_E[waiting] += 4;
+    for (int k = 0; k < 200 && !m_open[waiting]; k++) run_cycles(4);
+    check(m_open[waiting] && m_U[1] == held + 4, $sformatf(
+          "owner's report: waiting packet open %0d with %0d cells charged", m_open[waiting],
+          m_U[1]));
+
+    // Four ordinary grants reach the cap, the last six cells are lent and
+    // lost, and a later cell of the source lets them be skipped
+    im_add_packet(owner, 10, 200);
+    for (int k = 0; k < 200 && im_S[owner] - owner_base < 4; k++) run_cycles(4);
+    lose_run[owner] = 6;
+    for (int k = 0; k < 400 && im_S[owner] - owner_base < 10; k++) run_cycles(4);
+    im_add_packet(fidx(3, 2, 0), 1, 64);
+    settle_world(3);
+    check(m_cnt_lent[1] >= 6 && m_owner_ok[1] && m_owner[1] == 3 * 4 + 0 && m_open[owner],
+          $sformatf("owner's report: %0d lent grants, owner %0d open %0b", m_cnt_lent[1],
+                    m_owner[1], m_open[owner]));
+
+    // The rest of the waiting packet needs a loan, which the owner holds
+    for (int k = 0; k < 3; k++) begin
+      im_cells[waiting].push_back((k == 2) ? 100 : 240);
+      im_sop[waiting].push_back(1'b0);
+      im_eop[waiting].push_back(k == 2);
+    end
+    im_E[waiting] += 3;
+    run_cycles(4 * 100);
+    check(im_S[waiting] - waiting_base == 4, $sformatf(
+          "owner's report: %0d cells of the waiting packet granted while the owner holds the loan",
+          im_S[waiting] - waiting_base));
+    force_report(3, 1 * 4 + 0);
+    check(m_resolved == res_before + 1 && m_res_last_n == 6 && !m_open[owner], $sformatf(
+          "owner's report: %0d resolved, last of %0d cells, owner open %0b",
+          m_resolved - res_before, m_res_last_n, m_open[owner]));
+    for (int k = 0; k < 200 && port_pkts[1].size() == 0; k++) run_cycles(4);
+    check(im_S[waiting] - waiting_base == 7 && port_pkts[1].size() == 1
+          && m_owner[1] == 4 * 4 + 0, $sformatf(
+          "owner's report: %0d of 7 cells of the waiting packet granted, %0d packets complete, owner %0d",
+          im_S[waiting] - waiting_base, port_pkts[1].size(), m_owner[1]));
+
+    host_stall[1] = 0;
+    im_add_packet(owner, 1, 64);
+    drain("owner's report");
+    check_charged("owner's report");
+    ccfg.port_cap = MqvCreditCfgReset.port_cap;
+    im_rate       = rate_was;
+  endtask
+
+  // Random losses under the standing allowance, with a report in every IDLE
+  // and SLEEP cell. Once the traffic stops, the reports of the idle pairs
+  // take back every lost cell that no gap has.
+  task automatic case_report_random();
+    int     res_before;
+    longint cells_before;
+    report_setup("credits used before random losses with reports");
+    res_before          = m_resolved;
+    cells_before    = m_res_cells;
+    report_percent  = 100;
+    traffic_percent = 10;
+    pkt_min         = 64;
+    pkt_max         = 3000;
+    lose_percent    = 20;
+    nobuf_percent   = 3;
+    traffic_on      = 1;
+    run_cycles(4 * 800);
+    drain("random losses with reports");
+    lose_percent  = 0;
+    nobuf_percent = 0;
+    // Each VOQ of an idle pair is reported about once in 64 slots here
+    run_cycles(4 * 300);
+    check_charged("random losses with reports");
+    $display("random losses with reports: %0d reports resolved, %0d cells taken back",
+             m_resolved - res_before, m_res_cells - cells_before);
+    check(m_res_cells - cells_before > 0, $sformatf(
+          "random losses: %0d cells taken back by %0d reports", m_res_cells - cells_before,
+          m_resolved - res_before));
+  endtask
+
+  // A report whose position the head reaches with its last release in the
+  // cycle res_before the source settles: the settle drops it
+  task automatic case_report_settle();
+    int     flow;
+    int     other;
+    int     res_before;
+    int     settle_before;
+    int     settles_before;
+    longint base;
+    longint other_base;
+    foreach (open_pkt[f]) if (open_pkt[f]) im_add_packet(f, 1, 64);
+    use_credits("credits used before a report at a settle");
+    flow           = fidx(0, 5, 0);
+    other          = fidx(0, 6, 0);
+    base           = im_S[flow];
+    other_base     = im_S[other];
+    res_before         = m_resolved;
+    settle_before  = m_rep_settle;
+    settles_before = settles;
+    lose_run[flow] = 3;
+    for (int k = 0; k < 3; k++) im_add_packet(flow, 1, 64);
+    for (int k = 0; k < 200 && im_S[flow] - base < 3; k++) run_cycles(4);
+    im_add_packet(other, 1, 64);
+    for (int k = 0; k < 200 && im_S[other] == other_base; k++) run_cycles(4);
+    run_cycles(4);
+    force_report(0, 5 * 4 + 0);
+    settle_world(0);
+    check(m_rep_settle == settle_before + 1 && m_resolved == res_before && settles > settles_before,
+          $sformatf("report at a settle: %0d dropped by the settle, %0d resolved, %0d settles",
+                    m_rep_settle - settle_before, m_resolved - res_before, settles - settles_before));
+    drain("report at a settle");
+    check_uncharged("report at a settle");
   endtask
 
   // ==========================================================================
@@ -1619,6 +2228,10 @@ module tb_mqv_ecs;
     lost_cells        = '0;
     rel_valid         = '0;
     rel               = '0;
+    rsq_head          = '0;
+    rsq_drained       = '1;
+    rel_stall         = 0;
+    report_percent    = 100;
     out_free          = '0;
     drop_free         = '0;
     drop_port         = '0;
@@ -1978,6 +2591,8 @@ module tb_mqv_ecs;
     acc_valid    = '0;
     lost_valid   = '0;
     rel_valid    = '0;
+    rsq_head     = '0;
+    rsq_drained  = '1;
     out_free     = '0;
     drop_free    = '0;
     int_req      = '0;
@@ -2012,6 +2627,16 @@ module tb_mqv_ecs;
     case_lost_lap();
     case_lost_random();
     case_owner_settles();
+    case_report_tail();
+    case_report_lap();
+    case_report_wait();
+    case_report_passed();
+    case_report_quiet();
+    case_report_owner();
+    case_report_settle();
+    case_report_random();
+    $display("reports: %0d taken, %0d ignored, %0d passed, %0d dropped at a settle, %0d resolved releasing %0d cells",
+             m_rep_taken, m_rep_ignored, m_rep_passed, m_rep_settle, m_resolved, m_res_cells);
 
     $display("grants by port %0d %0d %0d %0d %0d %0d %0d %0d, loans %0d", m_cnt_grants[0],
              m_cnt_grants[1], m_cnt_grants[2], m_cnt_grants[3], m_cnt_grants[4], m_cnt_grants[5],
