@@ -516,6 +516,8 @@ module mqv_core
   logic          [CellCountBits-1:0]               ebuf_free;
   logic          [              1:0]               rel_fire;
   logic          [     NumCores-1:0]               rsq_quiet_drop;
+  pair_seq_t     [     NumCores-1:0]               rsq_head;
+  logic          [     NumCores-1:0]               rsq_drained;
 
   assign rel_fire = rel_valid & {2{rel_ready}};
 
@@ -543,6 +545,8 @@ module mqv_core
       .acc_o         (acc),
       .lost_valid_o  (lost_valid),
       .lost_cells_o  (lost_cells),
+      .head_o        (rsq_head),
+      .drained_o     (rsq_drained),
       .quiet_drop_o  (rsq_quiet_drop)
   );
 
@@ -606,6 +610,8 @@ module mqv_core
       .lost_cells_i  (lost_cells),
       .rel_valid_i   (rel_fire),
       .rel_i         (rel),
+      .head_i        (rsq_head),
+      .drained_i     (rsq_drained),
       .out_free_i    (out_free),
       .drop_free_i   (drop_free),
       .drop_port_i   (drop_port),
