@@ -22,13 +22,14 @@ ready per RX link (section 7.1), the growth and write cap of the bank set
 the specification. The others are not fixed yet and are listed in
 ``doc/known_issues.rst`` section 3.
 
-A review of the sequence report, a rule that is not yet in the
-specification, added the findings D1 to D8. The report is carried by IDLE
-and SLEEP cells and gives the stamp count of one VOQ and the pair_seq at
-which it was read, so that the egress credit scheduler releases the charge
-of cells lost in the fabric. The review was made from ``doc/interface.rst``
-(sections 5, 6.3, 7.1 to 7.4, 12.5, 14 and 15) without the RTL. All eight
-findings are open, and each row gives the fix proposed.
+A review of the sequence report added the findings D1 to D8. The report is
+carried by IDLE and SLEEP cells and gives the stamp count of one VOQ and the
+pair_seq at which it was read, so that the egress credit scheduler releases
+the charge of cells lost in the fabric (section 14.6). The review was made
+from ``doc/interface.rst`` (sections 5, 6.3, 7.1 to 7.4, 12.5, 14 and 15)
+before the rule was written into it and without the RTL. D1, D2, D3, D5, D6
+and D7 were fixed in the specification and the RTL, D4 was answered in the
+text, and D8 states limits that are listed in ``doc/known_issues.rst``.
 
 2 Findings
 ==========
@@ -298,11 +299,11 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        after the flush lowers K(x, p) again, and U_p falls below the cells
        that the port holds.
      - over-release
-     - Proposed, open. A report of x is neither taken nor held from the
+     - Fixed as proposed (sections 14.6 and 14.10, ``mqv_ecs``). A report of x is neither taken nor held from the
        restart pulse of x until the first cell of x accepted after the quiet
        period, the span in which section 14.10 ignores the releases and
        losses of x.
-     - none yet
+     - ``unit_ecs`` (report in a quiet period), ``rpt_restart_flush``
    * - D2
      - On the 512-cell build (A(c) of 0) the tail cell of flow f at
        pair_seq 12 is lost, cell 13 of another flow of x is accepted and 12
@@ -314,10 +315,10 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        twice. A resolution in the cycle that clears the state of x after a
        restart pulse does the same.
      - over-release
-     - Proposed, open. A settle of x and a restart pulse of x drop x's
+     - Fixed as proposed (section 14.6, ``mqv_ecs``). A settle of x and a restart pulse of x drop x's
        report in their own cycle, so no report of x is resolved in the cycle
        of a settle or in the cycle that clears the state of x.
-     - none yet
+     - ``unit_ecs`` (report and settle in one cycle), ``rpt_settle_same``
    * - D3
      - Cells of flow f with flow_seq 0 to 4 take pair_seq 100 to 104 and all
        arrive, and the report gives s = 5 and P = 105. The release of 104 is
@@ -328,11 +329,11 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        counts a gap of 63, and the next report of f gives
        n = (5 - 69) mod 128 = 64, so U_p falls 128 cells too low.
      - over-release
-     - Proposed, open. The resolution reads e_f, K(x, p) and the counts of
+     - Fixed as proposed (sections 7.1 and 14.6, ``mqv_reseq`` and ``mqv_ecs``). The resolution reads e_f, K(x, p) and the counts of
        unused grants after every event presented up to cycle c - 1, as the
        settle does. D_x is low from the read of an entry of x until its
        release is presented.
-     - none yet
+     - ``unit_ecs`` (report with releases on their way), ``unit_reseq``, ``make model`` (rule switch ``WAIT_DRAIN``)
    * - D4
      - A discharge slot brings cells of x with pair_seq P - 4 to P + 3 on
        eight links, and the report of f, whose tail cell at P - 6 was
@@ -343,10 +344,10 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        of the cycle, drops the report the same way. The lost cell stays
        charged until a later report of f meets the head exactly.
      - leak
-     - Proposed, open. The resequencer does not release or skip the entry at
+     - Not taken. Section 14.6 drops a report that the head passes, and a later report replaces it. Once the pair has no DATA on its way the head stays at the P of every later report, so the cells stay charged only while the pair keeps sending. The fix below was proposed and is not built. The resequencer does not release or skip the entry at
        P of a source with a held report until the report is resolved. A skip
        that covers P stops at P and goes on once the report is resolved.
-     - none yet
+     - ``unit_ecs`` (report passed by the head), ``make model`` (rule switch ``DROP_PASSED``)
    * - D5
      - The tail of flow f of x is lost and its VOQ is idle, so its request
        count no longer changes. Another VOQ of the pair is credit bound, the
@@ -360,10 +361,10 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        keep-alive period lands on. An idle pair whose link sleeps reports a
        VOQ once in 32 keep-alive periods, not once in 32 slots.
      - leak
-     - Proposed, open. The report names the VOQ of a pointer of its own for
+     - Fixed as proposed (section 5.1, ``mqv_link_tx``). The report names the VOQ of a pointer of its own for
        each pair, which advances by one at each cell with a report that link
        TX reports sent. The report period of a sleeping link is stated.
-     - none yet
+     - ``unit_link``, ``rpt_busy_voq``
    * - D6
      - Port p is at its share with the pool full, and its owner f has a
        30-cell packet open on lent grants. Earlier 64 cells of f were lost at
@@ -375,10 +376,10 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        fit, and the reassembly timeout does not run for it unless x skips
        again, so the packet and the space it holds wait for good.
      - hang
-     - Proposed, open. The resolution closes the flow only when n mod 64 is
+     - Fixed as proposed, for the settle as well (section 14.6, ``mqv_ecs``). The resolution closes the flow only when n mod 64 is
        not 0, which is a lost tail. A multiple of 64 is a loss that an
        earlier release of the flow has already passed.
-     - none yet
+     - ``unit_ecs``, ``rpt_owner_64``
    * - D7
      - Sections 5.1 and 15.3 give 0 for the header fields that the report
        reuses, and section 14.6 keeps a 6-bit expected value. The stamp at
@@ -389,12 +390,12 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        before or after a stamp of the same cycle, and it leaves open whether
        a report that loses the one resolution of a cycle is kept.
      - text
-     - Proposed, open. The report fields go into the header table of section
+     - Fixed as proposed (sections 5.1, 14.6 and 15.3, ``mqv_link_tx`` and ``mqv_pair_seq``). The report fields go into the header table of section
        5.1 and into section 15.3, and the 7-bit e_f into section 14.6. Cells
        dropped under section 15.4 are not stamped. Both counts are read
        before the stamps of their cycle, and a report not resolved in its
        cycle is kept.
-     - none yet
+     - ``unit_link`` (stamp in the load cycle)
    * - D8
      - A pair whose static link sends DATA in every static slot carries no
        report. The lost tail of a flow, or 64 cells lost at once, then stays
@@ -403,8 +404,8 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        no skip) stays in F_x and blocks every later report of x. Both limits
        are stated with the rule but not in section 14.6.
      - leak
-     - Proposed, open. Section 14.6 states both limits. If the first must
+     - Stated in section 14.6 and listed in ``doc/known_issues.rst`` section 3, not fixed. Section 14.6 states both limits. If the first must
        go, a static slot that has carried no report for 64 slots sends an
        IDLE cell with one, at the cost of the fixed departure slot of section
        6.3.
-     - none yet
+     - ``crd_lost_busy_pair``

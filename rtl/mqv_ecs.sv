@@ -911,10 +911,13 @@ module mqv_ecs
         end
         granted_q[f] <= granted_q[f] + added;
       end
+      // A settle that moves the count by a multiple of 64 may cover a loss
+      // that a later in-sequence release already passed, so it keeps the
+      // open state
       for (int unsigned f = 0; f < NumFlows; f++) begin
         if (settled[f/PairEntries]) begin
           expect_q[f] <= granted_q[f];
-          open_q[f]   <= open_q[f] && (expect_q[f] == granted_q[f]);
+          open_q[f]   <= open_q[f] && (flow_seq_t'(expect_q[f]) == flow_seq_t'(granted_q[f]));
         end
       end
       if (res_valid_q) begin

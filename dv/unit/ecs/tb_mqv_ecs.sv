@@ -425,7 +425,7 @@ module tb_mqv_ecs;
       for (int e = 0; e < Entries; e++) begin
         int f;
         f = x * 32 + e;
-        if (mod128(m_G[f]) != m_expect[f]) m_open[f] = 0;
+        if (mod128(m_G[f]) % 64 != m_expect[f] % 64) m_open[f] = 0;
         m_expect[f] = mod128(m_G[f]);
         m_owed[f] = 0;
       end
