@@ -425,15 +425,25 @@ design. None of them fails a test on main.
        per run of lost cells held the head back until this happened.
    * - egress credit scheduler, lost cells
      - Cells lost at the tail of a flow, and 64 cells of one flow lost at
-       once, leave U_p only when their source settles (interface section
-       14.6). A standing allowance above 0, as at the reset values of the
-       4,096-cell build, keeps a grant of every flow unused, so the source
-       never settles and such cells stay charged to their port until the
-       flow's next release (less any multiple of 64) or a RESTART. A source
-       that keeps sending holds them likewise. The counts of the scheduler
-       cannot tell these cells from credits that the input module still
-       holds, and at the reset cap of 1024 the port is blocked only after
-       many such losses.
+       once, leave U_p through the sequence report of their VOQ (interface
+       section 14.6), which only IDLE and SLEEP cells carry. A pair whose
+       static link sends DATA in every static slot therefore keeps them
+       charged until its next IDLE or SLEEP cell. Cells lost at the end of
+       a pair's DATA stream, with no later cell of the pair, are never
+       skipped, so they stay in F_x and every later report of the source
+       waits until a later cell lets the resequencer skip them. The counts
+       are exact while fewer than 128 cells of one flow are lost and not
+       yet released. The report read ports (a 256-to-1 multiplexer of the
+       7-bit stamp counts per TX link, into the cell's header register) and
+       the report pick of the scheduler have not been synthesized.
+   * - egress credit scheduler, open state after a loss
+     - A resolution or a settle that moves a flow's expected count by a
+       multiple of 64 keeps its open state, because such a loss may lie
+       before a release that followed it in sequence (review finding D6).
+       When the loss was the tail of the loan owner's open packet instead,
+       the owner stays open and is kept with no room in its request, and
+       the port lends nothing until its source sends the flow again or
+       restarts (review finding C2).
    * - reassembly, restart
      - The open packets of a restarted peer are dropped over 32 cycles per
        source after its quiet period. A cell of that peer released in those
@@ -461,9 +471,9 @@ design. None of them fails a test on main.
      - The loan owner is kept while its flow is open or its due is above 0
        (interface section 14.6), also while it has no room to take a loan.
        Cells of the owner lost at the tail of its flow keep the due until
-       its source settles, which a standing allowance above 0 or a source
-       that keeps sending puts off, or until the flow's next release or a
-       RESTART. A packet whose eop is lost keeps the flow open as long.
+       a sequence report of the flow resolves, which a pair that sends DATA
+       in every static slot puts off. A packet whose eop is lost keeps the
+       flow open as long.
        Meanwhile the port lends to no other flow, so its open packets wait
        while no ordinary grant fits. A configuration with W = 0 makes no
        loan at all, because a loan must lie within the request.
@@ -569,15 +579,6 @@ design. None of them fails a test on main.
        ``crd_small_bursty``, which passes on main, then left three 100-slot
        windows without a cell at three ports, so the change is not in the
        design.
-   * - egress credit scheduler, settling
-     - A source settles with the expected value of each flow set to G_f
-       mod 64, and only a flow whose expected value changes is closed
-       (interface section 14.6). When the owner's tail loses a multiple of
-       64 cells, the value does not change, so the owner stays open and is
-       kept with no room in its request, and the port lends nothing until
-       its source sends the flow again or restarts (review finding C2). A
-       possible fix is to close at the settle every flow of the source whose
-       grants not yet used are above 0.
    * - egress credit scheduler, reassembly
      - A settle ends the owner whose eop was lost, but the lent cells of its
        open packet stay stored at reassembly and in L_p until the

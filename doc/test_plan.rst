@@ -62,8 +62,8 @@ The checks below run in every chassis test.
      - ``RSQ_NO_BUFFER`` is zero for every source
    * - sequence reports
      - every IDLE and SLEEP cell carries a report (eop 1) of the VOQ that its
-       link's report pointer names, the pointer advancing only in static
-       slots, except toward a core in its restart or quiet period, where
+       link's report pointer names, the pointer advancing with every such
+       cell toward the link's static destination, except toward a core in its restart or quiet period, where
        the five report fields are 0; outside those periods, plus two slots,
        the report's pair_seq P lies above every cell of the pair sent in an
        earlier slot, and its count equals the DATA cells of the VOQ stamped
@@ -202,6 +202,17 @@ The cover points below must each be hit by at least one test of the list.
    * - a lost tail while its source keeps other flows of the pair busy,
        released by the sequence reports once the pair sends IDLE cells
      - ``crd_lost_busy_pair``
+   * - a restart of the pair while the resequencer window holds lost and
+       present cells and a lost tail is charged (review finding D1)
+     - ``rpt_restart_flush``, ``rpt_restart_flush_small``
+   * - a lost tail beside a credit-bound VOQ of the same pair (review
+       finding D5)
+     - ``rpt_busy_voq``, ``rpt_busy_voq_small``
+   * - a loan owner whose flow lost 64 cells before its open packet
+       (review finding D6)
+     - ``rpt_owner_64``
+   * - a report and the settle of its source together (review finding D2)
+     - ``rpt_settle_same``
    * - a staged cell dropped in its discharge slot below the pair_seq of a
        sequence report
      - ``chassis_dis_stage_drop``, ``chassis_rst_dis_drop``
@@ -1061,6 +1072,30 @@ cells at each port, which is above the caps that these tests set.
        drop, and ``RSQ_LOST`` of source 2 is 64 at their end; at least one
        report of VOQ (5, 1, 2) heard on the idle pair; the same
        ``ECS_GRANTS`` and arrival figures as ``crd_lost_64_allow``
+   * - ``rpt_restart_flush``, ``rpt_restart_flush_small``
+     - links at 8 slots and ``LOSS_TIMEOUT`` 255; pair 2 to 5 near the
+       pair_seq wrap, then 110 lost cells of flow (2, 1, 2) alternating with
+       110 present cells in the window; RX link 3 of core 5 down for 8
+       slots, then packets of flow (2, 1, 2) after core 2 hears RESTART and
+       port 1 filled as in ``crd_lost_64_allow``
+     - every packet offered after the restart delivered; the cells reaching
+       the stalled port within the cap less the other cores' allowances and
+       three more
+   * - ``rpt_busy_voq``, ``rpt_busy_voq_small``
+     - ``CRD_WINDOW`` 2; VOQ (2, 5, 2, 0) keeps a backlog while port 1 of OM
+       5 is stalled and pre-filled, then 24 cells of flow (2, 1, 3) are lost
+     - port 1 reaches its level within 200 slots of the skip
+   * - ``rpt_owner_64``
+     - 64 one-cell packets of flow (2, 1, 2) lost, then the set-up of
+       ``crd_lost_owner``
+     - the owner's 40-cell packet completes at the stalled port
+   * - ``rpt_settle_same`` (512-cell build)
+     - eight trials, each losing an 8-cell packet of flow (2, 1, 0) and then
+       a 16-cell packet of flow (2, 2, 3), timed from the reports seen at
+       core 2's TX port so that the held report names VOQ (5, 1, 0) when
+       source 2 settles; then port 1 filled at a cap of 64
+     - at least one trial holds the report at the settle; the cells reaching
+       the stalled port within the cap and three more
    * - ``egr_short_rate``
      - the seven other cores offer 64-byte packets for port 5 of OM 4,
        1.60 a slot in all, random source, channel and class, for 2,000
