@@ -711,32 +711,32 @@ down link, and its outage loses 269 cells of the pair against the more than
        The check, which counts a port as backlogged on any waiting cell,
        therefore asks more than the specification. It is kept as written
        until the specification gives a bound for this case.
-   * - ``crd_lost_tail_allow``
-     - 64 one-cell packets of flow (2, 1, 2) to OM 5 are lost in the fabric
-       with ``CRD_ALLOW`` at its reset value of 4 and a port cap of 192, 64
-       above the 128 cells that the allowances of port 1 hold. ``RSQ_LOST``
-       reads 64 and a later 1,000-byte packet of core 6 is delivered. With
-       port 1 then stalled, 20 cells reach it where 80 to 83 are expected
-       (the cap less the 112 allowance cells of the other cores' flows, and
-       the three cells that the master reads ahead), so the 64 skipped cells
-       still take the port's room. Interface section 14.6 takes a lost tail
-       back only when its source settles, with F_x at 0, and an allowance
-       above 0 keeps F_x above 0 for as long as any flow of the source is
-       idle, so under the reset allowance the room is never returned. The
-       512-cell build, with an allowance of 0, passes.
-   * - ``crd_lost_owner``
-     - Under the reset allowance of 4, port 1 of OM 5 is stalled, flows
-       (2, 1, 2) and (6, 1, 1) each have a 40-cell packet open, and a cap
-       just above the allowances leaves the port only loans. Flow (2, 1, 2)
-       takes 36 lent grants and its last 39 cells are lost. ``RSQ_LOST``
-       reads 39, but 1,500 slots after the skip flow (6, 1, 1) has no lent
-       grant and 6 of its 40 cells, so its packet cannot complete until the
-       host drains other packets. Source 2 never settles while its idle
-       flows hold their allowances (interface section 14.6), so the owner's
-       due is never cleared and the lost owner keeps the loan. A port whose
-       charge is all open packets then never completes one. The 512-cell
-       build, with an allowance of 0, passes (17 lent grants, packet
-       complete 200 slots after the skip).
+   * - ``crd_lost_tail_allow``, ``crd_lost_64_allow``,
+       ``crd_lost_busy_pair``, ``rpt_restart_flush``,
+       ``rpt_restart_flush_small``, ``rpt_settle_same``
+     - Each fills a stalled port at its cap after cells were lost and
+       checks the cells that reach it against the cap less the standing
+       allowances of the other cores' flows, plus up to three cells that
+       the port's master reads ahead. Each sees exactly one cell more (84
+       against 80 to 83 on the 4,096-cell build, 68 against 64 to 67 on the
+       512-cell build), and ``crd_lost_64_allow`` and
+       ``crd_lost_busy_pair`` see 68 grants where 64 to 67 are expected.
+       Before the sequence report was built, ``crd_lost_tail_allow`` saw 20
+       cells, and ``crd_lost_64_allow`` 20 cells and 4 grants, because the
+       lost cells kept their charge. A trace of ``crd_lost_tail_allow``
+       shows one resolution, of flow (2, 1, 2) with n = 64, the exact
+       count of the lost cells. ``rpt_restart_flush_small`` and
+       ``rpt_settle_same`` saw the same 68 on the RTL without reports, so
+       the extra cell is not caused by the report. Not traced: whether the
+       master holds a fourth cell (its three cell slots and the cell on
+       its output) or U_p falls one cell below the port's stored cells
+       and its cells in flight somewhere in these sequences.
+   * - ``rpt_busy_voq``
+     - Every check of the report passes (port 1 reaches its level within
+       200 slots of the skip beside a VOQ of the same pair that stays credit
+       bound with ``CRD_WINDOW`` 2). Eight cells depart in another slot
+       than the reference model's. The same eight were seen on the RTL
+       without reports, and the cause is not traced.
 
 5 Waived mutants
 ================

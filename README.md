@@ -78,7 +78,9 @@ AXI4-Stream masters. One clock of 384 MHz drives the whole core.
   guarantees it a share, and lends one maximum-size packet of space to one
   open packet at a time, keeping the owner until its lent grants are used.
   Cells lost in the fabric are taken off their port's charge through the
-  flow's next gap or, when their source has no grant left unused, at once. Requests and grants ride the headers of cells that
+  flow's next gap, through the sequence report that IDLE and SLEEP cells
+  carry for each VOQ in turn (its stamp count and the pair_seq at which it
+  was read), or, when their source has no grant left unused, at once. Requests and grants ride the headers of cells that
   go anyway and are taken only from the pair's static path. The overload row
   counts each VOQ's waiting cells only up to its balance.
 - RESTART: a core leaving reset sends RESTART cells on every link for one
@@ -158,7 +160,7 @@ shorter dequeue chain, and have not been measured again.
 | lint: Verilator `-Wall` and slang on `mqv_core` | clean | `make lint` |
 | elaboration of the core in Yosys, each module and the flattened core | clean, 209 s of processor time and 2.8 GB peak memory, against 158 s and 0.7 GB for the check of each module alone (`/usr/bin/time -v`, at a machine load of about 20) | `make elab` |
 | chassis model build (hierarchical, in one job pool with the unit builds) | 1,209 s of processor time for the full build and 823 s for the small one, in the CI run of commit 1a7300e, with 9.5% ccache hits on a clean clone | `make chassis` |
-| test list: 15 unit and model tests, 81 chassis tests (9 of them on the small egress buffer) | in the CI run of commit 1a7300e, 91 pass and 5 listed in `doc/known_issues.rst` fail: `chassis_rst_reset_down` (the credit monitor's cut across a restart), `crd_stall_small` (the kept loan owner), `crd_lost_tail_allow` and `crd_lost_owner` (lost cells under a standing allowance), and `egr_short_all` (64-byte packets on all eight ports at once); chassis tests 29 to 493 s of processor time each | `make test` |
+| test list: 15 unit and model tests, 89 chassis tests (12 of them on the small egress buffer) | on the commit that adds the sequence report, run test by test outside CI: every unit and model test passes, 79 chassis tests pass and 10 listed in `doc/known_issues.rst` fail: `chassis_rst_reset_down` (the credit monitor's cut across a restart), `crd_stall_small` (the kept loan owner), `egr_short_all` (64-byte packets on all eight ports at once), six tests that fill a stalled port after lost cells and see one cell above their bound, and `rpt_busy_voq` (eight cells off the model's slot); the CI run of commit 1a7300e gave chassis tests 29 to 493 s of processor time each | `make test` |
 | mutants: 45 rows | in the CI run of commit 1a7300e, 41 killed, 2 proved equivalent by eqy (M11, M31), 2 waived (M05, M43) | `make mutants` |
 | whole CI run, commit 1a7300e | eight jobs on a clean clone with an empty HOME: 54 min 8 s, 17,140 s of processor time (16,623 s user, 517 s system), green, beside a synthesis run at low priority (target under 15 min, missed; no two-core run was made, and at this processor time one would also miss the two-core hour that commit 447cbdd met with 59 min 54 s, listed) | `.ci/run` |
 | trans-diagonal at 0.3, 0.6 and 0.9, 15,000 + 35,000 slots, without credits | 100.000% of offered delivered at each load, mean first-stage delay 13.79, 113.71 and 140.20 slots, equal to the reference model's; 0 out of order, 0 duplicated | `make measure` |
