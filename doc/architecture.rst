@@ -216,7 +216,10 @@ after the pulse, until its table is complete.
 ---------------------
 
 The pair sequencer stamps pair_seq per destination and flow_seq per VOQ at the
-TX handshake. The whole cell (1953 bits) is written into a 9-entry
+TX handshake, from a 7-bit stamp count per VOQ. Each link reads the pair
+counter and the stamp count of its report pointer's VOQ through a read port
+of its own when it loads a slot's message fields, for the sequence report of
+its IDLE and SLEEP cells. The whole cell (1953 bits) is written into a 9-entry
 ``mqv_ram_1r1w`` per link, whose entries 0 to 3 are the static queue and 4 to
 8 the discharge queue. The target slot of each staged cell is kept in flops
 beside the RAM. At phase 0 of slot q an enabled, synchronised link takes the
