@@ -81,7 +81,9 @@ make target that measured it.
        slack (``make synth``)
      - ``mqv_ibm`` has -1,227 ps on 45,124 ends on commit ``49d9aec``, the
        first ``make synth`` run of the unit that finished since the dequeue
-       chain was shortened (-3,024 ps on ``d4d5e18``). Its worst path runs
+       chain was shortened (-3,024 ps on ``d4d5e18``), and -1,215.8 ps on
+       30,151 ends on commit ``d22ddee`` (676,304 cells, 14,650 flops), on
+       the path from ``deq_i`` into the free-list count over 50 levels. Its worst path runs
        from a dequeue request (``deq_i``) through the dequeue decode and the
        write allocator into the free-list count, over 54 cell levels. A
        second restructuring gave each bank a one-cell write buffer and a
