@@ -160,6 +160,8 @@ module mqv_ecs
   // Source x is heard on its static path, RX link (i - x) mod 8, or
   // internally when x is this core. One source gives at most one request in
   // four cycles, so the held count already includes the previous one.
+  logic       [NumCores-1:0] src_hdr_valid;
+  mqv_hdr_t   [NumCores-1:0] src_hdr;
   logic       [NumCores-1:0] req_valid_d;
   entry_t     [NumCores-1:0] req_entry_d;
   msg_count_t [NumCores-1:0] req_count_d;
@@ -173,16 +175,22 @@ module mqv_ecs
   always_comb begin
     for (int unsigned x = 0; x < NumCores; x++) begin
       link_id_t link;
-      link = link_id_t'(core_id_i - core_id_t'(x));
+      link             = link_id_t'(core_id_i - core_id_t'(x));
+      src_hdr[x]       = rx_hdr_i[link];
+      src_hdr_valid[x] = rx_hdr_valid_i[link] && (rx_hdr_i[link].src == core_id_t'(x));
+    end
+  end
+
+  always_comb begin
+    for (int unsigned x = 0; x < NumCores; x++) begin
       if (core_id_t'(x) == core_id_i) begin
         req_valid_d[x] = slot_start_i && int_req_i.valid && !hold[x];
         req_entry_d[x] = int_req_i.entry;
         req_count_d[x] = int_req_i.count;
       end else begin
-        req_valid_d[x] = rx_hdr_valid_i[link] && rx_hdr_i[link].req_valid
-            && (rx_hdr_i[link].src == core_id_t'(x)) && !hold[x];
-        req_entry_d[x] = rx_hdr_i[link].req_voq;
-        req_count_d[x] = rx_hdr_i[link].req_count;
+        req_valid_d[x] = src_hdr_valid[x] && src_hdr[x].req_valid && !hold[x];
+        req_entry_d[x] = src_hdr[x].req_voq;
+        req_count_d[x] = src_hdr[x].req_count;
       end
       req_delta_d[x] = req_count_d[x] - heard_q[{core_id_t'(x), req_entry_d[x]}];
     end
@@ -525,19 +533,17 @@ module mqv_ecs
   always_comb begin
     logic taken;
     for (int unsigned x = 0; x < NumCores; x++) begin
-      link_id_t     link;
       pair_seq_t    offset;
       flow_idx_t    flow;
       stamp_count_t expected;
       logic         opened;
-      link = link_id_t'(core_id_i - core_id_t'(x));
-      report_in[x] = rx_hdr_valid_i[link] && rx_hdr_i[link].src == core_id_t'(x)
-          && (rx_hdr_i[link].ctype == CellIdle || rx_hdr_i[link].ctype == CellSleep)
-          && rx_hdr_i[link].eop && !peer_restart_i[x] && !hold[x] && !flushing_q[x]
+      report_in[x] = src_hdr_valid[x]
+          && (src_hdr[x].ctype == CellIdle || src_hdr[x].ctype == CellSleep)
+          && src_hdr[x].eop && !peer_restart_i[x] && !hold[x] && !flushing_q[x]
           && !settled_d[x];
-      report_in_entry[x] = {rx_hdr_i[link].port, rx_hdr_i[link].cls};
-      report_in_count[x] = {rx_hdr_i[link].sop, rx_hdr_i[link].flow_seq};
-      report_in_pos[x] = rx_hdr_i[link].pair_seq;
+      report_in_entry[x] = {src_hdr[x].port, src_hdr[x].cls};
+      report_in_count[x] = {src_hdr[x].sop, src_hdr[x].flow_seq};
+      report_in_pos[x] = src_hdr[x].pair_seq;
 
       offset = report_pos_q[x] - rsq_head_q[x];
       report_ready[x] = report_q[x] && offset == '0 && rsq_drained_q[x];
