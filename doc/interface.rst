@@ -664,8 +664,10 @@ beat, ``tid`` = source core, ``tuser`` = class and ``tdest`` =
 while ``tready`` is low. Each packet sent is counted in ``EBM_PKT_OUT``.
 
 A master reads the cells of its packets from the egress buffer one at a
-time, at most one in every second cycle, and holds up to three cells ahead
-of the beats it sends. It frees each cell as it reads it. It picks the next
+time, at most one in every second cycle, and frees each cell as it reads it.
+It holds up to three cells read ahead of the beat it presents, and that beat
+can carry the last bytes of two cells, so up to five cells that it has read
+wait for ``tready``. It picks the next
 packet in the cycle after the read of the last cell of the previous one, or
 once a packet completes if none waits, so a packet picked ahead leaves before
 a packet of a lower class number that completes later. A pick chooses among
