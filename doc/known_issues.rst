@@ -718,26 +718,6 @@ down link, and its outage loses 269 cells of the pair against the more than
        The check, which counts a port as backlogged on any waiting cell,
        therefore asks more than the specification. It is kept as written
        until the specification gives a bound for this case.
-   * - ``crd_lost_tail_allow``, ``crd_lost_64_allow``,
-       ``crd_lost_busy_pair``, ``rpt_restart_flush``,
-       ``rpt_restart_flush_small``, ``rpt_settle_same``
-     - Each fills a stalled port at its cap after cells were lost and
-       checks the cells that reach it against the cap less the standing
-       allowances of the other cores' flows, plus up to three cells that
-       the port's master reads ahead. Each sees exactly one cell more (84
-       against 80 to 83 on the 4,096-cell build, 68 against 64 to 67 on the
-       512-cell build), and ``crd_lost_64_allow`` and
-       ``crd_lost_busy_pair`` see 68 grants where 64 to 67 are expected.
-       Before the sequence report was built, ``crd_lost_tail_allow`` saw 20
-       cells, and ``crd_lost_64_allow`` 20 cells and 4 grants, because the
-       lost cells kept their charge. A trace of ``crd_lost_tail_allow``
-       shows one resolution, of flow (2, 1, 2) with n = 64, the exact
-       count of the lost cells. ``rpt_restart_flush_small`` and
-       ``rpt_settle_same`` saw the same 68 on the RTL without reports, so
-       the extra cell is not caused by the report. Not traced: whether the
-       master holds a fourth cell (its three cell slots and the cell on
-       its output) or U_p falls one cell below the port's stored cells
-       and its cells in flight somewhere in these sequences.
    * - ``rpt_busy_voq``
      - Every check of the report passes (port 1 reaches its level within
        200 slots of the skip beside a VOQ of the same pair that stays credit

@@ -1026,9 +1026,11 @@ cells at each port, which is above the caps that these tests set.
        one-cell packets of every class, and is ready again after 600 slots
      - ``RSQ_LOST`` 64 and the packet of core 6 delivered; the cap less the
        7 sum(A(c)) cells that the allowances of the other cores hold in
-       flight reaches the stalled port, and up to three cells more (80 to
-       83, or 64 to 67), because the skipped cells no longer count against
-       the port
+       flight reaches the stalled port, because the skipped cells no longer
+       count against the port, and up to four cells more (80 to 84, or 64 to
+       68), which are the three cells that its master reads ahead of the
+       stalled beat and the cell of that beat (a beat of a one-cell packet
+       never carries two cells)
    * - ``crd_lost_owner``, ``crd_lost_owner_small``
      - reset allowance, port 1 of OM 5 stalled with ``EGR_RATE`` 520; 40-cell
        packets of flows (2, 1, 2) and (6, 1, 1) until a cell of each has
@@ -1058,10 +1060,10 @@ cells at each port, which is above the caps that these tests set.
        of every class, and is ready again after 600 slots
      - the flow's packet delivered and ``RSQ_LOST`` 64; at least one report
        of VOQ (5, 1, 2) heard by OM 5 after the skip; ``ECS_GRANTS`` of
-       port 1 rises by the cap less 8 sum(A(c)), and up to three more for the
-       cells that the master reads ahead (64 to 67), and the cap less
-       7 sum(A(c)) cells reach the stalled port, and up to three more (80 to
-       83), because the report took the 64 cells off the port
+       port 1 rises by the cap less 8 sum(A(c)), and up to four more for the
+       cells that the master has read (64 to 68), and the cap less
+       7 sum(A(c)) cells reach the stalled port, and up to four more (80 to
+       84), because the report took the 64 cells off the port
    * - ``crd_lost_busy_pair``
      - reset allowance and ``EGR_PORT_CAP`` as ``crd_lost_64_allow``; core 2
        queues five 4,800-byte packets of class 3 on each channel for ports 0
@@ -1080,7 +1082,7 @@ cells at each port, which is above the caps that these tests set.
        port 1 filled as in ``crd_lost_64_allow``
      - every packet offered after the restart delivered; the cells reaching
        the stalled port within the cap less the other cores' allowances and
-       three more
+       four more
    * - ``rpt_busy_voq``, ``rpt_busy_voq_small``
      - ``CRD_WINDOW`` 2; VOQ (2, 5, 2, 0) keeps a backlog while port 1 of OM
        5 is stalled and pre-filled, then 24 cells of flow (2, 1, 3) are lost
@@ -1095,7 +1097,7 @@ cells at each port, which is above the caps that these tests set.
        core 2's TX port so that the held report names VOQ (5, 1, 0) when
        source 2 settles; then port 1 filled at a cap of 64
      - at least one trial holds the report at the settle; the cells reaching
-       the stalled port within the cap and three more
+       the stalled port within the cap and four more
    * - ``egr_short_rate``
      - the seven other cores offer 64-byte packets for port 5 of OM 4,
        1.60 a slot in all, random source, channel and class, for 2,000

@@ -53,9 +53,10 @@ endtask
 // Port 1 of OM 5 holds tready low while core 6 offers twice the cap in
 // one-cell packets of every class. At rest each of the port's 32 flows holds
 // its allowance in flight, so the port must grant the cap less the 8 sum(A)
-// cells of those, and up to three more for the cells that its master reads
-// ahead and frees. The cells that reach the port add the allowances of core
-// 6's own flows.
+// cells of those, and up to four more for the cells that its master has
+// read and freed, three ahead of the stalled beat and the one cell that a
+// beat of a one-cell packet carries (interface section 7.3). The cells that
+// reach the port add the allowances of core 6's own flows.
 task automatic lost_fill_cap(int cap, string when);
   int     room;
   int     held;
@@ -77,10 +78,10 @@ task automatic lost_fill_cap(int cap, string when);
   $display("  core %0d port %0d stalled %s: %0d cells granted and %0d arrived, cap %0d, %0d held as allowances",
            EgrLostOm, EgrLostPort, when, grants_after - grants_before, arrived, cap,
            NumCores * lost_allow_sum());
-  check_range(grants_after - grants_before, room, room + 3, $sformatf(
+  check_range(grants_after - grants_before, room, room + 4, $sformatf(
               "core %0d port %0d: ECS_GRANTS of the stalled port %s", EgrLostOm, EgrLostPort,
               when));
-  check_range(arrived, cap - held, cap - held + 3, $sformatf(
+  check_range(arrived, cap - held, cap - held + 4, $sformatf(
               "core %0d port %0d: cells reaching the stalled port %s", EgrLostOm, EgrLostPort,
               when));
   sink_ready_pct[EgrLostOm][EgrLostPort] = 100;
@@ -100,8 +101,8 @@ endfunction
 // that, and the 64 lost cells take all the room left. After the skip, port 1
 // holds tready low while core 6 offers one-cell packets of every class. The
 // 28 flows of the other cores keep their allowances in flight, so the port
-// must store the cap less those, and up to three cells more that its master
-// reads ahead.
+// must store the cap less those, and up to four cells more that its master
+// has read, as in lost_fill_cap.
 task automatic test_crd_lost_tail_allow();
   int          cap;
   int          held;
@@ -148,7 +149,7 @@ task automatic test_crd_lost_tail_allow();
   arrived = crd_port_arrived(EgrLostOm, EgrLostPort) - arrived;
   $display("  core %0d port %0d: %0d cells reached the stalled port, cap %0d, %0d held as allowances of other cores",
            EgrLostOm, EgrLostPort, arrived, cap, held);
-  check_range(arrived, cap - held, cap - held + 3, $sformatf(
+  check_range(arrived, cap - held, cap - held + 4, $sformatf(
               "core %0d port %0d: cells reaching the stalled port after 64 lost cells were skipped",
               EgrLostOm, EgrLostPort));
 

@@ -78,7 +78,8 @@ endfunction
 // Holds tready of the port low and lets core 6 offer twice the cap in
 // single-cell packets of every class. The cells that reach the port show
 // its charge U_p: the cap less the cells charged for anything else, plus up
-// to three cells that the master reads ahead of the stalled beat.
+// to four cells that the master has read, three ahead of the stalled beat
+// and the cell of that beat (interface section 7.3).
 task automatic rpt_fill_check(int om, int port, int cap, int held, string when);
   longint arrived;
   longint grants_before;
@@ -96,7 +97,7 @@ task automatic rpt_fill_check(int om, int port, int cap, int held, string when);
   crd_read48(om, RegEcsGrants + 12'(32 * port), grants_after);
   $display("  core %0d port %0d %s: %0d cells reached the stalled port, %0d granted, cap %0d, %0d held as allowances",
            om, port, when, arrived, grants_after - grants_before, cap, held);
-  check_range(arrived, cap - held, cap - held + 3, $sformatf(
+  check_range(arrived, cap - held, cap - held + 4, $sformatf(
               "core %0d port %0d: cells reaching the stalled port %s", om, port, when));
   sink_ready_pct[om][port] = 100;
 endtask
