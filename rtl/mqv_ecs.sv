@@ -218,13 +218,12 @@ module mqv_ecs
   // Accepts, losses and frees
   // ==========================================================================
 
-  logic [ NumPorts-1:0][         3:0]      nobuf_q;
-  logic [ NumPorts-1:0][        14:0]      refund_q;
-  logic [ NumPorts-1:0][         1:0]      freed_q;
-  logic [ NumCores-1:0][         3:0]      acc_src_q;
-  logic [ NumCores-1:0][NumPorts-1:0][3:0] acc_pair_q;
-  logic [ NumCores-1:0][LostBits-1:0]      lost_q;
-  logic [TotalBits-1:0]                    resolved_q;
+  logic [NumPorts-1:0][         3:0]      nobuf_q;
+  logic [NumPorts-1:0][        14:0]      refund_q;
+  logic [NumPorts-1:0][         1:0]      freed_q;
+  logic [NumCores-1:0][         3:0]      acc_src_q;
+  logic [NumCores-1:0][NumPorts-1:0][3:0] acc_pair_q;
+  logic [NumCores-1:0][LostBits-1:0]      lost_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -234,10 +233,7 @@ module mqv_ecs
       acc_src_q  <= '0;
       acc_pair_q <= '0;
       lost_q     <= '0;
-      resolved_q <= '0;
     end else begin
-      logic [TotalBits-1:0] resolved;
-      resolved = '0;
       for (int unsigned p = 0; p < NumPorts; p++) begin
         logic [ 3:0] nobuf;
         logic [14:0] refund;
@@ -275,10 +271,7 @@ module mqv_ecs
         end
         acc_src_q[x] <= accepted;
         lost_q[x]    <= (lost_valid_i[x] && !hold_old[x]) ? lost_cells_i[x] : '0;
-        resolved = resolved + TotalBits'(accepted)
-            + ((lost_valid_i[x] && !hold_old[x]) ? TotalBits'(lost_cells_i[x]) : '0);
       end
-      resolved_q <= resolved;
     end
   end
 
@@ -385,6 +378,7 @@ module mqv_ecs
   logic       [ NumFlows-1:0]               lend_cand2;
   cells_t     [ NumPorts-1:0]               release_d;
   mqv_grant_t [ NumPorts-1:0][         1:0] grant;
+  mqv_grant_t [ NumPorts-1:0][         1:0] decided;
   cells_t     [ NumPorts-1:0]               excess;
   logic       [ NumPorts-1:0]               no_space;
   logic                                     pool_ok;
@@ -393,10 +387,12 @@ module mqv_ecs
   logic       [TotalBits-1:0]               inflight_total_q;
   cells_t     [ NumCores-1:0]               inflight_q;
   cells_t     [ NumCores-1:0]               inflight_next;
+  cells_t     [ NumCores-1:0]               inflight_kept;
+  cells_t     [ NumCores-1:0]               inflight_granted;
   cells_t     [ NumCores-1:0][NumPorts-1:0] charged_q;
   cells_t     [ NumCores-1:0][NumPorts-1:0] charged_seen;
+  cells_t     [ NumCores-1:0][NumPorts-1:0] charged_granted;
   cells_t     [ NumCores-1:0][NumPorts-1:0] charged_next;
-  cells_t     [ NumPorts-1:0]               source_cut;
   logic       [ NumCores-1:0]               settled;
 
   // Room for one and for two grants, D = (R + A - G) mod 128 in 1..63, and
@@ -411,6 +407,26 @@ module mqv_ecs
       cand2[f]      = (room > 7'd1) && !room[6] && !hold[f/PairEntries];
       lend_cand[f]  = (asked != '0) && !asked[6] && !hold[f/PairEntries];
       lend_cand2[f] = (asked > 7'd1) && !asked[6] && !hold[f/PairEntries];
+    end
+  end
+
+  // Grants per source and port before the hold. The hold of a source
+  // follows its quiet input in the same cycle, so every count of the source
+  // is formed with and without its grants, and the hold picks one at the end.
+  logic [NumCores-1:0][NumPorts-1:0][1:0] decided_pair;
+  logic [NumCores-1:0][         4:0]      decided_src;
+
+  always_comb begin
+    for (int unsigned x = 0; x < NumCores; x++) begin
+      decided_src[x] = '0;
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        decided_pair[x][p] = '0;
+        for (int unsigned k = 0; k < 2; k++) begin
+          decided_pair[x][p] = decided_pair[x][p]
+              + 2'(decided[p][k].valid && decided[p][k].src == core_id_t'(x));
+        end
+        decided_src[x] = decided_src[x] + 5'(decided_pair[x][p]);
+      end
     end
   end
 
@@ -432,21 +448,8 @@ module mqv_ecs
         begin
           charged_seen[x][p] = charged_seen[x][p] - cells_t'(res_cells_q);
         end
-        charged_next[x][p] = charged_seen[x][p];
-        for (int unsigned k = 0; k < 2; k++) begin
-          charged_next[x][p] = charged_next[x][p]
-              + cells_t'(grant[p][k].valid && grant[p][k].src == core_id_t'(x));
-        end
-      end
-    end
-    for (int unsigned p = 0; p < NumPorts; p++) begin
-      source_cut[p] = '0;
-      for (int unsigned x = 0; x < NumCores; x++) begin
-        if (restart_q[x]) begin
-          source_cut[p] = source_cut[p] + charged_next[x][p];
-        end else if (settled[x]) begin
-          source_cut[p] = source_cut[p] + charged_q[x][p];
-        end
+        charged_granted[x][p] = charged_seen[x][p] + cells_t'(decided_pair[x][p]);
+        charged_next[x][p] = hold[x] ? charged_seen[x][p] : charged_granted[x][p];
       end
     end
   end
@@ -476,6 +479,8 @@ module mqv_ecs
   logic [NumCores-1:0][UnreleasedBits-1:0] unreleased_q;
   logic [NumCores-1:0][UnreleasedBits-1:0] unreleased_next;
   logic [NumCores-1:0][  ReleasedBits-1:0] src_released;
+  logic [NumCores-1:0]                     settle_kept;
+  logic [NumCores-1:0]                     settle_granted;
   logic [NumCores-1:0]                     settled_d;
 
   always_comb begin
@@ -486,8 +491,10 @@ module mqv_ecs
       end
       unreleased_next[x] = unreleased_q[x] + UnreleasedBits'(acc_src_q[x])
           - UnreleasedBits'(src_released[x]);
-      settled_d[x] = !restart_q[x] && !peer_restart_i[x] && (inflight_next[x] == '0)
-          && (unreleased_next[x] == '0) && (|charged_next[x]);
+      settle_kept[x] = (inflight_kept[x] == '0) && (|charged_seen[x]);
+      settle_granted[x] = (inflight_granted[x] == '0) && (|charged_granted[x]);
+      settled_d[x] = !restart_q[x] && !peer_restart_i[x] && (unreleased_next[x] == '0)
+          && (hold[x] ? settle_kept[x] : settle_granted[x]);
     end
   end
 
@@ -610,17 +617,24 @@ module mqv_ecs
     end
   end
 
+  // A restart or a settle of x takes from the port what x has charged to
+  // it. The charge of a restarting source is taken as registered, less its
+  // accepts, with its gaps and report of the cycle left out, which is the
+  // same sum with the grants and the charge update off the path.
   always_comb begin
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      release_d[p] = cells_t'(nobuf_q[p]) + cells_t'(freed_q[p]) + source_cut[p];
+      release_d[p] = cells_t'(nobuf_q[p]) + cells_t'(freed_q[p]);
+      for (int unsigned x = 0; x < NumCores; x++) begin
+        release_d[p] = release_d[p]
+            + (charged_q[x][p] & {CellCountBits{restart_q[x] || settled[x]}})
+            - (cells_t'(acc_pair_q[x][p]) & {CellCountBits{restart_q[x]}});
+      end
       for (int unsigned l = 0; l < RelLanes; l++) begin
-        if (rel_valid_q[l] && rel_flow_q[l][4:2] == port_id_t'(p)) begin
-          release_d[p] = release_d[p] + cells_t'(rel_gap_q[l]);
-        end
+        release_d[p] = release_d[p] + (cells_t'(rel_gap_q[l]) & {CellCountBits{rel_valid_q[l]
+            && rel_flow_q[l][4:2] == port_id_t'(p) && !restart_q[rel_flow_q[l][7:5]]}});
       end
-      if (res_valid_q && res_flow_q[4:2] == port_id_t'(p)) begin
-        release_d[p] = release_d[p] + cells_t'(res_cells_q);
-      end
+      release_d[p] = release_d[p] + (cells_t'(res_cells_q) & {CellCountBits{res_valid_q
+          && res_flow_q[4:2] == port_id_t'(p) && !restart_q[res_flow_q[7:5]]}});
     end
   end
 
@@ -712,6 +726,7 @@ module mqv_ecs
         .res_cls_i   (res_flow_q[1:0]),
         .res_cells_i (res_cells_q),
         .grant_o     (grant[p]),
+        .decided_o   (decided[p]),
         .excess_o    (excess[p]),
         .used_o      (port_used_o[p]),
         .lent_o      (port_lent_o[p]),
@@ -725,29 +740,24 @@ module mqv_ecs
   // Reservations in flight per source
   // ==========================================================================
 
-  logic [    TotalBits-1:0]      inflight_cut;
+  // A restart takes out the reservations of its source, which hold no grant
+  // of the cycle because the source is held.
+  logic [    TotalBits-1:0]      retired;
   logic [     NumCores-1:0][4:0] granted_src;
   logic [              4:0]      granted_total;
   logic [CellCountBits-1:0]      free_q;
 
   always_comb begin
     granted_total = '0;
+    retired       = '0;
     for (int unsigned x = 0; x < NumCores; x++) begin
-      granted_src[x] = '0;
-      for (int unsigned p = 0; p < NumPorts; p++) begin
-        for (int unsigned k = 0; k < 2; k++) begin
-          granted_src[x] = granted_src[x] + 5'(grant[p][k].valid && grant[p][k].src == core_id_t'(x));
-        end
-      end
+      granted_src[x] = hold[x] ? '0 : decided_src[x];
       granted_total = granted_total + granted_src[x];
-    end
-    inflight_cut = '0;
-    for (int unsigned x = 0; x < NumCores; x++) begin
-      inflight_next[x] = inflight_q[x] + cells_t'(granted_src[x]) - cells_t'(acc_src_q[x])
-          - cells_t'(lost_q[x]);
-      if (restart_q[x]) begin
-        inflight_cut = inflight_cut + TotalBits'(inflight_next[x]);
-      end
+      inflight_kept[x] = inflight_q[x] - cells_t'(acc_src_q[x]) - cells_t'(lost_q[x]);
+      inflight_granted[x] = inflight_kept[x] + cells_t'(decided_src[x]);
+      inflight_next[x] = hold[x] ? inflight_kept[x] : inflight_granted[x];
+      retired = retired + TotalBits'(acc_src_q[x]) + TotalBits'(lost_q[x])
+          + (TotalBits'(inflight_kept[x]) & {TotalBits{restart_q[x]}});
     end
   end
 
@@ -761,7 +771,7 @@ module mqv_ecs
       for (int unsigned x = 0; x < NumCores; x++) begin
         inflight_q[x] <= restart_q[x] ? '0 : inflight_next[x];
       end
-      inflight_total_q <= inflight_total_q + TotalBits'(granted_total) - resolved_q - inflight_cut;
+      inflight_total_q <= inflight_total_q - retired + TotalBits'(granted_total);
       if (take_q) begin
         free_q <= (ebuf_free_i > CellCountBits'(inflight_total_q)) ?
             ebuf_free_i - CellCountBits'(inflight_total_q) : '0;
@@ -910,12 +920,14 @@ module mqv_ecs
         end
         added = '0;
         for (int unsigned k = 0; k < 2; k++) begin
-          if (grant[p][k].valid && {grant[p][k].src, grant[p][k].cls} == {core_id_t'(x), cls_t'(f % 4)})
-          begin
+          if (decided[p][k].valid
+              && {decided[p][k].src, decided[p][k].cls} == {core_id_t'(x), cls_t'(f % 4)}) begin
             added = added + msg_count_t'(1);
           end
         end
-        granted_q[f] <= granted_q[f] + added;
+        if (!hold[x]) begin
+          granted_q[f] <= granted_q[f] + added;
+        end
       end
       // A settle that moves the count by a multiple of 64 may cover a loss
       // that a later in-sequence release already passed, so it keeps the

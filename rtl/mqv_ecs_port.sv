@@ -50,8 +50,9 @@ module mqv_ecs_port
     input  core_id_t                            res_src_i,
     input  cls_t                                res_cls_i,
     input  stamp_count_t                        res_cells_i,
-    // Grants of the slot, valid with apply_i
+    // Grants of the slot, valid with apply_i, and the same before the hold
     output mqv_grant_t      [              1:0] grant_o,
+    output mqv_grant_t      [              1:0] decided_o,
     output logic            [CellCountBits-1:0] excess_o,
     output logic            [CellCountBits-1:0] used_o,
     output logic            [     LentBits-1:0] lent_o,
@@ -374,24 +375,35 @@ module mqv_ecs_port
   // Apply, phase 0 of the next slot
   // ==========================================================================
 
+  logic             grant1_decided;
+  logic             grant2_decided;
   logic             grant1_live;
   logic             grant2_live;
   logic      [ 1:0] ord_grants;
   logic      [ 1:0] lent_grants;
-  lent_t            lent_taken;
+  logic             release_over;
+  cells_t           ord_kept;
+  lent_t            lent_kept;
   pace_sum_t        refill;
   pace_sum_t        refill_q;
   pace_sum_t        pace_sum;
   logic      [18:0] refund_sum;
 
-  // A grant to a source that restarted during the decision is dropped
-  assign grant1_live = apply_i && grant1_valid_q && !hold_i[grant1_entry_q[4:2]];
-  assign grant2_live = apply_i && grant2_valid_q && !hold_i[grant2_entry_q[4:2]];
+  // A grant to a source that restarted during the decision is dropped. The
+  // hold follows the quiet input of the same cycle, so the counts are formed
+  // from the grants before the hold and the hold selects at the end.
+  assign grant1_decided = apply_i && grant1_valid_q;
+  assign grant2_decided = apply_i && grant2_valid_q;
+  assign grant1_live    = grant1_decided && !hold_i[grant1_entry_q[4:2]];
+  assign grant2_live    = grant2_decided && !hold_i[grant2_entry_q[4:2]];
 
   always_comb begin
     ord_grants = 2'(grant1_live && !grant1_lent_q) + 2'(grant2_live && !grant2_lent_q);
     lent_grants = 2'(grant1_live && grant1_lent_q) + 2'(grant2_live && grant2_lent_q);
-    lent_taken = (release_i > cells_t'(lent_q)) ? lent_q : lent_t'(release_i);
+    // Releases come off the lent part first
+    release_over = release_i > cells_t'(lent_q);
+    ord_kept = release_over ? used - release_i : ord_q;
+    lent_kept = release_over ? '0 : lent_q - lent_t'(release_i);
     refund_sum = {1'b0, refund_acc_q} + 19'(refund_i);
     // The refill stops at the cap, refunds count in full
     refill = pace_sum_t'(PaceCap) - pace_sum_t'(pace_q);
@@ -418,8 +430,8 @@ module mqv_ecs_port
     end else begin
       // The level moves only on apply, so the refill is ready a cycle ahead
       refill_q <= refill;
-      ord_q <= ord_q - (release_i - cells_t'(lent_taken)) + cells_t'(ord_grants);
-      lent_q <= lent_q - lent_taken + lent_t'(lent_grants);
+      ord_q <= ord_kept + cells_t'(ord_grants);
+      lent_q <= lent_kept + lent_t'(lent_grants);
       if (apply_i) begin
         pace_q        <= (pace_sum > pace_sum_t'(PaceMax)) ? pace_t'(PaceMax) : pace_t'(pace_sum);
         refund_acc_q  <= '0;
@@ -462,20 +474,33 @@ module mqv_ecs_port
     return (count > less) ? count - less : '0;
   endfunction
 
+  // Both grants of a loan go to one flow, so one hold decides whether the
+  // loan sets the due. A held source clears its own counts, which makes its
+  // dropped grants count for nothing there.
   logic   [PairEntries-1:0][1:0] grants_to;
   cells_t [PairEntries-1:0]      owed_kept;
+  logic   [            1:0]      lent_decided;
+  logic                          lent_applied;
   cells_t                        lent_due;
   cells_t                        owner_released;
+  cells_t                        due_kept;
 
   always_comb begin
     for (int unsigned e = 0; e < PairEntries; e++) begin
-      grants_to[e] = 2'(grant1_live && grant1_entry_q == entry_t'(e))
-          + 2'(grant2_live && grant2_entry_q == entry_t'(e));
+      grants_to[e] = 2'(grant1_decided && grant1_entry_q == entry_t'(e))
+          + 2'(grant2_decided && grant2_entry_q == entry_t'(e));
       owed_kept[e] = settle_i[e/4] ? '0 : owed_q[e];
     end
+    lent_decided = 2'(grant1_decided && grant1_lent_q) + 2'(grant2_decided && grant2_lent_q);
+    lent_applied = (lent_decided != '0) && !hold_i[grant1_entry_q[4:2]];
     lent_due =
-        taken_down(owed_kept[grant1_entry_q] + cells_t'(lent_grants), released_of(grant1_entry_q));
+        taken_down(owed_kept[grant1_entry_q] + cells_t'(lent_decided), released_of(grant1_entry_q));
     owner_released = released_of(owner_q);
+    if (hold_i[owner_q[4:2]] || settle_i[owner_q[4:2]]) begin
+      due_kept = '0;
+    end else begin
+      due_kept = taken_down(due_q, owner_released);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -490,13 +515,7 @@ module mqv_ecs_port
           owed_q[e] <= taken_down(owed_kept[e] + cells_t'(grants_to[e]), released_of(entry_t'(e)));
         end
       end
-      if (lent_grants != '0) begin
-        due_q <= lent_due;
-      end else if (hold_i[owner_q[4:2]] || settle_i[owner_q[4:2]]) begin
-        due_q <= '0;
-      end else begin
-        due_q <= taken_down(due_q, owner_released);
-      end
+      due_q <= lent_applied ? lent_due : due_kept;
     end
   end
 
@@ -511,6 +530,12 @@ module mqv_ecs_port
     grant_o[1].lent  = grant2_lent_q;
   end
 
+  always_comb begin
+    decided_o = grant_o;
+    decided_o[0].valid = grant1_decided;
+    decided_o[1].valid = grant2_decided;
+  end
+
   assign used_o = used;
   assign lent_o = lent_q;
 
@@ -520,8 +545,7 @@ module mqv_ecs_port
 
 `ifndef SYNTHESIS
   a_release_covered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      release_i - cells_t'(lent_taken) <= ord_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_i <= used);
 
   a_lent_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(lent_q) <= LendCells);
