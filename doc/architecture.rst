@@ -378,6 +378,18 @@ sampled in phase 1. Grants are applied in phase 0 of the next slot and carried
 back to the sources in the grant fields, and the grant of the internal pair
 goes straight to credit accounting.
 
+A grant is dropped when its source is held in the cycle that applies it,
+and the hold follows ``peer_quiet_i`` of that cycle. The counts that the
+grants change are therefore formed from registers both with and without
+each source's grants, and the hold of the source selects one at the end.
+These are the charge per source and port, the reservations in flight, the
+settle test, G_f, and each port's unused grants and owner's due. A port adds
+its ordinary and lent grants after the release of the cycle has been taken
+off. The release of a port takes a restarting source's charge as
+registered, less its accepts of the cycle, so that no updated charge enters
+the sum. The accepts and losses that leave the reservations in flight are
+summed from the registered per-source counts.
+
 One sequence report per source is held in flops. The resequencer's heads
 and drain flags are registered, and a report resolves in the next cycle when
 they meet it, one per cycle with the lowest source first. The lost count is
@@ -471,12 +483,12 @@ commit of the tree that it ran on and the synthesis time of its flow step as
 wall time on a shared machine and, in parentheses, the processor time of its
 Yosys run. The runs on ``6e8f07e`` and on the later commits named, which
 change only the documents, were made two at a time at a load of 13 to 30 on
-eight cores. ``mqv_link_rx``, ``mqv_reseq`` and ``mqv_ecs`` were not run
-again on that commit, so their figures predate the later changes to those
-units. ``mqv_ecs`` was run at a load of about 40, where its Yosys run got 15%
-of a core. The last rows give ``mqv_regs``, ``mqv_host_ingress`` and
-``mqv_arbiter`` again after the run flags of section 2 and the RAM columns of
-the segmenter staging (section 2.2), beside their earlier rows. They were
+eight cores. ``mqv_link_rx`` and ``mqv_reseq`` were not run again on that
+commit, so their figures predate the later changes to those units.
+``mqv_ecs`` was run on ``43a6fb6`` at a load of about 20. The last rows
+give ``mqv_regs``, ``mqv_host_ingress`` and ``mqv_arbiter`` again after the
+run flags of section 2 and the RAM columns of the segmenter staging
+(section 2.2), beside their earlier rows. They were
 run under ``nice`` at a load of 20 to 28 on eight cores, host ingress and the
 arbiter at the same time. Section 2 of ``doc/known_issues.rst`` lists the
 units that did not finish.
@@ -562,12 +574,12 @@ units that did not finish.
      - 67 min 59 s (14 min 59 s)
      - ``fe276aa``
    * - ``mqv_ecs``
-     - 126,937
-     - 11,443
+     - 275,314
+     - 17,200
      - 0
-     - +312
-     - 71 min 30 s (10 min 25 s)
-     - ``555ef0e``
+     - +173.0
+     - 49 min 14 s (4 min 13 s)
+     - ``43a6fb6``
    * - ``mqv_regs``
      - 79,582
      - 17,702
@@ -818,9 +830,9 @@ each of the three units in the earlier runs.
      - ``find_vec_q[112]``
      - 25
    * - ``mqv_ecs``
-     - ``acc_i[2]``
-     - ``refund_q[13]``
-     - 34
+     - ``acc_i[16]``
+     - ``rel_gap_q[7]``
+     - 37
    * - ``mqv_regs``
      - ``rst_ni``
      - ``apb_rsp_o[33]``
@@ -934,9 +946,11 @@ The load monitor's worst path takes a VOQ's credit balance
 through the minimum with its waiting count and the first four-input sum. The
 worst path of ``mqv_link_rx`` runs from the ``core_id_i`` port through the
 destination check, and its CRC step has more slack than that. The worst path
-of ``mqv_ecs`` runs from the acceptance input ``acc_i`` through the refund
-sum into ``refund_q``, and its pool sum ahead of the first grant keeps more
-slack than that.
+of ``mqv_ecs`` runs from the acceptance input ``acc_i`` through the hold of
+a flushing source into the gap of a release lane. Its grant counts, which
+take the quiet input of the cycle last, keep +180 ps into the total of
+reservations in flight, and the release sum of a port into its ordinary
+count keeps +204 ps.
 
 The resequencer netlist contains the two-cycle release selection and skip
 search of section 2.8. Its worst path runs from the ``LOSS_TIMEOUT`` field of

@@ -104,12 +104,9 @@ make target that measured it.
        other units timed on ``6e8f07e``: ``mqv_dispatch`` keeps +31 ps,
        ``mqv_credit`` +390 ps, ``mqv_pair_seq`` +586 ps, ``mqv_link_tx``
        +611 ps and ``mqv_load_mon`` +616 ps. ``mqv_link_rx`` has +1,531 ps
-       (``1f76fb3``). ``mqv_ecs`` had +312 ps on ``555ef0e`` and has
-       -1,929.6 ps on 218 ends on ``d22ddee`` (232,786 cells, 16,676
-       flops), from ``peer_quiet_i`` through the candidate test and the
-       grant decision into the ordinary count of port 0, over 85 levels.
-       The sequence report adds its intake and pick to the unit, which has
-       not been synthesized since. ``mqv_reseq``
+       (``1f76fb3``). ``mqv_ecs`` has no failing path and +173.0 ps on
+       ``43a6fb6`` (275,314 cells, 17,200 flops), with the sequence report
+       intake and pick. ``mqv_reseq``
        had -601 ps on ``49d9aec`` in its entry ages and has +106 ps with
        the age rows registered (``2f1a0fa``). ``mqv_ebm`` had -1,135 ps on
        363 ends on commit ``a90ab74``, on the token refill of its allocator.

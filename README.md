@@ -206,8 +206,8 @@ shorter dequeue chain, and have not been measured again.
 | `mqv_restart` and `mqv_slot_timer`, on commit e9e42f4 | 2,249 cells and 202 flops, +887.8 ps; 128 cells and 19 flops, +898.0 ps | `make synth` |
 | `mqv_reseq` synthesized and timed at 384 MHz, slow corner, on commit 2f1a0fa | 150,368 cells, 7,271 flops, 36 macros, worst setup slack +106 ps, synthesis 23 min 02 s wall (8 min 26 s of Yosys processor time); the entry ages before their rows were registered gave -601 ps on 49d9aec | `make synth` |
 | `mqv_ebm` synthesized and timed at 384 MHz, slow corner, on commit 844a6e4 | 963,068 cells, 98,941 flops, 192 macros, worst setup slack +45.0 ps from the allocator's bank lane state to `out_free_o`, hold +19.4 ps at the fast corner, synthesis 53 min 9 s wall at low priority beside the CI run; on 9e4a7cb, before the master's packet pick and the token order changed, +73.5 ps; before the token refill was restructured, -1,135 ps on 363 ends (a90ab74) | `make synth` |
-| `mqv_ecs` synthesized and timed at 384 MHz, slow corner, on commit 555ef0e | 126,937 cells, 11,443 flops, no macro, worst setup slack +312 ps, synthesis 71 min 30 s wall (10 min 25 s of Yosys processor time) | `make synth` |
-| `mqv_ecs` on commit d22ddee, with the settle release and the owner's due | 232,786 cells, 16,676 flops, no macro, worst setup slack -1,929.6 ps on 218 ends, from `peer_quiet_i` through the candidate test and the grant decision into a port's ordinary count, 85 levels (listed); synthesis 17 min 11 s | `make synth` |
+| `mqv_ecs` synthesized and timed at 384 MHz, slow corner, on commit 43a6fb6 | 275,314 cells, 17,200 flops, no macro, worst setup slack +173.0 ps, from `acc_i` into the gap of a release lane, no failing path; synthesis 49 min 14 s wall at a load of about 20 | `make synth` |
+| `mqv_ecs` on commit 7d94318, before its grant counts took the hold last | 268,572 cells, 17,214 flops, no macro, worst setup slack -1,901.5 ps on 415 ends, from `peer_quiet_i` through the hold of the applied grants, the restart cut and the release sum into a port's ordinary count, 80 levels; synthesis 15 min 38 s | `make synth` |
 | `mqv_ibm` on commit d22ddee | 676,304 cells, 14,650 flops, 384 macros, worst setup slack -1,215.8 ps on 30,151 ends, from the dequeue requests into the free-list count, 50 levels (listed); synthesis 28 min 21 s | `make synth` |
 | `mqv_regs` synthesized and timed at 384 MHz, slow corner, on commit 5ef0713 | 79,511 cells, 17,705 flops, no macro, worst setup slack +161 ps, no path from `rst_ni`, synthesis 26 min 29 s wall (5 min 16 s of Yosys processor time) | `make synth` |
 | `mqv_regs` before the run flag, on commit 6e8f07e | 79,582 cells, 17,702 flops, no macro, worst setup slack -49,846 ps from `rst_ni` to `pready` through the unbuffered reset net (listed); worst logic path +161 ps, synthesis 12 min 48 s wall (10 min 27 s of Yosys processor time) | `make synth` |
