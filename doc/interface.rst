@@ -454,7 +454,9 @@ has not been picked, and it holds a credit for it (section 14.8).
 
 In each slot p every group with an eligible VOQ picks exactly one cell, the
 oldest cell of one VOQ, by the rules below, except in the slots that section
-12.5 reserves for discharge slots. That cell departs in slot p + 4.
+12.5 reserves for discharge slots and, with bank sleep on, the slots in which
+the read budget of section 15.6 defers the group. That cell departs in slot
+p + 4.
 The first-stage delay of a lone cell in an idle core is therefore 7 slots,
 and the cells of a multi-cell packet leave in consecutive slots when nothing
 else competes.
@@ -490,7 +492,8 @@ slot the specification leaves open.
 
 A TX link sends its cells in pick order. A picked cell is guaranteed to depart
 in slot p + 4, unless that slot becomes a discharge slot late (section
-12.5). Every figure of the reference model rests on that latency. The
+12.5). This holds with bank sleep on too, because the read budget of section
+15.6 bounds the reads that the picks ask of the ingress buffer. Every figure of the reference model rests on that latency. The
 core checks it with an assertion, and a cell that misses its slot (which the
 design prevents) goes in the next free slot.
 
@@ -2365,7 +2368,8 @@ counted in ``BANK_WAIT_CYCLES``.
 
 A cell that waits delays the join of its packet (section 6.2). With bank
 sleep on, the last cell of a packet is written within ``BANK_WAKE`` + 16
-cycles of the acceptance of its last beat, and a cell departs no more than
+cycles of the acceptance of its last beat, and a cell of a group that the
+read budget below has not deferred departs no more than
 L = ceil(``BANK_WAKE`` / 4) + 6 slots after the slot that section 6 gives it
 (10 slots with the reset ``BANK_WAKE`` of 16). The arrival slots are those in
 which the core accepted the last beats, so a beat held by ``tready`` moves
@@ -2376,14 +2380,48 @@ in its group was delayed. The overload row of section 12.1 follows the VOQ
 counts, so after a delayed join a row bit can differ from the one section
 12.1 gives for up to L slots.
 
-Section 6.3 and the bound above hold as long as no bank is asked for more than
-4k + 4 reads in any k consecutive slots. The demand rule keeps half of the
-access budget of the set free for reads, and a burst leaves at most eight
-cells in each bank that is awake while at least three quarters of the set
-wake. Neither bounds the cells that wait for credits in a set of one or two
-banks, which gather in bank 0. Grants that arrive for many groups together,
-each with several such cells, can ask more reads of bank 0 than that, and a
-picked cell then misses slot p + 4.
+The buffer reads the oldest waiting dequeue request in every cycle, and the
+cell of a static pick of slot p is read in time for slot p + 4 up to phase 2
+of slot p + 2, seven cycles after its request in phase 3. With
+``PWR_CTRL.bank_sleep`` 1 a read budget therefore lets a static pick find at
+most seven requests ahead of it. In phase 1 of slot p the core forms the
+budget B = max(0, 8 - Q - V - 2 S) from the measures in the table below.
+
+.. list-table:: Read budget measures
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Measure
+     - Value
+   * - Q
+     - dequeue requests accepted by the buffer and not yet read, at the end
+       of phase 0 of slot p
+   * - V
+     - dequeue requests presented in phase 1 of slot p, static or staging
+   * - S
+     - groups that are staging in phase 1 of slot p or start a staging in
+       it (section 12.5), each of which can present two more requests
+       before phase 3
+
+The groups that would make a static pick in slot p by section 6.2 are taken
+in group order from a pointer, and the first B of them pick. The others are
+deferred. A deferred group makes no static pick in slot p, its pointers and
+deficits are kept, and it picks in a later slot by the rules of section 6.2.
+The pointer is 0 after reset and moves to the first deferred group of a slot,
+so the deferred groups go first in the next slot. Staging picks are never
+deferred. With ``PWR_CTRL.bank_sleep`` 0 no pick is deferred.
+
+Every picked cell therefore departs in slot p + 4 (section 6.3), in whatever
+banks its cells are held. Outside discharge staging at most six requests wait
+at the end of phase 0, so B is at least 2 and a group with an eligible VOQ
+is deferred in at most three slots in a row. Picks are deferred when the next
+cells of several groups are held in one bank, as after a burst into a small
+set or when the grants for cells that waited for credits in bank 0 come for
+many groups at once. Those groups then share the four reads per slot of that
+bank. Each slot in which a group is deferred can delay the cells that the
+group picks later by one slot more, so a cell departs no more than L + e
+slots after the slot that section 6 gives it, where e is the number of slots
+in which its group was deferred since the group last had no eligible VOQ.
 
 15.7 Clock gates
 ----------------
