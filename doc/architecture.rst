@@ -158,6 +158,18 @@ depth of four, and a group does not pick while its link is disabled. Each pick
 is released to its static link at the slot start three slots after the pick
 slot.
 
+With bank sleep on, the read budget of the slot is formed in phase 2 from
+flops only: the sum of the buffer manager's dequeue queue counts, the
+request registers and the staging groups. Each group reports whether it
+would pick, and its rank among those groups from the pointer of the last
+deferral, compared with the budget, gates the pick. The queue counts are
+taken in phase 2 rather than registered in phase 1, so the reads of phase 1
+are already off the count and fewer picks are deferred. The bank of
+a picked cell is not needed, which matters because the next cell of a VOQ
+is known only after the link read of the cell before it, up to seven cycles
+after the pick. The dequeue path of the buffer manager is unchanged, and its
+queue counts reach the dispatcher through one adder before a register.
+
 When the decision view names a discharge for slot p + 6, the staging group
 loads, in the snapshot cycle, each VOQ's count and its credit (balance less
 the pick of phase 0), both saturated at nine, and the ranks of the enabled

@@ -2384,8 +2384,8 @@ The buffer reads the oldest waiting dequeue request in every cycle, and the
 cell of a static pick of slot p is read in time for slot p + 4 up to phase 2
 of slot p + 2, seven cycles after its request in phase 3. With
 ``PWR_CTRL.bank_sleep`` 1 a read budget therefore lets a static pick find at
-most seven requests ahead of it. In phase 1 of slot p the core forms the
-budget B = max(0, 8 - Q - V - 2 S) from the measures in the table below.
+most seven requests ahead of it. In phase 2 of slot p the core forms the
+budget B = max(0, 8 - Q - V - S) from the measures in the table below.
 
 .. list-table:: Read budget measures
    :header-rows: 1
@@ -2395,13 +2395,12 @@ budget B = max(0, 8 - Q - V - 2 S) from the measures in the table below.
      - Value
    * - Q
      - dequeue requests accepted by the buffer and not yet read, at the end
-       of phase 0 of slot p
+       of phase 1 of slot p
    * - V
-     - dequeue requests presented in phase 1 of slot p, static or staging
+     - dequeue requests presented in phase 2 of slot p, static or staging
    * - S
-     - groups that are staging in phase 1 of slot p or start a staging in
-       it (section 12.5), each of which can present two more requests
-       before phase 3
+     - groups that are staging in phase 2 of slot p (section 12.5), each of
+       which can present one more request in phase 3
 
 The groups that would make a static pick in slot p by section 6.2 are taken
 in group order from a pointer, and the first B of them pick. The others are
@@ -2412,9 +2411,9 @@ so the deferred groups go first in the next slot. Staging picks are never
 deferred. With ``PWR_CTRL.bank_sleep`` 0 no pick is deferred.
 
 Every picked cell therefore departs in slot p + 4 (section 6.3), in whatever
-banks its cells are held. Outside discharge staging at most six requests wait
-at the end of phase 0, so B is at least 2 and a group with an eligible VOQ
-is deferred in at most three slots in a row. Picks are deferred when the next
+banks its cells are held. Outside discharge staging at most five requests wait
+at the end of phase 1, so B is at least 3 and a group with an eligible VOQ
+is deferred in at most two slots in a row. Picks are deferred when the next
 cells of several groups are held in one bank, as after a burst into a small
 set or when the grants for cells that waited for credits in bank 0 come for
 many groups at once. Those groups then share the four reads per slot of that

@@ -44,6 +44,7 @@ module mqv_core
   localparam int unsigned LostBits = $clog2(Cfg.WindowCells) + 1;
   localparam int unsigned CellCountBits = $clog2(Cfg.EbufCells + 1);
   localparam int unsigned FreeBits = 13;
+  localparam int unsigned QueuedBits = $clog2(NumCores * 8 + 1);
 
   // Power configuration and status
   mqv_pwr_cfg_t          pwr_cfg;
@@ -176,6 +177,7 @@ module mqv_core
   logic          [     NumCores-1:0]                deq_valid;
   logic          [     NumCores-1:0]                deq_ready;
   mqv_deq_req_t  [     NumCores-1:0]                deq;
+  logic          [   QueuedBits-1:0]                deq_queued;
   logic          [     NumCores-1:0]                deq_fire;
   logic          [     NumCores-1:0]                group_eligible;
   logic          [     NumLinks-1:0]                tx_valid;
@@ -240,6 +242,7 @@ module mqv_core
       .deq_valid_i     (deq_valid),
       .deq_ready_o     (deq_ready),
       .deq_i           (deq),
+      .deq_queued_o    (deq_queued),
       .group_eligible_i(group_eligible),
       .credited_i      (voq_credited),
       .tx_valid_o      (tx_valid),
@@ -262,6 +265,7 @@ module mqv_core
       .cfg_i             (rt_cfg),
       .core_id_i         (core_id_i),
       .synced_i          (synced),
+      .bank_sleep_i      (pwr_cfg.bank_sleep),
       .slot_i            (slot),
       .slot_start_i      (slot_start),
       .enq_valid_i       (enq_valid),
@@ -269,6 +273,7 @@ module mqv_core
       .deq_valid_o       (deq_valid),
       .deq_ready_i       (deq_ready),
       .deq_o             (deq),
+      .deq_queued_i      (deq_queued),
       .tx_static_depart_i(tx_static_depart),
       .tx_static_due_o   (tx_static_due),
       .tx_dis_depart_i   (tx_dis_depart),

@@ -10,38 +10,41 @@ module mqv_dispatch
     localparam int unsigned NumGroups = Cfg.NumCores,
     localparam int unsigned NumLinks = Cfg.NumLinks,
     localparam int unsigned CountBits = $clog2(Cfg.IbufCells + 1),
-    localparam int unsigned OwedBits = $clog2(Cfg.NumLinks + 1)
+    localparam int unsigned OwedBits = $clog2(Cfg.NumLinks + 1),
+    localparam int unsigned QueuedBits = $clog2(Cfg.NumCores * 8 + 1)
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the DRR quanta, TX enables and the low seven slot bits are used
-    input  mqv_rt_cfg_t                                  cfg_i,
-    input  slot_t                                        slot_i,
+    input  mqv_rt_cfg_t                                   cfg_i,
+    input  slot_t                                         slot_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  core_id_t                                     core_id_i,
-    input  logic                                         synced_i,
-    input  logic                                         slot_start_i,
-    input  logic          [ EnqLanes-1:0]                enq_valid_i,
-    input  mqv_enq_ev_t   [ EnqLanes-1:0]                enq_i,
-    output logic          [NumGroups-1:0]                deq_valid_o,
-    input  logic          [NumGroups-1:0]                deq_ready_i,
-    output mqv_deq_req_t  [NumGroups-1:0]                deq_o,
-    input  logic          [ NumLinks-1:0]                tx_static_depart_i,
-    output logic          [ NumLinks-1:0]                tx_static_due_o,
-    input  logic          [ NumLinks-1:0]                tx_dis_depart_i,
+    input  core_id_t                                      core_id_i,
+    input  logic                                          synced_i,
+    input  logic                                          bank_sleep_i,
+    input  logic                                          slot_start_i,
+    input  logic          [  EnqLanes-1:0]                enq_valid_i,
+    input  mqv_enq_ev_t   [  EnqLanes-1:0]                enq_i,
+    output logic          [ NumGroups-1:0]                deq_valid_o,
+    input  logic          [ NumGroups-1:0]                deq_ready_i,
+    output mqv_deq_req_t  [ NumGroups-1:0]                deq_o,
+    input  logic          [QueuedBits-1:0]                deq_queued_i,
+    input  logic          [  NumLinks-1:0]                tx_static_depart_i,
+    output logic          [  NumLinks-1:0]                tx_static_due_o,
+    input  logic          [  NumLinks-1:0]                tx_dis_depart_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // The depart view belongs to the TX links
-    input  mqv_dec_view_t                                dec_view_i,
+    input  mqv_dec_view_t                                 dec_view_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                         pick_hold_i,
-    input  logic          [NumGroups-1:0]                peer_restart_i,
-    input  logic          [NumGroups-1:0]                peer_quiet_i,
-    input  logic          [  NumVoqs-1:0][CountBits-1:0] voq_balance_i,
-    output logic          [  NumVoqs-1:0][CountBits-1:0] voq_waiting_o,
-    output logic          [  NumVoqs-1:0][CountBits-1:0] voq_credit_o,
-    output logic          [NumGroups-1:0]                group_eligible_o,
-    output logic          [NumGroups-1:0][ OwedBits-1:0] stage_owed_o
+    input  logic                                          pick_hold_i,
+    input  logic          [ NumGroups-1:0]                peer_restart_i,
+    input  logic          [ NumGroups-1:0]                peer_quiet_i,
+    input  logic          [   NumVoqs-1:0][CountBits-1:0] voq_balance_i,
+    output logic          [   NumVoqs-1:0][CountBits-1:0] voq_waiting_o,
+    output logic          [   NumVoqs-1:0][CountBits-1:0] voq_credit_o,
+    output logic          [ NumGroups-1:0]                group_eligible_o,
+    output logic          [ NumGroups-1:0][ OwedBits-1:0] stage_owed_o
 );
 
   // ==========================================================================
@@ -131,6 +134,72 @@ module mqv_dispatch
   assign pick_blocked = dec_view_i.pick.discharge;
 
   // ==========================================================================
+  // Read budget under bank sleep
+  // ==========================================================================
+
+  // The buffer issues the oldest waiting dequeue in every cycle, and a static
+  // read of slot p is on time up to phase 2 of slot p + 2, seven cycles after
+  // its request. A static request therefore finds at most seven older
+  // requests waiting. The budget is formed in phase 2, from flops only, so
+  // that the reads of phase 1 are already off the queue count.
+  localparam int unsigned ReadBudget = 8;
+  localparam int unsigned BudgetBits = $clog2(ReadBudget + 1);
+  localparam int unsigned AheadBits = QueuedBits + 1;
+  localparam int unsigned RankBits = $clog2(NumGroups);
+
+  logic     [ NumGroups-1:0]                 stage_busy;
+  logic     [ NumGroups-1:0]                 want;
+  logic     [ NumGroups-1:0]                 permit;
+  logic     [ NumGroups-1:0]                 deferred;
+  logic     [ AheadBits-1:0]                 ahead;
+  logic     [BudgetBits-1:0]                 budget;
+  core_id_t                                  first_q;
+  core_id_t                                  first_deferred;
+  logic     [ NumGroups-1:0][  RankBits-1:0] order;
+  logic     [ NumGroups-1:0][BudgetBits-1:0] rank;
+
+  // Queued requests, requests on the request registers, and one more for
+  // every staging group, which can present one in phase 3
+  always_comb begin
+    ahead = AheadBits'(deq_queued_i);
+    for (int g = 0; g < NumGroups; g++) begin
+      ahead = ahead + AheadBits'(deq_valid_o[g]) + AheadBits'(stage_busy[g]);
+    end
+    budget = (ahead >= AheadBits'(ReadBudget)) ? '0 : BudgetBits'(AheadBits'(ReadBudget) - ahead);
+  end
+
+  // Groups that would pick are ranked from the first group deferred last
+  always_comb begin
+    for (int g = 0; g < NumGroups; g++) begin
+      order[g] = RankBits'(g) - RankBits'(first_q);
+    end
+    for (int g = 0; g < NumGroups; g++) begin
+      rank[g] = '0;
+      for (int h = 0; h < NumGroups; h++) begin
+        if (want[h] && order[h] < order[g]) begin
+          rank[g] = rank[g] + BudgetBits'(1);
+        end
+      end
+      permit[g] = !bank_sleep_i || (rank[g] < budget);
+    end
+    deferred       = want & ~permit;
+    first_deferred = first_q;
+    for (int k = NumGroups - 1; k >= 0; k--) begin
+      if (deferred[RankBits'(k)+RankBits'(first_q)]) begin
+        first_deferred = core_id_t'(RankBits'(k) + RankBits'(first_q));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q <= '0;
+    end else if (select_q && deferred != '0) begin
+      first_q <= first_deferred;
+    end
+  end
+
+  // ==========================================================================
   // Group schedulers
   // ==========================================================================
 
@@ -161,6 +230,9 @@ module mqv_dispatch
         .join_shift_i  (slot_start_i),
         .snapshot_i    (snapshot_q),
         .select_i      (select_q && cfg_i.tx_enable[link] && !pick_blocked && !pick_hold_i),
+        .permit_i      (permit[g]),
+        .want_o        (want[g]),
+        .stage_busy_o  (stage_busy[g]),
         .hold_i        (peer_restart_i[g] || peer_quiet_i[g]),
         .stage_i       (stage_start && stage_group == core_id_t'(g)),
         .stage_target_i(stage_target),
@@ -257,6 +329,22 @@ module mqv_dispatch
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         dis_held_q[l] <= HeldBits'(Cfg.TxDischargeDepth));
   end
+
+  // Under bank sleep the static picks of a slot stay within the budget
+  logic [RankBits:0] picks;
+  always_comb begin
+    picks = '0;
+    for (int g = 0; g < NumGroups; g++) begin
+      picks = picks + (RankBits + 1)'(want[g] && permit[g]);
+    end
+  end
+
+  a_read_budget :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      select_q && bank_sleep_i |-> picks <= (RankBits + 1)'(budget));
+
+  a_no_defer_awake :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bank_sleep_i |-> deferred == '0);
 
   a_pick_phases :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

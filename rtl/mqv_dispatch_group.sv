@@ -19,6 +19,9 @@ module mqv_dispatch_group
     input  logic                                                 join_shift_i,
     input  logic                                                 snapshot_i,
     input  logic                                                 select_i,
+    input  logic                                                 permit_i,
+    output logic                                                 want_o,
+    output logic                                                 stage_busy_o,
     input  logic                                                 hold_i,
     input  logic                                                 stage_i,
     input  target_t                                              stage_target_i,
@@ -240,8 +243,9 @@ module mqv_dispatch_group
   end
 
   assign room = (outstanding_q < OutBits'(Cfg.TxStaticDepth));
-  assign can_pick = select_i && !hold_i && !staging && (|class_any) && room &&
+  assign want_o = select_i && !hold_i && !staging && (|class_any) && room &&
       (!deq_valid_q || deq_ready_i);
+  assign can_pick = want_o && permit_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -414,6 +418,7 @@ module mqv_dispatch_group
   end
 
   assign staging = (cycles_q != '0);
+  assign stage_busy_o = staging;
 
   // Class and port search over the staging counts
   logic     [NumClasses-1:0][NumPorts-1:0] stage_ports;

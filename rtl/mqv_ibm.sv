@@ -6,7 +6,8 @@ module mqv_ibm
   import mqv_pkg::*;
 #(
     parameter mqv_pkg::mqv_cfg_t Cfg = mqv_pkg::MqvDefaultCfg,
-    localparam int unsigned CreditedBits = $clog2(Cfg.IbufCells + 1)
+    localparam int unsigned CreditedBits = $clog2(Cfg.IbufCells + 1),
+    localparam int unsigned QueuedBits = $clog2(Cfg.NumCores * 8 + 1)
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
@@ -28,6 +29,7 @@ module mqv_ibm
     input  logic         [ Cfg.NumCores-1:0] deq_valid_i,
     output logic         [ Cfg.NumCores-1:0] deq_ready_o,
     input  mqv_deq_req_t [ Cfg.NumCores-1:0] deq_i,
+    output logic         [   QueuedBits-1:0] deq_queued_o,
     input  logic         [ Cfg.NumCores-1:0] group_eligible_i,
     input  logic         [ CreditedBits-1:0] credited_i,
     // Cells to the TX queues per link
@@ -175,6 +177,7 @@ module mqv_ibm
       .deq_valid_i (deq_valid_i),
       .deq_ready_o (deq_ready_o),
       .deq_i       (deq_i),
+      .queued_o    (deq_queued_o),
       .head_i      (voq_head),
       .link_i      (link_fwd),
       .rd_v_o      (rd_v),

@@ -12,41 +12,43 @@ module mqv_ibm_deq
     localparam int unsigned BankBits = $clog2(NumBanks),
     localparam int unsigned IdxBits = $clog2(Cfg.IbufCells / Cfg.IbufBanks),
     localparam int unsigned AddrBits = BankBits + IdxBits,
-    localparam int unsigned LocalBits = $clog2(NumVoqs / NumGroups)
+    localparam int unsigned LocalBits = $clog2(NumVoqs / NumGroups),
+    localparam int unsigned Depth = 8,
+    localparam int unsigned QueuedBits = $clog2(NumGroups * Depth + 1)
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic                                        run_i,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         run_i,
     // Dispatcher
-    input  logic         [NumGroups-1:0]                deq_valid_i,
-    output logic         [NumGroups-1:0]                deq_ready_o,
-    input  mqv_deq_req_t [NumGroups-1:0]                deq_i,
+    input  logic         [ NumGroups-1:0]                deq_valid_i,
+    output logic         [ NumGroups-1:0]                deq_ready_o,
+    input  mqv_deq_req_t [ NumGroups-1:0]                deq_i,
+    output logic         [QueuedBits-1:0]                queued_o,
     // VOQ heads and link read data
-    input  logic         [  NumVoqs-1:0][ AddrBits-1:0] head_i,
-    input  logic         [ NumBanks-1:0][ AddrBits-1:0] link_i,
+    input  logic         [   NumVoqs-1:0][ AddrBits-1:0] head_i,
+    input  logic         [  NumBanks-1:0][ AddrBits-1:0] link_i,
     // Bank reads in this cycle
-    output logic         [ NumBanks-1:0]                rd_v_o,
-    output logic         [ NumBanks-1:0][  IdxBits-1:0] rd_idx_o,
-    output logic         [ NumBanks-1:0]                rd_want_o,
+    output logic         [  NumBanks-1:0]                rd_v_o,
+    output logic         [  NumBanks-1:0][  IdxBits-1:0] rd_idx_o,
+    output logic         [  NumBanks-1:0]                rd_want_o,
     // VOQ updates
-    output logic         [NumGroups-1:0]                issue_v_o,
-    output logic         [NumGroups-1:0][LocalBits-1:0] issue_voq_o,
-    output logic         [NumGroups-1:0]                ret_v_o,
-    output logic         [NumGroups-1:0][LocalBits-1:0] ret_voq_o,
-    output logic         [NumGroups-1:0][ AddrBits-1:0] ret_next_o,
+    output logic         [ NumGroups-1:0]                issue_v_o,
+    output logic         [ NumGroups-1:0][LocalBits-1:0] issue_voq_o,
+    output logic         [ NumGroups-1:0]                ret_v_o,
+    output logic         [ NumGroups-1:0][LocalBits-1:0] ret_voq_o,
+    output logic         [ NumGroups-1:0][ AddrBits-1:0] ret_next_o,
     // Read data routing per lane, one cycle after the read
-    output logic         [ NumLanes-1:0]                out_v_o,
-    output logic         [ NumLanes-1:0][ BankBits-1:0] out_bank_o,
-    output mqv_voq_t     [ NumLanes-1:0]                out_voq_o,
-    output logic         [ NumLanes-1:0]                out_dis_o,
-    output target_t      [ NumLanes-1:0]                out_target_o
+    output logic         [  NumLanes-1:0]                out_v_o,
+    output logic         [  NumLanes-1:0][ BankBits-1:0] out_bank_o,
+    output mqv_voq_t     [  NumLanes-1:0]                out_voq_o,
+    output logic         [  NumLanes-1:0]                out_dis_o,
+    output target_t      [  NumLanes-1:0]                out_target_o
 );
 
   // ==========================================================================
   // Parameters and types
   // ==========================================================================
 
-  localparam int unsigned Depth = 8;
   localparam int unsigned PtrBits = $clog2(Depth);
   localparam int unsigned StampBits = 6;
   localparam int unsigned GroupBits = $clog2(NumGroups);
@@ -63,16 +65,17 @@ module mqv_ibm_deq
   // Request queues, one per group
   // ==========================================================================
 
-  entry_t [NumGroups-1:0][  Depth-1:0] fifo_q;
-  logic   [NumGroups-1:0][PtrBits-1:0] rd_ptr_q;
-  logic   [NumGroups-1:0][PtrBits-1:0] wr_ptr_q;
-  logic   [NumGroups-1:0][  PtrBits:0] count_q;
-  logic   [StampBits-1:0]              stamp_q;
+  entry_t [ NumGroups-1:0][  Depth-1:0] fifo_q;
+  logic   [ NumGroups-1:0][PtrBits-1:0] rd_ptr_q;
+  logic   [ NumGroups-1:0][PtrBits-1:0] wr_ptr_q;
+  logic   [ NumGroups-1:0][  PtrBits:0] count_q;
+  logic   [ StampBits-1:0]              stamp_q;
+  logic   [QueuedBits-1:0]              queued_sum;
 
-  logic   [NumGroups-1:0]              accept;
-  logic   [NumGroups-1:0]              queued;
-  logic   [NumGroups-1:0]              req_v;
-  entry_t [NumGroups-1:0]              req;
+  logic   [ NumGroups-1:0]              accept;
+  logic   [ NumGroups-1:0]              queued;
+  logic   [ NumGroups-1:0]              req_v;
+  entry_t [ NumGroups-1:0]              req;
 
   always_comb begin
     for (int unsigned g = 0; g < NumGroups; g++) begin
@@ -91,6 +94,16 @@ module mqv_ibm_deq
       end
     end
   end
+
+  // Requests accepted and not yet issued, as of the cycle before
+  always_comb begin
+    queued_sum = '0;
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      queued_sum = queued_sum + QueuedBits'(count_q[g]);
+    end
+  end
+
+  assign queued_o = queued_sum;
 
   // ==========================================================================
   // Cell address

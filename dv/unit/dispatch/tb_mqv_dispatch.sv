@@ -45,6 +45,8 @@ module tb_mqv_dispatch;
   logic          [  NumVoqs-1:0][13:0] balance;
   logic          [NumGroups-1:0]      quiet;
   logic          [NumGroups-1:0]      group_eligible;
+  logic                               bank_sleep;
+  logic          [          6:0]      deq_queued;
 
   mqv_dispatch #(
       .Cfg(MqvDefaultCfg)
@@ -54,6 +56,7 @@ module tb_mqv_dispatch;
       .cfg_i             (cfg),
       .core_id_i         (CoreId),
       .synced_i          (synced),
+      .bank_sleep_i      (bank_sleep),
       .slot_i            (slot),
       .slot_start_i      (slot_start),
       .enq_valid_i       (enq_valid),
@@ -61,6 +64,7 @@ module tb_mqv_dispatch;
       .deq_valid_o       (deq_valid),
       .deq_ready_i       (deq_ready),
       .deq_o             (deq),
+      .deq_queued_i      (deq_queued),
       .tx_static_depart_i(static_depart),
       .tx_static_due_o   (static_due),
       .tx_dis_depart_i   (dis_depart),
@@ -168,6 +172,10 @@ module tb_mqv_dispatch;
   int                       expect_port   [NumGroups];
   int                       expect_cls    [NumGroups];
   bit                       hold_link     [NumGroups];
+  bit                       permit        [NumGroups];
+  int                       defer_first;
+  int                       defers;
+  bit                       queued_random;
   int                       abs_slot;
   longint                   cells_in;
   longint                   cells_out;
@@ -206,7 +214,9 @@ module tb_mqv_dispatch;
       tx_queue[g].delete();
       due_queue[g].delete();
       expect_valid[g] = 0;
+      permit[g] = 1;
     end
+    defer_first = 0;
     cells_in  = 0;
     cells_out = 0;
     foreach (credit[g, p, c]) begin
@@ -293,16 +303,53 @@ module tb_mqv_dispatch;
     return 1;
   endfunction
 
+  // Group g would pick in slot abs_slot, before the read budget
+  function automatic bit model_wants(int g);
+    bit any;
+    if (quiet[g]) return 0;
+    if (outstanding[g] >= Depth) return 0;
+    if (!cfg.tx_enable[(g-int'(CoreId)+NumGroups)%NumGroups]) return 0;
+    if (dis_known(abs_slot + 4)) return 0;
+    if (stage_busy[g] >= abs_slot) return 0;
+    any = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int c = 0; c < NumClasses; c++) any |= eligible(g, p, c);
+    end
+    return any;
+  endfunction
+
+  // Read budget under bank sleep: the first groups from the one deferred
+  // last pick, as many as eight less the requests queued in the buffer
+  function automatic void model_budget();
+    int budget;
+    int rank;
+    int first;
+    budget = 8 - int'(deq_queued);
+    rank   = 0;
+    first  = -1;
+    for (int k = 0; k < NumGroups; k++) begin
+      int g;
+      g = (defer_first + k) % NumGroups;
+      permit[g] = 1;
+      if (bank_sleep && model_wants(g)) begin
+        if (rank >= budget) begin
+          permit[g] = 0;
+          defers++;
+          if (first < 0) first = g;
+        end
+        rank++;
+      end
+    end
+    if (first >= 0) defer_first = first;
+  endfunction
+
   // Static pick of one group in slot abs_slot, on the state at the slot start
   function automatic void model_pick(int g);
     int q;
     int c;
     expect_valid[g] = 0;
-    if (quiet[g]) return;
-    if (outstanding[g] >= Depth) return;
-    if (!cfg.tx_enable[(g-int'(CoreId)+NumGroups)%NumGroups]) return;
-    if (dis_known(abs_slot + 4)) return;
-    if (stage_busy[g] >= abs_slot) return;
+    if (!permit[g]) return;
+    if (!model_wants(g)) return;
     if (!model_choose(g, q, c)) return;
     expect_valid[g] = 1;
     expect_port[g]  = q;
@@ -392,6 +439,7 @@ module tb_mqv_dispatch;
       end
     end
     if (dis_known(abs_slot + 6)) model_stage(abs_slot + 6);
+    model_budget();
     for (int g = 0; g < NumGroups; g++) model_pick(g);
   endtask
 
@@ -524,6 +572,7 @@ module tb_mqv_dispatch;
         end
         if (dis_percent > 0 && $urandom_range(99) < dis_percent) add_discharge(0);
         if (late_dis_percent > 0 && $urandom_range(99) < late_dis_percent) add_discharge(1);
+        if (queued_random) deq_queued = 7'($urandom_range(9));
         model_slot_start();
       end
       for (int lane = 0; lane < 2; lane++) begin
@@ -687,6 +736,10 @@ module tb_mqv_dispatch;
     expect_due       = '0;
     dues_seen        = 0;
     foreach (hold_link[g]) hold_link[g] = 0;
+    bank_sleep       = 1'b0;
+    deq_queued       = '0;
+    queued_random    = 0;
+    defers           = 0;
     model_reset();
     set_quanta(0);
     cfg = cfg_next;
@@ -784,6 +837,22 @@ module tb_mqv_dispatch;
              stage_full, stage_short, stage_masked, stage_seen);
     check(stage_bursts > 50 && stage_full > 5 && stage_short > 5 && stage_masked > 5,
           "discharge staging cases seen");
+
+    // Read budget under bank sleep, with the buffer queue drawn each slot
+    while (phase != 2'd3) run_cycles(1);
+    bank_sleep    = 1'b1;
+    queued_random = 1;
+    enq_percent   = 15;
+    run_cycles(4 * 300);
+    while (phase != 2'd3) run_cycles(1);
+    bank_sleep    = 1'b0;
+    queued_random = 0;
+    deq_queued    = '0;
+    $display("picks deferred by the read budget: %0d", defers);
+    check(defers > 100, "picks deferred by the read budget");
+    traffic_on = 0;
+    run_cycles(4 * 1000);
+    traffic_on = 1;
 
     // The hot groups carry a backlog here, so it drains before the next phase
     traffic_on = 0;

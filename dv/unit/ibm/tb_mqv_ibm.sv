@@ -42,6 +42,7 @@ module tb_mqv_ibm;
   mqv_enq_ev_t  [          1:0] enq;
   logic         [NumGroups-1:0] deq_valid;
   logic         [NumGroups-1:0] deq_ready;
+  logic         [          6:0] deq_queued;
   mqv_deq_req_t [NumGroups-1:0] deq;
   logic         [NumGroups-1:0] group_eligible;
   logic         [ CreditedBits-1:0] credited;
@@ -76,6 +77,7 @@ module tb_mqv_ibm;
       .deq_valid_i (deq_valid),
       .deq_ready_o (deq_ready),
       .deq_i       (deq),
+      .deq_queued_o(deq_queued),
       .group_eligible_i(group_eligible),
       .credited_i  (credited),
       .tx_valid_o  (tx_valid),
