@@ -539,6 +539,222 @@ task automatic test_pwr_banks_idle_burst();
 endtask
 
 // ============================================================================
+// Six packets into the idle set
+// ============================================================================
+
+// verilog_format: off
+localparam int          BankSixCore      = 2;
+localparam int          BankSixPkts      = 6;
+localparam int          BankSixBytes     = 3840;
+localparam int          BankSixFill      = 12;
+localparam int          BankSixMin       = 1;
+localparam int          BankSixHold      = 16;
+localparam int          BankSixWake      = 57;
+localparam int          BankHeldWake     = 48;
+localparam int          BankIdleRun      = 100;
+localparam int          BankShrinkWait   = 2000;
+localparam int          BankLoneDelay    = 7;
+localparam int          BankSweepRounds  = 5;
+localparam int          BankSweepWake[BankSweepRounds] = '{40, 45, 52, 57, 63};
+// verilog_format: on
+
+// Packet k goes from channel k to port k of OM BankSixCore + 1 + k, so no
+// packet takes the internal pair
+function automatic int bank_six_om(int k);
+  return (BankSixCore + 1 + k) % NumCores;
+endfunction
+
+function automatic longint bank_six_sent();
+  longint sent;
+  sent = 0;
+  for (int l = 0; l < NumLinks; l++) sent += tx_data_cnt[BankSixCore][l];
+  return sent;
+endfunction
+
+// Bank sleep on with the given wake, then at least 100 idle slots and
+// every core back at bank 0 alone
+task automatic bank_six_idle(int wake);
+  bank_configure(wake, BankSixFill, BankSixMin, BankSixHold);
+  commit_all();
+  wait_slots(BankIdleRun);
+  bank_wait_floor(BankSixMin, BankIdleWait, "after the idle time");
+  pwr_check_idle_set("before the burst");
+endtask
+
+// Six channels start their packets in one cycle, at the full beat rate
+task automatic bank_six_burst();
+  src_gap_pct = 0;
+  bank_watch_start();
+  next_slot();
+  for (int k = 0; k < BankSixPkts; k++)
+    void'(sb_offer(BankSixCore, k, bank_six_om(k), k, 0, BankSixBytes));
+  bank_wait_arrived(BankArriveSlots);
+  bank_mon_on = 0;
+endtask
+
+// Every cell within L slots of the slot that section 6 gives it
+task automatic bank_check_late(string what, int wake);
+  longint late;
+  longint over;
+  int     worst;
+  sb_late_cells(quantum, first_slot, slot_i, pwr_late_bound(wake), late, over, worst);
+  $display("  %s: %0d cells late, at most %0d slots, bound L %0d slots", what, late, worst,
+           pwr_late_bound(wake));
+  check_eq(over, 0, $sformatf("%s: cells later than L = %0d slots after the model", what,
+           pwr_late_bound(wake)));
+endtask
+
+// A delayed join moves a whole packet, and from its join on the cells are
+// picked as section 6.2 gives and leave four slots after their picks. The
+// model therefore gets each packet at the arrival slot that its first
+// departure shows, and must then give every cell of it the slot seen.
+function automatic void bank_check_picks(string what);
+  arrival_t    saved    [$];
+  arrival_t    moved    [$];
+  int          first_dep[int unsigned];
+  longint      late;
+  longint      over;
+  int          worst;
+  int unsigned id;
+
+  for (int c = 0; c < NumCores; c++)
+  for (int l = 0; l < NumLinks; l++)
+  foreach (obs_q[c][l][k]) begin
+    if (obs_q[c][l][k].index != 0) continue;
+    id = obs_q[c][l][k].id;
+    if (!first_dep.exists(id) || obs_q[c][l][k].slot < first_dep[id])
+      first_dep[id] = obs_q[c][l][k].slot;
+  end
+
+  // Arrivals moved to their joins, kept in slot order
+  saved = arrival_list;
+  foreach (saved[k]) begin
+    arrival_t entry;
+    int       at;
+    entry = saved[k];
+    if (first_dep.exists(entry.id) &&
+        first_dep[entry.id] - BankLoneDelay > entry.pkt.arrival_slot)
+      entry.pkt.arrival_slot = first_dep[entry.id] - BankLoneDelay;
+    at = moved.size();
+    while (at > 0 && moved[at-1].pkt.arrival_slot > entry.pkt.arrival_slot) at--;
+    moved.insert(at, entry);
+  end
+  arrival_list = moved;
+  sb_late_cells(quantum, first_slot, slot_i, 0, late, over, worst);
+  arrival_list = saved;
+
+  $display("  %s: %0d cells later than their picks from the join allow, by up to %0d slots",
+           what, over, worst);
+  check_eq(over, 0, $sformatf(
+           "%s: cells not in slot p + 4 of the picks that follow their packet's first departure",
+           what));
+endfunction
+
+// Every packet delivered and none refused
+task automatic bank_check_delivered(string what);
+  longint refused;
+  sb_final_accounting(0);
+  refused = 0;
+  for (int c = 0; c < cores_n; c++) for (int ch = 0; ch < ports_n; ch++) refused += acc_no_tx[c][ch];
+  check_eq(refused, 0, $sformatf("%s: packets refused at admission", what));
+  check_eq(n_delivered, n_offered, $sformatf("%s: packets delivered against packets offered", what));
+endtask
+
+// Every OM grants at once: six 16-cell packets burst into bank 0 alone with
+// BANK_WAKE 57, so the set grows to three banks while two of them wake
+task automatic test_pwr_banks_six_burst();
+  set_sinks(100, 100);
+  first_slot = slot_i;
+  bank_six_idle(BankSixWake);
+  bank_six_burst();
+  bank_check_channels("burst", NumCores'(1) << BankSixCore);
+  drain(20_000, 3_000);
+  bank_check_late("burst", BankSixWake);
+  bank_check_picks("burst");
+  bank_check_delivered("burst");
+  finish_checks(0, 7'h40, 7'h00, 0);
+endtask
+
+// The burst of test_pwr_banks_six_burst once for each BANK_WAKE of the
+// sweep. The lateness is held to the L of the largest wake.
+task automatic test_pwr_banks_wake_sweep();
+  int widest;
+  set_sinks(100, 100);
+  first_slot = slot_i;
+  widest     = 0;
+  for (int round = 0; round < BankSweepRounds; round++) begin
+    if (BankSweepWake[round] > widest) widest = BankSweepWake[round];
+    bank_six_idle(BankSweepWake[round]);
+    bank_six_burst();
+    bank_check_channels($sformatf("BANK_WAKE %0d", BankSweepWake[round]),
+                        NumCores'(1) << BankSixCore);
+    drain(20_000, 3_000);
+  end
+  bank_check_late("sweep", widest);
+  bank_check_picks("sweep");
+  bank_check_delivered("sweep");
+  finish_checks(0, 7'h40, 7'h00, 0);
+endtask
+
+// Every link takes the same eight slots, so grants that the OMs make in one
+// slot reach the source in one slot. The chassis reset applies the fabric,
+// and the standing allowance is cleared before the first slot start.
+task automatic bank_even_fabric();
+  fe_first_hop_slots = 4;
+  fabric_skew(4, 0);
+  dis_want_first_hop  = fe_first_hop_slots;
+  dis_want_second_hop = fe_second_hop;
+  fe_first_hop_slots  = dis_live_first_hop;
+  fe_second_hop       = dis_live_second_hop;
+  dis_fabric_pending  = 1;
+  chassis_reset(16);
+  check(!dis_fabric_pending, "fabric latencies not applied in the chassis reset");
+  model_valid = 1;
+  crd_set_allow(0);
+  apb_write_all(RegCommit, 32'h0);
+  wait_synced();
+endtask
+
+// The six OMs grant nothing (port cap 0, no standing allowance) until the
+// packets are stored and the set is back at bank 0 alone, and then all six
+// take their reset cap in one slot
+task automatic test_pwr_banks_six_held();
+  logic   [31:0] status;
+  longint        sent;
+  int            waited;
+  bank_even_fabric();
+  set_sinks(100, 100);
+  for (int k = 0; k < BankSixPkts; k++) apb_write(bank_six_om(k), RegEgrPortCap, 32'd0);
+  first_slot = slot_i;
+  bank_six_idle(BankHeldWake);
+  sent = bank_six_sent();
+  bank_six_burst();
+  bank_check_channels("held", NumCores'(1) << BankSixCore);
+
+  // Set back at its floor
+  waited = 0;
+  do begin
+    wait_slots(8);
+    waited += 8;
+    apb_read(BankSixCore, RegPwrStatus, status);
+  end while (status[30:28] != 3'd0 && waited < BankShrinkWait);
+  $display("  held: PWR_STATUS %08h of core %0d %0d slots after the packets arrived", status,
+           BankSixCore, waited);
+  check_eq(status[30:28] + 1, BankSixMin, "held: active set size before the grants");
+  check_eq(bank_six_sent() - sent, 0, "held: DATA cells sent before the grants");
+
+  // Grants of all six OMs
+  for (int k = 0; k < BankSixPkts; k++)
+    apb_write(bank_six_om(k), RegEgrPortCap, 32'(EbufCells / 4));
+  commit_all();
+  drain(20_000, 3_000);
+  bank_check_late("held", BankHeldWake);
+  bank_check_picks("held");
+  bank_check_delivered("held");
+  finish_checks(0, 7'h40, 7'h00, 0);
+endtask
+
+// ============================================================================
 // Selection
 // ============================================================================
 
@@ -555,6 +771,9 @@ task automatic bank_select(string name);
     "pwr_banks_mixed":      test_pwr_banks_mixed();
     "pwr_banks_random":     test_pwr_banks_random();
     "pwr_banks_idle_burst": test_pwr_banks_idle_burst();
+    "pwr_banks_six_burst":  test_pwr_banks_six_burst();
+    "pwr_banks_six_held":   test_pwr_banks_six_held();
+    "pwr_banks_wake_sweep": test_pwr_banks_wake_sweep();
     default:                fail($sformatf("no test named %s", name));
   endcase
 endtask
