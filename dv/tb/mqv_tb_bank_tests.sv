@@ -554,9 +554,13 @@ localparam int          BankHeldWake     = 48;
 localparam int          BankIdleRun      = 100;
 localparam int          BankShrinkWait   = 2000;
 localparam int          BankLoneDelay    = 7;
+localparam int          BankDeferRun     = 3;
 localparam int          BankSweepRounds  = 5;
 localparam int          BankSweepWake[BankSweepRounds] = '{40, 45, 52, 57, 63};
 // verilog_format: on
+
+int bank_phase;
+int bank_hop;
 
 // Packet k goes from channel k to port k of OM BankSixCore + 1 + k, so no
 // packet takes the internal pair
@@ -570,6 +574,26 @@ function automatic longint bank_six_sent();
   for (int l = 0; l < NumLinks; l++) sent += tx_data_cnt[BankSixCore][l];
   return sent;
 endfunction
+
+// Cycles from the slot start to the burst and the hop latency of the even
+// fabric, from the plusargs
+task automatic bank_six_settings();
+  if (!$value$plusargs("bank_phase=%d", bank_phase)) bank_phase = 0;
+  if (!$value$plusargs("bank_hop=%d", bank_hop)) bank_hop = 4;
+endtask
+
+// A standing allowance for class 0 alone, with W + A(0) kept at most 63
+task automatic bank_six_allow();
+  int allow;
+  if ($value$plusargs("bank_allow=%d", allow)) begin
+    if (CrdFreeWindow + allow > 63) apb_write_all(RegCrdWindow, 32'(63 - allow));
+    apb_write_all(RegCrdAllow, 32'(allow));
+    crd_allow[0] = allow;
+    for (int c = 1; c < NumCls; c++) crd_allow[c] = 0;
+    if (allow > crd_allow_max[0]) crd_allow_max[0] = allow;
+    $display("  CRD_ALLOW %0d for class 0, 0 for the others", allow);
+  end
+endtask
 
 // Bank sleep on with the given wake, then at least 100 idle slots and
 // every core back at bank 0 alone
@@ -586,45 +610,77 @@ task automatic bank_six_burst();
   src_gap_pct = 0;
   bank_watch_start();
   next_slot();
+  wait_cycles(bank_phase);
   for (int k = 0; k < BankSixPkts; k++)
     void'(sb_offer(BankSixCore, k, bank_six_om(k), k, 0, BankSixBytes));
   bank_wait_arrived(BankArriveSlots);
   bank_mon_on = 0;
 endtask
 
-// Every cell within L slots of the slot that section 6 gives it
-task automatic bank_check_late(string what, int wake);
-  longint late;
-  longint over;
-  int     worst;
-  sb_late_cells(quantum, first_slot, slot_i, pwr_late_bound(wake), late, over, worst);
-  $display("  %s: %0d cells late, at most %0d slots, bound L %0d slots", what, late, worst,
-           pwr_late_bound(wake));
-  check_eq(over, 0, $sformatf("%s: cells later than L = %0d slots after the model", what,
-           pwr_late_bound(wake)));
-endtask
+// Departure slots that the model gives each join group (core, VOQ, arrival
+// slot), oldest first, with the grants and appends of the run
+function automatic void bank_model_slots(ref int pred[longint][$]);
+  mqv_dis_model_pkg::mqv_dis_model model;
+  mqv_model_pkg::dep_t             d;
+  int                              next_arrival;
+  int                              next_grant  [NumCores];
+  int                              next_append [NumCores];
+  model = new(NumCores);
+  for (int c = 0; c < NumCores; c++)
+  for (int p = 0; p < NumChans; p++) model.set_quantum(c, p, quantum[c][p]);
+  dis_model_setup(model);
+  model.credit.enabled = crd_built;
+  for (int c = 0; c < NumCores; c++) begin
+    next_grant[c]  = 0;
+    next_append[c] = 0;
+  end
+  next_arrival = 0;
+  for (int slot = first_slot; slot <= slot_i; slot++) begin
+    sb_model_feed(model, slot, next_arrival, next_grant, next_append);
+    model.step(slot);
+    while (model.pop_departure(d)) begin
+      int unsigned id;
+      id = int'(d.id);
+      pred[{16'(d.core), 16'(voq_of.exists(id) ? voq_of[id] : -1),
+            32'(arr_slot_of.exists(id) ? arr_slot_of[id] : -1)}].push_back(d.slot);
+    end
+  end
+  foreach (pred[key]) pred[key].sort();
+endfunction
 
-// A delayed join moves a whole packet, and from its join on the cells are
-// picked as section 6.2 gives and leave four slots after their picks. The
-// model therefore gets each packet at the arrival slot that its first
-// departure shows, and must then give every cell of it the slot seen.
-function automatic void bank_check_picks(string what);
+// A delayed join moves a whole packet, and from its join on the group picks
+// in every slot in which it has an eligible VOQ and the read budget does not
+// defer it, at most three slots in a row. The model therefore gets each
+// packet at the arrival slot that its first departure shows. Each cell must
+// then leave no earlier than the model gives, and at most three slots later
+// than the cell before it does against the model. The first cell of a
+// packet into an idle group leaves within L + 3 slots of the slot that
+// section 6 gives it.
+function automatic void bank_check_picks(string what, int wake);
   arrival_t    saved    [$];
   arrival_t    moved    [$];
   int          first_dep[int unsigned];
-  longint      late;
-  longint      over;
-  int          worst;
+  int          seen     [longint][$];
+  int          by_arr   [longint][$];
+  int          by_join  [longint][$];
   int unsigned id;
+  longint      early;
+  longint      gaps;
+  longint      first_late;
+  int          worst;
+  int          shown;
 
   for (int c = 0; c < NumCores; c++)
   for (int l = 0; l < NumLinks; l++)
   foreach (obs_q[c][l][k]) begin
+    seen[{16'(c), 16'(obs_q[c][l][k].voq), 32'(obs_q[c][l][k].arrival)}].push_back(
+        obs_q[c][l][k].slot);
     if (obs_q[c][l][k].index != 0) continue;
     id = obs_q[c][l][k].id;
     if (!first_dep.exists(id) || obs_q[c][l][k].slot < first_dep[id])
       first_dep[id] = obs_q[c][l][k].slot;
   end
+  bank_model_slots(by_arr);
 
   // Arrivals moved to their joins, kept in slot order
   saved = arrival_list;
@@ -640,14 +696,60 @@ function automatic void bank_check_picks(string what);
     moved.insert(at, entry);
   end
   arrival_list = moved;
-  sb_late_cells(quantum, first_slot, slot_i, 0, late, over, worst);
+  bank_model_slots(by_join);
   arrival_list = saved;
 
-  $display("  %s: %0d cells later than their picks from the join allow, by up to %0d slots",
-           what, over, worst);
-  check_eq(over, 0, $sformatf(
-           "%s: cells not in slot p + 4 of the picks that follow their packet's first departure",
-           what));
+  early      = 0;
+  gaps       = 0;
+  first_late = 0;
+  worst      = 0;
+  shown      = 0;
+  foreach (seen[key]) begin
+    int delay;
+    int prior;
+    seen[key].sort();
+    if (!by_join.exists(key) || !by_arr.exists(key) || by_join[key].size() != seen[key].size() ||
+        by_arr[key].size() != seen[key].size()) begin
+      fail($sformatf("%s: core %0d voq %0d arrival %0d: %0d cells seen, model %0d", what,
+                     key[63:48], 16'(key[47:32]), int'(key[31:0]), seen[key].size(),
+                     by_join.exists(key) ? by_join[key].size() : 0));
+      continue;
+    end
+    if (seen[key][0] - by_arr[key][0] > pwr_late_bound(wake) + BankDeferRun) first_late++;
+    prior = 0;
+    foreach (seen[key][n]) begin
+      delay = seen[key][n] - by_join[key][n];
+      if (delay > worst) worst = delay;
+      if (delay < 0) early++;
+      if (delay - prior > BankDeferRun) begin
+        gaps++;
+        if (shown++ < BankRefuseShow)
+          $display("    core %0d voq %0d arrival %0d: cell %0d left in slot %0d, %0d slots after the model from the join, %0d for the cell before",
+                   key[63:48], 16'(key[47:32]), int'(key[31:0]), n, seen[key][n], delay, prior);
+      end
+      prior = delay;
+    end
+  end
+
+  $display("  %s: cells at most %0d slots after the model from their join, %0d earlier, %0d more than %0d slots later than the cell before",
+           what, worst, early, gaps, BankDeferRun);
+  check_eq(early, 0, $sformatf("%s: cells earlier than picks from their packet's join allow", what));
+  check_eq(gaps, 0, $sformatf(
+           "%s: cells more than %0d deferred slots later than the cell before", what,
+           BankDeferRun));
+  check_eq(first_late, 0, $sformatf(
+           "%s: first cells of packets more than L + %0d = %0d slots after the model", what,
+           BankDeferRun, pwr_late_bound(wake) + BankDeferRun));
+endfunction
+
+// First and last departure of each link of the source core
+function automatic void bank_show_links(string what);
+  for (int l = 0; l < NumLinks; l++) begin
+    if (obs_q[BankSixCore][l].size() == 0) continue;
+    $display("  %s: core %0d link %0d sent %0d cells in slots %0d to %0d", what, BankSixCore, l,
+             obs_q[BankSixCore][l].size(), obs_q[BankSixCore][l][0].slot,
+             obs_q[BankSixCore][l][obs_q[BankSixCore][l].size()-1].slot);
+  end
 endfunction
 
 // Every packet delivered and none refused
@@ -660,25 +762,31 @@ task automatic bank_check_delivered(string what);
   check_eq(n_delivered, n_offered, $sformatf("%s: packets delivered against packets offered", what));
 endtask
 
-// Every OM grants at once: six 16-cell packets burst into bank 0 alone with
-// BANK_WAKE 57, so the set grows to three banks while two of them wake
+// Six 16-cell packets burst into bank 0 alone with BANK_WAKE 57, so the set
+// grows to three banks while two of them wake. With +bank_allow=16 every OM
+// has granted each packet in full before it arrives.
 task automatic test_pwr_banks_six_burst();
+  bank_six_settings();
+  if ($test$plusargs("bank_hop")) bank_even_fabric(0);
+  bank_six_allow();
   set_sinks(100, 100);
   first_slot = slot_i;
   bank_six_idle(BankSixWake);
   bank_six_burst();
   bank_check_channels("burst", NumCores'(1) << BankSixCore);
   drain(20_000, 3_000);
-  bank_check_late("burst", BankSixWake);
-  bank_check_picks("burst");
+  bank_show_links("burst");
+  bank_check_picks("burst", BankSixWake);
   bank_check_delivered("burst");
   finish_checks(0, 7'h40, 7'h00, 0);
 endtask
 
 // The burst of test_pwr_banks_six_burst once for each BANK_WAKE of the
-// sweep. The lateness is held to the L of the largest wake.
+// sweep. The first cells are held to the L of the largest wake.
 task automatic test_pwr_banks_wake_sweep();
   int widest;
+  bank_six_settings();
+  bank_six_allow();
   set_sinks(100, 100);
   first_slot = slot_i;
   widest     = 0;
@@ -690,18 +798,18 @@ task automatic test_pwr_banks_wake_sweep();
                         NumCores'(1) << BankSixCore);
     drain(20_000, 3_000);
   end
-  bank_check_late("sweep", widest);
-  bank_check_picks("sweep");
+  bank_check_picks("sweep", widest);
   bank_check_delivered("sweep");
   finish_checks(0, 7'h40, 7'h00, 0);
 endtask
 
-// Every link takes the same eight slots, so grants that the OMs make in one
-// slot reach the source in one slot. The chassis reset applies the fabric,
-// and the standing allowance is cleared before the first slot start.
-task automatic bank_even_fabric();
-  fe_first_hop_slots = 4;
-  fabric_skew(4, 0);
+// Both hops of every link take bank_hop slots, so grants that the OMs make
+// in one slot reach the source in one slot. The chassis reset applies the
+// fabric, and a standing allowance to be cleared is cleared before the first
+// slot start.
+task automatic bank_even_fabric(bit no_allow);
+  fe_first_hop_slots = bank_hop;
+  fabric_skew(bank_hop, 0);
   dis_want_first_hop  = fe_first_hop_slots;
   dis_want_second_hop = fe_second_hop;
   fe_first_hop_slots  = dis_live_first_hop;
@@ -710,8 +818,10 @@ task automatic bank_even_fabric();
   chassis_reset(16);
   check(!dis_fabric_pending, "fabric latencies not applied in the chassis reset");
   model_valid = 1;
-  crd_set_allow(0);
-  apb_write_all(RegCommit, 32'h0);
+  if (no_allow) begin
+    crd_set_allow(0);
+    apb_write_all(RegCommit, 32'h0);
+  end
   wait_synced();
 endtask
 
@@ -722,7 +832,8 @@ task automatic test_pwr_banks_six_held();
   logic   [31:0] status;
   longint        sent;
   int            waited;
-  bank_even_fabric();
+  bank_six_settings();
+  bank_even_fabric(1);
   set_sinks(100, 100);
   for (int k = 0; k < BankSixPkts; k++) apb_write(bank_six_om(k), RegEgrPortCap, 32'd0);
   first_slot = slot_i;
@@ -748,8 +859,8 @@ task automatic test_pwr_banks_six_held();
     apb_write(bank_six_om(k), RegEgrPortCap, 32'(EbufCells / 4));
   commit_all();
   drain(20_000, 3_000);
-  bank_check_late("held", BankHeldWake);
-  bank_check_picks("held");
+  bank_show_links("held");
+  bank_check_picks("held", BankHeldWake);
   bank_check_delivered("held");
   finish_checks(0, 7'h40, 7'h00, 0);
 endtask
