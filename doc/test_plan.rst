@@ -232,6 +232,10 @@ The cover points below must each be hit by at least one test of the list.
        and bursts of every channel into the set at its floor
      - ``chassis_pwr_banks_mixed``, ``chassis_pwr_banks_random2`` to
        ``chassis_pwr_banks_random4``, ``chassis_pwr_banks_idle_burst``
+   * - six full-rate packets into bank 0 alone, with the grants made ahead or
+       held until the set has shrunk back
+     - ``chassis_pwr_banks_six_burst``, ``chassis_pwr_banks_six_held``,
+       their ``_small`` runs, ``chassis_pwr_banks_wake_sweep``
 
 4 Cases for units not built yet
 ===============================
@@ -596,6 +600,34 @@ the tests check every cell against that bound instead of the exact slot.
      - every set at its floor before each burst; the ``tready`` and
        last-cell checks on all 64 channels in every round; no packet
        refused at admission; every packet delivered
+   * - ``chassis_pwr_banks_six_burst``
+     - bank sleep on with ``BANK_WAKE`` 57, ``BANK_FILL`` 12, ``BANK_MIN``
+       1 and ``BANK_HOLD`` 16, then at least 100 idle slots until every set
+       is bank 0 alone; class 0 has a standing allowance of 16 (W 47), so
+       every OM has granted each packet in full; channels 0 to 5 of core 2
+       start one 3,840-byte packet each in one cycle at the full beat rate,
+       to port k of OM 3 + k (mod 8); the ``_small`` run keeps the reset
+       credits of the 512-cell build (A(c) = 0) on a fabric whose hops take
+       one slot each, so the grants follow the requests a short round trip
+       later
+     - the static departure assertion of every TX link stays silent
+       (interface section 6.3); the ``tready`` and last-cell checks on the
+       six channels; the departure checks below; every packet delivered
+       once and in order, none refused at admission
+   * - ``chassis_pwr_banks_six_held``
+     - the registers of ``chassis_pwr_banks_six_burst`` with ``BANK_WAKE``
+       48 and the reset credits, on a fabric whose hops take one slot each;
+       A(c) = 0 from the first slot start and ``EGR_PORT_CAP`` 0 on the six
+       OMs; the same burst; once every packet has arrived and
+       ``PWR_STATUS`` shows an active set of one bank, all six caps return
+       to N / 4 in one slot
+     - no DATA cell leaves core 2 before the caps return; the set reaches
+       one bank; then the checks of ``chassis_pwr_banks_six_burst``
+   * - ``chassis_pwr_banks_wake_sweep``
+     - the burst of ``chassis_pwr_banks_six_burst`` in five rounds with
+       ``BANK_WAKE`` 40, 45, 52, 57 and 63, each after its own idle time
+     - the checks of ``chassis_pwr_banks_six_burst`` in every round, the
+       first cells against the L of ``BANK_WAKE`` 63
    * - ``chassis_pwr_regs``
      - reset values and fields of every power register, the bank-cycle
        counter, a bank hold, bank sleep on and off around traffic
@@ -664,6 +696,19 @@ still unwritten. Such a cycle counts as a failure once it is more than
 section 15.6, because ``tready`` may rise a cycle after the write. The same
 tests check the longest run of ``tready`` low under an offered beat against
 ``BANK_WAKE`` + 16 cycles.
+
+The six-packet tests judge departures from the ports with the read budget
+of interface section 15.6. Each packet enters the reference model at the
+arrival slot that its first departure shows, seven slots before it, because a
+delayed join moves the whole packet. From then on the group picks in every
+slot in which it has an eligible VOQ and is not deferred, and it is deferred
+in at most three slots in a row. Every cell must therefore leave no earlier
+than the model gives, and at most three slots later than the cell before it
+does against the model. The first cell of each packet, whose group was idle,
+must leave within L + 3 slots of the slot that the model gives from its true
+arrival. A cell that misses slot p + 4 right after a deferral looks the same
+as a second deferral at the ports, so the static departure assertion of the
+TX links remains the check of section 6.3.
 
 Admission is checked by a replay of every accepted beat after the drain,
 when each packet is known to be admitted or refused. At the first beat of a

@@ -764,7 +764,8 @@ endtask
 
 // Six 16-cell packets burst into bank 0 alone with BANK_WAKE 57, so the set
 // grows to three banks while two of them wake. With +bank_allow=16 every OM
-// has granted each packet in full before it arrives.
+// has granted each packet in full before it arrives, and +bank_hop puts the
+// run on the even fabric.
 task automatic test_pwr_banks_six_burst();
   bank_six_settings();
   if ($test$plusargs("bank_hop")) bank_even_fabric(0);
