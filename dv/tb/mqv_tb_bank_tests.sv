@@ -539,6 +539,334 @@ task automatic test_pwr_banks_idle_burst();
 endtask
 
 // ============================================================================
+// Six packets into the idle set
+// ============================================================================
+
+// verilog_format: off
+localparam int          BankSixCore      = 2;
+localparam int          BankSixPkts      = 6;
+localparam int          BankSixBytes     = 3840;
+localparam int          BankSixFill      = 12;
+localparam int          BankSixMin       = 1;
+localparam int          BankSixHold      = 16;
+localparam int          BankSixWake      = 57;
+localparam int          BankHeldWake     = 48;
+localparam int          BankIdleRun      = 100;
+localparam int          BankShrinkWait   = 2000;
+localparam int          BankLoneDelay    = 7;
+localparam int          BankDeferRun     = 3;
+localparam int          BankSweepRounds  = 5;
+localparam int          BankSweepWake[BankSweepRounds] = '{40, 45, 52, 57, 63};
+// verilog_format: on
+
+int bank_phase;
+int bank_hop;
+
+// Packet k goes from channel k to port k of OM BankSixCore + 1 + k, so no
+// packet takes the internal pair
+function automatic int bank_six_om(int k);
+  return (BankSixCore + 1 + k) % NumCores;
+endfunction
+
+function automatic longint bank_six_sent();
+  longint sent;
+  sent = 0;
+  for (int l = 0; l < NumLinks; l++) sent += tx_data_cnt[BankSixCore][l];
+  return sent;
+endfunction
+
+// Cycles from the slot start to the burst and the hop latency of the even
+// fabric, from the plusargs
+task automatic bank_six_settings();
+  if (!$value$plusargs("bank_phase=%d", bank_phase)) bank_phase = 0;
+  if (!$value$plusargs("bank_hop=%d", bank_hop)) bank_hop = 4;
+endtask
+
+// A standing allowance for class 0 alone, with W + A(0) kept at most 63
+task automatic bank_six_allow();
+  int allow;
+  if ($value$plusargs("bank_allow=%d", allow)) begin
+    if (CrdFreeWindow + allow > 63) apb_write_all(RegCrdWindow, 32'(63 - allow));
+    apb_write_all(RegCrdAllow, 32'(allow));
+    crd_allow[0] = allow;
+    for (int c = 1; c < NumCls; c++) crd_allow[c] = 0;
+    if (allow > crd_allow_max[0]) crd_allow_max[0] = allow;
+    $display("  CRD_ALLOW %0d for class 0, 0 for the others", allow);
+  end
+endtask
+
+// Bank sleep on with the given wake, then at least 100 idle slots and
+// every core back at bank 0 alone
+task automatic bank_six_idle(int wake);
+  bank_configure(wake, BankSixFill, BankSixMin, BankSixHold);
+  commit_all();
+  wait_slots(BankIdleRun);
+  bank_wait_floor(BankSixMin, BankIdleWait, "after the idle time");
+  pwr_check_idle_set("before the burst");
+endtask
+
+// Six channels start their packets in one cycle, at the full beat rate
+task automatic bank_six_burst();
+  src_gap_pct = 0;
+  bank_watch_start();
+  next_slot();
+  wait_cycles(bank_phase);
+  for (int k = 0; k < BankSixPkts; k++)
+    void'(sb_offer(BankSixCore, k, bank_six_om(k), k, 0, BankSixBytes));
+  bank_wait_arrived(BankArriveSlots);
+  bank_mon_on = 0;
+endtask
+
+// Departure slots that the model gives each join group (core, VOQ, arrival
+// slot), oldest first, with the grants and appends of the run
+function automatic void bank_model_slots(ref int pred[longint][$]);
+  mqv_dis_model_pkg::mqv_dis_model model;
+  mqv_model_pkg::dep_t             d;
+  int                              next_arrival;
+  int                              next_grant  [NumCores];
+  int                              next_append [NumCores];
+  model = new(NumCores);
+  for (int c = 0; c < NumCores; c++)
+  for (int p = 0; p < NumChans; p++) model.set_quantum(c, p, quantum[c][p]);
+  dis_model_setup(model);
+  model.credit.enabled = crd_built;
+  for (int c = 0; c < NumCores; c++) begin
+    next_grant[c]  = 0;
+    next_append[c] = 0;
+  end
+  next_arrival = 0;
+  for (int slot = first_slot; slot <= slot_i; slot++) begin
+    sb_model_feed(model, slot, next_arrival, next_grant, next_append);
+    model.step(slot);
+    while (model.pop_departure(d)) begin
+      int unsigned id;
+      id = int'(d.id);
+      pred[{16'(d.core), 16'(voq_of.exists(id) ? voq_of[id] : -1),
+            32'(arr_slot_of.exists(id) ? arr_slot_of[id] : -1)}].push_back(d.slot);
+    end
+  end
+  foreach (pred[key]) pred[key].sort();
+endfunction
+
+// A delayed join moves a whole packet, and from its join on the group picks
+// in every slot in which it has an eligible VOQ and the read budget does not
+// defer it, at most three slots in a row. The model therefore gets each
+// packet at the arrival slot that its first departure shows. Each cell must
+// then leave no earlier than the model gives, and at most three slots later
+// than the cell before it does against the model. The first cell of a
+// packet into an idle group leaves within L + 3 slots of the slot that
+// section 6 gives it.
+function automatic void bank_check_picks(string what, int wake);
+  arrival_t    saved    [$];
+  arrival_t    moved    [$];
+  int          first_dep[int unsigned];
+  int          seen     [longint][$];
+  int          by_arr   [longint][$];
+  int          by_join  [longint][$];
+  int unsigned id;
+  longint      early;
+  longint      gaps;
+  longint      first_late;
+  int          worst;
+  int          shown;
+
+  for (int c = 0; c < NumCores; c++)
+  for (int l = 0; l < NumLinks; l++)
+  foreach (obs_q[c][l][k]) begin
+    seen[{16'(c), 16'(obs_q[c][l][k].voq), 32'(obs_q[c][l][k].arrival)}].push_back(
+        obs_q[c][l][k].slot);
+    if (obs_q[c][l][k].index != 0) continue;
+    id = obs_q[c][l][k].id;
+    if (!first_dep.exists(id) || obs_q[c][l][k].slot < first_dep[id])
+      first_dep[id] = obs_q[c][l][k].slot;
+  end
+  bank_model_slots(by_arr);
+
+  // Arrivals moved to their joins, kept in slot order
+  saved = arrival_list;
+  foreach (saved[k]) begin
+    arrival_t entry;
+    int       at;
+    entry = saved[k];
+    if (first_dep.exists(entry.id) &&
+        first_dep[entry.id] - BankLoneDelay > entry.pkt.arrival_slot)
+      entry.pkt.arrival_slot = first_dep[entry.id] - BankLoneDelay;
+    at = moved.size();
+    while (at > 0 && moved[at-1].pkt.arrival_slot > entry.pkt.arrival_slot) at--;
+    moved.insert(at, entry);
+  end
+  arrival_list = moved;
+  bank_model_slots(by_join);
+  arrival_list = saved;
+
+  early      = 0;
+  gaps       = 0;
+  first_late = 0;
+  worst      = 0;
+  shown      = 0;
+  foreach (seen[key]) begin
+    int delay;
+    int prior;
+    seen[key].sort();
+    if (!by_join.exists(key) || !by_arr.exists(key) || by_join[key].size() != seen[key].size() ||
+        by_arr[key].size() != seen[key].size()) begin
+      fail($sformatf("%s: core %0d voq %0d arrival %0d: %0d cells seen, model %0d", what,
+                     key[63:48], 16'(key[47:32]), int'(key[31:0]), seen[key].size(),
+                     by_join.exists(key) ? by_join[key].size() : 0));
+      continue;
+    end
+    if (seen[key][0] - by_arr[key][0] > pwr_late_bound(wake) + BankDeferRun) first_late++;
+    prior = 0;
+    foreach (seen[key][n]) begin
+      delay = seen[key][n] - by_join[key][n];
+      if (delay > worst) worst = delay;
+      if (delay < 0) early++;
+      if (delay - prior > BankDeferRun) begin
+        gaps++;
+        if (shown++ < BankRefuseShow)
+          $display("    core %0d voq %0d arrival %0d: cell %0d left in slot %0d, %0d slots after the model from the join, %0d for the cell before",
+                   key[63:48], 16'(key[47:32]), int'(key[31:0]), n, seen[key][n], delay, prior);
+      end
+      prior = delay;
+    end
+  end
+
+  $display("  %s: cells at most %0d slots after the model from their join, %0d earlier, %0d more than %0d slots later than the cell before",
+           what, worst, early, gaps, BankDeferRun);
+  check_eq(early, 0, $sformatf("%s: cells earlier than picks from their packet's join allow", what));
+  check_eq(gaps, 0, $sformatf(
+           "%s: cells more than %0d deferred slots later than the cell before", what,
+           BankDeferRun));
+  check_eq(first_late, 0, $sformatf(
+           "%s: first cells of packets more than L + %0d = %0d slots after the model", what,
+           BankDeferRun, pwr_late_bound(wake) + BankDeferRun));
+endfunction
+
+// First and last departure of each link of the source core
+function automatic void bank_show_links(string what);
+  for (int l = 0; l < NumLinks; l++) begin
+    if (obs_q[BankSixCore][l].size() == 0) continue;
+    $display("  %s: core %0d link %0d sent %0d cells in slots %0d to %0d", what, BankSixCore, l,
+             obs_q[BankSixCore][l].size(), obs_q[BankSixCore][l][0].slot,
+             obs_q[BankSixCore][l][obs_q[BankSixCore][l].size()-1].slot);
+  end
+endfunction
+
+// Every packet delivered and none refused
+task automatic bank_check_delivered(string what);
+  longint refused;
+  sb_final_accounting(0);
+  refused = 0;
+  for (int c = 0; c < cores_n; c++) for (int ch = 0; ch < ports_n; ch++) refused += acc_no_tx[c][ch];
+  check_eq(refused, 0, $sformatf("%s: packets refused at admission", what));
+  check_eq(n_delivered, n_offered, $sformatf("%s: packets delivered against packets offered", what));
+endtask
+
+// Six 16-cell packets burst into bank 0 alone with BANK_WAKE 57, so the set
+// grows to three banks while two of them wake. With +bank_allow=16 every OM
+// has granted each packet in full before it arrives, and +bank_hop puts the
+// run on the even fabric.
+task automatic test_pwr_banks_six_burst();
+  bank_six_settings();
+  if ($test$plusargs("bank_hop")) bank_even_fabric(0);
+  bank_six_allow();
+  set_sinks(100, 100);
+  first_slot = slot_i;
+  bank_six_idle(BankSixWake);
+  bank_six_burst();
+  bank_check_channels("burst", NumCores'(1) << BankSixCore);
+  drain(20_000, 3_000);
+  bank_show_links("burst");
+  bank_check_picks("burst", BankSixWake);
+  bank_check_delivered("burst");
+  finish_checks(0, 7'h40, 7'h00, 0);
+endtask
+
+// The burst of test_pwr_banks_six_burst once for each BANK_WAKE of the
+// sweep. The first cells are held to the L of the largest wake.
+task automatic test_pwr_banks_wake_sweep();
+  int widest;
+  bank_six_settings();
+  bank_six_allow();
+  set_sinks(100, 100);
+  first_slot = slot_i;
+  widest     = 0;
+  for (int round = 0; round < BankSweepRounds; round++) begin
+    if (BankSweepWake[round] > widest) widest = BankSweepWake[round];
+    bank_six_idle(BankSweepWake[round]);
+    bank_six_burst();
+    bank_check_channels($sformatf("BANK_WAKE %0d", BankSweepWake[round]),
+                        NumCores'(1) << BankSixCore);
+    drain(20_000, 3_000);
+  end
+  bank_check_picks("sweep", widest);
+  bank_check_delivered("sweep");
+  finish_checks(0, 7'h40, 7'h00, 0);
+endtask
+
+// Both hops of every link take bank_hop slots, so grants that the OMs make
+// in one slot reach the source in one slot. The chassis reset applies the
+// fabric, and a standing allowance to be cleared is cleared before the first
+// slot start.
+task automatic bank_even_fabric(bit no_allow);
+  fe_first_hop_slots = bank_hop;
+  fabric_skew(bank_hop, 0);
+  dis_want_first_hop  = fe_first_hop_slots;
+  dis_want_second_hop = fe_second_hop;
+  fe_first_hop_slots  = dis_live_first_hop;
+  fe_second_hop       = dis_live_second_hop;
+  dis_fabric_pending  = 1;
+  chassis_reset(16);
+  check(!dis_fabric_pending, "fabric latencies not applied in the chassis reset");
+  model_valid = 1;
+  if (no_allow) begin
+    crd_set_allow(0);
+    apb_write_all(RegCommit, 32'h0);
+  end
+  wait_synced();
+endtask
+
+// The six OMs grant nothing (port cap 0, no standing allowance) until the
+// packets are stored and the set is back at bank 0 alone, and then all six
+// take their reset cap in one slot
+task automatic test_pwr_banks_six_held();
+  logic   [31:0] status;
+  longint        sent;
+  int            waited;
+  bank_six_settings();
+  bank_even_fabric(1);
+  set_sinks(100, 100);
+  for (int k = 0; k < BankSixPkts; k++) apb_write(bank_six_om(k), RegEgrPortCap, 32'd0);
+  first_slot = slot_i;
+  bank_six_idle(BankHeldWake);
+  sent = bank_six_sent();
+  bank_six_burst();
+  bank_check_channels("held", NumCores'(1) << BankSixCore);
+
+  // Set back at its floor
+  waited = 0;
+  do begin
+    wait_slots(8);
+    waited += 8;
+    apb_read(BankSixCore, RegPwrStatus, status);
+  end while (status[30:28] != 3'd0 && waited < BankShrinkWait);
+  $display("  held: PWR_STATUS %08h of core %0d %0d slots after the packets arrived", status,
+           BankSixCore, waited);
+  check_eq(status[30:28] + 1, BankSixMin, "held: active set size before the grants");
+  check_eq(bank_six_sent() - sent, 0, "held: DATA cells sent before the grants");
+
+  // Grants of all six OMs
+  for (int k = 0; k < BankSixPkts; k++)
+    apb_write(bank_six_om(k), RegEgrPortCap, 32'(EbufCells / 4));
+  commit_all();
+  drain(20_000, 3_000);
+  bank_show_links("held");
+  bank_check_picks("held", BankHeldWake);
+  bank_check_delivered("held");
+  finish_checks(0, 7'h40, 7'h00, 0);
+endtask
+
+// ============================================================================
 // Selection
 // ============================================================================
 
@@ -555,6 +883,9 @@ task automatic bank_select(string name);
     "pwr_banks_mixed":      test_pwr_banks_mixed();
     "pwr_banks_random":     test_pwr_banks_random();
     "pwr_banks_idle_burst": test_pwr_banks_idle_burst();
+    "pwr_banks_six_burst":  test_pwr_banks_six_burst();
+    "pwr_banks_six_held":   test_pwr_banks_six_held();
+    "pwr_banks_wake_sweep": test_pwr_banks_wake_sweep();
     default:                fail($sformatf("no test named %s", name));
   endcase
 endtask
