@@ -19,8 +19,8 @@ covered the settling of a source, the loan owner and the free cell margin
 (section 14.6), the host egress master (section 7.3), the egress cell held
 ready per RX link (section 7.1), the growth and write cap of the bank set
 (section 15.6) and the arbiter flag (section 12.3). C4 and C7 were closed in
-the specification. The others are not fixed yet and are listed in
-``doc/known_issues.rst`` section 3.
+the specification, and C6 by the read budget of section 15.6. The others are
+not fixed yet and are listed in ``doc/known_issues.rst`` section 3.
 
 A review of the sequence report added the findings D1 to D8. The report is
 carried by IDLE and SLEEP cells and gives the stamp count of one VOQ and the
@@ -30,6 +30,9 @@ from ``doc/interface.rst`` (sections 5, 6.3, 7.1 to 7.4, 12.5, 14 and 15)
 before the rule was written into it and without the RTL. D1, D2, D3, D5, D6
 and D7 were fixed in the specification and the RTL, D4 was answered in the
 text, and D8 states limits that are listed in ``doc/known_issues.rst``.
+
+Runs of the chassis testbench with bank sleep on added the finding E1, a
+second case of C6 that the write cap of section 15.6 cannot reach.
 
 2 Findings
 ==========
@@ -273,8 +276,10 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        picked cells miss slot p + 4. Section 15.6 excepts only cells waiting
        for credits in a set of one or two banks.
      - performance
-     - none yet
-     - none yet, listed in ``doc/known_issues.rst``
+     - The read budget of section 15.6 defers the picks that would find
+       more than seven requests ahead of them, so every picked cell keeps
+       slot p + 4.
+     - ``chassis_pwr_banks_six_burst``, ``chassis_pwr_banks_wake_sweep``
    * - C7
      - A host master picks its next packet in the cycle after it reads the
        last cell of the previous one. In that cycle the eop of a class 0
@@ -409,3 +414,18 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        IDLE cell with one, at the cost of the fixed departure slot of section
        6.3.
      - ``crd_lost_busy_pair``
+   * - E1
+     - With bank sleep on and ``BANK_WAKE`` 48, six channels start 16-cell
+       packets to six OMs that grant nothing, into a set of bank 0 alone.
+       The cells wait for credits, mostly in bank 0, and the set shrinks
+       back to one bank. When the six OMs grant together, the six groups
+       pick from bank 0 in every slot, six reads per slot against four, and
+       a picked cell misses slot p + 4. No write placement can prevent it,
+       because the grants may come for any groups at any time.
+     - critical
+     - The read budget of section 15.6 counts the requests that wait in the
+       buffer and lets a static pick find at most seven ahead of it. The
+       other picks are deferred, with a rotating pointer so that deferred
+       groups go first.
+     - ``chassis_pwr_banks_six_held``, ``chassis_pwr_banks_six_held_small``,
+       ``unit_dispatch`` (budget phase against a model of the rule)

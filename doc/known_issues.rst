@@ -385,26 +385,36 @@ design. None of them fails a test on main.
        control wake (S1) is covered by the restart model, within the limits
        listed in the same section.
    * - ingress buffer manager, bank sleep
-     - The lateness bound of interface section 15.6 and the departure slot
-       of section 6.3 rest on at most 4k + 4 reads of a bank in k slots.
-       A burst places at most eight cells in each awake bank while at most
-       a quarter of the set is awake, but the fill rule counts no more
-       cells than are credited, and a set of one or two banks gathers its
-       writes in bank 0, so the cells that wait for credits pile up in
-       bank 0. Grants that reach many groups in a few slots can then ask
-       more reads of bank 0 than the bound, and a picked cell would miss
-       slot p + 4 (assertion ``a_static_on_time`` of ``mqv_link_tx``). It
-       was not seen in ``unit_ibm`` or the chassis tests. Strict priority
-       can also hold a delayed class-2 or class-3 cell behind
-       higher-priority cells that joined after it, which the bound does not
-       cover at high load with bank sleep on. In ``chassis_pwr_banks_burst``
-       (every channel at the full rate) 13 cells left more than the bound
-       of 17 slots after the model, by up to 47 slots, with testbench seed
-       1 (commit ``4ab7b1a``), and 6 cells, by up to 19 slots, with seed 2.
-       The test prints this figure and does not check it. A bank that leaves the active set stays
-       awake while it holds cells, which can be a credit round trip (about
-       80 slots in the testbench fabric), and the banks that cells of OMs
-       without grants fill stay awake until those cells leave.
+     - The read budget of interface section 15.6 keeps every picked cell in
+       slot p + 4, but a deferral delays the cells of its group beyond the
+       bound L, by e slots. The write placement is unchanged, so cells that
+       wait for credits still gather in bank 0 of a set of one or two banks,
+       and when many groups then read that bank, e grows with the cells
+       gathered there. Eight groups with 128 such cells each would take
+       about 256 slots to leave at four reads per slot, against 128 without
+       bank sleep. Strict priority can also hold a delayed class-2 or
+       class-3 cell behind higher-priority cells that joined after it,
+       which the bound does not cover at high load with bank sleep on. In
+       ``chassis_pwr_banks_burst`` (every channel at the full rate, testbench
+       seed 1) 128 cells left more than the bound of 17 slots after the
+       model, by up to 42 slots. Before the budget, 13 cells did, by up to
+       47 slots (commit ``4ab7b1a``). The deferrals of the budget add to
+       the count, and the test prints this figure and does not check it. A bank that leaves the active set stays awake while it holds
+       cells, which can be a credit round trip (about 80 slots in the
+       testbench fabric), and the banks that cells of OMs without grants
+       fill stay awake until those cells leave.
+   * - read budget, bank sleep switched off
+     - The budget acts only while ``PWR_CTRL.bank_sleep`` is 1, so that the
+       departure slots with bank sleep off stay those of section 6. Cells
+       gathered in bank 0 while bank sleep was on are read without the
+       budget once it is switched off, and picks of many groups from that
+       bank could then miss slot p + 4 until those cells have left. No test
+       switches bank sleep off with cells gathered.
+   * - read budget, timing
+     - The budget is formed in phase 2 from the dequeue queue counts of the
+       buffer manager, through an adder of eight counts, and gates the pick
+       registers of every group beside the port search. The path has not
+       been synthesized.
    * - power counters
      - ``BANK_WAIT_CYCLES`` counts the event that ``unit_ibm`` checks
        against the testbench's own count, but no test reads the register
@@ -604,16 +614,6 @@ design. None of them fails a test on main.
        written 28 cycles after its beat, against ``BANK_WAKE`` + 16 = 23
        (review finding C5). Shrinking only while O' is at least 1, or
        growing at once past every full bank, would keep the bound.
-   * - ingress buffer manager, bank sleep
-     - The write cap acts only while at most a quarter of the set is AWAKE
-       (interface section 15.6). A set of one bank that demand takes to
-       three has one of three banks awake, so the cap does not apply and
-       bank 0 takes every write for ``BANK_WAKE`` cycles. With ``BANK_WAKE``
-       48, six channels sending 16-cell packets to six OMs with credits put
-       the first eight cells of each packet in bank 0, and the six groups
-       then ask it for 48 reads in eight slots, against 36, so picked cells
-       miss slot p + 4 (review finding C6). Applying the cap while any bank
-       of the set is WAKING would close the case.
    * - host egress, pick and join in one cycle
      - Interface sections 7.3 and 11 give the outcome when the eop of a
        packet joins in the cycle of a host master's pick (review finding
