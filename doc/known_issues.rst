@@ -745,24 +745,6 @@ down link, and its outage loses 269 cells of the pair against the more than
        than the reference model's. The same eight were seen on the RTL
        without reports, and the cause is not traced.
 
-   * - ``chassis_pwr_banks_six_burst``,
-       ``chassis_pwr_banks_six_burst_small``,
-       ``chassis_pwr_banks_six_held``, ``chassis_pwr_banks_six_held_small``,
-       ``chassis_pwr_banks_wake_sweep``
-     - Six channels of core 2 start one 16-cell packet each in one cycle,
-       each for its own OM, into an active set of bank 0 alone
-       (``doc/test_plan.rst`` section 3). In every run the static departure
-       assertion ``a_static_on_time`` of TX link 5 of core 2 fails and the
-       run stops there, before its closing line, so the runner reports it
-       as failed and not as a known failure. The burst run fails about 18
-       slots after the packets start, the held run soon after the six OMs
-       grant, and the sweep in its first round (``BANK_WAKE`` 40). The next
-       cells of the six groups are held in one bank, and the six picks of a
-       slot ask that bank for more reads than it can make before their
-       departure slots. Interface section 6.3 gives no exception for bank
-       sleep. The listed expression matches the departure checks that
-       these tests make at the ports once a run reaches its end.
-
 5 Waived mutants
 ================
 
