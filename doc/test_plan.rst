@@ -702,10 +702,10 @@ of interface section 15.6. Each packet enters the reference model at the
 arrival slot that its first departure shows, seven slots before it, because a
 delayed join moves the whole packet. From then on the group picks in every
 slot in which it has an eligible VOQ and is not deferred, and it is deferred
-in at most three slots in a row. Every cell must therefore leave no earlier
-than the model gives, and at most three slots later than the cell before it
+in at most two slots in a row. Every cell must therefore leave no earlier
+than the model gives, and at most two slots later than the cell before it
 does against the model. The first cell of each packet, whose group was idle,
-must leave within L + 3 slots of the slot that the model gives from its true
+must leave within L + 2 slots of the slot that the model gives from its true
 arrival. A cell that misses slot p + 4 right after a deferral looks the same
 as a second deferral at the ports, so the static departure assertion of the
 TX links remains the check of section 6.3.

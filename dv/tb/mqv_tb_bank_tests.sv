@@ -554,7 +554,7 @@ localparam int          BankHeldWake     = 48;
 localparam int          BankIdleRun      = 100;
 localparam int          BankShrinkWait   = 2000;
 localparam int          BankLoneDelay    = 7;
-localparam int          BankDeferRun     = 3;
+localparam int          BankDeferRun     = 2;
 localparam int          BankSweepRounds  = 5;
 localparam int          BankSweepWake[BankSweepRounds] = '{40, 45, 52, 57, 63};
 // verilog_format: on
@@ -650,12 +650,12 @@ endfunction
 
 // A delayed join moves a whole packet, and from its join on the group picks
 // in every slot in which it has an eligible VOQ and the read budget does not
-// defer it, at most three slots in a row. The model therefore gets each
-// packet at the arrival slot that its first departure shows. Each cell must
-// then leave no earlier than the model gives, and at most three slots later
-// than the cell before it does against the model. The first cell of a
-// packet into an idle group leaves within L + 3 slots of the slot that
-// section 6 gives it.
+// defer it, at most two slots in a row. The model therefore gets each packet
+// at the arrival slot that its first departure shows. Each cell must then
+// leave no earlier than the model gives, and at most two slots later than
+// the cell before it does against the model. The first cell of a packet
+// into an idle group leaves within L + 2 slots of the slot that section 6
+// gives it.
 function automatic void bank_check_picks(string what, int wake);
   arrival_t    saved    [$];
   arrival_t    moved    [$];
