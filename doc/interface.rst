@@ -538,19 +538,33 @@ For the egress credit scheduler the resequencer presents, for each source
 in every cycle, its head and a flag that no release of the source has left
 the window without reaching the scheduler (section 14.6).
 
-When the head entry is missing and any later entry of the window is present,
-a loss timer runs, counting slot starts. At the slot start at which it reaches
-``LOSS_TIMEOUT``, every missing entry before the first present one is marked
-for skipping, and the skip takes effect in phase 2 of that slot. The skips of
+The resequencer of source s also keeps the P of the last sequence report of s
+(section 5.1), taken from the static path of s as the egress credit scheduler
+takes it (section 14.6). Every cell of s with pair_seq below P has been sent.
+The P is in use while (P - H) mod 512 lies in 1 to 256, and it is dropped once
+the head reaches or passes it. No report of s is taken from a restart pulse of
+s until the first cell of s accepted after the quiet period, and the pulse
+drops the P in use.
+
+When the head entry is missing, a loss timer runs, counting slot starts,
+while any later entry of the window is present or while no entry is present
+and a P is in use. At the slot start at which it reaches ``LOSS_TIMEOUT``,
+every missing entry before the first present one is marked for skipping. With
+no entry present, the entries from the head up to P are marked instead, at
+most 255 of them, so a P 256 beyond the head takes a second timeout for the
+last entry. The skip takes effect in phase 2 of that slot. The skips of
 all sources whose timers reach ``LOSS_TIMEOUT`` at one slot start take effect
 in that same cycle. A marked cell that arrives before phase 2 is kept, and
 the skip then covers only the entries before the first entry present in
 phase 2, so a head cell cancels it. A marked cell that arrives from phase 2
-on is late. Skipped entries are counted in ``RSQ_LOST``, which sets interrupt
+on is late. A report taken after the entries are marked does not change the
+skip. Skipped entries are counted in ``RSQ_LOST``, which sets interrupt
 status bit 3. The timer restarts from zero whenever the head advances.
 ``LOSS_TIMEOUT`` must exceed the discharge staging time plus the
-32-slot skew plus the RX pipeline, and its reset value of 48 slots does. The
-resequencer also keeps a 12-bit count of the cells it has skipped for each
+32-slot skew plus the RX pipeline, and its reset value of 48 slots does. A
+cell below P leaves at most the staging time after its stamp, which comes
+before the report, so the same bound covers the cells still on their way when
+a report arrives. The resequencer also keeps a 12-bit count of the cells it has skipped for each
 source, wrapping.
 
 An entry accepted in slot k has aged from the start of slot k +
@@ -1502,10 +1516,16 @@ the head passes before it resolves is replaced by a later one, and once the
 pair has no DATA on its way the head stays at the P of every later
 report. A pair that sends DATA in every static slot carries no report, and
 its lost cells stay charged until its next IDLE or SLEEP cell, a gap of the
-flow or the settle below. Cells lost at the end of a pair's DATA stream,
-with no later cell of the pair, are never skipped (section 7.1). They stay
-in F_x, and the head of x waits before them, so every later report of x
-waits until a later cell of x lets the resequencer skip them.
+flow or the settle below. Cells lost at the end of a pair's DATA stream, with
+no later cell of the pair, are skipped ``LOSS_TIMEOUT`` slot starts after the
+resequencer takes the first report of x whose P lies beyond them, and the
+skip brings the head to that P (section 7.1). They then leave F_x, and the
+report of x held at that P, or else the next report of x, resolves and takes
+them from U_p. Where the source's cells stopped while every grant was used, x
+settles instead once F_x is 0. The first DATA stream of x after a restart is
+an exception. Its reports are ignored until a cell of x is accepted, so if
+every cell of that stream is lost, the cells stay in F_x until a later cell
+of x lets the resequencer skip them.
 
 For each
 source x the scheduler counts the cells of x accepted and not yet released,
