@@ -17,6 +17,7 @@ module mqv_reseq
     input mqv_rt_cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        slot_start_i,
+    input core_id_t    core_id_i,
 
     input logic [NumSrc-1:0] peer_restart_i,
     input logic [NumSrc-1:0] peer_quiet_i,
@@ -24,6 +25,13 @@ module mqv_reseq
     // the payload is read two cycles after the valid
     input logic         [NumLanes-1:0] rx_valid_i,
     input mqv_rx_cell_t [NumLanes-1:0] rx_i,
+
+    // headers of every good cell, for the sequence reports
+    input logic     [NumLanes-1:0] rx_hdr_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the type, src, eop and pair_seq are read
+    input mqv_hdr_t [NumLanes-1:0] rx_hdr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic [NumLanes-1:0]       alloc_valid_i,
     input logic [NumLanes-1:0][11:0] alloc_addr_i,
@@ -101,6 +109,10 @@ module mqv_reseq
   src_t     [NumLanes-1:0]                acc_src_q;
   seq_t     [NumLanes-1:0]                acc_off_q;
   logic     [NumLanes-1:0][ NumLanes-1:0] acc_before_q;
+
+  // end of stream: P ahead with no entry present, and its mark
+  logic     [  NumSrc-1:0]                end_open_q;
+  idx_t     [  NumSrc-1:0]                end_idx_q;
 
   // window flushes of restarted peers
   logic     [  NumSrc-1:0]                flush_q;
@@ -471,13 +483,17 @@ module mqv_reseq
   logic [  NumSrc-1:0]               pick;
   logic [  NumSrc-1:0]               find_valid_q;
   seq_t [  NumSrc-1:0]               find_dist;
+  logic [  NumSrc-1:0]               find_found;
   logic [  NumSrc-1:0][NumLanes-1:0] in_range;
   logic [NumLanes-1:0][NumLanes-1:0] acc_before;
 
-  // a hole is a missing head with a later entry present
+  // A hole is a missing head with a later entry present, or with no entry
+  // present and the last report's P ahead. The P term was registered a cycle
+  // earlier, so it is void for a cycle after the head moves.
   always_comb begin
     for (int s = 0; s < NumSrc; s++) begin
-      hole[s] = !head_seen[s] && |present_q[s];
+      hole[s] = !head_seen[s] && (|present_q[s] ||
+          (end_open_q[s] && !stale_q[s] && shift_q[s] == '0 && !quiet_q[s]));
     end
   end
 
@@ -524,26 +540,27 @@ module mqv_reseq
 
   // The head of a source with a hole stays put until its skip, and the
   // entries hold the cells accepted in the pick cycle, so the search reads
-  // them directly.
+  // them directly. The end mark stands in for the first present entry when
+  // no entry was present in the pick cycle.
   for (genvar s = 0; s < NumSrc; s++) begin : g_find
+    logic [Window-1:0] stop;
     logic [Window-1:0] upper;
     logic [ IdxBits:0] first_up;
-    /* verilator lint_off UNUSEDSIGNAL */
     logic [ IdxBits:0] first_all;
-    /* verilator lint_on UNUSEDSIGNAL */
     idx_t              h_idx;
     idx_t              pos;
 
     always_comb begin
       h_idx = head_q[s][IdxBits-1:0];
       for (int i = 0; i < Window; i++) begin
-        upper[i] = present_q[s][i] && idx_t'(i) >= h_idx;
+        stop[i]  = present_q[s][i] || (end_open_q[s] && end_idx_q[s] == idx_t'(i));
+        upper[i] = stop[i] && idx_t'(i) >= h_idx;
       end
-      first_up     = first_set(upper);
-      first_all    = first_set(present_q[s]);
-      // a hole has a present entry, so first_all always finds one
-      pos          = first_up[IdxBits] ? first_up[IdxBits-1:0] : first_all[IdxBits-1:0];
-      find_dist[s] = seq_t'(idx_t'(pos - h_idx));
+      first_up      = first_set(upper);
+      first_all     = first_set(stop);
+      find_found[s] = first_all[IdxBits];
+      pos           = first_up[IdxBits] ? first_up[IdxBits-1:0] : first_all[IdxBits-1:0];
+      find_dist[s]  = seq_t'(idx_t'(pos - h_idx));
     end
   end
 
@@ -562,7 +579,7 @@ module mqv_reseq
       acc_q        <= '0;
     end else begin
       for (int s = 0; s < NumSrc; s++) begin
-        skip_valid_q[s] <= find_valid_q[s] && find_dist[s] != '0;
+        skip_valid_q[s] <= find_valid_q[s] && find_found[s] && find_dist[s] != '0;
       end
       acc_q <= accept;
     end
@@ -675,6 +692,95 @@ module mqv_reseq
       present_q <= '0;
     end else begin
       present_q <= (present_q & ~present_clear) | present_set;
+    end
+  end
+
+  logic [NumSrc-1:0] accept_src;
+
+  always_comb begin
+    accept_src = '0;
+    for (int l = 0; l < NumLanes; l++) begin
+      accept_src = accept_src | set_row[l];
+    end
+  end
+
+  // ==========================================================================
+  // Sequence reports
+  // ==========================================================================
+
+  // Every cell of a source below the P of its last report has been sent, so
+  // missing entries before P with no entry present are lost once the timer
+  // expires. Reports are taken on the source's static path, and none from a
+  // restart pulse until the first cell accepted after it, as the egress
+  // credit scheduler takes them.
+  logic [NumSrc-1:0] report_in;
+  seq_t [NumSrc-1:0] report_pos;
+  seq_t [NumSrc-1:0] tail_q;
+  logic [NumSrc-1:0] tail_valid_q;
+  logic [NumSrc-1:0] report_wait_q;
+  seq_t [NumSrc-1:0] tail_dist;
+  logic [NumSrc-1:0] tail_ahead;
+
+  always_comb begin
+    for (int s = 0; s < NumSrc; s++) begin
+      automatic logic [SrcBits-1:0] link = SrcBits'(core_id_i) - src_t'(s);
+      report_in[s] = rx_hdr_valid_i[link] && rx_hdr_i[link].src == core_id_t'(s) &&
+          (rx_hdr_i[link].ctype == CellIdle || rx_hdr_i[link].ctype == CellSleep) &&
+          rx_hdr_i[link].eop;
+      report_pos[s] = rx_hdr_i[link].pair_seq;
+    end
+  end
+
+  // P is used while it lies 1 to Window entries beyond the head
+  always_comb begin
+    for (int s = 0; s < NumSrc; s++) begin
+      tail_dist[s]  = tail_q[s] - head_q[s];
+      tail_ahead[s] = tail_valid_q[s] && tail_dist[s] != '0 &&
+          32'(tail_dist[s]) <= Window;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q        <= '0;
+      tail_valid_q  <= '0;
+      report_wait_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSrc; s++) begin
+        if (peer_restart_i[s]) begin
+          tail_valid_q[s]  <= 1'b0;
+          report_wait_q[s] <= 1'b1;
+        end else begin
+          if (accept_src[s]) begin
+            report_wait_q[s] <= 1'b0;
+          end
+          if (report_in[s] && !report_wait_q[s] && !quiet_q[s]) begin
+            tail_q[s]       <= report_pos[s];
+            tail_valid_q[s] <= 1'b1;
+          end else if (!tail_ahead[s]) begin
+            tail_valid_q[s] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // A P a whole window ahead sits on the head's own index, so the mark goes
+  // one entry back and the last entry waits for a second timeout.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_open_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSrc; s++) begin
+        end_open_q[s] <= tail_ahead[s] && present_q[s] == '0 && !accept_src[s] &&
+            !quiet_q[s] && !peer_restart_i[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < NumSrc; s++) begin
+      end_idx_q[s] <= tail_q[s][IdxBits-1:0] - idx_t'(32'(tail_dist[s]) == Window);
     end
   end
 
@@ -834,14 +940,6 @@ module mqv_reseq
   // next pair_seq each source must release, kept apart from the heads
   seq_t [NumSrc-1:0] expect_q;
   logic [NumSrc-1:0] skip_clear;
-  logic [NumSrc-1:0] accept_src;
-
-  always_comb begin
-    accept_src = '0;
-    for (int l = 0; l < NumLanes; l++) begin
-      accept_src = accept_src | set_row[l];
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -899,6 +997,40 @@ module mqv_reseq
 
     a_quiet_backlog :
     assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_pend_q[s] <= QuietBits'(4000));
+  end
+
+  // An end skip stops at the P it was found with, or before a cell that
+  // arrived meanwhile.
+  logic [NumSrc-1:0] end_find_q;
+  seq_t [NumSrc-1:0] end_pos_q;
+  seq_t [NumSrc-1:0] end_pos_find_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_find_q <= '0;
+    end else begin
+      end_find_q <= find_valid_q & end_open_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    end_pos_q      <= tail_q;
+    end_pos_find_q <= end_pos_q;
+  end
+
+  for (genvar s = 0; s < NumSrc; s++) begin : g_end_sva
+    a_end_skip_at_report :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        skip_apply[s] && end_find_q[s] |->
+        32'(seq_t'(end_pos_find_q[s] - skip_head[s])) < 32'(Window));
+
+    a_end_only_empty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        find_valid_q[s] && end_open_q[s] |-> present_q[s] == '0);
+
+    a_no_report_in_restart :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        tail_valid_q[s] |-> !report_wait_q[s]);
   end
 
   a_rel_room :

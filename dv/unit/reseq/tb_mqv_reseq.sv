@@ -72,6 +72,8 @@ module tb_mqv_reseq #(
   logic          [  NumSrc-1:0]       quiet_drop;
   pair_seq_t     [  NumSrc-1:0]       rsq_head;
   logic          [  NumSrc-1:0]       rsq_drained;
+  logic          [NumLanes-1:0]       rpt_valid;
+  mqv_hdr_t      [NumLanes-1:0]       rpt_hdr;
 
   mqv_reseq #(
       .Cfg(Cfg)
@@ -80,10 +82,13 @@ module tb_mqv_reseq #(
       .rst_ni       (rst_n),
       .cfg_i        (cfg),
       .slot_start_i (slot_start),
+      .core_id_i    (3'd0),
       .peer_restart_i(peer_restart),
       .peer_quiet_i (peer_quiet),
       .rx_valid_i   (rx_valid),
       .rx_i         (rx),
+      .rx_hdr_valid_i(rpt_valid),
+      .rx_hdr_i     (rpt_hdr),
       .alloc_valid_i(alloc_valid),
       .alloc_addr_i (alloc_addr),
       .wr_valid_o   (wr_valid),
