@@ -735,8 +735,7 @@ module mqv_reseq
   always_comb begin
     for (int s = 0; s < NumSrc; s++) begin
       tail_dist[s]  = tail_q[s] - head_q[s];
-      tail_ahead[s] = tail_valid_q[s] && tail_dist[s] != '0 &&
-          32'(tail_dist[s]) <= Window;
+      tail_ahead[s] = tail_valid_q[s] && tail_dist[s] != '0 && 32'(tail_dist[s]) <= Window;
     end
   end
 
@@ -1029,8 +1028,7 @@ module mqv_reseq
         find_valid_q[s] && end_open_q[s] |-> present_q[s] == '0);
 
     a_no_report_in_restart :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        tail_valid_q[s] |-> !report_wait_q[s]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) tail_valid_q[s] |-> !report_wait_q[s]);
   end
 
   a_rel_room :

@@ -232,6 +232,44 @@ module tb_mqv_reseq #(
   end
 
   // ==========================================================================
+  // Sequence reports
+  // ==========================================================================
+
+  typedef struct {
+    longint at;
+    int     src;
+    int     pos;
+  } report_t;
+
+  report_t rpt_q[$];
+
+  // one IDLE cell with a report of P at or after a cycle, on the source's
+  // static path toward core 0
+  task automatic report(input int src, input int pos, input longint at);
+    report_t r;
+    r.at  = at;
+    r.src = src;
+    r.pos = pos % SeqSpace;
+    rpt_q.push_back(r);
+  endtask
+
+  always @(negedge clk) begin
+    rpt_valid <= '0;
+    rpt_hdr   <= '0;
+    if (rpt_q.size() != 0 && rpt_q[0].at <= cycle + 1) begin
+      automatic int       link = (NumLanes - rpt_q[0].src) % NumLanes;
+      automatic mqv_hdr_t h = '0;
+      h.ctype         = CellIdle;
+      h.src           = core_id_t'(rpt_q[0].src);
+      h.eop           = 1'b1;
+      h.pair_seq      = pair_seq_t'(rpt_q[0].pos);
+      rpt_valid[link] <= 1'b1;
+      rpt_hdr[link]   <= h;
+      void'(rpt_q.pop_front());
+    end
+  end
+
+  // ==========================================================================
   // Peer restarts and quiet periods
   // ==========================================================================
 
@@ -370,6 +408,12 @@ module tb_mqv_reseq #(
   int m_flushes;
   int m_slot;
 
+  // P of the last report taken, and the wait for the first accept after a
+  // restart
+  int      m_tail      [NumSrc];
+  bit      m_tail_ok   [NumSrc];
+  bit      m_wait      [NumSrc];
+
   // Accepts and skips of the model, due at the unit's outputs one cycle later
   typedef struct {
     bit          valid;
@@ -394,6 +438,9 @@ module tb_mqv_reseq #(
       m_timer[s]      = 0;
       m_skip_at[s]    = -1;
       m_skip_total[s] = 0;
+      m_tail[s]       = 0;
+      m_tail_ok[s]    = 0;
+      m_wait[s]       = 0;
       m_rel[s].delete();
       m_late[s]  = 0;
       m_dup[s]   = 0;
@@ -422,10 +469,33 @@ module tb_mqv_reseq #(
     m_slot    = 0;
   endtask
 
-  function automatic bit m_hole(input int s);
+  function automatic bit m_any(input int s);
     bit any = 0;
     for (int i = 0; i < Window; i++) any |= m_win[s][i].present;
-    return !m_win[s][m_head[s]%Window].present && any;
+    return any;
+  endfunction
+
+  function automatic int m_tail_dist(input int s);
+    return (m_tail[s] - m_head[s] + SeqSpace) % SeqSpace;
+  endfunction
+
+  // P in use: 1 to Window entries beyond the head
+  function automatic bit m_tail_ahead(input int s);
+    return m_tail_ok[s] && m_tail_dist(s) >= 1 && m_tail_dist(s) <= Window;
+  endfunction
+
+  function automatic bit m_hole(input int s);
+    return !m_win[s][m_head[s]%Window].present &&
+        (m_any(s) || m_tail_ahead(s));
+  endfunction
+
+  // entries a skip covers: up to the first present one, or else up to P,
+  // at most Window - 1
+  function automatic int m_skip_gap(input int s);
+    int gap = 0;
+    if (!m_any(s)) return m_tail_dist(s) == Window ? Window - 1 : m_tail_dist(s);
+    while (!m_win[s][(m_head[s]+gap)%Window].present) gap++;
+    return gap;
   endfunction
 
   // An entry accepted in slot k has aged from the start of slot k +
@@ -478,8 +548,7 @@ module tb_mqv_reseq #(
           if ($test$plusargs("trace")) $display("SKIP cyc %0d phase %0d src %0d", cycle, phase, s);
           m_skip_at[s] = -1;
           if (m_hole(s)) begin
-            automatic int gap = 0;
-            while (!m_win[s][(m_head[s]+gap)%Window].present) gap++;
+            automatic int gap = m_skip_gap(s);
             m_head[s]       = (m_head[s] + gap) % SeqSpace;
             m_skip_total[s] = (m_skip_total[s] + gap) % 4096;
             m_lost[s] += gap;
@@ -519,6 +588,7 @@ module tb_mqv_reseq #(
               m_win[s][q%Window].slot = m_slot + int'(slot_start);
               if (!alloc_valid[l]) m_nobuf[s]++;
               m_acc[s]++;
+              m_wait[s] = 0;
               if (alloc_valid[l]) m_stored[s]++;
               acc_due[l].valid          = 1;
               acc_due[l].ev.flow.src    = core_id_t'(s);
@@ -556,6 +626,8 @@ module tb_mqv_reseq #(
       // head returns to 0.
       for (int s = 0; s < NumSrc; s++) begin
         if (peer_restart[s]) begin
+          m_tail_ok[s] = 0;
+          m_wait[s]    = 1;
           while (m_hole(s) || m_win[s][m_head[s]%Window].present) begin
             if (m_win[s][m_head[s]%Window].present) begin
               expect_t e;
@@ -597,6 +669,17 @@ module tb_mqv_reseq #(
           m_skip_at[s] = -1;
         end
         if (m_skip_at[s] < 0 && m_hole(s) && m_aged(s)) m_skip_at[s] = cycle + AgedLag;
+      end
+
+      // reports, and a P that the head has reached or passed is dropped
+      for (int s = 0; s < NumSrc; s++) begin
+        automatic int link = (NumLanes - s) % NumLanes;
+        if (rpt_valid[link] && !peer_restart[s] && !peer_quiet[s] && !m_wait[s]) begin
+          m_tail[s]    = int'(rpt_hdr[link].pair_seq);
+          m_tail_ok[s] = 1;
+        end else if (!m_tail_ahead(s)) begin
+          m_tail_ok[s] = 0;
+        end
       end
     end
   end
@@ -801,6 +884,7 @@ module tb_mqv_reseq #(
     ready_random = 0;
     ready_stall = 0;
     hd_check = 0;
+    rpt_q.delete();
     hd_reset();
     restart_clear();
     flush_longest = 0;
@@ -824,7 +908,7 @@ module tb_mqv_reseq #(
   task automatic drain(input int max_cycles);
     int n = 0;
     while (n < max_cycles) begin
-      bit busy = !lanes_idle();
+      bit busy = !lanes_idle() || rpt_q.size() != 0;
       for (int s = 0; s < NumSrc; s++) begin
         if (m_rel[s].size() != 0 || restart_cycle[s].size() != 0 || cycle < quiet_end(s)) busy = 1;
       end
@@ -982,6 +1066,52 @@ module tb_mqv_reseq #(
     void'(send(1, src, 2, c + 1));
     void'(send(2, src, 0, c + 4 * arrive_slot + arrive_phase));
     void'(send(3, src, 3, c + 4 * (arrive_slot + 2)));
+  endtask
+
+  // The last cells of a source are lost and only reports follow. Cells 0 to
+  // 4 arrive and 5 to 9 are lost, then 10 to 13 arrive and 14 to 20 are
+  // lost, with a stale report behind the head between the two ends.
+  task automatic t_end_stream(input int lt, input int src);
+    longint c = slot_cycle(1);
+    for (int q = 0; q < 5; q++) void'(send(q, src, q, c));
+    report(src, 10, c + 9);
+    report(src, 10, c + 4 * (lt + 6) + 1);
+    for (int q = 10; q < 14; q++) void'(send(q % NumLanes, src, q, c + 4 * (lt + 10)));
+    report(src, 12, c + 4 * (lt + 12) + 1);
+    report(src, 21, c + 4 * (lt + 13) + 1);
+  endtask
+
+  // The stream ends across the pair_seq wrap: 0 to 507 arrive, 508 to 3
+  // are lost and the report gives P = 4. A late cell of the lost run
+  // follows the skip.
+  task automatic t_end_wrap(input int lt);
+    longint c = slot_cycle(1);
+    for (int n = 0; n < 508; n++) void'(send(n % NumLanes, 5, n, c + 4 * (n / NumLanes)));
+    c += 4 * (508 / NumLanes + 4);
+    report(5, 4, c + 1);
+    void'(send(0, 5, 2, c + 4 * (lt + 8)));
+  endtask
+
+  // A whole window lost: P is 256 beyond the head, so two skips. Then a P
+  // beyond the window is not used, and the next cell ends the skip as before.
+  task automatic t_end_window(input int lt);
+    longint c = slot_cycle(1);
+    report(2, Window, c + 1);
+    c += 4 * (2 * lt + 8);
+    report(2, Window + 300, c + 1);
+    void'(send(1, 2, Window + 3, c + 4 * (lt + 8)));
+  endtask
+
+  // A report after a restart is not taken until a cell of the source is
+  // accepted, so a stream lost whole after the restart waits for that cell.
+  task automatic t_end_restart(input int lt);
+    longint c = slot_cycle(1);
+    for (int q = 0; q < 3; q++) void'(send(q, 4, q, c));
+    report(4, 6, c + 9);
+    restart_at(4, c + 4 * 4, 40);
+    report(4, 5, c + 4 * 20 + 1);
+    void'(send(3, 4, 5, c + 4 * (lt + 24)));
+    report(4, 9, c + 4 * (lt + 26) + 1);
   endtask
 
   // a cell after its own timeout skip
@@ -1496,6 +1626,38 @@ module tb_mqv_reseq #(
       apb_read(rsq_addr(2, 4), value);
       check(value == 256, $sformatf("RSQ_NO_BUFFER after 32 slots of eight reads %0d", value));
     end
+
+    begin_test("lost end of a stream", 8);
+    hd_check = 1;
+    t_end_stream(8, 3);
+    end_test(20_000);
+    check(m_lost[3] == 5 + 7 && d_lost[3] == 12, $sformatf(
+          "end of stream: %0d cells lost, expected 12", d_lost[3]));
+
+    begin_test("lost end of a stream, timeout 48", 48);
+    hd_check = 1;
+    t_end_stream(48, 7);
+    end_test(40_000);
+    check(d_lost[7] == 12, $sformatf("end of stream: %0d cells lost, expected 12", d_lost[7]));
+
+    begin_test("lost end of a stream across the wrap", 8);
+    hd_check = 1;
+    t_end_wrap(8);
+    end_test(40_000);
+    check(d_lost[5] == 8 && d_late[5] == 1, $sformatf(
+          "end across the wrap: %0d lost, %0d late, expected 8 and 1", d_lost[5], d_late[5]));
+
+    begin_test("lost window at the end of a stream", 8);
+    hd_check = 1;
+    t_end_window(8);
+    end_test(40_000);
+    check(d_lost[2] == Window + 3, $sformatf(
+          "whole window: %0d lost, expected %0d", d_lost[2], Window + 3));
+
+    begin_test("report after a restart", 8);
+    t_end_restart(8);
+    end_test(40_000);
+    check(d_lost[4] == 5 + 3, $sformatf("after a restart: %0d lost, expected 8", d_lost[4]));
 
     begin_test("restart flush and quiet drops", 1000);
     t_flush(3);
