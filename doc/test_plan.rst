@@ -202,6 +202,11 @@ The cover points below must each be hit by at least one test of the list.
    * - a lost tail while its source keeps other flows of the pair busy,
        released by the sequence reports once the pair sends IDLE cells
      - ``crd_lost_busy_pair``
+   * - cells lost at the end of a source's DATA stream toward one core,
+       with no later cell of the pair, with and without a standing
+       allowance
+     - ``crd_lost_end``, ``crd_lost_end_small``, ``crd_lost_end_allow``,
+       ``crd_lost_end_allow_small``
    * - a restart of the pair while the resequencer window holds lost and
        present cells and a lost tail is charged (review finding D1)
      - ``rpt_restart_flush``, ``rpt_restart_flush_small``
@@ -1072,6 +1077,39 @@ cells at each port, which is above the caps that these tests set.
        drop, and ``RSQ_LOST`` of source 2 is 64 at their end; at least one
        report of VOQ (5, 1, 2) heard on the idle pair; the same
        ``ECS_GRANTS`` and arrival figures as ``crd_lost_64_allow``
+   * - ``crd_lost_end``, ``crd_lost_end_small``
+     - A(c) = 0 from the first slot start, ``EGR_PORT_CAP`` 64 and
+       ``LOSS_TIMEOUT`` 20 at OM 5; core 2 delivers one packet to port 4 of
+       OM 5, because OM 5 takes no report of core 2 from the restart of the
+       chassis reset until a cell of core 2 is accepted (interface section
+       7.1), then sends 64 one-cell packets of flow (2, 1, 2), which the
+       fabric-element model drops whole and which are its last DATA cells
+       toward OM 5; core 6 then offers a one-cell packet for port 1
+     - ``CRD_FREE`` of OM 5 at its idle value (N) before the loss;
+       ``RSQ_LOST`` of source 2 is 64 within ``LOSS_TIMEOUT`` + 10 slots of
+       the last lost cell (interface sections 7.1 and 14.6: the skip comes
+       ``LOSS_TIMEOUT`` slot starts after the first report whose P lies
+       beyond the lost cells, and the bound adds the next slot's IDLE cell,
+       the RX pipeline, the skip in phase 2 and its count); ``CRD_FREE`` at
+       its idle value 4 slots later; port 1 makes an ordinary grant and
+       delivers the packet of core 6 within 1,500 slots; ``ECS_NO_SPACE`` of
+       port 1 unchanged over 200 slots at rest, and ``CRD_FREE`` at its idle
+       value again; every packet delivered once or counted lost and the
+       credit counts conserved at the end; no grant of port 1 lent after the
+       loss, because its ordinary grants fit once the lost cells are released
+   * - ``crd_lost_end_allow``, ``crd_lost_end_allow_small``
+     - as ``crd_lost_end`` with a standing allowance, the reset one on the
+       4,096-cell build and A = 2 for class 2 alone on the 512-cell build,
+       where a larger sum would leave the pool unsound (interface section
+       14.11); ``EGR_PORT_CAP`` is the 8 sum(A(c)) cells of the port's 32
+       flows plus the lost cells, which are 64, or 48 on the 512-cell build
+       because its pool holds no more ordinary cells for one port beside the
+       allowances; core 6 offers a packet of A(2) + 1 cells
+     - as ``crd_lost_end``, with N less the 64 sum(A(c)) cells that the
+       allowances of the 256 idle flows toward OM 5 hold as the idle value
+       of ``CRD_FREE``; the check that no grant is lent is the one that
+       shows the charge of port 1, because a loan of its held-back packet
+       can carry the packet of core 6 while the lost cells stay charged
    * - ``rpt_restart_flush``, ``rpt_restart_flush_small``
      - links at 8 slots and ``LOSS_TIMEOUT`` 255; pair 2 to 5 near the
        pair_seq wrap, then 110 lost cells of flow (2, 1, 2) alternating with

@@ -26,6 +26,10 @@ localparam int LostBusyPkts      = 5;
 localparam int LostBusyBytes     = 4800;
 localparam int LostBusySlots     = 150;
 localparam int LostBusyPct       = 95;
+localparam int LostEndTimeout    = 20;
+localparam int LostEndSlack      = 10;
+localparam int LostEndSmallAllow = 2;
+localparam int LostEndSlots      = 1500;
 // verilog_format: on
 
 // ============================================================================
@@ -432,6 +436,159 @@ task automatic test_crd_lost_crc();
 endtask
 
 // ============================================================================
+// Lost cells at the end of a source's DATA stream
+// ============================================================================
+
+// The tests without a standing allowance apply CRD_ALLOW 0 at the first slot
+// start, as egr_early does, so that no grant of the reset allowance stays
+// charged to port 1.
+task automatic lost_early(string name);
+  if (name != "crd_lost_end") return;
+  crd_set_allow(0);
+  apb_write_all(RegCommit, 32'h0);
+endtask
+
+// The 512-cell build resets every A(c) to 0, and a sum of A(c) above 2
+// leaves its pool unsound, so its allowance variant gives class 2 alone an
+// allowance of 2.
+task automatic lost_end_allow();
+  if (EbufCells >= 2048) return;
+  apb_write_all(RegCrdAllow, 32'(LostEndSmallAllow) << (8 * EgrLostCls));
+  crd_allow[EgrLostCls] = LostEndSmallAllow;
+  if (LostEndSmallAllow > crd_allow_max[EgrLostCls]) crd_allow_max[EgrLostCls] = LostEndSmallAllow;
+endtask
+
+// Reports of any VOQ that OM 5 heard from core 2 on its static path
+function automatic longint lost_end_reports();
+  longint total;
+  total = 0;
+  for (int e = 0; e < FlowsPerPair; e++) total += fe_report_fwd[EgrLostSrc][EgrLostOm][e];
+  return total;
+endfunction
+
+// Free cells less the reservations that the standing allowances of all 256
+// idle flows toward one core hold
+function automatic int lost_end_idle_free();
+  return EbufCells - NumCores * NumChans * lost_allow_sum();
+endfunction
+
+// Core 2 first delivers one packet to port 4 of OM 5, so that OM 5 takes
+// its reports again after the restart of the chassis reset. It then sends
+// single-cell packets of flow 2.1.2 to OM 5 and the fabric drops every one.
+// They are its last DATA cells toward core 5, so its static link then
+// carries IDLE cells with their reports only. Port 1 has its cap at the
+// allowances of its 32 flows plus the lost cells, so its ordinary grants
+// fit again only once they are released, and until then the packet of core
+// 6 can complete only on the loan of the held-back packet. The lost cells are 64, or on
+// the 512-cell build with an allowance the 48 that its pool leaves beside
+// the allowances of port 1. The skip must come LOSS_TIMEOUT slot starts
+// after the first report, and the bound adds 10 slots: the IDLE cell of the
+// next slot and its four beats, the RX pipeline up to the resequencer, the
+// skip in phase 2 and its count five cycles later, and the counter read.
+// Core 6 then offers a packet of one cell more than its allowance for port
+// 1, which needs a new grant, and the port must grant it without a loan.
+task automatic test_crd_lost_end(bit allow);
+  int          share;
+  int          pool;
+  int          cells;
+  int          cap;
+  int          bound;
+  int          drop_slot;
+  int          report_slot;
+  int          lost_slot;
+  longint      value;
+  longint      reports;
+  longint      grants_before;
+  longint      grants_after;
+  longint      lent_before;
+  longint      lent_after;
+  logic [31:0] free;
+  int unsigned first;
+  int unsigned later;
+  share = (EbufCells / 8 - 48 < 64) ? EbufCells / 8 - 48 : 64;
+  pool  = EbufCells - 8 * (share + 40);
+  set_sinks(100, 100);
+  if (allow) lost_end_allow();
+  cells = share + pool - 16 - NumCores * lost_allow_sum();
+  if (cells > EgrLostCells) cells = EgrLostCells;
+  cap   = NumCores * lost_allow_sum() + cells;
+  bound = LostEndTimeout + LostEndSlack;
+  apb_write_all(RegEgrPortCap, 32'(cap));
+  apb_write(EgrLostOm, RegLossTimeout, 32'(LostEndTimeout));
+  commit_all();
+  first_slot = slot_i;
+
+  // One cell of core 2 accepted
+  first = sb_offer(EgrLostSrc, 0, EgrLostOm, EgrLostOther, EgrLostCls, 100);
+  egr_wait_delivered(first, LostEndSlots);
+  check(!pkts.exists(first), $sformatf("packet %0d of core %0d for port %0d not delivered", first,
+                                       EgrLostSrc, EgrLostOther));
+  wait_slots(LostReportSlots);
+
+  // Egress space at rest
+  apb_read(EgrLostOm, RegCrdFree, free);
+  check_eq(free[12:0], lost_end_idle_free(), $sformatf(
+           "core %0d: CRD_FREE at rest before the loss", EgrLostOm));
+
+  // Lost cells end the stream of core 2 toward core 5
+  egr_lose_cells(EgrLostSrc, EgrLostOm, EgrLostPort, EgrLostCls, cells, LostDropSlots);
+  drop_slot   = slot_i;
+  reports     = lost_end_reports();
+  report_slot = -1;
+  lost_slot   = -1;
+  value       = 0;
+  while (slot_i - drop_slot < bound) begin
+    next_slot();
+    if (report_slot < 0 && lost_end_reports() > reports) report_slot = slot_i;
+    crd_read48(EgrLostOm, rsq_addr(EgrLostSrc, RsqLost), value);
+    if (lost_slot < 0 && value == cells) lost_slot = slot_i;
+  end
+  $display("  core %0d source %0d: %0d cells lost, last one in slot %0d, first report after it in slot %0d, RSQ_LOST %0d in slot %0d",
+           EgrLostOm, EgrLostSrc, cells, drop_slot, report_slot, value, lost_slot);
+  if (rep_on)
+    check(report_slot >= 0, $sformatf(
+          "core %0d: no report from core %0d heard in the %0d slots after its last DATA cell",
+          EgrLostOm, EgrLostSrc, bound));
+  check_eq(value, cells, $sformatf(
+           "core %0d source %0d: RSQ_LOST %0d slots after the last lost cell", EgrLostOm,
+           EgrLostSrc, bound));
+
+  // Reservations and charge released
+  wait_slots(4);
+  apb_read(EgrLostOm, RegCrdFree, free);
+  check_eq(free[12:0], lost_end_idle_free(), $sformatf(
+           "core %0d: CRD_FREE %0d slots after the last lost cell", EgrLostOm, bound + 4));
+  crd_read48(EgrLostOm, RegEcsGrants + 12'(32 * EgrLostPort), grants_before);
+  crd_read48(EgrLostOm, RegEcsLent + 12'(32 * EgrLostPort), lent_before);
+  later = sb_offer(EgrLostLater, 0, EgrLostOm, EgrLostPort, EgrLostCls,
+                   crd_allow[EgrLostCls] * PayloadBytes + 100);
+  egr_wait_delivered(later, LostEndSlots);
+  crd_read48(EgrLostOm, RegEcsGrants + 12'(32 * EgrLostPort), grants_after);
+  crd_read48(EgrLostOm, RegEcsLent + 12'(32 * EgrLostPort), lent_after);
+  $display("  core %0d port %0d: cap %0d, allowances %0d, %0d cells granted after the loss, %0d of them lent",
+           EgrLostOm, EgrLostPort, cap, NumCores * lost_allow_sum(), grants_after - grants_before,
+           lent_after - lent_before);
+  check(grants_after - lent_after > grants_before - lent_before, $sformatf(
+        "core %0d port %0d: no ordinary grant after the cells lost at the end of the stream of core %0d",
+        EgrLostOm, EgrLostPort, EgrLostSrc));
+  check_eq(lent_after - lent_before, 0, $sformatf(
+           "core %0d port %0d: grants lent after the cells lost at the end of the stream of core %0d",
+           EgrLostOm, EgrLostPort, EgrLostSrc));
+  check(!pkts.exists(later), $sformatf(
+        "packet %0d of core %0d for port %0d not delivered within %0d slots after the cells lost at the end of the stream of core %0d",
+        later, EgrLostLater, EgrLostPort, LostEndSlots, EgrLostSrc));
+
+  // Port at rest again
+  egr_check_rest(EgrLostOm, EgrLostPort, "after the cells lost at the end of a stream");
+  apb_read(EgrLostOm, RegCrdFree, free);
+  check_eq(free[12:0], lost_end_idle_free(), $sformatf(
+           "core %0d: CRD_FREE at rest after the packet of core %0d", EgrLostOm, EgrLostLater));
+  drain(4_000, 500);
+  crd_expect_built();
+  finish_checks(1);
+endtask
+
+// ============================================================================
 // Selection
 // ============================================================================
 
@@ -442,6 +599,7 @@ task automatic lost_select(string name);
     "crd_lost_crc":        test_crd_lost_crc();
     "crd_lost_64_allow":   test_crd_lost_64_allow();
     "crd_lost_busy_pair":  test_crd_lost_busy_pair();
+    "crd_lost_end", "crd_lost_end_allow": test_crd_lost_end(name == "crd_lost_end_allow");
     default:               fail($sformatf("no test named %s", name));
   endcase
 endtask

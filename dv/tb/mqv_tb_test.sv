@@ -1201,6 +1201,7 @@ module mqv_tb_test
     release_at_safe_cycle('1);
     egr_early(test_name);
     bank_early(test_name);
+    lost_early(test_name);
     wait_synced();
 
     // Each test task is called from one place only, because every call site
@@ -1257,7 +1258,7 @@ module mqv_tb_test
           "egr_short_rate":
       egr_select(test_name);
       "crd_lost_tail_allow", "crd_lost_owner", "crd_lost_crc", "crd_lost_64_allow",
-          "crd_lost_busy_pair":
+          "crd_lost_busy_pair", "crd_lost_end", "crd_lost_end_allow":
       lost_select(test_name);
       "pwr_banks_mixed", "pwr_banks_random", "pwr_banks_idle_burst":
       bank_select(test_name);
