@@ -280,7 +280,9 @@ in pair_seq order, up to two per cycle, through an eight-entry queue toward
 reassembly. When the head has been missing for ``LOSS_TIMEOUT`` slots while a
 later entry is present, every missing entry before the first present one is
 skipped in one step, added to the source's 12-bit skip count and reported as
-lost.
+lost. Each source also keeps the P of its last sequence report, taken from
+the RX header of its static link. While no entry is present and P lies 1 to
+256 beyond a missing head, the timer runs as well, and the skip ends at P.
 
 Release selection takes two cycles. The first registers, for every source,
 whether each of the four entries from its head is present and written to its
@@ -289,7 +291,11 @@ entries released in the cycle before. Each source has its own skip search,
 which also takes two cycles. It starts in the slot-start cycle in which the
 source's timer expires and finds the first present entry in the next cycle,
 so the skips of every source that expires at one slot start land together in
-phase 2. A non-head cell accepted before phase 2 shortens the skip to the
+phase 2. The P of a source enters the search as one more stop bit, decoded
+from a registered index and gated by a registered flag that no entry was
+present or accepted in the cycle before, so the search tree gains one OR at
+its leaves. A P a whole window ahead sits on the head's own index, so its
+stop bit goes one entry back and the last entry takes a second timeout. A non-head cell accepted before phase 2 shortens the skip to the
 entries before it, and an accepted head cell cancels it.
 
 Each source's head and drain flag go to the egress credit scheduler. The

@@ -404,8 +404,56 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        no skip) stays in F_x and blocks every later report of x. Both limits
        are stated with the rule but not in section 14.6.
      - leak
-     - Stated in section 14.6 and listed in ``doc/known_issues.rst`` section 3, not fixed. Section 14.6 states both limits. If the first must
+     - The second limit is fixed by D9. The first is stated in section 14.6
+       and listed in ``doc/known_issues.rst`` section 3, not fixed. If it must
        go, a static slot that has carried no report for 64 slots sends an
        IDLE cell with one, at the cost of the fixed departure slot of section
        6.3.
      - ``crd_lost_busy_pair``
+   * - D9
+     - Source x sends 64 one-cell packets to port p, the fabric loses all of
+       them, and x sends no further DATA cell to the core. Nothing skips
+       them, so they stay in F_x, every report of x waits, and port p grants
+       nothing. The report model without the rule below shows it: the last
+       cell is lost, the source stops and the charge is never released.
+     - leak
+     - Fixed in section 7.1 and ``mqv_reseq``. The resequencer keeps the P
+       of the last report of each source, and with no entry present and P
+       1 to 256 beyond a missing head the loss timer runs and the skip ends
+       at P.
+     - ``crd_lost_end``, ``crd_lost_end_allow`` and their 512-cell builds;
+       ``unit_reseq`` (lost end of a stream)
+   * - D10
+     - A skip up to P taken before every cell below P has landed covers a
+       cell still in flight, which then arrives behind the head (report
+       model with the skip allowed at once).
+     - loss
+     - The skip waits ``LOSS_TIMEOUT`` slot starts from the report, which
+       exceeds the staging time plus the skew (section 7.1).
+     - ``unit_reseq`` (lost end of a stream at a timeout of 48 slots)
+   * - D11
+     - A skip that passes P covers the position of the next cell stamped,
+       which then arrives behind the head (report model with the skip one
+       entry past P).
+     - loss
+     - The skip stops at P, and a P that the head has reached or passed is
+       dropped, so an old P never aliases after the pair_seq wraps.
+     - ``unit_reseq`` (lost end of a stream with a stale report, and across
+       the wrap)
+   * - D12
+     - All 256 entries from the head are lost and P is the head plus 256,
+       whose window index is the head's own, so a search for P finds the
+       head and skips nothing.
+     - leak
+     - The stop bit goes one entry back, so 255 entries are skipped and the
+       last one a timeout later.
+     - ``unit_reseq`` (lost window at the end of a stream)
+   * - D13
+     - Every cell of the first DATA stream after a restart is lost. Reports
+       of the source are not taken until a cell is accepted, so the cells
+       stay in F_x until the next cell of the source.
+     - leak
+     - Not fixed, listed in ``doc/known_issues.rst`` section 3. The wait
+       matches the span in which the scheduler ignores losses of the
+       source, and a skip inside it would never leave F_x.
+     - none

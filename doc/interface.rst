@@ -2659,16 +2659,21 @@ section 14.6 on one pair with two VOQs at two ports. The input module stamps
 cells against grants with W and A(c) of 1, the fabric loses any DATA cell and
 reorders them, reports are produced at any time and may be lost, delayed or
 overtaken by one cell, and the resequencer releases in order through a
-release queue and skips missing entries behind a present one. pair_seq is
+release queue. It skips missing entries behind a present one, and with no
+entry present it skips those before the P of the last report it took, at
+most one entry fewer than the window at once (section 7.1). The source may
+stop sending DATA at any time, after which only reports follow. pair_seq is
 held mod 8, the counts mod 8 and flow_seq mod 4, so that wrap and the
 multiple-of-64 case appear, with wider ghost counts beside them. The model
 checks that the charge of a flow never falls below its unused grants plus
 its cells in flight, that n never exceeds the charge, that a report never
 counts a cell still to be released, that the charge is exact after every
-resolution, and that every lost charge can still be released (a liveness
-property). With the sizes of the file it explores 2,157,464 states in 57 s
-(``make model``). Each rule was changed in turn and the model produced the
-counterexample given in the table below.
+resolution, that F_x equals the unused grants plus the cells neither
+accepted nor skipped, that no skip covers a cell still in flight or a
+position not yet stamped, and that every lost charge can still be released
+(a liveness property). With the sizes of the file it explores 2,070,620
+states in 255 s on two threads. Each rule was changed in turn and the model
+produced the counterexample given in the table below.
 
 .. list-table:: Sequence report model counterexamples
    :header-rows: 1
@@ -2689,11 +2694,24 @@ counterexample given in the table below.
    * - P read after a stamp that the count misses
      - the report counts one cell fewer below P than there are, and once
        that cell is released n is 7, above the charge
+   * - no skip up to P with no entry present
+     - the last cell that the source sends is lost and the source stops, so
+       the head waits before it and its charge is never released
+   * - skip up to P before the cells below P have landed
+     - a cell below P is still in flight when the skip covers it, and it
+       would arrive behind the head
+   * - skip one entry past P
+     - the skip covers the position that the next stamp takes, so the next
+       cell of the pair would arrive behind the head
 
 The model leaves out restarts and quiet periods, message loss of requests
 and grants, loss notices, several classes per port, loans and the owner's
 due, the open state, the limit of one resolution per cycle, and eight or
-more lost cells of one flow before a resolution. A report is kept only
+more lost cells of one flow before a resolution. It holds one report on its
+way at a time, so reports are never reordered, and at most one lost entry
+in the window, so a skip up to P covers one entry. The loss timer is
+abstracted by skipping only once every cell below P has landed or been
+lost. A report is kept only
 while the head is less than 256 beyond its P when it arrives. DATA cells
 sent after a report overtake it by at most the 32-slot skew, which is at
 most about 231 cells of the pair, so a late report is dropped as behind the

@@ -435,14 +435,30 @@ design. None of them fails a test on main.
        once, leave U_p through the sequence report of their VOQ (interface
        section 14.6), which only IDLE and SLEEP cells carry. A pair whose
        static link sends DATA in every static slot therefore keeps them
-       charged until its next IDLE or SLEEP cell. Cells lost at the end of
-       a pair's DATA stream, with no later cell of the pair, are never
-       skipped, so they stay in F_x and every later report of the source
-       waits until a later cell lets the resequencer skip them. The counts
+       charged until its next IDLE or SLEEP cell. The counts
        are exact while fewer than 128 cells of one flow are lost and not
        yet released. The report read ports (a 256-to-1 multiplexer of the
        7-bit stamp counts per TX link, into the cell's header register) and
        the report pick of the scheduler have not been synthesized.
+   * - resequencer, lost stream end after a restart
+     - The resequencer and the scheduler take no report of a source from a
+       restart pulse until its first cell accepted after the quiet period
+       (interface sections 7.1 and 14.6). If every DATA cell of the first
+       stream after a restart is lost, nothing skips them, and they stay in
+       F_x and charged to their port until a later cell of the source
+       arrives. Ending the wait at the end of the resequencer's flush would
+       need the scheduler to tell its own ignored losses from those after
+       the flush, a change of ``mqv_ecs`` that was left out. Found by
+       reasoning, not tested.
+   * - reassembly, open packet at a lost stream end
+     - A skip up to a report's P with no entry present releases no entry,
+       so reassembly sees its skip count only with the source's next
+       release. An open packet whose tail is lost at the end of the stream
+       therefore stays stored, charged to its port and open in reassembly
+       until the source sends again, although its lost cells are declared
+       lost and released. Interface section 7.2 still says that a skip always
+       ends at a present entry and that such a packet stays open as its
+       reservations do. It now stays open although they are released.
    * - egress credit scheduler, open state after a loss
      - A resolution or a settle that moves a flow's expected count by a
        multiple of 64 keeps its open state, because such a loss may lie

@@ -25,7 +25,7 @@ const
   REQ_WIN    : 1;     -- W
   ALLOW      : 1;     -- A
   QUEUE      : 1;     -- releases on their way from the window
-  REPORTS    : 2;     -- reports on their way
+  REPORTS    : 1;     -- reports on their way
   SKEW_CELLS : 1;     -- cells that can overtake a report, at most HALF_SEQ
   LOST_MAX   : 4;     -- lost cells of a flow still charged, below COUNT_MOD
 
@@ -35,8 +35,11 @@ const
   DROP_PASSED   : true;   -- drop a report whose P the head has passed
   WIDE_COUNT    : true;   -- e and s one bit wider than flow_seq
   READ_TOGETHER : true;   -- P and N read in one cycle
+  END_SKIP      : true;   -- skip missing entries up to the resequencer's P
+  AFTER_SKEW    : true;   -- end skip only after the cells below P have landed
+  STOP_AT_P     : true;   -- end skip stops at P
 
-  LOST_WIN   : WIN - 1;   -- lost entries in the window, so that a cell can follow
+  LOST_WIN   : WIN - 1;   -- lost entries in the window at once
   SPARE_MAX  : BACKLOG + ALLOW;
   CHARGE_MAX : SPARE_MAX + WIN + LOST_MAX;
   UNUSED_MAX : SPARE_MAX + WIN + QUEUE + LOST_MAX;
@@ -90,6 +93,10 @@ var
   queue    : array [0..QUEUE-1] of release_t;
   queue_n  : 0..QUEUE;
   fly      : array [0..REPORTS-1] of report_t;
+  tail     : ghost_t;                         -- P of the last report taken
+  tail_ok  : boolean;                         -- P at most WIN ahead of H
+  stopped  : boolean;                         -- the source sends no more DATA
+  inflight : 0..FLOWS*COUNT_MOD+WIN;          -- F_x
 
   -- egress credit scheduler
   expect   : array [flow_t] of count_t;       -- e_f
@@ -227,6 +234,45 @@ begin
   return true;
 end;
 
+-- offset of the resequencer's P from the head, on the design's pair_seq
+function tail_ahead() : 0..SEQ_MOD-1;
+begin
+  if !tail_ok then return 0; endif;
+  return (pair_seq(tail) - pair_seq(head) + SEQ_MOD) % SEQ_MOD;
+end;
+
+-- The resequencer keeps P only while it lies 1 to WIN beyond the head, so a
+-- P that the head has passed never aliases after the pair_seq wraps.
+procedure check_tail();
+begin
+  if tail_ok then
+    if tail_ahead() = 0 | tail_ahead() > WIN then
+      tail_ok := false;
+      undefine tail;
+    endif;
+  endif;
+end;
+
+-- entries the end skip covers
+function end_run() : span_t;
+var n : 0..SEQ_MOD;
+begin
+  n := tail_ahead();
+  if n = WIN then n := WIN - 1; endif;
+  if !STOP_AT_P then n := n + 1; endif;
+  assert n <= span() "skip passes positions not yet stamped";
+  return n;
+end;
+
+-- grants not used and stamped cells neither accepted nor skipped
+function unskipped() : 0..FLOWS*COUNT_MOD+WIN;
+var n : 0..FLOWS*COUNT_MOD+WIN;
+begin
+  n := 0;
+  for f : flow_t do n := n + spare(f) + entries(f, FLIGHT) + entries(f, LOST); endfor;
+  return n;
+end;
+
 procedure clear_report(var r : report_t);
 begin
   undefine r;
@@ -292,6 +338,7 @@ begin
     if fly[i].valid then fly[i].pos := (fly[i].pos - base + GHOST_MOD) % GHOST_MOD; endif;
   endfor;
   if held.valid then held.pos := (held.pos - base + GHOST_MOD) % GHOST_MOD; endif;
+  if tail_ok then tail := (tail - base + GHOST_MOD) % GHOST_MOD; endif;
   head := 0;
 
   for f : flow_t do
@@ -408,6 +455,10 @@ startstate "reset"
   queue_n := 0;
   for i := 0 to REPORTS - 1 do clear_report(fly[i]); endfor;
   clear_report(held);
+  undefine tail;
+  tail_ok := false;
+  stopped := false;
+  inflight := 0;
 endstartstate;
 
 -- ============================================================================
@@ -416,7 +467,7 @@ endstartstate;
 
 ruleset f : flow_t do
   rule "host appends"
-    im_wait[f] < BACKLOG
+    im_wait[f] < BACKLOG & !stopped
   ==>
     im_wait[f] := im_wait[f] + 1;
   endrule;
@@ -427,6 +478,7 @@ ruleset f : flow_t do
     gnt[f] := (gnt[f] + 1) % COUNT_MOD;
     charge[f] := charge[f] + 1;
     unused[f] := unused[f] + 1;
+    inflight := inflight + 1;
   endrule;
 
   rule "input module stamps"
@@ -440,6 +492,7 @@ ruleset f : flow_t do
     im_count[f] := (im_count[f] + 1) % GHOST_MOD;
     im_wait[f] := im_wait[f] - 1;
     rebase();
+    check_tail();
   endrule;
 
   rule "input module reports"
@@ -456,6 +509,15 @@ ruleset f : flow_t do
     im_latch.count := im_count[f];
   endrule;
 endruleset;
+
+-- The pair carries IDLE cells alone from here on, so nothing follows a
+-- lost tail.
+rule "source stops"
+  !stopped
+==>
+  stopped := true;
+  for f : flow_t do im_wait[f] := 0; endfor;
+endrule;
 
 rule "input module reads P"
   !READ_TOGETHER & im_latch.valid & !fly[REPORTS - 1].valid
@@ -474,6 +536,7 @@ ruleset i : slot_t do
   ==>
     assert charge[win[i].flow] > 0 "cell accepted without a charge";
     charge[win[i].flow] := charge[win[i].flow] - 1;
+    inflight := inflight - 1;
     win[i].status := PRESENT;
   endrule;
 
@@ -491,6 +554,9 @@ ruleset i : 0..REPORTS-1 do
     fly[i].valid
   ==>
     if !held.valid then held := fly[i]; endif;
+    tail := fly[i].pos;
+    tail_ok := true;
+    check_tail();
     clear_report(fly[i]);
     sort_reports();
   endrule;
@@ -516,6 +582,7 @@ rule "resequencer releases the head"
   clear_entry(win[head % WIN]);
   head := (head + 1) % GHOST_MOD;
   rebase();
+  check_tail();
 endrule;
 
 -- The loss timeout exceeds the skew, so only cells lost in the fabric are
@@ -530,8 +597,37 @@ rule "resequencer skips"
       if o < run then clear_entry(win[(head + o) % WIN]); endif;
     endfor;
     head := (head + run) % GHOST_MOD;
+    inflight := inflight - run;
     rebase();
+    check_tail();
 endrule;
+
+-- With no entry present, the missing entries before the resequencer's P are
+-- skipped, at most WIN - 1 at once as the window index allows. The timeout
+-- exceeds the staging time and the skew, so every cell below P has landed
+-- or been lost by then.
+rule "resequencer skips to the report"
+  END_SKIP & tail_ahead() > 0 & span() > 0 &
+  (forall o : slot_t do win[o].status != PRESENT endforall) &
+  (!AFTER_SKEW | forall o : slot_t do
+     (o >= tail_ahead() | win[(head + o) % WIN].status != FLIGHT) endforall) &
+  head_may_move(end_run())
+==>
+  var run : span_t;
+  begin
+    run := end_run();
+    for o := 0 to WIN - 1 do
+      if o < run then
+        assert win[(head + o) % WIN].status = LOST "cell declared lost while it can still arrive";
+        clear_entry(win[(head + o) % WIN]);
+      endif;
+    endfor;
+    head := (head + run) % GHOST_MOD;
+    inflight := inflight - run;
+    rebase();
+    check_tail();
+endrule;
+
 
 -- ============================================================================
 -- Scheduler rules
@@ -575,6 +671,9 @@ endrule;
 -- ============================================================================
 -- Properties
 -- ============================================================================
+
+invariant "F_x counts the unused grants and the cells neither accepted nor skipped"
+  inflight = unskipped();
 
 invariant "charge covers the cells granted and not lost"
   forall f : flow_t do
