@@ -559,7 +559,9 @@ the skip then covers only the entries before the first entry present in
 phase 2, so a head cell cancels it. A marked cell that arrives from phase 2
 on is late. A report taken after the entries are marked does not change the
 skip. Skipped entries are counted in ``RSQ_LOST``, which sets interrupt
-status bit 3. The timer restarts from zero whenever the head advances.
+status bit 3. The timer restarts from zero whenever the head advances, and,
+while no entry is present, whenever a report brings a new P, because the
+cells just below that P may still be on their way.
 ``LOSS_TIMEOUT`` must exceed the discharge staging time plus the
 32-slot skew plus the RX pipeline, and its reset value of 48 slots does. A
 cell below P leaves at most the staging time after its stamp, which comes

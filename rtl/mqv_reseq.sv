@@ -113,6 +113,8 @@ module mqv_reseq
   // end of stream: P ahead with no entry present, and its mark
   logic     [  NumSrc-1:0]                end_open_q;
   idx_t     [  NumSrc-1:0]                end_idx_q;
+  logic     [  NumSrc-1:0]                end_empty_q;
+  logic     [  NumSrc-1:0]                tail_new_q;
 
   // window flushes of restarted peers
   logic     [  NumSrc-1:0]                flush_q;
@@ -744,7 +746,9 @@ module mqv_reseq
       tail_q        <= '0;
       tail_valid_q  <= '0;
       report_wait_q <= '0;
+      tail_new_q    <= '0;
     end else begin
+      tail_new_q <= '0;
       for (int s = 0; s < NumSrc; s++) begin
         if (peer_restart_i[s]) begin
           tail_valid_q[s]  <= 1'b0;
@@ -756,6 +760,7 @@ module mqv_reseq
           if (report_in[s] && !report_wait_q[s] && !quiet_q[s]) begin
             tail_q[s]       <= report_pos[s];
             tail_valid_q[s] <= 1'b1;
+            tail_new_q[s]   <= !tail_valid_q[s] || report_pos[s] != tail_q[s];
           end else if (!tail_ahead[s]) begin
             tail_valid_q[s] <= 1'b0;
           end
@@ -768,9 +773,11 @@ module mqv_reseq
   // one entry back and the last entry waits for a second timeout.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      end_open_q <= '0;
+      end_open_q  <= '0;
+      end_empty_q <= '0;
     end else begin
       for (int s = 0; s < NumSrc; s++) begin
+        end_empty_q[s] <= present_q[s] == '0 && !accept_src[s];
         end_open_q[s] <= tail_ahead[s] && present_q[s] == '0 && !accept_src[s] &&
             !quiet_q[s] && !peer_restart_i[s];
       end
@@ -813,9 +820,11 @@ module mqv_reseq
         end
       end
 
-      // loss timers count slot starts while a hole stays open
+      // Loss timers count slot starts while a hole stays open. With no entry
+      // present a new P restarts the timer, because the cells just below it
+      // may still be on their way.
       for (int s = 0; s < NumSrc; s++) begin
-        if (moved[s] || !hole[s]) begin
+        if (moved[s] || !hole[s] || (tail_new_q[s] && end_empty_q[s])) begin
           timer_q[s]   <= '0;
           expired_q[s] <= 1'b0;
         end else if (slot_tick_q) begin

@@ -675,6 +675,8 @@ module tb_mqv_reseq #(
       for (int s = 0; s < NumSrc; s++) begin
         automatic int link = (NumLanes - s) % NumLanes;
         if (rpt_valid[link] && !peer_restart[s] && !peer_quiet[s] && !m_wait[s]) begin
+          if (!m_any(s) && (!m_tail_ok[s] || m_tail[s] != int'(rpt_hdr[link].pair_seq)))
+            m_timer[s] = 0;
           m_tail[s]    = int'(rpt_hdr[link].pair_seq);
           m_tail_ok[s] = 1;
         end else if (!m_tail_ahead(s)) begin
