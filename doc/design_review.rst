@@ -457,3 +457,15 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        matches the span in which the scheduler ignores losses of the
        source, and a skip inside it would never leave F_x.
      - none
+   * - D14
+     - The timer starts at a report whose P lies beyond a lost head, and a
+       later report raises P while it runs. The skip then covers cells sent
+       just before the later report, which may still be on their way. The
+       report model abstracts the timer and misses this, and
+       ``crd_lost_end`` showed the skip 12 slots after the report that
+       covered the last lost cell, with ``LOSS_TIMEOUT`` 20.
+     - loss
+     - With no entry present, a report that brings a new P restarts the
+       timer (section 7.1).
+     - ``unit_reseq`` (lost end of a stream); ``crd_lost_end`` (not rerun
+       after the fix)
