@@ -450,6 +450,17 @@ design. None of them fails a test on main.
        need the scheduler to tell its own ignored losses from those after
        the flush, a change of ``mqv_ecs`` that was left out. Found by
        reasoning, not tested.
+   * - egress credit scheduler, loan owner at a lost stream end
+     - When the lent cells of a loan owner are lost and its source then
+       sends only IDLE cells, the skip up to P lets the owner's report
+       resolve with a lost tail, so the flow is no longer open and the loan
+       passes to another flow while the owner's source still holds the rest
+       of its packet. ``crd_lost_owner`` expects the owner to keep the loan
+       until a later cell of the source skips the loss, and fails: 35 cells
+       of flow 2.1.2 are not sent after 2,000 slots, 33 grants are lent to
+       flow 6.1.1 and ``RSQ_LOST`` counts 4 of 39. It passes on the design
+       before the skip up to P and was not rerun after the timer restart on
+       a new P. Whether the rule or the test must change is open.
    * - reassembly, open packet at a lost stream end
      - A skip up to a report's P with no entry present releases no entry,
        so reassembly sees its skip count only with the source's next
