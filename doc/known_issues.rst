@@ -459,8 +459,8 @@ design. None of them fails a test on main.
        until a later cell of the source skips the loss, and fails: 35 cells
        of flow 2.1.2 are not sent after 2,000 slots, 33 grants are lent to
        flow 6.1.1 and ``RSQ_LOST`` counts 4 of 39. It passes on the design
-       before the skip up to P and was not rerun after the timer restart on
-       a new P. Whether the rule or the test must change is open.
+       before the skip up to P, and fails the same way with the timer
+       restart on a new P. Whether the rule or the test must change is open.
    * - reassembly, open packet at a lost stream end
      - A skip up to a report's P with no entry present releases no entry,
        so reassembly sees its skip count only with the source's next
