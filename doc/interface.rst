@@ -541,19 +541,35 @@ For the egress credit scheduler the resequencer presents, for each source
 in every cycle, its head and a flag that no release of the source has left
 the window without reaching the scheduler (section 14.6).
 
-When the head entry is missing and any later entry of the window is present,
-a loss timer runs, counting slot starts. At the slot start at which it reaches
-``LOSS_TIMEOUT``, every missing entry before the first present one is marked
-for skipping, and the skip takes effect in phase 2 of that slot. The skips of
+The resequencer of source s also keeps the P of the last sequence report of s
+(section 5.1), taken from the static path of s as the egress credit scheduler
+takes it (section 14.6). Every cell of s with pair_seq below P has been sent.
+The P is in use while (P - H) mod 512 lies in 1 to 256, and it is dropped once
+the head reaches or passes it. No report of s is taken from a restart pulse of
+s until the first cell of s accepted after the quiet period, and the pulse
+drops the P in use.
+
+When the head entry is missing, a loss timer runs, counting slot starts,
+while any later entry of the window is present or while no entry is present
+and a P is in use. At the slot start at which it reaches ``LOSS_TIMEOUT``,
+every missing entry before the first present one is marked for skipping. With
+no entry present, the entries from the head up to P are marked instead, at
+most 255 of them, so a P 256 beyond the head takes a second timeout for the
+last entry. The skip takes effect in phase 2 of that slot. The skips of
 all sources whose timers reach ``LOSS_TIMEOUT`` at one slot start take effect
 in that same cycle. A marked cell that arrives before phase 2 is kept, and
 the skip then covers only the entries before the first entry present in
 phase 2, so a head cell cancels it. A marked cell that arrives from phase 2
-on is late. Skipped entries are counted in ``RSQ_LOST``, which sets interrupt
-status bit 3. The timer restarts from zero whenever the head advances.
+on is late. A report taken after the entries are marked does not change the
+skip. Skipped entries are counted in ``RSQ_LOST``, which sets interrupt
+status bit 3. The timer restarts from zero whenever the head advances, and,
+while no entry is present, whenever a report brings a new P, because the
+cells just below that P may still be on their way.
 ``LOSS_TIMEOUT`` must exceed the discharge staging time plus the
-32-slot skew plus the RX pipeline, and its reset value of 48 slots does. The
-resequencer also keeps a 12-bit count of the cells it has skipped for each
+32-slot skew plus the RX pipeline, and its reset value of 48 slots does. A
+cell below P leaves at most the staging time after its stamp, which comes
+before the report, so the same bound covers the cells still on their way when
+a report arrives. The resequencer also keeps a 12-bit count of the cells it has skipped for each
 source, wrapping.
 
 An entry accepted in slot k has aged from the start of slot k +
@@ -1507,10 +1523,16 @@ the head passes before it resolves is replaced by a later one, and once the
 pair has no DATA on its way the head stays at the P of every later
 report. A pair that sends DATA in every static slot carries no report, and
 its lost cells stay charged until its next IDLE or SLEEP cell, a gap of the
-flow or the settle below. Cells lost at the end of a pair's DATA stream,
-with no later cell of the pair, are never skipped (section 7.1). They stay
-in F_x, and the head of x waits before them, so every later report of x
-waits until a later cell of x lets the resequencer skip them.
+flow or the settle below. Cells lost at the end of a pair's DATA stream, with
+no later cell of the pair, are skipped ``LOSS_TIMEOUT`` slot starts after the
+resequencer takes the first report of x whose P lies beyond them, and the
+skip brings the head to that P (section 7.1). They then leave F_x, and the
+report of x held at that P, or else the next report of x, resolves and takes
+them from U_p. Where the source's cells stopped while every grant was used, x
+settles instead once F_x is 0. The first DATA stream of x after a restart is
+an exception. Its reports are ignored until a cell of x is accepted, so if
+every cell of that stream is lost, the cells stay in F_x until a later cell
+of x lets the resequencer skip them.
 
 For each
 source x the scheduler counts the cells of x accepted and not yet released,
@@ -2678,16 +2700,21 @@ section 14.6 on one pair with two VOQs at two ports. The input module stamps
 cells against grants with W and A(c) of 1, the fabric loses any DATA cell and
 reorders them, reports are produced at any time and may be lost, delayed or
 overtaken by one cell, and the resequencer releases in order through a
-release queue and skips missing entries behind a present one. pair_seq is
+release queue. It skips missing entries behind a present one, and with no
+entry present it skips those before the P of the last report it took, at
+most one entry fewer than the window at once (section 7.1). The source may
+stop sending DATA at any time, after which only reports follow. pair_seq is
 held mod 8, the counts mod 8 and flow_seq mod 4, so that wrap and the
 multiple-of-64 case appear, with wider ghost counts beside them. The model
 checks that the charge of a flow never falls below its unused grants plus
 its cells in flight, that n never exceeds the charge, that a report never
 counts a cell still to be released, that the charge is exact after every
-resolution, and that every lost charge can still be released (a liveness
-property). With the sizes of the file it explores 2,157,464 states in 57 s
-(``make model``). Each rule was changed in turn and the model produced the
-counterexample given in the table below.
+resolution, that F_x equals the unused grants plus the cells neither
+accepted nor skipped, that no skip covers a cell still in flight or a
+position not yet stamped, and that every lost charge can still be released
+(a liveness property). With the sizes of the file it explores 2,070,620
+states in 255 s on two threads. Each rule was changed in turn and the model
+produced the counterexample given in the table below.
 
 .. list-table:: Sequence report model counterexamples
    :header-rows: 1
@@ -2708,11 +2735,24 @@ counterexample given in the table below.
    * - P read after a stamp that the count misses
      - the report counts one cell fewer below P than there are, and once
        that cell is released n is 7, above the charge
+   * - no skip up to P with no entry present
+     - the last cell that the source sends is lost and the source stops, so
+       the head waits before it and its charge is never released
+   * - skip up to P before the cells below P have landed
+     - a cell below P is still in flight when the skip covers it, and it
+       would arrive behind the head
+   * - skip one entry past P
+     - the skip covers the position that the next stamp takes, so the next
+       cell of the pair would arrive behind the head
 
 The model leaves out restarts and quiet periods, message loss of requests
 and grants, loss notices, several classes per port, loans and the owner's
 due, the open state, the limit of one resolution per cycle, and eight or
-more lost cells of one flow before a resolution. A report is kept only
+more lost cells of one flow before a resolution. It holds one report on its
+way at a time, so reports are never reordered, and at most one lost entry
+in the window, so a skip up to P covers one entry. The loss timer is
+abstracted by skipping only once every cell below P has landed or been
+lost. A report is kept only
 while the head is less than 256 beyond its P when it arrives. DATA cells
 sent after a report overtake it by at most the 32-slot skew, which is at
 most about 231 cells of the pair, so a late report is dropped as behind the
