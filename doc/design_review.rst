@@ -31,8 +31,16 @@ before the rule was written into it and without the RTL. D1, D2, D3, D5, D6
 and D7 were fixed in the specification and the RTL, D4 was answered in the
 text, and D8 states limits that are listed in ``doc/known_issues.rst``.
 
+The skip up to the P of the last report (section 7.1) added the findings D9
+to D14, from the report model and the chassis tests of a lost stream end.
 Runs of the chassis testbench with bank sleep on added the finding E1, a
 second case of C6 that the write cap of section 15.6 cannot reach.
+
+A review of the skip up to P and of the read budget of section 15.6, made
+from ``doc/interface.rst`` alone without the RTL or any run, added the
+findings F1 to F7. F1 and F2 were fixed in the specification and the RTL,
+F3 and F7 are answered in the text, and F4 to F6 are listed in
+``doc/known_issues.rst`` section 3.
 
 2 Findings
 ==========
@@ -489,3 +497,70 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        timer (section 7.1).
      - ``unit_reseq`` (lost end of a stream); ``crd_lost_end`` (not rerun
        after the fix)
+   * - F1
+     - A report with P = 100 starts the timer of a lost head 99 with no
+       entry present. A discharge then sends cells 100 to 107, cell 103 on
+       the static link and cells 100 to 102 on links 30 slots slower, and no
+       IDLE slot on the static link carries a new P before cell 103. The
+       timer reaches ``LOSS_TIMEOUT`` 4 slots after cell 103 arrives and
+       skips 99 to 102, three fault-free cells that then arrive late.
+     - loss
+     - Fixed in section 7.1 and ``mqv_reseq``. While no entry is present, the
+       cycle in which a cell is accepted restarts the timer, as a new P
+       does (D14), so the skip waits a full timeout from the first later
+       cell, as it does without a report.
+     - ``unit_reseq`` (its model restarts the timer with the first cell
+       into an empty window); no test sends the discharge of the case
+   * - F2
+     - A restart pulse arrives while a skip is marked and not yet in effect.
+       The text did not say whether the skip still takes effect, and
+       ``RSQ_LOST`` differs by up to 255 between the two readings.
+     - text
+     - Section 7.1 states that the pulse cancels the marked skip, as the RTL
+       does.
+     - ``unit_reseq`` (report after a restart)
+   * - F3
+     - A resolution takes back only the flow that its report names, so the
+       lost tail of a flow waits for a report that names its VOQ, up to 32
+       reports later. At P = H + 256 the resequencer holds the P in use while
+       the scheduler drops a held report as behind the head.
+     - text
+     - Neither leaks a count. The skip of D12 leaves the last entry to a
+       second timeout, after which the head is 255 behind P and both units
+       agree.
+     - ``unit_reseq`` (lost window at the end of a stream)
+   * - F4
+     - Staging picks are counted in the read budget but never deferred.
+       Three in-time discharges in consecutive slots, with the cells of their
+       groups in bank 0 of a set of one bank, add 24 requests in 16 cycles,
+       so a staged cell can be read after the link takes it.
+     - bound violated
+     - Not fixed, listed. Deferring staging picks or budgeting the stagings
+       of the next two slots would close it.
+     - none
+   * - F5
+     - A group deferred once in slot p, whose only eligible cell is of class
+       3, then has a class 0 packet of 60 cells join. The class 3 cell leaves
+       60 slots after its slot of section 6, against L + e = L + 1.
+     - bound violated
+     - Not fixed, listed. The bound L + e holds for the cells of a group in
+       pick order, not for a cell that later cells of a higher class pass.
+       The same holds for main's bound L after a delayed join.
+     - none
+   * - F6
+     - Software clears ``PWR_CTRL.bank_sleep`` while the credited cells of
+       many groups are held in bank 0. The budget stops acting, eight picks
+       a slot ask bank 0 for reads, and picked cells miss slot p + 4 until
+       the bank drains.
+     - bound violated
+     - Not fixed, listed. A budget that also acts with bank sleep off would
+       change the departure slots of section 6.
+     - none
+   * - F7
+     - After three stagings in a row the wait count can leave the budget at
+       0 and then 1, so a group is deferred in more than two slots in a row,
+       against the text.
+     - text
+     - The bound of two deferred slots in a row holds outside discharge
+       staging, as the text says. Within it no fixed bound on e is given.
+     - ``chassis_pwr_banks_six_burst``

@@ -543,7 +543,7 @@ the window without reaching the scheduler (section 14.6).
 
 The resequencer of source s also keeps the P of the last sequence report of s
 (section 5.1), taken from the static path of s as the egress credit scheduler
-takes it (section 14.6). Every cell of s with pair_seq below P has been sent.
+takes it (section 14.6). Every cell of s with pair_seq below P has been stamped.
 The P is in use while (P - H) mod 512 lies in 1 to 256, and it is dropped once
 the head reaches or passes it. No report of s is taken from a restart pulse of
 s until the first cell of s accepted after the quiet period, and the pulse
@@ -562,9 +562,11 @@ the skip then covers only the entries before the first entry present in
 phase 2, so a head cell cancels it. A marked cell that arrives from phase 2
 on is late. A report taken after the entries are marked does not change the
 skip. Skipped entries are counted in ``RSQ_LOST``, which sets interrupt
-status bit 3. The timer restarts from zero whenever the head advances, and,
-while no entry is present, whenever a report brings a new P, because the
-cells just below that P may still be on their way.
+status bit 3. The timer restarts from zero whenever the head advances. While
+no entry is present it also restarts whenever a report brings a new P, and
+in the cycle in which a cell is accepted, because the cells just below that
+P or sent beside that cell may still be on their way. A restart pulse of s
+cancels a skip that is marked and has not taken effect.
 ``LOSS_TIMEOUT`` must exceed the discharge staging time plus the
 32-slot skew plus the RX pipeline, and its reset value of 48 slots does. A
 cell below P leaves at most the staging time after its stamp, which comes
@@ -661,13 +663,17 @@ The skip rule catches a loss of a multiple of 64 cells of one flow, which the
   priority is therefore never dropped, however long the wait.
 * The timeout fires between ``REASM_TIMEOUT`` - 64 and ``REASM_TIMEOUT`` +
   64 slots after the first release of the source that shows such a skip. A
-  skip always ends at a present entry, which is released at once, so this
-  follows the skip within a few cycles. The reset value of 1024 slots frees
+  skip that ends at a present entry releases it at once, so this follows
+  the skip within a few cycles. A skip that ends at the P of a report
+  (section 7.1) releases no entry, so the timeout starts only with the next
+  release of the source. The reset value of 1024 slots frees
   a lost tail about 11 microseconds after the skip. With faults, a packet
   whose own cells are still coming is dropped if an unrelated cell of its
   source was skipped and the packet then waits longer than the timeout.
-* A lost tail after which its source sends nothing more stays open until the
-  source sends again, as its reservations do (section 14.6).
+* A lost tail after which its source sends nothing more stays open, and its
+  stored cells stay charged to their port, until the source sends again,
+  although the lost cells themselves are skipped and released (sections 7.1
+  and 14.6).
 * ``EBM_*`` counters may trail the drop by a few cycles.
 
 7.3 Host egress

@@ -407,6 +407,18 @@ design. None of them fails a test on main.
        budget once it is switched off, and picks of many groups from that
        bank could then miss slot p + 4 until those cells have left. No test
        switches bank sleep off with cells gathered.
+   * - read budget, staging picks
+     - Staging picks count in the read budget of interface section 15.6 but
+       are never deferred. Three in-time discharges in consecutive slots
+       whose groups hold their cells in bank 0 of a set of one bank add 24
+       requests in 16 cycles, so a staged cell could be read after its link
+       takes it (review finding F4). Found by reasoning, not tested.
+   * - read budget, cells passed by a higher class
+     - The bound L + e of interface section 15.6 holds for the cells of a
+       group in pick order. A deferred cell of class 3 that a later class 0
+       packet passes leaves as late as strict priority makes it, 60 slots
+       after its slot for a packet of 60 cells (review finding F5). Found by
+       reasoning, not tested.
    * - read budget, timing
      - The budget is formed in phase 2 from the dequeue queue counts of the
        buffer manager, through an adder of eight counts, and gates the pick
@@ -474,9 +486,7 @@ design. None of them fails a test on main.
        release. An open packet whose tail is lost at the end of the stream
        therefore stays stored, charged to its port and open in reassembly
        until the source sends again, although its lost cells are declared
-       lost and released. Interface section 7.2 still says that a skip always
-       ends at a present entry and that such a packet stays open as its
-       reservations do. It now stays open although they are released.
+       lost and released (interface section 7.2).
    * - egress credit scheduler, open state after a loss
      - A resolution or a settle that moves a flow's expected count by a
        multiple of 64 keeps its open state, because such a loss may lie

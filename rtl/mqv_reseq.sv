@@ -706,6 +706,15 @@ module mqv_reseq
     end
   end
 
+  // first cell of a source into an empty window
+  logic [NumSrc-1:0] first_in;
+
+  always_comb begin
+    for (int s = 0; s < NumSrc; s++) begin
+      first_in[s] = accept_src[s] && present_q[s] == '0;
+    end
+  end
+
   // ==========================================================================
   // Sequence reports
   // ==========================================================================
@@ -822,9 +831,10 @@ module mqv_reseq
 
       // Loss timers count slot starts while a hole stays open. With no entry
       // present a new P restarts the timer, because the cells just below it
-      // may still be on their way.
+      // may still be on their way, and so does the first cell into an empty
+      // window, whose skip would otherwise cover cells sent beside it.
       for (int s = 0; s < NumSrc; s++) begin
-        if (moved[s] || !hole[s] || (tail_new_q[s] && end_empty_q[s])) begin
+        if (moved[s] || !hole[s] || (tail_new_q[s] && end_empty_q[s]) || first_in[s]) begin
           timer_q[s]   <= '0;
           expired_q[s] <= 1'b0;
         end else if (slot_tick_q) begin

@@ -518,7 +518,13 @@ module tb_mqv_reseq #(
   always @(posedge clk) begin
     if (rst_n) begin
       automatic bit hole_before[NumSrc];
-      for (int s = 0; s < NumSrc; s++) hole_before[s] = m_hole(s);
+      automatic bit empty_before[NumSrc];
+      automatic bit first_in[NumSrc];
+      for (int s = 0; s < NumSrc; s++) begin
+        hole_before[s]  = m_hole(s);
+        empty_before[s] = !m_any(s);
+        first_in[s]     = 0;
+      end
 
       // scheduler events of the cells and skips of the previous edge
       for (int l = 0; l < NumLanes; l++) begin
@@ -589,6 +595,7 @@ module tb_mqv_reseq #(
               if (!alloc_valid[l]) m_nobuf[s]++;
               m_acc[s]++;
               m_wait[s] = 0;
+              if (empty_before[s]) first_in[s] = 1;
               if (alloc_valid[l]) m_stored[s]++;
               acc_due[l].valid          = 1;
               acc_due[l].ev.flow.src    = core_id_t'(s);
@@ -619,6 +626,11 @@ module tb_mqv_reseq #(
             m_timer[s] = 0;
           end
         end
+      end
+
+      // the first cell into an empty window restarts the timer
+      for (int s = 0; s < NumSrc; s++) begin
+        if (first_in[s]) m_timer[s] = 0;
       end
 
       // A restart flushes the window: present entries are released in

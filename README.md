@@ -47,8 +47,9 @@ AXI4-Stream masters. One clock of 384 MHz drives the whole core.
 - Resequencer with a 256-cell window per source, a registered arrival check
   (late, duplicate and out-of-window before any buffer write), a pipelined
   release selection and a loss-skip search per source, a loss timeout whose
-  skips of one slot start all land in its phase 2, and counters that count
-  every event of a cycle.
+  skips of one slot start all land in its phase 2, a skip up to the pair_seq
+  of the source's last sequence report for cells lost at the end of its
+  stream, and counters that count every event of a cycle.
 - Egress buffer with reassembly per source, port and class, drops of packets
   hit by a loss (including a loss of a multiple of 64 cells of one flow), a
   reassembly timeout that runs only after a skip of the packet's source, so
@@ -63,7 +64,9 @@ AXI4-Stream masters. One clock of 384 MHz drives the whole core.
   channels and groups in use, grows past banks that are nearly full and
   falls to one bank when idle, a bank
   outside it powers its cell RAM down, and a cell that waits for a waking
-  bank is held at its host channel with `tready` low and counted. Clock
+  bank is held at its host channel with `tready` low and counted. A read
+  budget defers static picks that would find more than seven dequeue
+  requests ahead of them, so a picked cell keeps its departure slot. Clock
   gates on the ingress banks, both sides of each host channel, the TX and
   RX side of each fabric link and the arbiter engine, each held open by a
   register bit.
