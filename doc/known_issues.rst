@@ -469,17 +469,6 @@ design. None of them fails a test on main.
        need the scheduler to tell its own ignored losses from those after
        the flush, a change of ``mqv_ecs`` that was left out. Found by
        reasoning, not tested.
-   * - egress credit scheduler, loan owner at a lost stream end
-     - When the lent cells of a loan owner are lost and its source then
-       sends only IDLE cells, the skip up to P lets the owner's report
-       resolve with a lost tail, so the flow is no longer open and the loan
-       passes to another flow while the owner's source still holds the rest
-       of its packet. ``crd_lost_owner`` expects the owner to keep the loan
-       until a later cell of the source skips the loss, and fails: 35 cells
-       of flow 2.1.2 are not sent after 2,000 slots, 33 grants are lent to
-       flow 6.1.1 and ``RSQ_LOST`` counts 4 of 39. It passes on the design
-       before the skip up to P, and fails the same way with the timer
-       restart on a new P. Whether the rule or the test must change is open.
    * - reassembly, open packet at a lost stream end
      - A skip up to a report's P with no entry present releases no entry,
        so reassembly sees its skip count only with the source's next
@@ -692,6 +681,20 @@ down link, and its outage loses 269 cells of the pair against the more than
        counts the voided grants as issued. A corrected monitor passed this
        test and 23 other chassis tests, but was not run on every chassis
        test in time, so the monitor is unchanged.
+   * - ``crd_lost_owner``
+     - Passes without the skip up to a report's P and fails with it. The lent
+       cells of a loan owner (flow 2.1.2 toward port 1 of OM 5) are lost and
+       source 2 then sends only IDLE cells. The skip up to P (interface
+       section 7.1) declares them lost, and the owner's report resolves with
+       a lost tail, so the flow is no longer open and the loan passes to
+       flow 6.1.1 while source 2 still holds the rest of the packet. The test
+       expects the owner to keep the loan until a later cell of the source
+       skips the loss, and sees 35 cells of flow 2.1.2 unsent after 2,000
+       slots, 33 grants lent to flow 6.1.1 and ``RSQ_LOST`` at 4 of 39. The
+       reassembly of the open packet waits for the next release of the
+       source (section 7.2), so the stored part of the packet holds its
+       space too. Whether the loan rule of section 14.6 or the test must
+       change is not decided. The 512-cell build of the test passes.
    * - ``egr_short_all``
      - The seven other cores offer 64-byte packets for each of the eight
        ports of OM 4, 1.55 a slot per port (148.8 Mpps, 100 GbE line rate),
