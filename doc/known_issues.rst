@@ -106,7 +106,14 @@ make target that measured it.
        +611 ps and ``mqv_load_mon`` +616 ps. ``mqv_link_rx`` has +1,531 ps
        (``1f76fb3``). ``mqv_ecs`` has no failing path and +173.0 ps on
        ``43a6fb6`` (275,314 cells, 17,200 flops), with the sequence report
-       intake and pick. ``mqv_reseq``
+       intake and pick. On commit ``7d94318`` (``make synth``, before the
+       skip up to a report's P and the read budget) ``mqv_reseq`` has
+       +50.0 ps, ``mqv_dispatch`` +144.9 ps, ``mqv_link`` +4.5 ps,
+       ``mqv_ebm`` +45.0 ps, ``mqv_credit`` +389.6 ps, ``mqv_host_ingress``
+       +250.9 ps, ``mqv_pair_seq`` +553.0 ps, ``mqv_link_tx`` +610.7 ps and
+       ``mqv_link_rx`` +1,478.5 ps, and ``mqv_ibm`` keeps -1,215.8 ps. The
+       skip up to P in ``mqv_reseq`` and the read budget in
+       ``mqv_dispatch`` have not been synthesized. ``mqv_reseq``
        had -601 ps on ``49d9aec`` in its entry ages and has +106 ps with
        the age rows registered (``2f1a0fa``). ``mqv_ebm`` had -1,135 ps on
        363 ends on commit ``a90ab74``, on the token refill of its allocator.

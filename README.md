@@ -163,7 +163,7 @@ shorter dequeue chain, and have not been measured again.
 | lint: Verilator `-Wall` and slang on `mqv_core` | clean | `make lint` |
 | elaboration of the core in Yosys, each module and the flattened core | clean, 209 s of processor time and 2.8 GB peak memory, against 158 s and 0.7 GB for the check of each module alone (`/usr/bin/time -v`, at a machine load of about 20) | `make elab` |
 | chassis model build (hierarchical, in one job pool with the unit builds) | 1,209 s of processor time for the full build and 823 s for the small one, in the CI run of commit 1a7300e, with 9.5% ccache hits on a clean clone | `make chassis` |
-| test list: 15 unit and model tests, 89 chassis tests (12 of them on the small egress buffer) | on the commit that adds the sequence report, run test by test outside CI: every unit and model test passes, 79 chassis tests pass and 10 listed in `doc/known_issues.rst` fail: `chassis_rst_reset_down` (the credit monitor's cut across a restart), `crd_stall_small` (the kept loan owner), `egr_short_all` (64-byte packets on all eight ports at once), six tests that fill a stalled port after lost cells and see one cell above their bound, and `rpt_busy_voq` (eight cells off the model's slot); the CI run of commit 1a7300e gave chassis tests 29 to 493 s of processor time each | `make test` |
+| test list: 15 unit and model tests, 98 chassis tests (16 of them on the small egress buffer) | on the commit that adds the skip up to a report's P and the read budget, 89 chassis tests of credits, losses, reports, restarts, resets, power, bank sleep and discharge run outside CI: 85 pass and 4 listed in `doc/known_issues.rst` fail: `chassis_rst_reset_down` (the credit monitor's cut across a restart), `crd_stall_small` (the kept loan owner), `rpt_busy_voq` (eight cells off the model's slot) and `crd_lost_owner` (the loan passes on after the skip up to P); `egr_short_all` (64-byte packets on all eight ports at once) is listed and was not run; the CI run of commit 1a7300e gave chassis tests 29 to 493 s of processor time each | `make test` |
 | mutants: 45 rows | in the CI run of commit 1a7300e, 41 killed, 2 proved equivalent by eqy (M11, M31), 2 waived (M05, M43) | `make mutants` |
 | whole CI run, commit 1a7300e | eight jobs on a clean clone with an empty HOME: 54 min 8 s, 17,140 s of processor time (16,623 s user, 517 s system), green, beside a synthesis run at low priority (target under 15 min, missed; no two-core run was made, and at this processor time one would also miss the two-core hour that commit 447cbdd met with 59 min 54 s, listed) | `.ci/run` |
 | trans-diagonal at 0.3, 0.6 and 0.9, 15,000 + 35,000 slots, without credits | 100.000% of offered delivered at each load, mean first-stage delay 13.79, 113.71 and 140.20 slots, equal to the reference model's; 0 out of order, 0 duplicated | `make measure` |
