@@ -414,6 +414,13 @@ design. None of them fails a test on main.
        budget once it is switched off, and picks of many groups from that
        bank could then miss slot p + 4 until those cells have left. No test
        switches bank sleep off with cells gathered.
+   * - testbench, cells held by a host master
+     - Interface section 7.3 lets a master hold up to five cells that it
+       has read. Three checks of a stalled port still allow fewer: the cap
+       of ``crd_lost_64`` (``EgrLost64Cap`` + 3), the held-cell check of
+       ``rpt_busy_voq`` (three master cells) and the stall check of
+       ``crd_stall`` (none). They pass, but can fail by a cell once the
+       stalled beat ends a cell. Found by reading the testbench.
    * - read budget, staging picks
      - Staging picks count in the read budget of interface section 15.6 but
        are never deferred. Three in-time discharges in consecutive slots
