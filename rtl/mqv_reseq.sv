@@ -706,20 +706,26 @@ module mqv_reseq
     end
   end
 
-  // first cell of a source into an empty window
+  // Empty windows, the first cell of a source into one, and those that stay
+  // empty
+  logic [NumSrc-1:0] win_empty;
   logic [NumSrc-1:0] first_in;
+  logic [NumSrc-1:0] stay_empty;
 
   always_comb begin
     for (int s = 0; s < NumSrc; s++) begin
-      first_in[s] = accept_src[s] && present_q[s] == '0;
+      win_empty[s] = present_q[s] == '0;
     end
   end
+
+  assign first_in   = win_empty & accept_src;
+  assign stay_empty = win_empty & ~accept_src;
 
   // ==========================================================================
   // Sequence reports
   // ==========================================================================
 
-  // Every cell of a source below the P of its last report has been sent, so
+  // Every cell of a source below the P of its last report has been stamped, so
   // missing entries before P with no entry present are lost once the timer
   // expires. Reports are taken on the source's static path, and none from a
   // restart pulse until the first cell accepted after it, as the egress
@@ -786,9 +792,8 @@ module mqv_reseq
       end_empty_q <= '0;
     end else begin
       for (int s = 0; s < NumSrc; s++) begin
-        end_empty_q[s] <= present_q[s] == '0 && !accept_src[s];
-        end_open_q[s] <= tail_ahead[s] && present_q[s] == '0 && !accept_src[s] &&
-            !quiet_q[s] && !peer_restart_i[s];
+        end_empty_q[s] <= stay_empty[s];
+        end_open_q[s]  <= tail_ahead[s] && stay_empty[s] && !quiet_q[s] && !peer_restart_i[s];
       end
     end
   end
