@@ -811,14 +811,7 @@ endtask
 task automatic bank_even_fabric(bit no_allow);
   fe_first_hop_slots = bank_hop;
   fabric_skew(bank_hop, 0);
-  dis_want_first_hop  = fe_first_hop_slots;
-  dis_want_second_hop = fe_second_hop;
-  fe_first_hop_slots  = dis_live_first_hop;
-  fe_second_hop       = dis_live_second_hop;
-  dis_fabric_pending  = 1;
-  chassis_reset(16);
-  check(!dis_fabric_pending, "fabric latencies not applied in the chassis reset");
-  model_valid = 1;
+  dis_refabric_reset();
   if (no_allow) begin
     crd_set_allow(0);
     apb_write_all(RegCommit, 32'h0);

@@ -93,7 +93,7 @@ end
 // The caller sets the new latencies and the fabric runs on with the old
 // ones until the chassis reset. Since RESTART the cores send for a quiet
 // period before a test starts, so cells are in flight at the call.
-task automatic dis_refabric();
+task automatic dis_refabric_reset();
   dis_want_first_hop  = fe_first_hop_slots;
   dis_want_second_hop = fe_second_hop;
   fe_first_hop_slots  = dis_live_first_hop;
@@ -102,6 +102,10 @@ task automatic dis_refabric();
   chassis_reset(16);
   check(!dis_fabric_pending, "fabric latencies not applied in the chassis reset");
   model_valid = 1;
+endtask
+
+task automatic dis_refabric();
+  dis_refabric_reset();
   wait_synced();
 endtask
 
