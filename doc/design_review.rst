@@ -38,9 +38,10 @@ second case of C6 that the write cap of section 15.6 cannot reach.
 
 A review of the skip up to P and of the read budget of section 15.6, made
 from ``doc/interface.rst`` alone without the RTL or any run, added the
-findings F1 to F7. F1 and F2 were fixed in the specification and the RTL,
-F3 and F7 are answered in the text, and F4 to F6 are listed in
-``doc/known_issues.rst`` section 3.
+findings F1 to F7. F1, F2, F4 and F6 were fixed in the specification and
+the RTL, F3 and F7 are answered in the text, and F5 is listed in
+``doc/known_issues.rst`` section 3. The fix of F4 and F6 added G1, the
+setup path that the budget put into ``mqv_dispatch``.
 
 2 Findings
 ==========
@@ -535,9 +536,17 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        groups in bank 0 of a set of one bank, add 24 requests in 16 cycles,
        so a staged cell can be read after the link takes it.
      - bound violated
-     - Not fixed, listed. Deferring staging picks or budgeting the stagings
-       of the next two slots would close it.
-     - none
+     - Fixed in sections 12.5 and 15.6, ``mqv_dispatch`` and
+       ``mqv_dispatch_group``. A staging pick in staging cycle j is made only
+       while A + j is at most 16, so its read finds at most 15 - j requests
+       ahead of it, and the first pick refused ends the staging. The links
+       without a pick send IDLE fill and the cells stay in their VOQs.
+       Holding back static picks instead would not cover the requests that
+       wait from earlier slots, and 24 staging reads alone fill bank 0 up to
+       the last cycle of the third slot.
+     - ``unit_dispatch`` (every request read by a stand-in buffer of one
+       bank, one per cycle, with runs of three discharges, checked against
+       its deadline, and the same buffer without the budget reading late)
    * - F5
      - A group deferred once in slot p, whose only eligible cell is of class
        3, then has a class 0 packet of 60 cells join. The class 3 cell leaves
@@ -553,9 +562,15 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        a slot ask bank 0 for reads, and picked cells miss slot p + 4 until
        the bank drains.
      - bound violated
-     - Not fixed, listed. A budget that also acts with bank sleep off would
-       change the departure slots of section 6.
-     - none
+     - Fixed in section 15.6, ``mqv_ibm`` and ``mqv_dispatch``. Each cell
+       keeps in its descriptor whether bank sleep was on at its write, and
+       the budget acts until every such cell has been read or drained. A
+       budget that always acted would defer picks where the banks are
+       spread, since it counts requests without their banks, and would
+       change the departure slots of section 6 with bank sleep off.
+     - ``unit_ibm`` (cells written under bank sleep hold the budget after
+       the switch, cells written after it do not), ``unit_dispatch``
+       (budget switched in any cycle)
    * - F7
      - After three stagings in a row the wait count can leave the budget at
        0 and then 1, so a group is deferred in more than two slots in a row,

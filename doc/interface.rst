@@ -454,9 +454,8 @@ has not been picked, and it holds a credit for it (section 14.8).
 
 In each slot p every group with an eligible VOQ picks exactly one cell, the
 oldest cell of one VOQ, by the rules below, except in the slots that section
-12.5 reserves for discharge slots and, with bank sleep on, the slots in which
-the read budget of section 15.6 defers the group. That cell departs in slot
-p + 4.
+12.5 reserves for discharge slots and the slots in which the read budget of
+section 15.6 defers the group. That cell departs in slot p + 4.
 The first-stage delay of a lone cell in an idle core is therefore 7 slots,
 and the cells of a multi-cell packet leave in consecutive slots when nothing
 else competes.
@@ -492,10 +491,12 @@ slot the specification leaves open.
 
 A TX link sends its cells in pick order. A picked cell is guaranteed to depart
 in slot p + 4, unless that slot becomes a discharge slot late (section
-12.5). This holds with bank sleep on too, because the read budget of section
-15.6 bounds the reads that the picks ask of the ingress buffer. Every figure of the reference model rests on that latency. The
-core checks it with an assertion, and a cell that misses its slot (which the
-design prevents) goes in the next free slot.
+12.5). This holds wherever the cells are held and whatever ``PWR_CTRL``
+holds, because the read budget of section 15.6 bounds the reads that static
+and staging picks ask of the ingress buffer. Every figure of the reference
+model rests on that latency. The core checks it with an assertion, and a
+cell that misses its slot (which the design prevents) goes in the next free
+slot.
 
 7 Egress path
 =============
@@ -1110,8 +1111,8 @@ Group g = (i + s) mod 8 stages the cells of an in-time discharge. In eight
 cycles from phase 2 of slot T - 6 it makes one pick per cycle, up to eight
 picks in all, by the class and port rules of section 6.2 applied to each pick
 in turn. The picks see the cells that joined by the start of slot T - 6, also
-in step 4 of the port rule, and they stop when the group has no eligible VOQ.
-Pick k goes to the k-th link that is enabled in the ``TX_ENABLE`` in force in
+in step 4 of the port rule, and they stop when the group has no eligible VOQ
+or when the read budget of section 15.6 refuses a pick. Pick k goes to the k-th link that is enabled in the ``TX_ENABLE`` in force in
 slot T - 6 (section 9.1), counted from link 0, whether or not the group's own
 static link is enabled. The group makes no static pick in slots T - 6 and
 T - 5. No group makes a static pick in slot p when slot p + 4 is a discharge
@@ -1123,7 +1124,10 @@ keeps the pair_seq and flow_seq that it took, so the receiver skips it after
 its loss timeout. A link that
 is enabled in slot T but got no pick sends IDLE fill, also when it was
 disabled in slot T - 6. A late discharge stages nothing, so every link sends
-IDLE cells in T.
+IDLE cells in T. Every staged cell that its link sends reaches the link's
+discharge queue before slot T - 1 starts, which the read budget of section
+15.6 ensures wherever the cells are held, and the core checks it with an
+assertion.
 
 The first-stage delay of a staged cell is T less its packet's arrival slot.
 Its departure slot is the discharge slot, so it may leave after static cells
@@ -2403,19 +2407,25 @@ read budget below has not deferred departs no more than
 L = ceil(``BANK_WAKE`` / 4) + 6 slots after the slot that section 6 gives it
 (10 slots with the reset ``BANK_WAKE`` of 16). The arrival slots are those in
 which the core accepted the last beats, so a beat held by ``tready`` moves
-its packet's arrival. With bank sleep off every cell departs in its slot.
+its packet's arrival. With bank sleep off every cell departs in its slot once
+the read budget below no longer acts.
 
 A cell can also depart earlier than section 6 gives, when a cell ahead of it
 in its group was delayed. The overload row of section 12.1 follows the VOQ
 counts, so after a delayed join a row bit can differ from the one section
 12.1 gives for up to L slots.
 
-The buffer reads the oldest waiting dequeue request in every cycle, and the
-cell of a static pick of slot p is read in time for slot p + 4 up to phase 2
-of slot p + 2, seven cycles after its request in phase 3. With
-``PWR_CTRL.bank_sleep`` 1 a read budget therefore lets a static pick find at
-most seven requests ahead of it. In phase 2 of slot p the core forms the
-budget B = max(0, 8 - Q - V - S) from the measures in the table below.
+The buffer reads the oldest waiting dequeue request in every cycle, group
+number breaking ties, so a request is read within as many cycles as it finds
+older requests waiting. The cell of a static pick of slot p is read in time
+for slot p + 4 up to phase 2 of slot p + 2, seven cycles after its request in
+phase 3. A staged cell of discharge slot T is read in time up to phase 2 of
+slot T - 2, 15 cycles after the first staging request in phase 3 of slot
+T - 6. A read budget therefore bounds the requests that a pick can find
+ahead of it. The budget acts while ``PWR_CTRL.bank_sleep`` is 1, and after it
+is cleared until every cell written while it was 1 has been read or dropped,
+because those cells can be gathered in one bank. In every cycle the core
+forms A = Q + V + S from the measures in the table below.
 
 .. list-table:: Read budget measures
    :header-rows: 1
@@ -2424,33 +2434,46 @@ budget B = max(0, 8 - Q - V - S) from the measures in the table below.
    * - Measure
      - Value
    * - Q
-     - dequeue requests accepted by the buffer and not yet read, at the end
-       of phase 1 of slot p
+     - dequeue requests accepted by the buffer and not yet read, at the start
+       of the cycle
    * - V
-     - dequeue requests presented in phase 2 of slot p, static or staging
+     - dequeue requests presented in the cycle, static or staging
    * - S
-     - groups that are staging in phase 2 of slot p (section 12.5), each of
-       which can present one more request in phase 3
+     - groups in one of the eight staging cycles of a discharge (section
+       12.5), each of which can present one more request in the next cycle
 
-The groups that would make a static pick in slot p by section 6.2 are taken
-in group order from a pointer, and the first B of them pick. The others are
+The static picks of slot p are limited in phase 2 to B = max(0, 8 - A). The
+groups that would make a static pick in slot p by section 6.2 are taken in
+group order from a pointer, and the first B of them pick. The others are
 deferred. A deferred group makes no static pick in slot p, its pointers and
 deficits are kept, and it picks in a later slot by the rules of section 6.2.
 The pointer is 0 after reset and moves to the first deferred group of a slot,
-so the deferred groups go first in the next slot. Staging picks are never
-deferred. With ``PWR_CTRL.bank_sleep`` 0 no pick is deferred.
+so the deferred groups go first in the next slot.
 
-Every picked cell therefore departs in slot p + 4 (section 6.3), in whatever
-banks its cells are held. Outside discharge staging at most five requests wait
-at the end of phase 1, so B is at least 3 and a group with an eligible VOQ
-is deferred in at most two slots in a row. Picks are deferred when the next
-cells of several groups are held in one bank, as after a burst into a small
-set or when the grants for cells that waited for credits in bank 0 come for
-many groups at once. Those groups then share the four reads per slot of that
-bank. Each slot in which a group is deferred can delay the cells that the
-group picks later by one slot more, so a cell departs no more than L + e
-slots after the slot that section 6 gives it, where e is the number of slots
-in which its group was deferred since the group last had no eligible VOQ.
+A staging group makes its pick in staging cycle j (0 to 7, from phase 2 of
+slot T - 6) only while A + j is at most 16. The first pick refused ends the
+staging. The group makes no further staging pick for T, the cells stay in
+their VOQs, and the links that got no pick send IDLE fill in T (section
+12.5). An ended staging still counts in S until its eight cycles are over,
+and the group still makes no static pick in slots T - 6 and T - 5. While the
+budget does not act no pick is deferred or refused.
+
+Every picked cell therefore departs in slot p + 4 (section 6.3), and every
+staged cell in its discharge slot, in whatever banks the cells are held and
+whenever ``PWR_CTRL`` changes. The picks of a staging count as picks of slot
+T - 6 in the row of section 12.1 until the slot start after the budget ends
+it, so in slots T - 5 and T - 4 a row bit can differ from the one that the
+picks made give. Outside discharge staging at most five requests wait at the
+end of phase 1, so B is at least 3 and a group with an eligible VOQ is
+deferred in at most two slots in a row. Picks are deferred, and stagings
+ended, when the next cells of several groups are held in one bank, as after
+a burst into a small set or when the grants for cells that waited for
+credits in bank 0 come for many groups at once. Those groups then share the
+four reads per slot of that bank. Each slot in which a group is deferred can
+delay the cells that the group picks later by one slot more, so a cell
+departs no more than L + e slots after the slot that section 6 gives it,
+where e is the number of slots in which its group was deferred since the
+group last had no eligible VOQ.
 
 15.7 Clock gates
 ----------------

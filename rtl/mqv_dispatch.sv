@@ -22,7 +22,7 @@ module mqv_dispatch
     /* verilator lint_on UNUSEDSIGNAL */
     input  core_id_t                                      core_id_i,
     input  logic                                          synced_i,
-    input  logic                                          bank_sleep_i,
+    input  logic                                          read_budget_i,
     input  logic                                          slot_start_i,
     input  logic          [  EnqLanes-1:0]                enq_valid_i,
     input  mqv_enq_ev_t   [  EnqLanes-1:0]                enq_i,
@@ -134,15 +134,19 @@ module mqv_dispatch
   assign pick_blocked = dec_view_i.pick.discharge;
 
   // ==========================================================================
-  // Read budget under bank sleep
+  // Read budget
   // ==========================================================================
 
   // The buffer issues the oldest waiting dequeue in every cycle, and a static
   // read of slot p is on time up to phase 2 of slot p + 2, seven cycles after
   // its request. A static request therefore finds at most seven older
   // requests waiting. The budget is formed in phase 2, from flops only, so
-  // that the reads of phase 1 are already off the queue count.
+  // that the reads of phase 1 are already off the queue count. A staged read
+  // is on time up to phase 2 of slot T - 2, 15 cycles after the first
+  // staging request, and the same count bounds the requests ahead of it.
   localparam int unsigned ReadBudget = 8;
+  localparam int unsigned StageReads = 16;
+  localparam int unsigned RoomBits = $clog2(DischargeCells + 1);
   localparam int unsigned BudgetBits = $clog2(ReadBudget + 1);
   localparam int unsigned AheadBits = QueuedBits + 1;
   localparam int unsigned RankBits = $clog2(NumGroups);
@@ -153,6 +157,7 @@ module mqv_dispatch
   logic     [ NumGroups-1:0]                 deferred;
   logic     [ AheadBits-1:0]                 ahead;
   logic     [BudgetBits-1:0]                 budget;
+  logic     [  RoomBits-1:0]                 stage_room;
   core_id_t                                  first_q;
   core_id_t                                  first_deferred;
   logic     [ NumGroups-1:0][  RankBits-1:0] order;
@@ -166,6 +171,13 @@ module mqv_dispatch
       ahead = ahead + AheadBits'(deq_valid_o[g]) + AheadBits'(stage_busy[g]);
     end
     budget = (ahead >= AheadBits'(ReadBudget)) ? '0 : BudgetBits'(AheadBits'(ReadBudget) - ahead);
+    if (ahead + AheadBits'(DischargeCells) <= AheadBits'(StageReads + 1)) begin
+      stage_room = RoomBits'(DischargeCells);
+    end else if (ahead > AheadBits'(StageReads)) begin
+      stage_room = '0;
+    end else begin
+      stage_room = RoomBits'(AheadBits'(StageReads + 1) - ahead);
+    end
   end
 
   // Groups that would pick are ranked from the first group deferred last
@@ -180,7 +192,7 @@ module mqv_dispatch
           rank[g] = rank[g] + BudgetBits'(1);
         end
       end
-      permit[g] = !bank_sleep_i || (rank[g] < budget);
+      permit[g] = !read_budget_i || (rank[g] < budget);
     end
     deferred       = want & ~permit;
     first_deferred = first_q;
@@ -233,6 +245,8 @@ module mqv_dispatch
         .permit_i      (permit[g]),
         .want_o        (want[g]),
         .stage_busy_o  (stage_busy[g]),
+        .budget_i      (read_budget_i),
+        .stage_room_i  (stage_room),
         .hold_i        (peer_restart_i[g] || peer_quiet_i[g]),
         .stage_i       (stage_start && stage_group == core_id_t'(g)),
         .stage_target_i(stage_target),
@@ -330,7 +344,7 @@ module mqv_dispatch
         dis_held_q[l] <= HeldBits'(Cfg.TxDischargeDepth));
   end
 
-  // Under bank sleep the static picks of a slot stay within the budget
+  // Under the read budget the static picks of a slot stay within it
   logic [RankBits:0] picks;
   always_comb begin
     picks = '0;
@@ -341,10 +355,10 @@ module mqv_dispatch
 
   a_read_budget :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      select_q && bank_sleep_i |-> picks <= (RankBits + 1)'(budget));
+      select_q && read_budget_i |-> picks <= (RankBits + 1)'(budget));
 
-  a_no_defer_awake :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !bank_sleep_i |-> deferred == '0);
+  a_no_defer_off :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !read_budget_i |-> deferred == '0);
 
   a_pick_phases :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

@@ -11,7 +11,8 @@ module mqv_dispatch_group
     localparam int unsigned VoqBits = $clog2(GroupVoqs),
     localparam int unsigned AgeBits = $clog2(Cfg.EligLagSlots + 1),
     localparam int unsigned CellsBits = $clog2(Cfg.MaxPktCells + 1),
-    localparam int unsigned CountBits = $clog2(Cfg.IbufCells + 1)
+    localparam int unsigned CountBits = $clog2(Cfg.IbufCells + 1),
+    localparam int unsigned RoomBits = $clog2(DischargeCells + 1)
 ) (
     input  logic                                                 clk_i,
     input  logic                                                 rst_ni,
@@ -22,6 +23,8 @@ module mqv_dispatch_group
     input  logic                                                 permit_i,
     output logic                                                 want_o,
     output logic                                                 stage_busy_o,
+    input  logic                                                 budget_i,
+    input  logic     [              RoomBits-1:0]                stage_room_i,
     input  logic                                                 hold_i,
     input  logic                                                 stage_i,
     input  target_t                                              stage_target_i,
@@ -486,9 +489,18 @@ module mqv_dispatch_group
     end
   end
 
+  // Under the read budget a staging pick is made only while its read can
+  // finish in time, and the first pick refused ends the staging
+  logic stage_stop_q;
+  logic stage_fits;
+  logic stage_refused;
+
+  assign stage_fits = !budget_i || (RemBits'(StageCells) - cycles_q < stage_room_i);
+  assign stage_refused = staging && !stage_stop_q && !hold_i && !stage_fits;
+
   assign stage_link = rank_link_q[picks_q[$clog2(NumLinks)-1:0]];
-  assign stage_pick = staging && !hold_i && (|stage_any) && (picks_q < links_q) &&
-      (!deq_valid_q || deq_ready_i);
+  assign stage_pick = staging && !stage_stop_q && !hold_i && stage_fits && (|stage_any) &&
+      (picks_q < links_q) && (!deq_valid_q || deq_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -500,6 +512,7 @@ module mqv_dispatch_group
       picks_q        <= '0;
       cycles_q       <= '0;
       stage_target_q <= '0;
+      stage_stop_q   <= 1'b0;
     end else if (stage_i && !hold_i) begin
       for (int v = 0; v < GroupVoqs; v++) begin
         rem_q[v]   <= (waiting_o[v] > CountBits'(StageCells)) ? RemBits'(StageCells + 1) :
@@ -513,10 +526,14 @@ module mqv_dispatch_group
       picks_q        <= '0;
       cycles_q       <= RemBits'(StageCells);
       stage_target_q <= stage_target_i;
+      stage_stop_q   <= 1'b0;
     end else if (staging && hold_i) begin
       cycles_q <= '0;
     end else if (staging) begin
       cycles_q <= cycles_q - RemBits'(1);
+      if (stage_refused) begin
+        stage_stop_q <= 1'b1;
+      end
       if (stage_pick) begin
         rem_q[{stage_port, stage_cls}]   <= rem_q[{stage_port, stage_cls}] - RemBits'(1);
         crem_q[{stage_port, stage_cls}]  <= crem_q[{stage_port, stage_cls}] - RemBits'(1);
@@ -532,9 +549,10 @@ module mqv_dispatch_group
 
   // The row counts every pick of a discharge in its staging slot, but the
   // picks run into the next two slots. The number still to come is reported
-  // so that the load monitor can take it off its sample. Picks stop only at
-  // the link count or when the snapshot runs out of cells or credit, so the
-  // total is known from the first staging cycle.
+  // so that the load monitor can take it off its sample. Picks stop at the
+  // link count or when the snapshot runs out of cells or credit, so the
+  // total is known from the first staging cycle, and it drops to the picks
+  // made when a hold or the read budget ends the staging.
   localparam int unsigned RemSumBits = $clog2(GroupVoqs * (StageCells + 1) + 1);
 
   logic [RemSumBits-1:0] rem_sum;
@@ -554,7 +572,7 @@ module mqv_dispatch_group
       stage_total_q <= '0;
     end else if (stage_i && !hold_i) begin
       stage_total_q <= '0;
-    end else if (staging && hold_i) begin
+    end else if (staging && (hold_i || stage_refused)) begin
       stage_total_q <= picks_q;
     end else if (staging && cycles_q == RemBits'(StageCells)) begin
       stage_total_q <= (rem_sum < RemSumBits'(links_q)) ? RankBits'(rem_sum) : links_q;

@@ -66,11 +66,15 @@ module mqv_dispatch_join
   // Bin k holds the cells that arrived k slots ago. At a slot start the bins
   // age by one and the oldest joins the visible count. Age JoinBins means
   // the cells are visible at once (late append or core not synchronised).
+  // The pick arrives late in the cycle, so it only flips the bits of the
+  // sum that a decrement would borrow through, which are known beforehand.
   for (genvar v = 0; v < GroupVoqs; v++) begin : g_voq
     logic [   JoinBins:0][MergedBits-1:0] add;
     logic [  BinBits-1:0]                 bin_q     [JoinBins];
     logic [CountBits-1:0]                 count_q;
     logic [CountBits-1:0]                 count_add;
+    logic [CountBits-1:0]                 count_sum;
+    logic [CountBits-1:0]                 borrow;
     logic                                 dec;
 
     always_comb begin
@@ -85,6 +89,12 @@ module mqv_dispatch_join
     assign dec = dec_valid_i && (dec_voq_i == VoqBits'(v));
     assign count_add = shift_i ? CountBits'(bin_q[JoinBins-1]) + CountBits'(add[JoinBins])
                                : CountBits'(add[JoinBins]);
+    assign count_sum = count_q + count_add;
+
+    assign borrow[0] = 1'b1;
+    for (genvar b = 1; b < CountBits; b++) begin : g_borrow
+      assign borrow[b] = !(|count_sum[b-1:0]);
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -103,7 +113,7 @@ module mqv_dispatch_join
             bin_q[k] <= bin_q[k] + BinBits'(add[k]);
           end
         end
-        count_q <= count_q + count_add - CountBits'(dec);
+        count_q <= count_sum ^ (borrow & {CountBits{dec}});
       end
     end
 

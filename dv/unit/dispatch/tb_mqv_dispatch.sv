@@ -56,7 +56,7 @@ module tb_mqv_dispatch;
       .cfg_i             (cfg),
       .core_id_i         (CoreId),
       .synced_i          (synced),
-      .bank_sleep_i      (bank_sleep),
+      .read_budget_i     (bank_sleep),
       .slot_i            (slot),
       .slot_start_i      (slot_start),
       .enq_valid_i       (enq_valid),
@@ -176,6 +176,36 @@ module tb_mqv_dispatch;
   int                       defer_first;
   int                       defers;
   bit                       queued_random;
+
+  // Staging under the read budget: the plan made at the snapshot, the picks
+  // made so far and the DRR state after each planned pick
+  int                       stage_start   [NumGroups];
+  int                       stage_plan    [NumGroups];
+  int                       stage_done    [NumGroups];
+  bit                       stage_stopped [NumGroups];
+  bit                       stage_shown   [NumGroups];
+  int                       plan_port     [NumGroups] [         8];
+  int                       plan_cls      [NumGroups] [         8];
+  int                       snap_pointer  [NumGroups] [         9] [NumClasses];
+  int                       snap_deficit  [NumGroups] [         9] [NumClasses] [NumPorts];
+  int                       stage_refusals;
+  int                       stage_undone;
+
+  // Buffer stand-in that reads one request per cycle in age order, as one
+  // bank would, with the slot by which each read must be made
+  typedef struct {
+    int  group;
+    bit  timed;
+    int  deadline;
+  } read_t;
+
+  read_t                    bank_queue    [         $];
+  bit                       one_bank;
+  int                       bank_queue_max;
+  bit                       budget_next;
+  int                       reads_checked;
+  int                       reads_late;
+  int                       reads_late_off;
   int                       abs_slot;
   longint                   cells_in;
   longint                   cells_out;
@@ -215,7 +245,13 @@ module tb_mqv_dispatch;
       due_queue[g].delete();
       expect_valid[g] = 0;
       permit[g] = 1;
+      stage_start[g] = -100;
+      stage_plan[g] = 0;
+      stage_done[g] = 0;
+      stage_stopped[g] = 0;
+      stage_shown[g] = 0;
     end
+    bank_queue.delete();
     defer_first = 0;
     cells_in  = 0;
     cells_out = 0;
@@ -318,13 +354,13 @@ module tb_mqv_dispatch;
     return any;
   endfunction
 
-  // Read budget under bank sleep: the first groups from the one deferred
-  // last pick, as many as eight less the requests queued in the buffer
-  function automatic void model_budget();
+  // Read budget: the first groups from the one deferred last, as many as
+  // eight less the requests ahead
+  function automatic void model_budget(int ahead);
     int budget;
     int rank;
     int first;
-    budget = 8 - int'(deq_queued);
+    budget = 8 - ahead;
     rank   = 0;
     first  = -1;
     for (int k = 0; k < NumGroups; k++) begin
@@ -372,18 +408,117 @@ module tb_mqv_dispatch;
       if (cfg.tx_enable[l]) links.push_back(l);
     end
     n = 0;
+    snap_pointer[g][0] = pointer[g];
+    snap_deficit[g][0] = deficit[g];
     while (n < 8 && n < links.size() && model_choose(
         g, q, c
     )) begin
       stage_exp[g].push_back('{q, c, links[n], t});
+      plan_port[g][n] = q;
+      plan_cls[g][n]  = c;
       n++;
+      snap_pointer[g][n] = pointer[g];
+      snap_deficit[g][n] = deficit[g];
     end
-    stage_busy[g] = abs_slot + 1;
+    stage_busy[g]    = abs_slot + 1;
+    stage_start[g]   = 4 * abs_slot + 2;
+    stage_plan[g]    = n;
+    stage_done[g]    = 0;
+    stage_stopped[g] = 0;
     stage_bursts++;
     if (n > 0 && n < 8 && n < links.size()) stage_short++;
     if (n == 8) stage_full++;
     if (links.size() < 8 && n > 0) stage_masked++;
   endfunction
+
+  // A staging ended after `done` picks gives back the planned picks after
+  // them, and the group's DRR state returns to its value after `done` picks
+  function automatic void model_stage_end(int g);
+    int done;
+    done = stage_done[g];
+    for (int k = done; k < stage_plan[g]; k++) begin
+      waiting[g][plan_port[g][k]][plan_cls[g][k]]++;
+      credit[g][plan_port[g][k]][plan_cls[g][k]]++;
+      cells_out--;
+      void'(stage_exp[g].pop_back());
+      stage_undone++;
+    end
+    pointer[g] = snap_pointer[g][done];
+    deficit[g] = snap_deficit[g][done];
+    stage_plan[g] = done;
+  endfunction
+
+  // Every cycle: requests ahead, static picks in phase 2, and the staging
+  // picks that fit. A staged read must be made by phase 2 of slot T - 2,
+  // 15 cycles after the first staging request.
+  function automatic void model_cycle();
+    int now;
+    int ahead;
+    int staging;
+    int shown;
+    now     = 4 * abs_slot + int'(phase);
+    staging = 0;
+    shown   = 0;
+    for (int g = 0; g < NumGroups; g++) begin
+      if (now >= stage_start[g] && now < stage_start[g] + 8) staging++;
+      if (stage_shown[g]) shown++;
+      if (phase == 2'd3 && expect_valid[g]) shown++;
+    end
+    ahead = int'(deq_queued) + shown + staging;
+    if (phase == 2'd2 && synced) begin
+      model_budget(ahead);
+      for (int g = 0; g < NumGroups; g++) model_pick(g);
+    end
+    for (int g = 0; g < NumGroups; g++) begin
+      int j;
+      stage_shown[g] = 0;
+      j = now - stage_start[g];
+      if (j < 0 || j > 7 || stage_stopped[g]) continue;
+      if (bank_sleep && ahead + j > 16) begin
+        stage_stopped[g] = 1;
+        stage_refusals++;
+        model_stage_end(g);
+      end else if (stage_done[g] < stage_plan[g]) begin
+        stage_done[g]++;
+        stage_shown[g] = 1;
+      end
+    end
+  endfunction
+
+  // One read per cycle, oldest first, group number breaking ties
+  task automatic bank_step();
+    int now;
+    now = 4 * abs_slot + int'(phase);
+    for (int g = 0; g < NumGroups; g++) begin
+      if (deq_valid[g] && deq_ready[g]) begin
+        read_t r;
+        r.group = g;
+        r.timed = bank_sleep;
+        if (deq[g].discharge) begin
+          int t;
+          t = abs_slot + int'(target_t'(deq[g].target - target_t'(abs_slot)));
+          r.deadline = 4 * (t - 2) + 2;
+        end else begin
+          r.deadline = 4 * (abs_slot + 2) + 2;
+        end
+        bank_queue.push_back(r);
+      end
+    end
+    if (bank_queue.size() > bank_queue_max) bank_queue_max = bank_queue.size();
+    if (bank_queue.size() > 0) begin
+      read_t r;
+      r = bank_queue.pop_front();
+      if (r.timed) begin
+        reads_checked++;
+        if (now > r.deadline) reads_late++;
+        check(now <= r.deadline, $sformatf(
+              "group %0d read in cycle %0d of slot %0d, after its deadline in slot %0d", r.group,
+              phase, abs_slot, r.deadline / 4));
+      end else if (now > r.deadline) begin
+        reads_late_off++;
+      end
+    end
+  endtask
 
   // Slot start: departures at phase 0 of pick slot + 3, joins, then picks.
   // The release to the link comes at that slot start even if the link holds.
@@ -439,8 +574,6 @@ module tb_mqv_dispatch;
       end
     end
     if (dis_known(abs_slot + 6)) model_stage(abs_slot + 6);
-    model_budget();
-    for (int g = 0; g < NumGroups; g++) model_pick(g);
   endtask
 
   // A random discharge slot as the arbiter could order it: no shift twice
@@ -549,6 +682,7 @@ module tb_mqv_dispatch;
     repeat (cycles) begin
       @(posedge clk);
       #1;
+      bank_sleep = budget_next;
       foreach (bal_acc[v]) begin
         bal_acc[v] += bal_late[v];
         bal_late[v]  = bal_event[v];
@@ -575,6 +709,8 @@ module tb_mqv_dispatch;
         if (queued_random) deq_queued = 7'($urandom_range(9));
         model_slot_start();
       end
+      if (one_bank) deq_queued = 7'(bank_queue.size());
+      model_cycle();
       for (int lane = 0; lane < 2; lane++) begin
         if (traffic_on) begin
           drive_lane(lane);
@@ -587,6 +723,7 @@ module tb_mqv_dispatch;
       end
       foreach (bal_acc[v]) balance[v] = (bal_acc[v] < 0) ? '0 : 14'(bal_acc[v]);
       @(negedge clk);
+      if (one_bank) bank_step();
       for (int g = 0; g < NumGroups; g++) begin
         if (deq_valid[g] && deq_ready[g]) begin
           bal_event[voq_flat(g, int'(deq[g].voq.port), int'(deq[g].voq.cls))]--;
@@ -737,9 +874,17 @@ module tb_mqv_dispatch;
     dues_seen        = 0;
     foreach (hold_link[g]) hold_link[g] = 0;
     bank_sleep       = 1'b0;
+    budget_next      = 1'b0;
     deq_queued       = '0;
     queued_random    = 0;
     defers           = 0;
+    one_bank         = 0;
+    reads_checked    = 0;
+    reads_late       = 0;
+    reads_late_off   = 0;
+    bank_queue_max   = 0;
+    stage_refusals   = 0;
+    stage_undone     = 0;
     model_reset();
     set_quanta(0);
     cfg = cfg_next;
@@ -840,16 +985,67 @@ module tb_mqv_dispatch;
 
     // Read budget under bank sleep, with the buffer queue drawn each slot
     while (phase != 2'd3) run_cycles(1);
-    bank_sleep    = 1'b1;
+    budget_next    = 1'b1;
     queued_random = 1;
     enq_percent   = 15;
     run_cycles(4 * 300);
-    while (phase != 2'd3) run_cycles(1);
-    bank_sleep    = 1'b0;
-    queued_random = 0;
-    deq_queued    = '0;
     $display("picks deferred by the read budget: %0d", defers);
     check(defers > 100, "picks deferred by the read budget");
+
+    // The budget switched on and off in any cycle, with discharge slots
+    dis_percent      = 20;
+    late_dis_percent = 5;
+    repeat (150) begin
+      run_cycles($urandom_range(1, 14));
+      budget_next = !bank_sleep;
+    end
+    while (phase != 2'd3) run_cycles(1);
+    budget_next    = 1'b0;
+    queued_random = 0;
+    deq_queued    = '0;
+    run_cycles(4 * 10);
+
+    // Every request read from one bank, one per cycle, so that three
+    // stagings in a row ask for more reads than fit before their slots
+    begin
+      int seen_before;
+      int refused_before;
+      seen_before    = stage_seen;
+      refused_before = stage_refusals;
+      budget_next     = 1'b1;
+      one_bank       = 1;
+      enq_percent    = 12;
+      long_percent   = 10;
+      dis_percent    = 35;
+      run_cycles(4 * 500);
+      $display("one bank: %0d staged picks, %0d stagings ended, %0d picks given back, %0d reads in time",
+               stage_seen - seen_before, stage_refusals - refused_before, stage_undone,
+               reads_checked);
+      check(stage_seen - seen_before > 500, "one bank: staged picks made");
+      check(stage_refusals - refused_before > 10, "one bank: stagings ended by the budget");
+      check(reads_checked > 1000 && reads_late == 0, "one bank: every read in time");
+
+      // Without the budget the same buffer reads late. The window is short,
+      // so that the queue stays within the 64 requests of the buffer.
+      budget_next = 1'b0;
+      run_cycles(4 * 4);
+      budget_next = 1'b1;
+      run_cycles(4 * 150);
+      check(reads_late_off > 0, $sformatf("one bank without the budget: %0d reads late",
+                                          reads_late_off));
+      check(reads_late == 0, "one bank: reads in time once the budget is back");
+      check(bank_queue_max <= 64, $sformatf("one bank: %0d requests queued", bank_queue_max));
+      dis_percent      = 0;
+      late_dis_percent = 0;
+      enq_percent      = 15;
+      long_percent     = 2;
+      run_cycles(4 * 20);
+      while (phase != 2'd3) run_cycles(1);
+      one_bank   = 0;
+      budget_next = 1'b0;
+      deq_queued = '0;
+      bank_queue.delete();
+    end
     traffic_on = 0;
     run_cycles(4 * 1000);
     traffic_on = 1;

@@ -56,6 +56,7 @@ module tb_mqv_ibm;
   logic         [ LoadBits-1:0] load;
   logic         [          2:0] bank_set;
   logic                         bank_wait;
+  logic                         read_budget;
 
   mqv_ibm #(
       .Cfg(Cfg)
@@ -86,7 +87,8 @@ module tb_mqv_ibm;
       .bank_en_o   (bank_en),
       .load_o      (load),
       .bank_set_o  (bank_set),
-      .bank_wait_o (bank_wait)
+      .bank_wait_o (bank_wait),
+      .read_budget_o(read_budget)
   );
 
   assign tx_ready = '1;
@@ -1332,6 +1334,66 @@ module tb_mqv_ibm;
     pwr_cfg = MqvPwrCfgReset;
   endtask
 
+  // Cells written under bank sleep keep the read budget on after bank sleep
+  // is switched off, until the last of them is read or drained. Cells
+  // written after the switch do not hold it.
+  task automatic run_sleep_switch();
+    int slept_voq;
+    int awake_voq;
+    int waited;
+
+    idle_knobs();
+    @(negedge clk);
+    pwr_cfg = MqvPwrCfgReset;
+    @(negedge clk);
+    check(!read_budget, "sleep switch: budget on in an empty buffer without bank sleep");
+    pwr_cfg.bank_sleep = 1'b1;
+    @(negedge clk);
+    check(read_budget, "sleep switch: budget off under bank sleep");
+
+    // Group 2 gathers cells under bank sleep, some of them aborted
+    slept_voq    = 2 * GroupVoqs + 5;
+    awake_voq    = 5 * GroupVoqs + 9;
+    wr_voq_one   = voq_of(slept_voq);
+    wr_voq_mode  = 2;
+    wr_abort_pct = 25;
+    wr_on        = 1;
+    repeat (300) @(negedge clk);
+    wr_on = 0;
+    while (!writers_idle()) @(negedge clk);
+    pwr_cfg.bank_sleep = 1'b0;
+    repeat (4) @(negedge clk);
+    check(read_budget && voq_avail[slept_voq] > 20, $sformatf(
+          "sleep switch: budget %0b with %0d cells written under bank sleep", read_budget,
+          voq_avail[slept_voq]));
+
+    // Group 5 gathers cells with bank sleep off
+    wr_voq_one   = voq_of(awake_voq);
+    wr_abort_pct = 0;
+    wr_on        = 1;
+    repeat (200) @(negedge clk);
+    wr_on = 0;
+    while (!writers_idle()) @(negedge clk);
+
+    // Group 2 is read out first, and the budget ends with its last cell
+    rd_mode   = 1;
+    rd_groups = 8'b0000_0100;
+    waited    = 0;
+    while ((voq_avail[slept_voq] != 0 || grp_q[2].size() != 0 || dq_valid[2]) && waited < 20_000)
+    begin
+      check(read_budget, "sleep switch: budget off while cells written under bank sleep wait");
+      @(negedge clk);
+      waited++;
+    end
+    repeat (8) @(negedge clk);
+    check(!read_budget && voq_avail[awake_voq] > 20, $sformatf(
+          "sleep switch: budget %0b after the last cell written under bank sleep, %0d cells held",
+          read_budget, voq_avail[awake_voq]));
+    drain_all("sleep switch");
+    check(!read_budget, "sleep switch: budget on after the drain");
+    idle_knobs();
+  endtask
+
   // Longest run of cycles in which a channel offered a cell that was not taken
   longint stall_run[NumChans];
   longint stall_max;
@@ -1497,6 +1559,7 @@ module tb_mqv_ibm;
     run_bank_sleep();
     run_burst_idle_set();
     run_gather();
+    run_sleep_switch();
     run_no_grant();
     run_burst_rounds();
     run_load();
