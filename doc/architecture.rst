@@ -158,17 +158,33 @@ depth of four, and a group does not pick while its link is disabled. Each pick
 is released to its static link at the slot start three slots after the pick
 slot.
 
-With bank sleep on, the read budget of the slot is formed in phase 2 from
-flops only: the sum of the buffer manager's dequeue queue counts, the
-request registers and the staging groups. Each group reports whether it
-would pick, and its rank among those groups from the pointer of the last
-deferral, compared with the budget, gates the pick. The queue counts are
-taken in phase 2 rather than registered in phase 1, so the reads of phase 1
-are already off the count and fewer picks are deferred. The bank of
-a picked cell is not needed, which matters because the next cell of a VOQ
-is known only after the link read of the cell before it, up to seven cycles
-after the pick. The dequeue path of the buffer manager is unchanged, and its
-queue counts reach the dispatcher through one adder before a register.
+While the buffer manager asks for the read budget, which it does with bank
+sleep on and while it holds a cell written under bank sleep, the sum of its
+dequeue queue counts, the request registers and the staging groups is
+formed in every cycle from flops only. In phase 2 each group reports whether
+it would pick, and its rank among those groups from the pointer of the last
+deferral, compared with eight less the sum, gates the pick. The queue counts
+are taken in the cycle of use rather than registered, so the reads of the
+cycle before are already off the count and fewer picks are deferred. The
+same sum gives the staging limit, the number of staging cycles in which a
+pick still fits, and each staging group compares it with its own cycle
+count beside the port search. A refused staging pick sets a stop flag that
+holds the group's remaining staging cycles idle, so the staging count and
+the static pick block keep their eight cycles. The bank of a picked cell is
+not needed, which matters because the next cell of a VOQ is known only
+after the link read of the cell before it, up to seven cycles after the
+pick. The dequeue path of the buffer manager is unchanged, and its queue
+counts reach the dispatcher through one adder before a register. The buffer
+manager keeps one bit in each cell descriptor for a write under bank sleep,
+reads it back with the cell or its drain, and counts the cells that carry
+it.
+
+The visible count of a VOQ takes a pick as a borrow over the sum of the
+count and its join, which is formed before the pick is known. The pick
+flips the bits of the sum up to its lowest set bit, so it reaches the count
+register through two gates rather than a carry chain. This keeps the path
+from a group's staging snapshot through the port search into the counts
+within the clock (section 4).
 
 When the decision view names a discharge for slot p + 6, the staging group
 loads, in the snapshot cycle, each VOQ's count and its credit (balance less

@@ -407,13 +407,6 @@ design. None of them fails a test on main.
        cells, which can be a credit round trip (about 80 slots in the
        testbench fabric), and the banks that cells of OMs without grants
        fill stay awake until those cells leave.
-   * - read budget, bank sleep switched off
-     - The budget acts only while ``PWR_CTRL.bank_sleep`` is 1, so that the
-       departure slots with bank sleep off stay those of section 6. Cells
-       gathered in bank 0 while bank sleep was on are read without the
-       budget once it is switched off, and picks of many groups from that
-       bank could then miss slot p + 4 until those cells have left. No test
-       switches bank sleep off with cells gathered.
    * - testbench, cells held by a host master
      - Interface section 7.3 lets a master hold up to five cells that it
        has read. Three checks of a stalled port still allow fewer: the cap
@@ -421,23 +414,30 @@ design. None of them fails a test on main.
        ``rpt_busy_voq`` (three master cells) and the stall check of
        ``crd_stall`` (none). They pass, but can fail by a cell once the
        stalled beat ends a cell. Found by reading the testbench.
-   * - read budget, staging picks
-     - Staging picks count in the read budget of interface section 15.6 but
-       are never deferred. Three in-time discharges in consecutive slots
-       whose groups hold their cells in bank 0 of a set of one bank add 24
-       requests in 16 cycles, so a staged cell could be read after its link
-       takes it (review finding F4). Found by reasoning, not tested.
    * - read budget, cells passed by a higher class
      - The bound L + e of interface section 15.6 holds for the cells of a
        group in pick order. A deferred cell of class 3 that a later class 0
        packet passes leaves as late as strict priority makes it, 60 slots
        after its slot for a packet of 60 cells (review finding F5). Found by
        reasoning, not tested.
-   * - read budget, timing
-     - The budget is formed in phase 2 from the dequeue queue counts of the
-       buffer manager, through an adder of eight counts, and gates the pick
-       registers of every group beside the port search. The path has not
-       been synthesized.
+   * - read budget, ended stagings
+     - When the read budget of interface section 15.6 ends a staging, the
+       links without a pick send IDLE fill in a discharge slot that the
+       arbiter ordered on a full diagonal, and the cells wait in their VOQs
+       for static picks. In the one-bank phase of ``unit_dispatch``, where
+       every request is read from one bank, 14 stagings ended early and 28
+       picks were given back beside 612 staged picks made. Discharge slots
+       therefore carry fewer cells under bank sleep when the next cells of
+       several groups sit in one bank.
+   * - read budget after bank sleep
+     - The budget acts after ``PWR_CTRL.bank_sleep`` is cleared until every
+       cell written under bank sleep has been read or dropped. Cells of an
+       OM that never grants stay in the buffer, so the budget can act for as
+       long as they wait. Picks can then be deferred and stagings ended with
+       bank sleep off whenever the requests waiting and presented leave less
+       room than the picks ask for, although the banks are spread again. No
+       chassis test switches bank sleep off with cells held for an OM
+       without grants.
    * - power counters
      - ``BANK_WAIT_CYCLES`` counts the event that ``unit_ibm`` checks
        against the testbench's own count, but no test reads the register
