@@ -143,7 +143,9 @@ module mqv_dispatch
   // requests waiting. The budget is formed in phase 2, from flops only, so
   // that the reads of phase 1 are already off the queue count. A staged read
   // is on time up to phase 2 of slot T - 2, 15 cycles after the first
-  // staging request, and the same count bounds the requests ahead of it.
+  // staging request. The staging limit takes the queue count of the cycle
+  // before, with the requests of both cycles, because the count arrives
+  // late and the limit gates the decrement of the visible counts.
   localparam int unsigned ReadBudget = 8;
   localparam int unsigned StageReads = 16;
   localparam int unsigned RoomBits = $clog2(DischargeCells + 1);
@@ -156,6 +158,10 @@ module mqv_dispatch
   logic     [ NumGroups-1:0]                 permit;
   logic     [ NumGroups-1:0]                 deferred;
   logic     [ AheadBits-1:0]                 ahead;
+  logic     [ AheadBits-1:0]                 presented;
+  logic     [ AheadBits-1:0]                 staging;
+  logic     [ AheadBits-1:0]                 prior_q;
+  logic     [ AheadBits-1:0]                 stage_ahead;
   logic     [BudgetBits-1:0]                 budget;
   logic     [  RoomBits-1:0]                 stage_room;
   core_id_t                                  first_q;
@@ -166,17 +172,31 @@ module mqv_dispatch
   // Queued requests, requests on the request registers, and one more for
   // every staging group, which can present one in phase 3
   always_comb begin
-    ahead = AheadBits'(deq_queued_i);
+    presented = '0;
+    staging   = '0;
     for (int g = 0; g < NumGroups; g++) begin
-      ahead = ahead + AheadBits'(deq_valid_o[g]) + AheadBits'(stage_busy[g]);
+      presented = presented + AheadBits'(deq_valid_o[g]);
+      staging   = staging + AheadBits'(stage_busy[g]);
     end
+    ahead = AheadBits'(deq_queued_i) + presented + staging;
     budget = (ahead >= AheadBits'(ReadBudget)) ? '0 : BudgetBits'(AheadBits'(ReadBudget) - ahead);
-    if (ahead + AheadBits'(DischargeCells) <= AheadBits'(StageReads + 1)) begin
+
+    stage_ahead = prior_q + presented + staging;
+    if (stage_ahead + AheadBits'(DischargeCells) <= AheadBits'(StageReads + 1)) begin
       stage_room = RoomBits'(DischargeCells);
-    end else if (ahead > AheadBits'(StageReads)) begin
+    end else if (stage_ahead > AheadBits'(StageReads)) begin
       stage_room = '0;
     end else begin
-      stage_room = RoomBits'(AheadBits'(StageReads + 1) - ahead);
+      stage_room = RoomBits'(AheadBits'(StageReads + 1) - stage_ahead);
+    end
+  end
+
+  // Queued and presented requests of the cycle before
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prior_q <= '0;
+    end else begin
+      prior_q <= AheadBits'(deq_queued_i) + presented;
     end
   end
 

@@ -190,6 +190,7 @@ module tb_mqv_dispatch;
   int                       snap_deficit  [NumGroups] [         9] [NumClasses] [NumPorts];
   int                       stage_refusals;
   int                       stage_undone;
+  int                       stage_prior;
 
   // Buffer stand-in that reads one request per cycle in age order, as one
   // bank would, with the slot by which each read must be made
@@ -265,6 +266,7 @@ module tb_mqv_dispatch;
       bal_event[v] = 0;
     end
     credit_granted = 0;
+    stage_prior    = 0;
   endfunction
 
   function automatic int voq_flat(int g, int p, int c);
@@ -450,10 +452,13 @@ module tb_mqv_dispatch;
 
   // Every cycle: requests ahead, static picks in phase 2, and the staging
   // picks that fit. A staged read must be made by phase 2 of slot T - 2,
-  // 15 cycles after the first staging request.
+  // 15 cycles after the first staging request. The staging limit counts the
+  // queued and presented requests of the cycle before beside those presented
+  // now.
   function automatic void model_cycle();
     int now;
     int ahead;
+    int stage_ahead;
     int staging;
     int shown;
     now     = 4 * abs_slot + int'(phase);
@@ -464,7 +469,9 @@ module tb_mqv_dispatch;
       if (stage_shown[g]) shown++;
       if (phase == 2'd3 && expect_valid[g]) shown++;
     end
-    ahead = int'(deq_queued) + shown + staging;
+    ahead       = int'(deq_queued) + shown + staging;
+    stage_ahead = stage_prior + shown + staging;
+    stage_prior = int'(deq_queued) + shown;
     if (phase == 2'd2 && synced) begin
       model_budget(ahead);
       for (int g = 0; g < NumGroups; g++) model_pick(g);
@@ -474,7 +481,7 @@ module tb_mqv_dispatch;
       stage_shown[g] = 0;
       j = now - stage_start[g];
       if (j < 0 || j > 7 || stage_stopped[g]) continue;
-      if (bank_sleep && ahead + j > 16) begin
+      if (bank_sleep && stage_ahead + j > 16) begin
         stage_stopped[g] = 1;
         stage_refusals++;
         model_stage_end(g);
