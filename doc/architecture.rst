@@ -166,9 +166,12 @@ it would pick, and its rank among those groups from the pointer of the last
 deferral, compared with eight less the sum, gates the pick. The queue counts
 are taken in the cycle of use rather than registered, so the reads of the
 cycle before are already off the count and fewer picks are deferred. The
-same sum gives the staging limit, the number of staging cycles in which a
-pick still fits, and each staging group compares it with its own cycle
-count beside the port search. A refused staging pick sets a stop flag that
+staging limit, the number of staging cycles in which a pick still fits,
+takes the queue count and the request registers of the cycle before from a
+register and adds the request registers and staging groups of the cycle, so
+the queue count, which arrives late, does not reach the staging pick. Each
+staging group compares the limit with its own cycle count beside the port
+search. A refused staging pick sets a stop flag that
 holds the group's remaining staging cycles idle, so the staging count and
 the static pick block keep their eight cycles. The bank of a picked cell is
 not needed, which matters because the next cell of a VOQ is known only

@@ -538,7 +538,7 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
      - bound violated
      - Fixed in sections 12.5 and 15.6, ``mqv_dispatch`` and
        ``mqv_dispatch_group``. A staging pick in staging cycle j is made only
-       while A + j is at most 16, so its read finds at most 15 - j requests
+       while A' + j is at most 16, so its read finds at most 15 - j requests
        ahead of it, and the first pick refused ends the staging. The links
        without a pick send IDLE fill and the cells stay in their VOQs.
        Holding back static picks instead would not cover the requests that

@@ -2451,8 +2451,10 @@ The pointer is 0 after reset and moves to the first deferred group of a slot,
 so the deferred groups go first in the next slot.
 
 A staging group makes its pick in staging cycle j (0 to 7, from phase 2 of
-slot T - 6) only while A + j is at most 16. The first pick refused ends the
-staging. The group makes no further staging pick for T, the cells stay in
+slot T - 6) only while A' + j is at most 16, where A' = Q0 + V0 + V + S and
+Q0 and V0 are Q and V of the cycle before. A' is never below A, because a
+request that waits in a cycle was waiting or presented in the cycle before
+or is presented in it. The first pick refused ends the staging. The group makes no further staging pick for T, the cells stay in
 their VOQs, and the links that got no pick send IDLE fill in T (section
 12.5). An ended staging still counts in S until its eight cycles are over,
 and the group still makes no static pick in slots T - 6 and T - 5. While the

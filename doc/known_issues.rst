@@ -425,8 +425,8 @@ design. None of them fails a test on main.
        links without a pick send IDLE fill in a discharge slot that the
        arbiter ordered on a full diagonal, and the cells wait in their VOQs
        for static picks. In the one-bank phase of ``unit_dispatch``, where
-       every request is read from one bank, 14 stagings ended early and 28
-       picks were given back beside 612 staged picks made. Discharge slots
+       every request is read from one bank, 14 stagings ended early and 42
+       picks were given back beside 604 staged picks made. Discharge slots
        therefore carry fewer cells under bank sleep when the next cells of
        several groups sit in one bank.
    * - read budget after bank sleep
