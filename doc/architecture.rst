@@ -569,12 +569,12 @@ units that did not finish.
      - 4 min 33 s (4 min 02 s)
      - ``6e8f07e``
    * - ``mqv_dispatch``
-     - 229,895
-     - 17,967
+     - 232,142
+     - 17,986
      - 0
-     - +31
-     - 37 min 04 s (31 min 42 s)
-     - ``6e8f07e``
+     - -15.3
+     - 29 min 24 s
+     - ``596cc6c``
    * - ``mqv_arbiter``
      - 71,507
      - 1,796
@@ -839,9 +839,9 @@ each of the three units in the earlier runs.
      - ``quad_q[558]``
      - 24
    * - ``mqv_dispatch``
-     - ``g_group[1].u_group/avail_q[27]``
-     - ``g_group[1].u_group/u_join/g_voq[14].count_q[12]``
-     - 53
+     - ``g_group[0].u_group/crem_q[11]``
+     - ``g_group[0].u_group/stage_total_q[3]``
+     - 47
    * - ``mqv_arbiter``
      - ``rst_ni``
      - ``u_engine_gate/u_icg/ENA``
@@ -899,14 +899,20 @@ each of the three units in the earlier runs.
      - ``out_free_o[0]``
      - 18
 
-The dispatcher keeps the least slack. Its worst path starts at a staging
-availability bit (``avail_q``) of a dispatch group, runs through the class
-priority and the deficit round-robin search of the staging pick, whose result
-is buffered out to the 32 VOQs of the group, and ends in the decrement of a
-VOQ's visible count in the join bins (``count_q``). The next paths of the
-unit run from ``cfg_i`` into the DRR deficits (+173 ps) and
-from the staging credit counts into the staging total (+227 ps). Most of its
-flops are the join bins.
+The dispatcher fails by 15.3 ps on 28 ends in ``make synth`` on commit
+``596cc6c``, run at a load of about 11 on eight cores. Its worst path starts
+at a staging credit count (``crem_q``) of a dispatch group, runs through the
+sum over the 32 VOQs of the picks that the staging can make and its
+comparison with the enabled links, and ends in the staging total
+(``stage_total_q``). The group logic is the same as on ``43fcf5f``, where
+the same path kept +198.9 ps. The next paths run from ``slot_i`` through the
+join bins into a visible count (+22.2 ps) and into a bin (+154.5 ps), and
+from ``cfg_i`` into the DRR deficits (+226.1 ps). The path from
+``avail_q`` through the staging pick into a visible count, which failed by
+7.3 ps on ``89b59ba`` once the read budget was added, is not among them
+since the pick enters the count as a borrow (section 2.4). Most of the
+unit's flops are the join bins. The synthesis time of this run is wall time
+only.
 
 The dispatcher (229,895 cells) and credit accounting (170,855 cells) are the
 largest units after the buffer managers and host ingress. A generic

@@ -579,3 +579,17 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
      - The bound of two deferred slots in a row holds outside discharge
        staging, as the text says. Within it no fixed bound on e is given.
      - ``chassis_pwr_banks_six_burst``
+   * - G1
+     - With the read budget, ``make synth`` of ``mqv_dispatch`` (commit
+       ``89b59ba``) fails by 7.3 ps on 12 ends, on a path of 52 levels from a
+       group's ``avail_q`` through the staging pick into a VOQ count of the
+       join. A staging limit formed from the queue count of the same cycle
+       (``43fcf5f``) fails by 53.4 ps on 71 ends from the ``deq_queued_i``
+       port.
+     - timing
+     - Fixed in ``mqv_dispatch_join`` and ``mqv_dispatch``. The pick enters a
+       visible count as a borrow over the precomputed sum, and the staging
+       limit takes the queue count of the cycle before from a register. On
+       ``596cc6c`` the unit still fails by 15.3 ps on 28 ends, on the
+       staging total, which is listed in ``doc/known_issues.rst`` section 2.
+     - ``make synth SYN_DESIGNS=mqv_dispatch``

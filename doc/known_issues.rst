@@ -112,8 +112,22 @@ make target that measured it.
        ``mqv_ebm`` +45.0 ps, ``mqv_credit`` +389.6 ps, ``mqv_host_ingress``
        +250.9 ps, ``mqv_pair_seq`` +553.0 ps, ``mqv_link_tx`` +610.7 ps and
        ``mqv_link_rx`` +1,478.5 ps, and ``mqv_ibm`` keeps -1,215.8 ps. The
-       skip up to P in ``mqv_reseq`` and the read budget in
-       ``mqv_dispatch`` have not been synthesized. ``mqv_reseq``
+       skip up to P in ``mqv_reseq`` has not been synthesized.
+       ``mqv_dispatch`` misses the target by 15.3 ps on 28 ends on commit
+       ``596cc6c`` (232,142 cells, 17,986 flops), on the path of 47 levels
+       from a staging credit count (``crem_q``) through the sum of the
+       staging picks into the staging total (``stage_total_q``). That group
+       logic is the same as on ``43fcf5f``, where the path kept +198.9 ps,
+       so the swing comes from the synthesis of the unit, and no change was
+       made to it for want of time for another run. With the read budget
+       as first built (``89b59ba``) the unit had -7.3 ps on 12 ends, on a path
+       of 52 levels from a group's ``avail_q`` through the staging pick into
+       a VOQ count of its join. The pick now enters the count as a borrow
+       over the precomputed sum, and that path is no longer among the worst
+       paths of the report, which end at +226.1 ps. With the staging limit
+       formed from the queue count of the same cycle (``43fcf5f``) the unit
+       had -53.4 ps on 71 ends from the ``deq_queued_i`` port, and the limit
+       now takes that count from the cycle before. ``mqv_reseq``
        had -601 ps on ``49d9aec`` in its entry ages and has +106 ps with
        the age rows registered (``2f1a0fa``). ``mqv_ebm`` had -1,135 ps on
        363 ends on commit ``a90ab74``, on the token refill of its allocator.
