@@ -551,19 +551,41 @@ module mqv_dispatch_group
   // picks run into the next two slots. The number still to come is reported
   // so that the load monitor can take it off its sample. Picks stop at the
   // link count or when the snapshot runs out of cells or credit, so the
-  // total is known from the first staging cycle, and it drops to the picks
-  // made when a hold or the read budget ends the staging.
+  // total is known from the snapshot, and it drops to the picks made when a
+  // hold or the read budget ends the staging. The sum over the snapshot is
+  // split over the first two staging cycles for timing. The load monitor
+  // takes the count in phase 1 only, so the two cycles in which it reads 0
+  // are never seen.
+  localparam int unsigned PartVoqs = 8;
+  localparam int unsigned NumParts = GroupVoqs / PartVoqs;
+  localparam int unsigned PartBits = $clog2(PartVoqs * (StageCells + 1) + 1);
   localparam int unsigned RemSumBits = $clog2(GroupVoqs * (StageCells + 1) + 1);
 
-  logic [RemSumBits-1:0] rem_sum;
-  logic [  RankBits-1:0] stage_total_q;
+  logic [  NumParts-1:0][PartBits-1:0] part;
+  logic [  NumParts-1:0][PartBits-1:0] part_q;
+  logic [RemSumBits-1:0]               rem_sum;
+  logic [  RankBits-1:0]               stage_total_q;
 
   always_comb begin
-    rem_sum = '0;
-    for (int v = 0; v < GroupVoqs; v++) begin
-      if (avail_q[v]) begin
-        rem_sum = rem_sum + RemSumBits'((crem_q[v] < rem_q[v]) ? crem_q[v] : rem_q[v]);
+    for (int k = 0; k < NumParts; k++) begin
+      part[k] = '0;
+      for (int v = k * PartVoqs; v < (k + 1) * PartVoqs; v++) begin
+        if (avail_q[v]) begin
+          part[k] = part[k] + PartBits'((crem_q[v] < rem_q[v]) ? crem_q[v] : rem_q[v]);
+        end
       end
+    end
+    rem_sum = '0;
+    for (int k = 0; k < NumParts; k++) begin
+      rem_sum = rem_sum + RemSumBits'(part_q[k]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_q <= '0;
+    end else if (staging && cycles_q == RemBits'(StageCells)) begin
+      part_q <= part;
     end
   end
 
@@ -574,12 +596,12 @@ module mqv_dispatch_group
       stage_total_q <= '0;
     end else if (staging && (hold_i || stage_refused)) begin
       stage_total_q <= picks_q;
-    end else if (staging && cycles_q == RemBits'(StageCells)) begin
+    end else if (staging && !stage_stop_q && cycles_q == RemBits'(StageCells - 1)) begin
       stage_total_q <= (rem_sum < RemSumBits'(links_q)) ? RankBits'(rem_sum) : links_q;
     end
   end
 
-  assign stage_owed_o = stage_total_q - picks_q;
+  assign stage_owed_o = (stage_total_q > picks_q) ? stage_total_q - picks_q : '0;
 
   // ==========================================================================
   // Assertions
@@ -590,7 +612,8 @@ module mqv_dispatch_group
   assert property (@(posedge clk_i) disable iff (!rst_ni) !staging |-> picks_q == stage_total_q);
 
   a_stage_owed_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) picks_q <= stage_total_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !staging || cycles_q < RemBits'(StageCells - 1) |-> picks_q <= stage_total_q);
 
   a_deq_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
