@@ -200,7 +200,10 @@ is formed beside the port search and the loop closes in one cycle. The picks
 share the dequeue request register with the static picks and carry the link
 and target slot. Static picks stop while a group stages and in every group
 when slot p + 4 is a discharge slot. The group also reports the staging picks
-still to come, which the load monitor takes off its sample.
+still to come, which the load monitor takes off its sample. Their total is
+summed over the snapshot in four registered parts in the first staging cycle
+and completed in the second. The count reads 0 until then, which the load
+monitor never sees, because it takes the count in phase 1.
 
 2.5 Load monitor
 ----------------
