@@ -572,12 +572,12 @@ units that did not finish.
      - 4 min 33 s (4 min 02 s)
      - ``6e8f07e``
    * - ``mqv_dispatch``
-     - 232,142
-     - 17,986
+     - 240,733
+     - 18,210
      - 0
-     - -15.3
-     - 29 min 24 s
-     - ``596cc6c``
+     - +69.3
+     - 14 min 52 s
+     - ``d40284a``
    * - ``mqv_arbiter``
      - 71,507
      - 1,796
@@ -842,9 +842,9 @@ each of the three units in the earlier runs.
      - ``quad_q[558]``
      - 24
    * - ``mqv_dispatch``
-     - ``g_group[0].u_group/crem_q[11]``
-     - ``g_group[0].u_group/stage_total_q[3]``
-     - 47
+     - ``slot_i[0]``
+     - ``g_group[0].u_group/u_join/g_voq[2].count_q[13]``
+     - 32
    * - ``mqv_arbiter``
      - ``rst_ni``
      - ``u_engine_gate/u_icg/ENA``
@@ -902,20 +902,19 @@ each of the three units in the earlier runs.
      - ``out_free_o[0]``
      - 18
 
-The dispatcher fails by 15.3 ps on 28 ends in ``make synth`` on commit
-``596cc6c``, run at a load of about 11 on eight cores. Its worst path starts
-at a staging credit count (``crem_q``) of a dispatch group, runs through the
-sum over the 32 VOQs of the picks that the staging can make and its
-comparison with the enabled links, and ends in the staging total
-(``stage_total_q``). The group logic is the same as on ``43fcf5f``, where
-the same path kept +198.9 ps. The next paths run from ``slot_i`` through the
-join bins into a visible count (+22.2 ps) and into a bin (+154.5 ps), and
-from ``cfg_i`` into the DRR deficits (+226.1 ps). The path from
-``avail_q`` through the staging pick into a visible count, which failed by
-7.3 ps on ``89b59ba`` once the read budget was added, is not among them
-since the pick enters the count as a borrow (section 2.4). Most of the
-unit's flops are the join bins. The synthesis time of this run is wall time
-only.
+The dispatcher has no failing end in ``make synth`` on commit ``d40284a``.
+Its worst path (+69.3 ps over 32 levels) runs from ``slot_i`` through the
+arrival age of an append and the join bins into a visible count
+(``count_q``), and the next one into a bin (+172.0 ps). With the read budget
+as first built (``89b59ba``) the path from a group's ``avail_q`` through the
+staging pick into a visible count failed by 7.3 ps on 12 ends. The pick now
+enters the count as a borrow (section 2.4), the staging limit takes the
+queue count of the cycle before (-53.4 ps on 71 ends from ``deq_queued_i``
+on ``43fcf5f`` without it), and the staging total is summed over two cycles
+(-15.3 ps on 28 ends from ``crem_q`` on ``596cc6c`` without it). None of
+these paths is among the worst of the last run. Most of the unit's flops
+are the join bins. The synthesis time of this run is wall time only, at a
+load of about 8 on eight cores.
 
 The dispatcher (229,895 cells) and credit accounting (170,855 cells) are the
 largest units after the buffer managers and host ingress. A generic

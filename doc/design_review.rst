@@ -587,9 +587,10 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        (``43fcf5f``) fails by 53.4 ps on 71 ends from the ``deq_queued_i``
        port.
      - timing
-     - Fixed in ``mqv_dispatch_join`` and ``mqv_dispatch``. The pick enters a
-       visible count as a borrow over the precomputed sum, and the staging
-       limit takes the queue count of the cycle before from a register. On
-       ``596cc6c`` the unit still fails by 15.3 ps on 28 ends, on the
-       staging total, which is listed in ``doc/known_issues.rst`` section 2.
+     - Fixed in ``mqv_dispatch_join``, ``mqv_dispatch`` and
+       ``mqv_dispatch_group``. The pick enters a visible count as a borrow
+       over the precomputed sum, the staging limit takes the queue count of
+       the cycle before from a register, and the staging total is summed in
+       two cycles, which ``596cc6c`` (-15.3 ps on 28 ends) showed to be
+       needed. Commit ``d40284a`` has +69.3 ps and no failing end.
      - ``make synth SYN_DESIGNS=mqv_dispatch``

@@ -113,21 +113,14 @@ make target that measured it.
        +250.9 ps, ``mqv_pair_seq`` +553.0 ps, ``mqv_link_tx`` +610.7 ps and
        ``mqv_link_rx`` +1,478.5 ps, and ``mqv_ibm`` keeps -1,215.8 ps. The
        skip up to P in ``mqv_reseq`` has not been synthesized.
-       ``mqv_dispatch`` misses the target by 15.3 ps on 28 ends on commit
-       ``596cc6c`` (232,142 cells, 17,986 flops), on the path of 47 levels
-       from a staging credit count (``crem_q``) through the sum of the
-       staging picks into the staging total (``stage_total_q``). That group
-       logic is the same as on ``43fcf5f``, where the path kept +198.9 ps,
-       so the swing comes from the synthesis of the unit, and no change was
-       made to it for want of time for another run. With the read budget
-       as first built (``89b59ba``) the unit had -7.3 ps on 12 ends, on a path
-       of 52 levels from a group's ``avail_q`` through the staging pick into
-       a VOQ count of its join. The pick now enters the count as a borrow
-       over the precomputed sum, and that path is no longer among the worst
-       paths of the report, which end at +226.1 ps. With the staging limit
-       formed from the queue count of the same cycle (``43fcf5f``) the unit
-       had -53.4 ps on 71 ends from the ``deq_queued_i`` port, and the limit
-       now takes that count from the cycle before. ``mqv_reseq``
+       ``mqv_dispatch`` has no failing end and +69.3 ps on commit
+       ``d40284a`` (240,733 cells, 18,210 flops), on the path of 32 levels
+       from ``slot_i`` through the join bins into a visible count. With the
+       read budget as first built (``89b59ba``) it had -7.3 ps on 12 ends,
+       on a path of 52 levels from a group's ``avail_q`` through the staging
+       pick into a VOQ count of its join, and the staging limit and
+       staging total of later commits failed by up to 53.4 ps before the
+       changes described in ``doc/architecture.rst`` section 2.4. ``mqv_reseq``
        had -601 ps on ``49d9aec`` in its entry ages and has +106 ps with
        the age rows registered (``2f1a0fa``). ``mqv_ebm`` had -1,135 ps on
        363 ends on commit ``a90ab74``, on the token refill of its allocator.
