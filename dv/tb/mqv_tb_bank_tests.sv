@@ -860,6 +860,374 @@ task automatic test_pwr_banks_six_held();
 endtask
 
 // ============================================================================
+// Cells gathered in bank 0 for credits
+// ============================================================================
+
+// verilog_format: off
+localparam int          BankStageChan    = 0;
+localparam int          BankStageBytes   = 9600;
+localparam int          BankStageGapMin  = 10;
+localparam int          BankStageGapMax  = 40;
+localparam int          BankStageRest    = 120;
+localparam int          BankStageAllow   = 15;
+localparam int          BankStageLead    = 24;
+localparam int          BankStageRun     = 3;
+localparam int          BankStageShow    = 5;
+localparam int          BankStageRounds  = 3;
+localparam int          BankStageWake[BankStageRounds] = '{16, 40, 63};
+// verilog_format: on
+
+// Dequeue handshakes of the source core by VOQ, and the shift of every
+// discharge slot that the fabric applied
+bit     bank_pick_on = 0;
+longint bank_pick_cycle  [int] [$];
+bit     bank_pick_stage  [int] [$];
+int     bank_route       [int];
+
+always @(posedge clk_i) begin
+  if (bank_pick_on) begin
+    for (int g = 0; g < NumCores; g++) begin
+      if (tb_mqv_chassis.deq_fire[BankSixCore][g]) begin
+        bank_pick_cycle[int'(tb_mqv_chassis.deq[BankSixCore][g].voq)].push_back(cycle_i);
+        bank_pick_stage[int'(tb_mqv_chassis.deq[BankSixCore][g].voq)].push_back(
+            tb_mqv_chassis.deq[BankSixCore][g].discharge);
+      end
+    end
+    if (phase_i == 2 && fe_route_of(0, slot_i) >= 0) bank_route[slot_i] = fe_route_of(0, slot_i);
+  end
+end
+
+// A failed assertion of the RTL would stop the run before the test's own
+// checks. The limit is raised so that the run goes on, and the failures
+// that Verilator counted are checked at the end.
+function automatic void bank_assert_keep_going();
+  $c("Verilated::threadContextp()->errorLimit(1000000);");
+endfunction
+
+function automatic int bank_assert_failures();
+  return $c32("Verilated::threadContextp()->errorCount()");
+endfunction
+
+// Discharge slot toward om that a staging handshake in cycle belongs to, or
+// -1. Staging runs from phase 2 of slot T - 6 for eight cycles, so the
+// handshake falls in slot T - 6 to T - 4, or in T - 3 where the buffer held
+// it.
+function automatic int bank_stage_target(longint cycle, int om);
+  int shift;
+  int slot;
+  shift = (om - BankSixCore + NumCores) % NumCores;
+  slot  = int'(cycle / CyclesPerSlot);
+  for (int ahead = 4; ahead <= 6; ahead++)
+  if (bank_route.exists(slot + ahead) && bank_route[slot+ahead] == shift) return slot + ahead;
+  if (bank_route.exists(slot + 3) && bank_route[slot+3] == shift) return slot + 3;
+  return -1;
+endfunction
+
+// Every VOQ picks its oldest cell, so the n-th handshake of a VOQ takes its
+// n-th cell. A staged cell must leave in its discharge slot (interface
+// section 12.5) and a static pick of slot p in slot p + 4 (section 6.3).
+// A static request is presented in phase 3 of its slot, and a handshake
+// that the buffer holds into the next slot still counts for that slot.
+function automatic void bank_check_departs(string what);
+  int          dep_slot   [longint];
+  int unsigned ids        [int]          [$];
+  int          bytes      [int unsigned];
+  int          voq;
+  longint      staged;
+  longint      statics;
+  longint      staged_bad;
+  longint      static_bad;
+  longint      unsent;
+  longint      orphan;
+  longint      unpicked;
+  longint      extra;
+  int          shown;
+
+  for (int l = 0; l < NumLinks; l++)
+  foreach (obs_q[BankSixCore][l][k])
+  dep_slot[{
+    32'(obs_q[BankSixCore][l][k].id), 32'(obs_q[BankSixCore][l][k].index)
+  }] = obs_q[BankSixCore][l][k].slot;
+  foreach (arrival_list[k]) begin
+    if (arrival_list[k].pkt.src != BankSixCore) continue;
+    voq = voq_flat(arrival_list[k].pkt.om, arrival_list[k].pkt.port, arrival_list[k].pkt.cls);
+    ids[voq].push_back(arrival_list[k].id);
+    bytes[arrival_list[k].id] = arrival_list[k].pkt.bytes;
+  end
+
+  staged     = 0;
+  statics    = 0;
+  staged_bad = 0;
+  static_bad = 0;
+  unsent     = 0;
+  orphan     = 0;
+  unpicked   = 0;
+  extra      = 0;
+  shown      = 0;
+  foreach (ids[v]) begin
+    int n;
+    n = 0;
+    foreach (ids[v][k]) begin
+      for (int index = 0; index < cells_of(bytes[ids[v][k]]); index++) begin
+        longint cycle;
+        int     pick;
+        int     target;
+        longint key;
+        if (!bank_pick_cycle.exists(v) || n >= bank_pick_cycle[v].size()) begin
+          unpicked++;
+          continue;
+        end
+        cycle = bank_pick_cycle[v][n];
+        key   = {32'(ids[v][k]), 32'(index)};
+        if (!dep_slot.exists(key)) begin
+          unsent++;
+          if (shown++ < BankStageShow)
+            $display(
+                "    VOQ %0d.%0d.%0d cell %0d of packet %0d: %s pick in cycle %0d, never sent",
+                v / 32,
+                (v % 32) / 4,
+                v % 4,
+                index,
+                ids[v][k],
+                bank_pick_stage[v][n] ? "staging" : "static",
+                cycle
+            );
+        end else if (bank_pick_stage[v][n]) begin
+          staged++;
+          target = bank_stage_target(cycle, v / 32);
+          if (target < 0) begin
+            orphan++;
+            if (shown++ < BankStageShow)
+              $display(
+                  "    VOQ %0d.%0d.%0d cell %0d of packet %0d: staging pick in cycle %0d with no discharge slot toward OM %0d 3 to 6 slots on, sent in slot %0d",
+                  v / 32,
+                  (v % 32) / 4,
+                  v % 4,
+                  index,
+                  ids[v][k],
+                  cycle,
+                  v / 32,
+                  dep_slot[key]
+              );
+          end else if (dep_slot[key] != target) begin
+            staged_bad++;
+            if (shown++ < BankStageShow)
+              $display(
+                  "    VOQ %0d.%0d.%0d cell %0d of packet %0d: staged in cycle %0d for discharge slot %0d, sent in slot %0d",
+                  v / 32,
+                  (v % 32) / 4,
+                  v % 4,
+                  index,
+                  ids[v][k],
+                  cycle,
+                  target,
+                  dep_slot[key]
+              );
+          end
+        end else begin
+          statics++;
+          pick = int'((cycle + 1) / CyclesPerSlot) - 1;
+          if (dep_slot[key] != pick + 4) begin
+            static_bad++;
+            if (shown++ < BankStageShow)
+              $display(
+                  "    VOQ %0d.%0d.%0d cell %0d of packet %0d: picked in slot %0d (cycle %0d), sent in slot %0d",
+                  v / 32,
+                  (v % 32) / 4,
+                  v % 4,
+                  index,
+                  ids[v][k],
+                  pick,
+                  cycle,
+                  dep_slot[key]
+              );
+          end
+        end
+        n++;
+      end
+    end
+    if (bank_pick_cycle.exists(v) && bank_pick_cycle[v].size() > n)
+      extra += bank_pick_cycle[v].size() - n;
+  end
+
+  $display(
+      "  %s: core %0d made %0d staging and %0d static picks, %0d cells never picked, %0d picks beyond the cells",
+      what, BankSixCore, staged, statics, unpicked, extra);
+  check_eq(staged_bad, 0, $sformatf(
+           "%s: staged cells of core %0d sent outside their discharge slot", what, BankSixCore));
+  check_eq(
+      orphan, 0, $sformatf(
+      "%s: staging picks of core %0d without a discharge slot toward their OM", what, BankSixCore
+      ));
+  check_eq(static_bad, 0, $sformatf(
+           "%s: picked cells of core %0d sent in another slot than p + 4", what, BankSixCore));
+  check_eq(unsent, 0, $sformatf("%s: picked cells of core %0d never sent", what, BankSixCore));
+  check_eq(unpicked + extra, 0, $sformatf(
+           "%s: cells of core %0d never picked or picks without a cell", what, BankSixCore));
+endfunction
+
+// Discharge slots of the fabric from slot from on, with the runs of three
+// toward the six OMs that the case needs
+task automatic bank_stage_runs(string what, int from);
+  int     run;
+  int     runs;
+  int     last;
+  int     shift;
+  int     count;
+  longint value;
+  string  list;
+  run   = 0;
+  runs  = 0;
+  last  = -2;
+  count = 0;
+  list  = "";
+  foreach (bank_route[slot]) begin
+    if (slot < from) continue;
+    shift = bank_route[slot];
+    count++;
+    if (count <= 24) list = {list, $sformatf(" %0d/%0d", slot, shift)};
+    if (shift >= 1 && shift <= BankSixPkts && slot == last + 1) run++;
+    else run = (shift >= 1 && shift <= BankSixPkts) ? 1 : 0;
+    if (run == BankStageRun) runs++;
+    last = slot;
+  end
+  $display("  %s: %0d discharge slots from slot %0d (slot/shift):%s", what, count, from, list);
+  check(runs > 0, $sformatf("%s: no three discharge slots in a row toward the six OMs", what));
+  read_ctr48(BankSixCore, RegDisLate, value);
+  check_eq(value, 0, $sformatf("%s: DIS_LATE of core %0d", what, BankSixCore));
+endtask
+
+// Step 1 of a round: the six OMs grant nothing, one channel of the source
+// core sends one 40-cell packet to each of them, 10 to 40 slots apart, and
+// 120 slots after the last one bank 0 alone is awake. Each round uses the
+// next class, because the allowance of a round leaves 15 credits in every
+// VOQ of its class.
+task automatic bank_stage_hold(int round, bit sleep_off);
+  logic   [31:0] status;
+  longint        sent;
+  string         what;
+  what = $sformatf("round %0d", round);
+  for (int k = 0; k < BankSixPkts; k++) apb_write(bank_six_om(k), RegEgrPortCap, 32'd0);
+  crd_set_allow(0);
+  bank_six_idle(BankStageWake[round]);
+  if (sleep_off) begin
+    apb_write_all(RegPwrCtrl, 32'd0);
+    commit_all();
+  end
+
+  sent        = bank_six_sent();
+  src_gap_pct = 0;
+  bank_watch_start();
+  for (int k = 0; k < BankSixPkts; k++) begin
+    void'(sb_offer(BankSixCore, BankStageChan, bank_six_om(k), k, round, BankStageBytes));
+    if (k < BankSixPkts - 1) wait_slots($urandom_range(BankStageGapMax, BankStageGapMin));
+  end
+  bank_wait_arrived(BankArriveSlots);
+  bank_mon_on = 0;
+  bank_check_channels(what, NumCores'(1) << BankSixCore);
+
+  wait_slots(BankStageRest);
+  apb_read(BankSixCore, RegPwrStatus, status);
+  $display("  %s: PWR_STATUS %08h of core %0d %0d slots after the packets", what, status,
+           BankSixCore, BankStageRest);
+  if (!sleep_off)
+    check(status[15:8] == 8'h01 && status[30:28] == 3'd0, $sformatf(
+          "%s: core %0d banks awake %02h, set size %0d, %0d slots after the packets, expected bank 0 alone",
+          what,
+          BankSixCore,
+          status[15:8],
+          status[30:28] + 1,
+          BankStageRest
+          ));
+  check_eq(bank_six_sent() - sent, 0, $sformatf("%s: DATA cells sent before the grants", what));
+endtask
+
+// Step 2: the six OMs take their reset cap and an allowance of 15 in the
+// round's class, in one commit. Returns the slot of the commit.
+task automatic bank_stage_grant(int round, output int applied);
+  for (int k = 0; k < BankSixPkts; k++)
+    apb_write(bank_six_om(k), RegEgrPortCap, 32'(EbufCells / 4));
+  apb_write_all(RegCrdAllow, 32'(BankStageAllow) << (8 * round));
+  for (int c = 0; c < NumCls; c++) crd_allow[c] = (c == round) ? BankStageAllow : 0;
+  if (BankStageAllow > crd_allow_max[round]) crd_allow_max[round] = BankStageAllow;
+  applied = slot_i + 1 + 24;
+  commit_all();
+endtask
+
+// Case of the staging picks. The cores other than the source hold
+// LOAD_THRESH 0, so their rows are full on every OM without a discharge
+// pending, and the shifts toward the six OMs become full once the grants
+// bring the source's counts to LOAD_ON. The arbiter core then orders runs
+// of three in-time discharge slots with a lead of 24 slots, while the 240
+// cells are still in bank 0. With +bank_control bank sleep is switched off
+// before the packets.
+task automatic test_pwr_banks_six_stage();
+  int applied;
+  int granted;
+  bit control;
+  control = $test$plusargs("bank_control");
+  bank_six_settings();
+  bank_even_fabric(1);
+  bank_assert_keep_going();
+  set_sinks(100, 100);
+  apb_write_all(RegArbMaxLat, 32'(2 * bank_hop + 1));
+  apb_write_all(RegArbLead, 32'(BankStageLead));
+  for (int x = 0; x < cores_n; x++) if (x != BankSixCore) apb_write(x, RegLoadThresh, 32'd0);
+  dis_commit_all(applied);
+  cfg_lead_changes.push_back('{slot: applied, lead: BankStageLead});
+  first_slot   = slot_i;
+  bank_pick_on = 1;
+
+  for (int round = 0; round < BankStageRounds; round++) begin
+    bank_stage_hold(round, control);
+    bank_stage_grant(round, granted);
+    drain(20_000, 3_000);
+    bank_stage_runs($sformatf("round %0d, BANK_WAKE %0d", round, BankStageWake[round]), granted);
+  end
+
+  bank_pick_on = 0;
+  bank_show_links("staging");
+  bank_check_departs("staging");
+  bank_check_delivered("staging");
+  check_eq(bank_assert_failures(), 0, "staging: assertion failures of the RTL");
+  finish_checks(0, 7'h40, 7'h00, 0);
+endtask
+
+// Case of bank sleep switched off. Steps 1 and 2 without discharge slots,
+// with PWR_CTRL 0 committed just before the grants, so every pick reads
+// bank 0 without the read budget and the model gives every departure
+// slot. With +bank_control bank sleep stays on, and the model, which has
+// no read budget, is only reported.
+task automatic test_pwr_banks_six_off();
+  int granted;
+  bit control;
+  control = $test$plusargs("bank_control");
+  bank_six_settings();
+  bank_even_fabric(1);
+  bank_assert_keep_going();
+  set_sinks(100, 100);
+  first_slot   = slot_i;
+  bank_pick_on = 1;
+
+  for (int round = 0; round < BankStageRounds; round++) begin
+    bank_stage_hold(round, 0);
+    if (!control) begin
+      apb_write_all(RegPwrCtrl, 32'd0);
+      commit_all();
+    end
+    bank_stage_grant(round, granted);
+    drain(20_000, 3_000);
+  end
+
+  bank_pick_on = 0;
+  bank_show_links("switched off");
+  bank_check_departs("switched off");
+  bank_check_delivered("switched off");
+  check_eq(bank_assert_failures(), 0, "switched off: assertion failures of the RTL");
+  finish_checks(0, 7'h40, 7'h00, !control);
+endtask
+
+// ============================================================================
 // Selection
 // ============================================================================
 
@@ -879,6 +1247,8 @@ task automatic bank_select(string name);
     "pwr_banks_six_burst":  test_pwr_banks_six_burst();
     "pwr_banks_six_held":   test_pwr_banks_six_held();
     "pwr_banks_wake_sweep": test_pwr_banks_wake_sweep();
+    "pwr_banks_six_stage":  test_pwr_banks_six_stage();
+    "pwr_banks_six_off":    test_pwr_banks_six_off();
     default:                fail($sformatf("no test named %s", name));
   endcase
 endtask

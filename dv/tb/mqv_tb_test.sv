@@ -1261,7 +1261,7 @@ module mqv_tb_test
           "crd_lost_busy_pair", "crd_lost_end", "crd_lost_end_allow":
       lost_select(test_name);
       "pwr_banks_mixed", "pwr_banks_random", "pwr_banks_idle_burst", "pwr_banks_six_burst",
-          "pwr_banks_six_held", "pwr_banks_wake_sweep":
+          "pwr_banks_six_held", "pwr_banks_wake_sweep", "pwr_banks_six_stage", "pwr_banks_six_off":
       bank_select(test_name);
       "egr_prio_mix", "egr_tready_edge", "egr_short_all": mst_select(test_name);
       "rpt_restart_flush", "rpt_busy_voq", "rpt_owner_64", "rpt_settle_same":
