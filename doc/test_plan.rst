@@ -241,6 +241,10 @@ The cover points below must each be hit by at least one test of the list.
        held until the set has shrunk back
      - ``chassis_pwr_banks_six_burst``, ``chassis_pwr_banks_six_held``,
        their ``_small`` runs, ``chassis_pwr_banks_wake_sweep``
+   * - cells held for credits in bank 0 alone, then read by three staged
+       discharges in a row, or by static picks once bank sleep is switched off
+     - ``chassis_pwr_banks_six_stage``, ``chassis_pwr_banks_six_off`` and
+       their ``_small`` runs
 
 4 Cases for units not built yet
 ===============================
@@ -633,6 +637,29 @@ the tests check every cell against that bound instead of the exact slot.
        ``BANK_WAKE`` 40, 45, 52, 57 and 63, each after its own idle time
      - the checks of ``chassis_pwr_banks_six_burst`` in every round, the
        first cells against the L of ``BANK_WAKE`` 63
+   * - ``chassis_pwr_banks_six_stage``
+     - three rounds with ``BANK_WAKE`` 16, 40 and 63, ``BANK_FILL`` 12,
+       ``BANK_MIN`` 1 and ``BANK_HOLD`` 16 on a fabric whose hops take one
+       slot each, with ``ARB_LEAD`` 24, ``ARB_MAX_LAT`` 3 and
+       ``LOAD_THRESH`` 0 in every core but core 2; in each round the six
+       OMs grant nothing (``EGR_PORT_CAP`` 0, A(c) = 0) while channel 0 of
+       core 2 sends a 9,600-byte packet to port k of OM 3 + k (mod 8) in
+       the class of the round, 10 to 40 slots apart; 120 slots later the
+       caps return to N / 4 with an allowance of 15 in that class, in one
+       commit, and the arbiter core orders runs of three in-time discharge
+       slots toward the six OMs while the 240 cells are held in bank 0
+     - bank 0 alone awake 120 slots after the packets; at least one run of
+       three discharge slots toward the six OMs in every round and
+       ``DIS_LATE`` 0; every staged cell sent in its discharge slot and
+       every static pick in slot p + 4, by the dequeue handshakes below; no
+       failed assertion of the RTL; every packet delivered once and in
+       order, none refused at admission
+   * - ``chassis_pwr_banks_six_off``
+     - the rounds of ``chassis_pwr_banks_six_stage`` with the reset lead
+       and ``LOAD_THRESH``, so that no discharge slot is ordered, and
+       ``PWR_CTRL`` 0 committed in every core just before the grants
+     - the checks of ``chassis_pwr_banks_six_stage`` without the discharge
+       slots; every departure slot equal to the model's (section 5)
    * - ``chassis_pwr_regs``
      - reset values and fields of every power register, the bank-cycle
        counter, a bank hold, bank sleep on and off around traffic
@@ -714,6 +741,23 @@ must leave within L + 2 slots of the slot that the model gives from its true
 arrival. A cell that misses slot p + 4 right after a deferral looks the same
 as a second deferral at the ports, so the static departure assertion of the
 TX links remains the check of section 6.3.
+
+``chassis_pwr_banks_six_stage`` and ``chassis_pwr_banks_six_off`` judge
+every departure of core 2 against its dequeue handshake, which the
+testbench takes from the dispatcher's requests to the ingress buffer. A
+group picks the oldest cell of its VOQ, so the n-th handshake of a VOQ takes
+its n-th cell. A staging handshake belongs to the discharge slot toward its
+OM that the fabric applies four to six slots later, or three where the
+buffer held the request, and its cell must leave in that slot. A static
+request is presented in phase 3 of its pick slot p, so a handshake counts
+for the slot of the last phase 3 at or before it, and its cell must leave in
+slot p + 4. Both tests raise Verilator's error limit at their start, so that
+a failed assertion of the RTL does not end the run before these checks, and
+they fail when Verilator has counted any. With ``+bank_control`` the same
+input runs with bank sleep off from before the packets
+(``chassis_pwr_banks_six_stage``) or on through the grants
+(``chassis_pwr_banks_six_off``, whose departures are then compared with the
+model only in the report, because the model has no read budget).
 
 Admission is checked by a replay of every accepted beat after the drain,
 when each packet is known to be admitted or refused. At the first beat of a

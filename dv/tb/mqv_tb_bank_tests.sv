@@ -1142,14 +1142,20 @@ task automatic bank_stage_hold(int round, bit sleep_off);
   check_eq(bank_six_sent() - sent, 0, $sformatf("%s: DATA cells sent before the grants", what));
 endtask
 
-// Step 2: the six OMs take their reset cap and an allowance of 15 in the
-// round's class, in one commit. Returns the slot of the commit.
+// Step 2: the six OMs grant, in one commit, with the cap and the allowance
+// in the round's class given by +stage_cap and +stage_allow (reset cap and
+// 15 if absent). Returns the slot of the commit.
 task automatic bank_stage_grant(int round, output int applied);
-  for (int k = 0; k < BankSixPkts; k++)
-    apb_write(bank_six_om(k), RegEgrPortCap, 32'(EbufCells / 4));
-  apb_write_all(RegCrdAllow, 32'(BankStageAllow) << (8 * round));
-  for (int c = 0; c < NumCls; c++) crd_allow[c] = (c == round) ? BankStageAllow : 0;
-  if (BankStageAllow > crd_allow_max[round]) crd_allow_max[round] = BankStageAllow;
+  int cap;
+  int allow;
+  if (!$value$plusargs("stage_cap=%d", cap)) cap = EbufCells / 4;
+  if (!$value$plusargs("stage_allow=%d", allow)) allow = BankStageAllow;
+  $display("  round %0d: EGR_PORT_CAP %0d on the six OMs, CRD_ALLOW %0d in class %0d", round,
+           cap, allow, round);
+  for (int k = 0; k < BankSixPkts; k++) apb_write(bank_six_om(k), RegEgrPortCap, 32'(cap));
+  apb_write_all(RegCrdAllow, 32'(allow) << (8 * round));
+  for (int c = 0; c < NumCls; c++) crd_allow[c] = (c == round) ? allow : 0;
+  if (allow > crd_allow_max[round]) crd_allow_max[round] = allow;
   applied = slot_i + 1 + 24;
   commit_all();
 endtask
