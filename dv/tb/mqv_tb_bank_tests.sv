@@ -869,8 +869,11 @@ localparam int          BankStageBytes   = 9600;
 localparam int          BankStageGapMin  = 10;
 localparam int          BankStageGapMax  = 40;
 localparam int          BankStageRest    = 120;
-localparam int          BankStageAllow   = 15;
 localparam int          BankStageLead    = 24;
+localparam int          BankStageLoadMin = 8;
+localparam int          BankStageLoadMax = 27;
+localparam logic [31:0] BankStageLoadOff = 32'h0004_3FFF;
+localparam logic [31:0] BankStageLoadOn  = 32'h0004_0008;
 localparam int          BankStageRun     = 3;
 localparam int          BankStageShow    = 5;
 localparam int          BankStageRounds  = 3;
@@ -1142,34 +1145,49 @@ task automatic bank_stage_hold(int round, bit sleep_off);
   check_eq(bank_six_sent() - sent, 0, $sformatf("%s: DATA cells sent before the grants", what));
 endtask
 
-// Step 2: the six OMs grant, in one commit, with the cap and the allowance
-// in the round's class given by +stage_cap and +stage_allow (reset cap and
-// 15 if absent). Returns the slot of the commit.
+// Every core applies its shadows in the slot returned, 24 slots ahead, and
+// the task returns in that slot so that a later commit can follow it closely
+task automatic bank_commit_at(output int applied);
+  apb_cmd_t cmd;
+  apb_res_t res;
+  applied   = slot_i + 1 + 24;
+  cmd.write = 1;
+  cmd.addr  = RegCommit;
+  for (int c = 0; c < cores_n; c++) begin
+    cmd.data = 32'h0001_0000 | 32'((applied - sync_base[c]) & 16'hFFFF);
+    apb_cmd_q[c].push_back(cmd);
+  end
+  for (int c = 0; c < cores_n; c++) apb_wait(c, res);
+  while (slot_i < applied) next_slot();
+endtask
+
+// Step 2: the six OMs take their reset cap back in one commit, with the
+// allowance of +stage_allow (0 if absent) in the round's class. Returns the
+// slot of the commit.
 task automatic bank_stage_grant(int round, output int applied);
-  int cap;
   int allow;
-  if (!$value$plusargs("stage_cap=%d", cap)) cap = EbufCells / 4;
-  if (!$value$plusargs("stage_allow=%d", allow)) allow = BankStageAllow;
-  $display("  round %0d: EGR_PORT_CAP %0d on the six OMs, CRD_ALLOW %0d in class %0d", round,
-           cap, allow, round);
-  for (int k = 0; k < BankSixPkts; k++) apb_write(bank_six_om(k), RegEgrPortCap, 32'(cap));
+  if (!$value$plusargs("stage_allow=%d", allow)) allow = 0;
+  $display("  round %0d: CRD_ALLOW %0d in class %0d with the grants", round, allow, round);
+  for (int k = 0; k < BankSixPkts; k++)
+    apb_write(bank_six_om(k), RegEgrPortCap, 32'(EbufCells / 4));
   apb_write_all(RegCrdAllow, 32'(allow) << (8 * round));
   for (int c = 0; c < NumCls; c++) crd_allow[c] = (c == round) ? allow : 0;
   if (allow > crd_allow_max[round]) crd_allow_max[round] = allow;
-  applied = slot_i + 1 + 24;
-  commit_all();
+  bank_commit_at(applied);
 endtask
 
 // Case of the staging picks. The cores other than the source hold
 // LOAD_THRESH 0, so their rows are full on every OM without a discharge
-// pending, and the shifts toward the six OMs become full once the grants
-// bring the source's counts to LOAD_ON. The arbiter core then orders runs
-// of three in-time discharge slots with a lead of 24 slots, while the 240
-// cells are still in bank 0. With +bank_control bank sleep is switched off
-// before the packets.
+// pending. The source holds a LOAD_ON of 16383, so its row stays 0 until
+// its reset thresholds return 8 to 27 slots after the grants, when the
+// counts of all six OMs have passed LOAD_ON. All six shifts then become
+// full at once, and the arbiter core orders runs of three in-time
+// discharge slots with a lead of 24 slots while the cells are held in
+// bank 0. With +bank_control bank sleep is switched off before the packets.
 task automatic test_pwr_banks_six_stage();
   int applied;
   int granted;
+  int load_at;
   bit control;
   control = $test$plusargs("bank_control");
   bank_six_settings();
@@ -1178,7 +1196,8 @@ task automatic test_pwr_banks_six_stage();
   set_sinks(100, 100);
   apb_write_all(RegArbMaxLat, 32'(2 * bank_hop + 1));
   apb_write_all(RegArbLead, 32'(BankStageLead));
-  for (int x = 0; x < cores_n; x++) if (x != BankSixCore) apb_write(x, RegLoadThresh, 32'd0);
+  for (int x = 0; x < cores_n; x++)
+    apb_write(x, RegLoadThresh, (x == BankSixCore) ? BankStageLoadOff : 32'd0);
   dis_commit_all(applied);
   cfg_lead_changes.push_back('{slot: applied, lead: BankStageLead});
   first_slot   = slot_i;
@@ -1187,8 +1206,15 @@ task automatic test_pwr_banks_six_stage();
   for (int round = 0; round < BankStageRounds; round++) begin
     bank_stage_hold(round, control);
     bank_stage_grant(round, granted);
+    load_at = granted + $urandom_range(BankStageLoadMax, BankStageLoadMin);
+    apb_write(BankSixCore, RegLoadThresh, BankStageLoadOn);
+    apb_write(BankSixCore, RegCommit,
+              32'h0001_0000 | 32'((load_at - sync_base[BankSixCore]) & 16'hFFFF));
+    $display("  round %0d: grants from slot %0d, row of core %0d from slot %0d", round, granted,
+             BankSixCore, load_at);
     drain(20_000, 3_000);
     bank_stage_runs($sformatf("round %0d, BANK_WAKE %0d", round, BankStageWake[round]), granted);
+    apb_write(BankSixCore, RegLoadThresh, BankStageLoadOff);
   end
 
   bank_pick_on = 0;
