@@ -412,8 +412,8 @@ design. None of them fails a test on main.
        departure slots with bank sleep off stay those of section 6. Cells
        gathered in bank 0 while bank sleep was on are read without the
        budget once it is switched off, and picks of many groups from that
-       bank could then miss slot p + 4 until those cells have left. No test
-       switches bank sleep off with cells gathered.
+       bank then miss slot p + 4 until those cells have left
+       (``chassis_pwr_banks_six_off``, section 4).
    * - testbench, cells held by a host master
      - Interface section 7.3 lets a master hold up to five cells that it
        has read. Three checks of a stalled port still allow fewer: the cap

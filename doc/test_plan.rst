@@ -640,14 +640,15 @@ the tests check every cell against that bound instead of the exact slot.
    * - ``chassis_pwr_banks_six_stage``
      - three rounds with ``BANK_WAKE`` 16, 40 and 63, ``BANK_FILL`` 12,
        ``BANK_MIN`` 1 and ``BANK_HOLD`` 16 on a fabric whose hops take one
-       slot each, with ``ARB_LEAD`` 24, ``ARB_MAX_LAT`` 3 and
-       ``LOAD_THRESH`` 0 in every core but core 2; in each round the six
-       OMs grant nothing (``EGR_PORT_CAP`` 0, A(c) = 0) while channel 0 of
-       core 2 sends a 9,600-byte packet to port k of OM 3 + k (mod 8) in
-       the class of the round, 10 to 40 slots apart; 120 slots later the
-       caps return to N / 4 with an allowance of 15 in that class, in one
-       commit, and the arbiter core orders runs of three in-time discharge
-       slots toward the six OMs while the 240 cells are held in bank 0
+       slot each, with ``ARB_LEAD`` 24, ``ARB_MAX_LAT`` 3, ``LOAD_THRESH`` 0
+       in every core but core 2 and ``LOAD_ON`` 16383 in core 2; in each
+       round the six OMs grant nothing (``EGR_PORT_CAP`` 0, A(c) = 0) while
+       channel 0 of core 2 sends a 9,600-byte packet to port k of OM 3 + k
+       (mod 8) in the class of the round, 10 to 40 slots apart; 120 slots
+       later the caps return to N / 4 in one commit, and 8 to 27 slots after
+       it the reset ``LOAD_THRESH`` of core 2, so that all six shifts become
+       full together and the arbiter core orders runs of three in-time
+       discharge slots toward the six OMs while the cells are held in bank 0
      - bank 0 alone awake 120 slots after the packets; at least one run of
        three discharge slots toward the six OMs in every round and
        ``DIS_LATE`` 0; every staged cell sent in its discharge slot and
@@ -656,8 +657,9 @@ the tests check every cell against that bound instead of the exact slot.
        order, none refused at admission
    * - ``chassis_pwr_banks_six_off``
      - the rounds of ``chassis_pwr_banks_six_stage`` with the reset lead
-       and ``LOAD_THRESH``, so that no discharge slot is ordered, and
-       ``PWR_CTRL`` 0 committed in every core just before the grants
+       and ``LOAD_THRESH`` in every core, so that no discharge slot is
+       ordered, and ``PWR_CTRL`` 0 committed in every core just before the
+       grants
      - the checks of ``chassis_pwr_banks_six_stage`` without the discharge
        slots; every departure slot equal to the model's (section 5)
    * - ``chassis_pwr_regs``

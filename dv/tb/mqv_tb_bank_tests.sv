@@ -1069,6 +1069,21 @@ function automatic void bank_check_departs(string what);
            "%s: cells of core %0d never picked or picks without a cell", what, BankSixCore));
 endfunction
 
+// Holes in the pair_seq of the source core at its TX ports and its staged
+// cells dropped at TX, both 0 with every link enabled throughout
+task automatic bank_check_holes(string what);
+  longint holes;
+  longint dropped;
+  read_counters();
+  holes   = 0;
+  dropped = 0;
+  for (int d = 0; d < cores_n; d++) holes += tx_gap_cells[BankSixCore][d];
+  for (int l = 0; l < ports_n; l++) dropped += ctr_lnk[BankSixCore][l][LnkStageDrop];
+  check_eq(holes, 0, $sformatf("%s: pair_seq holes at the TX ports of core %0d", what, BankSixCore
+           ));
+  check_eq(dropped, 0, $sformatf("%s: LNK_STAGE_DROP of core %0d", what, BankSixCore));
+endtask
+
 // Discharge slots of the fabric from slot from on, with the runs of three
 // toward the six OMs that the case needs
 task automatic bank_stage_runs(string what, int from);
@@ -1194,6 +1209,11 @@ task automatic test_pwr_banks_six_stage();
   bank_even_fabric(1);
   bank_assert_keep_going();
   set_sinks(100, 100);
+
+  // A staged cell that misses its queue leaves a pair_seq hole behind it.
+  // The monitor counts the holes instead of failing on each cell, so that
+  // the checks below report them once each.
+  tx_gaps_ok = 1;
   apb_write_all(RegArbMaxLat, 32'(2 * bank_hop + 1));
   apb_write_all(RegArbLead, 32'(BankStageLead));
   for (int x = 0; x < cores_n; x++)
@@ -1221,6 +1241,7 @@ task automatic test_pwr_banks_six_stage();
   bank_show_links("staging");
   bank_check_departs("staging");
   bank_check_delivered("staging");
+  bank_check_holes("staging");
   check_eq(bank_assert_failures(), 0, "staging: assertion failures of the RTL");
   finish_checks(0, 7'h40, 7'h00, 0);
 endtask
