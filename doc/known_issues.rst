@@ -775,6 +775,22 @@ down link, and its outage loses 269 cells of the pair against the more than
        bound with ``CRD_WINDOW`` 2). Eight cells depart in another slot
        than the reference model's. The same eight were seen on the RTL
        without reports, and the cause is not traced.
+   * - ``chassis_pwr_banks_six_off``, ``chassis_pwr_banks_six_off_small``
+     - Each of three rounds holds six 40-cell packets of core 2 in bank 0 of
+       a one-bank set while their six OMs grant nothing, commits
+       ``PWR_CTRL`` 0 in every core and then lets the OMs grant. The read
+       budget of interface section 15.6 acts only while
+       ``PWR_CTRL.bank_sleep`` is 1, so the six groups then pick in every
+       slot from bank 0, which reads four cells a slot, and section 6.3
+       gives no exception for that. Case for the designer: stimulus,
+       ``+test=pwr_banks_six_off +bank_hop=1`` with seed 1; expected, every
+       picked cell sent in slot p + 4; seen, 318 of the 720 cells of core 2
+       sent later (cell 27 of the packet to OM 0, picked in slot 1,296, is
+       sent in slot 1,302), 138 failures of ``a_static_on_time`` on links 1
+       to 6 of core 2 from slot 1,294, 216 departures and 45 overload rows
+       that differ from the model, which follow the late cells. Every packet
+       is delivered. Both builds fail alike. With bank sleep kept on
+       (``+bank_control``) the same input passes.
 
 5 Waived mutants
 ================

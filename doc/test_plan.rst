@@ -653,6 +653,7 @@ the tests check every cell against that bound instead of the exact slot.
        three discharge slots toward the six OMs in every round and
        ``DIS_LATE`` 0; every staged cell sent in its discharge slot and
        every static pick in slot p + 4, by the dequeue handshakes below; no
+       pair_seq hole at the TX ports of core 2 and ``LNK_STAGE_DROP`` 0; no
        failed assertion of the RTL; every packet delivered once and in
        order, none refused at admission
    * - ``chassis_pwr_banks_six_off``
@@ -660,8 +661,11 @@ the tests check every cell against that bound instead of the exact slot.
        and ``LOAD_THRESH`` in every core, so that no discharge slot is
        ordered, and ``PWR_CTRL`` 0 committed in every core just before the
        grants
-     - the checks of ``chassis_pwr_banks_six_stage`` without the discharge
-       slots; every departure slot equal to the model's (section 5)
+     - bank 0 alone awake 120 slots after the packets and no DATA cell sent
+       before the grants; every static pick in slot p + 4 by the dequeue
+       handshakes below; every departure slot and
+       overload row equal to the model's (section 5); no failed assertion
+       of the RTL; every packet delivered once and in order
    * - ``chassis_pwr_regs``
      - reset values and fields of every power register, the bank-cycle
        counter, a bank hold, bank sleep on and off around traffic
@@ -755,7 +759,12 @@ request is presented in phase 3 of its pick slot p, so a handshake counts
 for the slot of the last phase 3 at or before it, and its cell must leave in
 slot p + 4. Both tests raise Verilator's error limit at their start, so that
 a failed assertion of the RTL does not end the run before these checks, and
-they fail when Verilator has counted any. With ``+bank_control`` the same
+they fail when Verilator has counted any. The staging test counts pair_seq
+holes at the TX ports instead of failing on each cell after a hole, and
+fails once on their total. The grants carry no standing allowance, because
+an allowance of 15 in a class (``+stage_allow=15``) leaves every idle flow
+of that class holding 15 reservations, which exhausts the pool of the
+512-cell build after the first round. With ``+bank_control`` the same
 input runs with bank sleep off from before the packets
 (``chassis_pwr_banks_six_stage``) or on through the grants
 (``chassis_pwr_banks_six_off``, whose departures are then compared with the
