@@ -646,9 +646,10 @@ the tests check every cell against that bound instead of the exact slot.
        channel 0 of core 2 sends a 9,600-byte packet to port k of OM 3 + k
        (mod 8) in the class of the round, 10 to 40 slots apart; 120 slots
        later the caps return to N / 4 in one commit, and 8 to 27 slots after
-       it the reset ``LOAD_THRESH`` of core 2, so that all six shifts become
-       full together and the arbiter core orders runs of three in-time
-       discharge slots toward the six OMs while the cells are held in bank 0
+       it the reset ``LOAD_THRESH`` of core 2, so that its row turns on once
+       most of the grants have come and the arbiter core orders in-time
+       discharge slots toward the six OMs, in runs of up to three, while the
+       cells are held in bank 0
      - bank 0 alone awake 120 slots after the packets; at least one run of
        three discharge slots toward the six OMs in every round and
        ``DIS_LATE`` 0; every staged cell sent in its discharge slot and

@@ -1194,11 +1194,11 @@ endtask
 // Case of the staging picks. The cores other than the source hold
 // LOAD_THRESH 0, so their rows are full on every OM without a discharge
 // pending. The source holds a LOAD_ON of 16383, so its row stays 0 until
-// its reset thresholds return 8 to 27 slots after the grants, when the
-// counts of all six OMs have passed LOAD_ON. All six shifts then become
-// full at once, and the arbiter core orders runs of three in-time
-// discharge slots with a lead of 24 slots while the cells are held in
-// bank 0. With +bank_control bank sleep is switched off before the packets.
+// its reset thresholds return 8 to 27 slots after the grants, when most of
+// the grants have come. The arbiter core then orders in-time discharge
+// slots toward the six OMs, in runs of up to three, with a lead of 24 slots
+// while the cells are held in bank 0. With +bank_control bank sleep is
+// switched off before the packets.
 task automatic test_pwr_banks_six_stage();
   int applied;
   int granted;
