@@ -426,7 +426,8 @@ design. None of them fails a test on main.
        are never deferred. Three in-time discharges in consecutive slots
        whose groups hold their cells in bank 0 of a set of one bank add 24
        requests in 16 cycles, so a staged cell could be read after its link
-       takes it (review finding F4). Found by reasoning, not tested.
+       takes it (review finding F4). ``chassis_pwr_banks_six_stage``
+       makes the case and loses staged cells (section 4).
    * - read budget, cells passed by a higher class
      - The bound L + e of interface section 15.6 holds for the cells of a
        group in pick order. A deferred cell of class 3 that a later class 0
@@ -775,6 +776,28 @@ down link, and its outage loses 269 cells of the pair against the more than
        bound with ``CRD_WINDOW`` 2). Eight cells depart in another slot
        than the reference model's. The same eight were seen on the RTL
        without reports, and the cause is not traced.
+   * - ``chassis_pwr_banks_six_stage``,
+       ``chassis_pwr_banks_six_stage_small``
+     - Each of three rounds holds six 40-cell packets of core 2 in bank 0 of
+       a one-bank set while their six OMs grant nothing, lets the OMs grant,
+       and 8 to 27 slots later turns on the overload row of core 2, so that
+       the arbiter core (lead 24) orders in-time discharge slots toward the
+       six OMs while the cells are still in bank 0. Staging picks are never
+       deferred by the read budget of interface section 15.6, so several
+       stagings close together ask bank 0 for more reads than it makes in
+       time. Case for the designer: stimulus, ``+test=pwr_banks_six_stage
+       +bank_hop=1`` with seed 1, round 2 (``BANK_WAKE`` 63), discharge
+       slots 2,866 (shift 1), 2,867 (shift 4), 2,869 (shift 1) and 2,870
+       (shift 4); expected, every staged cell sent in its discharge slot
+       (section 12.5) and every packet delivered; seen, four failures of
+       ``a_dis_push_ahead`` (links 5, 6 and 7 of core 2), four staged cells
+       never sent (cells 33 and 39 of the packet to OM 3, staged in cycles
+       11,450 and 11,460, and cells 32 and 33 of the packet to OM 6),
+       ``LNK_STAGE_DROP`` 4 with every link enabled, three pair_seq holes at
+       the TX ports, and the packets to OM 3 and OM 6 dropped at reassembly
+       (``EBM_DROP_GAP``), so 16 of 18 packets are delivered. Rounds 0 and 1
+       pass. Both builds fail alike. With bank sleep switched off before the
+       packets (``+bank_control``) the same input passes.
    * - ``chassis_pwr_banks_six_off``, ``chassis_pwr_banks_six_off_small``
      - Each of three rounds holds six 40-cell packets of core 2 in bank 0 of
        a one-bank set while their six OMs grant nothing, commits
