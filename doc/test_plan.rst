@@ -241,8 +241,9 @@ The cover points below must each be hit by at least one test of the list.
        held until the set has shrunk back
      - ``chassis_pwr_banks_six_burst``, ``chassis_pwr_banks_six_held``,
        their ``_small`` runs, ``chassis_pwr_banks_wake_sweep``
-   * - cells held for credits in bank 0 alone, then read by three staged
-       discharges in a row, or by static picks once bank sleep is switched off
+   * - cells held for credits in bank 0 alone, then read by discharges
+       staged close together, or by static picks once bank sleep is switched
+       off
      - ``chassis_pwr_banks_six_stage``, ``chassis_pwr_banks_six_off`` and
        their ``_small`` runs
 
@@ -664,9 +665,9 @@ the tests check every cell against that bound instead of the exact slot.
        grants
      - bank 0 alone awake 120 slots after the packets and no DATA cell sent
        before the grants; every static pick in slot p + 4 by the dequeue
-       handshakes below; every departure slot and
-       overload row equal to the model's (section 5); no failed assertion
-       of the RTL; every packet delivered once and in order
+       handshakes below; every departure slot and overload row equal to the
+       model's (section 5); no failed assertion of the RTL; every packet
+       delivered once and in order
    * - ``chassis_pwr_regs``
      - reset values and fields of every power register, the bank-cycle
        counter, a bank hold, bank sleep on and off around traffic
@@ -762,7 +763,8 @@ slot p + 4. Both tests raise Verilator's error limit at their start, so that
 a failed assertion of the RTL does not end the run before these checks, and
 they fail when Verilator has counted any. The staging test counts pair_seq
 holes at the TX ports instead of failing on each cell after a hole, and
-fails once on their total. The grants carry no standing allowance, because
+fails once on their total, so the monitor does not check flow_seq at TX in
+that test. The grants carry no standing allowance, because
 an allowance of 15 in a class (``+stage_allow=15``) leaves every idle flow
 of that class holding 15 reservations, which exhausts the pool of the
 512-cell build after the first round. With ``+bank_control`` the same
