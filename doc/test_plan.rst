@@ -665,8 +665,9 @@ the tests check every cell against that bound instead of the exact slot.
        grants
      - bank 0 alone awake 120 slots after the packets and no DATA cell sent
        before the grants; every static pick in slot p + 4 by the dequeue
-       handshakes below; every departure slot and overload row equal to the
-       model's (section 5); no failed assertion of the RTL; every packet
+       handshakes below; the departures against the model as in
+       ``chassis_pwr_banks_six_held``, with the L of each round's
+       ``BANK_WAKE``; no failed assertion of the RTL; every packet
        delivered once and in order
    * - ``chassis_pwr_regs``
      - reset values and fields of every power register, the bank-cycle
@@ -770,8 +771,18 @@ of that class holding 15 reservations, which exhausts the pool of the
 512-cell build after the first round. With ``+bank_control`` the same
 input runs with bank sleep off from before the packets
 (``chassis_pwr_banks_six_stage``) or on through the grants
-(``chassis_pwr_banks_six_off``, whose departures are then compared with the
-model only in the report, because the model has no read budget).
+(``chassis_pwr_banks_six_off``).
+
+Every cell of ``chassis_pwr_banks_six_off`` is written while
+``PWR_CTRL.bank_sleep`` is 1, so the read budget of interface section 15.6
+acts until the last of them has been read, which is past the last departure
+of each round. The test therefore holds the departures to the bound L + e of
+that section, by the checks of ``chassis_pwr_banks_six_held``, and not to
+the model's exact slots. The exact slots that the section gives once no
+cell written under bank sleep remains are not checked, because no cell of
+the test departs in that span. The overload rows are compared with the
+model in the report only, as in the other bank sleep tests, so the L-slot
+window of section 15.6 within which a row bit may differ is not checked.
 
 Admission is checked by a replay of every accepted beat after the drain,
 when each packet is known to be admitted or refused. At the first beat of a

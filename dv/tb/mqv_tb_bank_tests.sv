@@ -648,6 +648,15 @@ function automatic void bank_model_slots(ref int pred[longint][$]);
   foreach (pred[key]) pred[key].sort();
 endfunction
 
+// BANK_WAKE of each round from its first slot, for tests that change it
+int bank_round_from[$];
+int bank_round_wake[$];
+
+function automatic int bank_wake_at(int slot, int wake);
+  foreach (bank_round_from[r]) if (slot >= bank_round_from[r]) wake = bank_round_wake[r];
+  return wake;
+endfunction
+
 // A delayed join moves a whole packet, and from its join on the group picks
 // in every slot in which it has an eligible VOQ and the read budget does not
 // defer it, at most two slots in a row. The model therefore gets each packet
@@ -715,7 +724,9 @@ function automatic void bank_check_picks(string what, int wake);
                      by_join.exists(key) ? by_join[key].size() : 0));
       continue;
     end
-    if (seen[key][0] - by_arr[key][0] > pwr_late_bound(wake) + BankDeferRun) first_late++;
+    if (seen[key][0] - by_arr[key][0] >
+        pwr_late_bound(bank_wake_at(int'(key[31:0]), wake)) + BankDeferRun)
+      first_late++;
     prior = 0;
     foreach (seen[key][n]) begin
       delay = seen[key][n] - by_join[key][n];
@@ -738,8 +749,8 @@ function automatic void bank_check_picks(string what, int wake);
            "%s: cells more than %0d deferred slots later than the cell before", what,
            BankDeferRun));
   check_eq(first_late, 0, $sformatf(
-           "%s: first cells of packets more than L + %0d = %0d slots after the model", what,
-           BankDeferRun, pwr_late_bound(wake) + BankDeferRun));
+           "%s: first cells of packets more than L + %0d slots after the model", what,
+           BankDeferRun));
 endfunction
 
 // First and last departure of each link of the source core
@@ -1247,10 +1258,10 @@ task automatic test_pwr_banks_six_stage();
 endtask
 
 // Case of bank sleep switched off. Steps 1 and 2 without discharge slots,
-// with PWR_CTRL 0 committed just before the grants, so every pick reads
-// bank 0 without the read budget and the model gives every departure
-// slot. With +bank_control bank sleep stays on, and the model, which has
-// no read budget, is only reported.
+// with PWR_CTRL 0 committed just before the grants. Every cell of the run
+// is written with bank sleep on, so the read budget acts until the last of
+// them is read, and the departures are held to the bound L + e of the model
+// instead of its exact slots. With +bank_control bank sleep stays on.
 task automatic test_pwr_banks_six_off();
   int granted;
   bit control;
@@ -1263,6 +1274,8 @@ task automatic test_pwr_banks_six_off();
   bank_pick_on = 1;
 
   for (int round = 0; round < BankStageRounds; round++) begin
+    bank_round_from.push_back(slot_i);
+    bank_round_wake.push_back(BankStageWake[round]);
     bank_stage_hold(round, 0);
     if (!control) begin
       apb_write_all(RegPwrCtrl, 32'd0);
@@ -1275,9 +1288,10 @@ task automatic test_pwr_banks_six_off();
   bank_pick_on = 0;
   bank_show_links("switched off");
   bank_check_departs("switched off");
+  bank_check_picks("switched off", BankStageWake[0]);
   bank_check_delivered("switched off");
   check_eq(bank_assert_failures(), 0, "switched off: assertion failures of the RTL");
-  finish_checks(0, 7'h40, 7'h00, !control);
+  finish_checks(0, 7'h40, 7'h00, 0);
 endtask
 
 // ============================================================================
