@@ -30,7 +30,17 @@ localparam int LostEndTimeout    = 20;
 localparam int LostEndSlack      = 10;
 localparam int LostEndSmallAllow = 2;
 localparam int LostEndSlots      = 1500;
+localparam int LostEndReasm      = 200;
+localparam int LostEndReasmSpan  = 64;
+localparam int LostEndTailMax    = 3;
+localparam int LostEndThird      = 3;
+localparam int LostEndLateMax    = 5;
+localparam int LostEndOpenSlots  = 1500;
 // verilog_format: on
+
+// Tail drops armed at the fabric, per source: cells dropped and the slot
+int lost_tail_cut  [NumCores];
+int lost_tail_slot [NumCores];
 
 // ============================================================================
 // Helpers
@@ -444,7 +454,9 @@ endtask
 // start, as egr_early does, so that no grant of the reset allowance stays
 // charged to port 1.
 task automatic lost_early(string name);
-  if (name != "crd_lost_end") return;
+  if (name != "crd_lost_end" && name != "crd_lost_end_first" && name != "crd_lost_end_restart" &&
+      name != "crd_lost_end_open")
+    return;
   crd_set_allow(0);
   apb_write_all(RegCommit, 32'h0);
 endtask
@@ -590,6 +602,347 @@ task automatic test_crd_lost_end(bit allow);
 endtask
 
 // ============================================================================
+// Lost first stream and lost packet tails at a stream end
+// ============================================================================
+
+// Hot reset of one core in an idle chassis. CRD_ALLOW 0 is held over the
+// release and applied at its first slot, before its own quiet period lets
+// it grant the reset allowance to any flow. Returns once the quiet periods
+// of the core and of its peers toward it are over.
+task automatic lost_end_reset(int victim);
+  apb_cmd_t cmd;
+  apb_res_t res;
+  @(negedge clk_i);
+  core_rst_no[victim] = 1'b0;
+  sb_core_reset(victim);
+  fabric_tally_clear(victim);
+  apb_cmd_q[victim].delete();
+  wait_slots(4);
+
+  cmd.write = 1;
+  cmd.addr  = RegCrdAllow;
+  cmd.data  = '0;
+  apb_cmd_q[victim].push_back(cmd);
+  cmd.addr = RegCommit;
+  apb_cmd_q[victim].push_back(cmd);
+  release_at_safe_cycle(8'(1 << victim));
+  for (int k = 0; k < 2; k++) begin
+    apb_wait(victim, res);
+    check(!res.slverr, $sformatf("core %0d: write held through reset", victim));
+  end
+  while (slot_i < sync_base[victim] + StartQuietSlots) next_slot();
+endtask
+
+// Drops the rest of a packet of the given flow toward port 1 of OM 5 once
+// keep of its cells have reached the egress buffer. The check runs in
+// every cycle, because the next cell of the flow on its static link is a
+// slot behind.
+task automatic lost_tail_arm(int src, int cls, longint base, int keep, int total, int limit_slots);
+  int flow;
+  flow = crd_index(src, EgrLostPort, cls);
+  for (int n = 0; n < limit_slots * CyclesPerSlot; n++) begin
+    if (om_arrived[EgrLostOm][flow] >= base + keep) break;
+    @(posedge clk_i);
+  end
+  if (om_arrived[EgrLostOm][flow] < base + keep) return;
+  lost_tail_cut[src]                = int'(base + total - om_arrived[EgrLostOm][flow]);
+  lost_tail_slot[src]               = slot_i;
+  fe_flow_drop_port[src][EgrLostOm] = EgrLostPort;
+  fe_flow_drop_cls[src][EgrLostOm]  = cls;
+  fe_flow_drop[src][EgrLostOm]      = lost_tail_cut[src];
+endtask
+
+// Core 2 sends OM 5 no DATA cell after the chassis starts, or after its own
+// reset in the running chassis, before 64 single-cell packets of flow
+// 2.1.2, which the fabric drops whole and which are its last DATA cells
+// toward OM 5. Its static link then carries IDLE cells with their reports.
+// In the restart case core 2 first has one packet delivered, which must not
+// count after its reset. The skip, the release of the reservations and of
+// the charge of port 1 (cap 64), and the ordinary grant of a one-cell
+// packet of core 6 are checked as in crd_lost_end. A later packet of core
+// 2 for port 4 then lets the resequencer skip whatever is still missing, so
+// that the end-of-test accounting runs on a drained chassis.
+task automatic test_crd_lost_end_first(bit restart);
+  int          bound;
+  int          drop_slot;
+  int          report_slot;
+  int          lost_slot;
+  longint      value;
+  longint      reports;
+  longint      grants_before;
+  longint      grants_after;
+  longint      lent_before;
+  longint      lent_after;
+  logic [31:0] free;
+  int unsigned first;
+  int unsigned later;
+  int unsigned again;
+  string       stream;
+  bound  = LostEndTimeout + LostEndSlack;
+  stream = restart ? "its first DATA stream after its reset" :
+      "its first DATA stream after the chassis reset";
+  if (restart) rst_lone_begin(EgrLostSrc);
+  set_sinks(100, 100);
+  apb_write_all(RegEgrPortCap, 32'(EgrLostCap));
+  apb_write(EgrLostOm, RegLossTimeout, 32'(LostEndTimeout));
+  commit_all();
+  first_slot = slot_i;
+
+  // One packet of core 2, then its reset
+  if (restart) begin
+    first = sb_offer(EgrLostSrc, 0, EgrLostOm, EgrLostOther, EgrLostCls, 100);
+    egr_wait_delivered(first, LostEndSlots);
+    check(!pkts.exists(first), $sformatf("packet %0d of core %0d for port %0d not delivered",
+                                         first, EgrLostSrc, EgrLostOther));
+    lost_end_reset(EgrLostSrc);
+    $display("  core %0d reset, synchronised in slot %0d, quiet periods over in slot %0d",
+             EgrLostSrc, sync_base[EgrLostSrc], slot_i);
+  end
+
+  // Egress space at rest
+  apb_read(EgrLostOm, RegCrdFree, free);
+  check_eq(free[12:0], lost_end_idle_free(), $sformatf(
+           "core %0d: CRD_FREE at rest before the loss", EgrLostOm));
+
+  // Every cell of the stream lost
+  egr_lose_cells(EgrLostSrc, EgrLostOm, EgrLostPort, EgrLostCls, EgrLostCells, LostDropSlots);
+  drop_slot   = slot_i;
+  reports     = lost_end_reports();
+  report_slot = -1;
+  lost_slot   = -1;
+  value       = 0;
+  while (slot_i - drop_slot < bound) begin
+    next_slot();
+    if (report_slot < 0 && lost_end_reports() > reports) report_slot = slot_i;
+    crd_read48(EgrLostOm, rsq_addr(EgrLostSrc, RsqLost), value);
+    if (lost_slot < 0 && value == EgrLostCells) lost_slot = slot_i;
+  end
+  $display("  core %0d source %0d: %0d cells of %s lost, last one in slot %0d, first report after it in slot %0d, RSQ_LOST %0d in slot %0d",
+           EgrLostOm, EgrLostSrc, EgrLostCells, stream, drop_slot, report_slot, value, lost_slot);
+  if (rep_on)
+    check(report_slot >= 0, $sformatf(
+          "core %0d: no report from core %0d heard in the %0d slots after its last DATA cell",
+          EgrLostOm, EgrLostSrc, bound));
+  check_eq(value, EgrLostCells, $sformatf(
+           "core %0d source %0d: RSQ_LOST %0d slots after the last lost cell of %s", EgrLostOm,
+           EgrLostSrc, bound, stream));
+
+  // Reservations and charge released
+  wait_slots(4);
+  apb_read(EgrLostOm, RegCrdFree, free);
+  check_eq(free[12:0], lost_end_idle_free(), $sformatf(
+           "core %0d: CRD_FREE %0d slots after the last lost cell of %s of core %0d", EgrLostOm,
+           bound + 4, stream, EgrLostSrc));
+  crd_read48(EgrLostOm, RegEcsGrants + 12'(32 * EgrLostPort), grants_before);
+  crd_read48(EgrLostOm, RegEcsLent + 12'(32 * EgrLostPort), lent_before);
+  later = sb_offer(EgrLostLater, 0, EgrLostOm, EgrLostPort, EgrLostCls, 100);
+  egr_wait_delivered(later, LostEndSlots);
+  crd_read48(EgrLostOm, RegEcsGrants + 12'(32 * EgrLostPort), grants_after);
+  crd_read48(EgrLostOm, RegEcsLent + 12'(32 * EgrLostPort), lent_after);
+  $display("  core %0d port %0d: cap %0d, %0d cells granted after the loss, %0d of them lent",
+           EgrLostOm, EgrLostPort, EgrLostCap, grants_after - grants_before,
+           lent_after - lent_before);
+  check(grants_after - lent_after > grants_before - lent_before, $sformatf(
+        "core %0d port %0d: no ordinary grant after the loss of %s of core %0d", EgrLostOm,
+        EgrLostPort, stream, EgrLostSrc));
+  check_eq(lent_after - lent_before, 0, $sformatf(
+           "core %0d port %0d: grants lent after the loss of %s of core %0d", EgrLostOm,
+           EgrLostPort, stream, EgrLostSrc));
+  check(!pkts.exists(later), $sformatf(
+        "packet %0d of core %0d for port %0d not delivered within %0d slots after the loss of %s of core %0d",
+        later, EgrLostLater, EgrLostPort, LostEndSlots, stream, EgrLostSrc));
+
+  // A later cell of core 2 ends the wait
+  again = sb_offer(EgrLostSrc, 0, EgrLostOm, EgrLostOther, EgrLostCls, 100);
+  egr_wait_delivered(again, LostEndSlots);
+  egr_wait_delivered(later, LostEndSlots);
+  crd_read48(EgrLostOm, rsq_addr(EgrLostSrc, RsqLost), value);
+  $display("  core %0d source %0d: RSQ_LOST %0d after a later packet of core %0d, slot %0d",
+           EgrLostOm, EgrLostSrc, value, EgrLostSrc, slot_i);
+  check(!pkts.exists(again), $sformatf("packet %0d of core %0d for port %0d not delivered",
+                                       again, EgrLostSrc, EgrLostOther));
+  check(!pkts.exists(later), $sformatf(
+        "packet %0d of core %0d for port %0d not delivered after a later packet of core %0d",
+        later, EgrLostLater, EgrLostPort, EgrLostSrc));
+
+  // Port at rest again
+  egr_check_rest(EgrLostOm, EgrLostPort, "after the loss of a whole first stream");
+  apb_read(EgrLostOm, RegCrdFree, free);
+  check_eq(free[12:0], lost_end_idle_free(), $sformatf(
+           "core %0d: CRD_FREE at rest at the end", EgrLostOm));
+  drain(4_000, 500);
+  crd_expect_built();
+  if (restart) rst_final();
+  else finish_checks(1);
+endtask
+
+// Cores 2 and 6 each send one 40-cell packet for port 1 of OM 5, flows
+// 2.1.2 and 6.1.1, under a cap of 64 cells, so that the second packet
+// completes on loans. The fabric drops the last one to three cells of each,
+// eop included, and neither core sends OM 5 anything more, so their static
+// links carry IDLE cells with their reports. Each tail must be skipped
+// within LOSS_TIMEOUT + 10 slots of its last cell, as in crd_lost_end. Each
+// open packet must then be dropped by the reassembly timeout, no earlier
+// than REASM_TIMEOUT - 64 slots after the first tail drop and no later than
+// REASM_TIMEOUT + 64 slots after the second skip, with 10 slots for the
+// counter reads. Port 1 then holds nothing, so CRD_FREE reads N again and a
+// packet of 1 to 5 cells of core 3 is granted. Later packets of both cores
+// for port 4 then start the timeout in any case, so that the end-of-test
+// accounting runs on a drained chassis.
+task automatic test_crd_lost_end_open();
+  int          cells;
+  int          limit;
+  int          deadline;
+  int          first_drop;
+  int          drop_count;
+  int          earliest;
+  int          srcs          [2];
+  int          classes       [2];
+  int          keep          [2];
+  int          tail_slot     [2];
+  int          skip_slot     [2];
+  int          skip_deadline [2];
+  longint      seen_lost     [2];
+  longint      base          [2];
+  longint      timeout_base;
+  longint      gap_base;
+  longint      value;
+  logic [31:0] free;
+  int unsigned later;
+  int unsigned again           [2];
+  cells      = cells_of(MaxPktBytes);
+  srcs[0]    = EgrLostSrc;
+  srcs[1]    = EgrLostLater;
+  classes[0] = EgrLostCls;
+  classes[1] = LostOtherCls;
+  set_sinks(100, 100);
+  apb_write_all(RegEgrPortCap, 32'(EgrLostCap));
+  apb_write(EgrLostOm, RegLossTimeout, 32'(LostEndTimeout));
+  apb_write(EgrLostOm, RegReasmTimeout, 32'(LostEndReasm));
+  commit_all();
+  first_slot = slot_i;
+
+  // Egress space at rest
+  apb_read(EgrLostOm, RegCrdFree, free);
+  check_eq(free[12:0], lost_end_idle_free(), $sformatf(
+           "core %0d: CRD_FREE at rest before the packets", EgrLostOm));
+  crd_read48(EgrLostOm, ebm_addr(EgrLostPort, EbmDropTimeout), timeout_base);
+  crd_read48(EgrLostOm, ebm_addr(EgrLostPort, EbmDropGap), gap_base);
+
+  // Two packets whose tails are lost
+  for (int k = 0; k < 2; k++) begin
+    base[k]           = om_arrived[EgrLostOm][crd_index(srcs[k], EgrLostPort, classes[k])];
+    tail_slot[k]      = -1;
+    skip_slot[k]      = -1;
+    skip_deadline[k]  = -1;
+    seen_lost[k]      = 0;
+    lost_tail_cut[srcs[k]]  = 0;
+    lost_tail_slot[srcs[k]] = -1;
+    void'(sb_offer(srcs[k], 0, EgrLostOm, EgrLostPort, classes[k], MaxPktBytes));
+  end
+  keep[0] = cells - $urandom_range(LostEndTailMax, 1);
+  keep[1] = cells - $urandom_range(LostEndTailMax, 1);
+  fork
+    lost_tail_arm(srcs[0], classes[0], base[0], keep[0], cells, LostEndOpenSlots);
+    lost_tail_arm(srcs[1], classes[1], base[1], keep[1], cells, LostEndOpenSlots);
+  join_none
+
+  // Tails skipped, then the packets dropped
+  limit      = slot_i + LostEndOpenSlots;
+  deadline   = -1;
+  first_drop = -1;
+  drop_count = 0;
+  while (slot_i < limit && (deadline < 0 || slot_i < deadline) && drop_count < 2) begin
+    next_slot();
+    for (int k = 0; k < 2; k++) begin
+      if (tail_slot[k] < 0 && lost_tail_slot[srcs[k]] >= 0 &&
+          fe_flow_drop[srcs[k]][EgrLostOm] == 0) begin
+        tail_slot[k]     = slot_i;
+        skip_deadline[k] = slot_i + LostEndTimeout + LostEndSlack;
+      end
+      if (tail_slot[k] >= 0 && skip_slot[k] < 0) begin
+        crd_read48(EgrLostOm, rsq_addr(srcs[k], RsqLost), value);
+        if (slot_i <= skip_deadline[k]) seen_lost[k] = value;
+        if (value == lost_tail_cut[srcs[k]]) skip_slot[k] = slot_i;
+      end
+    end
+    crd_read48(EgrLostOm, ebm_addr(EgrLostPort, EbmDropTimeout), value);
+    drop_count = int'(value - timeout_base);
+    if (first_drop < 0 && drop_count > 0) first_drop = slot_i;
+    if (deadline < 0 && tail_slot[0] >= 0 && tail_slot[1] >= 0) begin
+      deadline = (skip_deadline[0] > skip_deadline[1]) ? skip_deadline[0] : skip_deadline[1];
+      for (int k = 0; k < 2; k++) if (skip_slot[k] > deadline) deadline = skip_slot[k];
+      deadline += LostEndReasm + LostEndReasmSpan + LostEndSlack;
+    end
+  end
+
+  // Skips and drops against their bounds
+  for (int k = 0; k < 2; k++) begin
+    $display("  core %0d source %0d: %0d cells of flow %0d.%0d.%0d lost, drop armed in slot %0d, last lost cell by slot %0d, RSQ_LOST %0d in slot %0d",
+             EgrLostOm, srcs[k], lost_tail_cut[srcs[k]], srcs[k], EgrLostPort, classes[k],
+             lost_tail_slot[srcs[k]], tail_slot[k], lost_tail_cut[srcs[k]], skip_slot[k]);
+    check(tail_slot[k] >= 0 && lost_tail_cut[srcs[k]] >= 1, $sformatf(
+          "fabric: tail of the packet of flow %0d.%0d.%0d not dropped within %0d slots", srcs[k],
+          EgrLostPort, classes[k], LostEndOpenSlots));
+    if (tail_slot[k] >= 0)
+      check_eq(seen_lost[k], lost_tail_cut[srcs[k]], $sformatf(
+               "core %0d source %0d: RSQ_LOST %0d slots after the lost tail of its 40-cell packet",
+               EgrLostOm, srcs[k], LostEndTimeout + LostEndSlack));
+  end
+  crd_read48(EgrLostOm, ebm_addr(EgrLostPort, EbmDropGap), value);
+  $display("  core %0d port %0d: EBM_DROP_TIMEOUT up by %0d, first in slot %0d, EBM_DROP_GAP up by %0d, slot %0d",
+           EgrLostOm, EgrLostPort, drop_count, first_drop, value - gap_base, slot_i);
+  if (tail_slot[0] >= 0 && tail_slot[1] >= 0) begin
+    check_eq(drop_count, 2, $sformatf(
+             "core %0d port %0d: EBM_DROP_TIMEOUT %0d slots after the skip of the second lost tail",
+             EgrLostOm, EgrLostPort, LostEndReasm + LostEndReasmSpan + LostEndSlack));
+    earliest = (lost_tail_slot[srcs[0]] < lost_tail_slot[srcs[1]]) ? lost_tail_slot[srcs[0]] :
+        lost_tail_slot[srcs[1]];
+    if (first_drop >= 0)
+      check(first_drop >= earliest + LostEndReasm - LostEndReasmSpan, $sformatf(
+            "core %0d port %0d: open packet dropped in slot %0d, before REASM_TIMEOUT - %0d slots after the first tail drop in slot %0d",
+            EgrLostOm, EgrLostPort, first_drop, LostEndReasmSpan, earliest));
+  end
+
+  // Egress space and port 1 after the drops
+  wait_slots(4);
+  apb_read(EgrLostOm, RegCrdFree, free);
+  check_eq(free[12:0], lost_end_idle_free(), $sformatf(
+           "core %0d: CRD_FREE after the drops of the open packets of cores %0d and %0d",
+           EgrLostOm, srcs[0], srcs[1]));
+  later = sb_offer(LostEndThird, 0, EgrLostOm, EgrLostPort, 0,
+                   $urandom_range(LostEndLateMax * PayloadBytes, 1));
+  egr_wait_delivered(later, LostEndSlots);
+  check(!pkts.exists(later), $sformatf(
+        "packet %0d of core %0d for port %0d not delivered within %0d slots after the lost tails of cores %0d and %0d",
+        later, LostEndThird, EgrLostPort, LostEndSlots, srcs[0], srcs[1]));
+
+  // Later cells of both cores start the timeout
+  for (int k = 0; k < 2; k++)
+    again[k] = sb_offer(srcs[k], 0, EgrLostOm, EgrLostOther, classes[k], 100);
+  for (int k = 0; k < 2; k++) egr_wait_delivered(again[k], LostEndSlots);
+  egr_wait_delivered(later, LostEndSlots);
+  crd_read48(EgrLostOm, ebm_addr(EgrLostPort, EbmDropTimeout), value);
+  $display("  core %0d port %0d: EBM_DROP_TIMEOUT up by %0d after later packets of cores %0d and %0d, slot %0d",
+           EgrLostOm, EgrLostPort, value - timeout_base, srcs[0], srcs[1], slot_i);
+  for (int k = 0; k < 2; k++)
+    check(!pkts.exists(again[k]), $sformatf("packet %0d of core %0d for port %0d not delivered",
+                                            again[k], srcs[k], EgrLostOther));
+  check(!pkts.exists(later), $sformatf(
+        "packet %0d of core %0d for port %0d not delivered after later packets of cores %0d and %0d",
+        later, LostEndThird, EgrLostPort, srcs[0], srcs[1]));
+
+  // Port at rest again
+  egr_check_rest(EgrLostOm, EgrLostPort, "after the lost tails of two open packets");
+  apb_read(EgrLostOm, RegCrdFree, free);
+  check_eq(free[12:0], lost_end_idle_free(), $sformatf(
+           "core %0d: CRD_FREE at rest at the end", EgrLostOm));
+  drain(4_000, 500);
+  crd_expect_built();
+  finish_checks(1);
+endtask
+
+// ============================================================================
 // Selection
 // ============================================================================
 
@@ -601,6 +954,9 @@ task automatic lost_select(string name);
     "crd_lost_64_allow":   test_crd_lost_64_allow();
     "crd_lost_busy_pair":  test_crd_lost_busy_pair();
     "crd_lost_end", "crd_lost_end_allow": test_crd_lost_end(name == "crd_lost_end_allow");
+    "crd_lost_end_first", "crd_lost_end_restart":
+    test_crd_lost_end_first(name == "crd_lost_end_restart");
+    "crd_lost_end_open":   test_crd_lost_end_open();
     default:               fail($sformatf("no test named %s", name));
   endcase
 endtask

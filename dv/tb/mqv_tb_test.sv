@@ -1258,7 +1258,8 @@ module mqv_tb_test
           "egr_short_rate":
       egr_select(test_name);
       "crd_lost_tail_allow", "crd_lost_owner", "crd_lost_crc", "crd_lost_64_allow",
-          "crd_lost_busy_pair", "crd_lost_end", "crd_lost_end_allow":
+          "crd_lost_busy_pair", "crd_lost_end", "crd_lost_end_allow", "crd_lost_end_first",
+          "crd_lost_end_restart", "crd_lost_end_open":
       lost_select(test_name);
       "pwr_banks_mixed", "pwr_banks_random", "pwr_banks_idle_burst", "pwr_banks_six_burst",
           "pwr_banks_six_held", "pwr_banks_wake_sweep":
