@@ -481,15 +481,17 @@ design. None of them fails a test on main.
        F_x and charged to their port until a later cell of the source
        arrives. Ending the wait at the end of the resequencer's flush would
        need the scheduler to tell its own ignored losses from those after
-       the flush, a change of ``mqv_ecs`` that was left out. Found by
-       reasoning, not tested.
+       the flush, a change of ``mqv_ecs`` that was left out.
+       ``crd_lost_end_first`` and ``crd_lost_end_restart`` fail from it
+       (section 4).
    * - reassembly, open packet at a lost stream end
      - A skip up to a report's P with no entry present releases no entry,
        so reassembly sees its skip count only with the source's next
        release. An open packet whose tail is lost at the end of the stream
        therefore stays stored, charged to its port and open in reassembly
        until the source sends again, although its lost cells are declared
-       lost and released (interface section 7.2).
+       lost and released (interface section 7.2). ``crd_lost_end_open``
+       fails from it (section 4).
    * - egress credit scheduler, open state after a loss
      - A resolution or a settle that moves a flow's expected count by a
        multiple of 64 keeps its open state, because such a loss may lie

@@ -207,6 +207,14 @@ The cover points below must each be hit by at least one test of the list.
        allowance
      - ``crd_lost_end``, ``crd_lost_end_small``, ``crd_lost_end_allow``,
        ``crd_lost_end_allow_small``
+   * - every cell of a source's first DATA stream lost after the chassis
+       reset and after a hot reset of the source, with no later cell of the
+       pair
+     - ``crd_lost_end_first``, ``crd_lost_end_first_small``,
+       ``crd_lost_end_restart``, ``crd_lost_end_restart_small``
+   * - the lost tails of two open 40-cell packets at the end of their
+       sources' DATA streams, one of them completed on loans
+     - ``crd_lost_end_open``, ``crd_lost_end_open_small``
    * - a restart of the pair while the resequencer window holds lost and
        present cells and a lost tail is charged (review finding D1)
      - ``rpt_restart_flush``, ``rpt_restart_flush_small``
@@ -1157,6 +1165,36 @@ cells at each port, which is above the caps that these tests set.
        of ``CRD_FREE``; the check that no grant is lent is the one that
        shows the charge of port 1, because a loan of its held-back packet
        can carry the packet of core 6 while the lost cells stay charged
+   * - ``crd_lost_end_first``, ``crd_lost_end_first_small``
+     - as ``crd_lost_end``, but core 2 sends OM 5 no DATA cell after the
+       chassis reset before the 64 lost cells, so that they are the whole
+       of its first stream; after the checks core 2 sends a cell for port 4
+     - as ``crd_lost_end``: ``RSQ_LOST`` of source 2 is 64 within
+       ``LOSS_TIMEOUT`` + 10 slots of the last lost cell, ``CRD_FREE`` at N
+       4 slots later, and the packet of core 6 delivered on an ordinary
+       grant within 1,500 slots; after the cell of core 2 every packet
+       delivered once or counted lost and the credit counts conserved
+   * - ``crd_lost_end_restart``, ``crd_lost_end_restart_small``
+     - as ``crd_lost_end_first``, but core 2 first delivers one packet to
+       port 4 of OM 5, and is then reset alone with ``CRD_ALLOW`` 0 applied
+       at its first slot; the 64 lost cells follow the quiet periods
+     - as ``crd_lost_end_first``, with the checks of interface section 15.5
+       for a lone reset at the end
+   * - ``crd_lost_end_open``, ``crd_lost_end_open_small``
+     - A(c) = 0 from the first slot start, ``EGR_PORT_CAP`` 64,
+       ``LOSS_TIMEOUT`` 20 and ``REASM_TIMEOUT`` 200 at OM 5; cores 2 and 6
+       each send one 9,600-byte packet for port 1 (flows (2, 1, 2) and
+       (6, 1, 1)), and the fabric-element model drops its last one to three
+       cells, eop included, as the last DATA cells of the core toward OM 5;
+       core 3 then offers a packet of 1 to 5 cells for port 1; after the
+       checks cores 2 and 6 send a cell for port 4
+     - ``RSQ_LOST`` of each source equals its lost cells within
+       ``LOSS_TIMEOUT`` + 10 slots of its last lost cell; ``EBM_DROP_TIMEOUT``
+       of port 1 up by 2, no earlier than ``REASM_TIMEOUT`` - 64 slots after
+       the first tail drop and no later than ``REASM_TIMEOUT`` + 64 + 10
+       slots after the second skip (interface section 7.2); ``CRD_FREE`` at
+       N 4 slots later; the packet of core 3 delivered within 1,500 slots;
+       at rest as ``crd_lost_end``
    * - ``rpt_restart_flush``, ``rpt_restart_flush_small``
      - links at 8 slots and ``LOSS_TIMEOUT`` 255; pair 2 to 5 near the
        pair_seq wrap, then 110 lost cells of flow (2, 1, 2) alternating with

@@ -679,8 +679,7 @@ task automatic test_crd_lost_end_first(bit restart);
   int unsigned again;
   string       stream;
   bound  = LostEndTimeout + LostEndSlack;
-  stream = restart ? "its first DATA stream after its reset" :
-      "its first DATA stream after the chassis reset";
+  stream = restart ? "after its reset" : "after the chassis reset";
   if (restart) rst_lone_begin(EgrLostSrc);
   set_sinks(100, 100);
   apb_write_all(RegEgrPortCap, 32'(EgrLostCap));
@@ -717,22 +716,22 @@ task automatic test_crd_lost_end_first(bit restart);
     crd_read48(EgrLostOm, rsq_addr(EgrLostSrc, RsqLost), value);
     if (lost_slot < 0 && value == EgrLostCells) lost_slot = slot_i;
   end
-  $display("  core %0d source %0d: %0d cells of %s lost, last one in slot %0d, first report after it in slot %0d, RSQ_LOST %0d in slot %0d",
+  $display("  core %0d source %0d: %0d cells of its first DATA stream %s lost, last one in slot %0d, first report after it in slot %0d, RSQ_LOST %0d in slot %0d",
            EgrLostOm, EgrLostSrc, EgrLostCells, stream, drop_slot, report_slot, value, lost_slot);
   if (rep_on)
     check(report_slot >= 0, $sformatf(
           "core %0d: no report from core %0d heard in the %0d slots after its last DATA cell",
           EgrLostOm, EgrLostSrc, bound));
   check_eq(value, EgrLostCells, $sformatf(
-           "core %0d source %0d: RSQ_LOST %0d slots after the last lost cell of %s", EgrLostOm,
-           EgrLostSrc, bound, stream));
+           "core %0d source %0d: RSQ_LOST %0d slots after the last lost cell of its first DATA stream %s",
+           EgrLostOm, EgrLostSrc, bound, stream));
 
   // Reservations and charge released
   wait_slots(4);
   apb_read(EgrLostOm, RegCrdFree, free);
   check_eq(free[12:0], lost_end_idle_free(), $sformatf(
-           "core %0d: CRD_FREE %0d slots after the last lost cell of %s of core %0d", EgrLostOm,
-           bound + 4, stream, EgrLostSrc));
+           "core %0d: CRD_FREE %0d slots after the last lost cell of the first DATA stream of core %0d %s",
+           EgrLostOm, bound + 4, EgrLostSrc, stream));
   crd_read48(EgrLostOm, RegEcsGrants + 12'(32 * EgrLostPort), grants_before);
   crd_read48(EgrLostOm, RegEcsLent + 12'(32 * EgrLostPort), lent_before);
   later = sb_offer(EgrLostLater, 0, EgrLostOm, EgrLostPort, EgrLostCls, 100);
@@ -743,14 +742,14 @@ task automatic test_crd_lost_end_first(bit restart);
            EgrLostOm, EgrLostPort, EgrLostCap, grants_after - grants_before,
            lent_after - lent_before);
   check(grants_after - lent_after > grants_before - lent_before, $sformatf(
-        "core %0d port %0d: no ordinary grant after the loss of %s of core %0d", EgrLostOm,
-        EgrLostPort, stream, EgrLostSrc));
+        "core %0d port %0d: no ordinary grant after the loss of the first DATA stream of core %0d %s",
+        EgrLostOm, EgrLostPort, EgrLostSrc, stream));
   check_eq(lent_after - lent_before, 0, $sformatf(
-           "core %0d port %0d: grants lent after the loss of %s of core %0d", EgrLostOm,
-           EgrLostPort, stream, EgrLostSrc));
+           "core %0d port %0d: grants lent after the loss of the first DATA stream of core %0d %s",
+           EgrLostOm, EgrLostPort, EgrLostSrc, stream));
   check(!pkts.exists(later), $sformatf(
-        "packet %0d of core %0d for port %0d not delivered within %0d slots after the loss of %s of core %0d",
-        later, EgrLostLater, EgrLostPort, LostEndSlots, stream, EgrLostSrc));
+        "packet %0d of core %0d for port %0d not delivered within %0d slots after the loss of the first DATA stream of core %0d %s",
+        later, EgrLostLater, EgrLostPort, LostEndSlots, EgrLostSrc, stream));
 
   // A later cell of core 2 ends the wait
   again = sb_offer(EgrLostSrc, 0, EgrLostOm, EgrLostOther, EgrLostCls, 100);
@@ -777,18 +776,19 @@ task automatic test_crd_lost_end_first(bit restart);
 endtask
 
 // Cores 2 and 6 each send one 40-cell packet for port 1 of OM 5, flows
-// 2.1.2 and 6.1.1, under a cap of 64 cells, so that the second packet
-// completes on loans. The fabric drops the last one to three cells of each,
-// eop included, and neither core sends OM 5 anything more, so their static
-// links carry IDLE cells with their reports. Each tail must be skipped
-// within LOSS_TIMEOUT + 10 slots of its last cell, as in crd_lost_end. Each
-// open packet must then be dropped by the reassembly timeout, no earlier
-// than REASM_TIMEOUT - 64 slots after the first tail drop and no later than
-// REASM_TIMEOUT + 64 slots after the second skip, with 10 slots for the
-// counter reads. Port 1 then holds nothing, so CRD_FREE reads N again and a
-// packet of 1 to 5 cells of core 3 is granted. Later packets of both cores
-// for port 4 then start the timeout in any case, so that the end-of-test
-// accounting runs on a drained chassis.
+// 2.1.2 and 6.1.1, under a cap of 64 cells, so that one of the packets
+// completes on loans. The fabric drops the eop cell of the packet of core 2
+// and the last three cells of that of core 6, and neither core sends OM 5
+// anything more, so their static links carry IDLE cells with their
+// reports. Each tail must be skipped within LOSS_TIMEOUT + 10 slots of its
+// last cell, as in crd_lost_end. Each open packet must then be dropped by
+// the reassembly timeout, no earlier than REASM_TIMEOUT - 64 slots after
+// the last stored cell of the first and no later than REASM_TIMEOUT + 64
+// slots after the second skip, with 10 slots for the counter reads. Port 1
+// then holds nothing, so CRD_FREE reads N again and a packet of 1 to 5
+// cells of core 3 is granted. Later packets of both cores for port 4 then
+// start the timeout in any case, so that the end-of-test accounting runs
+// on a drained chassis.
 task automatic test_crd_lost_end_open();
   int          cells;
   int          limit;
@@ -840,8 +840,8 @@ task automatic test_crd_lost_end_open();
     lost_tail_slot[srcs[k]] = -1;
     void'(sb_offer(srcs[k], 0, EgrLostOm, EgrLostPort, classes[k], MaxPktBytes));
   end
-  keep[0] = cells - $urandom_range(LostEndTailMax, 1);
-  keep[1] = cells - $urandom_range(LostEndTailMax, 1);
+  keep[0] = cells - 1;
+  keep[1] = cells - LostEndTailMax;
   fork
     lost_tail_arm(srcs[0], classes[0], base[0], keep[0], cells, LostEndOpenSlots);
     lost_tail_arm(srcs[1], classes[1], base[1], keep[1], cells, LostEndOpenSlots);
@@ -869,10 +869,20 @@ task automatic test_crd_lost_end_open();
     crd_read48(EgrLostOm, ebm_addr(EgrLostPort, EbmDropTimeout), value);
     drop_count = int'(value - timeout_base);
     if (first_drop < 0 && drop_count > 0) first_drop = slot_i;
-    if (deadline < 0 && tail_slot[0] >= 0 && tail_slot[1] >= 0) begin
-      deadline = (skip_deadline[0] > skip_deadline[1]) ? skip_deadline[0] : skip_deadline[1];
-      for (int k = 0; k < 2; k++) if (skip_slot[k] > deadline) deadline = skip_slot[k];
-      deadline += LostEndReasm + LostEndReasmSpan + LostEndSlack;
+    // The window runs from the second skip, or from its bound if it is late
+    if (deadline < 0) begin
+      int last_skip;
+      bit ready;
+      last_skip = 0;
+      ready     = 1;
+      for (int k = 0; k < 2; k++) begin
+        if (skip_slot[k] >= 0) begin
+          if (skip_slot[k] > last_skip) last_skip = skip_slot[k];
+        end else if (tail_slot[k] >= 0 && slot_i > skip_deadline[k]) begin
+          if (skip_deadline[k] > last_skip) last_skip = skip_deadline[k];
+        end else ready = 0;
+      end
+      if (ready) deadline = last_skip + LostEndReasm + LostEndReasmSpan + LostEndSlack;
     end
   end
 
@@ -900,7 +910,7 @@ task automatic test_crd_lost_end_open();
         lost_tail_slot[srcs[1]];
     if (first_drop >= 0)
       check(first_drop >= earliest + LostEndReasm - LostEndReasmSpan, $sformatf(
-            "core %0d port %0d: open packet dropped in slot %0d, before REASM_TIMEOUT - %0d slots after the first tail drop in slot %0d",
+            "core %0d port %0d: open packet dropped in slot %0d, before REASM_TIMEOUT - %0d slots after the earlier last stored cell of the two packets, in slot %0d",
             EgrLostOm, EgrLostPort, first_drop, LostEndReasmSpan, earliest));
   end
 
@@ -908,7 +918,7 @@ task automatic test_crd_lost_end_open();
   wait_slots(4);
   apb_read(EgrLostOm, RegCrdFree, free);
   check_eq(free[12:0], lost_end_idle_free(), $sformatf(
-           "core %0d: CRD_FREE after the drops of the open packets of cores %0d and %0d",
+           "core %0d: CRD_FREE once the open packets of cores %0d and %0d are past their reassembly timeout",
            EgrLostOm, srcs[0], srcs[1]));
   later = sb_offer(LostEndThird, 0, EgrLostOm, EgrLostPort, 0,
                    $urandom_range(LostEndLateMax * PayloadBytes, 1));
