@@ -711,6 +711,40 @@ down link, and its outage loses 269 cells of the pair against the more than
        source (section 7.2), so the stored part of the packet holds its
        space too. Whether the loan rule of section 14.6 or the test must
        change is not decided. The 512-cell build of the test passes.
+   * - ``crd_lost_end_first``, ``crd_lost_end_first_small``,
+       ``crd_lost_end_restart``, ``crd_lost_end_restart_small``
+     - Core 2 sends 64 single-cell packets of flow 2.1.2 to OM 5 as its
+       first DATA stream after the chassis reset, or after its own reset in
+       the running chassis, and the fabric drops all of them. Its static link
+       then carries IDLE cells whose reports hold a P beyond the lost cells.
+       The test expects the skip within ``LOSS_TIMEOUT`` + 10 slots of the
+       last lost cell (interface section 14.6), and sees ``RSQ_LOST`` of
+       source 2 at 0, ``CRD_FREE`` at N - 64 (4,032 or 448) and no grant of
+       port 1, whose cap is 64, for a one-cell packet of core 6 in 1,500
+       slots. The resequencer and the scheduler take no report of a source
+       from its restart pulse until its first cell accepted after the quiet
+       period (sections 7.1 and 14.6), and the RESTART run of a core reset
+       is such a pulse, so nothing starts the skip. Sections 7.2 and 14.6
+       give the case as an exception, which does not meet the requirement
+       that every cell is delivered once or counted lost. A later packet of
+       core 2 lets the skip run, and the end-of-test checks then pass.
+   * - ``crd_lost_end_open``, ``crd_lost_end_open_small``
+     - Cores 2 and 6 each send one 40-cell packet for port 1 of OM 5 (cap
+       64, ``REASM_TIMEOUT`` 200), and the fabric drops the eop cell of one
+       and the last three cells of the other, the last DATA cells of each
+       core toward OM 5. Both tails are skipped and counted in ``RSQ_LOST``
+       within ``LOSS_TIMEOUT`` + 10 slots. The test expects both open
+       packets dropped by the reassembly timeout (interface section 7.2),
+       and sees ``EBM_DROP_TIMEOUT`` of port 1 unchanged 274 slots after the
+       second skip, ``CRD_FREE`` 76 cells short of N (4,020 or 436) and no
+       grant of port 1 in 1,500 slots for a packet of 1 to 5 cells of core
+       3. A skip that ends at a report's P releases no entry, so reassembly
+       sees it only with the next release of the source and the timeout
+       does not start (section 7.2). The 76 stored cells exceed the cap and
+       no flow is open to take a loan, so port 1 grants nothing. Later
+       packets of both cores for port 4 start the timeout, and the
+       end-of-test checks then pass. ``crd_lost_owner`` fails from the same
+       cause.
    * - ``egr_short_all``
      - The seven other cores offer 64-byte packets for each of the eight
        ports of OM 4, 1.55 a slot per port (148.8 Mpps, 100 GbE line rate),

@@ -1184,17 +1184,17 @@ cells at each port, which is above the caps that these tests set.
      - A(c) = 0 from the first slot start, ``EGR_PORT_CAP`` 64,
        ``LOSS_TIMEOUT`` 20 and ``REASM_TIMEOUT`` 200 at OM 5; cores 2 and 6
        each send one 9,600-byte packet for port 1 (flows (2, 1, 2) and
-       (6, 1, 1)), and the fabric-element model drops its last one to three
-       cells, eop included, as the last DATA cells of the core toward OM 5;
-       core 3 then offers a packet of 1 to 5 cells for port 1; after the
-       checks cores 2 and 6 send a cell for port 4
+       (6, 1, 1)), and the fabric-element model drops the eop cell of the
+       first and the last three cells of the second, as the last DATA cells
+       of each core toward OM 5; core 3 then offers a packet of 1 to 5 cells
+       for port 1; after the checks cores 2 and 6 send a cell for port 4
      - ``RSQ_LOST`` of each source equals its lost cells within
        ``LOSS_TIMEOUT`` + 10 slots of its last lost cell; ``EBM_DROP_TIMEOUT``
        of port 1 up by 2, no earlier than ``REASM_TIMEOUT`` - 64 slots after
-       the first tail drop and no later than ``REASM_TIMEOUT`` + 64 + 10
-       slots after the second skip (interface section 7.2); ``CRD_FREE`` at
-       N 4 slots later; the packet of core 3 delivered within 1,500 slots;
-       at rest as ``crd_lost_end``
+       the earlier of the two packets' last stored cells and no later than
+       ``REASM_TIMEOUT`` + 64 + 10 slots after the second skip (interface
+       section 7.2); ``CRD_FREE`` at N within 64 slots; the packet of core 3
+       delivered within 1,500 slots; at rest as ``crd_lost_end``
    * - ``rpt_restart_flush``, ``rpt_restart_flush_small``
      - links at 8 slots and ``LOSS_TIMEOUT`` 255; pair 2 to 5 near the
        pair_seq wrap, then 110 lost cells of flow (2, 1, 2) alternating with

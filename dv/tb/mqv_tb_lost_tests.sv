@@ -36,6 +36,7 @@ localparam int LostEndTailMax    = 3;
 localparam int LostEndThird      = 3;
 localparam int LostEndLateMax    = 5;
 localparam int LostEndOpenSlots  = 1500;
+localparam int LostEndFreeSlots  = 64;
 // verilog_format: on
 
 // Tail drops armed at the fabric, per source: cells dropped and the slot
@@ -785,8 +786,9 @@ endtask
 // the reassembly timeout, no earlier than REASM_TIMEOUT - 64 slots after
 // the last stored cell of the first and no later than REASM_TIMEOUT + 64
 // slots after the second skip, with 10 slots for the counter reads. Port 1
-// then holds nothing, so CRD_FREE reads N again and a packet of 1 to 5
-// cells of core 3 is granted. Later packets of both cores for port 4 then
+// then holds nothing, so CRD_FREE must read N again within 64 slots, which
+// leaves reassembly time to free the stored cells, and a packet of 1 to 5
+// cells of core 3 must be granted. Later packets of both cores for port 4 then
 // start the timeout in any case, so that the end-of-test accounting runs
 // on a drained chassis.
 task automatic test_crd_lost_end_open();
@@ -915,8 +917,11 @@ task automatic test_crd_lost_end_open();
   end
 
   // Egress space and port 1 after the drops
-  wait_slots(4);
-  apb_read(EgrLostOm, RegCrdFree, free);
+  for (int n = 0; n < LostEndFreeSlots; n++) begin
+    next_slot();
+    apb_read(EgrLostOm, RegCrdFree, free);
+    if (free[12:0] == lost_end_idle_free()) break;
+  end
   check_eq(free[12:0], lost_end_idle_free(), $sformatf(
            "core %0d: CRD_FREE once the open packets of cores %0d and %0d are past their reassembly timeout",
            EgrLostOm, srcs[0], srcs[1]));
