@@ -7,7 +7,9 @@
 -- the stamp count and the expected count 128 to 8, flow_seq 64 to 4. Pair
 -- positions and stamp counts are kept at ghost width 16, and the design
 -- fields are their low bits. Requests and grants are heard at once, so G is
--- one count for the VOQ and its flow.
+-- one count for the VOQ and its flow. The output module may hear RESTART
+-- from the source, and a release queue item may be a skip notice toward
+-- reassembly.
 
 -- ============================================================================
 -- Sizes
@@ -38,6 +40,9 @@ const
   END_SKIP      : true;   -- skip missing entries up to the resequencer's P
   AFTER_SKEW    : true;   -- end skip only after the cells below P have landed
   STOP_AT_P     : true;   -- end skip stops at P
+  AFTER_QUIET   : true;   -- reports taken from the end of the quiet period and flush
+  QUIET_BOUND   : true;   -- quiet period outlasts the earlier epoch in the fabric
+  END_NOTICE    : true;   -- an end skip sends reassembly a notice
 
   LOST_WIN   : WIN - 1;   -- lost entries in the window at once
   SPARE_MAX  : BACKLOG + ALLOW;
@@ -64,8 +69,10 @@ type
   end;
 
   release_t : record
-    flow  : flow_t;
-    count : ghost_t;
+    notice : boolean;     -- skip notice, no cell
+    after  : boolean;     -- left the window after the last skip
+    flow   : flow_t;
+    count  : ghost_t;
   end;
 
   report_t : record
@@ -96,6 +103,11 @@ var
   tail     : ghost_t;                         -- P of the last report taken
   tail_ok  : boolean;                         -- P at most WIN ahead of H
   stopped  : boolean;                         -- the source sends no more DATA
+  quiet    : boolean;                         -- quiet period or flush toward the source
+  waiting  : boolean;                         -- no report of the source taken
+  stale    : boolean;                         -- cells or reports of the earlier epoch in the fabric
+  notice   : boolean;                         -- skip notice waiting for the release queue
+  behind   : boolean;                         -- reassembly has not seen the last skip
   inflight : 0..FLOWS*COUNT_MOD+WIN;          -- F_x
 
   -- egress credit scheduler
@@ -164,9 +176,11 @@ begin
   endfor;
   for i := 0 to QUEUE - 1 do
     if i < queue_n then
-      if queue[i].flow = f & (count - queue[i].count + GHOST_MOD) % GHOST_MOD < GHOST_MOD / 2
-         & queue[i].count != count then
-        return true;
+      if !queue[i].notice then
+        if queue[i].flow = f & (count - queue[i].count + GHOST_MOD) % GHOST_MOD < GHOST_MOD / 2
+           & queue[i].count != count then
+          return true;
+        endif;
       endif;
     endif;
   endfor;
@@ -354,8 +368,10 @@ begin
     endfor;
     for i := 0 to QUEUE - 1 do
       if i < queue_n then
-        if queue[i].flow = f then
-          queue[i].count := (queue[i].count - base + GHOST_MOD) % GHOST_MOD;
+        if !queue[i].notice then
+          if queue[i].flow = f then
+            queue[i].count := (queue[i].count - base + GHOST_MOD) % GHOST_MOD;
+          endif;
         endif;
       endif;
     endfor;
@@ -379,9 +395,37 @@ begin
   sort_reports();
 end;
 
+-- releases of cells or loss notices on their way, skip notices left out
+function cells_queued() : 0..QUEUE;
+var n : 0..QUEUE;
+begin
+  n := 0;
+  for i := 0 to QUEUE - 1 do
+    if i < queue_n then
+      if !queue[i].notice then n := n + 1; endif;
+    endif;
+  endfor;
+  return n;
+end;
+
 procedure use_grants(f : flow_t; n : 0..UNUSED_MAX);
 begin
   if unused[f] > n then unused[f] := unused[f] - n; else unused[f] := 0; endif;
+end;
+
+-- Reassembly learns of a skip from the next item that leaves the window
+procedure note_skip();
+begin
+  behind := true;
+  for i := 0 to QUEUE - 1 do
+    if i < queue_n then queue[i].after := false; endif;
+  endfor;
+end;
+
+-- reports are taken by both units under one rule
+function report_open() : boolean;
+begin
+  return !quiet & !waiting;
 end;
 
 -- ============================================================================
@@ -393,18 +437,28 @@ var
   f   : flow_t;
   gap : 0..FSEQ_MOD-1;
 begin
-  f := queue[0].flow;
-  gap := (queue[0].count % FSEQ_MOD - expect[f] % FSEQ_MOD + FSEQ_MOD) % FSEQ_MOD;
-  assert gap <= charge[f] "gap beyond the charge";
-  charge[f] := charge[f] - gap;
-  expect[f] := (expect[f] + gap + 1) % count_mod();
-  use_grants(f, gap + 1);
+  if queue[0].after then behind := false; endif;
+  if !queue[0].notice then
+    f := queue[0].flow;
+    gap := (queue[0].count % FSEQ_MOD - expect[f] % FSEQ_MOD + FSEQ_MOD) % FSEQ_MOD;
+    assert gap <= charge[f] "gap beyond the charge";
+    charge[f] := charge[f] - gap;
+    expect[f] := (expect[f] + gap + 1) % count_mod();
+    use_grants(f, gap + 1);
+  endif;
 
   for i : 0..QUEUE-1 do
     if i + 1 < QUEUE then queue[i] := queue[i + 1]; endif;
   endfor;
   undefine queue[QUEUE - 1];
   queue_n := queue_n - 1;
+
+  -- the flag matters only while reassembly is behind
+  if !behind then
+    for i := 0 to QUEUE - 1 do
+      if i < queue_n then queue[i].after := true; endif;
+    endfor;
+  endif;
 end;
 
 procedure resolve();
@@ -428,7 +482,7 @@ begin
 
   -- With nothing stamped since P and nothing on its way, every lost cell of
   -- the flow must be released, and only its unused grants stay charged.
-  if held.pos = im_pos & head = im_pos & queue_n = 0 then
+  if held.pos = im_pos & head = im_pos & cells_queued() = 0 then
     assert charge[f] = spare(f) & unused[f] = spare(f)
       "lost cells still charged after a report of the present P";
   endif;
@@ -459,6 +513,11 @@ startstate "reset"
   tail_ok := false;
   stopped := false;
   inflight := 0;
+  quiet := false;
+  waiting := false;
+  stale := false;
+  notice := false;
+  behind := false;
 endstartstate;
 
 -- ============================================================================
@@ -473,7 +532,7 @@ ruleset f : flow_t do
   endrule;
 
   rule "scheduler grants"
-    room(f) & reserved() < WIN
+    room(f) & reserved() < WIN & !quiet
   ==>
     gnt[f] := (gnt[f] + 1) % COUNT_MOD;
     charge[f] := charge[f] + 1;
@@ -538,6 +597,7 @@ ruleset i : slot_t do
     charge[win[i].flow] := charge[win[i].flow] - 1;
     inflight := inflight - 1;
     win[i].status := PRESENT;
+    if !AFTER_QUIET then waiting := false; endif;
   endrule;
 
   rule "fabric loses a cell"
@@ -553,10 +613,12 @@ ruleset i : 0..REPORTS-1 do
   rule "report arrives"
     fly[i].valid
   ==>
-    if !held.valid then held := fly[i]; endif;
-    tail := fly[i].pos;
-    tail_ok := true;
-    check_tail();
+    if report_open() then
+      if !held.valid then held := fly[i]; endif;
+      tail := fly[i].pos;
+      tail_ok := true;
+      check_tail();
+    endif;
     clear_report(fly[i]);
     sort_reports();
   endrule;
@@ -576,6 +638,8 @@ endruleset;
 rule "resequencer releases the head"
   span() > 0 & win[head % WIN].status = PRESENT & queue_n < QUEUE & head_may_move(1)
 ==>
+  queue[queue_n].notice := false;
+  queue[queue_n].after := true;
   queue[queue_n].flow := win[head % WIN].flow;
   queue[queue_n].count := win[head % WIN].count;
   queue_n := queue_n + 1;
@@ -598,6 +662,7 @@ rule "resequencer skips"
     endfor;
     head := (head + run) % GHOST_MOD;
     inflight := inflight - run;
+    note_skip();
     rebase();
     check_tail();
 endrule;
@@ -624,9 +689,101 @@ rule "resequencer skips to the report"
     endfor;
     head := (head + run) % GHOST_MOD;
     inflight := inflight - run;
+    note_skip();
+    if END_NOTICE then notice := true; endif;
     rebase();
     check_tail();
 endrule;
+
+-- The notice takes a place in the release queue, behind every release
+-- before the skip.
+rule "resequencer sends the skip notice"
+  notice & queue_n < QUEUE
+==>
+  undefine queue[queue_n];
+  queue[queue_n].notice := true;
+  queue[queue_n].after := true;
+  queue_n := queue_n + 1;
+  notice := false;
+endrule;
+
+-- ============================================================================
+-- Restart
+-- ============================================================================
+
+-- The output module hears RESTART from the source. Both ends restart
+-- pair_seq and the stamp counts, the reservations and charges of the source
+-- are released, and its window is flushed. The flush is taken as done at
+-- once, its releases being ignored by the scheduler. Cells and reports of the
+-- earlier epoch that are still in the fabric are dropped if they arrive in
+-- the quiet period. A source that has stopped is not restarted, so that a
+-- restart never stands in for the release that the liveness properties
+-- look for.
+rule "output module hears RESTART"
+  !stopped
+==>
+  for o : slot_t do
+    if win[o].status = FLIGHT then stale := true; endif;
+    clear_entry(win[o]);
+  endfor;
+  for i := 0 to REPORTS - 1 do
+    if fly[i].valid then stale := true; endif;
+    clear_report(fly[i]);
+  endfor;
+  undefine queue;
+  queue_n := 0;
+  clear_report(held);
+  clear_report(im_latch);
+  undefine tail;
+  tail_ok := false;
+  head := 0;
+  im_pos := 0;
+  for f : flow_t do
+    im_count[f] := 0;
+    gnt[f] := 0;
+    expect[f] := 0;
+    charge[f] := 0;
+    unused[f] := 0;
+  endfor;
+  inflight := 0;
+  notice := false;
+  behind := false;
+  quiet := true;
+  waiting := true;
+endrule;
+
+-- The quiet period lasts past the flight of every cell and report sent
+-- before the restart.
+rule "earlier epoch leaves the fabric"
+  stale
+==>
+  stale := false;
+endrule;
+
+rule "quiet period ends"
+  quiet & (!stale | !QUIET_BOUND)
+==>
+  quiet := false;
+  if AFTER_QUIET then waiting := false; endif;
+endrule;
+
+-- Without the bound, a report of the earlier epoch can come after the quiet
+-- period, naming any flow, count and P.
+ruleset f : flow_t; c : count_t; d : 1..WIN do
+  rule "report of the earlier epoch arrives"
+    stale & !quiet & report_open()
+  ==>
+    if !held.valid then
+      held.valid := true;
+      held.flow := f;
+      held.count := (im_count[f] + c) % GHOST_MOD;
+      held.pos := (head + d) % GHOST_MOD;
+    endif;
+    tail := (head + d) % GHOST_MOD;
+    tail_ok := true;
+    check_tail();
+  endrule;
+endruleset;
 
 
 -- ============================================================================
@@ -641,7 +798,7 @@ endrule;
 
 rule "scheduler looks at the report"
   held.valid &
-  ((pair_seq(held.pos) = pair_seq(head) & (queue_n = 0 | !WAIT_DRAIN)) |
+  ((pair_seq(held.pos) = pair_seq(head) & (cells_queued() = 0 | !WAIT_DRAIN)) |
    (pair_seq(held.pos) - pair_seq(head) + SEQ_MOD) % SEQ_MOD >= HALF_SEQ)
 ==>
   if pair_seq(held.pos) = pair_seq(head) | !DROP_PASSED then
@@ -657,7 +814,7 @@ rule "scheduler drops the report"
 endrule;
 
 rule "source settles"
-  span() = 0 & queue_n = 0 &
+  span() = 0 & cells_queued() = 0 &
   (forall f : flow_t do spare(f) = 0 endforall) &
   (exists f : flow_t do charge[f] > 0 endexists)
 ==>
@@ -684,3 +841,6 @@ liveness "every lost cell can be released"
   forall f : flow_t do
     charge[f] = spare(f) + entries(f, FLIGHT)
   endforall;
+
+liveness "reassembly sees every skip"
+  !behind;
