@@ -523,6 +523,9 @@ module mqv_core
   logic          [     NumCores-1:0]               rsq_quiet_drop;
   pair_seq_t     [     NumCores-1:0]               rsq_head;
   logic          [     NumCores-1:0]               rsq_drained;
+  logic          [     NumCores-1:0]               rsq_report_valid;
+  mqv_report_t   [     NumCores-1:0]               rsq_report;
+  logic          [     NumCores-1:0]               rsq_restart_wait;
 
   assign rel_fire = rel_valid & {2{rel_ready}};
 
@@ -555,6 +558,9 @@ module mqv_core
       .lost_cells_o  (lost_cells),
       .head_o        (rsq_head),
       .drained_o     (rsq_drained),
+      .report_valid_o(rsq_report_valid),
+      .report_o      (rsq_report),
+      .restart_wait_o(rsq_restart_wait),
       .quiet_drop_o  (rsq_quiet_drop)
   );
 
@@ -620,6 +626,9 @@ module mqv_core
       .rel_i         (rel),
       .head_i        (rsq_head),
       .drained_i     (rsq_drained),
+      .report_valid_i(rsq_report_valid),
+      .report_i      (rsq_report),
+      .restart_wait_i(rsq_restart_wait),
       .out_free_i    (out_free),
       .drop_free_i   (drop_free),
       .drop_port_i   (drop_port),

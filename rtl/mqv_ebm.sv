@@ -459,7 +459,8 @@ module mqv_ebm
   for (genvar k = 0; k < 2; k++) begin : g_rel_sva
     a_release_written :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        rel_valid_i[k] && rel_ready_o && !rel_i[k].lost |-> taken_q[rel_i[k].addr]);
+        rel_valid_i[k] && rel_ready_o && !rel_i[k].lost && !rel_i[k].notice
+        |-> taken_q[rel_i[k].addr]);
   end
 
   // Nothing in flight between the release input and the masters

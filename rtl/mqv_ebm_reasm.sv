@@ -103,8 +103,11 @@ module mqv_ebm_reasm
     return state.ctl.seen && ((flow_seq != state.data.exp_seq) || (skipped >= SkipBits'(SkipGap)));
   endfunction
 
+  // Notices never reach a step, so their flag is not read here
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic step_t reasm_step(flow_state_t state, mqv_rel_cell_t rel, logic gap_in,
                                        stamp_t now);
+  /* verilator lint_on UNUSEDSIGNAL */
     step_t      result;
     pkt_cells_t grown;
     logic       open;
@@ -289,9 +292,9 @@ module mqv_ebm_reasm
 
   // The skip count of the newest release of each source. Releases of a
   // source come in pair order, so a count above a flow's own shows that
-  // cells of its source were skipped after its last cell. A skip always
-  // lands on a present entry, which is released at once, so the count
-  // follows every skip within a few cycles.
+  // cells of its source were skipped after its last cell. A skip that ends
+  // at a present entry releases it at once, and one that ends at a report's
+  // P sends a notice, so the count follows every skip within a few cycles.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       src_skip_q <= '0;
@@ -397,7 +400,8 @@ module mqv_ebm_reasm
       now_q        <= '0;
       ready_q      <= 1'b0;
     end else begin
-      s0_valid_q   <= rel_valid_i & {2{ready_q}};
+      // A notice carries only the skip count
+      s0_valid_q   <= rel_valid_i & ~{rel_i[1].notice, rel_i[0].notice} & {2{ready_q}};
       s1_valid_q   <= s0_valid_q;
       s1_walk_q    <= walk_active_q;
       if (!walk_active_q) begin
@@ -548,7 +552,7 @@ module mqv_ebm_reasm
 
     a_cell_length :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        rel_valid_i[k] && rel_ready_o && !rel_i[k].lost
+        rel_valid_i[k] && rel_ready_o && !rel_i[k].lost && !rel_i[k].notice
         |-> rel_i[k].len != '0 && rel_i[k].len <= cell_len_t'(PayloadBytes));
 
     a_open_has_cells :

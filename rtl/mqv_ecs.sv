@@ -26,7 +26,7 @@ module mqv_ecs
     // Request intake
     input  logic            [     NumLinks-1:0]                    rx_hdr_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the type, src, request field and report of a header are read
+    // Only the type, src and request field of a header are read
     input  mqv_hdr_t        [     NumLinks-1:0]                    rx_hdr_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  mqv_credit_msg_t                                        int_req_i,
@@ -46,6 +46,9 @@ module mqv_ecs
     /* verilator lint_on UNUSEDSIGNAL */
     input  pair_seq_t       [     NumCores-1:0]                    head_i,
     input  logic            [     NumCores-1:0]                    drained_i,
+    input  logic            [     NumCores-1:0]                    report_valid_i,
+    input  mqv_report_t     [     NumCores-1:0]                    report_i,
+    input  logic            [     NumCores-1:0]                    restart_wait_i,
     // Egress buffer
     input  logic            [     NumPorts-1:0]                    out_free_i,
     input  logic            [    DropLanes-1:0]                    drop_free_i,
@@ -118,40 +121,23 @@ module mqv_ecs
   // A pulse clears the source's state one cycle later, after the events of
   // the pulse cycle. Requests, sent reports and grants of the source are
   // ignored from the cycle after the pulse until its quiet period ends.
-  // Losses and releases of the source are ignored until the cycle of its
-  // first cell accepted after the quiet period, because the resequencer's flush of the
-  // old window can outlast the quiet period.
+  // Losses, releases and reports of the source are ignored through the
+  // resequencer's restart wait, because its flush of the old window can
+  // outlast the quiet period.
   logic [NumCores-1:0] restart_q;
-  logic [NumCores-1:0] flushing_q;
   logic [NumCores-1:0] hold;
   logic [NumCores-1:0] hold_old;
-  logic [NumCores-1:0] accepted_any;
-
-  always_comb begin
-    accepted_any = '0;
-    for (int unsigned l = 0; l < NumLinks; l++) begin
-      accepted_any[acc_i[l].flow.src] = accepted_any[acc_i[l].flow.src] | acc_valid_i[l];
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      restart_q  <= '0;
-      flushing_q <= '0;
+      restart_q <= '0;
     end else begin
       restart_q <= peer_restart_i;
-      for (int unsigned x = 0; x < NumCores; x++) begin
-        if (peer_restart_i[x]) begin
-          flushing_q[x] <= 1'b1;
-        end else if (accepted_any[x] && !hold[x]) begin
-          flushing_q[x] <= 1'b0;
-        end
-      end
     end
   end
 
   assign hold     = peer_quiet_i | restart_q;
-  assign hold_old = hold | (flushing_q & ~(accepted_any & ~hold));
+  assign hold_old = hold | restart_wait_i;
 
   // ==========================================================================
   // Request intake
@@ -318,7 +304,7 @@ module mqv_ecs
 
   always_comb begin
     for (int unsigned l = 0; l < RelLanes; l++) begin
-      rel_live[l]     = rel_valid_i[l] && !hold_old[rel_i[l].flow.src];
+      rel_live[l]     = rel_valid_i[l] && !rel_i[l].notice && !hold_old[rel_i[l].flow.src];
       rel_flow_d[l]   = rel_i[l].flow;
       count_before[l] = expect_q[rel_flow_d[l]];
       open_before[l]  = open_q[rel_flow_d[l]];
@@ -514,10 +500,10 @@ module mqv_ecs
   // Sequence reports
   // ==========================================================================
 
-  // Each source holds one report. A report of x comes from its static link,
-  // RX link 0 for this core itself, and is not taken from the restart pulse
-  // of x to its first cell accepted after the quiet period, nor in the cycle
-  // in which x settles, and both drop the one held. The resolution in cycle
+  // Each source holds one report. The resequencer decodes the reports of x
+  // outside its restart wait, and one is not taken while x is held nor in
+  // the cycle in which x settles. A restart pulse and a settle drop the one
+  // held. The resolution in cycle
   // c sees head and drain flag as registered from cycle c - 1, and reads the
   // expected count with the releases presented in c - 1 forwarded from the
   // release lanes. Its counts are applied in c + 1, as a release's are.
@@ -544,13 +530,10 @@ module mqv_ecs
       flow_idx_t    flow;
       stamp_count_t expected;
       logic         opened;
-      report_in[x] = src_hdr_valid[x]
-          && (src_hdr[x].ctype == CellIdle || src_hdr[x].ctype == CellSleep)
-          && src_hdr[x].eop && !peer_restart_i[x] && !hold[x] && !flushing_q[x]
-          && !settled_d[x];
-      report_in_entry[x] = {src_hdr[x].port, src_hdr[x].cls};
-      report_in_count[x] = {src_hdr[x].sop, src_hdr[x].flow_seq};
-      report_in_pos[x] = src_hdr[x].pair_seq;
+      report_in[x] = report_valid_i[x] && !hold[x] && !settled_d[x];
+      report_in_entry[x] = {report_i[x].port, report_i[x].cls};
+      report_in_count[x] = report_i[x].count;
+      report_in_pos[x] = report_i[x].pos;
 
       offset = report_pos_q[x] - rsq_head_q[x];
       report_ready[x] = report_q[x] && offset == '0 && rsq_drained_q[x];
@@ -1089,7 +1072,7 @@ module mqv_ecs
     // The pulse that drops the report may come with the quiet level
     a_report_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        report_q[x] && !peer_restart_i[x] |-> !hold[x] && !flushing_q[x]);
+        report_q[x] && !peer_restart_i[x] |-> !hold[x] && !restart_wait_i[x]);
   end
 
   a_report_apply :

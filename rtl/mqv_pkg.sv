@@ -232,7 +232,7 @@ package mqv_pkg;
     payload_t data;
   } mqv_rx_cell_t;
 
-  // Resequencer to egress buffer, one cell released in pair order
+  // Resequencer to egress buffer, one cell or notice released in pair order
   typedef struct packed {
     mqv_flow_t              flow;
     flow_seq_t              flow_seq;
@@ -242,7 +242,17 @@ package mqv_pkg;
     logic [11:0]            addr;
     logic [SkipBits-1:0]    skip_total;
     logic                   lost;
+    logic                   notice;
   } mqv_rel_cell_t;
+
+  // Sequence report of a source, taken by the resequencer and the egress
+  // credit scheduler alike
+  typedef struct packed {
+    port_id_t     port;
+    cls_t         cls;
+    stamp_count_t count;
+    pair_seq_t    pos;
+  } mqv_report_t;
 
   // ==========================================================================
   // Discharge slots

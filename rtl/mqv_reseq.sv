@@ -52,6 +52,11 @@ module mqv_reseq
     output pair_seq_t   [  NumSrc-1:0]               head_o,
     output logic        [  NumSrc-1:0]               drained_o,
 
+    // Sequence reports and restart waits, shared with the scheduler
+    output logic        [NumSrc-1:0] report_valid_o,
+    output mqv_report_t [NumSrc-1:0] report_o,
+    output logic        [NumSrc-1:0] restart_wait_o,
+
     output mqv_reseq_ev_t              ev_o,
     output logic          [NumSrc-1:0] quiet_drop_o
 );
@@ -265,6 +270,11 @@ module mqv_reseq
   logic                                              sel_two;
   logic                                              sel_b_valid;
   src_t                                              sel_b;
+  logic [    NumSrc-1:0]                             notice_q;
+  logic                                              note_valid;
+  src_t                                              note_src;
+  logic [           1:0]                             note_lane;
+  logic [           1:0]                             lane_valid;
 
   // Lookahead of the first entries from each head, a cycle before the
   // selection. An entry can be read once its holding register has written
@@ -338,7 +348,19 @@ module mqv_reseq
         sel_a       = s;
       end
     end
-    if (sel_a_valid && next_ok[sel_a]) begin
+    // A skip notice takes the second lane, or the first when nothing is read
+    note_valid = 1'b0;
+    note_src   = '0;
+    for (int s = NumSrc - 1; s >= 0; s--) begin
+      if (notice_q[s]) begin
+        note_valid = issue_room;
+        note_src   = src_t'(s);
+      end
+    end
+
+    if (note_valid) begin
+      sel_two = 1'b0;
+    end else if (sel_a_valid && next_ok[sel_a]) begin
       sel_two = 1'b1;
     end else if (sel_a_valid) begin
       for (int k = NumSrc - 1; k >= 1; k--) begin
@@ -358,7 +380,9 @@ module mqv_reseq
   end
 
   always_comb begin
+    note_lane  = !note_valid ? 2'b00 : sel_a_valid ? 2'b10 : 2'b01;
     rd_valid   = {sel_two || sel_b_valid, sel_a_valid};
+    lane_valid = rd_valid | note_lane;
     rd_src[0]  = sel_a;
     rd_idx[0]  = head_q[sel_a][IdxBits-1:0];
     rd_bank[0] = head_bank[sel_a];
@@ -386,6 +410,7 @@ module mqv_reseq
   // ==========================================================================
 
   logic          [1:0]               rd_valid_q;
+  logic          [1:0]               note_q;
   src_t          [1:0]               rd_src_q;
   logic          [1:0][SkipBits-1:0] rd_skip_q;
   mqv_rel_cell_t [1:0]               push_cell;
@@ -393,17 +418,19 @@ module mqv_reseq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_valid_q <= '0;
+      note_q     <= '0;
       inflight_q <= '0;
     end else begin
-      rd_valid_q <= rd_valid;
-      inflight_q <= 2'(rd_valid[0]) + 2'(rd_valid[1]);
+      rd_valid_q <= lane_valid;
+      note_q     <= note_lane;
+      inflight_q <= 2'(lane_valid[0]) + 2'(lane_valid[1]);
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int r = 0; r < 2; r++) begin
-      rd_src_q[r]  <= rd_src[r];
-      rd_skip_q[r] <= skip_total_q[rd_src[r]];
+      rd_src_q[r]  <= note_lane[r] ? note_src : rd_src[r];
+      rd_skip_q[r] <= skip_total_q[note_lane[r]?note_src : rd_src[r]];
     end
   end
 
@@ -419,6 +446,13 @@ module mqv_reseq
       push_cell[r].addr       = rd_desc[r].addr;
       push_cell[r].skip_total = rd_skip_q[r];
       push_cell[r].lost       = rd_desc[r].lost;
+      push_cell[r].notice     = 1'b0;
+      if (note_q[r]) begin
+        push_cell[r]            = '0;
+        push_cell[r].flow.src   = core_id_t'(rd_src_q[r]);
+        push_cell[r].skip_total = rd_skip_q[r];
+        push_cell[r].notice     = 1'b1;
+      end
     end
   end
 
@@ -444,13 +478,14 @@ module mqv_reseq
   // when every entry of the source read in c or before has passed the
   // release handshake in c or earlier. An entry read in cycle r therefore
   // clears it from r, through the read register and the queue, until the
-  // cycle of its handshake, which is r + 2 at the earliest.
+  // cycle of its handshake, which is r + 2 at the earliest. Skip notices
+  // carry no entry and leave the flag alone.
   always_comb begin
     for (int s = 0; s < NumSrc; s++) begin
       drained_o[s] = !out_held[s];
       for (int r = 0; r < 2; r++) begin
         if (rd_valid[r] && rd_src[r] == src_t'(s)) drained_o[s] = 1'b0;
-        if (rd_valid_q[r] && rd_src_q[r] == src_t'(s)) drained_o[s] = 1'b0;
+        if (rd_valid_q[r] && !note_q[r] && rd_src_q[r] == src_t'(s)) drained_o[s] = 1'b0;
       end
     end
   end
@@ -617,6 +652,24 @@ module mqv_reseq
     end
   end
 
+  // An end skip stops at P, or before a cell that arrived meanwhile, which
+  // is then released. At P it releases no entry, so a notice carries the new
+  // skip count to reassembly.
+  logic [NumSrc-1:0] end_find_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_find_q <= '0;
+      notice_q   <= '0;
+    end else begin
+      end_find_q <= find_valid_q & end_open_q;
+      for (int s = 0; s < NumSrc; s++) begin
+        notice_q[s] <= (notice_q[s] && !(note_valid && note_src == src_t'(s))) ||
+            (skip_apply[s] && end_find_q[s] && skip_dist[s] == skip_dist_q[s]);
+      end
+    end
+  end
+
   // ==========================================================================
   // Heads, entries and timers
   // ==========================================================================
@@ -727,26 +780,47 @@ module mqv_reseq
 
   // Every cell of a source below the P of its last report has been stamped, so
   // missing entries before P with no entry present are lost once the timer
-  // expires. Reports are taken on the source's static path, and none from a
-  // restart pulse until the first cell accepted after it, as the egress
-  // credit scheduler takes them.
-  logic [NumSrc-1:0] report_in;
-  seq_t [NumSrc-1:0] report_pos;
-  seq_t [NumSrc-1:0] tail_q;
-  logic [NumSrc-1:0] tail_valid_q;
-  logic [NumSrc-1:0] report_wait_q;
-  seq_t [NumSrc-1:0] tail_dist;
-  logic [NumSrc-1:0] tail_ahead;
+  // expires. Reports are taken on the source's static path, here and in the
+  // egress credit scheduler, outside the restart wait.
+  logic        [NumSrc-1:0] report_in;
+  mqv_report_t [NumSrc-1:0] report;
+  seq_t        [NumSrc-1:0] tail_q;
+  logic        [NumSrc-1:0] tail_valid_q;
+  logic        [NumSrc-1:0] wait_q;
+  logic        [NumSrc-1:0] restart_wait;
+  seq_t        [NumSrc-1:0] tail_dist;
+  logic        [NumSrc-1:0] tail_ahead;
+
+  // The wait runs from a restart pulse until the quiet period and the flush
+  // have ended and the last release of the flush has reached the scheduler.
+  // The quiet period outlasts every cell and report of the earlier epoch on
+  // the static link, so a report taken after the wait is one of the new epoch.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      wait_q <= peer_restart_i | (wait_q & (quiet_q | ~drained_o));
+    end
+  end
+
+  assign restart_wait   = wait_q | quiet_q;
+  assign restart_wait_o = restart_wait;
 
   always_comb begin
     for (int s = 0; s < NumSrc; s++) begin
       automatic logic [SrcBits-1:0] link = SrcBits'(core_id_i) - src_t'(s);
       report_in[s] = rx_hdr_valid_i[link] && rx_hdr_i[link].src == core_id_t'(s) &&
           (rx_hdr_i[link].ctype == CellIdle || rx_hdr_i[link].ctype == CellSleep) &&
-          rx_hdr_i[link].eop;
-      report_pos[s] = rx_hdr_i[link].pair_seq;
+          rx_hdr_i[link].eop && !peer_restart_i[s] && !restart_wait[s];
+      report[s].port = rx_hdr_i[link].port;
+      report[s].cls = rx_hdr_i[link].cls;
+      report[s].count = {rx_hdr_i[link].sop, rx_hdr_i[link].flow_seq};
+      report[s].pos = rx_hdr_i[link].pair_seq;
     end
   end
+
+  assign report_valid_o = report_in;
+  assign report_o       = report;
 
   // P is used while it lies 1 to Window entries beyond the head
   always_comb begin
@@ -758,24 +832,19 @@ module mqv_reseq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tail_q        <= '0;
-      tail_valid_q  <= '0;
-      report_wait_q <= '0;
-      tail_new_q    <= '0;
+      tail_q       <= '0;
+      tail_valid_q <= '0;
+      tail_new_q   <= '0;
     end else begin
       tail_new_q <= '0;
       for (int s = 0; s < NumSrc; s++) begin
         if (peer_restart_i[s]) begin
-          tail_valid_q[s]  <= 1'b0;
-          report_wait_q[s] <= 1'b1;
+          tail_valid_q[s] <= 1'b0;
         end else begin
-          if (accept_src[s]) begin
-            report_wait_q[s] <= 1'b0;
-          end
-          if (report_in[s] && !report_wait_q[s] && !quiet_q[s]) begin
-            tail_q[s]       <= report_pos[s];
+          if (report_in[s]) begin
+            tail_q[s]       <= report[s].pos;
             tail_valid_q[s] <= 1'b1;
-            tail_new_q[s]   <= !tail_valid_q[s] || report_pos[s] != tail_q[s];
+            tail_new_q[s]   <= !tail_valid_q[s] || report[s].pos != tail_q[s];
           end else if (!tail_ahead[s]) begin
             tail_valid_q[s] <= 1'b0;
           end
@@ -1024,17 +1093,8 @@ module mqv_reseq
 
   // An end skip stops at the P it was found with, or before a cell that
   // arrived meanwhile.
-  logic [NumSrc-1:0] end_find_q;
   seq_t [NumSrc-1:0] end_pos_q;
   seq_t [NumSrc-1:0] end_pos_find_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      end_find_q <= '0;
-    end else begin
-      end_find_q <= find_valid_q & end_open_q;
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     end_pos_q      <= tail_q;
@@ -1052,7 +1112,7 @@ module mqv_reseq
         find_valid_q[s] && end_open_q[s] |-> present_q[s] == '0);
 
     a_no_report_in_restart :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) tail_valid_q[s] |-> !report_wait_q[s]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) tail_valid_q[s] |-> !wait_q[s]);
   end
 
   a_rel_room :
@@ -1070,8 +1130,8 @@ module mqv_reseq
       rel_shaken[s] = '0;
       for (int r = 0; r < 2; r++) begin
         rel_read[s] = rel_read[s] + 2'(rd_valid[r] && rd_src[r] == src_t'(s));
-        rel_shaken[s] = rel_shaken[s]
-            + 2'(rel_ready_i && rel_valid_o[r] && rel_o[r].flow.src == core_id_t'(s));
+        rel_shaken[s] = rel_shaken[s] + 2'(rel_ready_i && rel_valid_o[r] && !rel_o[r].notice &&
+            rel_o[r].flow.src == core_id_t'(s));
       end
     end
   end

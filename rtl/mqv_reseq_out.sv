@@ -22,7 +22,8 @@ module mqv_reseq_out
     input  logic                rel_ready_i,
 
     output logic [CountBits-1:0] count_o,
-    // Sources with an entry that stays after this cycle's pops
+    // Sources with an entry that stays after this cycle's pops, notices not
+    // counted
     output logic [   NumSrc-1:0] held_src_o
 );
 
@@ -52,7 +53,8 @@ module mqv_reseq_out
     for (int i = 0; i < Depth; i++) begin
       automatic logic [PtrBits-1:0] slot = PtrBits'((int'(rd_ptr_q) + i) % Depth);
       for (int s = 0; s < NumSrc; s++) begin
-        if (i < int'(count_q) && i >= int'(pop_num) && mem_q[slot].flow.src == core_id_t'(s)) begin
+        if (i < int'(count_q) && i >= int'(pop_num) && !mem_q[slot].notice &&
+            mem_q[slot].flow.src == core_id_t'(s)) begin
           held_src_o[s] = 1'b1;
         end
       end

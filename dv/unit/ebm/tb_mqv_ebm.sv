@@ -35,6 +35,7 @@ module tb_mqv_ebm #(
     bit               sop;
     bit               eop;
     bit               lost;
+    bit               notice;
     int               len;
     logic      [11:0] skip;
     payload_t         data;
@@ -341,6 +342,7 @@ module tb_mqv_ebm #(
     mflow_c m;
     bit     gap;
     int     port;
+    if (c.notice) return;
     m = mflow[c.flow];
     port = int'(c.flow.port);
     gap  = m.seen && ((int'(c.seq) != m.expect_seq)
@@ -673,7 +675,15 @@ module tb_mqv_ebm #(
       rel[k].len        = cell_len_t'(shown[k].len);
       rel[k].addr       = shown[k].lost ? 12'hfff : shown[k].addr;
       rel[k].skip_total = shown[k].skip;
-      rel[k].lost       = shown[k].lost;
+      rel[k].lost       = shown[k].lost && !shown[k].notice;
+      rel[k].notice     = shown[k].notice;
+      if (shown[k].notice) begin
+        rel[k].flow.port = '0;
+        rel[k].flow.cls  = '0;
+        rel[k].flow_seq  = '0;
+        rel[k].addr      = '0;
+        rel[k].len       = '0;
+      end
     end
     if (rel_ready && shown.size() != 0) begin
       released += shown.size();
@@ -1075,6 +1085,70 @@ module tb_mqv_ebm #(
     close_and_compare("timeout");
     check(rx_packets[3] == 1 && rx_packets[5] == 1 && rx_packets[0] == 1,
           "timeout: survivors delivered");
+  endtask
+
+  // Two packets lose their last cells, eop included, and their sources send
+  // nothing more. Each end skip reaches reassembly as a skip notice, and the
+  // open packets are dropped by the timeout and their cells freed.
+  task automatic run_end_notice();
+    mqv_flow_t first;
+    mqv_flow_t second;
+    mqv_flow_t other;
+    cell_c     note;
+    longint    noted;
+    int        fired[2];
+    zero_counts();
+    ready_pct         = 100;
+    first             = '{src: 3'd2, port: 3'd6, cls: 2'd1};
+    second            = '{src: 3'd5, port: 3'd6, cls: 2'd3};
+    other             = '{src: 3'd2, port: 3'd1, cls: 2'd0};
+    cfg.reasm_timeout = 12'(TailTimeout);
+
+    push_packet(other, 500);
+    stream.push_back(make_cell(first, 1, 240, 0));
+    for (int k = 0; k < 5; k++) stream.push_back(make_cell(first, 0, 240, 0));
+    stream.push_back(make_cell(second, 1, 240, 0));
+    stream.push_back(make_cell(second, 0, 240, 0));
+    while (stream.size() != 0 || shown.size() != 0) begin
+      slot_start = (cycle % 4 == 0);
+      step();
+    end
+
+    // the lost tails are skipped and only notices follow
+    foreach (fired[k]) fired[k] = 0;
+    for (int k = 0; k < 2; k++) begin
+      mqv_flow_t lost_flow;
+      lost_flow = k == 0 ? first : second;
+      src_skip[lost_flow.src] = src_skip[lost_flow.src] + 12'(k + 2);
+      note        = new();
+      note.flow   = '{src: lost_flow.src, port: 3'd0, cls: 2'd0};
+      note.lost   = 1;
+      note.notice = 1;
+      note.skip   = src_skip[lost_flow.src];
+      note.wcycle = -1;
+      stream.push_back(note);
+    end
+    noted = cycle;
+    for (int i = 0; i < 4 * (TailTimeout + 64 + 8); i++) begin
+      slot_start = (cycle % 4 == 0);
+      step();
+      if (ev.drop_timeout[6]) begin
+        if (fired[0] == 0) fired[0] = int'(cycle - noted);
+        else if (fired[1] == 0) fired[1] = int'(cycle - noted);
+      end
+    end
+    slot_start = 1'b0;
+    foreach (fired[k]) begin
+      check(fired[k] != 0 && fired[k] / 4 >= TailTimeout - 65 && fired[k] / 4 <= TailTimeout + 66,
+            $sformatf("end notice: open packet %0d dropped %0d slots after the notice", k,
+                      fired[k] / 4));
+    end
+    model_timeout[6] += 2;
+    mflow[first].mode  = ModeIdle;
+    mflow[second].mode = ModeIdle;
+    cfg.reasm_timeout  = 12'd4095;
+    close_and_compare("end notice");
+    check(rx_packets[1] == 1 && rx_packets[6] == 0, "end notice: other packet delivered");
   endtask
 
   // A class-3 packet waits far past the timeout while higher classes of its
@@ -1678,6 +1752,7 @@ module tb_mqv_ebm #(
     run_fill();
     run_one_lane();
     run_stalled_hosts();
+    run_end_notice();
     check_corners();
 
     $display("%0d passed, %0d failed", passed, failed);

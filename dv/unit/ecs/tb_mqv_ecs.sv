@@ -51,6 +51,9 @@ module tb_mqv_ecs;
   mqv_rel_cell_t   [              1:0]    rel;
   pair_seq_t       [     NumCores-1:0]    rsq_head;
   logic            [     NumCores-1:0]    rsq_drained;
+  logic            [     NumCores-1:0]    report_valid;
+  mqv_report_t     [     NumCores-1:0]    report;
+  logic            [     NumCores-1:0]    restart_wait;
   logic            [     NumPorts-1:0]    out_free;
   logic            [              1:0]    drop_free;
   port_id_t        [              1:0]    drop_port;
@@ -86,6 +89,9 @@ module tb_mqv_ecs;
       .rel_i         (rel),
       .head_i        (rsq_head),
       .drained_i     (rsq_drained),
+      .report_valid_i(report_valid),
+      .report_i      (report),
+      .restart_wait_i(restart_wait),
       .out_free_i    (out_free),
       .drop_free_i   (drop_free),
       .drop_port_i   (drop_port),
@@ -238,13 +244,14 @@ module tb_mqv_ecs;
     return quiet_at(x, t) || rs_pulse[x].exists(t - 1);
   endfunction
 
-  // Losses and releases of x stay ignored until its first cell accepted
-  // after the quiet period
-  bit     m_flushing   [NumCores];
-  bit     flush_done   [NumCores];
+  // Losses, releases and reports of x stay ignored through the restart wait
+  // that the resequencer drives, from the cycle after a pulse until the
+  // quiet period has ended and every release of the flush has been
+  // presented
+  bit     w_wait       [NumCores];
 
   function automatic bit ignored_old(int x, longint t);
-    return ignored(x, t) || (m_flushing[x] && !flush_done[x]);
+    return ignored(x, t) || w_wait[x];
   endfunction
 
   function automatic void model_reset();
@@ -275,9 +282,8 @@ module tb_mqv_ecs;
     m_resolved    = 0;
     m_res_cells   = 0;
     m_res_last_n  = 0;
-    foreach (m_flushing[x]) begin
-      m_flushing[x] = 0;
-      flush_done[x] = 0;
+    foreach (w_wait[x]) begin
+      w_wait[x] = 0;
     end
     foreach (m_pointer[x]) begin
       m_pointer[x] = 0;
@@ -374,7 +380,6 @@ module tb_mqv_ecs;
     released_n[x] += m_F[x];
     m_F[x] = 0;
     m_unreleased[x] = 0;
-    m_flushing[x] = 1;
     m_rep_valid[x] = 0;
     for (int p = 0; p < NumPorts; p++) begin
       if (m_K[x][p] < 0) $display("model: source %0d port %0d charge below zero", x, p);
@@ -485,7 +490,7 @@ module tb_mqv_ecs;
   // A report of an IDLE or SLEEP cell on the static path, taken when none
   // was held at the start of the cycle and the source is not held
   function automatic void model_report(int x, mqv_hdr_t h);
-    if (m_rep_start[x] || rs_pulse[x].exists(cycle) || ignored(x, cycle) || m_flushing[x]
+    if (m_rep_start[x] || rs_pulse[x].exists(cycle) || ignored(x, cycle) || w_wait[x]
         || m_settled_now[x]) begin
       m_rep_ignored++;
       return;
@@ -1023,6 +1028,11 @@ module tb_mqv_ecs;
     window[x].delete();
   endfunction
 
+  function automatic bit flush_pending(int x);
+    foreach (rel_q[k]) if (rel_flush[k] && int'(rel_q[k].flow.src) == x) return 1;
+    return flush_lost[x] != 0;
+  endfunction
+
   task automatic restart_source(input int x, input int quiet_slots);
     longint t;
     t = longint'(cycle) + 2 + $urandom_range(3);
@@ -1192,7 +1202,13 @@ module tb_mqv_ecs;
         link_due[r]     = 0;
         if (int'(link_hdr[r].src) == (int'(CoreId) - r + NumCores) % NumCores && link_hdr[r].eop
             && (link_hdr[r].ctype == CellIdle || link_hdr[r].ctype == CellSleep)) begin
-          model_report(int'(link_hdr[r].src), link_hdr[r]);
+          automatic int x = int'(link_hdr[r].src);
+          report_valid[x] = !peer_restart[x] && !restart_wait[x];
+          report[x].port  = link_hdr[r].port;
+          report[x].cls   = link_hdr[r].cls;
+          report[x].count = {link_hdr[r].sop, link_hdr[r].flow_seq};
+          report[x].pos   = link_hdr[r].pair_seq;
+          model_report(x, link_hdr[r]);
         end
         if (r != 0 && int'(link_hdr[r].src) == (int'(CoreId) - r + NumCores) % NumCores
             && link_hdr[r].req_valid) begin
@@ -1208,7 +1224,7 @@ module tb_mqv_ecs;
     int lane;
     lane = 0;
     for (int x = 0; x < NumCores; x++) begin
-      if (ignored(x, cycle)) continue;
+      if (ignored(x, cycle) || w_wait[x]) continue;
       while (lane < NumCores && fabric[x].size() > 0 && fabric[x][0].due <= cycle) begin
         cell_t  fcell;
         entry_t entry;
@@ -1225,7 +1241,6 @@ module tb_mqv_ecs;
         acc[lane].len         = 8'(fcell.len);
         acc[lane].stored      = !fcell.nobuf;
         model_accept(acc[lane]);
-        flush_done[x] = 1;
         accepted_n[x]++;
         port_bytes[fcell.p] += fcell.len;
         if (!fcell.nobuf) begin
@@ -1368,7 +1383,10 @@ module tb_mqv_ecs;
     for (int x = 0; x < NumCores; x++) begin
       peer_restart[x] = rs_pulse[x].exists(cycle);
       peer_quiet[x]   = quiet_at(x, cycle);
+      restart_wait[x] = w_wait[x];
     end
+    report_valid = '0;
+    report       = '0;
     tx_sent      = '0;
     acc_valid    = '0;
     lost_valid   = '0;
@@ -1383,14 +1401,14 @@ module tb_mqv_ecs;
     drive_arrivals();
     drive_egress();
     for (int x = 0; x < NumCores; x++) begin
-      if (flush_done[x]) m_flushing[x] = 0;
-      flush_done[x] = 0;
+      if (w_wait[x] && !quiet_at(x, cycle) && !flush_pending(x)) w_wait[x] = 0;
       if (peer_restart[x]) begin
         for (int p = 0; p < NumPorts; p++) begin
           if (m_owner_ok[p] && m_owner[p] / 4 == x && m_L[p] > 0) owner_restarts++;
         end
         model_restart(x);
         world_restart(x);
+        w_wait[x] = 1;
       end
     end
     now = int'(cycle % 4);
@@ -2027,8 +2045,8 @@ module tb_mqv_ecs;
     check_charged("passed report");
   endtask
 
-  // Reports in the quiet period of a restart and res_before the source's first
-  // cell after it are ignored, and the next one is taken
+  // Reports in the quiet period of a restart are ignored, and one after the
+  // restart wait is taken before any cell of the source arrives
   task automatic case_report_quiet();
     int ignored_before;
     int taken_before;
@@ -2043,15 +2061,13 @@ module tb_mqv_ecs;
     force_report(1, 0);
     for (int k = 0; k < 400 && quiet_at(1, cycle); k++) run_cycles(4);
     run_cycles(4 * 4);
-    check(m_flushing[1], "no cell of the source accepted after its quiet period yet");
-    force_report(1, 1);
-    check(m_rep_ignored == ignored_before + 2 && m_rep_taken == taken_before, $sformatf(
+    check(!w_wait[1], "restart wait over once the quiet period has ended");
+    check(m_rep_ignored == ignored_before + 1 && m_rep_taken == taken_before, $sformatf(
           "reports of a restarting source: %0d ignored, %0d taken",
           m_rep_ignored - ignored_before, m_rep_taken - taken_before));
+    force_report(1, 1);
+    check(m_rep_taken == taken_before + 1, "report after the restart wait taken");
     im_add_packet(flow, 1, 64);
-    for (int k = 0; k < 400 && m_flushing[1]; k++) run_cycles(4);
-    force_report(1, 0);
-    check(m_rep_taken == taken_before + 1, "report after the first accepted cell taken");
     drain("reports in a quiet period");
     check_charged("reports in a quiet period");
   endtask
@@ -2230,6 +2246,9 @@ module tb_mqv_ecs;
     rel               = '0;
     rsq_head          = '0;
     rsq_drained       = '1;
+    report_valid      = '0;
+    report            = '0;
+    restart_wait      = '0;
     rel_stall         = 0;
     report_percent    = 100;
     out_free          = '0;
@@ -2583,6 +2602,9 @@ module tb_mqv_ecs;
     world_reset();
     reset_counts();
     rx_hdr_valid = '0;
+    restart_wait = '0;
+    report_valid = '0;
+    report       = '0;
     for (int x = 0; x < NumCores; x++) begin
       peer_restart[x] = rs_pulse[x].exists(cycle);
       peer_quiet[x]   = quiet_at(x, cycle);

@@ -74,6 +74,9 @@ module tb_mqv_reseq #(
   logic          [  NumSrc-1:0]       rsq_drained;
   logic          [NumLanes-1:0]       rpt_valid;
   mqv_hdr_t      [NumLanes-1:0]       rpt_hdr;
+  logic          [  NumSrc-1:0]       rpt_taken;
+  mqv_report_t   [  NumSrc-1:0]       rpt_out;
+  logic          [  NumSrc-1:0]       restart_wait;
 
   mqv_reseq #(
       .Cfg(Cfg)
@@ -103,6 +106,9 @@ module tb_mqv_reseq #(
       .lost_cells_o (lost_cells),
       .head_o       (rsq_head),
       .drained_o    (rsq_drained),
+      .report_valid_o(rpt_taken),
+      .report_o     (rpt_out),
+      .restart_wait_o(restart_wait),
       .ev_o         (ev),
       .quiet_drop_o (quiet_drop)
   );
@@ -408,11 +414,19 @@ module tb_mqv_reseq #(
   int m_flushes;
   int m_slot;
 
-  // P of the last report taken, and the wait for the first accept after a
-  // restart
+  // P of the last report taken, and the restart wait. The wait ends once
+  // the quiet period has ended and every release of the flush has passed
+  // the handshake, two cycles later at the unit's outputs.
   int      m_tail      [NumSrc];
   bit      m_tail_ok   [NumSrc];
   bit      m_wait      [NumSrc];
+  int      m_wait_free [NumSrc];
+
+  // Skip counts of the notices due from end skips, and of those seen
+  int      m_notice    [NumSrc] [$];
+  int      d_notice    [NumSrc] [$];
+  int      d_notices;
+  int      rpt_passed;
 
   // Accepts and skips of the model, due at the unit's outputs one cycle later
   typedef struct {
@@ -441,6 +455,11 @@ module tb_mqv_reseq #(
       m_tail[s]       = 0;
       m_tail_ok[s]    = 0;
       m_wait[s]       = 0;
+      m_wait_free[s]  = 0;
+      m_notice[s].delete();
+      d_notice[s].delete();
+      d_notices       = 0;
+      rpt_passed      = 0;
       m_rel[s].delete();
       m_late[s]  = 0;
       m_dup[s]   = 0;
@@ -555,12 +574,14 @@ module tb_mqv_reseq #(
           m_skip_at[s] = -1;
           if (m_hole(s)) begin
             automatic int gap = m_skip_gap(s);
+            automatic bit at_end = !m_any(s);
             m_head[s]       = (m_head[s] + gap) % SeqSpace;
             m_skip_total[s] = (m_skip_total[s] + gap) % 4096;
             m_lost[s] += gap;
             lost_due[s].push_back(gap);
             m_skip_cycle[s].push_back(cycle + 1);
             m_timer[s] = 0;
+            if (at_end) m_notice[s].push_back(m_skip_total[s]);
           end
         end
       end
@@ -594,7 +615,6 @@ module tb_mqv_reseq #(
               m_win[s][q%Window].slot = m_slot + int'(slot_start);
               if (!alloc_valid[l]) m_nobuf[s]++;
               m_acc[s]++;
-              m_wait[s] = 0;
               if (empty_before[s]) first_in[s] = 1;
               if (alloc_valid[l]) m_stored[s]++;
               acc_due[l].valid          = 1;
@@ -681,6 +701,16 @@ module tb_mqv_reseq #(
           m_skip_at[s] = -1;
         end
         if (m_skip_at[s] < 0 && m_hole(s) && m_aged(s)) m_skip_at[s] = cycle + AgedLag;
+      end
+
+      // restart waits
+      for (int s = 0; s < NumSrc; s++) begin
+        if (peer_restart[s] || peer_quiet[s] || m_rel[s].size() != 0) begin
+          m_wait_free[s] = 0;
+        end else if (m_wait[s]) begin
+          m_wait_free[s]++;
+          if (m_wait_free[s] > 2) m_wait[s] = 0;
+        end
       end
 
       // reports, and a P that the head has reached or passed is dropped
@@ -788,7 +818,10 @@ module tb_mqv_reseq #(
       // releases, lane 0 first
       if (rel_ready) begin
         for (int k = 0; k < 2; k++) begin
-          if (rel_valid[k]) begin
+          if (rel_valid[k] && rel[k].notice) begin
+            automatic int s = int'(rel[k].flow.src);
+            d_notice[s].push_back(int'(rel[k].skip_total));
+          end else if (rel_valid[k]) begin
             automatic int s = int'(rel[k].flow.src);
             rel_count++;
             if (m_rel[s].size() == 0) begin
@@ -823,6 +856,31 @@ module tb_mqv_reseq #(
         check(!(rel_valid[1] && !rel_valid[0]), "lane 1 valid without lane 0");
       end
       if (hd_check) hd_step();
+
+      // notices in the order of their skips, each with the count after it
+      for (int s = 0; s < NumSrc; s++) begin
+        while (m_notice[s].size() != 0 && d_notice[s].size() != 0) begin
+          automatic int want = m_notice[s].pop_front();
+          automatic int seen = d_notice[s].pop_front();
+          check(seen == want, $sformatf("src %0d notice skip count %0d expected %0d", s, seen,
+                                        want));
+          d_notices++;
+        end
+      end
+
+      // reports passed on to the scheduler, outside the restart wait
+      for (int s = 0; s < NumSrc; s++) begin
+        automatic int link = (NumLanes - s) % NumLanes;
+        if (rpt_taken[s]) begin
+          check(rpt_valid[link] && int'(rpt_out[s].pos) == int'(rpt_hdr[link].pair_seq) &&
+                rpt_out[s].port == rpt_hdr[link].port && rpt_out[s].cls == rpt_hdr[link].cls &&
+                rpt_out[s].count == {rpt_hdr[link].sop, rpt_hdr[link].flow_seq},
+                $sformatf("src %0d report fields", s));
+          check(!peer_restart[s] && !restart_wait[s], $sformatf(
+                "src %0d report passed on in its restart wait", s));
+          rpt_passed++;
+        end
+      end
 
       // counter pulses
       for (int s = 0; s < NumSrc; s++) begin
@@ -935,6 +993,9 @@ module tb_mqv_reseq #(
     for (int s = 0; s < NumSrc; s++) begin
       check(m_rel[s].size() == 0, $sformatf("source %0d: %0d releases missing", s, m_rel[s].size()
             ));
+      check(m_notice[s].size() == 0 && d_notice[s].size() == 0, $sformatf(
+            "source %0d: %0d notices missing, %0d unexpected", s, m_notice[s].size(),
+            d_notice[s].size()));
     end
   endtask
 
@@ -1116,16 +1177,29 @@ module tb_mqv_reseq #(
     void'(send(1, 2, Window + 3, c + 4 * (lt + 8)));
   endtask
 
-  // A report after a restart is not taken until a cell of the source is
-  // accepted, so a stream lost whole after the restart waits for that cell.
+  // A report is taken from the end of the restart wait, so a stream lost
+  // whole after the restart is skipped one timeout after the first report
+  // beyond it. A report inside the quiet period is dropped. The source then
+  // sends cells 5 and 6, 6 is lost and the last report ends the stream again.
   task automatic t_end_restart(input int lt);
     longint c = slot_cycle(1);
     for (int q = 0; q < 3; q++) void'(send(q, 4, q, c));
     report(4, 6, c + 9);
     restart_at(4, c + 4 * 4, 40);
+    report(4, 3, c + 4 * 10 + 1);
     report(4, 5, c + 4 * 20 + 1);
-    void'(send(3, 4, 5, c + 4 * (lt + 24)));
-    report(4, 9, c + 4 * (lt + 26) + 1);
+    void'(send(3, 4, 5, c + 4 * (lt + 28)));
+    report(4, 7, c + 4 * (lt + 30) + 1);
+  endtask
+
+  // The first stream after a restart is lost whole, and the reports that
+  // follow come before and after the end of the flush of a full window.
+  task automatic t_first_stream_lost(input int lt);
+    longint c = slot_cycle(1);
+    for (int q = 1; q < Window; q++) void'(send(q % NumLanes, 6, q, c + 4 * (q / NumLanes)));
+    c += 4 * (Window / NumLanes + 2);
+    restart_at(6, c, 8);
+    for (int k = 0; k < 48; k++) report(6, 64, c + 4 * k + 1);
   endtask
 
   // a cell after its own timeout skip
@@ -1671,7 +1745,15 @@ module tb_mqv_reseq #(
     begin_test("report after a restart", 8);
     t_end_restart(8);
     end_test(40_000);
-    check(d_lost[4] == 5 + 3, $sformatf("after a restart: %0d lost, expected 8", d_lost[4]));
+    check(d_lost[4] == 5 + 1 && d_notices == 2, $sformatf(
+          "after a restart: %0d lost and %0d notices, expected 6 and 2", d_lost[4], d_notices));
+
+    begin_test("first stream after a restart lost whole", 8);
+    t_first_stream_lost(8);
+    end_test(40_000);
+    check(d_lost[6] == 1 + 64 && d_notices == 1 && rel_count == Window - 1 && rpt_passed > 0,
+          $sformatf("first stream lost: %0d lost, %0d notices, %0d releases, %0d reports",
+                    d_lost[6], d_notices, rel_count, rpt_passed));
 
     begin_test("restart flush and quiet drops", 1000);
     t_flush(3);
