@@ -36,6 +36,11 @@ to D14, from the report model and the chassis tests of a lost stream end.
 Runs of the chassis testbench with bank sleep on added the finding E1, a
 second case of C6 that the write cap of section 15.6 cannot reach.
 
+The report model extended with restarts, quiet periods and skip notices
+added the findings G1 to G5 (section 15.9). G1 and G3 are the two cases of
+a lost stream end that D9 left open, and G2, G4 and G5 record the limits
+of the rules that close them.
+
 A review of the skip up to P and of the read budget of section 15.6, made
 from ``doc/interface.rst`` alone without the RTL or any run, added the
 findings F1 to F7. F1 and F2 were fixed in the specification and the RTL,
@@ -481,10 +486,8 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        of the source are not taken until a cell is accepted, so the cells
        stay in F_x until the next cell of the source.
      - leak
-     - Not fixed, listed in ``doc/known_issues.rst`` section 3. The wait
-       matches the span in which the scheduler ignores losses of the
-       source, and a skip inside it would never leave F_x.
-     - none
+     - Fixed by the restart wait of section 7.4 (G1).
+     - see G1
    * - D14
      - The timer starts at a report whose P lies beyond a lost head, and a
        later report raises P while it runs. The skip then covers cells sent
@@ -497,6 +500,64 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        timer (section 7.1).
      - ``unit_reseq`` (lost end of a stream); ``crd_lost_end`` (not rerun
        after the fix)
+   * - G1
+     - The first DATA stream of x after a restart, or after power-up, is
+       lost whole and x then sends only IDLE cells. Under the former rule
+       neither the resequencer nor the scheduler takes a report of x until
+       a cell of x is accepted, so the cells are never skipped and stay in
+       F_x and charged to their port. The report model with that rule shows
+       it with one lost cell.
+     - leak
+     - Fixed in sections 7.1, 7.4, 14.6 and 14.10, ``mqv_reseq`` and
+       ``mqv_ecs``. Both units take reports, and the scheduler losses and
+       releases, from the end of one restart wait that the resequencer
+       keeps and whose report decode it passes on.
+     - ``unit_reseq`` (report after a restart, first stream after a restart
+       lost whole), ``unit_ecs`` (reports in a quiet period)
+   * - G2
+     - A report that x sent before its restart arrives after the quiet
+       period and is taken under the wait of G1. Its count and P belong to
+       the earlier pair state, so its resolution releases more cells than
+       the flow has charged (report model with the quiet period allowed to
+       end while cells and reports of the earlier epoch are in the fabric).
+     - over-release
+     - None needed. The quiet period exceeds twice the latency bound plus
+       the RX pipeline (section 15.4), so no cell or report of the earlier
+       epoch arrives after it. The wait of G1 rests on that bound.
+     - ``dv/murphi/mqv_report.m``, which assumes the bound. No test sends
+       a report past the quiet period.
+   * - G3
+     - The last cells of a stream, eop included, are lost and the source
+       sends only IDLE cells. The skip up to P releases no entry, so
+       reassembly never sees the source's new skip count, the open packet
+       is never timed out and its stored cells hold the port's space
+       (report model without the notice, ``crd_lost_owner``).
+     - hang
+     - Fixed in sections 7.1 and 7.2, ``mqv_reseq`` and
+       ``mqv_ebm_reasm``. A skip that ends at a missing entry sends a skip
+       notice with the source's skip count on a release lane, and the
+       timeout starts from it.
+     - ``unit_ebm`` (end notice), ``unit_reseq`` (lost end of a stream and
+       its other end-skip cases, which expect each notice)
+   * - G4
+     - The flush of x outlasts the quiet period while reassembly holds the
+       release queue. If the wait of G1 ended with the flush itself, flushed
+       releases still queued would reach the scheduler after its state of x
+       was cleared and count gaps against an expected count of 0, taking
+       cells from U_p that the restart had already taken.
+     - over-release
+     - The wait also lasts until every release of the flush has passed the
+       release handshake (section 7.4).
+     - ``unit_ecs`` (restarts under traffic), ``unit_reseq`` (restarts
+       under traffic with backpressure)
+   * - G5
+     - A skip notice counted as a release would clear D_x, delaying a
+       resolution, and would be taken by the scheduler as a release of flow
+       (x, 0, 0) with a flow_seq gap.
+     - over-release
+     - The scheduler passes over notices and D_x does not count them
+       (sections 7.1 and 14.6).
+     - ``unit_reseq`` (head and drain flag tests with end skips)
    * - F1
      - A report with P = 100 starts the timer of a lost head 99 with no
        entry present. A discharge then sends cells 100 to 107, cell 103 on

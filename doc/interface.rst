@@ -541,13 +541,14 @@ For the egress credit scheduler the resequencer presents, for each source
 in every cycle, its head and a flag that no release of the source has left
 the window without reaching the scheduler (section 14.6).
 
-The resequencer of source s also keeps the P of the last sequence report of s
-(section 5.1), taken from the static path of s as the egress credit scheduler
-takes it (section 14.6). Every cell of s with pair_seq below P has been stamped.
-The P is in use while (P - H) mod 512 lies in 1 to 256, and it is dropped once
-the head reaches or passes it. No report of s is taken from a restart pulse of
-s until the first cell of s accepted after the quiet period, and the pulse
-drops the P in use.
+The resequencer takes the sequence reports of source s (section 5.1) from
+the static path of s and passes each one it takes to the egress credit
+scheduler in the same cycle (section 14.6). No report of s is taken in the
+restart pulse of s or in the restart wait that follows it (section 7.4). It
+keeps the P of the last report of s. Every cell of s with pair_seq below P
+has been stamped. The P is in use while (P - H) mod 512 lies in 1 to 256, and
+it is dropped once the head reaches or passes it, and by a restart pulse of
+s.
 
 When the head entry is missing, a loss timer runs, counting slot starts,
 while any later entry of the window is present or while no entry is present
@@ -572,7 +573,19 @@ cancels a skip that is marked and has not taken effect.
 cell below P leaves at most the staging time after its stamp, which comes
 before the report, so the same bound covers the cells still on their way when
 a report arrives. The resequencer also keeps a 12-bit count of the cells it has skipped for each
-source, wrapping.
+source, wrapping, and every release carries the count of its source.
+
+A skip that ends at a present entry releases that entry next. A skip up to
+P, and the first of the two skips of a P 256 beyond the head, end at a
+missing entry and release none. For each of them the resequencer sends a
+skip notice instead, a release without a cell that carries the source's
+skip count after the skip. The notice takes the second release lane ahead of
+a second entry, or the first lane when no entry is released. Notices leave
+one a cycle, the lowest source first, so each leaves the window within nine
+cycles of its skip while the release queue has room, and it reaches
+reassembly behind at most the eight releases queued before it. The egress
+credit scheduler passes over skip notices, and they do not clear the flag
+presented with the head.
 
 An entry accepted in slot k has aged from the start of slot k +
 ``LOSS_TIMEOUT``. A fault-free cell trails a later cell of its source by less
@@ -656,24 +669,22 @@ The skip rule catches a loss of a multiple of 64 cells of one flow, which the
 * Every cell but the last of a packet is taken as 240 bytes.
 * The reassembly timeout runs only for a packet whose source has skipped
   cells (``RSQ_LOST``) since the packet's last cell, as shown by the skip
-  count of a later release of that source. Until then the missing cells of
+  count of a later release or skip notice of that source (section 7.1).
+  Until then the missing cells of
   the packet can only be waiting at the source or in flight, because a
   source's cells are released in pair_seq order and a run without faults
   skips none. A packet that waits behind higher classes under strict
   priority is therefore never dropped, however long the wait.
 * The timeout fires between ``REASM_TIMEOUT`` - 64 and ``REASM_TIMEOUT`` +
-  64 slots after the first release of the source that shows such a skip. A
-  skip that ends at a present entry releases it at once, so this follows
-  the skip within a few cycles. A skip that ends at the P of a report
-  (section 7.1) releases no entry, so the timeout starts only with the next
-  release of the source. The reset value of 1024 slots frees
-  a lost tail about 11 microseconds after the skip. With faults, a packet
-  whose own cells are still coming is dropped if an unrelated cell of its
-  source was skipped and the packet then waits longer than the timeout.
-* A lost tail after which its source sends nothing more stays open, and its
-  stored cells stay charged to their port, until the source sends again,
-  although the lost cells themselves are skipped and released (sections 7.1
-  and 14.6).
+  64 slots after the first release or skip notice of the source that shows
+  such a skip. Every skip releases its next entry or sends a notice, so
+  this follows the skip within a few cycles while reassembly takes
+  releases, whether or not the source sends again. The dropped packet's
+  stored cells are then freed, each lowering U_p (section 14.6). The reset
+  value of 1024 slots frees a lost tail about 11 microseconds after the
+  skip. With faults, a packet whose own cells are still coming is dropped if
+  an unrelated cell of its source was skipped and the packet then waits
+  longer than the timeout.
 * ``EBM_*`` counters may trail the drop by a few cycles.
 
 7.3 Host egress
@@ -722,10 +733,28 @@ entries that alternate with 128 missing ones.
 From the cycle after the procedure runs until both the quiet period of x and
 the flush have ended, every DATA cell of x is dropped before the window check
 and counted in ``RSQ_QUIET_DROP`` of x. Such a cell takes no egress cell and
-is neither accepted nor declared lost, so it releases no reservation.
+is neither accepted nor declared lost, so it releases no reservation. A
+cell that x sent against a grant made after the quiet period can meet a
+flush that is still running. It is dropped in the same way, and its
+position is later skipped as a lost cell (section 7.1), which releases its
+reservation.
 ``RSQ_QUIET_DROP`` takes one drop of a source per cycle, so a burst of drops
 is counted over the following cycles. A procedure that runs again in the
 quiet period continues the flush, or finds the window empty.
+
+The restart wait of x runs from the cycle after the procedure until the
+quiet period of x and the flush have both ended and every release of the
+flush has passed the release handshake. It ends at most two cycles after
+the last of these. In the wait neither the resequencer nor the egress credit
+scheduler takes a sequence report of x, and the scheduler ignores the losses
+and releases of x (section 14.10). Every cell and report that x sent before
+the restart has arrived or been lost by the end of the quiet period (section
+15.4), so every report taken after the wait describes the new pair state.
+The first DATA stream of x after the wait is therefore treated as any
+other, and cells lost at its end are skipped up to the P of the first report
+beyond them (section 7.1), also when the fabric loses every one of them.
+This holds after a core reset as well, whose RESTART run gives every peer a
+restart pulse.
 
 Reassembly applies the restart of x in the cycle after the quiet period of x
 ends. A flush shorter than the quiet period has then released every cell of
@@ -1486,18 +1515,20 @@ of 64.
 
 Cells lost at the tail of a flow show no gap, and neither do 64 cells of a
 flow lost at once. The sequence reports of the flow's VOQ take them back.
-The scheduler takes the report of an IDLE or SLEEP cell (section 5.1) under
-the rules of section 14.3 for a request field, from RX link r, 0 to 7, and
-source (i - r) mod 8, so the internal pair gives reports too. A report names
-flow f of source x, its stamp count s and its position P. The scheduler
-holds at most one report per source and ignores a report of x that arrives
-while one is held. From a restart pulse of x until the first cell of x
-accepted after the quiet period, the span in which releases and losses of x
-are ignored (section 14.10), it takes and holds no report of x.
+The scheduler takes the reports of an IDLE or SLEEP cell (section 5.1) that
+the resequencer passes on (section 7.1), which come from RX link r, 0 to 7,
+and source (i - r) mod 8, so the internal pair gives reports too. A report
+names flow f of source x, its stamp count s and its position P. The
+scheduler holds at most one report per source and ignores a report of x that
+arrives while one is held or while x is held under section 14.10. No report
+of x is passed on in the restart wait of x (section 7.4), the span in which
+releases and losses of x are ignored, so the scheduler takes and holds none
+in it.
 
 The resequencer presents for each source x its head H_x and a flag D_x, set
 while no release of x has left the window without reaching the scheduler
-(section 7.1). D_x is clear from the read of an entry of x out of the
+(section 7.1). Skip notices are not counted as releases here, and the
+scheduler passes over them. D_x is clear from the read of an entry of x out of the
 window until its release is presented to the scheduler. A held report of x
 resolves in cycle c when H_x equals P and D_x is set, as presented in cycle
 c - 1. Every cell of x with pair_seq below P has then been released to the
@@ -1535,10 +1566,8 @@ resequencer takes the first report of x whose P lies beyond them, and the
 skip brings the head to that P (section 7.1). They then leave F_x, and the
 report of x held at that P, or else the next report of x, resolves and takes
 them from U_p. Where the source's cells stopped while every grant was used, x
-settles instead once F_x is 0. The first DATA stream of x after a restart is
-an exception. Its reports are ignored until a cell of x is accepted, so if
-every cell of that stream is lost, the cells stay in F_x until a later cell
-of x lets the resequencer skip them.
+settles instead once F_x is 0. This holds for the first DATA stream of x
+after a restart as for any other (section 7.4).
 
 For each
 source x the scheduler counts the cells of x accepted and not yet released,
@@ -1864,10 +1893,10 @@ c.
        pair are ignored. A
        grant of x decided earlier is dropped when it would be applied. It is
        neither counted nor charged to B_p.
-   * - c + 1 to the first cell of x accepted after the quiet period
-     - Cells of x declared lost and releases of flows of x are ignored, up
-       to and including the cycle of that accept, because the flush of x's
-       window can outlast the quiet period.
+   * - c + 1 to the end of the restart wait of x (section 7.4)
+     - Cells of x declared lost, releases of flows of x and sequence
+       reports of x are ignored, because the flush of x's window can outlast
+       the quiet period.
    * - while ``peer_quiet_i[x]`` is high
      - Flows of x are not candidates.
 
@@ -2708,19 +2737,28 @@ reorders them, reports are produced at any time and may be lost, delayed or
 overtaken by one cell, and the resequencer releases in order through a
 release queue. It skips missing entries behind a present one, and with no
 entry present it skips those before the P of the last report it took, at
-most one entry fewer than the window at once (section 7.1). The source may
-stop sending DATA at any time, after which only reports follow. pair_seq is
-held mod 8, the counts mod 8 and flow_seq mod 4, so that wrap and the
-multiple-of-64 case appear, with wider ghost counts beside them. The model
-checks that the charge of a flow never falls below its unused grants plus
-its cells in flight, that n never exceeds the charge, that a report never
-counts a cell still to be released, that the charge is exact after every
-resolution, that F_x equals the unused grants plus the cells neither
-accepted nor skipped, that no skip covers a cell still in flight or a
-position not yet stamped, and that every lost charge can still be released
-(a liveness property). With the sizes of the file it explores 2,070,620
-states in 255 s on two threads. Each rule was changed in turn and the model
-produced the counterexample given in the table below.
+most one entry fewer than the window at once (section 7.1). A skip up to P
+sends a skip notice through the release queue. The source may stop sending
+DATA at any time, after which only reports follow. While it still sends,
+the output module may hear RESTART from it. Both ends then restart pair_seq
+and the stamp counts, the source's reservations and charges are released,
+and the window is flushed. Cells and reports sent before the restart that
+are still in the fabric are dropped in the quiet period, which ends only
+once none is left (section 15.4), and both units take reports under the
+one restart wait of section 7.4. pair_seq is held mod 8, the counts mod 8
+and flow_seq mod 4, so that wrap and the multiple-of-64 case appear, with
+wider ghost counts beside them. The model checks that the charge of a flow
+never falls below its unused grants plus its cells in flight, that n never
+exceeds the charge, that a report never counts a cell still to be released,
+that the charge is exact after every resolution, that F_x equals the unused
+grants plus the cells neither accepted nor skipped, that no skip covers a
+cell still in flight or a position not yet stamped, and two liveness
+properties: that every lost charge can still be released, and that
+reassembly can always come to see the source's last skip count. With the
+sizes of the file it explores 5,296,764 states in 215 to 298 s on two
+threads, depending on the load of the machine (built as ``make model``
+builds it, run with ``--threads 2``, commit ``4aeed1a``). Each rule was changed in turn and
+the model produced the counterexample given in the table below.
 
 .. list-table:: Sequence report model counterexamples
    :header-rows: 1
@@ -2750,11 +2788,31 @@ produced the counterexample given in the table below.
    * - skip one entry past P
      - the skip covers the position that the next stamp takes, so the next
        cell of the pair would arrive behind the head
+   * - reports taken only after the first cell accepted after a restart
+     - after a restart and its quiet period the source is granted and
+       stamps one cell, which the fabric loses, and stops. Its reports are
+       never taken, so the cell is never skipped and its charge never
+       released
+   * - quiet period ended with cells or reports of the earlier epoch in
+       the fabric
+     - a report sent before the restart arrives after the quiet period,
+       after one new cell was granted, stamped and lost. The report's count
+       gives n = 2, above the charge of 1
+   * - no skip notice
+     - a released cell waits in the release queue, the next cells of the
+       pair are lost and skipped up to the P of the reports that follow, and
+       the source stops. The release left the window before the skips, so
+       no later release carries the new skip count to reassembly
 
-The model leaves out restarts and quiet periods, message loss of requests
-and grants, loss notices, several classes per port, loans and the owner's
-due, the open state, the limit of one resolution per cycle, and eight or
-more lost cells of one flow before a resolution. It holds one report on its
+The model leaves out the time that a flush takes (it is done at once and
+its releases are dropped, so the drain condition of the restart wait is
+checked only by ``unit_reseq`` and ``unit_ecs``), a restart after the source
+has stopped (so that a restart never stands in for the release that the
+liveness properties look for), the packets of reassembly and their timeout
+(reassembly is reduced to the last skip count it has seen), message loss of
+requests and grants, loss notices, several classes per port, loans and the
+owner's due, the open state, the limit of one resolution per cycle, and
+eight or more lost cells of one flow before a resolution. It holds one report on its
 way at a time, so reports are never reordered, and at most one lost entry
 in the window, so a skip up to P covers one entry. The loss timer is
 abstracted by skipping only once every cell below P has landed or been

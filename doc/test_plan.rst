@@ -1127,9 +1127,7 @@ cells at each port, which is above the caps that these tests set.
    * - ``crd_lost_end``, ``crd_lost_end_small``
      - A(c) = 0 from the first slot start, ``EGR_PORT_CAP`` 64 and
        ``LOSS_TIMEOUT`` 20 at OM 5; core 2 delivers one packet to port 4 of
-       OM 5, because OM 5 takes no report of core 2 from the restart of the
-       chassis reset until a cell of core 2 is accepted (interface section
-       7.1), then sends 64 one-cell packets of flow (2, 1, 2), which the
+       OM 5, then sends 64 one-cell packets of flow (2, 1, 2), which the
        fabric-element model drops whole and which are its last DATA cells
        toward OM 5; core 6 then offers a one-cell packet for port 1
      - ``CRD_FREE`` of OM 5 at its idle value (N) before the loss;
