@@ -531,7 +531,7 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        sends only IDLE cells. The skip up to P releases no entry, so
        reassembly never sees the source's new skip count, the open packet
        is never timed out and its stored cells hold the port's space
-       (report model without the notice, ``crd_lost_owner``).
+       (report model without the notice).
      - hang
      - Fixed in sections 7.1 and 7.2, ``mqv_reseq`` and
        ``mqv_ebm_reasm``. A skip that ends at a missing entry sends a skip

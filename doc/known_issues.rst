@@ -684,19 +684,21 @@ down link, and its outage loses 269 cells of the pair against the more than
        test and 23 other chassis tests, but was not run on every chassis
        test in time, so the monitor is unchanged.
    * - ``crd_lost_owner``
-     - Passes without the skip up to a report's P and fails with it. The lent
-       cells of a loan owner (flow 2.1.2 toward port 1 of OM 5) are lost and
-       source 2 then sends only IDLE cells. The skip up to P (interface
-       section 7.1) declares them lost, and the owner's report resolves with
-       a lost tail, so the flow is no longer open and the loan passes to
-       flow 6.1.1 while source 2 still holds the rest of the packet. The test
-       expects the owner to keep the loan until a later cell of the source
-       skips the loss, and sees 35 cells of flow 2.1.2 unsent after 2,000
-       slots, 33 grants lent to flow 6.1.1 and ``RSQ_LOST`` at 4 of 39. The
-       reassembly of the open packet waits for the next release of the
-       source (section 7.2), so the stored part of the packet holds its
-       space too. Whether the loan rule of section 14.6 or the test must
-       change is not decided. The 512-cell build of the test passes.
+     - Passes without the skip up to a report's P and fails with it. When
+       the cap is applied, flow 2.1.2 toward port 1 of OM 5 has one cell
+       stored and four more granted, which the fabric loses. The skip up to P (interface section 7.1) declares them lost,
+       and the report of the flow resolves with a lost tail, so the flow is
+       no longer open (section 14.6) although source 2 still holds the rest
+       of the packet. The port lends to flow 6.1.1 instead, and 2.1.2 gets
+       no loan. The test expects 2.1.2 to own the loans until a later cell
+       of the source skips the loss, and sees 35 cells of flow 2.1.2 unsent
+       after 2,000 slots, 33 grants lent to flow 6.1.1 and ``RSQ_LOST`` at 4
+       of 39. This sequence is read from the test's counts and was not
+       traced. The skip notice of section 7.1 starts the reassembly timeout
+       of the stored part, but the failure comes from the open state of the
+       scheduler and is unchanged. Whether the open rule of section 14.6 or
+       the test must change is not decided. The 512-cell build of the test
+       passes.
    * - ``egr_short_all``
      - The seven other cores offer 64-byte packets for each of the eight
        ports of OM 4, 1.55 a slot per port (148.8 Mpps, 100 GbE line rate),

@@ -107,7 +107,7 @@ module mqv_ebm_reasm
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic step_t reasm_step(flow_state_t state, mqv_rel_cell_t rel, logic gap_in,
                                        stamp_t now);
-  /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_on UNUSEDSIGNAL */
     step_t      result;
     pkt_cells_t grown;
     logic       open;
