@@ -2755,9 +2755,9 @@ grants plus the cells neither accepted nor skipped, that no skip covers a
 cell still in flight or a position not yet stamped, and two liveness
 properties: that every lost charge can still be released, and that
 reassembly can always come to see the source's last skip count. With the
-sizes of the file it explores 5,296,764 states in 215 to 298 s on two
-threads, depending on the load of the machine (built as ``make model``
-builds it, run with ``--threads 2``, commit ``4aeed1a``). Each rule was changed in turn and
+sizes of the file it explores 5,296,764 states in 150 s (``make model`` at
+commit ``5b70759`` on a shared eight-core machine), and in 215 to 298 s on
+two threads. Each rule was changed in turn and
 the model produced the counterexample given in the table below.
 
 .. list-table:: Sequence report model counterexamples
