@@ -7,7 +7,8 @@
 -- grants against its share and lends its held-back packet to one open flow,
 -- cells arrive in flow order and reassembly sends complete packets to the
 -- host. Requests, grants and cells are messages with any delay, and the
--- rules of the port fire at any time between them.
+-- rules of the port fire at any time between them. The fabric may lose a
+-- cell, which a later cell of the flow or a skip declares lost.
 
 -- ============================================================================
 -- Sizes
@@ -18,7 +19,8 @@ const
   PKT_MAX   : 3;      -- cells of the longest packet
   SHARE     : 1;      -- M, ordinary cells of the port
   LEND      : 3;      -- held-back packet, PKT_MAX cells
-  BACKLOG   : 2;      -- packets queued per flow at its input module
+  BACKLOG   : 1;      -- packets queued per flow at its input module
+  LOSS_MAX  : 1;      -- cells the fabric may lose in a run
 
   -- Rule switches, each set to the design value. Flipping one shows the
   -- counterexample that the rule prevents.
@@ -26,6 +28,8 @@ const
   LENT_FIRST    : true;   -- every decrease comes off the lent part first
   KEEP_DUE      : true;   -- the owner is kept until its lent grants are used;
                           -- its counterexample needs more flows than these
+  TAIL_KEEPS    : true;   -- a skipped lost tail leaves the open state as it is
+  TIMEOUT_CLOSES: true;   -- a reassembly timeout drop closes the open state
 
   FLY_MAX   : SHARE + LEND;
   REQ_MAX   : BACKLOG * PKT_MAX;
@@ -59,11 +63,17 @@ var
   gnt_fly  : array [flow_t] of cells_t;       -- grants on their way
   cell_fly : array [flow_t] of array [slot_t] of cell_t;  -- oldest first
 
+  -- fabric
+  lost     : array [flow_t] of 0..LOSS_MAX;   -- lost cells not yet declared
+  losses   : 0..LOSS_MAX;
+  stopped  : boolean;                         -- no more packets appended
+
   -- output port
   room     : array [flow_t] of req_t;         -- R - G
   res      : array [flow_t] of cells_t;       -- F, grants whose cell is not in
-  open     : array [flow_t] of boolean;
+  open     : array [flow_t] of boolean;       -- open state of the scheduler
   stored   : array [flow_t] of 0..PKT_MAX;    -- cells of the open packet
+  skipped  : array [flow_t] of boolean;       -- skip seen since the last cell
   host     : cells_t;                         -- cells of complete packets
   used     : cells_t;                         -- U_p
   lent     : lent_t;                          -- L_p
@@ -142,6 +152,26 @@ begin
   used := used - n;
 end;
 
+-- Lost cells of x declared, by a later cell or by a skip
+procedure declare(x : flow_t);
+begin
+  res[x] := res[x] - lost[x];
+  if owner_ok then
+    if owner = x then
+      if due > lost[x] then due := due - lost[x]; else due := 0; endif;
+    endif;
+  endif;
+  decrease(lost[x]);
+  lost[x] := 0;
+end;
+
+-- Reassembly drops the open packet of x and frees its cells
+procedure drop(x : flow_t);
+begin
+  decrease(stored[x]);
+  stored[x] := 0;
+end;
+
 procedure grant(x : flow_t; loan : boolean);
 begin
   room[x] := room[x] - 1;
@@ -168,7 +198,11 @@ startstate "reset"
     res[x] := 0;
     open[x] := false;
     stored[x] := 0;
+    skipped[x] := false;
+    lost[x] := 0;
   endfor;
+  losses := 0;
+  stopped := false;
   host := 0;
   used := 0;
   lent := 0;
@@ -185,7 +219,7 @@ endstartstate;
 
 ruleset x : flow_t; n : 1..PKT_MAX do
   rule "append packet"
-    im_pkt[x][BACKLOG-1] = 0
+    !stopped & im_pkt[x][BACKLOG-1] = 0
   ==>
     var placed : boolean;
     begin
@@ -242,7 +276,9 @@ ruleset x : flow_t do
       endfor;
       im_bal[x] := im_bal[x] - 1;
       if im_pos[x] = im_pkt[x][0] - 1 then
-        for j : 0..BACKLOG-2 do im_pkt[x][j] := im_pkt[x][j + 1]; endfor;
+        for j : 0..BACKLOG-1 do
+          if j < BACKLOG-1 then im_pkt[x][j] := im_pkt[x][j + 1]; endif;
+        endfor;
         im_pkt[x][BACKLOG-1] := 0;
         im_pos[x] := 0;
       else
@@ -262,37 +298,106 @@ ruleset x : flow_t do
     req_fly[x] := 0;
   endrule;
 
-  -- Reassembly takes the cells of a flow in order. A cell that its packet
-  -- state does not expect is an error.
+  -- Reassembly takes the cells of a flow in order. Without a loss, a cell
+  -- that its packet state does not expect is an error. A cell after a lost
+  -- one is a gap to reassembly, and to the scheduler unless a skip has
+  -- already declared the loss.
   rule "cell arrives"
     cell_fly[x][0] != NONE
   ==>
-    assert res[x] > 0 "cell arrived without a reservation";
-    res[x] := res[x] - 1;
-    if owner_ok then
-      if owner = x & due > 0 then due := due - 1; endif;
-    endif;
-    switch cell_fly[x][0]
-      case SOP:
-        assert !open[x] "sop inside an open packet";
+    var
+      kind : cell_t;
+      gap  : boolean;
+    begin
+      kind := cell_fly[x][0];
+      assert res[x] > 0 "cell arrived without a reservation";
+      res[x] := res[x] - 1;
+      if owner_ok then
+        if owner = x & due > 0 then due := due - 1; endif;
+      endif;
+      gap := lost[x] > 0;
+      if gap then declare(x); endif;
+
+      -- scheduler
+      if kind = SOP then
         open[x] := true;
-        stored[x] := 1;
-      case MID:
-        assert open[x] "cell outside a packet";
-        stored[x] := stored[x] + 1;
-      case EOP:
-        assert open[x] "eop outside a packet";
+      elsif kind = SOLO then
         open[x] := false;
-        host := host + stored[x] + 1;
-        stored[x] := 0;
-      case SOLO:
-        assert !open[x] "single-cell packet inside an open packet";
-        host := host + 1;
-    endswitch;
+      else
+        open[x] := open[x] & !gap & kind != EOP;
+      endif;
+
+      -- reassembly
+      if gap | skipped[x] then
+        drop(x);
+        skipped[x] := false;
+      endif;
+      switch kind
+        case SOP:
+          assert stored[x] = 0 "sop inside an open packet";
+          stored[x] := 1;
+        case MID:
+          assert stored[x] > 0 | losses > 0 "cell outside a packet";
+          if stored[x] > 0 then stored[x] := stored[x] + 1; else decrease(1); endif;
+        case EOP:
+          assert stored[x] > 0 | losses > 0 "eop outside a packet";
+          if stored[x] > 0 then
+            host := host + stored[x] + 1;
+            stored[x] := 0;
+          else
+            decrease(1);
+          endif;
+        case SOLO:
+          assert stored[x] = 0 "single-cell packet inside an open packet";
+          host := host + 1;
+      endswitch;
+      for k : 0..FLY_MAX-2 do cell_fly[x][k] := cell_fly[x][k + 1]; endfor;
+      cell_fly[x][FLY_MAX-1] := NONE;
+  endrule;
+
+  rule "fabric loses a cell"
+    cell_fly[x][0] != NONE & losses < LOSS_MAX
+  ==>
+    lost[x] := lost[x] + 1;
+    losses := losses + 1;
     for k : 0..FLY_MAX-2 do cell_fly[x][k] := cell_fly[x][k + 1]; endfor;
     cell_fly[x][FLY_MAX-1] := NONE;
   endrule;
+
+  -- The skip up to a report's P, whether or not later cells are in flight.
+  -- The report resolves with the lost cells as its tail.
+  rule "skip lost tail"
+    lost[x] > 0
+  ==>
+    declare(x);
+    skipped[x] := true;
+    if !TAIL_KEEPS then open[x] := false; endif;
+  endrule;
+
+  -- The reassembly timeout of a packet whose source skipped cells since its
+  -- last cell
+  rule "reassembly timeout"
+    stored[x] > 0 & skipped[x]
+  ==>
+    drop(x);
+    skipped[x] := false;
+    if TIMEOUT_CLOSES then open[x] := false; endif;
+  endrule;
 endruleset;
+
+-- The sources stop appending for a while and resume at rest, so that a
+-- port whose sources send nothing more must still drain
+rule "sources stop appending"
+  !stopped
+==>
+  stopped := true;
+endrule;
+
+rule "sources resume at rest"
+  stopped & idle()
+==>
+  stopped := false;
+endrule;
 
 rule "host takes a cell"
   host > 0
@@ -361,9 +466,14 @@ invariant "charge equals the cells in flight and stored"
 -- With nothing in flight and no complete packet waiting, an open packet
 -- must still find room for an ordinary or a lent grant
 invariant "an open packet at rest can be granted"
-  still() & exists x : flow_t do open[x] endexists
+  still() & exists x : flow_t do stored[x] > 0 endexists
   ->
   used - lent + 1 <= SHARE | lent + 1 <= LEND;
+
+-- A packet that reassembly holds can take a loan until it completes or
+-- is dropped
+invariant "a stored packet keeps its flow open"
+  forall x : flow_t do stored[x] > 0 -> open[x] endforall;
 
 liveness "every packet completes and drains"
   idle();
