@@ -37,6 +37,8 @@ module mqv_ebm
     output logic          [ Cfg.NumPorts-1:0]       out_free_o,
     output logic          [              1:0]       drop_free_o,
     output port_id_t      [              1:0]       drop_port_o,
+    output logic                                    timeout_valid_o,
+    output mqv_flow_t                               timeout_flow_o,
     output logic          [CellCountBits-1:0]       free_cells_o
 );
 
@@ -150,6 +152,7 @@ module mqv_ebm
       .gap_port_o     (gap_port),
       .timeout_valid_o(timeout_valid),
       .timeout_port_o (timeout_port),
+      .timeout_flow_o (timeout_flow_o),
       .idle_o         (reasm_idle)
   );
 
@@ -327,8 +330,9 @@ module mqv_ebm
   // cells consumed and freed up to the previous cycle.
   logic [CellCountBits-1:0] free_cells_q;
 
-  assign out_free_o  = gnt[Ports-1:0];
+  assign out_free_o = gnt[Ports-1:0];
   assign drop_free_o = gnt[Ports+:Walkers];
+  assign timeout_valid_o = timeout_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -8,39 +8,40 @@ module mqv_ebm_reasm
 #(
     parameter mqv_cfg_t Cfg = MqvDefaultCfg
 ) (
-    input  logic                clk_i,
-    input  logic                rst_ni,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
     // Only the reassembly timeout is read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  mqv_rt_cfg_t         cfg_i,
+    input  mqv_rt_cfg_t                      cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                slot_start_i,
+    input  logic                             slot_start_i,
     // Per-peer restart and quiet period
     input  logic          [Cfg.NumCores-1:0] peer_restart_i,
     input  logic          [Cfg.NumCores-1:0] peer_quiet_i,
     // Released cells, lane 0 older
-    input  logic          [1:0] rel_valid_i,
-    input  mqv_rel_cell_t [1:0] rel_i,
-    output logic                rel_ready_o,
+    input  logic          [             1:0] rel_valid_i,
+    input  mqv_rel_cell_t [             1:0] rel_i,
+    output logic                             rel_ready_o,
     // Room downstream
-    input  logic                link_busy_i,
-    input  logic                drop_busy_i,
+    input  logic                             link_busy_i,
+    input  logic                             drop_busy_i,
     // Cell appends
-    output logic          [1:0] link_valid_o,
-    output ebm_link_wr_t  [1:0] link_o,
+    output logic          [             1:0] link_valid_o,
+    output ebm_link_wr_t  [             1:0] link_o,
     // Complete packets, lane 0 first
-    output logic          [1:0] done_valid_o,
-    output ebm_done_t     [1:0] done_o,
+    output logic          [             1:0] done_valid_o,
+    output ebm_done_t     [             1:0] done_o,
     // Dropped chains: lanes 0 and 1, then the timeout scan
-    output logic          [2:0] drop_valid_o,
-    output ebm_drop_t     [2:0] drop_o,
+    output logic          [             2:0] drop_valid_o,
+    output ebm_drop_t     [             2:0] drop_o,
     // Counter events: lanes 0 and 1, then the restart walk
-    output logic          [2:0] gap_valid_o,
-    output port_id_t      [2:0] gap_port_o,
-    output logic                timeout_valid_o,
-    output port_id_t            timeout_port_o,
+    output logic          [             2:0] gap_valid_o,
+    output port_id_t      [             2:0] gap_port_o,
+    output logic                             timeout_valid_o,
+    output port_id_t                         timeout_port_o,
+    output mqv_flow_t                        timeout_flow_o,
     // No release in flight
-    output logic                idle_o
+    output logic                             idle_o
 );
 
   localparam int unsigned FlowBits = $bits(mqv_flow_t);
@@ -205,45 +206,45 @@ module mqv_ebm_reasm
   // one flow per cycle, so every flow is looked at once in 64 slots.
   // The data half has no reset. It is packed, so that synthesis keeps the
   // table in flops instead of taking it for a RAM.
-  flow_ctl_t                    ctl_q           [Flows];
-  flow_data_t    [   Flows-1:0] data_q;
+  flow_ctl_t                                  ctl_q           [Flows];
+  flow_data_t    [   Flows-1:0]               data_q;
 
-  logic          [         1:0] s0_valid_q;
-  mqv_rel_cell_t [         1:0] s0_cell_q;
-  logic          [         1:0] s1_valid_q;
-  mqv_rel_cell_t [         1:0] s1_cell_q;
-  flow_state_t   [         1:0] s1_state_q;
-  logic                         s1_same_q;
-  logic                         s1_gap_same_q;
-  mqv_flow_t                    s1_scan_flow_q;
-  flow_state_t                  s1_scan_state_q;
-  logic          [FlowBits-1:0] scan_index_q;
-  stamp_t                       now_q;
-  logic                         ready_q;
+  logic          [         1:0]               s0_valid_q;
+  mqv_rel_cell_t [         1:0]               s0_cell_q;
+  logic          [         1:0]               s1_valid_q;
+  mqv_rel_cell_t [         1:0]               s1_cell_q;
+  flow_state_t   [         1:0]               s1_state_q;
+  logic                                       s1_same_q;
+  logic                                       s1_gap_same_q;
+  mqv_flow_t                                  s1_scan_flow_q;
+  flow_state_t                                s1_scan_state_q;
+  logic          [FlowBits-1:0]               scan_index_q;
+  stamp_t                                     now_q;
+  logic                                       ready_q;
 
-  step_t         [         1:0] step;
-  logic          [         1:0] gap;
-  flow_state_t                  lane1_state;
-  logic                         scan_conflict;
-  logic                         scan_lost;
-  logic                         scan_hit;
-  logic                         scan_refresh;
-  flow_state_t                  scan_next;
-  stamp_t                       scan_age;
-  logic          [SkipBits-1:0] s1_scan_skip_q;
-  mqv_flow_t                    scan_flow;
+  step_t         [         1:0]               step;
+  logic          [         1:0]               gap;
+  flow_state_t                                lane1_state;
+  logic                                       scan_conflict;
+  logic                                       scan_lost;
+  logic                                       scan_hit;
+  logic                                       scan_refresh;
+  flow_state_t                                scan_next;
+  stamp_t                                     scan_age;
+  logic          [SkipBits-1:0]               s1_scan_skip_q;
+  mqv_flow_t                                  scan_flow;
   logic          [  NumSrc-1:0][SkipBits-1:0] src_skip_q;
 
   // restart walk through the flows of one source, in the scan slot
-  logic          [  NumSrc-1:0] restart_fire;
-  logic          [  NumSrc-1:0] walk_pending_q;
-  logic          [  NumSrc-1:0] walk_start;
-  logic          [  NumSrc-1:0] walk_retry;
-  logic                         walk_active_q;
-  core_id_t                     walk_src_q;
-  logic          [WalkBits-1:0] walk_index_q;
-  logic                         s1_walk_q;
-  logic                         walk_hit;
+  logic          [  NumSrc-1:0]               restart_fire;
+  logic          [  NumSrc-1:0]               walk_pending_q;
+  logic          [  NumSrc-1:0]               walk_start;
+  logic          [  NumSrc-1:0]               walk_retry;
+  logic                                       walk_active_q;
+  core_id_t                                   walk_src_q;
+  logic          [WalkBits-1:0]               walk_index_q;
+  logic                                       s1_walk_q;
+  logic                                       walk_hit;
 
   // ==========================================================================
   // S2 update
@@ -272,7 +273,7 @@ module mqv_ebm_reasm
                  && !scan_conflict;
     walk_hit      = s1_walk_q && (s1_scan_state_q.ctl.mode == FlowRestart) && !scan_conflict
                  && !drop_busy_i;
-    walk_retry    = '0;
+    walk_retry = '0;
     if (s1_walk_q && (s1_scan_state_q.ctl.mode == FlowRestart) && !scan_conflict && drop_busy_i)
     begin
       walk_retry[s1_scan_flow_q.src] = 1'b1;
@@ -322,7 +323,7 @@ module mqv_ebm_reasm
   logic         [2:0] gap_valid_q;
   port_id_t     [2:0] gap_port_q;
   logic               timeout_valid_q;
-  port_id_t           timeout_port_q;
+  mqv_flow_t          timeout_flow_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -355,7 +356,7 @@ module mqv_ebm_reasm
     drop_q[2].head  <= s1_scan_state_q.data.head;
     drop_q[2].cells <= s1_scan_state_q.data.cells;
     gap_port_q[2]   <= s1_scan_flow_q.port;
-    timeout_port_q  <= s1_scan_flow_q.port;
+    timeout_flow_q  <= s1_scan_flow_q;
   end
 
   assign link_valid_o    = link_valid_q;
@@ -367,7 +368,8 @@ module mqv_ebm_reasm
   assign gap_valid_o     = gap_valid_q;
   assign gap_port_o      = gap_port_q;
   assign timeout_valid_o = timeout_valid_q;
-  assign timeout_port_o  = timeout_port_q;
+  assign timeout_port_o  = timeout_flow_q.port;
+  assign timeout_flow_o  = timeout_flow_q;
 
   // ==========================================================================
   // S1 read with forwarding from S2
@@ -401,9 +403,9 @@ module mqv_ebm_reasm
       ready_q      <= 1'b0;
     end else begin
       // A notice carries only the skip count
-      s0_valid_q   <= rel_valid_i & ~{rel_i[1].notice, rel_i[0].notice} & {2{ready_q}};
-      s1_valid_q   <= s0_valid_q;
-      s1_walk_q    <= walk_active_q;
+      s0_valid_q <= rel_valid_i & ~{rel_i[1].notice, rel_i[0].notice} & {2{ready_q}};
+      s1_valid_q <= s0_valid_q;
+      s1_walk_q  <= walk_active_q;
       if (!walk_active_q) begin
         scan_index_q <= scan_index_q + 1'b1;
       end

@@ -53,6 +53,8 @@ module mqv_ecs
     input  logic            [     NumPorts-1:0]                    out_free_i,
     input  logic            [    DropLanes-1:0]                    drop_free_i,
     input  port_id_t        [    DropLanes-1:0]                    drop_port_i,
+    input  logic                                                   timeout_valid_i,
+    input  mqv_flow_t                                              timeout_flow_i,
     input  logic            [CellCountBits-1:0]                    ebuf_free_i,
     // Grants and space
     output mqv_grant_t      [     NumPorts-1:0][              1:0] grant_o,
@@ -288,7 +290,12 @@ module mqv_ecs
   flow_idx_t                   res_flow_q;
   stamp_count_t                res_count_q;
   stamp_count_t                res_cells_q;
-  logic                        res_open_q;
+
+  // Timeout drop of an open packet
+  logic                        close_valid;
+  flow_idx_t                   close_flow;
+  logic         [RelLanes-1:0] rel_prev_valid_q;
+  flow_idx_t    [RelLanes-1:0] rel_prev_flow_q;
 
   // Open after a release: a loss notice closes, a sop opens unless it is also
   // eop, and any other cell keeps the packet only when in sequence
@@ -307,10 +314,9 @@ module mqv_ecs
       rel_live[l]     = rel_valid_i[l] && !rel_i[l].notice && !hold_old[rel_i[l].flow.src];
       rel_flow_d[l]   = rel_i[l].flow;
       count_before[l] = expect_q[rel_flow_d[l]];
-      open_before[l]  = open_q[rel_flow_d[l]];
+      open_before[l]  = open_q[rel_flow_d[l]] && !(close_valid && close_flow == rel_flow_d[l]);
       if (res_valid_q && res_flow_q == rel_flow_d[l]) begin
         count_before[l] = res_count_q;
-        open_before[l]  = res_open_q;
       end
       for (int unsigned k = 0; k < RelLanes; k++) begin
         if (rel_valid_q[k] && rel_flow_q[k] == rel_flow_d[l]) begin
@@ -345,12 +351,31 @@ module mqv_ecs
       rel_gap_q    <= '0;
       rel_expect_q <= '0;
       rel_open_q   <= '0;
+      rel_prev_valid_q <= '0;
+      rel_prev_flow_q  <= '0;
     end else begin
       rel_valid_q  <= rel_live;
       rel_flow_q   <= rel_flow_d;
       rel_gap_q    <= rel_gap_d;
       rel_expect_q <= rel_expect_d;
       rel_open_q   <= rel_open_d;
+      rel_prev_valid_q <= rel_valid_q;
+      rel_prev_flow_q  <= rel_flow_q;
+    end
+  end
+
+  // The timeout scan of reassembly reads the flow two cycles before its drop
+  // reaches this unit. A release that passed the handshake in those two
+  // cycles follows the drop, so it keeps its own open state. The release in
+  // the lane registers writes after the close, and the one before is checked
+  // here.
+  always_comb begin
+    close_valid = timeout_valid_i && !hold_old[timeout_flow_i.src];
+    close_flow  = timeout_flow_i;
+    for (int unsigned l = 0; l < RelLanes; l++) begin
+      if (rel_prev_valid_q[l] && rel_prev_flow_q[l] == close_flow) begin
+        close_valid = 1'b0;
+      end
     end
   end
 
@@ -521,7 +546,6 @@ module mqv_ecs
   logic         [NumCores-1:0] report_behind;
   logic         [NumCores-1:0] resolve;
   stamp_count_t [NumCores-1:0] report_lost;
-  logic         [NumCores-1:0] report_open;
 
   always_comb begin
     logic taken;
@@ -529,7 +553,6 @@ module mqv_ecs
       pair_seq_t    offset;
       flow_idx_t    flow;
       stamp_count_t expected;
-      logic         opened;
       report_in[x] = report_valid_i[x] && !hold[x] && !settled_d[x];
       report_in_entry[x] = {report_i[x].port, report_i[x].cls};
       report_in_count[x] = report_i[x].count;
@@ -541,15 +564,12 @@ module mqv_ecs
 
       flow = {core_id_t'(x), report_entry_q[x]};
       expected = expect_q[flow];
-      opened = open_q[flow];
       for (int unsigned l = 0; l < RelLanes; l++) begin
         if (rel_valid_q[l] && rel_flow_q[l] == flow) begin
           expected = rel_expect_q[l];
-          opened   = rel_open_q[l];
         end
       end
       report_lost[x] = report_count_q[x] - expected;
-      report_open[x] = opened && (flow_seq_t'(report_lost[x]) == '0);
     end
 
     // One report resolves per cycle, the lowest source first
@@ -572,7 +592,6 @@ module mqv_ecs
       res_flow_q     <= '0;
       res_count_q    <= '0;
       res_cells_q    <= '0;
-      res_open_q     <= 1'b0;
     end else begin
       rsq_head_q    <= head_i;
       rsq_drained_q <= drained_i;
@@ -594,7 +613,6 @@ module mqv_ecs
           res_flow_q  <= {core_id_t'(x), report_entry_q[x]};
           res_count_q <= report_count_q[x];
           res_cells_q <= report_lost[x];
-          res_open_q  <= report_open[x];
         end
       end
     end
@@ -923,7 +941,9 @@ module mqv_ecs
       end
       if (res_valid_q) begin
         expect_q[res_flow_q] <= res_count_q;
-        open_q[res_flow_q]   <= res_open_q;
+      end
+      if (close_valid) begin
+        open_q[close_flow] <= 1'b0;
       end
       for (int unsigned l = 0; l < RelLanes; l++) begin
         if (rel_valid_q[l]) begin

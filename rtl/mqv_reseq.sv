@@ -123,6 +123,8 @@ module mqv_reseq
 
   // window flushes of restarted peers
   logic     [  NumSrc-1:0]                flush_q;
+  logic     [  NumSrc-1:0]                wait_q;
+  logic     [  NumSrc-1:0]                restart_wait;
   logic     [  NumSrc-1:0]                flush_done;
   logic     [  NumSrc-1:0]                quiet_q;
 
@@ -156,7 +158,7 @@ module mqv_reseq
       .rx_i         (rx_i),
       .present_i    (present_q),
       .head_i       (head_q),
-      .quiet_i      (quiet_q),
+      .quiet_i      (restart_wait),
       .clear_i      (rd_valid),
       .clear_src_i  (rd_src),
       .clear_idx_i  (rd_idx),
@@ -698,17 +700,21 @@ module mqv_reseq
   // A flush releases the present entries and skips the missing ones before
   // them at once, without the timer. It ends when the window is empty, and
   // the head then returns to 0. Cells of the source are dropped from the
-  // cycle after the pulse until the flush and the quiet period have ended.
+  // cycle after the pulse until the restart wait ends, because the scheduler
+  // ignores the releases of the source until then.
   always_comb begin
     for (int s = 0; s < NumSrc; s++) begin
       flush_done[s] = flush_q[s] && present_q[s] == '0 && !find_valid_q[s] && !skip_valid_q[s];
     end
   end
 
+  // Every peer is quiet from reset until the first quiet period ends, and the
+  // reset value covers the cycle before the registered level follows. The
+  // window is empty after reset, so no wait for a flush is needed.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_q <= '0;
-      quiet_q <= '0;
+      quiet_q <= '1;
     end else begin
       flush_q <= peer_restart_i | (flush_q & ~flush_done);
       quiet_q <= peer_quiet_i | peer_restart_i | (flush_q & ~flush_done);
@@ -786,8 +792,6 @@ module mqv_reseq
   mqv_report_t [NumSrc-1:0] report;
   seq_t        [NumSrc-1:0] tail_q;
   logic        [NumSrc-1:0] tail_valid_q;
-  logic        [NumSrc-1:0] wait_q;
-  logic        [NumSrc-1:0] restart_wait;
   seq_t        [NumSrc-1:0] tail_dist;
   logic        [NumSrc-1:0] tail_ahead;
 

@@ -125,6 +125,8 @@ module tb_mqv_ebm #(
       .out_free_o   (out_free),
       .drop_free_o  (drop_free),
       .drop_port_o  (drop_port),
+      .timeout_valid_o(),
+      .timeout_flow_o (),
       .free_cells_o (free_cells)
   );
 

@@ -57,6 +57,8 @@ module tb_mqv_ecs;
   logic            [     NumPorts-1:0]    out_free;
   logic            [              1:0]    drop_free;
   port_id_t        [              1:0]    drop_port;
+  logic                                   timeout_valid;
+  mqv_flow_t                              timeout_flow;
   logic            [             12:0]    ebuf_free;
   mqv_grant_t      [     NumPorts-1:0][1:0] grant;
   logic            [     NumCores-1:0][12:0] inflight;
@@ -95,6 +97,8 @@ module tb_mqv_ecs;
       .out_free_i    (out_free),
       .drop_free_i   (drop_free),
       .drop_port_i   (drop_port),
+      .timeout_valid_i(timeout_valid),
+      .timeout_flow_i (timeout_flow),
       .ebuf_free_i   (ebuf_free),
       .grant_o       (grant),
       .inflight_o    (inflight),
@@ -474,7 +478,6 @@ module tb_mqv_ecs;
         m_owed[f] = (m_owed[f] > n) ? m_owed[f] - n : 0;
         if (m_owner[p] == x * 4 + f % 4) m_due[p] = (m_due[p] > n) ? m_due[p] - n : 0;
         m_expect[f] = m_rep_s[x];
-        if (n % 64 != 0) m_open[f] = 0;
         m_res_now[x]   = 1;
         m_rep_valid[x] = 0;
         m_resolved++;
@@ -1377,6 +1380,11 @@ module tb_mqv_ecs;
 
   int     m_stale_hist [4][NumCores];
 
+  // A reassembly timeout drop of the open packet of a flow, driven in the next
+  // cycle of phase 1, away from the slot start at which the model shows its
+  // state: the flow's open state closes and its stored cells are freed
+  int timeout_req = -1;
+
   task automatic drive_cycle();
     int now;
     rx_hdr_valid = '0;
@@ -1394,12 +1402,23 @@ module tb_mqv_ecs;
     rel_valid    = '0;
     out_free     = '0;
     drop_free    = '0;
+    timeout_valid = 1'b0;
+    timeout_flow  = '0;
     if (slot_start) slot_boundary();
     model_settle();
     model_resolve();
     drive_headers();
     drive_arrivals();
     drive_egress();
+    if (timeout_req >= 0 && phase == 2'd1) begin
+      timeout_valid = 1'b1;
+      timeout_flow  = mqv_flow_t'(timeout_req);
+      if (!ignored_old(timeout_req / 32, cycle)) m_open[timeout_req] = 0;
+      for (int k = 0; k < open_cells[timeout_req]; k++) drop_q.push_back((timeout_req % 32) / 4);
+      open_cells[timeout_req] = 0;
+      open_pkt[timeout_req]   = 0;
+      timeout_req             = -1;
+    end
     for (int x = 0; x < NumCores; x++) begin
       if (w_wait[x] && !quiet_at(x, cycle) && !flush_pending(x)) w_wait[x] = 0;
       if (peer_restart[x]) begin
@@ -2074,8 +2093,10 @@ module tb_mqv_ecs;
 
   // The loan owner loses its lent cells at the tail of its flow while the
   // port sits at its cap, under an allowance of class 3 that keeps the source
-  // from settling. The report of the owner's VOQ closes the flow and ends
-  // its due, so another flow's open packet gets the loan that completes it.
+  // from settling. The report of the owner's VOQ ends its due but leaves the
+  // flow open, so the owner keeps the loan. The reassembly timeout drop of
+  // its stored part then closes the flow, and another flow's open packet
+  // gets the loan that completes it.
   task automatic case_report_owner();
     int     waiting;
     int     owner;
@@ -2136,12 +2157,18 @@ module tb_mqv_ecs;
           "owner's report: %0d cells of the waiting packet granted while the owner holds the loan",
           im_S[waiting] - waiting_base));
     force_report(3, 1 * 4 + 0);
-    check(m_resolved == res_before + 1 && m_res_last_n == 6 && !m_open[owner], $sformatf(
+    check(m_resolved == res_before + 1 && m_res_last_n == 6 && m_open[owner], $sformatf(
           "owner's report: %0d resolved, last of %0d cells, owner open %0b",
           m_resolved - res_before, m_res_last_n, m_open[owner]));
+    run_cycles(4 * 100);
+    check(im_S[waiting] - waiting_base == 4 && m_owner[1] == 3 * 4 + 0, $sformatf(
+          "owner's report: %0d cells of the waiting packet granted after the report, owner %0d",
+          im_S[waiting] - waiting_base, m_owner[1]));
+    timeout_req = owner;
+    run_cycles(5);
+    check(!m_open[owner], "owner closed by the reassembly timeout drop");
     for (int k = 0; k < 200 && port_pkts[1].size() == 0; k++) run_cycles(4);
-    check(im_S[waiting] - waiting_base == 7 && port_pkts[1].size() == 1
-          && m_owner[1] == 4 * 4 + 0, $sformatf(
+    check(im_S[waiting] - waiting_base == 7 && port_pkts[1].size() == 1, $sformatf(
           "owner's report: %0d of 7 cells of the waiting packet granted, %0d packets complete, owner %0d",
           im_S[waiting] - waiting_base, port_pkts[1].size(), m_owner[1]));
 
@@ -2254,6 +2281,8 @@ module tb_mqv_ecs;
     out_free          = '0;
     drop_free         = '0;
     drop_port         = '0;
+    timeout_valid     = 1'b0;
+    timeout_flow      = '0;
     ebuf_free         = 13'(BufCells);
     traffic_on        = 0;
     driving           = 0;

@@ -588,7 +588,8 @@ module tb_mqv_reseq #(
 
       // arrivals in lane order
       for (int l = 0; l < NumLanes; l++) begin
-        if (rx_valid[l] && (peer_quiet[int'(rx[l].hdr.src)] || peer_restart[int'(rx[l].hdr.src)]))
+        if (rx_valid[l] && (peer_quiet[int'(rx[l].hdr.src)] || peer_restart[int'(rx[l].hdr.src)]
+            || m_wait[int'(rx[l].hdr.src)]))
         begin
           m_quiet[int'(rx[l].hdr.src)]++;
         end else if (rx_valid[l]) begin
@@ -947,6 +948,9 @@ module tb_mqv_reseq #(
   // Test helpers
   // ==========================================================================
 
+  // Quiet cycles of every peer from reset, as a core gives after its own reset
+  int reset_quiet = 0;
+
   task automatic do_reset(input int loss_timeout);
     rst_n = 1'b0;
     for (int l = 0; l < NumLanes; l++) begin
@@ -959,6 +963,12 @@ module tb_mqv_reseq #(
     rpt_q.delete();
     hd_reset();
     restart_clear();
+    if (reset_quiet > 0) begin
+      for (int s = 0; s < NumSrc; s++) begin
+        quiet_from[s].push_back(0);
+        quiet_to[s].push_back(cycle + 4 + reset_quiet);
+      end
+    end
     flush_longest = 0;
     cfg = MqvRtCfgReset;
     cfg.loss_timeout = 10'(loss_timeout);
@@ -1426,6 +1436,26 @@ module tb_mqv_reseq #(
     for (int q = 0; q < 24; q++) void'(send(q % NumLanes, src, q, c + 4 * (q / NumLanes)));
   endtask
 
+  // Reassembly holds the flush releases past the end of the quiet period, and
+  // the first cell of the new epoch arrives in between. It is dropped as
+  // quiet, and the next one is accepted once the wait has ended.
+  longint held_cell_at;
+  bit     held_cell_wait;
+
+  task automatic t_flush_held(input int src);
+    longint c = slot_cycle(1);
+    int present[3] = '{2, 3, 5};
+    foreach (present[i]) void'(send(i, src, present[i], c));
+    restart_at(src, c + 40, 40);
+    held_cell_at = c + 4 * 40;
+    void'(send(0, src, 0, held_cell_at));
+    void'(send(1, src, 1, c + 4 * 120));
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && cycle == held_cell_at + 1) held_cell_wait = restart_wait[4] && !peer_quiet[4];
+  end
+
   // Every other entry of a full window present: 128 runs of missing entries
   task automatic t_flush_sparse(input int src);
     longint c = slot_cycle(1);
@@ -1762,6 +1792,32 @@ module tb_mqv_reseq #(
           rel_count == 5 + 4 + 24, $sformatf(
           "flush: lost %0d, quiet drops %0d, flushes %0d, releases %0d", m_lost[3], m_quiet[3],
           m_flushes, rel_count));
+
+    begin_test("restart wait held past the flush", 8);
+    held_cell_wait = 0;
+    ready_stall = 1;
+    t_flush_held(4);
+    repeat (4 * 80) @(posedge clk);
+    ready_stall = 0;
+    end_test(10_000);
+    check(held_cell_wait && m_quiet[4] == 1 && m_lost[4] == 3 + 1 && rel_count == 3 + 1,
+          $sformatf("held flush: wait %0b at the new cell, quiet drops %0d, lost %0d, releases %0d",
+                    held_cell_wait, m_quiet[4], m_lost[4], rel_count));
+
+    // Source 2 reports P = 100 of its earlier epoch from the first cycle after
+    // reset, then starts again from pair_seq 0 after the quiet period.
+    reset_quiet = 200;
+    test_name = "core reset, reports of an earlier epoch";
+    do_reset(8);
+    for (int k = 0; k < 8; k++) report(2, 100, cycle + k);
+    for (int k = 2; k < 50; k++) report(2, 100, cycle + 4 * k + 1);
+    check(restart_wait == '1, "restart wait of every source in the first cycle after reset");
+    reset_quiet = 0;
+    for (int q = 0; q < 4; q++) void'(send(q, 2, q, quiet_end(2) + 8 + 4 * (q / 2)));
+    end_test(10_000);
+    check(d_lost[2] == 0 && d_late[2] == 0 && d_oow[2] == 0 && rel_count == 4 && rpt_passed == 0,
+          $sformatf("reset: lost %0d, late %0d, out of window %0d, releases %0d, reports taken %0d",
+                    d_lost[2], d_late[2], d_oow[2], rel_count, rpt_passed));
 
     begin_test("restart flush of a sparse window", 1000);
     t_flush_sparse(6);
