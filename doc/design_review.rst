@@ -39,7 +39,9 @@ second case of C6 that the write cap of section 15.6 cannot reach.
 The report model extended with restarts, quiet periods and skip notices
 added the findings G1 to G5 (section 15.9). G1 and G3 are the two cases of
 a lost stream end that D9 left open, and G2, G4 and G5 record the limits
-of the rules that close them.
+of the rules that close them. A review of sections 7.1, 7.4, 14.6, 14.10
+and 15.4 with those rules, made from ``doc/interface.rst`` without the RTL,
+added G6 to G8, and the lending model extended with losses added G9.
 
 A review of the skip up to P and of the read budget of section 15.6, made
 from ``doc/interface.rst`` alone without the RTL or any run, added the
@@ -558,6 +560,62 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
      - The scheduler passes over notices and D_x does not count them
        (sections 7.1 and 14.6).
      - ``unit_reseq`` (head and drain flag tests with end skips)
+   * - G6
+     - x restarts and its flush outlasts the quiet period. The flush ends in
+       cycle t with its last releases still queued, because reassembly is
+       not taking releases, and DATA drops of x stopped at t. A new-epoch
+       cell of x is accepted at t + 1, and its release passes the handshake
+       inside the restart wait, where the scheduler ignores it. The
+       accepted-not-released count of x stays 1, so x never settles, and the
+       next release of the flow counts a gap that takes a delivered cell
+       from U_p.
+     - over-release
+     - Fixed in section 7.4 and ``mqv_reseq``. DATA cells of x are dropped
+       and counted in ``RSQ_QUIET_DROP`` until the restart wait ends, and
+       their positions are skipped after it.
+     - ``unit_reseq`` (restart wait held past the flush)
+   * - G7
+     - Core c resets while peer x sends IDLE cells whose report P is about
+       100. The text tied the report blackout to a restart pulse, and a
+       core reset gives none, so c could take P = 100 in its first quiet
+       period, skip 0 to 99 and later drop the new epoch of x as late or
+       out of window.
+     - loss
+     - Section 15.4 states that a core reset gives a restart wait for every
+       peer from reset to the end of its first quiet period, and 7.4 refers
+       to it. Every peer is quiet from reset in ``mqv_restart``, and the
+       resequencer's quiet level now resets to 1, so the wait also covers
+       the cycle after reset before the level follows.
+     - ``unit_reseq`` (core reset, reports of an earlier epoch)
+   * - G8
+     - Source 2 flushes a window of 128 present entries while source 5
+       skips up to P. The text gave the flush both lanes first and the
+       notice the second lane first, with no outcome, and the nine-cycle
+       notice bound and the 648-cycle flush bound cannot both hold.
+     - text
+     - The notice takes the second lane also against a flushing source, as
+       ``mqv_reseq`` does. The flush bound of section 7.4 adds one cycle per
+       notice in the flush, 704 cycles with the reset ``LOSS_TIMEOUT``.
+     - not run; ``unit_reseq`` has no flush that meets a notice
+   * - G9
+     - A loan owner at the cap loses the lent cells at the end of its
+       stream while its source still holds the rest of the packet. The skip
+       up to P resolves the report with a lost tail, which closed the flow,
+       so the loan passed to another flow and the owner's remaining cells
+       were never granted while the port stalled (``crd_lost_owner``, and
+       the lending model with the former rule: a stored packet whose flow
+       is no longer open). Keeping the flow open alone would hold the loan
+       for good once the source sends nothing more (the lending model
+       deadlocks).
+     - hang
+     - Fixed in section 14.6, ``mqv_ecs``, ``mqv_ebm_reasm`` and
+       ``mqv_core``. A resolution leaves the open state as it is, and a
+       reassembly timeout drop closes the flow, so the port gets the loan
+       back within ``LOSS_TIMEOUT`` + ``REASM_TIMEOUT`` + 64 slots of the
+       first report beyond the loss. A settle still closes the flow (see
+       ``doc/known_issues.rst``).
+     - ``dv/murphi/mqv_lend.m``; ``unit_ecs`` (owner's report);
+       ``crd_lost_owner``, ``crd_lost_owner_small``
    * - F1
      - A report with P = 100 starts the timer of a lost head 99 with no
        entry present. A discharge then sends cells 100 to 107, cell 103 on

@@ -580,7 +580,8 @@ P, and the first of the two skips of a P 256 beyond the head, end at a
 missing entry and release none. For each of them the resequencer sends a
 skip notice instead, a release without a cell that carries the source's
 skip count after the skip. The notice takes the second release lane ahead of
-a second entry, or the first lane when no entry is released. Notices leave
+a second entry, also one of a flushing source, or the first lane when no
+entry is released. Notices leave
 one a cycle, the lowest source first, so each leaves the window within nine
 cycles of its skip while the release queue has room, and it reaches
 reassembly behind at most the eight releases queued before it. The egress
@@ -724,20 +725,26 @@ entry as soon as the head reaches it, without the loss timer. It ends when no
 entry is left, and the head then becomes 0. Missing entries after the last
 present one are not counted. Each skip of a flush is counted in ``RSQ_LOST``
 and declared lost to the egress credit scheduler as a timeout skip is
-(section 14.6). A flushing source is served first on the release lanes. A
-flush of r runs of missing entries and p present entries ends within
-4 r + (p + r) / 2 + 8 cycles of the procedure while reassembly takes every
-release. That is at most 648 cycles (162 slots), for a window of 128 present
-entries that alternate with 128 missing ones.
+(section 14.6). A flushing source is served first on the release lanes, but
+a skip notice of another source takes the second lane from it (section
+7.1), so that the notice keeps its own bound. A flush of r runs of missing
+entries and p present entries ends within 4 r + (p + r) / 2 + 8 + m cycles
+of the procedure while reassembly takes every release, where m is the number
+of skip notices sent in those cycles. A source skips up to a P at most twice
+per ``LOSS_TIMEOUT`` slots (the two skips of a P 256 beyond the head). With
+the reset ``LOSS_TIMEOUT`` of 48 slots and seven other sources, m is at most
+56, so a window of 128 present entries that alternate with 128 missing ones
+is flushed within 704 cycles (176 slots).
 
-From the cycle after the procedure runs until both the quiet period of x and
-the flush have ended, every DATA cell of x is dropped before the window check
-and counted in ``RSQ_QUIET_DROP`` of x. Such a cell takes no egress cell and
-is neither accepted nor declared lost, so it releases no reservation. A
-cell that x sent against a grant made after the quiet period can meet a
-flush that is still running. It is dropped in the same way, and its
-position is later skipped as a lost cell (section 7.1), which releases its
-reservation.
+From the cycle after the procedure runs until the restart wait of x ends
+(below), every DATA cell of x is dropped before the window check and counted
+in ``RSQ_QUIET_DROP`` of x. Such a cell takes no egress cell and is neither
+accepted nor declared lost, so it releases no reservation. A cell that x
+sent against a grant made after the quiet period can arrive while the flush
+is still running or while its releases wait for reassembly. It is dropped
+in the same way, because the scheduler would ignore its release, and its
+position is skipped as a lost cell after the wait (section 7.1), which
+releases its reservation.
 ``RSQ_QUIET_DROP`` takes one drop of a source per cycle, so a burst of drops
 is counted over the following cycles. A procedure that runs again in the
 quiet period continues the flush, or finds the window empty.
@@ -753,8 +760,9 @@ the restart has arrived or been lost by the end of the quiet period (section
 The first DATA stream of x after the wait is therefore treated as any
 other, and cells lost at its end are skipped up to the P of the first report
 beyond them (section 7.1), also when the fabric loses every one of them.
-This holds after a core reset as well, whose RESTART run gives every peer a
-restart pulse.
+This holds after a reset of x, whose RESTART run gives this core a restart
+pulse of x. A reset of this core gives a restart wait for every peer from
+reset to the end of its first quiet period (section 15.4).
 
 Reassembly applies the restart of x in the cycle after the quiet period of x
 ends. A flush shorter than the quiet period has then released every cell of
@@ -1538,9 +1546,8 @@ event presented up to cycle c - 1, as the settle does, so the
 n = (s - e_f) mod 128 cells of the flow that e_f does not count were lost.
 It takes n from U_p and from K(x, p), lowers the flow's count of grants not
 yet used (below) and the owner's due by n, each down to 0, and sets e_f to
-s. The flow is no longer open when n mod 64 is not 0, which is a lost tail.
-A multiple of 64 may be a loss that a later release of the flow has already
-passed in sequence, so it leaves the open state as it is. F_x does not
+s. It leaves the open state of the flow as it is, because the source may
+still hold the rest of the packet and wait for lent grants. F_x does not
 change, because the lost cells left it when they were declared lost.
 
 A held report whose (P - H_x) mod 512 lies in 256 to 511, behind the head,
@@ -1581,7 +1588,7 @@ event presented in cycle c (section 14.8). Every K(x, p) is taken from U_p and
 becomes 0, and the expected count of each flow f of x becomes G_f, the stamp
 count of its next cell, so later releases count no gap for the cells taken
 back. A flow whose expected count changes by other than a multiple of 64
-is no longer open, for the reason given for a resolution above. A standing
+is no longer open. A standing
 allowance A(c) above 0 keeps an idle flow's grants unused, so such a source
 does not settle and its lost cells are taken back by the reports alone. U_p
 is never below the port's stored cells plus its cells in flight.
@@ -1651,7 +1658,22 @@ source as part of its allowance, where they would hold the owner.
 A flow is open from the release of a cell with sop and without eop. After
 each release of the flow it is open only if the entry is a cell, not a loss
 notice, and either the cell has sop and no eop, or the flow was open, the
-cell is in sequence (g = 0) and it has no eop.
+cell is in sequence (g = 0) and it has no eop. A reassembly timeout drop of
+the flow's open packet (section 7.2) closes the flow in the second cycle
+after the timeout scan reads the flow. A release of the flow that passes
+the release handshake from that read on follows the drop in reassembly, so
+it sets the open state by the rule above and the drop does not clear it.
+
+A loan owner whose lost cells end its stream therefore keeps the loan while
+its source holds the rest of the packet, and gives it up when the reassembly
+timeout drops its stored part. Where the source sends nothing more, the
+port gets its loan back at most ``LOSS_TIMEOUT`` slot starts plus nine
+cycles after the resequencer takes the first report of x beyond the lost
+cells (section 7.1), and then ``REASM_TIMEOUT`` + 64 slots and the few
+cycles of the drop. That is about 1,140 slots with the reset values.
+Several flows whose packets lost their tails at one port are each closed
+this way, and their stored cells are freed, so the port grants again
+without any further cell.
 
 14.7 Control wake
 -----------------
@@ -2184,7 +2206,8 @@ down first.
 A core restarts the pair state toward a peer x in two cases:
 
 * core reset: every TX link sends RESTART cells for one quiet period
-  from the first sync pulse, and the core treats every peer as restarted;
+  from the first sync pulse, and the core treats every peer as restarted
+  (below);
 * link outage: when RX link r goes from up to down (section 5.3), the core
   runs the per-peer procedure below for x = (i - r) mod 8, and the quiet
   period toward x does not end while the link is down. When the link comes
@@ -2192,6 +2215,16 @@ A core restarts the pair state toward a peer x in two cases:
   toward x, link (x - i) mod 8, sends RESTART cells in its static slots for
   one quiet period. The peer hears them and runs the same procedure, so both
   ends of the pair restart (finding S2).
+
+After a core reset every peer is in its quiet period from reset until the
+period that starts at the first sync pulse ends. The resequencer and the
+egress credit scheduler keep a restart wait for every peer over that span
+(section 7.4). No sequence report, release or loss of a peer is taken in
+it, and every DATA cell of a peer is dropped and counted in
+``RSQ_QUIET_DROP``. The window is empty and the credit state is at its
+reset values, so no flush is needed and each wait ends with the first quiet
+period. A report that a peer sent under its earlier pair state, with a P
+far from 0, is therefore never taken.
 
 The procedure runs at the start of an outage because the RESTART cells of a
 reset of x can be lost in it. The core would otherwise keep sending to x
@@ -2676,20 +2709,30 @@ makes a sleeping link AWAKE at once, so the sleep rules of sections 15.2 and
 The Murphi model ``dv/murphi/mqv_lend.m`` checks the egress space and the
 loans of section 14.6 at one host port. Two flows of different sources share
 the port, which has a share M of 1 cell and a held-back packet of 3 cells,
-and each input module queues up to two packets of 1 to 3 cells. Requests,
+and each input module queues one packet of 1 to 3 cells at a time. Requests,
 grants and cells are messages with any delay, the cells of a flow arrive in
 order, and the host takes the cells of complete packets at any time. The
-port decides a grant at any time between the messages, and it keeps the
-owner's due of section 14.6. A cell that its reservation or its packet state
-does not expect is an error. The model checks that O_p stays within the
+fabric may lose one cell in a run. The loss is declared by the next cell of
+the flow, as a gap, or at any time by a skip up to P whose report resolves
+with the lost cell as its tail. Reassembly drops the open packet at a gap,
+discards cells up to the next sop, and drops the open packet by its timeout
+once a skip has been seen since its last cell. The scheduler keeps its open
+state apart from reassembly, by the rules of section 14.6. The sources may
+stop appending packets and resume only once the port is at rest, so that a
+port whose sources send nothing more must still drain. The port decides a
+grant at any time between the messages, and it keeps the owner's due of
+section 14.6. Without a loss, a cell that its reservation or its packet
+state does not expect is an error. The model checks that O_p stays within the
 share, that L_p stays within the held-back packet and within U_p, that U_p
 equals the cells in flight and stored, that a loan goes only to a flow that
 is open or has a due, that an open packet with nothing in flight and no
-complete packet waiting can still be granted, and that every state can
-drain with every packet complete (no deadlock of reassembly). With the
-sizes of the file it explores 938,728 states in 12 s
-(``make model``). Packets of 3 cells are the smallest at which the second
-counterexample below appears.
+complete packet waiting can still be granted, that a packet stored by
+reassembly keeps its flow open, and that every state can drain with every
+packet complete (no deadlock of reassembly). With the sizes of the file it
+explores 217,684 states in 5 s on one thread. Packets of 3 cells are the
+smallest at which the second counterexample below appears. A queue of two
+packets per input module with the loss gave 11.7 million states, and the
+liveness check did not end in five minutes, so the queue holds one.
 
 Each rule was changed in turn and the model produced the counterexample
 given in the table below.
@@ -2708,6 +2751,16 @@ given in the table below.
        3-cell packet on each flow while the lent cells drain. U_p reaches 4
        with two cells of each packet stored, O_p at the share and L_p at 3,
        so neither packet can get its last cell.
+   * - a skipped lost tail closes the open state
+     - a 2-cell packet stores its sop and loses its eop, which the skip
+       declares lost. The flow is closed while reassembly still holds the
+       sop, so the stored cell waits for the timeout with no loan to its flow
+       (invariant that a stored packet keeps its flow open)
+   * - the reassembly timeout drop leaves the open state
+     - the eop of flow 1 is lost and its stored sop is dropped by the
+       timeout. Flow 1 stays open and keeps the loan with nothing more to
+       send, while the stored sop of flow 0 fills the share, and the port
+       grants nothing more (deadlock)
    * - L_p folded into O_p when no flow can borrow
      - a new loan starts while the folded cells are still held, and U_p
        passes M + 3, so the port takes space that it does not own (the
@@ -2727,8 +2780,8 @@ exercise instead: the pool and the other ports, the cap C and the free cell cond
 of a slot, class and source weights (the ordinary choice is plain round
 robin), the request window W and the allowance A(c) (every appended cell is
 requested at once, so an open flow stays a candidate until its packet is
-granted and a loan is always within the request), losses, gaps, RESTART and
-the resequencer.
+granted and a loan is always within the request), more than one loss,
+losses of 64 cells, RESTART and the resequencer's window and timers.
 
 The Murphi model ``dv/murphi/mqv_report.m`` checks the sequence report of
 section 14.6 on one pair with two VOQs at two ports. The input module stamps

@@ -479,13 +479,16 @@ design. None of them fails a test on main.
        7-bit stamp counts per TX link, into the cell's header register) and
        the report pick of the scheduler have not been synthesized.
    * - egress credit scheduler, open state after a loss
-     - A resolution or a settle that moves a flow's expected count by a
-       multiple of 64 keeps its open state, because such a loss may lie
-       before a release that followed it in sequence (review finding D6).
-       When the loss was the tail of the loan owner's open packet instead,
-       the owner stays open and is kept with no room in its request, and
-       the port lends nothing until its source sends the flow again or
-       restarts (review finding C2).
+     - A resolved report leaves a flow's open state as it is, so a loan
+       owner whose packet lost its tail keeps the loan with no room in its
+       request until reassembly drops the stored part by its timeout
+       (interface section 14.6), about 1,140 slots after the report with
+       the reset values. The port lends nothing to another flow in that
+       time. A settle still closes a flow whose expected count moves by
+       other than a multiple of 64, so a loan owner whose source settles
+       while it still holds the rest of its packet gives up the loan at
+       once, and the rest of the packet waits for ordinary room. This was
+       found by reading the RTL, and no test reaches it.
    * - reassembly, restart
      - The open packets of a restarted peer are dropped over 32 cycles per
        source after its quiet period. A cell of that peer released in those
@@ -683,22 +686,6 @@ down link, and its outage loses 269 cells of the pair against the more than
        counts the voided grants as issued. A corrected monitor passed this
        test and 23 other chassis tests, but was not run on every chassis
        test in time, so the monitor is unchanged.
-   * - ``crd_lost_owner``
-     - Passes without the skip up to a report's P and fails with it. When
-       the cap is applied, flow 2.1.2 toward port 1 of OM 5 has one cell
-       stored and four more granted, which the fabric loses. The skip up to P (interface section 7.1) declares them lost,
-       and the report of the flow resolves with a lost tail, so the flow is
-       no longer open (section 14.6) although source 2 still holds the rest
-       of the packet. The port lends to flow 6.1.1 instead, and 2.1.2 gets
-       no loan. The test expects 2.1.2 to own the loans until a later cell
-       of the source skips the loss, and sees 35 cells of flow 2.1.2 unsent
-       after 2,000 slots, 33 grants lent to flow 6.1.1 and ``RSQ_LOST`` at 4
-       of 39. This sequence is read from the test's counts and was not
-       traced. The skip notice of section 7.1 starts the reassembly timeout
-       of the stored part, but the failure comes from the open state of the
-       scheduler and is unchanged. Whether the open rule of section 14.6 or
-       the test must change is not decided. The 512-cell build of the test
-       passes.
    * - ``egr_short_all``
      - The seven other cores offer 64-byte packets for each of the eight
        ports of OM 4, 1.55 a slot per port (148.8 Mpps, 100 GbE line rate),
