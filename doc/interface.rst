@@ -542,13 +542,14 @@ For the egress credit scheduler the resequencer presents, for each source
 in every cycle, its head and a flag that no release of the source has left
 the window without reaching the scheduler (section 14.6).
 
-The resequencer of source s also keeps the P of the last sequence report of s
-(section 5.1), taken from the static path of s as the egress credit scheduler
-takes it (section 14.6). Every cell of s with pair_seq below P has been stamped.
-The P is in use while (P - H) mod 512 lies in 1 to 256, and it is dropped once
-the head reaches or passes it. No report of s is taken from a restart pulse of
-s until the first cell of s accepted after the quiet period, and the pulse
-drops the P in use.
+The resequencer takes the sequence reports of source s (section 5.1) from
+the static path of s and passes each one it takes to the egress credit
+scheduler in the same cycle (section 14.6). No report of s is taken in the
+restart pulse of s or in the restart wait that follows it (section 7.4). It
+keeps the P of the last report of s. Every cell of s with pair_seq below P
+has been stamped. The P is in use while (P - H) mod 512 lies in 1 to 256, and
+it is dropped once the head reaches or passes it, and by a restart pulse of
+s.
 
 When the head entry is missing, a loss timer runs, counting slot starts,
 while any later entry of the window is present or while no entry is present
@@ -573,7 +574,20 @@ cancels a skip that is marked and has not taken effect.
 cell below P leaves at most the staging time after its stamp, which comes
 before the report, so the same bound covers the cells still on their way when
 a report arrives. The resequencer also keeps a 12-bit count of the cells it has skipped for each
-source, wrapping.
+source, wrapping, and every release carries the count of its source.
+
+A skip that ends at a present entry releases that entry next. A skip up to
+P, and the first of the two skips of a P 256 beyond the head, end at a
+missing entry and release none. For each of them the resequencer sends a
+skip notice instead, a release without a cell that carries the source's
+skip count after the skip. The notice takes the second release lane ahead of
+a second entry, also one of a flushing source, or the first lane when no
+entry is released. Notices leave
+one a cycle, the lowest source first, so each leaves the window within nine
+cycles of its skip while the release queue has room, and it reaches
+reassembly behind at most the eight releases queued before it. The egress
+credit scheduler passes over skip notices, and they do not clear the flag
+presented with the head.
 
 An entry accepted in slot k has aged from the start of slot k +
 ``LOSS_TIMEOUT``. A fault-free cell trails a later cell of its source by less
@@ -657,24 +671,22 @@ The skip rule catches a loss of a multiple of 64 cells of one flow, which the
 * Every cell but the last of a packet is taken as 240 bytes.
 * The reassembly timeout runs only for a packet whose source has skipped
   cells (``RSQ_LOST``) since the packet's last cell, as shown by the skip
-  count of a later release of that source. Until then the missing cells of
+  count of a later release or skip notice of that source (section 7.1).
+  Until then the missing cells of
   the packet can only be waiting at the source or in flight, because a
   source's cells are released in pair_seq order and a run without faults
   skips none. A packet that waits behind higher classes under strict
   priority is therefore never dropped, however long the wait.
 * The timeout fires between ``REASM_TIMEOUT`` - 64 and ``REASM_TIMEOUT`` +
-  64 slots after the first release of the source that shows such a skip. A
-  skip that ends at a present entry releases it at once, so this follows
-  the skip within a few cycles. A skip that ends at the P of a report
-  (section 7.1) releases no entry, so the timeout starts only with the next
-  release of the source. The reset value of 1024 slots frees
-  a lost tail about 11 microseconds after the skip. With faults, a packet
-  whose own cells are still coming is dropped if an unrelated cell of its
-  source was skipped and the packet then waits longer than the timeout.
-* A lost tail after which its source sends nothing more stays open, and its
-  stored cells stay charged to their port, until the source sends again,
-  although the lost cells themselves are skipped and released (sections 7.1
-  and 14.6).
+  64 slots after the first release or skip notice of the source that shows
+  such a skip. Every skip releases its next entry or sends a notice, so
+  this follows the skip within a few cycles while reassembly takes
+  releases, whether or not the source sends again. The dropped packet's
+  stored cells are then freed, each lowering U_p (section 14.6). The reset
+  value of 1024 slots frees a lost tail about 11 microseconds after the
+  skip. With faults, a packet whose own cells are still coming is dropped if
+  an unrelated cell of its source was skipped and the packet then waits
+  longer than the timeout.
 * ``EBM_*`` counters may trail the drop by a few cycles.
 
 7.3 Host egress
@@ -714,19 +726,44 @@ entry as soon as the head reaches it, without the loss timer. It ends when no
 entry is left, and the head then becomes 0. Missing entries after the last
 present one are not counted. Each skip of a flush is counted in ``RSQ_LOST``
 and declared lost to the egress credit scheduler as a timeout skip is
-(section 14.6). A flushing source is served first on the release lanes. A
-flush of r runs of missing entries and p present entries ends within
-4 r + (p + r) / 2 + 8 cycles of the procedure while reassembly takes every
-release. That is at most 648 cycles (162 slots), for a window of 128 present
-entries that alternate with 128 missing ones.
+(section 14.6). A flushing source is served first on the release lanes, but
+a skip notice of another source takes the second lane from it (section
+7.1), so that the notice keeps its own bound. A flush of r runs of missing
+entries and p present entries ends within 4 r + (p + r) / 2 + 8 + m cycles
+of the procedure while reassembly takes every release, where m is the number
+of skip notices sent in those cycles. A source skips up to a P at most twice
+per ``LOSS_TIMEOUT`` slots (the two skips of a P 256 beyond the head). With
+the reset ``LOSS_TIMEOUT`` of 48 slots and seven other sources, m is at most
+56, so a window of 128 present entries that alternate with 128 missing ones
+is flushed within 704 cycles (176 slots).
 
-From the cycle after the procedure runs until both the quiet period of x and
-the flush have ended, every DATA cell of x is dropped before the window check
-and counted in ``RSQ_QUIET_DROP`` of x. Such a cell takes no egress cell and
-is neither accepted nor declared lost, so it releases no reservation.
+From the cycle after the procedure runs until the restart wait of x ends
+(below), every DATA cell of x is dropped before the window check and counted
+in ``RSQ_QUIET_DROP`` of x. Such a cell takes no egress cell and is neither
+accepted nor declared lost, so it releases no reservation. A cell that x
+sent against a grant made after the quiet period can arrive while the flush
+is still running or while its releases wait for reassembly. It is dropped
+in the same way, because the scheduler would ignore its release, and its
+position is skipped as a lost cell after the wait (section 7.1), which
+releases its reservation.
 ``RSQ_QUIET_DROP`` takes one drop of a source per cycle, so a burst of drops
 is counted over the following cycles. A procedure that runs again in the
 quiet period continues the flush, or finds the window empty.
+
+The restart wait of x runs from the cycle after the procedure until the
+quiet period of x and the flush have both ended and every release of the
+flush has passed the release handshake. It ends at most two cycles after
+the last of these. In the wait neither the resequencer nor the egress credit
+scheduler takes a sequence report of x, and the scheduler ignores the losses
+and releases of x (section 14.10). Every cell and report that x sent before
+the restart has arrived or been lost by the end of the quiet period (section
+15.4), so every report taken after the wait describes the new pair state.
+The first DATA stream of x after the wait is therefore treated as any
+other, and cells lost at its end are skipped up to the P of the first report
+beyond them (section 7.1), also when the fabric loses every one of them.
+This holds after a reset of x, whose RESTART run gives this core a restart
+pulse of x. A reset of this core gives a restart wait for every peer from
+reset to the end of its first quiet period (section 15.4).
 
 Reassembly applies the restart of x in the cycle after the quiet period of x
 ends. A flush shorter than the quiet period has then released every cell of
@@ -1490,18 +1527,20 @@ of 64.
 
 Cells lost at the tail of a flow show no gap, and neither do 64 cells of a
 flow lost at once. The sequence reports of the flow's VOQ take them back.
-The scheduler takes the report of an IDLE or SLEEP cell (section 5.1) under
-the rules of section 14.3 for a request field, from RX link r, 0 to 7, and
-source (i - r) mod 8, so the internal pair gives reports too. A report names
-flow f of source x, its stamp count s and its position P. The scheduler
-holds at most one report per source and ignores a report of x that arrives
-while one is held. From a restart pulse of x until the first cell of x
-accepted after the quiet period, the span in which releases and losses of x
-are ignored (section 14.10), it takes and holds no report of x.
+The scheduler takes the reports of an IDLE or SLEEP cell (section 5.1) that
+the resequencer passes on (section 7.1), which come from RX link r, 0 to 7,
+and source (i - r) mod 8, so the internal pair gives reports too. A report
+names flow f of source x, its stamp count s and its position P. The
+scheduler holds at most one report per source and ignores a report of x that
+arrives while one is held or while x is held under section 14.10. No report
+of x is passed on in the restart wait of x (section 7.4), the span in which
+releases and losses of x are ignored, so the scheduler takes and holds none
+in it.
 
 The resequencer presents for each source x its head H_x and a flag D_x, set
 while no release of x has left the window without reaching the scheduler
-(section 7.1). D_x is clear from the read of an entry of x out of the
+(section 7.1). Skip notices are not counted as releases here, and the
+scheduler passes over them. D_x is clear from the read of an entry of x out of the
 window until its release is presented to the scheduler. A held report of x
 resolves in cycle c when H_x equals P and D_x is set, as presented in cycle
 c - 1. Every cell of x with pair_seq below P has then been released to the
@@ -1511,9 +1550,8 @@ event presented up to cycle c - 1, as the settle does, so the
 n = (s - e_f) mod 128 cells of the flow that e_f does not count were lost.
 It takes n from U_p and from K(x, p), lowers the flow's count of grants not
 yet used (below) and the owner's due by n, each down to 0, and sets e_f to
-s. The flow is no longer open when n mod 64 is not 0, which is a lost tail.
-A multiple of 64 may be a loss that a later release of the flow has already
-passed in sequence, so it leaves the open state as it is. F_x does not
+s. It leaves the open state of the flow as it is, because the source may
+still hold the rest of the packet and wait for lent grants. F_x does not
 change, because the lost cells left it when they were declared lost.
 
 A held report whose (P - H_x) mod 512 lies in 256 to 511, behind the head,
@@ -1539,10 +1577,8 @@ resequencer takes the first report of x whose P lies beyond them, and the
 skip brings the head to that P (section 7.1). They then leave F_x, and the
 report of x held at that P, or else the next report of x, resolves and takes
 them from U_p. Where the source's cells stopped while every grant was used, x
-settles instead once F_x is 0. The first DATA stream of x after a restart is
-an exception. Its reports are ignored until a cell of x is accepted, so if
-every cell of that stream is lost, the cells stay in F_x until a later cell
-of x lets the resequencer skip them.
+settles instead once F_x is 0. This holds for the first DATA stream of x
+after a restart as for any other (section 7.4).
 
 For each
 source x the scheduler counts the cells of x accepted and not yet released,
@@ -1556,7 +1592,7 @@ event presented in cycle c (section 14.8). Every K(x, p) is taken from U_p and
 becomes 0, and the expected count of each flow f of x becomes G_f, the stamp
 count of its next cell, so later releases count no gap for the cells taken
 back. A flow whose expected count changes by other than a multiple of 64
-is no longer open, for the reason given for a resolution above. A standing
+is no longer open. A standing
 allowance A(c) above 0 keeps an idle flow's grants unused, so such a source
 does not settle and its lost cells are taken back by the reports alone. U_p
 is never below the port's stored cells plus its cells in flight.
@@ -1626,7 +1662,22 @@ source as part of its allowance, where they would hold the owner.
 A flow is open from the release of a cell with sop and without eop. After
 each release of the flow it is open only if the entry is a cell, not a loss
 notice, and either the cell has sop and no eop, or the flow was open, the
-cell is in sequence (g = 0) and it has no eop.
+cell is in sequence (g = 0) and it has no eop. A reassembly timeout drop of
+the flow's open packet (section 7.2) closes the flow in the second cycle
+after the timeout scan reads the flow. A release of the flow that passes
+the release handshake from that read on follows the drop in reassembly, so
+it sets the open state by the rule above and the drop does not clear it.
+
+A loan owner whose lost cells end its stream therefore keeps the loan while
+its source holds the rest of the packet, and gives it up when the reassembly
+timeout drops its stored part. Where the source sends nothing more, the
+port gets its loan back at most ``LOSS_TIMEOUT`` slot starts plus nine
+cycles after the resequencer takes the first report of x beyond the lost
+cells (section 7.1), and then ``REASM_TIMEOUT`` + 64 slots and the few
+cycles of the drop. That is about 1,140 slots with the reset values.
+Several flows whose packets lost their tails at one port are each closed
+this way, and their stored cells are freed, so the port grants again
+without any further cell.
 
 14.7 Control wake
 -----------------
@@ -1868,10 +1919,10 @@ c.
        pair are ignored. A
        grant of x decided earlier is dropped when it would be applied. It is
        neither counted nor charged to B_p.
-   * - c + 1 to the first cell of x accepted after the quiet period
-     - Cells of x declared lost and releases of flows of x are ignored, up
-       to and including the cycle of that accept, because the flush of x's
-       window can outlast the quiet period.
+   * - c + 1 to the end of the restart wait of x (section 7.4)
+     - Cells of x declared lost, releases of flows of x and sequence
+       reports of x are ignored, because the flush of x's window can outlast
+       the quiet period.
    * - while ``peer_quiet_i[x]`` is high
      - Flows of x are not candidates.
 
@@ -2159,7 +2210,8 @@ down first.
 A core restarts the pair state toward a peer x in two cases:
 
 * core reset: every TX link sends RESTART cells for one quiet period
-  from the first sync pulse, and the core treats every peer as restarted;
+  from the first sync pulse, and the core treats every peer as restarted
+  (below);
 * link outage: when RX link r goes from up to down (section 5.3), the core
   runs the per-peer procedure below for x = (i - r) mod 8, and the quiet
   period toward x does not end while the link is down. When the link comes
@@ -2167,6 +2219,16 @@ A core restarts the pair state toward a peer x in two cases:
   toward x, link (x - i) mod 8, sends RESTART cells in its static slots for
   one quiet period. The peer hears them and runs the same procedure, so both
   ends of the pair restart (finding S2).
+
+After a core reset every peer is in its quiet period from reset until the
+period that starts at the first sync pulse ends. The resequencer and the
+egress credit scheduler keep a restart wait for every peer over that span
+(section 7.4). No sequence report, release or loss of a peer is taken in
+it, and every DATA cell of a peer is dropped and counted in
+``RSQ_QUIET_DROP``. The window is empty and the credit state is at its
+reset values, so no flush is needed and each wait ends with the first quiet
+period. A report that a peer sent under its earlier pair state, with a P
+far from 0, is therefore never taken.
 
 The procedure runs at the start of an outage because the RESTART cells of a
 reset of x can be lost in it. The core would otherwise keep sending to x
@@ -2672,20 +2734,30 @@ makes a sleeping link AWAKE at once, so the sleep rules of sections 15.2 and
 The Murphi model ``dv/murphi/mqv_lend.m`` checks the egress space and the
 loans of section 14.6 at one host port. Two flows of different sources share
 the port, which has a share M of 1 cell and a held-back packet of 3 cells,
-and each input module queues up to two packets of 1 to 3 cells. Requests,
+and each input module queues one packet of 1 to 3 cells at a time. Requests,
 grants and cells are messages with any delay, the cells of a flow arrive in
 order, and the host takes the cells of complete packets at any time. The
-port decides a grant at any time between the messages, and it keeps the
-owner's due of section 14.6. A cell that its reservation or its packet state
-does not expect is an error. The model checks that O_p stays within the
+fabric may lose one cell in a run. The loss is declared by the next cell of
+the flow, as a gap, or at any time by a skip up to P whose report resolves
+with the lost cell as its tail. Reassembly drops the open packet at a gap,
+discards cells up to the next sop, and drops the open packet by its timeout
+once a skip has been seen since its last cell. The scheduler keeps its open
+state apart from reassembly, by the rules of section 14.6. The sources may
+stop appending packets and resume only once the port is at rest, so that a
+port whose sources send nothing more must still drain. The port decides a
+grant at any time between the messages, and it keeps the owner's due of
+section 14.6. Without a loss, a cell that its reservation or its packet
+state does not expect is an error. The model checks that O_p stays within the
 share, that L_p stays within the held-back packet and within U_p, that U_p
 equals the cells in flight and stored, that a loan goes only to a flow that
 is open or has a due, that an open packet with nothing in flight and no
-complete packet waiting can still be granted, and that every state can
-drain with every packet complete (no deadlock of reassembly). With the
-sizes of the file it explores 938,728 states in 12 s
-(``make model``). Packets of 3 cells are the smallest at which the second
-counterexample below appears.
+complete packet waiting can still be granted, that a packet stored by
+reassembly keeps its flow open, and that every state can drain with every
+packet complete (no deadlock of reassembly). With the sizes of the file it
+explores 217,684 states in 5 s on one thread. Packets of 3 cells are the
+smallest at which the second counterexample below appears. A queue of two
+packets per input module with the loss gave 11.7 million states, and the
+liveness check did not end in five minutes, so the queue holds one.
 
 Each rule was changed in turn and the model produced the counterexample
 given in the table below.
@@ -2704,6 +2776,16 @@ given in the table below.
        3-cell packet on each flow while the lent cells drain. U_p reaches 4
        with two cells of each packet stored, O_p at the share and L_p at 3,
        so neither packet can get its last cell.
+   * - a skipped lost tail closes the open state
+     - a 2-cell packet stores its sop and loses its eop, which the skip
+       declares lost. The flow is closed while reassembly still holds the
+       sop, so the stored cell waits for the timeout with no loan to its flow
+       (invariant that a stored packet keeps its flow open)
+   * - the reassembly timeout drop leaves the open state
+     - the eop of flow 1 is lost and its stored sop is dropped by the
+       timeout. Flow 1 stays open and keeps the loan with nothing more to
+       send, while the stored sop of flow 0 fills the share, and the port
+       grants nothing more (deadlock)
    * - L_p folded into O_p when no flow can borrow
      - a new loan starts while the folded cells are still held, and U_p
        passes M + 3, so the port takes space that it does not own (the
@@ -2723,8 +2805,8 @@ exercise instead: the pool and the other ports, the cap C and the free cell cond
 of a slot, class and source weights (the ordinary choice is plain round
 robin), the request window W and the allowance A(c) (every appended cell is
 requested at once, so an open flow stays a candidate until its packet is
-granted and a loan is always within the request), losses, gaps, RESTART and
-the resequencer.
+granted and a loan is always within the request), more than one loss,
+losses of 64 cells, RESTART and the resequencer's window and timers.
 
 The Murphi model ``dv/murphi/mqv_report.m`` checks the sequence report of
 section 14.6 on one pair with two VOQs at two ports. The input module stamps
@@ -2733,19 +2815,28 @@ reorders them, reports are produced at any time and may be lost, delayed or
 overtaken by one cell, and the resequencer releases in order through a
 release queue. It skips missing entries behind a present one, and with no
 entry present it skips those before the P of the last report it took, at
-most one entry fewer than the window at once (section 7.1). The source may
-stop sending DATA at any time, after which only reports follow. pair_seq is
-held mod 8, the counts mod 8 and flow_seq mod 4, so that wrap and the
-multiple-of-64 case appear, with wider ghost counts beside them. The model
-checks that the charge of a flow never falls below its unused grants plus
-its cells in flight, that n never exceeds the charge, that a report never
-counts a cell still to be released, that the charge is exact after every
-resolution, that F_x equals the unused grants plus the cells neither
-accepted nor skipped, that no skip covers a cell still in flight or a
-position not yet stamped, and that every lost charge can still be released
-(a liveness property). With the sizes of the file it explores 2,070,620
-states in 255 s on two threads. Each rule was changed in turn and the model
-produced the counterexample given in the table below.
+most one entry fewer than the window at once (section 7.1). A skip up to P
+sends a skip notice through the release queue. The source may stop sending
+DATA at any time, after which only reports follow. While it still sends,
+the output module may hear RESTART from it. Both ends then restart pair_seq
+and the stamp counts, the source's reservations and charges are released,
+and the window is flushed. Cells and reports sent before the restart that
+are still in the fabric are dropped in the quiet period, which ends only
+once none is left (section 15.4), and both units take reports under the
+one restart wait of section 7.4. pair_seq is held mod 8, the counts mod 8
+and flow_seq mod 4, so that wrap and the multiple-of-64 case appear, with
+wider ghost counts beside them. The model checks that the charge of a flow
+never falls below its unused grants plus its cells in flight, that n never
+exceeds the charge, that a report never counts a cell still to be released,
+that the charge is exact after every resolution, that F_x equals the unused
+grants plus the cells neither accepted nor skipped, that no skip covers a
+cell still in flight or a position not yet stamped, and two liveness
+properties: that every lost charge can still be released, and that
+reassembly can always come to see the source's last skip count. With the
+sizes of the file it explores 5,296,764 states in 150 s (``make model`` at
+commit ``5b70759`` on a shared eight-core machine), and in 215 to 298 s on
+two threads. Each rule was changed in turn and
+the model produced the counterexample given in the table below.
 
 .. list-table:: Sequence report model counterexamples
    :header-rows: 1
@@ -2775,11 +2866,31 @@ produced the counterexample given in the table below.
    * - skip one entry past P
      - the skip covers the position that the next stamp takes, so the next
        cell of the pair would arrive behind the head
+   * - reports taken only after the first cell accepted after a restart
+     - after a restart and its quiet period the source is granted and
+       stamps one cell, which the fabric loses, and stops. Its reports are
+       never taken, so the cell is never skipped and its charge never
+       released
+   * - quiet period ended with cells or reports of the earlier epoch in
+       the fabric
+     - a report sent before the restart arrives after the quiet period,
+       after one new cell was granted, stamped and lost. The report's count
+       gives n = 2, above the charge of 1
+   * - no skip notice
+     - a released cell waits in the release queue, the next cells of the
+       pair are lost and skipped up to the P of the reports that follow, and
+       the source stops. The release left the window before the skips, so
+       no later release carries the new skip count to reassembly
 
-The model leaves out restarts and quiet periods, message loss of requests
-and grants, loss notices, several classes per port, loans and the owner's
-due, the open state, the limit of one resolution per cycle, and eight or
-more lost cells of one flow before a resolution. It holds one report on its
+The model leaves out the time that a flush takes (it is done at once and
+its releases are dropped, so the drain condition of the restart wait is
+checked only by ``unit_reseq`` and ``unit_ecs``), a restart after the source
+has stopped (so that a restart never stands in for the release that the
+liveness properties look for), the packets of reassembly and their timeout
+(reassembly is reduced to the last skip count it has seen), message loss of
+requests and grants, loss notices, several classes per port, loans and the
+owner's due, the open state, the limit of one resolution per cycle, and
+eight or more lost cells of one flow before a resolution. It holds one report on its
 way at a time, so reports are never reordered, and at most one lost entry
 in the window, so a skip up to P covers one entry. The loss timer is
 abstracted by skipping only once every cell below P has landed or been

@@ -520,11 +520,16 @@ module mqv_core
   logic          [     NumPorts-1:0]               out_free;
   logic          [              1:0]               drop_free;
   port_id_t      [              1:0]               drop_port;
+  logic                                            reasm_timeout;
+  mqv_flow_t                                       reasm_timeout_flow;
   logic          [CellCountBits-1:0]               ebuf_free;
   logic          [              1:0]               rel_fire;
   logic          [     NumCores-1:0]               rsq_quiet_drop;
   pair_seq_t     [     NumCores-1:0]               rsq_head;
   logic          [     NumCores-1:0]               rsq_drained;
+  logic          [     NumCores-1:0]               rsq_report_valid;
+  mqv_report_t   [     NumCores-1:0]               rsq_report;
+  logic          [     NumCores-1:0]               rsq_restart_wait;
 
   assign rel_fire = rel_valid & {2{rel_ready}};
 
@@ -557,6 +562,9 @@ module mqv_core
       .lost_cells_o  (lost_cells),
       .head_o        (rsq_head),
       .drained_o     (rsq_drained),
+      .report_valid_o(rsq_report_valid),
+      .report_o      (rsq_report),
+      .restart_wait_o(rsq_restart_wait),
       .quiet_drop_o  (rsq_quiet_drop)
   );
 
@@ -565,29 +573,31 @@ module mqv_core
       .axis_req_t(axis_req_t),
       .axis_rsp_t(axis_rsp_t)
   ) u_ebm (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .clk_hold_i    (pwr_hold.host),
-      .cfg_i         (rt_cfg),
-      .core_id_i     (core_id_i),
-      .slot_start_i  (slot_start),
-      .peer_restart_i(peer_restart),
-      .peer_quiet_i  (peer_quiet),
-      .alloc_valid_o (alloc_valid),
-      .alloc_addr_o  (alloc_addr),
-      .wr_valid_i    (wr_valid),
-      .wr_addr_i     (wr_addr),
-      .wr_data_i     (wr_data),
-      .rel_valid_i   (rel_valid),
-      .rel_i         (rel),
-      .rel_ready_o   (rel_ready),
-      .axis_req_o    (axis_out_req_o),
-      .axis_rsp_i    (axis_out_rsp_i),
-      .ev_o          (ebm_ev),
-      .out_free_o    (out_free),
-      .drop_free_o   (drop_free),
-      .drop_port_o   (drop_port),
-      .free_cells_o  (ebuf_free)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .clk_hold_i     (pwr_hold.host),
+      .cfg_i          (rt_cfg),
+      .core_id_i      (core_id_i),
+      .slot_start_i   (slot_start),
+      .peer_restart_i (peer_restart),
+      .peer_quiet_i   (peer_quiet),
+      .alloc_valid_o  (alloc_valid),
+      .alloc_addr_o   (alloc_addr),
+      .wr_valid_i     (wr_valid),
+      .wr_addr_i      (wr_addr),
+      .wr_data_i      (wr_data),
+      .rel_valid_i    (rel_valid),
+      .rel_i          (rel),
+      .rel_ready_o    (rel_ready),
+      .axis_req_o     (axis_out_req_o),
+      .axis_rsp_i     (axis_out_rsp_i),
+      .ev_o           (ebm_ev),
+      .out_free_o     (out_free),
+      .drop_free_o    (drop_free),
+      .drop_port_o    (drop_port),
+      .timeout_valid_o(reasm_timeout),
+      .timeout_flow_o (reasm_timeout_flow),
+      .free_cells_o   (ebuf_free)
   );
 
   // ==========================================================================
@@ -601,37 +611,42 @@ module mqv_core
   mqv_ecs #(
       .Cfg(Cfg)
   ) u_ecs (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .ccfg_i        (crd_cfg),
-      .core_id_i     (core_id_i),
-      .slot_start_i  (slot_start),
-      .peer_restart_i(peer_restart),
-      .peer_quiet_i  (peer_quiet),
-      .rx_hdr_valid_i(rx_hdr_valid),
-      .rx_hdr_i      (rx_hdr),
-      .int_req_i     (crd_int_req),
-      .gnt_o         (crd_gnt),
-      .tx_sent_i     (crd_sent),
-      .wake_o        (ecs_wake),
-      .acc_valid_i   (acc_valid),
-      .acc_i         (acc),
-      .lost_valid_i  (lost_valid),
-      .lost_cells_i  (lost_cells),
-      .rel_valid_i   (rel_fire),
-      .rel_i         (rel),
-      .head_i        (rsq_head),
-      .drained_i     (rsq_drained),
-      .out_free_i    (out_free),
-      .drop_free_i   (drop_free),
-      .drop_port_i   (drop_port),
-      .ebuf_free_i   (ebuf_free),
-      .grant_o       (ecs_grant),
-      .inflight_o    (ecs_inflight),
-      .port_used_o   (ecs_port_used),
-      .port_lent_o   (ecs_port_lent),
-      .free_o        (ecs_free),
-      .ev_o          (ecs_ev)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .ccfg_i         (crd_cfg),
+      .core_id_i      (core_id_i),
+      .slot_start_i   (slot_start),
+      .peer_restart_i (peer_restart),
+      .peer_quiet_i   (peer_quiet),
+      .rx_hdr_valid_i (rx_hdr_valid),
+      .rx_hdr_i       (rx_hdr),
+      .int_req_i      (crd_int_req),
+      .gnt_o          (crd_gnt),
+      .tx_sent_i      (crd_sent),
+      .wake_o         (ecs_wake),
+      .acc_valid_i    (acc_valid),
+      .acc_i          (acc),
+      .lost_valid_i   (lost_valid),
+      .lost_cells_i   (lost_cells),
+      .rel_valid_i    (rel_fire),
+      .rel_i          (rel),
+      .head_i         (rsq_head),
+      .drained_i      (rsq_drained),
+      .report_valid_i (rsq_report_valid),
+      .report_i       (rsq_report),
+      .restart_wait_i (rsq_restart_wait),
+      .out_free_i     (out_free),
+      .drop_free_i    (drop_free),
+      .drop_port_i    (drop_port),
+      .timeout_valid_i(reasm_timeout),
+      .timeout_flow_i (reasm_timeout_flow),
+      .ebuf_free_i    (ebuf_free),
+      .grant_o        (ecs_grant),
+      .inflight_o     (ecs_inflight),
+      .port_used_o    (ecs_port_used),
+      .port_lent_o    (ecs_port_lent),
+      .free_o         (ecs_free),
+      .ev_o           (ecs_ev)
   );
 
   assign crd_free = FreeBits'(ecs_free);

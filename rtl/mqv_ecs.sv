@@ -26,7 +26,7 @@ module mqv_ecs
     // Request intake
     input  logic            [     NumLinks-1:0]                    rx_hdr_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the type, src, request field and report of a header are read
+    // Only the type, src and request field of a header are read
     input  mqv_hdr_t        [     NumLinks-1:0]                    rx_hdr_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  mqv_credit_msg_t                                        int_req_i,
@@ -46,10 +46,15 @@ module mqv_ecs
     /* verilator lint_on UNUSEDSIGNAL */
     input  pair_seq_t       [     NumCores-1:0]                    head_i,
     input  logic            [     NumCores-1:0]                    drained_i,
+    input  logic            [     NumCores-1:0]                    report_valid_i,
+    input  mqv_report_t     [     NumCores-1:0]                    report_i,
+    input  logic            [     NumCores-1:0]                    restart_wait_i,
     // Egress buffer
     input  logic            [     NumPorts-1:0]                    out_free_i,
     input  logic            [    DropLanes-1:0]                    drop_free_i,
     input  port_id_t        [    DropLanes-1:0]                    drop_port_i,
+    input  logic                                                   timeout_valid_i,
+    input  mqv_flow_t                                              timeout_flow_i,
     input  logic            [CellCountBits-1:0]                    ebuf_free_i,
     // Grants and space
     output mqv_grant_t      [     NumPorts-1:0][              1:0] grant_o,
@@ -118,40 +123,23 @@ module mqv_ecs
   // A pulse clears the source's state one cycle later, after the events of
   // the pulse cycle. Requests, sent reports and grants of the source are
   // ignored from the cycle after the pulse until its quiet period ends.
-  // Losses and releases of the source are ignored until the cycle of its
-  // first cell accepted after the quiet period, because the resequencer's flush of the
-  // old window can outlast the quiet period.
+  // Losses, releases and reports of the source are ignored through the
+  // resequencer's restart wait, because its flush of the old window can
+  // outlast the quiet period.
   logic [NumCores-1:0] restart_q;
-  logic [NumCores-1:0] flushing_q;
   logic [NumCores-1:0] hold;
   logic [NumCores-1:0] hold_old;
-  logic [NumCores-1:0] accepted_any;
-
-  always_comb begin
-    accepted_any = '0;
-    for (int unsigned l = 0; l < NumLinks; l++) begin
-      accepted_any[acc_i[l].flow.src] = accepted_any[acc_i[l].flow.src] | acc_valid_i[l];
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      restart_q  <= '0;
-      flushing_q <= '0;
+      restart_q <= '0;
     end else begin
       restart_q <= peer_restart_i;
-      for (int unsigned x = 0; x < NumCores; x++) begin
-        if (peer_restart_i[x]) begin
-          flushing_q[x] <= 1'b1;
-        end else if (accepted_any[x] && !hold[x]) begin
-          flushing_q[x] <= 1'b0;
-        end
-      end
     end
   end
 
   assign hold     = peer_quiet_i | restart_q;
-  assign hold_old = hold | (flushing_q & ~(accepted_any & ~hold));
+  assign hold_old = hold | restart_wait_i;
 
   // ==========================================================================
   // Request intake
@@ -302,7 +290,12 @@ module mqv_ecs
   flow_idx_t                   res_flow_q;
   stamp_count_t                res_count_q;
   stamp_count_t                res_cells_q;
-  logic                        res_open_q;
+
+  // Timeout drop of an open packet
+  logic                        close_valid;
+  flow_idx_t                   close_flow;
+  logic         [RelLanes-1:0] rel_prev_valid_q;
+  flow_idx_t    [RelLanes-1:0] rel_prev_flow_q;
 
   // Open after a release: a loss notice closes, a sop opens unless it is also
   // eop, and any other cell keeps the packet only when in sequence
@@ -318,13 +311,12 @@ module mqv_ecs
 
   always_comb begin
     for (int unsigned l = 0; l < RelLanes; l++) begin
-      rel_live[l]     = rel_valid_i[l] && !hold_old[rel_i[l].flow.src];
+      rel_live[l]     = rel_valid_i[l] && !rel_i[l].notice && !hold_old[rel_i[l].flow.src];
       rel_flow_d[l]   = rel_i[l].flow;
       count_before[l] = expect_q[rel_flow_d[l]];
-      open_before[l]  = open_q[rel_flow_d[l]];
+      open_before[l]  = open_q[rel_flow_d[l]] && !(close_valid && close_flow == rel_flow_d[l]);
       if (res_valid_q && res_flow_q == rel_flow_d[l]) begin
         count_before[l] = res_count_q;
-        open_before[l]  = res_open_q;
       end
       for (int unsigned k = 0; k < RelLanes; k++) begin
         if (rel_valid_q[k] && rel_flow_q[k] == rel_flow_d[l]) begin
@@ -359,12 +351,31 @@ module mqv_ecs
       rel_gap_q    <= '0;
       rel_expect_q <= '0;
       rel_open_q   <= '0;
+      rel_prev_valid_q <= '0;
+      rel_prev_flow_q  <= '0;
     end else begin
       rel_valid_q  <= rel_live;
       rel_flow_q   <= rel_flow_d;
       rel_gap_q    <= rel_gap_d;
       rel_expect_q <= rel_expect_d;
       rel_open_q   <= rel_open_d;
+      rel_prev_valid_q <= rel_valid_q;
+      rel_prev_flow_q  <= rel_flow_q;
+    end
+  end
+
+  // The timeout scan of reassembly reads the flow two cycles before its drop
+  // reaches this unit. A release that passed the handshake in those two
+  // cycles follows the drop, so it keeps its own open state. The release in
+  // the lane registers writes after the close, and the one before is checked
+  // here.
+  always_comb begin
+    close_valid = timeout_valid_i && !hold_old[timeout_flow_i.src];
+    close_flow  = timeout_flow_i;
+    for (int unsigned l = 0; l < RelLanes; l++) begin
+      if (rel_prev_valid_q[l] && rel_prev_flow_q[l] == close_flow) begin
+        close_valid = 1'b0;
+      end
     end
   end
 
@@ -514,10 +525,10 @@ module mqv_ecs
   // Sequence reports
   // ==========================================================================
 
-  // Each source holds one report. A report of x comes from its static link,
-  // RX link 0 for this core itself, and is not taken from the restart pulse
-  // of x to its first cell accepted after the quiet period, nor in the cycle
-  // in which x settles, and both drop the one held. The resolution in cycle
+  // Each source holds one report. The resequencer decodes the reports of x
+  // outside its restart wait, and one is not taken while x is held nor in
+  // the cycle in which x settles. A restart pulse and a settle drop the one
+  // held. The resolution in cycle
   // c sees head and drain flag as registered from cycle c - 1, and reads the
   // expected count with the releases presented in c - 1 forwarded from the
   // release lanes. Its counts are applied in c + 1, as a release's are.
@@ -535,7 +546,6 @@ module mqv_ecs
   logic         [NumCores-1:0] report_behind;
   logic         [NumCores-1:0] resolve;
   stamp_count_t [NumCores-1:0] report_lost;
-  logic         [NumCores-1:0] report_open;
 
   always_comb begin
     logic taken;
@@ -543,14 +553,10 @@ module mqv_ecs
       pair_seq_t    offset;
       flow_idx_t    flow;
       stamp_count_t expected;
-      logic         opened;
-      report_in[x] = src_hdr_valid[x]
-          && (src_hdr[x].ctype == CellIdle || src_hdr[x].ctype == CellSleep)
-          && src_hdr[x].eop && !peer_restart_i[x] && !hold[x] && !flushing_q[x]
-          && !settled_d[x];
-      report_in_entry[x] = {src_hdr[x].port, src_hdr[x].cls};
-      report_in_count[x] = {src_hdr[x].sop, src_hdr[x].flow_seq};
-      report_in_pos[x] = src_hdr[x].pair_seq;
+      report_in[x] = report_valid_i[x] && !hold[x] && !settled_d[x];
+      report_in_entry[x] = {report_i[x].port, report_i[x].cls};
+      report_in_count[x] = report_i[x].count;
+      report_in_pos[x] = report_i[x].pos;
 
       offset = report_pos_q[x] - rsq_head_q[x];
       report_ready[x] = report_q[x] && offset == '0 && rsq_drained_q[x];
@@ -558,15 +564,12 @@ module mqv_ecs
 
       flow = {core_id_t'(x), report_entry_q[x]};
       expected = expect_q[flow];
-      opened = open_q[flow];
       for (int unsigned l = 0; l < RelLanes; l++) begin
         if (rel_valid_q[l] && rel_flow_q[l] == flow) begin
           expected = rel_expect_q[l];
-          opened   = rel_open_q[l];
         end
       end
       report_lost[x] = report_count_q[x] - expected;
-      report_open[x] = opened && (flow_seq_t'(report_lost[x]) == '0);
     end
 
     // One report resolves per cycle, the lowest source first
@@ -589,7 +592,6 @@ module mqv_ecs
       res_flow_q     <= '0;
       res_count_q    <= '0;
       res_cells_q    <= '0;
-      res_open_q     <= 1'b0;
     end else begin
       rsq_head_q    <= head_i;
       rsq_drained_q <= drained_i;
@@ -611,7 +613,6 @@ module mqv_ecs
           res_flow_q  <= {core_id_t'(x), report_entry_q[x]};
           res_count_q <= report_count_q[x];
           res_cells_q <= report_lost[x];
-          res_open_q  <= report_open[x];
         end
       end
     end
@@ -940,7 +941,9 @@ module mqv_ecs
       end
       if (res_valid_q) begin
         expect_q[res_flow_q] <= res_count_q;
-        open_q[res_flow_q]   <= res_open_q;
+      end
+      if (close_valid) begin
+        open_q[close_flow] <= 1'b0;
       end
       for (int unsigned l = 0; l < RelLanes; l++) begin
         if (rel_valid_q[l]) begin
@@ -1089,7 +1092,7 @@ module mqv_ecs
     // The pulse that drops the report may come with the quiet level
     a_report_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        report_q[x] && !peer_restart_i[x] |-> !hold[x] && !flushing_q[x]);
+        report_q[x] && !peer_restart_i[x] |-> !hold[x] && !restart_wait_i[x]);
   end
 
   a_report_apply :

@@ -51,9 +51,14 @@ module tb_mqv_ecs;
   mqv_rel_cell_t   [              1:0]    rel;
   pair_seq_t       [     NumCores-1:0]    rsq_head;
   logic            [     NumCores-1:0]    rsq_drained;
+  logic            [     NumCores-1:0]    report_valid;
+  mqv_report_t     [     NumCores-1:0]    report;
+  logic            [     NumCores-1:0]    restart_wait;
   logic            [     NumPorts-1:0]    out_free;
   logic            [              1:0]    drop_free;
   port_id_t        [              1:0]    drop_port;
+  logic                                   timeout_valid;
+  mqv_flow_t                              timeout_flow;
   logic            [             12:0]    ebuf_free;
   mqv_grant_t      [     NumPorts-1:0][1:0] grant;
   logic            [     NumCores-1:0][12:0] inflight;
@@ -86,9 +91,14 @@ module tb_mqv_ecs;
       .rel_i         (rel),
       .head_i        (rsq_head),
       .drained_i     (rsq_drained),
+      .report_valid_i(report_valid),
+      .report_i      (report),
+      .restart_wait_i(restart_wait),
       .out_free_i    (out_free),
       .drop_free_i   (drop_free),
       .drop_port_i   (drop_port),
+      .timeout_valid_i(timeout_valid),
+      .timeout_flow_i (timeout_flow),
       .ebuf_free_i   (ebuf_free),
       .grant_o       (grant),
       .inflight_o    (inflight),
@@ -238,13 +248,14 @@ module tb_mqv_ecs;
     return quiet_at(x, t) || rs_pulse[x].exists(t - 1);
   endfunction
 
-  // Losses and releases of x stay ignored until its first cell accepted
-  // after the quiet period
-  bit     m_flushing   [NumCores];
-  bit     flush_done   [NumCores];
+  // Losses, releases and reports of x stay ignored through the restart wait
+  // that the resequencer drives, from the cycle after a pulse until the
+  // quiet period has ended and every release of the flush has been
+  // presented
+  bit     w_wait       [NumCores];
 
   function automatic bit ignored_old(int x, longint t);
-    return ignored(x, t) || (m_flushing[x] && !flush_done[x]);
+    return ignored(x, t) || w_wait[x];
   endfunction
 
   function automatic void model_reset();
@@ -275,9 +286,8 @@ module tb_mqv_ecs;
     m_resolved    = 0;
     m_res_cells   = 0;
     m_res_last_n  = 0;
-    foreach (m_flushing[x]) begin
-      m_flushing[x] = 0;
-      flush_done[x] = 0;
+    foreach (w_wait[x]) begin
+      w_wait[x] = 0;
     end
     foreach (m_pointer[x]) begin
       m_pointer[x] = 0;
@@ -374,7 +384,6 @@ module tb_mqv_ecs;
     released_n[x] += m_F[x];
     m_F[x] = 0;
     m_unreleased[x] = 0;
-    m_flushing[x] = 1;
     m_rep_valid[x] = 0;
     for (int p = 0; p < NumPorts; p++) begin
       if (m_K[x][p] < 0) $display("model: source %0d port %0d charge below zero", x, p);
@@ -469,7 +478,6 @@ module tb_mqv_ecs;
         m_owed[f] = (m_owed[f] > n) ? m_owed[f] - n : 0;
         if (m_owner[p] == x * 4 + f % 4) m_due[p] = (m_due[p] > n) ? m_due[p] - n : 0;
         m_expect[f] = m_rep_s[x];
-        if (n % 64 != 0) m_open[f] = 0;
         m_res_now[x]   = 1;
         m_rep_valid[x] = 0;
         m_resolved++;
@@ -485,7 +493,7 @@ module tb_mqv_ecs;
   // A report of an IDLE or SLEEP cell on the static path, taken when none
   // was held at the start of the cycle and the source is not held
   function automatic void model_report(int x, mqv_hdr_t h);
-    if (m_rep_start[x] || rs_pulse[x].exists(cycle) || ignored(x, cycle) || m_flushing[x]
+    if (m_rep_start[x] || rs_pulse[x].exists(cycle) || ignored(x, cycle) || w_wait[x]
         || m_settled_now[x]) begin
       m_rep_ignored++;
       return;
@@ -1023,6 +1031,11 @@ module tb_mqv_ecs;
     window[x].delete();
   endfunction
 
+  function automatic bit flush_pending(int x);
+    foreach (rel_q[k]) if (rel_flush[k] && int'(rel_q[k].flow.src) == x) return 1;
+    return flush_lost[x] != 0;
+  endfunction
+
   task automatic restart_source(input int x, input int quiet_slots);
     longint t;
     t = longint'(cycle) + 2 + $urandom_range(3);
@@ -1192,7 +1205,13 @@ module tb_mqv_ecs;
         link_due[r]     = 0;
         if (int'(link_hdr[r].src) == (int'(CoreId) - r + NumCores) % NumCores && link_hdr[r].eop
             && (link_hdr[r].ctype == CellIdle || link_hdr[r].ctype == CellSleep)) begin
-          model_report(int'(link_hdr[r].src), link_hdr[r]);
+          automatic int x = int'(link_hdr[r].src);
+          report_valid[x] = !peer_restart[x] && !restart_wait[x];
+          report[x].port  = link_hdr[r].port;
+          report[x].cls   = link_hdr[r].cls;
+          report[x].count = {link_hdr[r].sop, link_hdr[r].flow_seq};
+          report[x].pos   = link_hdr[r].pair_seq;
+          model_report(x, link_hdr[r]);
         end
         if (r != 0 && int'(link_hdr[r].src) == (int'(CoreId) - r + NumCores) % NumCores
             && link_hdr[r].req_valid) begin
@@ -1208,7 +1227,7 @@ module tb_mqv_ecs;
     int lane;
     lane = 0;
     for (int x = 0; x < NumCores; x++) begin
-      if (ignored(x, cycle)) continue;
+      if (ignored(x, cycle) || w_wait[x]) continue;
       while (lane < NumCores && fabric[x].size() > 0 && fabric[x][0].due <= cycle) begin
         cell_t  fcell;
         entry_t entry;
@@ -1225,7 +1244,6 @@ module tb_mqv_ecs;
         acc[lane].len         = 8'(fcell.len);
         acc[lane].stored      = !fcell.nobuf;
         model_accept(acc[lane]);
-        flush_done[x] = 1;
         accepted_n[x]++;
         port_bytes[fcell.p] += fcell.len;
         if (!fcell.nobuf) begin
@@ -1362,13 +1380,21 @@ module tb_mqv_ecs;
 
   int     m_stale_hist [4][NumCores];
 
+  // A reassembly timeout drop of the open packet of a flow, driven in the next
+  // cycle of phase 1, away from the slot start at which the model shows its
+  // state: the flow's open state closes and its stored cells are freed
+  int timeout_req = -1;
+
   task automatic drive_cycle();
     int now;
     rx_hdr_valid = '0;
     for (int x = 0; x < NumCores; x++) begin
       peer_restart[x] = rs_pulse[x].exists(cycle);
       peer_quiet[x]   = quiet_at(x, cycle);
+      restart_wait[x] = w_wait[x];
     end
+    report_valid = '0;
+    report       = '0;
     tx_sent      = '0;
     acc_valid    = '0;
     lost_valid   = '0;
@@ -1376,21 +1402,32 @@ module tb_mqv_ecs;
     rel_valid    = '0;
     out_free     = '0;
     drop_free    = '0;
+    timeout_valid = 1'b0;
+    timeout_flow  = '0;
     if (slot_start) slot_boundary();
     model_settle();
     model_resolve();
     drive_headers();
     drive_arrivals();
     drive_egress();
+    if (timeout_req >= 0 && phase == 2'd1) begin
+      timeout_valid = 1'b1;
+      timeout_flow  = mqv_flow_t'(timeout_req);
+      if (!ignored_old(timeout_req / 32, cycle)) m_open[timeout_req] = 0;
+      for (int k = 0; k < open_cells[timeout_req]; k++) drop_q.push_back((timeout_req % 32) / 4);
+      open_cells[timeout_req] = 0;
+      open_pkt[timeout_req]   = 0;
+      timeout_req             = -1;
+    end
     for (int x = 0; x < NumCores; x++) begin
-      if (flush_done[x]) m_flushing[x] = 0;
-      flush_done[x] = 0;
+      if (w_wait[x] && !quiet_at(x, cycle) && !flush_pending(x)) w_wait[x] = 0;
       if (peer_restart[x]) begin
         for (int p = 0; p < NumPorts; p++) begin
           if (m_owner_ok[p] && m_owner[p] / 4 == x && m_L[p] > 0) owner_restarts++;
         end
         model_restart(x);
         world_restart(x);
+        w_wait[x] = 1;
       end
     end
     now = int'(cycle % 4);
@@ -2027,8 +2064,8 @@ module tb_mqv_ecs;
     check_charged("passed report");
   endtask
 
-  // Reports in the quiet period of a restart and res_before the source's first
-  // cell after it are ignored, and the next one is taken
+  // Reports in the quiet period of a restart are ignored, and one after the
+  // restart wait is taken before any cell of the source arrives
   task automatic case_report_quiet();
     int ignored_before;
     int taken_before;
@@ -2043,23 +2080,23 @@ module tb_mqv_ecs;
     force_report(1, 0);
     for (int k = 0; k < 400 && quiet_at(1, cycle); k++) run_cycles(4);
     run_cycles(4 * 4);
-    check(m_flushing[1], "no cell of the source accepted after its quiet period yet");
-    force_report(1, 1);
-    check(m_rep_ignored == ignored_before + 2 && m_rep_taken == taken_before, $sformatf(
+    check(!w_wait[1], "restart wait over once the quiet period has ended");
+    check(m_rep_ignored == ignored_before + 1 && m_rep_taken == taken_before, $sformatf(
           "reports of a restarting source: %0d ignored, %0d taken",
           m_rep_ignored - ignored_before, m_rep_taken - taken_before));
+    force_report(1, 1);
+    check(m_rep_taken == taken_before + 1, "report after the restart wait taken");
     im_add_packet(flow, 1, 64);
-    for (int k = 0; k < 400 && m_flushing[1]; k++) run_cycles(4);
-    force_report(1, 0);
-    check(m_rep_taken == taken_before + 1, "report after the first accepted cell taken");
     drain("reports in a quiet period");
     check_charged("reports in a quiet period");
   endtask
 
   // The loan owner loses its lent cells at the tail of its flow while the
   // port sits at its cap, under an allowance of class 3 that keeps the source
-  // from settling. The report of the owner's VOQ closes the flow and ends
-  // its due, so another flow's open packet gets the loan that completes it.
+  // from settling. The report of the owner's VOQ ends its due but leaves the
+  // flow open, so the owner keeps the loan. The reassembly timeout drop of
+  // its stored part then closes the flow, and another flow's open packet
+  // gets the loan that completes it.
   task automatic case_report_owner();
     int     waiting;
     int     owner;
@@ -2120,12 +2157,18 @@ module tb_mqv_ecs;
           "owner's report: %0d cells of the waiting packet granted while the owner holds the loan",
           im_S[waiting] - waiting_base));
     force_report(3, 1 * 4 + 0);
-    check(m_resolved == res_before + 1 && m_res_last_n == 6 && !m_open[owner], $sformatf(
+    check(m_resolved == res_before + 1 && m_res_last_n == 6 && m_open[owner], $sformatf(
           "owner's report: %0d resolved, last of %0d cells, owner open %0b",
           m_resolved - res_before, m_res_last_n, m_open[owner]));
+    run_cycles(4 * 100);
+    check(im_S[waiting] - waiting_base == 4 && m_owner[1] == 3 * 4 + 0, $sformatf(
+          "owner's report: %0d cells of the waiting packet granted after the report, owner %0d",
+          im_S[waiting] - waiting_base, m_owner[1]));
+    timeout_req = owner;
+    run_cycles(5);
+    check(!m_open[owner], "owner closed by the reassembly timeout drop");
     for (int k = 0; k < 200 && port_pkts[1].size() == 0; k++) run_cycles(4);
-    check(im_S[waiting] - waiting_base == 7 && port_pkts[1].size() == 1
-          && m_owner[1] == 4 * 4 + 0, $sformatf(
+    check(im_S[waiting] - waiting_base == 7 && port_pkts[1].size() == 1, $sformatf(
           "owner's report: %0d of 7 cells of the waiting packet granted, %0d packets complete, owner %0d",
           im_S[waiting] - waiting_base, port_pkts[1].size(), m_owner[1]));
 
@@ -2230,11 +2273,16 @@ module tb_mqv_ecs;
     rel               = '0;
     rsq_head          = '0;
     rsq_drained       = '1;
+    report_valid      = '0;
+    report            = '0;
+    restart_wait      = '0;
     rel_stall         = 0;
     report_percent    = 100;
     out_free          = '0;
     drop_free         = '0;
     drop_port         = '0;
+    timeout_valid     = 1'b0;
+    timeout_flow      = '0;
     ebuf_free         = 13'(BufCells);
     traffic_on        = 0;
     driving           = 0;
@@ -2583,6 +2631,9 @@ module tb_mqv_ecs;
     world_reset();
     reset_counts();
     rx_hdr_valid = '0;
+    restart_wait = '0;
+    report_valid = '0;
+    report       = '0;
     for (int x = 0; x < NumCores; x++) begin
       peer_restart[x] = rs_pulse[x].exists(cycle);
       peer_quiet[x]   = quiet_at(x, cycle);

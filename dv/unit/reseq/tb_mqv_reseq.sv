@@ -74,6 +74,9 @@ module tb_mqv_reseq #(
   logic          [  NumSrc-1:0]       rsq_drained;
   logic          [NumLanes-1:0]       rpt_valid;
   mqv_hdr_t      [NumLanes-1:0]       rpt_hdr;
+  logic          [  NumSrc-1:0]       rpt_taken;
+  mqv_report_t   [  NumSrc-1:0]       rpt_out;
+  logic          [  NumSrc-1:0]       restart_wait;
 
   mqv_reseq #(
       .Cfg(Cfg)
@@ -103,6 +106,9 @@ module tb_mqv_reseq #(
       .lost_cells_o (lost_cells),
       .head_o       (rsq_head),
       .drained_o    (rsq_drained),
+      .report_valid_o(rpt_taken),
+      .report_o     (rpt_out),
+      .restart_wait_o(restart_wait),
       .ev_o         (ev),
       .quiet_drop_o (quiet_drop)
   );
@@ -408,11 +414,19 @@ module tb_mqv_reseq #(
   int m_flushes;
   int m_slot;
 
-  // P of the last report taken, and the wait for the first accept after a
-  // restart
+  // P of the last report taken, and the restart wait. The wait ends once
+  // the quiet period has ended and every release of the flush has passed
+  // the handshake, two cycles later at the unit's outputs.
   int      m_tail      [NumSrc];
   bit      m_tail_ok   [NumSrc];
   bit      m_wait      [NumSrc];
+  int      m_wait_free [NumSrc];
+
+  // Skip counts of the notices due from end skips, and of those seen
+  int      m_notice    [NumSrc] [$];
+  int      d_notice    [NumSrc] [$];
+  int      d_notices;
+  int      rpt_passed;
 
   // Accepts and skips of the model, due at the unit's outputs one cycle later
   typedef struct {
@@ -441,6 +455,11 @@ module tb_mqv_reseq #(
       m_tail[s]       = 0;
       m_tail_ok[s]    = 0;
       m_wait[s]       = 0;
+      m_wait_free[s]  = 0;
+      m_notice[s].delete();
+      d_notice[s].delete();
+      d_notices       = 0;
+      rpt_passed      = 0;
       m_rel[s].delete();
       m_late[s]  = 0;
       m_dup[s]   = 0;
@@ -555,19 +574,22 @@ module tb_mqv_reseq #(
           m_skip_at[s] = -1;
           if (m_hole(s)) begin
             automatic int gap = m_skip_gap(s);
+            automatic bit at_end = !m_any(s);
             m_head[s]       = (m_head[s] + gap) % SeqSpace;
             m_skip_total[s] = (m_skip_total[s] + gap) % 4096;
             m_lost[s] += gap;
             lost_due[s].push_back(gap);
             m_skip_cycle[s].push_back(cycle + 1);
             m_timer[s] = 0;
+            if (at_end) m_notice[s].push_back(m_skip_total[s]);
           end
         end
       end
 
       // arrivals in lane order
       for (int l = 0; l < NumLanes; l++) begin
-        if (rx_valid[l] && (peer_quiet[int'(rx[l].hdr.src)] || peer_restart[int'(rx[l].hdr.src)]))
+        if (rx_valid[l] && (peer_quiet[int'(rx[l].hdr.src)] || peer_restart[int'(rx[l].hdr.src)]
+            || m_wait[int'(rx[l].hdr.src)]))
         begin
           m_quiet[int'(rx[l].hdr.src)]++;
         end else if (rx_valid[l]) begin
@@ -594,7 +616,6 @@ module tb_mqv_reseq #(
               m_win[s][q%Window].slot = m_slot + int'(slot_start);
               if (!alloc_valid[l]) m_nobuf[s]++;
               m_acc[s]++;
-              m_wait[s] = 0;
               if (empty_before[s]) first_in[s] = 1;
               if (alloc_valid[l]) m_stored[s]++;
               acc_due[l].valid          = 1;
@@ -681,6 +702,16 @@ module tb_mqv_reseq #(
           m_skip_at[s] = -1;
         end
         if (m_skip_at[s] < 0 && m_hole(s) && m_aged(s)) m_skip_at[s] = cycle + AgedLag;
+      end
+
+      // restart waits
+      for (int s = 0; s < NumSrc; s++) begin
+        if (peer_restart[s] || peer_quiet[s] || m_rel[s].size() != 0) begin
+          m_wait_free[s] = 0;
+        end else if (m_wait[s]) begin
+          m_wait_free[s]++;
+          if (m_wait_free[s] > 2) m_wait[s] = 0;
+        end
       end
 
       // reports, and a P that the head has reached or passed is dropped
@@ -788,7 +819,10 @@ module tb_mqv_reseq #(
       // releases, lane 0 first
       if (rel_ready) begin
         for (int k = 0; k < 2; k++) begin
-          if (rel_valid[k]) begin
+          if (rel_valid[k] && rel[k].notice) begin
+            automatic int s = int'(rel[k].flow.src);
+            d_notice[s].push_back(int'(rel[k].skip_total));
+          end else if (rel_valid[k]) begin
             automatic int s = int'(rel[k].flow.src);
             rel_count++;
             if (m_rel[s].size() == 0) begin
@@ -823,6 +857,31 @@ module tb_mqv_reseq #(
         check(!(rel_valid[1] && !rel_valid[0]), "lane 1 valid without lane 0");
       end
       if (hd_check) hd_step();
+
+      // notices in the order of their skips, each with the count after it
+      for (int s = 0; s < NumSrc; s++) begin
+        while (m_notice[s].size() != 0 && d_notice[s].size() != 0) begin
+          automatic int want = m_notice[s].pop_front();
+          automatic int seen = d_notice[s].pop_front();
+          check(seen == want, $sformatf("src %0d notice skip count %0d expected %0d", s, seen,
+                                        want));
+          d_notices++;
+        end
+      end
+
+      // reports passed on to the scheduler, outside the restart wait
+      for (int s = 0; s < NumSrc; s++) begin
+        automatic int link = (NumLanes - s) % NumLanes;
+        if (rpt_taken[s]) begin
+          check(rpt_valid[link] && int'(rpt_out[s].pos) == int'(rpt_hdr[link].pair_seq) &&
+                rpt_out[s].port == rpt_hdr[link].port && rpt_out[s].cls == rpt_hdr[link].cls &&
+                rpt_out[s].count == {rpt_hdr[link].sop, rpt_hdr[link].flow_seq},
+                $sformatf("src %0d report fields", s));
+          check(!peer_restart[s] && !restart_wait[s], $sformatf(
+                "src %0d report passed on in its restart wait", s));
+          rpt_passed++;
+        end
+      end
 
       // counter pulses
       for (int s = 0; s < NumSrc; s++) begin
@@ -889,6 +948,9 @@ module tb_mqv_reseq #(
   // Test helpers
   // ==========================================================================
 
+  // Quiet cycles of every peer from reset, as a core gives after its own reset
+  int reset_quiet = 0;
+
   task automatic do_reset(input int loss_timeout);
     rst_n = 1'b0;
     for (int l = 0; l < NumLanes; l++) begin
@@ -901,6 +963,12 @@ module tb_mqv_reseq #(
     rpt_q.delete();
     hd_reset();
     restart_clear();
+    if (reset_quiet > 0) begin
+      for (int s = 0; s < NumSrc; s++) begin
+        quiet_from[s].push_back(0);
+        quiet_to[s].push_back(cycle + 4 + reset_quiet);
+      end
+    end
     flush_longest = 0;
     cfg = MqvRtCfgReset;
     cfg.loss_timeout = 10'(loss_timeout);
@@ -935,6 +1003,9 @@ module tb_mqv_reseq #(
     for (int s = 0; s < NumSrc; s++) begin
       check(m_rel[s].size() == 0, $sformatf("source %0d: %0d releases missing", s, m_rel[s].size()
             ));
+      check(m_notice[s].size() == 0 && d_notice[s].size() == 0, $sformatf(
+            "source %0d: %0d notices missing, %0d unexpected", s, m_notice[s].size(),
+            d_notice[s].size()));
     end
   endtask
 
@@ -1116,16 +1187,29 @@ module tb_mqv_reseq #(
     void'(send(1, 2, Window + 3, c + 4 * (lt + 8)));
   endtask
 
-  // A report after a restart is not taken until a cell of the source is
-  // accepted, so a stream lost whole after the restart waits for that cell.
+  // A report is taken from the end of the restart wait, so a stream lost
+  // whole after the restart is skipped one timeout after the first report
+  // beyond it. A report inside the quiet period is dropped. The source then
+  // sends cells 5 and 6, 6 is lost and the last report ends the stream again.
   task automatic t_end_restart(input int lt);
     longint c = slot_cycle(1);
     for (int q = 0; q < 3; q++) void'(send(q, 4, q, c));
     report(4, 6, c + 9);
     restart_at(4, c + 4 * 4, 40);
+    report(4, 3, c + 4 * 10 + 1);
     report(4, 5, c + 4 * 20 + 1);
-    void'(send(3, 4, 5, c + 4 * (lt + 24)));
-    report(4, 9, c + 4 * (lt + 26) + 1);
+    void'(send(3, 4, 5, c + 4 * (lt + 28)));
+    report(4, 7, c + 4 * (lt + 30) + 1);
+  endtask
+
+  // The first stream after a restart is lost whole, and the reports that
+  // follow come before and after the end of the flush of a full window.
+  task automatic t_first_stream_lost(input int lt);
+    longint c = slot_cycle(1);
+    for (int q = 1; q < Window; q++) void'(send(q % NumLanes, 6, q, c + 4 * (q / NumLanes)));
+    c += 4 * (Window / NumLanes + 2);
+    restart_at(6, c, 8);
+    for (int k = 0; k < 48; k++) report(6, 64, c + 4 * k + 1);
   endtask
 
   // a cell after its own timeout skip
@@ -1351,6 +1435,26 @@ module tb_mqv_reseq #(
     c += 200 + QuietCycles + 8;
     for (int q = 0; q < 24; q++) void'(send(q % NumLanes, src, q, c + 4 * (q / NumLanes)));
   endtask
+
+  // Reassembly holds the flush releases past the end of the quiet period, and
+  // the first cell of the new epoch arrives in between. It is dropped as
+  // quiet, and the next one is accepted once the wait has ended.
+  longint held_cell_at;
+  bit     held_cell_wait;
+
+  task automatic t_flush_held(input int src);
+    longint c = slot_cycle(1);
+    int present[3] = '{2, 3, 5};
+    foreach (present[i]) void'(send(i, src, present[i], c));
+    restart_at(src, c + 40, 40);
+    held_cell_at = c + 4 * 40;
+    void'(send(0, src, 0, held_cell_at));
+    void'(send(1, src, 1, c + 4 * 120));
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && cycle == held_cell_at + 1) held_cell_wait = restart_wait[4] && !peer_quiet[4];
+  end
 
   // Every other entry of a full window present: 128 runs of missing entries
   task automatic t_flush_sparse(input int src);
@@ -1671,7 +1775,15 @@ module tb_mqv_reseq #(
     begin_test("report after a restart", 8);
     t_end_restart(8);
     end_test(40_000);
-    check(d_lost[4] == 5 + 3, $sformatf("after a restart: %0d lost, expected 8", d_lost[4]));
+    check(d_lost[4] == 5 + 1 && d_notices == 2, $sformatf(
+          "after a restart: %0d lost and %0d notices, expected 6 and 2", d_lost[4], d_notices));
+
+    begin_test("first stream after a restart lost whole", 8);
+    t_first_stream_lost(8);
+    end_test(40_000);
+    check(d_lost[6] == 1 + 64 && d_notices == 1 && rel_count == Window - 1 && rpt_passed > 0,
+          $sformatf("first stream lost: %0d lost, %0d notices, %0d releases, %0d reports",
+                    d_lost[6], d_notices, rel_count, rpt_passed));
 
     begin_test("restart flush and quiet drops", 1000);
     t_flush(3);
@@ -1680,6 +1792,32 @@ module tb_mqv_reseq #(
           rel_count == 5 + 4 + 24, $sformatf(
           "flush: lost %0d, quiet drops %0d, flushes %0d, releases %0d", m_lost[3], m_quiet[3],
           m_flushes, rel_count));
+
+    begin_test("restart wait held past the flush", 8);
+    held_cell_wait = 0;
+    ready_stall = 1;
+    t_flush_held(4);
+    repeat (4 * 80) @(posedge clk);
+    ready_stall = 0;
+    end_test(10_000);
+    check(held_cell_wait && m_quiet[4] == 1 && m_lost[4] == 3 + 1 && rel_count == 3 + 1,
+          $sformatf("held flush: wait %0b at the new cell, quiet drops %0d, lost %0d, releases %0d",
+                    held_cell_wait, m_quiet[4], m_lost[4], rel_count));
+
+    // Source 2 reports P = 100 of its earlier epoch from the first cycle after
+    // reset, then starts again from pair_seq 0 after the quiet period.
+    reset_quiet = 200;
+    test_name = "core reset, reports of an earlier epoch";
+    do_reset(8);
+    for (int k = 0; k < 8; k++) report(2, 100, cycle + k);
+    for (int k = 2; k < 50; k++) report(2, 100, cycle + 4 * k + 1);
+    check(restart_wait == '1, "restart wait of every source in the first cycle after reset");
+    reset_quiet = 0;
+    for (int q = 0; q < 4; q++) void'(send(q, 2, q, quiet_end(2) + 8 + 4 * (q / 2)));
+    end_test(10_000);
+    check(d_lost[2] == 0 && d_late[2] == 0 && d_oow[2] == 0 && rel_count == 4 && rpt_passed == 0,
+          $sformatf("reset: lost %0d, late %0d, out of window %0d, releases %0d, reports taken %0d",
+                    d_lost[2], d_late[2], d_oow[2], rel_count, rpt_passed));
 
     begin_test("restart flush of a sparse window", 1000);
     t_flush_sparse(6);
