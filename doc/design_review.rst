@@ -47,8 +47,11 @@ A review of the skip up to P and of the read budget of section 15.6, made
 from ``doc/interface.rst`` alone without the RTL or any run, added the
 findings F1 to F7. F1, F2, F4 and F6 were fixed in the specification and
 the RTL, F3 and F7 are answered in the text, and F5 is listed in
-``doc/known_issues.rst`` section 3. The fix of F4 and F6 added G1, the
-setup path that the budget put into ``mqv_dispatch``.
+``doc/known_issues.rst`` section 3. The fix of F4 and F6 added H4, the
+setup path that the budget put into ``mqv_dispatch``. A review of that fix,
+the staging limit and the budget kept after bank sleep is switched off
+(sections 6.2, 12.5 and 15.6), made from ``doc/interface.rst`` and a cycle
+model of its text without the RTL, added H1 to H3, which are listed.
 
 2 Findings
 ==========
@@ -397,9 +400,11 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        fit, and the reassembly timeout does not run for it unless x skips
        again, so the packet and the space it holds wait for good.
      - hang
-     - Fixed as proposed, for the settle as well (section 14.6, ``mqv_ecs``). The resolution closes the flow only when n mod 64 is
-       not 0, which is a lost tail. A multiple of 64 is a loss that an
-       earlier release of the flow has already passed.
+     - Fixed in section 14.6 and ``mqv_ecs``. A resolution leaves the open
+       state as it is, and the flow closes when reassembly drops its open
+       packet by the timeout (G9). A settle closes the flow only when its
+       count moves by other than a multiple of 64, because a multiple of 64
+       is a loss that an earlier release of the flow has already passed.
      - ``unit_ecs``, ``rpt_owner_64``
    * - D7
      - Sections 5.1 and 15.3 give 0 for the header fields that the report
@@ -698,7 +703,47 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
      - The bound of two deferred slots in a row holds outside discharge
        staging, as the text says. Within it no fixed bound on e is given.
      - ``chassis_pwr_banks_six_burst``
-   * - G1
+   * - H1
+     - With ``PWR_CTRL`` 0 from reset, ``CRD_ALLOW`` 0 and six OMs granting
+       nothing, one channel sends three rounds of a one-cell class 0 packet
+       and a seven-cell class 3 packet to each of the six OMs. Nothing is
+       read, so the write rotation places all 18 class 0 cells in one bank.
+       Once the OMs grant, the six groups pick class 0 in three slots in a
+       row, six requests a slot on that bank, and the last reads of the
+       third slot come after the cells' departure slot. With three in-time
+       discharges in a row, staged reads come late as well.
+     - bound violated
+     - Not fixed, listed in ``doc/known_issues.rst`` section 3. The budget
+       of section 15.6 counts requests without their banks, so it cannot act
+       with bank sleep off. A probe that made it act always (not committed)
+       moved cells off the reference model's departure slots in
+       ``chassis_uniform95`` (13 cells), ``chassis_dis_td60`` (14),
+       ``chassis_dis_td90`` and ``chassis_dis_skew`` (348), where the banks
+       are spread. A budget counted per bank is needed.
+     - none
+   * - H2
+     - The budget ends a staging toward OM j after five picks. Section 12.1
+       gives the count of W(T - 5, j) without all the staging picks, and
+       section 15.6 says only that the row bit of slots T - 5 and T - 4 can
+       differ, so the reference model cannot give the row field of the cells
+       sent in T - 2 and T - 1 or the orders made from them.
+     - model gap
+     - Not fixed, listed in ``doc/known_issues.rst`` section 3. The bank
+       tests report rows against the model without checking them.
+     - none
+   * - H3
+     - Bank sleep on, groups 1, 4 and 5 hold their cells in bank 0, and
+       in-time discharges toward OMs 1, 4 and 5 come close together. The
+       budget ends three stagings of group 5 early and never defers it, so
+       e is 0, yet its cells depart up to 12 slots after the slot section 6
+       gives, beyond L + e with L = 10 (a cycle model of the section 15.6
+       text).
+     - bound violated
+     - Not fixed, listed in ``doc/known_issues.rst`` section 3. Picks given
+       back by an ended staging, and the static slots barred around a
+       discharge, are not counted in e.
+     - none
+   * - H4
      - With the read budget, ``make synth`` of ``mqv_dispatch`` (commit
        ``89b59ba``) fails by 7.3 ps on 12 ends, on a path of 52 levels from a
        group's ``avail_q`` through the staging pick into a VOQ count of the

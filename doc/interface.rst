@@ -776,9 +776,11 @@ of x per cycle over 32 cycles, their stored cells are freed, and each is
 counted in ``EBM_DROP_GAP`` of its port. A flow whose drop meets a full queue
 of dropped packets is visited again in another round. The reassembly timeout
 scan waits while the flows are visited. Sources whose quiet periods end
-together are visited one after the other. No cell of x can reach reassembly
-in these cycles, because x sends again only against a grant made after its
-quiet period.
+together are visited one after the other. No cell that x sends after its
+restart can reach reassembly in these cycles, because x sends again only
+against a grant made after its quiet period. A flush that outlasts the quiet
+period can still release cells of the window in these cycles, and the
+outcome for such a cell is not specified.
 
 8 Delivery identity
 ===================

@@ -112,7 +112,14 @@ make target that measured it.
        ``mqv_ebm`` +45.0 ps, ``mqv_credit`` +389.6 ps, ``mqv_host_ingress``
        +250.9 ps, ``mqv_pair_seq`` +553.0 ps, ``mqv_link_tx`` +610.7 ps and
        ``mqv_link_rx`` +1,478.5 ps, and ``mqv_ibm`` keeps -1,215.8 ps. The
-       skip up to P in ``mqv_reseq`` has not been synthesized.
+       skip up to P in ``mqv_reseq`` gives +18.0 ps on commit ``89b59ba``
+       (156,548 cells, 7,447 flops). With the restart wait and the skip
+       notice (commit ``5f51458``) ``mqv_reseq`` has +104.3 ps (157,699
+       cells, 7,473 flops), ``mqv_ecs`` +228.1 ps (262,889 cells, 17,192
+       flops) and ``mqv_ebm`` +126.8 ps (955,006 cells, 98,941 flops, 192
+       macros), none with a failing end. On ``89b59ba`` ``mqv_arbiter`` has
+       +549.5 ps, ``mqv_load_mon`` +542.8 ps, ``mqv_regs`` +160.8 ps,
+       ``mqv_restart`` +887.8 ps and ``mqv_slot_timer`` +898.0 ps.
        ``mqv_dispatch`` has no failing end and +69.3 ps on commit
        ``d40284a`` (240,733 cells, 18,210 flops), on the path of 32 levels
        from ``slot_i`` through the join bins into a visible count. With the
@@ -285,11 +292,45 @@ design. None of them fails a test on main.
        ``cell_ready_o`` stays in one cycle. A pipeline stage between them
        needs the TX link to take its cell a cycle later or the dequeue
        request a cycle earlier.
-   * - ingress buffer manager
+   * - ingress buffer manager, dispatcher
      - The seven-slot first-stage latency holds when no bank is asked for
-       more than 4k + 4 reads over any k consecutive slots. Striped
-       allocation never broke this in the tests, but an adversarial placement
-       could delay a cell by a slot.
+       more than 4k + 4 reads over any k consecutive slots. With bank sleep
+       off the write rotation can gather the next cells of several groups
+       in one bank (review finding H1): one channel that sends a one-cell
+       class 0 packet and a seven-cell class 3 packet to each of six OMs
+       that grant nothing places every class 0 cell in one bank, and once
+       the OMs grant, six picks a slot ask that bank for its reads, so cells
+       can miss slot p + 4, and staged cells of three discharges in a row
+       their discharge slot. The read budget of interface section 15.6
+       counts requests without their banks, so it does not act with bank
+       sleep off. A probe that made it act always, not committed, moved
+       cells off the reference model's slots in four of eleven chassis tests
+       with bank sleep off where the banks are spread (``chassis_uniform95``,
+       ``chassis_dis_td60``, ``chassis_dis_td90``, ``chassis_dis_skew``). A
+       budget counted per bank is needed. Found by review with a cycle
+       model of the specification; no chassis test makes the case.
+   * - reassembly, flush past the quiet period
+     - Interface section 7.4 lets the flush of a restarted peer run up to
+       704 cycles, past the end of its quiet period, while reassembly
+       applies the restart in the cycle after the quiet period and visits
+       the flows of the peer over 32 cycles. A cell of the flush released
+       in or after those cycles meets flows marked as not seen, and the
+       specification does not give its outcome. Found by review of the
+       specification, not tested.
+   * - read budget, row of an ended staging
+     - When the read budget ends a staging, interface section 15.6 says
+       only that the row bit of slots T - 5 and T - 4 can differ from the
+       picks made, so a reference model cannot give the row of the cells
+       sent in T - 2 and T - 1 or the orders made from it (review finding
+       H2). The bank tests report rows against the model without checking
+       them.
+   * - read budget, bound L + e
+     - Picks given back by a staging that the budget ends are not counted
+       in e, so a cell can depart later than L + e after the slot that
+       section 6 gives it. A cycle model of the section 15.6 text gave a
+       cell of a group never deferred 12 slots late against L + e = 10
+       (review finding H3). No chassis test checks the bound after an ended
+       staging.
    * - host ingress, ingress buffer manager
      - Two packet ends per cycle cap packets of three beats or fewer on all
        eight channels at once below one beat per cycle per channel.
