@@ -113,11 +113,12 @@ make target that measured it.
        +250.9 ps, ``mqv_pair_seq`` +553.0 ps, ``mqv_link_tx`` +610.7 ps and
        ``mqv_link_rx`` +1,478.5 ps, and ``mqv_ibm`` keeps -1,215.8 ps. The
        skip up to P in ``mqv_reseq`` gives +18.0 ps on commit ``89b59ba``
-       (156,548 cells, 7,447 flops). With the restart wait and the skip
-       notice (commit ``5f51458``) ``mqv_reseq`` has +104.3 ps (157,699
-       cells, 7,473 flops), ``mqv_ecs`` +228.1 ps (262,889 cells, 17,192
-       flops) and ``mqv_ebm`` +126.8 ps (955,006 cells, 98,941 flops, 192
-       macros), none with a failing end. On ``89b59ba`` ``mqv_arbiter`` has
+       (156,548 cells, 7,447 flops). With the restart wait, the skip
+       notice and the open state closed by a reassembly drop (commit
+       ``177975f``) ``mqv_reseq`` has +104.3 ps (157,699 cells, 7,473
+       flops), ``mqv_ecs`` +208.1 ps (261,706 cells, 17,209 flops) and
+       ``mqv_ebm`` +101.0 ps (956,236 cells, 98,946 flops, 192 macros), none
+       with a failing end. On ``89b59ba`` ``mqv_arbiter`` has
        +549.5 ps, ``mqv_load_mon`` +542.8 ps, ``mqv_regs`` +160.8 ps,
        ``mqv_restart`` +887.8 ps and ``mqv_slot_timer`` +898.0 ps.
        ``mqv_dispatch`` has no failing end and +69.3 ps on commit
