@@ -255,11 +255,11 @@ make target that measured it.
        reassembly or let a port hold space it does not own (interface
        section 15.9).
    * - ``.ci/run`` in under 15 minutes
-     - 54 min 8 s on a clean clone of commit ``1a7300e`` on eight jobs,
-       beside a synthesis run at low priority, with 17,140 s of processor
+     - 53 min 0 s on a clean clone of commit ``38a9af5`` on eight jobs,
+       beside a synthesis run at low priority, with 9,687 s of processor
        time. No two-core run was made. At that processor time it would take
-       at least 2 h 23 min, so the two-core limit of an hour, met on
-       ``447cbdd`` (59 min 54 s, 7,103 s), is now missed as well
+       at least 80 min, so the two-core limit of an hour, met on
+       ``447cbdd`` (59 min 54 s, 7,103 s), is likely missed as well
        (``.ci/run``)
      - The chassis tests take 6,805 s of processor time for 72 tests and
        the small build's 1,620 s for 9, against 58 and 5 tests on

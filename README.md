@@ -49,7 +49,9 @@ AXI4-Stream masters. One clock of 384 MHz drives the whole core.
   release selection and a loss-skip search per source, a loss timeout whose
   skips of one slot start all land in its phase 2, a skip up to the pair_seq
   of the source's last sequence report for cells lost at the end of its
-  stream, and counters that count every event of a cycle.
+  stream, also of the first stream after a restart or reset, a skip notice
+  to reassembly when such a skip releases no cell, and counters that count
+  every event of a cycle.
 - Egress buffer with reassembly per source, port and class, drops of packets
   hit by a loss (including a loss of a multiple of 64 cells of one flow), a
   reassembly timeout that runs only after a skip of the packet's source, so
@@ -66,7 +68,9 @@ AXI4-Stream masters. One clock of 384 MHz drives the whole core.
   outside it powers its cell RAM down, and a cell that waits for a waking
   bank is held at its host channel with `tready` low and counted. A read
   budget defers static picks that would find more than seven dequeue
-  requests ahead of them, so a picked cell keeps its departure slot. Clock
+  requests ahead of them, and ends a staging whose next read would miss its
+  discharge slot, so a picked cell keeps its departure slot. It acts while
+  bank sleep is on and until the cells written under it have left. Clock
   gates on the ingress banks, both sides of each host channel, the TX and
   RX side of each fabric link and the arbiter engine, each held open by a
   register bit.
@@ -163,9 +167,9 @@ shorter dequeue chain, and have not been measured again.
 | lint: Verilator `-Wall` and slang on `mqv_core` | clean | `make lint` |
 | elaboration of the core in Yosys, each module and the flattened core | clean, 209 s of processor time and 2.8 GB peak memory, against 158 s and 0.7 GB for the check of each module alone (`/usr/bin/time -v`, at a machine load of about 20) | `make elab` |
 | chassis model build (hierarchical, in one job pool with the unit builds) | 1,209 s of processor time for the full build and 823 s for the small one, in the CI run of commit 1a7300e, with 9.5% ccache hits on a clean clone | `make chassis` |
-| test list: 15 unit and model tests, 98 chassis tests (16 of them on the small egress buffer) | on the commit that adds the skip up to a report's P and the read budget, 89 chassis tests of credits, losses, reports, restarts, resets, power, bank sleep and discharge run outside CI: 85 pass and 4 listed in `doc/known_issues.rst` fail: `chassis_rst_reset_down` (the credit monitor's cut across a restart), `crd_stall_small` (the kept loan owner), `rpt_busy_voq` (eight cells off the model's slot) and `crd_lost_owner` (the loan passes on after the skip up to P); `egr_short_all` (64-byte packets on all eight ports at once) is listed and was not run; the CI run of commit 1a7300e gave chassis tests 29 to 493 s of processor time each | `make test` |
-| mutants: 45 rows | in the CI run of commit 1a7300e, 41 killed, 2 proved equivalent by eqy (M11, M31), 2 waived (M05, M43) | `make mutants` |
-| whole CI run, commit 1a7300e | eight jobs on a clean clone with an empty HOME: 54 min 8 s, 17,140 s of processor time (16,623 s user, 517 s system), green, beside a synthesis run at low priority (target under 15 min, missed; no two-core run was made, and at this processor time one would also miss the two-core hour that commit 447cbdd met with 59 min 54 s, listed) | `.ci/run` |
+| test list: 15 unit and model tests, 108 chassis tests (21 of them on the small egress buffer) | in the CI run of commit 38a9af5, every unit and model test passes, 104 chassis tests pass and 4 listed in `doc/known_issues.rst` fail as listed: `chassis_rst_reset_down` (the credit monitor's cut across a restart), `crd_stall_small` (the kept loan owner), `rpt_busy_voq` (eight cells off the model's slot) and `egr_short_all` (64-byte packets on all eight ports at once) | `make test` |
+| mutants: 45 rows | in the CI run of commit 38a9af5, 41 killed, 2 proved equivalent by eqy, 2 waived (M05, M43) | `make mutants` |
+| whole CI run, commit 38a9af5 | eight jobs on a clean clone with an empty HOME: 53 min 0 s, 9,687 s of processor time (9,341 s user, 346 s system), green, beside a synthesis run at low priority (target under 15 min, missed; no two-core run was made, listed) | `.ci/run` |
 | trans-diagonal at 0.3, 0.6 and 0.9, 15,000 + 35,000 slots, without credits | 100.000% of offered delivered at each load, mean first-stage delay 13.79, 113.71 and 140.20 slots, equal to the reference model's; 0 out of order, 0 duplicated | `make measure` |
 | uniform at 0.3, 0.6 and 0.9, without credits | 100.000% delivered, mean first-stage delay 9.24, 10.00 and 11.33 slots, equal to the model's; 0 out of order, 0 duplicated | `make measure` |
 | bursty at 0.3, 0.6 and 0.9, without credits | 100.000% delivered, mean first-stage delay 18.19, 28.74 and 50.57 slots, equal to the model's; 0 out of order, 0 duplicated; at 0.9 with the reset `REASM_TIMEOUT`, no packet dropped | `make measure` |
@@ -198,6 +202,7 @@ shorter dequeue chain, and have not been measured again.
 | `mqv_core`, hierarchical | no figure: stopped after 61 min in technology mapping at 9.8 GB, when the machine ran out of memory (listed) | `make synth` |
 | `mqv_credit` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 170,855 cells, 13,826 flops, no macro, worst setup slack +390 ps, synthesis 21 min 35 s wall (17 min 16 s of Yosys processor time) | `make synth` |
 | `mqv_load_mon` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 45,154 cells, 1,752 flops, no macro, worst setup slack +616 ps, synthesis 4 min 33 s wall (4 min 02 s of Yosys processor time) | `make synth` |
+| `mqv_dispatch` with the read budget, the staging limit and the pick taken into the join count as a borrow, on commit d40284a | 240,733 cells, 18,210 flops, no macro, worst setup slack +69.3 ps from `slot_i` through the join bins into a visible count, no failing path (the same run of the same logic moved a path by about 200 ps between commits); with the budget as first built (89b59ba) -7.3 ps on 12 ends | `make synth` |
 | `mqv_dispatch` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 229,895 cells, 17,967 flops, no macro, worst setup slack +31 ps, synthesis 37 min 04 s wall (31 min 42 s of Yosys processor time) | `make synth` |
 | `mqv_arbiter` synthesized and timed at 384 MHz, slow corner, on commit 90a2d0f | 70,010 cells, 1,796 flops, no macro, worst setup slack +587 ps, no path from `rst_ni`, synthesis 36 min 47 s wall (18 min 12 s of Yosys processor time) | `make synth` |
 | `mqv_arbiter` before the reset left the gate enable, on commit 9a9ef99 | 71,507 cells, 1,796 flops, no macro, worst setup slack -3,460 ps on one end, from `rst_ni` into the enable of the engine's clock gate through the unbuffered reset net (listed); worst logic path +602 ps, synthesis 37 min 08 s wall (33 min 42 s of Yosys processor time) | `make synth` |
@@ -206,7 +211,9 @@ shorter dequeue chain, and have not been measured again.
 | `mqv_link_rx` synthesized and timed at 384 MHz, slow corner, on commit 844a6e4 | 18,788 cells, 4,129 flops, no macro, worst setup slack +1,478.5 ps, synthesis 54 s (+1,531 ps on 1f76fb3) | `make synth` |
 | `mqv_link` (eight TX and RX links with clock gates and sleep control) synthesized and timed at 384 MHz, slow corner, on commit 169c68f | 1,073,560 cells, 217,240 flops, no macro, worst setup slack +7.8 ps, from `synced_i` to `crd_sent_o` (port to port), hold +21.4 ps at the fast corner, synthesis 68 min 49 s wall on a loaded machine; before the strap was registered, -260.8 ps on 20 ends from `core_id_i` to the outputs (e9e42f4) | `make synth` |
 | `mqv_load_mon` with the credited-cell sum, on commit e9e42f4 | 45,008 cells, 1,766 flops, no macro, worst setup slack +542.8 ps, synthesis 1 min 59 s wall | `make synth` |
+| `mqv_arbiter`, `mqv_load_mon`, `mqv_regs`, `mqv_restart` and `mqv_slot_timer`, on commit 89b59ba | worst setup slack +549.5, +542.8, +160.8, +887.8 and +898.0 ps, no failing path | `make synth` |
 | `mqv_restart` and `mqv_slot_timer`, on commit e9e42f4 | 2,249 cells and 202 flops, +887.8 ps; 128 cells and 19 flops, +898.0 ps | `make synth` |
+| `mqv_reseq`, `mqv_ecs` and `mqv_ebm` with the restart wait, the skip notice and the open state closed by a reassembly drop, on commit 177975f | 157,699 cells, 7,473 flops, 36 macros, +104.3 ps; 261,706 cells, 17,209 flops, +208.1 ps; 956,236 cells, 98,946 flops, 192 macros, +101.0 ps; no failing path in any | `make synth` |
 | `mqv_reseq` synthesized and timed at 384 MHz, slow corner, on commit 2f1a0fa | 150,368 cells, 7,271 flops, 36 macros, worst setup slack +106 ps, synthesis 23 min 02 s wall (8 min 26 s of Yosys processor time); the entry ages before their rows were registered gave -601 ps on 49d9aec | `make synth` |
 | `mqv_ebm` synthesized and timed at 384 MHz, slow corner, on commit 844a6e4 | 963,068 cells, 98,941 flops, 192 macros, worst setup slack +45.0 ps from the allocator's bank lane state to `out_free_o`, hold +19.4 ps at the fast corner, synthesis 53 min 9 s wall at low priority beside the CI run; on 9e4a7cb, before the master's packet pick and the token order changed, +73.5 ps; before the token refill was restructured, -1,135 ps on 363 ends (a90ab74) | `make synth` |
 | `mqv_ecs` synthesized and timed at 384 MHz, slow corner, on commit 43a6fb6 | 275,314 cells, 17,200 flops, no macro, worst setup slack +173.0 ps, from `acc_i` into the gap of a release lane, no failing path; synthesis 49 min 14 s wall at a load of about 20 | `make synth` |
