@@ -501,17 +501,39 @@ endfunction
 // skip in phase 2 and its count five cycles later, and the counter read.
 // Core 6 then offers a packet of one cell more than its allowance for port
 // 1, which needs a new grant, and the port must grant it without a loan.
+// The fabric drops the last cells of the stream of core 2 toward core 5.
+// Watches for the first report after them and for RSQ_LOST reaching their
+// count, over bound slots, and returns the report slot (-1 if none) and the
+// last RSQ_LOST read.
+task automatic lost_end_watch(int cells, int bound, string what, output int report_slot,
+                              output longint value);
+  int     drop_slot;
+  int     lost_slot;
+  longint reports;
+  egr_lose_cells(EgrLostSrc, EgrLostOm, EgrLostPort, EgrLostCls, cells, LostDropSlots);
+  drop_slot   = slot_i;
+  reports     = lost_end_reports();
+  report_slot = -1;
+  lost_slot   = -1;
+  value       = 0;
+  while (slot_i - drop_slot < bound) begin
+    next_slot();
+    if (report_slot < 0 && lost_end_reports() > reports) report_slot = slot_i;
+    crd_read48(EgrLostOm, rsq_addr(EgrLostSrc, RsqLost), value);
+    if (lost_slot < 0 && value == cells) lost_slot = slot_i;
+  end
+  $display("  core %0d source %0d: %0d cells%s lost, last one in slot %0d, first report after it in slot %0d, RSQ_LOST %0d in slot %0d",
+           EgrLostOm, EgrLostSrc, cells, what, drop_slot, report_slot, value, lost_slot);
+endtask
+
 task automatic test_crd_lost_end(bit allow);
   int          share;
   int          pool;
   int          cells;
   int          cap;
   int          bound;
-  int          drop_slot;
   int          report_slot;
-  int          lost_slot;
   longint      value;
-  longint      reports;
   longint      grants_before;
   longint      grants_after;
   longint      lent_before;
@@ -545,20 +567,7 @@ task automatic test_crd_lost_end(bit allow);
            "core %0d: CRD_FREE at rest before the loss", EgrLostOm));
 
   // Lost cells end the stream of core 2 toward core 5
-  egr_lose_cells(EgrLostSrc, EgrLostOm, EgrLostPort, EgrLostCls, cells, LostDropSlots);
-  drop_slot   = slot_i;
-  reports     = lost_end_reports();
-  report_slot = -1;
-  lost_slot   = -1;
-  value       = 0;
-  while (slot_i - drop_slot < bound) begin
-    next_slot();
-    if (report_slot < 0 && lost_end_reports() > reports) report_slot = slot_i;
-    crd_read48(EgrLostOm, rsq_addr(EgrLostSrc, RsqLost), value);
-    if (lost_slot < 0 && value == cells) lost_slot = slot_i;
-  end
-  $display("  core %0d source %0d: %0d cells lost, last one in slot %0d, first report after it in slot %0d, RSQ_LOST %0d in slot %0d",
-           EgrLostOm, EgrLostSrc, cells, drop_slot, report_slot, value, lost_slot);
+  lost_end_watch(cells, bound, "", report_slot, value);
   if (rep_on)
     check(report_slot >= 0, $sformatf(
           "core %0d: no report from core %0d heard in the %0d slots after its last DATA cell",
@@ -665,11 +674,8 @@ endtask
 // that the end-of-test accounting runs on a drained chassis.
 task automatic test_crd_lost_end_first(bit restart);
   int          bound;
-  int          drop_slot;
   int          report_slot;
-  int          lost_slot;
   longint      value;
-  longint      reports;
   longint      grants_before;
   longint      grants_after;
   longint      lent_before;
@@ -705,20 +711,8 @@ task automatic test_crd_lost_end_first(bit restart);
            "core %0d: CRD_FREE at rest before the loss", EgrLostOm));
 
   // Every cell of the stream lost
-  egr_lose_cells(EgrLostSrc, EgrLostOm, EgrLostPort, EgrLostCls, EgrLostCells, LostDropSlots);
-  drop_slot   = slot_i;
-  reports     = lost_end_reports();
-  report_slot = -1;
-  lost_slot   = -1;
-  value       = 0;
-  while (slot_i - drop_slot < bound) begin
-    next_slot();
-    if (report_slot < 0 && lost_end_reports() > reports) report_slot = slot_i;
-    crd_read48(EgrLostOm, rsq_addr(EgrLostSrc, RsqLost), value);
-    if (lost_slot < 0 && value == EgrLostCells) lost_slot = slot_i;
-  end
-  $display("  core %0d source %0d: %0d cells of its first DATA stream %s lost, last one in slot %0d, first report after it in slot %0d, RSQ_LOST %0d in slot %0d",
-           EgrLostOm, EgrLostSrc, EgrLostCells, stream, drop_slot, report_slot, value, lost_slot);
+  lost_end_watch(EgrLostCells, bound, $sformatf(" of its first DATA stream %s", stream),
+                 report_slot, value);
   if (rep_on)
     check(report_slot >= 0, $sformatf(
           "core %0d: no report from core %0d heard in the %0d slots after its last DATA cell",
