@@ -430,7 +430,8 @@ testbench's fabric-element model follows these rules:
 =================================
 
 This section fixes the ingress pipeline exactly, so the reference model can
-predict the slot in which every cell leaves.
+predict the slot in which every cell leaves, given the picks that the read
+budget of section 6.4 defers or refuses.
 
 6.1 Definitions
 ---------------
@@ -455,7 +456,7 @@ has not been picked, and it holds a credit for it (section 14.8).
 In each slot p every group with an eligible VOQ picks exactly one cell, the
 oldest cell of one VOQ, by the rules below, except in the slots that section
 12.5 reserves for discharge slots and the slots in which the read budget of
-section 15.6 defers the group. That cell departs in slot p + 4.
+section 6.4 defers the group. That cell departs in slot p + 4.
 The first-stage delay of a lone cell in an idle core is therefore 7 slots,
 and the cells of a multi-cell packet leave in consecutive slots when nothing
 else competes.
@@ -492,11 +493,87 @@ slot the specification leaves open.
 A TX link sends its cells in pick order. A picked cell is guaranteed to depart
 in slot p + 4, unless that slot becomes a discharge slot late (section
 12.5). This holds wherever the cells are held and whatever ``PWR_CTRL``
-holds, because the read budget of section 15.6 bounds the reads that static
+holds, because the read budget of section 6.4 bounds the reads that static
 and staging picks ask of the ingress buffer. Every figure of the reference
 model rests on that latency. The core checks it with an assertion, and a
 cell that misses its slot (which the design prevents) goes in the next free
 slot.
+
+6.4 Read budget
+---------------
+
+Each bank of the ingress buffer reads one cell per cycle, and each TX link
+takes one cell per cycle. The buffer takes the dequeue requests of a group
+one at a time in pick order, and reads a request in the first cycle in which
+no older request of another group waits for the same bank or the same TX
+link, group number breaking ties of age. The oldest waiting request is
+therefore read in every cycle, and a request is read within as many cycles
+as it finds older requests waiting, in whatever banks the cells are held.
+
+The cell of a static pick of slot p is read in time for slot p + 4 up to
+phase 2 of slot p + 2, seven cycles after its request in phase 3. A staged
+cell of discharge slot T is read in time up to phase 2 of slot T - 2, 15
+cycles after the first staging request in phase 3 of slot T - 6. The next
+cells of several groups can be held in one bank: under bank sleep in the
+active set of section 15.6, and with every bank in use when the write
+rotation of sections 11 and 15.6 places the cells that become eligible
+together in one bank, such as every eighth cell of a channel. A read budget
+therefore bounds, in every cycle, the requests that a pick can find ahead
+of it. The core forms A = Q + V + S from the measures in the table below.
+
+.. list-table:: Read budget measures
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Measure
+     - Value
+   * - Q
+     - dequeue requests accepted by the buffer and not yet read, at the start
+       of the cycle
+   * - V
+     - dequeue requests presented in the cycle, static or staging
+   * - S
+     - groups in one of the eight staging cycles of a discharge (section
+       12.5), each of which can present one more request in the next cycle
+
+The static picks of slot p are limited in phase 2 to B = max(0, 8 - A). The
+groups that would make a static pick in slot p by section 6.2 are taken in
+group order from a pointer, and the first B of them pick. The others are
+deferred. A deferred group makes no static pick in slot p, its pointers and
+deficits are kept, and it picks in a later slot by the rules of section 6.2.
+The pointer is 0 after reset and moves to the first deferred group of a slot,
+so the deferred groups go first in the next slot.
+
+A staging group makes its pick in staging cycle j (0 to 7, from phase 2 of
+slot T - 6) only while A' + j is at most 16, where A' = Q0 + V0 + V + S and
+Q0 and V0 are Q and V of the cycle before. A' is never below A, because a
+request that waits in a cycle was waiting or presented in the cycle before
+or is presented in it. The first pick refused ends the staging. The group
+makes no further staging pick for T, the cells stay in their VOQs, and the
+links that got no pick send IDLE fill in T (section 12.5). An ended staging
+still counts in S until its eight cycles are over, and the group still makes
+no static pick in slots T - 6 and T - 5. Section 12.1 gives how an ended
+staging counts in the row.
+
+Every picked cell therefore departs in slot p + 4 (section 6.3), and every
+staged cell in its discharge slot, in whatever banks the cells are held and
+whenever ``PWR_CTRL`` changes. Outside discharge staging at most five
+requests wait at the end of phase 1, so B is at least 3 and a group with an
+eligible VOQ is deferred in at most two slots in a row.
+
+The budget counts requests without their banks. Picks are deferred, and
+stagings ended, most often when the next cells of several groups are held in
+one bank, as after a burst into a small set or when the grants for cells
+that waited for credits come for many groups at once, and those groups then
+share the four reads per slot of that bank. With the cells spread over the
+banks the budget can also defer a pick that the banks would read in time,
+when most groups pick in one slot while requests still wait. Which slots are
+deferred and which staging picks are refused depends on the banks that hold
+the cells, which the ports do not show, so a verifier takes them from the
+core. With them, every departure slot and row field follows sections 6 and
+12. A deferred slot or a refused pick delays the cells that its group picks
+later, and strict priority can keep a delayed cell of a low class behind
+cells of a higher class that join after it.
 
 7 Egress path
 =============
@@ -1024,8 +1101,12 @@ and H(p, j) is the number of discharge slots toward OM j
 and whose staging slot T - 6 is p or later, that is with (T - p) mod 128 from
 6 to 64. The OM of a discharge with shift s is (i + s) mod 8 for core i. The
 picks that stage a discharge (section 12.5) count as picks of its staging slot
-T - 6, although most of them are made in the two slots after it, so
-W(T - 5, j) already excludes all of them.
+T - 6, although most of them are made in the two slots after it. For
+p = T - 5 and p = T - 4, W(p, j) therefore excludes every pick that the
+staging makes when no pick is refused or held back. A staging that ends early
+(sections 6.2 and 6.4) in a staging cycle before the one in phase 1 of slot p
+(cycle 3 for T - 5, cycle 7 for T - 4, counted from 0 in phase 2 of T - 6)
+counts in W(p, j) with the picks that it made.
 
 Each VOQ v adds min(J_v, B_v) to W. J_v is the waiting count of v, the cells
 that have joined and have not been picked. B_v is the balance counted with the
@@ -1151,9 +1232,10 @@ cycles from phase 2 of slot T - 6 it makes one pick per cycle, up to eight
 picks in all, by the class and port rules of section 6.2 applied to each pick
 in turn. The picks see the cells that joined by the start of slot T - 6, also
 in step 4 of the port rule, and they stop when the group has no eligible VOQ
-or when the read budget of section 15.6 refuses a pick. Pick k goes to the k-th link that is enabled in the ``TX_ENABLE`` in force in
-slot T - 6 (section 9.1), counted from link 0, whether or not the group's own
-static link is enabled. The group makes no static pick in slots T - 6 and
+or when the read budget of section 6.4 refuses a pick. Pick k goes to the
+k-th link that is enabled in the ``TX_ENABLE`` in force in slot T - 6
+(section 9.1), counted from link 0, whether or not the group's own static
+link is enabled. The group makes no static pick in slots T - 6 and
 T - 5. No group makes a static pick in slot p when slot p + 4 is a discharge
 slot that the table holds at the start of slot p. Staged cells take their
 pair_seq in pick order with the static picks, as in section 5.1. A staged cell
@@ -1165,7 +1247,7 @@ is enabled in slot T but got no pick sends IDLE fill, also when it was
 disabled in slot T - 6. A late discharge stages nothing, so every link sends
 IDLE cells in T. Every staged cell that its link sends reaches the link's
 discharge queue before slot T - 1 starts, which the read budget of section
-15.6 ensures wherever the cells are held, and the core checks it with an
+6.4 ensures wherever the cells are held, and the core checks it with an
 assertion.
 
 The first-stage delay of a staged cell is T less its packet's arrival slot.
@@ -2466,80 +2548,17 @@ counted in ``BANK_WAIT_CYCLES``.
 
 A cell that waits delays the join of its packet (section 6.2). With bank
 sleep on, the last cell of a packet is written within ``BANK_WAKE`` + 16
-cycles of the acceptance of its last beat, and a cell of a group that the
-read budget below has not deferred departs no more than
-L = ceil(``BANK_WAKE`` / 4) + 6 slots after the slot that section 6 gives it
-(10 slots with the reset ``BANK_WAKE`` of 16). The arrival slots are those in
-which the core accepted the last beats, so a beat held by ``tready`` moves
-its packet's arrival. With bank sleep off every cell departs in its slot once
-the read budget below no longer acts.
+cycles of the acceptance of its last beat. A cell then departs no more than
+L = ceil(``BANK_WAKE`` / 4) + 6 slots (10 slots with the reset ``BANK_WAKE``
+of 16) after the slot that section 6 gives it, with the deferrals and
+refusals of the read budget (section 6.4) taken as given. The arrival slots
+are those in which the core accepted the last beats, so a beat held by
+``tready`` moves its packet's arrival.
 
 A cell can also depart earlier than section 6 gives, when a cell ahead of it
 in its group was delayed. The overload row of section 12.1 follows the VOQ
 counts, so after a delayed join a row bit can differ from the one section
 12.1 gives for up to L slots.
-
-The buffer reads the oldest waiting dequeue request in every cycle, group
-number breaking ties, so a request is read within as many cycles as it finds
-older requests waiting. The cell of a static pick of slot p is read in time
-for slot p + 4 up to phase 2 of slot p + 2, seven cycles after its request in
-phase 3. A staged cell of discharge slot T is read in time up to phase 2 of
-slot T - 2, 15 cycles after the first staging request in phase 3 of slot
-T - 6. A read budget therefore bounds the requests that a pick can find
-ahead of it. The budget acts while ``PWR_CTRL.bank_sleep`` is 1, and after it
-is cleared until every cell written while it was 1 has been read or dropped,
-because those cells can be gathered in one bank. In every cycle the core
-forms A = Q + V + S from the measures in the table below.
-
-.. list-table:: Read budget measures
-   :header-rows: 1
-   :widths: 10 90
-
-   * - Measure
-     - Value
-   * - Q
-     - dequeue requests accepted by the buffer and not yet read, at the start
-       of the cycle
-   * - V
-     - dequeue requests presented in the cycle, static or staging
-   * - S
-     - groups in one of the eight staging cycles of a discharge (section
-       12.5), each of which can present one more request in the next cycle
-
-The static picks of slot p are limited in phase 2 to B = max(0, 8 - A). The
-groups that would make a static pick in slot p by section 6.2 are taken in
-group order from a pointer, and the first B of them pick. The others are
-deferred. A deferred group makes no static pick in slot p, its pointers and
-deficits are kept, and it picks in a later slot by the rules of section 6.2.
-The pointer is 0 after reset and moves to the first deferred group of a slot,
-so the deferred groups go first in the next slot.
-
-A staging group makes its pick in staging cycle j (0 to 7, from phase 2 of
-slot T - 6) only while A' + j is at most 16, where A' = Q0 + V0 + V + S and
-Q0 and V0 are Q and V of the cycle before. A' is never below A, because a
-request that waits in a cycle was waiting or presented in the cycle before
-or is presented in it. The first pick refused ends the staging. The group makes no further staging pick for T, the cells stay in
-their VOQs, and the links that got no pick send IDLE fill in T (section
-12.5). An ended staging still counts in S until its eight cycles are over,
-and the group still makes no static pick in slots T - 6 and T - 5. While the
-budget does not act no pick is deferred or refused.
-
-Every picked cell therefore departs in slot p + 4 (section 6.3), and every
-staged cell in its discharge slot, in whatever banks the cells are held and
-whenever ``PWR_CTRL`` changes. The picks of a staging count as picks of slot
-T - 6 in the row of section 12.1 until the slot start after the budget ends
-it, so in slots T - 5 and T - 4 a row bit can differ from the one that the
-picks made give. Outside discharge staging at most five requests wait at the
-end of phase 1, so B is at least 3 and a group with an eligible VOQ is
-deferred in at most two slots in a row. Picks are deferred, and stagings
-ended, when the next cells of several groups are held in one bank, as after
-a burst into a small set or when the grants for cells that waited for
-credits in bank 0 come for many groups at once. Those groups then share the
-four reads per slot of that bank. Each slot in which a group is deferred can
-delay the cells that the group picks later by one slot more, so a cell
-departs no more than L + e slots after the slot that section 6 gives it,
-where e is the number of slots in which its group was deferred since the
-group last had no eligible VOQ.
 
 15.7 Clock gates
 ----------------
