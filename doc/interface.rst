@@ -503,12 +503,15 @@ slot.
 ---------------
 
 Each bank of the ingress buffer reads one cell per cycle, and each TX link
-takes one cell per cycle. The buffer takes the dequeue requests of a group
-one at a time in pick order, and reads a request in the first cycle in which
-no older request of another group waits for the same bank or the same TX
-link, group number breaking ties of age. The oldest waiting request is
-therefore read in every cycle, and a request is read within as many cycles
-as it finds older requests waiting, in whatever banks the cells are held.
+takes one cell per cycle. The buffer accepts a dequeue request in the cycle
+in which it is presented, up to eight waiting requests per group, and the
+age of a request is that cycle. The requests of a group are read one at a
+time in pick order. In every cycle the buffer reads the first waiting
+request of each group, unless the first waiting request of another group
+that is older, or as old with a lower group number, wants the same bank or
+the same TX link. The oldest waiting request is therefore read in every
+cycle, and a request is read within as many cycles as it finds older
+requests waiting, in whatever banks the cells are held.
 
 The cell of a static pick of slot p is read in time for slot p + 4 up to
 phase 2 of slot p + 2, seven cycles after its request in phase 3. A staged
@@ -516,10 +519,10 @@ cell of discharge slot T is read in time up to phase 2 of slot T - 2, 15
 cycles after the first staging request in phase 3 of slot T - 6. The next
 cells of several groups can be held in one bank: under bank sleep in the
 active set of section 15.6, and with every bank in use when the write
-rotation of sections 11 and 15.6 places the cells that become eligible
-together in one bank, such as every eighth cell of a channel. A read budget
-therefore bounds, in every cycle, the requests that a pick can find ahead
-of it. The core forms A = Q + V + S from the measures in the table below.
+rotation of section 15.6 places the cells that become eligible together in
+one bank, such as every eighth cell of a channel. A read budget therefore
+bounds, in every cycle, the requests that a pick can find ahead of it. The
+core forms the count Z = Zq + Zv + Zs from the measures in the table below.
 
 .. list-table:: Read budget measures
    :header-rows: 1
@@ -527,39 +530,41 @@ of it. The core forms A = Q + V + S from the measures in the table below.
 
    * - Measure
      - Value
-   * - Q
+   * - Zq
      - dequeue requests accepted by the buffer and not yet read, at the start
        of the cycle
-   * - V
+   * - Zv
      - dequeue requests presented in the cycle, static or staging
-   * - S
+   * - Zs
      - groups in one of the eight staging cycles of a discharge (section
        12.5), each of which can present one more request in the next cycle
 
-The static picks of slot p are limited in phase 2 to B = max(0, 8 - A). The
+The static picks of slot p are limited in phase 2 to max(0, 8 - Z). The
 groups that would make a static pick in slot p by section 6.2 are taken in
-group order from a pointer, and the first B of them pick. The others are
+group order from a pointer, and the first max(0, 8 - Z) of them pick. The others are
 deferred. A deferred group makes no static pick in slot p, its pointers and
 deficits are kept, and it picks in a later slot by the rules of section 6.2.
 The pointer is 0 after reset and moves to the first deferred group of a slot,
 so the deferred groups go first in the next slot.
 
 A staging group makes its pick in staging cycle j (0 to 7, from phase 2 of
-slot T - 6) only while A' + j is at most 16, where A' = Q0 + V0 + V + S and
-Q0 and V0 are Q and V of the cycle before. A' is never below A, because a
-request that waits in a cycle was waiting or presented in the cycle before
-or is presented in it. The first pick refused ends the staging. The group
+slot T - 6) only while Z' + j is at most 16, where Z' = Zq0 + Zv0 + Zv + Zs
+and Zq0 and Zv0 are Zq and Zv of the cycle before. Z' is never below Z,
+because a request that waits in a cycle was waiting or presented in the
+cycle before or is presented in it. The first pick refused ends the staging. The group
 makes no further staging pick for T, the cells stay in their VOQs, and the
 links that got no pick send IDLE fill in T (section 12.5). An ended staging
-still counts in S until its eight cycles are over, and the group still makes
+still counts in Zs until its eight cycles are over, and the group still makes
 no static pick in slots T - 6 and T - 5. Section 12.1 gives how an ended
 staging counts in the row.
 
 Every picked cell therefore departs in slot p + 4 (section 6.3), and every
 staged cell in its discharge slot, in whatever banks the cells are held and
-whenever ``PWR_CTRL`` changes. Outside discharge staging at most five
-requests wait at the end of phase 1, so B is at least 3 and a group with an
-eligible VOQ is deferred in at most two slots in a row.
+whenever ``PWR_CTRL`` changes. While no group stages, at most five requests
+wait at the end of phase 1, so at least three groups pick and a group with
+an eligible VOQ is deferred in at most two slots in a row. Around a staging,
+in slots T - 6 and T - 5, no group may be able to pick, so a group can be
+deferred for longer.
 
 The budget counts requests without their banks. Picks are deferred, and
 stagings ended, most often when the next cells of several groups are held in
@@ -569,11 +574,17 @@ share the four reads per slot of that bank. With the cells spread over the
 banks the budget can also defer a pick that the banks would read in time,
 when most groups pick in one slot while requests still wait. Which slots are
 deferred and which staging picks are refused depends on the banks that hold
-the cells, which the ports do not show, so a verifier takes them from the
-core. With them, every departure slot and row field follows sections 6 and
-12. A deferred slot or a refused pick delays the cells that its group picks
-later, and strict priority can keep a delayed cell of a low class behind
-cells of a higher class that join after it.
+the cells and on the order of the reads, which the ports do not show. A
+verifier takes from the core the groups deferred in each slot and, for each
+staging that the budget ends, the staging cycle of the refused pick. With
+them, every departure slot and row field follows sections 6 and 12. What
+remains to check of them is that the groups that pick in a slot are the
+first ones from the pointer, that the pointer moves as stated, that at most
+five groups are deferred in a slot while no group stages, and that a
+staging makes no pick after a refusal. A deferred slot or a refused pick
+delays the cells that its group picks later, and strict priority can keep a
+delayed cell of a low class behind cells of a higher class that join after
+it.
 
 7 Egress path
 =============
@@ -1063,6 +1074,9 @@ below.
        its two append lanes)
    * - a pick and a packet join on one VOQ in one slot
      - the pick sees only cells that joined before the slot (section 6.2)
+   * - dequeue requests of several groups on one ingress bank or TX link in
+       one cycle
+     - the oldest is read, group number breaking ties (section 6.4)
    * - reads and writes on one ingress bank in one cycle
      - the read goes first; writes are steered to other banks and wait,
        lowering ``tready``, when no bank can take them or, for one cycle,
@@ -1102,11 +1116,14 @@ and whose staging slot T - 6 is p or later, that is with (T - p) mod 128 from
 6 to 64. The OM of a discharge with shift s is (i + s) mod 8 for core i. The
 picks that stage a discharge (section 12.5) count as picks of its staging slot
 T - 6, although most of them are made in the two slots after it. For
-p = T - 5 and p = T - 4, W(p, j) therefore excludes every pick that the
-staging makes when no pick is refused or held back. A staging that ends early
-(sections 6.2 and 6.4) in a staging cycle before the one in phase 1 of slot p
-(cycle 3 for T - 5, cycle 7 for T - 4, counted from 0 in phase 2 of T - 6)
-counts in W(p, j) with the picks that it made.
+p = T - 5 and p = T - 4, W(p, j) therefore excludes the picks that the
+staging would make if it ran to its end. That number is the smaller of the
+links that section 12.5 gives its picks to (at most eight) and the sum, over
+the 32 VOQs of the group, of the smaller of J_v and the VOQ's credit at the
+staging snapshot. A staging that ends early (sections 6.2 and 6.4) in a
+staging cycle before the one in phase 1 of slot p (cycle 3 for T - 5, cycle
+7 for T - 4, counted from 0 in phase 2 of T - 6) counts in W(p, j) with the
+picks that it made.
 
 Each VOQ v adds min(J_v, B_v) to W. J_v is the waiting count of v, the cells
 that have joined and have not been picked. B_v is the balance counted with the
@@ -2551,7 +2568,11 @@ sleep on, the last cell of a packet is written within ``BANK_WAKE`` + 16
 cycles of the acceptance of its last beat. A cell then departs no more than
 L = ceil(``BANK_WAKE`` / 4) + 6 slots (10 slots with the reset ``BANK_WAKE``
 of 16) after the slot that section 6 gives it, with the deferrals and
-refusals of the read budget (section 6.4) taken as given. The arrival slots
+refusals of the read budget (section 6.4) taken as given. A deferral in a
+slot after the one in which section 6 picks a cell whose join was delayed
+moves that cell further, and strict priority can keep such a cell of a low
+class behind cells of a higher class that join after it. Neither is bounded
+here. The arrival slots
 are those in which the core accepted the last beats, so a beat held by
 ``tready`` moves its packet's arrival.
 
