@@ -51,7 +51,11 @@ the RTL, F3 and F7 are answered in the text, and F5 is listed in
 setup path that the budget put into ``mqv_dispatch``. A review of that fix,
 the staging limit and the budget kept after bank sleep is switched off
 (sections 6.2, 12.5 and 15.6), made from ``doc/interface.rst`` and a cycle
-model of its text without the RTL, added H1 to H3, which are listed.
+model of its text without the RTL, added H1 to H3. They were fixed by
+letting the budget act in every cycle (section 6.4), with the reference
+model of the testbench taking the budget's deferrals and refused staging
+picks from the core. A review of that change, made from ``doc/interface.rst``
+and a cycle model of eight banks without the RTL, added J1 to J7.
 
 2 Findings
 ==========
@@ -676,9 +680,9 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        3, then has a class 0 packet of 60 cells join. The class 3 cell leaves
        60 slots after its slot of section 6, against L + e = L + 1.
      - bound violated
-     - Not fixed, listed. The bound L + e holds for the cells of a group in
-       pick order, not for a cell that later cells of a higher class pass.
-       The same holds for main's bound L after a delayed join.
+     - Not fixed, listed. Sections 6.4 and 15.6 say that strict priority
+       can keep a delayed cell of a low class behind cells of a higher class
+       that join after it, and give no bound for it.
      - none
    * - F6
      - Software clears ``PWR_CTRL.bank_sleep`` while the credited cells of
@@ -686,15 +690,9 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        a slot ask bank 0 for reads, and picked cells miss slot p + 4 until
        the bank drains.
      - bound violated
-     - Fixed in section 15.6, ``mqv_ibm`` and ``mqv_dispatch``. Each cell
-       keeps in its descriptor whether bank sleep was on at its write, and
-       the budget acts until every such cell has been read or drained. A
-       budget that always acted would defer picks where the banks are
-       spread, since it counts requests without their banks, and would
-       change the departure slots of section 6 with bank sleep off.
-     - ``unit_ibm`` (cells written under bank sleep hold the budget after
-       the switch, cells written after it do not), ``unit_dispatch``
-       (budget switched in any cycle)
+     - Fixed in section 6.4 and ``mqv_dispatch``. The budget acts in every
+       cycle (H1), so a change of ``PWR_CTRL`` does not change it.
+     - ``chassis_pwr_banks_six_off``
    * - F7
      - After three stagings in a row the wait count can leave the budget at
        0 and then 1, so a group is deferred in more than two slots in a row,
@@ -713,14 +711,16 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        third slot come after the cells' departure slot. With three in-time
        discharges in a row, staged reads come late as well.
      - bound violated
-     - Not fixed, listed in ``doc/known_issues.rst`` section 3. The budget
-       of section 15.6 counts requests without their banks, so it cannot act
-       with bank sleep off. A probe that made it act always (not committed)
-       moved cells off the reference model's departure slots in
-       ``chassis_uniform95`` (13 cells), ``chassis_dis_td60`` (14),
-       ``chassis_dis_td90`` and ``chassis_dis_skew`` (348), where the banks
-       are spread. A budget counted per bank is needed.
-     - none
+     - Fixed in section 6.4, ``mqv_dispatch``, ``mqv_dispatch_group`` and
+       ``mqv_ibm``. The budget counts every request as if it were on one
+       bank, so it holds wherever the cells are held, and it now acts in
+       every cycle. It also defers picks where the banks are spread, so the
+       reference model takes the deferred slots and refused staging picks
+       from the core and checks what the text leaves to check of them. A
+       budget counted per bank would defer less, but needs the bank of each
+       picked cell when the pick is made, which is known only after the
+       cells before it in its VOQ have been read.
+     - ``chassis_pwr_banks_gather_static``, ``chassis_pwr_banks_gather_stage``
    * - H2
      - The budget ends a staging toward OM j after five picks. Section 12.1
        gives the count of W(T - 5, j) without all the staging picks, and
@@ -728,9 +728,12 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        differ, so the reference model cannot give the row field of the cells
        sent in T - 2 and T - 1 or the orders made from them.
      - model gap
-     - Not fixed, listed in ``doc/known_issues.rst`` section 3. The bank
-       tests report rows against the model without checking them.
-     - none
+     - Fixed in section 12.1. W(T - 5, j) and W(T - 4, j) exclude the picks
+       that the staging would make if it ran to its end, unless it ended in
+       a staging cycle before phase 1 of the slot, and the reference model
+       does the same with the refusal cycle taken from the core.
+     - ``chassis_pwr_banks_six_stage`` (row fields checked against the
+       model)
    * - H3
      - Bank sleep on, groups 1, 4 and 5 hold their cells in bank 0, and
        in-time discharges toward OMs 1, 4 and 5 come close together. The
@@ -739,10 +742,11 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        gives, beyond L + e with L = 10 (a cycle model of the section 15.6
        text).
      - bound violated
-     - Not fixed, listed in ``doc/known_issues.rst`` section 3. Picks given
-       back by an ended staging, and the static slots barred around a
-       discharge, are not counted in e.
-     - none
+     - Fixed in sections 6.4 and 15.6. The bound L + e is gone. Departure
+       slots follow section 6 with the deferrals and refusals taken as
+       given, and the bound L of bank sleep counts from those slots.
+     - ``chassis_pwr_banks_six_stage``, ``chassis_pwr_banks_six_off``
+       (departures checked against the model)
    * - H4
      - With the read budget, ``make synth`` of ``mqv_dispatch`` (commit
        ``89b59ba``) fails by 7.3 ps on 12 ends, on a path of 52 levels from a
@@ -758,3 +762,66 @@ table below. Test names are entries of ``dv/tests/tests.txt``.
        two cycles, which ``596cc6c`` (-15.3 ps on 28 ends) showed to be
        needed. Commit ``d40284a`` has +69.3 ps and no failing end.
      - ``make synth SYN_DESIGNS=mqv_dispatch``
+   * - J1
+     - Section 6.4 did not say whether several requests of one group can
+       wait in the buffer at once. Read one way, two requests of one group
+       are read in one cycle and a later static cell reaches its link first.
+       Read the other way, staging picks wait inside the group where the
+       budget does not count them, and staging pick 7 of a discharge toward
+       OM 0 is read one cycle after its deadline.
+     - text
+     - Fixed in section 6.4. The buffer accepts every request in the cycle
+       it is presented, and only the first waiting request of each group
+       competes, oldest first, for its bank and TX link, as the RTL does.
+     - ``unit_ibm`` (assertions ``a_progress`` and ``a_one_read`` of the
+       dequeue stage)
+   * - J2
+     - The count of picks that an ended staging leaves out of W(T - 5, j)
+       was given only as the picks it would make with no refusal, which also
+       reads as the picks made, and left the count open with fewer than
+       eight links enabled.
+     - text
+     - Fixed in section 12.1. The count is the smaller of the links that
+       get the picks and the sum over the VOQs of the smaller of the waiting
+       cells and the credit at the snapshot.
+     - ``chassis_pwr_banks_six_stage``
+   * - J3
+     - Section 6.4 said that a verifier takes the budget's decisions from
+       the core without naming them, so a core that deferred at random
+       would pass.
+     - text
+     - Fixed in section 6.4. It names the deferred groups of each slot and
+       the refusal cycle of each ended staging, and lists what is left to
+       check of them.
+     - ``chassis_pwr_banks_six_stage``
+   * - J4
+     - The bound L of bank sleep, with the deferrals taken as given, misses
+       a deferral in a slot after the one in which the model picks a cell
+       whose join was delayed, which moves that cell up to two slots more,
+       and the cells that strict priority holds behind a later class.
+     - bound violated
+     - Answered in section 15.6, which now says that neither is bounded.
+       Listed in ``doc/known_issues.rst`` section 3.
+     - none
+   * - J5
+     - The sentence that a group is deferred in at most two slots in a row
+       read as unconditional, but around a staging the budget can defer a
+       group in three slots in a row (the case of F7).
+     - text
+     - Fixed in section 6.4, which limits it to slots in which no group
+       stages.
+     - none
+   * - J6
+     - Section 11 had no row for dequeue requests that meet on a bank or a
+       TX link, and section 6.4 cited section 11 for the write rotation,
+       which only section 15.6 gives.
+     - text
+     - Fixed in sections 11 and 6.4.
+     - none
+   * - J7
+     - The budget's A and S clashed with the active set A of section 15.6
+       and the pick count S of section 14.1.
+     - text
+     - Fixed in section 6.4. The measures are Zq, Zv and Zs and their sum
+       Z.
+     - none
