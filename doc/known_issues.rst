@@ -293,23 +293,6 @@ design. None of them fails a test on main.
        ``cell_ready_o`` stays in one cycle. A pipeline stage between them
        needs the TX link to take its cell a cycle later or the dequeue
        request a cycle earlier.
-   * - ingress buffer manager, dispatcher
-     - The seven-slot first-stage latency holds when no bank is asked for
-       more than 4k + 4 reads over any k consecutive slots. With bank sleep
-       off the write rotation can gather the next cells of several groups
-       in one bank (review finding H1): one channel that sends a one-cell
-       class 0 packet and a seven-cell class 3 packet to each of six OMs
-       that grant nothing places every class 0 cell in one bank, and once
-       the OMs grant, six picks a slot ask that bank for its reads, so cells
-       can miss slot p + 4, and staged cells of three discharges in a row
-       their discharge slot. The read budget of interface section 15.6
-       counts requests without their banks, so it does not act with bank
-       sleep off. A probe that made it act always, not committed, moved
-       cells off the reference model's slots in four of eleven chassis tests
-       with bank sleep off where the banks are spread (``chassis_uniform95``,
-       ``chassis_dis_td60``, ``chassis_dis_td90``, ``chassis_dis_skew``). A
-       budget counted per bank is needed. Found by review with a cycle
-       model of the specification; no chassis test makes the case.
    * - reassembly, flush past the quiet period
      - Interface section 7.4 lets the flush of a restarted peer run up to
        704 cycles, past the end of its quiet period, while reassembly
@@ -318,20 +301,6 @@ design. None of them fails a test on main.
        in or after those cycles meets flows marked as not seen, and the
        specification does not give its outcome. Found by review of the
        specification, not tested.
-   * - read budget, row of an ended staging
-     - When the read budget ends a staging, interface section 15.6 says
-       only that the row bit of slots T - 5 and T - 4 can differ from the
-       picks made, so a reference model cannot give the row of the cells
-       sent in T - 2 and T - 1 or the orders made from it (review finding
-       H2). The bank tests report rows against the model without checking
-       them.
-   * - read budget, bound L + e
-     - Picks given back by a staging that the budget ends are not counted
-       in e, so a cell can depart later than L + e after the slot that
-       section 6 gives it. A cycle model of the section 15.6 text gave a
-       cell of a group never deferred 12 slots late against L + e = 10
-       (review finding H3). No chassis test checks the bound after an ended
-       staging.
    * - host ingress, ingress buffer manager
      - Two packet ends per cycle cap packets of three beats or fewer on all
        eight channels at once below one beat per cycle per channel.
@@ -443,9 +412,9 @@ design. None of them fails a test on main.
        control wake (S1) is covered by the restart model, within the limits
        listed in the same section.
    * - ingress buffer manager, bank sleep
-     - The read budget of interface section 15.6 keeps every picked cell in
-       slot p + 4, but a deferral delays the cells of its group beyond the
-       bound L, by e slots. The write placement is unchanged, so cells that
+     - The read budget of interface section 6.4 keeps every picked cell in
+       slot p + 4, but a deferral delays the cells of its group. The write
+       placement is unchanged, so cells that
        wait for credits still gather in bank 0 of a set of one or two banks,
        and when many groups then read that bank, e grows with the cells
        gathered there. Eight groups with 128 such cells each would take
@@ -469,29 +438,23 @@ design. None of them fails a test on main.
        ``crd_stall`` (none). They pass, but can fail by a cell once the
        stalled beat ends a cell. Found by reading the testbench.
    * - read budget, cells passed by a higher class
-     - The bound L + e of interface section 15.6 holds for the cells of a
-       group in pick order. A deferred cell of class 3 that a later class 0
-       packet passes leaves as late as strict priority makes it, 60 slots
-       after its slot for a packet of 60 cells (review finding F5). Found by
-       reasoning, not tested.
+     - A cell of class 3 whose group is deferred, or whose join bank sleep
+       delays, and which a later class 0 packet passes, leaves as late as
+       strict priority makes it, 60 slots after its slot for a packet of 60
+       cells (review finding F5). Under bank sleep, a deferral in a slot
+       after the one in which section 6 picks a cell whose join was delayed
+       moves that cell up to two slots past the bound L (review finding
+       J4). Interface sections 6.4 and 15.6 give no bound for either. Found
+       by reasoning, not tested.
    * - read budget, ended stagings
-     - When the read budget of interface section 15.6 ends a staging, the
+     - When the read budget of interface section 6.4 ends a staging, the
        links without a pick send IDLE fill in a discharge slot that the
        arbiter ordered on a full diagonal, and the cells wait in their VOQs
        for static picks. In the one-bank phase of ``unit_dispatch``, where
        every request is read from one bank, 14 stagings ended early and 42
        picks were given back beside 604 staged picks made. Discharge slots
-       therefore carry fewer cells under bank sleep when the next cells of
-       several groups sit in one bank.
-   * - read budget after bank sleep
-     - The budget acts after ``PWR_CTRL.bank_sleep`` is cleared until every
-       cell written under bank sleep has been read or dropped. Cells of an
-       OM that never grants stay in the buffer, so the budget can act for as
-       long as they wait. Picks can then be deferred and stagings ended with
-       bank sleep off whenever the requests waiting and presented leave less
-       room than the picks ask for, although the banks are spread again. No
-       chassis test switches bank sleep off with cells held for an OM
-       without grants.
+       therefore carry fewer cells when the next cells of several groups sit
+       in one bank.
    * - power counters
      - ``BANK_WAIT_CYCLES`` counts the event that ``unit_ibm`` checks
        against the testbench's own count, but no test reads the register
