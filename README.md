@@ -29,7 +29,11 @@ AXI4-Stream masters. One clock of 384 MHz drives the whole core.
   picked by strict priority over four classes and deficit round robin over
   ports. Packet ends of one VOQ join in arrival-slot order, and each static
   cell is released to its link exactly four slots after its pick, for a
-  specified first-stage latency of seven slots.
+  specified first-stage latency of seven slots. A read budget, acting in
+  every cycle, defers static picks that would find more than seven dequeue
+  requests ahead of them and ends a staging whose next read would miss its
+  discharge slot, so a picked cell keeps its departure slot wherever the
+  banks hold the cells.
 - Discharge slots: a load monitor with the overload row and its hysteresis
   in every cell header, and a central arbiter (row matrix from static-path
   headers, diagonal detection over all eight shifts, spacing, the
@@ -66,11 +70,7 @@ AXI4-Stream masters. One clock of 384 MHz drives the whole core.
   channels and groups in use, grows past banks that are nearly full and
   falls to one bank when idle, a bank
   outside it powers its cell RAM down, and a cell that waits for a waking
-  bank is held at its host channel with `tready` low and counted. A read
-  budget defers static picks that would find more than seven dequeue
-  requests ahead of them, and ends a staging whose next read would miss its
-  discharge slot, so a picked cell keeps its departure slot. It acts while
-  bank sleep is on and until the cells written under it have left. Clock
+  bank is held at its host channel with `tready` low and counted. Clock
   gates on the ingress banks, both sides of each host channel, the TX and
   RX side of each fabric link and the arbiter engine, each held open by a
   register bit.
