@@ -158,10 +158,11 @@ depth of four, and a group does not pick while its link is disabled. Each pick
 is released to its static link at the slot start three slots after the pick
 slot.
 
-While the buffer manager asks for the read budget, which it does with bank
-sleep on and while it holds a cell written under bank sleep, the sum of its
-dequeue queue counts, the request registers and the staging groups is
-formed in every cycle from flops only. In phase 2 each group reports whether
+The read budget acts in every cycle, whatever PWR_CTRL holds, because the
+write rotation can place the cells that become eligible together in one bank
+with bank sleep off as well as on. The sum of the dequeue queue counts of
+the buffer manager, the request registers and the staging groups is formed
+from flops only. In phase 2 each group reports whether
 it would pick, and its rank among those groups from the pointer of the last
 deferral, compared with eight less the sum, gates the pick. The queue counts
 are taken in the cycle of use rather than registered, so the reads of the
@@ -177,10 +178,7 @@ the static pick block keep their eight cycles. The bank of a picked cell is
 not needed, which matters because the next cell of a VOQ is known only
 after the link read of the cell before it, up to seven cycles after the
 pick. The dequeue path of the buffer manager is unchanged, and its queue
-counts reach the dispatcher through one adder before a register. The buffer
-manager keeps one bit in each cell descriptor for a write under bank sleep,
-reads it back with the cell or its drain, and counts the cells that carry
-it.
+counts reach the dispatcher through one adder before a register.
 
 The visible count of a VOQ takes a pick as a borrow over the sum of the
 count and its join, which is formed before the pick is known. The pick

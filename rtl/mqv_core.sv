@@ -188,7 +188,6 @@ module mqv_core
   logic          [     NumLinks-1:0]                tx_dis_depart;
   logic          [Cfg.IbufBanks-1:0]                bank_en;
   logic                                             bank_wait;
-  logic                                             read_budget;
   logic          [      NumVoqs-1:0][CountBits-1:0] voq_waiting;
   logic          [      NumVoqs-1:0][CountBits-1:0] voq_credit;
   logic          [    CountBits-1:0]                voq_credited;
@@ -252,8 +251,7 @@ module mqv_core
       .bank_en_o       (bank_en),
       .load_o          (pwr_status.load),
       .bank_set_o      (pwr_status.bank_set),
-      .bank_wait_o     (bank_wait),
-      .read_budget_o   (read_budget)
+      .bank_wait_o     (bank_wait)
   );
 
   logic [NumCores-1:0] peer_restart;
@@ -267,7 +265,6 @@ module mqv_core
       .cfg_i             (rt_cfg),
       .core_id_i         (core_id_i),
       .synced_i          (synced),
-      .read_budget_i     (read_budget),
       .slot_i            (slot),
       .slot_start_i      (slot_start),
       .enq_valid_i       (enq_valid),

@@ -22,7 +22,6 @@ module mqv_dispatch
     /* verilator lint_on UNUSEDSIGNAL */
     input  core_id_t                                      core_id_i,
     input  logic                                          synced_i,
-    input  logic                                          read_budget_i,
     input  logic                                          slot_start_i,
     input  logic          [  EnqLanes-1:0]                enq_valid_i,
     input  mqv_enq_ev_t   [  EnqLanes-1:0]                enq_i,
@@ -212,7 +211,7 @@ module mqv_dispatch
           rank[g] = rank[g] + BudgetBits'(1);
         end
       end
-      permit[g] = !read_budget_i || (rank[g] < budget);
+      permit[g] = rank[g] < budget;
     end
     deferred       = want & ~permit;
     first_deferred = first_q;
@@ -265,7 +264,6 @@ module mqv_dispatch
         .permit_i      (permit[g]),
         .want_o        (want[g]),
         .stage_busy_o  (stage_busy[g]),
-        .budget_i      (read_budget_i),
         .stage_room_i  (stage_room),
         .hold_i        (peer_restart_i[g] || peer_quiet_i[g]),
         .stage_i       (stage_start && stage_group == core_id_t'(g)),
@@ -364,7 +362,7 @@ module mqv_dispatch
         dis_held_q[l] <= HeldBits'(Cfg.TxDischargeDepth));
   end
 
-  // Under the read budget the static picks of a slot stay within it
+  // Static picks of a slot stay within the read budget
   logic [RankBits:0] picks;
   always_comb begin
     picks = '0;
@@ -375,10 +373,7 @@ module mqv_dispatch
 
   a_read_budget :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      select_q && read_budget_i |-> picks <= (RankBits + 1)'(budget));
-
-  a_no_defer_off :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !read_budget_i |-> deferred == '0);
+      select_q |-> picks <= (RankBits + 1)'(budget));
 
   a_pick_phases :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

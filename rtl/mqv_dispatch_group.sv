@@ -23,7 +23,6 @@ module mqv_dispatch_group
     input  logic                                                 permit_i,
     output logic                                                 want_o,
     output logic                                                 stage_busy_o,
-    input  logic                                                 budget_i,
     input  logic     [              RoomBits-1:0]                stage_room_i,
     input  logic                                                 hold_i,
     input  logic                                                 stage_i,
@@ -489,13 +488,13 @@ module mqv_dispatch_group
     end
   end
 
-  // Under the read budget a staging pick is made only while its read can
-  // finish in time, and the first pick refused ends the staging
+  // A staging pick is made only while its read can finish in time, and the
+  // first pick refused ends the staging
   logic stage_stop_q;
   logic stage_fits;
   logic stage_refused;
 
-  assign stage_fits = !budget_i || (RemBits'(StageCells) - cycles_q < stage_room_i);
+  assign stage_fits = RemBits'(StageCells) - cycles_q < stage_room_i;
   assign stage_refused = staging && !stage_stop_q && !hold_i && !stage_fits;
 
   assign stage_link = rank_link_q[picks_q[$clog2(NumLinks)-1:0]];

@@ -39,8 +39,7 @@ module mqv_ibm
     output logic         [Cfg.IbufBanks-1:0] bank_en_o,
     output logic         [     LoadBits-1:0] load_o,
     output logic         [              2:0] bank_set_o,
-    output logic                             bank_wait_o,
-    output logic                             read_budget_o
+    output logic                             bank_wait_o
 );
 
   // ==========================================================================
@@ -60,9 +59,7 @@ module mqv_ibm
   localparam int unsigned PktBits = 6;
   localparam int unsigned NumEnq = 2;
   localparam int unsigned MetaBits = $bits(cell_len_t) + 2;
-  localparam int unsigned SleptBit = MetaBits;
-  localparam int unsigned DescBits = (IdxBits > MetaBits + 1) ? IdxBits : MetaBits + 1;
-  localparam int unsigned HeldBits = $clog2(Cfg.IbufCells + 1);
+  localparam int unsigned DescBits = (IdxBits > MetaBits) ? IdxBits : MetaBits;
 
   // The run-time configuration carries nothing for the buffer yet
   /* verilator lint_off UNUSEDSIGNAL */
@@ -328,17 +325,14 @@ module mqv_ibm
       cell_addr[b]  = rd_v[b] ? rd_idx[b] : pop_idx[b];
       cell_wdata[b] = cell_i[wr_chan[b]].data;
 
-      desc_re[b]    = push[b] || (wr_v[b] && pop_list[b]);
-      desc_raddr[b] = push[b] ? push_idx[b] : pop_idx[b];
+      desc_re[b]    = rd_v[b] || (wr_v[b] && pop_list[b]);
+      desc_raddr[b] = rd_v[b] ? rd_idx[b] : pop_idx[b];
       desc_we[b]    = rd_v[b] || wr_v[b] || drain_v[b];
       desc_waddr[b] = wr_v[b] ? pop_idx[b] : push_idx[b];
       desc_wdata[b] = '0;
       if (wr_v[b]) begin
-        desc_wdata[b][SleptBit:0] = {
-          pwr_cfg_i.bank_sleep,
-          cell_i[wr_chan[b]].len,
-          cell_i[wr_chan[b]].sop,
-          cell_i[wr_chan[b]].eop
+        desc_wdata[b][MetaBits-1:0] = {
+          cell_i[wr_chan[b]].len, cell_i[wr_chan[b]].sop, cell_i[wr_chan[b]].eop
         };
       end else begin
         desc_wdata[b][IdxBits-1:0] = free_head[b];
@@ -445,41 +439,6 @@ module mqv_ibm
   end
 
   // ==========================================================================
-  // Cells written under bank sleep
-  // ==========================================================================
-
-  // Each cell carries in its descriptor whether bank sleep was on at its
-  // write, and the flag is read back when the cell is read or drained. The
-  // read budget of the dispatcher stays on until the last such cell has
-  // left, because those cells can sit in one bank after bank sleep is
-  // switched off.
-  logic [NumBanks-1:0] freed_q;
-  logic [HeldBits-1:0] slept_cells_q;
-  logic [HeldBits-1:0] slept_in;
-  logic [HeldBits-1:0] slept_out;
-
-  always_comb begin
-    slept_in  = '0;
-    slept_out = '0;
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      slept_in  = slept_in + HeldBits'(wr_v[b] && pwr_cfg_i.bank_sleep);
-      slept_out = slept_out + HeldBits'(freed_q[b] && desc_rdata[b][SleptBit]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      freed_q       <= '0;
-      slept_cells_q <= '0;
-    end else begin
-      freed_q       <= push;
-      slept_cells_q <= slept_cells_q + slept_in - slept_out;
-    end
-  end
-
-  assign read_budget_o = pwr_cfg_i.bank_sleep || (slept_cells_q != '0);
-
-  // ==========================================================================
   // TX lanes
   // ==========================================================================
 
@@ -565,19 +524,6 @@ module mqv_ibm
 
   a_cells_conserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni) held_cells == int'(Cfg.IbufCells));
-
-  // Cells written under bank sleep are among the cells in use, the frees of
-  // the cycle before not yet counted off
-  int used_cells;
-  always_comb begin
-    used_cells = 0;
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      used_cells += int'(bank_used[b]) + int'(freed_q[b]);
-    end
-  end
-
-  a_slept_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(slept_cells_q) <= used_cells);
 `endif
 
 endmodule

@@ -45,7 +45,6 @@ module tb_mqv_dispatch;
   logic          [  NumVoqs-1:0][13:0] balance;
   logic          [NumGroups-1:0]      quiet;
   logic          [NumGroups-1:0]      group_eligible;
-  logic                               bank_sleep;
   logic          [          6:0]      deq_queued;
 
   mqv_dispatch #(
@@ -56,7 +55,6 @@ module tb_mqv_dispatch;
       .cfg_i             (cfg),
       .core_id_i         (CoreId),
       .synced_i          (synced),
-      .read_budget_i     (bank_sleep),
       .slot_i            (slot),
       .slot_start_i      (slot_start),
       .enq_valid_i       (enq_valid),
@@ -175,6 +173,7 @@ module tb_mqv_dispatch;
   bit                       permit        [NumGroups];
   int                       defer_first;
   int                       defers;
+  int                       wants;
   bit                       queued_random;
 
   // Staging under the read budget: the plan made at the snapshot, the picks
@@ -195,18 +194,15 @@ module tb_mqv_dispatch;
   // Buffer stand-in that reads one request per cycle in age order, as one
   // bank would, with the slot by which each read must be made
   typedef struct {
-    int  group;
-    bit  timed;
-    int  deadline;
+    int group;
+    int deadline;
   } read_t;
 
   read_t                    bank_queue    [         $];
   bit                       one_bank;
   int                       bank_queue_max;
-  bit                       budget_next;
   int                       reads_checked;
   int                       reads_late;
-  int                       reads_late_off;
   int                       abs_slot;
   longint                   cells_in;
   longint                   cells_out;
@@ -369,7 +365,8 @@ module tb_mqv_dispatch;
       int g;
       g = (defer_first + k) % NumGroups;
       permit[g] = 1;
-      if (bank_sleep && model_wants(g)) begin
+      if (model_wants(g)) begin
+        wants++;
         if (rank >= budget) begin
           permit[g] = 0;
           defers++;
@@ -481,7 +478,7 @@ module tb_mqv_dispatch;
       stage_shown[g] = 0;
       j = now - stage_start[g];
       if (j < 0 || j > 7 || stage_stopped[g]) continue;
-      if (bank_sleep && stage_ahead + j > 16) begin
+      if (stage_ahead + j > 16) begin
         stage_stopped[g] = 1;
         stage_refusals++;
         model_stage_end(g);
@@ -500,7 +497,6 @@ module tb_mqv_dispatch;
       if (deq_valid[g] && deq_ready[g]) begin
         read_t r;
         r.group = g;
-        r.timed = bank_sleep;
         if (deq[g].discharge) begin
           int t;
           t = abs_slot + int'(target_t'(deq[g].target - target_t'(abs_slot)));
@@ -515,15 +511,11 @@ module tb_mqv_dispatch;
     if (bank_queue.size() > 0) begin
       read_t r;
       r = bank_queue.pop_front();
-      if (r.timed) begin
-        reads_checked++;
-        if (now > r.deadline) reads_late++;
-        check(now <= r.deadline, $sformatf(
-              "group %0d read in cycle %0d of slot %0d, after its deadline in slot %0d", r.group,
-              phase, abs_slot, r.deadline / 4));
-      end else if (now > r.deadline) begin
-        reads_late_off++;
-      end
+      reads_checked++;
+      if (now > r.deadline) reads_late++;
+      check(now <= r.deadline, $sformatf(
+            "group %0d read in cycle %0d of slot %0d, after its deadline in slot %0d", r.group,
+            phase, abs_slot, r.deadline / 4));
     end
   endtask
 
@@ -689,7 +681,6 @@ module tb_mqv_dispatch;
     repeat (cycles) begin
       @(posedge clk);
       #1;
-      bank_sleep = budget_next;
       foreach (bal_acc[v]) begin
         bal_acc[v] += bal_late[v];
         bal_late[v]  = bal_event[v];
@@ -880,15 +871,13 @@ module tb_mqv_dispatch;
     expect_due       = '0;
     dues_seen        = 0;
     foreach (hold_link[g]) hold_link[g] = 0;
-    bank_sleep       = 1'b0;
-    budget_next      = 1'b0;
     deq_queued       = '0;
     queued_random    = 0;
     defers           = 0;
+    wants            = 0;
     one_bank         = 0;
     reads_checked    = 0;
     reads_late       = 0;
-    reads_late_off   = 0;
     bank_queue_max   = 0;
     stage_refusals   = 0;
     stage_undone     = 0;
@@ -990,24 +979,28 @@ module tb_mqv_dispatch;
     check(stage_bursts > 50 && stage_full > 5 && stage_short > 5 && stage_masked > 5,
           "discharge staging cases seen");
 
-    // Read budget under bank sleep, with the buffer queue drawn each slot
-    while (phase != 2'd3) run_cycles(1);
-    budget_next    = 1'b1;
-    queued_random = 1;
-    enq_percent   = 15;
-    run_cycles(4 * 300);
-    $display("picks deferred by the read budget: %0d", defers);
-    check(defers > 100, "picks deferred by the read budget");
+    // Every request so far found the buffer queue empty, as spread banks
+    // would keep it, so only staging groups and presented requests count
+    // ahead of the static picks
+    $display("queue empty: %0d of %0d group-slots that would pick deferred", defers, wants);
 
-    // The budget switched on and off in any cycle, with discharge slots
+    // Read budget with the buffer queue drawn each slot
+    while (phase != 2'd3) run_cycles(1);
+    begin
+      int defers_before;
+      defers_before = defers;
+      queued_random = 1;
+      enq_percent   = 15;
+      run_cycles(4 * 300);
+      $display("picks deferred by the read budget: %0d", defers - defers_before);
+      check(defers - defers_before > 100, "picks deferred by the read budget");
+    end
+
+    // Discharge slots with the buffer queue drawn each slot
     dis_percent      = 20;
     late_dis_percent = 5;
-    repeat (150) begin
-      run_cycles($urandom_range(1, 14));
-      budget_next = !bank_sleep;
-    end
+    run_cycles(4 * 280);
     while (phase != 2'd3) run_cycles(1);
-    budget_next    = 1'b0;
     queued_random = 0;
     deq_queued    = '0;
     run_cycles(4 * 10);
@@ -1019,28 +1012,17 @@ module tb_mqv_dispatch;
       int refused_before;
       seen_before    = stage_seen;
       refused_before = stage_refusals;
-      budget_next     = 1'b1;
       one_bank       = 1;
       enq_percent    = 12;
       long_percent   = 10;
       dis_percent    = 35;
-      run_cycles(4 * 500);
+      run_cycles(4 * 650);
       $display("one bank: %0d staged picks, %0d stagings ended, %0d picks given back, %0d reads in time",
                stage_seen - seen_before, stage_refusals - refused_before, stage_undone,
                reads_checked);
       check(stage_seen - seen_before > 500, "one bank: staged picks made");
       check(stage_refusals - refused_before > 10, "one bank: stagings ended by the budget");
       check(reads_checked > 1000 && reads_late == 0, "one bank: every read in time");
-
-      // Without the budget the same buffer reads late. The window is short,
-      // so that the queue stays within the 64 requests of the buffer.
-      budget_next = 1'b0;
-      run_cycles(4 * 4);
-      budget_next = 1'b1;
-      run_cycles(4 * 150);
-      check(reads_late_off > 0, $sformatf("one bank without the budget: %0d reads late",
-                                          reads_late_off));
-      check(reads_late == 0, "one bank: reads in time once the budget is back");
       check(bank_queue_max <= 64, $sformatf("one bank: %0d requests queued", bank_queue_max));
       dis_percent      = 0;
       late_dis_percent = 0;
@@ -1049,7 +1031,6 @@ module tb_mqv_dispatch;
       run_cycles(4 * 20);
       while (phase != 2'd3) run_cycles(1);
       one_bank   = 0;
-      budget_next = 1'b0;
       deq_queued = '0;
       bank_queue.delete();
     end
@@ -1062,9 +1043,12 @@ module tb_mqv_dispatch;
     run_cycles(4 * 2000);
     traffic_on = 1;
 
-    // Drain
+    // Drain. The read budget defers picks of the hot groups in the phases
+    // with a queued buffer, so their backlog takes a variable time.
     traffic_on = 0;
     run_cycles(4 * 3000);
+    for (int extra = 0; extra < 2000 && model_waiting() != 0; extra++) run_cycles(4);
+    run_cycles(4 * 10);
     check(model_waiting() == 0, $sformatf("model drained, %0d cells left", model_waiting()));
     if (model_waiting() != 0) begin
       foreach (waiting[g, p, c]) begin

@@ -56,7 +56,6 @@ module tb_mqv_ibm;
   logic         [ LoadBits-1:0] load;
   logic         [          2:0] bank_set;
   logic                         bank_wait;
-  logic                         read_budget;
 
   mqv_ibm #(
       .Cfg(Cfg)
@@ -87,8 +86,7 @@ module tb_mqv_ibm;
       .bank_en_o   (bank_en),
       .load_o      (load),
       .bank_set_o  (bank_set),
-      .bank_wait_o (bank_wait),
-      .read_budget_o(read_budget)
+      .bank_wait_o (bank_wait)
   );
 
   assign tx_ready = '1;
@@ -1334,9 +1332,8 @@ module tb_mqv_ibm;
     pwr_cfg = MqvPwrCfgReset;
   endtask
 
-  // Cells written under bank sleep keep the read budget on after bank sleep
-  // is switched off, until the last of them is read or drained. Cells
-  // written after the switch do not hold it.
+  // Bank sleep switched off with cells gathered under it, then more cells
+  // written awake. Both groups are read out in full.
   task automatic run_sleep_switch();
     int slept_voq;
     int awake_voq;
@@ -1346,10 +1343,8 @@ module tb_mqv_ibm;
     @(negedge clk);
     pwr_cfg = MqvPwrCfgReset;
     @(negedge clk);
-    check(!read_budget, "sleep switch: budget on in an empty buffer without bank sleep");
     pwr_cfg.bank_sleep = 1'b1;
     @(negedge clk);
-    check(read_budget, "sleep switch: budget off under bank sleep");
 
     // Group 2 gathers cells under bank sleep, some of them aborted
     slept_voq    = 2 * GroupVoqs + 5;
@@ -1363,9 +1358,8 @@ module tb_mqv_ibm;
     while (!writers_idle()) @(negedge clk);
     pwr_cfg.bank_sleep = 1'b0;
     repeat (4) @(negedge clk);
-    check(read_budget && voq_avail[slept_voq] > 20, $sformatf(
-          "sleep switch: budget %0b with %0d cells written under bank sleep", read_budget,
-          voq_avail[slept_voq]));
+    check(voq_avail[slept_voq] > 20, $sformatf(
+          "sleep switch: %0d cells written under bank sleep", voq_avail[slept_voq]));
 
     // Group 5 gathers cells with bank sleep off
     wr_voq_one   = voq_of(awake_voq);
@@ -1375,22 +1369,20 @@ module tb_mqv_ibm;
     wr_on = 0;
     while (!writers_idle()) @(negedge clk);
 
-    // Group 2 is read out first, and the budget ends with its last cell
+    // Group 2 is read out first
     rd_mode   = 1;
     rd_groups = 8'b0000_0100;
     waited    = 0;
     while ((voq_avail[slept_voq] != 0 || grp_q[2].size() != 0 || dq_valid[2]) && waited < 20_000)
     begin
-      check(read_budget, "sleep switch: budget off while cells written under bank sleep wait");
       @(negedge clk);
       waited++;
     end
     repeat (8) @(negedge clk);
-    check(!read_budget && voq_avail[awake_voq] > 20, $sformatf(
-          "sleep switch: budget %0b after the last cell written under bank sleep, %0d cells held",
-          read_budget, voq_avail[awake_voq]));
+    check(voq_avail[slept_voq] == 0 && voq_avail[awake_voq] > 20, $sformatf(
+          "sleep switch: %0d cells of group 2 left after %0d cycles, %0d of group 5 held",
+          voq_avail[slept_voq], waited, voq_avail[awake_voq]));
     drain_all("sleep switch");
-    check(!read_budget, "sleep switch: budget on after the drain");
     idle_knobs();
   endtask
 
