@@ -254,6 +254,11 @@ The cover points below must each be hit by at least one test of the list.
        off
      - ``chassis_pwr_banks_six_stage``, ``chassis_pwr_banks_six_off`` and
        their ``_small`` runs
+   * - class 0 cells gathered in one bank by the write rotation with bank
+       sleep off, read by static picks of six groups at once, or by runs of
+       discharge stagings and the static picks between them
+     - ``chassis_pwr_banks_gather_static``,
+       ``chassis_pwr_banks_gather_stage`` and their ``_small`` runs
 
 4 Cases for units not built yet
 ===============================
@@ -677,6 +682,32 @@ the tests check every cell against that bound instead of the exact slot.
        ``chassis_pwr_banks_six_held``, with the L of each round's
        ``BANK_WAKE``; no failed assertion of the RTL; every packet
        delivered once and in order
+   * - ``chassis_pwr_banks_gather_static``
+     - ``PWR_CTRL`` 0 from reset, a fabric whose hops take one slot each,
+       A(c) = 0 from the first slot start; the six OMs 3 + k (mod 8) hold
+       ``EGR_PORT_CAP`` 0 and class 0 weight 15; channel 0 of core 2 sends,
+       three times over and for each k of 0 to 5, a 240-byte class 0 packet
+       and a 1,680-byte class 3 packet to port k of OM 3 + k, so that the
+       write rotation places every class 0 cell in one bank; 40 slots after
+       the last packet the six caps become 3 in one commit, and N / 4 60
+       slots later
+     - no DATA cell sent before the grants; the first three DATA cells of
+       each of the six static links are its class 0 cells, one to three
+       slots apart; every static pick in slot p + 4 by the dequeue
+       handshakes below; no failed assertion of the RTL; every packet
+       delivered once and in order, none refused at admission
+   * - ``chassis_pwr_banks_gather_stage``
+     - the packets of ``chassis_pwr_banks_gather_static`` twelve times over,
+       with ``ARB_LEAD`` 24, ``ARB_MAX_LAT`` 3 and ``LOAD_THRESH`` 0 in every
+       core from before the packets, so that in-time discharge slots are
+       ordered throughout; the caps become 12 and then N / 4
+     - at least two runs of three discharge slots toward the six OMs in the
+       60 slots after the caps return, at least one class 0 cell staged and
+       ``DIS_LATE`` 0; every staged cell sent in its discharge slot and
+       every static pick in slot p + 4 by the dequeue handshakes below; no
+       pair_seq hole at the TX ports of core 2 and ``LNK_STAGE_DROP`` 0; no
+       failed assertion of the RTL; every packet delivered once and in
+       order, none refused at admission
    * - ``chassis_pwr_regs``
      - reset values and fields of every power register, the bank-cycle
        counter, a bank hold, bank sleep on and off around traffic
@@ -759,8 +790,9 @@ arrival. A cell that misses slot p + 4 right after a deferral looks the same
 as a second deferral at the ports, so the static departure assertion of the
 TX links remains the check of section 6.3.
 
-``chassis_pwr_banks_six_stage`` and ``chassis_pwr_banks_six_off`` judge
-every departure of core 2 against its dequeue handshake, which the
+``chassis_pwr_banks_six_stage``, ``chassis_pwr_banks_six_off`` and the two
+gather tests judge every departure of core 2 against its dequeue handshake,
+which the
 testbench takes from the dispatcher's requests to the ingress buffer. A
 group picks the oldest cell of its VOQ, so the n-th handshake of a VOQ takes
 its n-th cell. A staging handshake belongs to the discharge slot toward its
@@ -768,18 +800,32 @@ OM that the fabric applies four to six slots later, or three where the
 buffer held the request, and its cell must leave in that slot. A static
 request is presented in phase 3 of its pick slot p, so a handshake counts
 for the slot of the last phase 3 at or before it, and its cell must leave in
-slot p + 4. Both tests raise Verilator's error limit at their start, so that
+slot p + 4. These tests raise Verilator's error limit at their start, so that
 a failed assertion of the RTL does not end the run before these checks, and
-they fail when Verilator has counted any. The staging test counts pair_seq
+they fail when Verilator has counted any. The staging tests count pair_seq
 holes at the TX ports instead of failing on each cell after a hole, and
-fails once on their total, so the monitor does not check flow_seq at TX in
-that test. The grants carry no standing allowance, because
+fail once on their total, so the monitor does not check flow_seq at TX in
+them. The grants carry no standing allowance, because
 an allowance of 15 in a class (``+stage_allow=15``) leaves every idle flow
 of that class holding 15 reservations, which exhausts the pool of the
 512-cell build after the first round. With ``+bank_control`` the same
 input runs with bank sleep off from before the packets
 (``chassis_pwr_banks_six_stage``) or on through the grants
 (``chassis_pwr_banks_six_off``).
+
+``chassis_pwr_banks_gather_static`` and ``chassis_pwr_banks_gather_stage``
+hold section 6.3 of the interface to its guarantee with bank sleep off. One
+channel writes and no cell is read while the packets arrive, so the rotation
+of interface section 15.6 places every eighth cell of the channel in one
+bank, and each pair of a one-cell class 0 packet and a seven-cell class 3
+packet puts its class 0 cell there. A cap of one cell per class 0 packet,
+with class 0 weighted at 15, makes each OM grant exactly its class 0 cells
+first, two a slot, so they are the only credited cells of their group until
+they have gone. The slots in which the read budget defers a group or ends a
+staging depend on the banks that hold the cells, so these tests do not
+compare departures with the model. They judge them by the dequeue
+handshakes above, by the order and spacing of the class 0 cells at the TX
+ports in the static case, and by delivery.
 
 Every cell of ``chassis_pwr_banks_six_off`` is written while
 ``PWR_CTRL.bank_sleep`` is 1, so the read budget of interface section 15.6

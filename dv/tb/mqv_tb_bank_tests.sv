@@ -1295,6 +1295,207 @@ task automatic test_pwr_banks_six_off();
 endtask
 
 // ============================================================================
+// Cells gathered in one bank with bank sleep off
+// ============================================================================
+
+// verilog_format: off
+localparam int          GatherHeadBytes   = 240;
+localparam int          GatherTailBytes   = 1680;
+localparam int          GatherTailClass   = 3;
+localparam int          GatherStaticRound = 3;
+localparam int          GatherStageRound  = 12;
+localparam int          GatherSettle      = 40;
+localparam int          GatherHeadWait    = 60;
+localparam int          GatherRunWindow   = 60;
+localparam int          GatherRunsNeeded  = 2;
+localparam logic [31:0] GatherClassWeight = 32'h0000_111F;
+localparam logic [11:0] RegEgrClassWeight = 12'h0B0;
+// verilog_format: on
+
+// PWR_CTRL keeps its reset value of 0 throughout. The six OMs hold their
+// grants (EGR_PORT_CAP 0, no standing allowance) and weight class 0 at 15.
+// Channel 0 of core 2 then sends, once per round and for each OM k in turn,
+// a one-cell class 0 packet and a seven-cell class 3 packet to port k. With
+// one channel writing and no read in the buffer, the rotation of interface
+// section 15.6 places cell n of the channel in bank (b + n) mod 8, so every
+// class 0 cell of the run is held in one bank.
+task automatic gather_fill(int rounds);
+  logic   [31:0] value;
+  longint        sent;
+  for (int c = 0; c < cores_n; c++) begin
+    apb_read(c, RegPwrCtrl, value);
+    check_eq(value, 0, $sformatf("core %0d: PWR_CTRL before the packets", c));
+  end
+  for (int k = 0; k < BankSixPkts; k++) begin
+    apb_write(bank_six_om(k), RegEgrPortCap, 32'd0);
+    apb_write(bank_six_om(k), RegEgrClassWeight, GatherClassWeight);
+  end
+  commit_all();
+
+  sent        = bank_six_sent();
+  src_gap_pct = 0;
+  for (int round = 0; round < rounds; round++) begin
+    for (int k = 0; k < BankSixPkts; k++) begin
+      void'(sb_offer(BankSixCore, BankStageChan, bank_six_om(k), k, 0, GatherHeadBytes));
+      void'(sb_offer(BankSixCore, BankStageChan, bank_six_om(k), k, GatherTailClass,
+                     GatherTailBytes));
+    end
+  end
+  bank_wait_arrived(BankArriveSlots);
+  wait_slots(GatherSettle);
+  check_eq(bank_six_sent() - sent, 0, "DATA cells sent before the grants");
+endtask
+
+// A cap of one cell per class 0 packet lets each OM grant exactly its class 0
+// cells, two a slot, and the class 3 cells only once those have left. The
+// cap returns to N / 4 afterwards.
+task automatic gather_grant(int heads, output int applied);
+  for (int k = 0; k < BankSixPkts; k++) apb_write(bank_six_om(k), RegEgrPortCap, 32'(heads));
+  bank_commit_at(applied);
+  wait_slots(GatherHeadWait);
+  for (int k = 0; k < BankSixPkts; k++)
+    apb_write(bank_six_om(k), RegEgrPortCap, 32'(EbufCells / 4));
+  commit_all();
+endtask
+
+// The class 0 cells are the only credited cells of a group until they have
+// gone, so they are the first DATA cells of its static link. Without a
+// deferral they leave in consecutive slots, and a group is deferred in at
+// most two slots in a row, so each leaves one to three slots after the one
+// before.
+function automatic void gather_check_heads(string what, int heads);
+  int bad;
+  bad = 0;
+  for (int k = 0; k < BankSixPkts; k++) begin
+    int    link;
+    int    prior;
+    bit    ok;
+    string list;
+    link  = (bank_six_om(k) - BankSixCore + NumCores) % NumCores;
+    prior = 0;
+    ok    = obs_q[BankSixCore][link].size() >= heads;
+    list  = "";
+    for (int n = 0; n < heads && n < obs_q[BankSixCore][link].size(); n++) begin
+      obs_cell_t entry;
+      entry = obs_q[BankSixCore][link][n];
+      list = {list, $sformatf(" %0d/%0d", entry.slot, entry.voq % NumCls)};
+      if (entry.voq % NumCls != 0) ok = 0;
+      if (n > 0 && (entry.slot - prior < 1 || entry.slot - prior > BankDeferRun + 1)) ok = 0;
+      prior = entry.slot;
+    end
+    $display("  %s: link %0d to OM %0d, first %0d DATA cells (slot/class):%s", what, link,
+             bank_six_om(k), heads, list);
+    if (!ok) bad++;
+  end
+  check_eq(bad, 0, $sformatf(
+           "%s: links whose first %0d DATA cells are not class 0 one to three slots apart", what,
+           heads));
+endfunction
+
+// Runs of three discharge slots toward the six OMs in the window after the
+// grants, and the class 0 cells that staging picked
+task automatic gather_stage_runs(string what, int from);
+  int     run;
+  int     runs;
+  int     last;
+  int     staged;
+  longint value;
+  string  list;
+  run  = 0;
+  runs = 0;
+  last = -2;
+  list = "";
+  foreach (bank_route[slot]) begin
+    int shift;
+    if (slot < from || slot >= from + GatherRunWindow) continue;
+    shift = bank_route[slot];
+    list  = {list, $sformatf(" %0d/%0d", slot, shift)};
+    if (shift >= 1 && shift <= BankSixPkts && slot == last + 1) run++;
+    else run = (shift >= 1 && shift <= BankSixPkts) ? 1 : 0;
+    if (run == BankStageRun) runs++;
+    last = slot;
+  end
+  staged = 0;
+  foreach (bank_pick_stage[voq])
+  if (voq % NumCls == 0) foreach (bank_pick_stage[voq][n]) staged += bank_pick_stage[voq][n];
+  $display("  %s: discharge slots %0d to %0d (slot/shift):%s", what, from,
+           from + GatherRunWindow - 1, list);
+  $display("  %s: %0d runs of three toward the six OMs, %0d class 0 cells staged", what, runs,
+           staged);
+  check(runs >= GatherRunsNeeded, $sformatf(
+        "%s: %0d runs of three discharge slots toward the six OMs within %0d slots of the grants, need %0d",
+        what, runs, GatherRunWindow, GatherRunsNeeded));
+  check(staged > 0, $sformatf("%s: no class 0 cell staged", what));
+  read_ctr48(BankSixCore, RegDisLate, value);
+  check_eq(value, 0, $sformatf("%s: DIS_LATE of core %0d", what, BankSixCore));
+endtask
+
+// Case of the static picks. Once the grants come, strict priority makes the
+// six groups pick their class 0 cells in the same three slots, six picks a
+// slot on the one bank that holds them.
+task automatic test_pwr_banks_gather_static();
+  int granted;
+  bank_six_settings();
+  bank_even_fabric(1);
+  bank_assert_keep_going();
+  set_sinks(100, 100);
+  first_slot   = slot_i;
+  bank_pick_on = 1;
+
+  gather_fill(GatherStaticRound);
+  gather_grant(GatherStaticRound, granted);
+  $display("  gathered: grants from slot %0d", granted);
+  drain(20_000, 3_000);
+  bank_pick_on = 0;
+
+  bank_show_links("gathered");
+  gather_check_heads("gathered", GatherStaticRound);
+  bank_check_departs("gathered");
+  bank_check_delivered("gathered");
+  check_eq(bank_assert_failures(), 0, "gathered: assertion failures of the RTL");
+  finish_checks(0, 7'h40, 7'h00, 0);
+endtask
+
+// Case of the staging picks, with twelve class 0 cells per OM. Every core
+// holds LOAD_THRESH 0, so each row is full on every OM without a discharge
+// pending, and the arbiter core orders in-time discharge slots, with a lead
+// of 24 slots, from before the packets arrive. The staging picks of runs of
+// three toward the six OMs and the static picks between them then take the
+// class 0 cells from the one bank as the grants come.
+task automatic test_pwr_banks_gather_stage();
+  int applied;
+  int granted;
+  bank_six_settings();
+  bank_even_fabric(1);
+  bank_assert_keep_going();
+  set_sinks(100, 100);
+
+  // Holes are counted once at the end, as in the six-packet staging case
+  tx_gaps_ok = 1;
+  apb_write_all(RegArbMaxLat, 32'(2 * bank_hop + 1));
+  apb_write_all(RegArbLead, 32'(BankStageLead));
+  apb_write_all(RegLoadThresh, 32'd0);
+  dis_commit_all(applied);
+  cfg_lead_changes.push_back('{slot: applied, lead: BankStageLead});
+  first_slot   = slot_i;
+  bank_pick_on = 1;
+
+  gather_fill(GatherStageRound);
+  gather_grant(GatherStageRound, granted);
+  $display("  gathered staging: grants from slot %0d", granted);
+  drain(20_000, 3_000);
+  bank_pick_on = 0;
+
+  gather_stage_runs("gathered staging", granted);
+  bank_show_links("gathered staging");
+  bank_check_departs("gathered staging");
+  bank_check_delivered("gathered staging");
+  bank_check_holes("gathered staging");
+  check_eq(bank_assert_failures(), 0, "gathered staging: assertion failures of the RTL");
+  finish_checks(0, 7'h40, 7'h00, 0);
+endtask
+
+// ============================================================================
 // Selection
 // ============================================================================
 
@@ -1316,6 +1517,8 @@ task automatic bank_select(string name);
     "pwr_banks_wake_sweep": test_pwr_banks_wake_sweep();
     "pwr_banks_six_stage":  test_pwr_banks_six_stage();
     "pwr_banks_six_off":    test_pwr_banks_six_off();
+    "pwr_banks_gather_static": test_pwr_banks_gather_static();
+    "pwr_banks_gather_stage":  test_pwr_banks_gather_stage();
     default:                fail($sformatf("no test named %s", name));
   endcase
 endtask

@@ -1262,7 +1262,8 @@ module mqv_tb_test
           "crd_lost_end_restart", "crd_lost_end_open":
       lost_select(test_name);
       "pwr_banks_mixed", "pwr_banks_random", "pwr_banks_idle_burst", "pwr_banks_six_burst",
-          "pwr_banks_six_held", "pwr_banks_wake_sweep", "pwr_banks_six_stage", "pwr_banks_six_off":
+          "pwr_banks_six_held", "pwr_banks_wake_sweep", "pwr_banks_six_stage", "pwr_banks_six_off",
+          "pwr_banks_gather_static", "pwr_banks_gather_stage":
       bank_select(test_name);
       "egr_prio_mix", "egr_tready_edge", "egr_short_all": mst_select(test_name);
       "rpt_restart_flush", "rpt_busy_voq", "rpt_owner_64", "rpt_settle_same":
