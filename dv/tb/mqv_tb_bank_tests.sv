@@ -1305,12 +1305,21 @@ localparam int          GatherTailClass   = 3;
 localparam int          GatherStaticRound = 3;
 localparam int          GatherStageRound  = 12;
 localparam int          GatherSettle      = 40;
+localparam int          GatherGrantWait   = 80;
 localparam int          GatherHeadWait    = 60;
-localparam int          GatherRunWindow   = 60;
+localparam int          GatherCommitAhead = 4;
+localparam int          GatherOrderWait   = 100;
+localparam int          GatherRunWindow   = 40;
 localparam int          GatherRunsNeeded  = 2;
+localparam logic [7:0]  GatherHoldMask    = 8'b0100_0001;
 localparam logic [31:0] GatherClassWeight = 32'h0000_111F;
 localparam logic [11:0] RegEgrClassWeight = 12'h0B0;
+localparam int          GatherOm[BankSixPkts] = '{3, 4, 5, 6, 7, 1};
 // verilog_format: on
+
+function automatic int gather_link(int k);
+  return (GatherOm[k] - BankSixCore + NumCores) % NumCores;
+endfunction
 
 // PWR_CTRL keeps its reset value of 0 throughout. The six OMs hold their
 // grants (EGR_PORT_CAP 0, no standing allowance) and weight class 0 at 15.
@@ -1318,7 +1327,8 @@ localparam logic [11:0] RegEgrClassWeight = 12'h0B0;
 // a one-cell class 0 packet and a seven-cell class 3 packet to port k. With
 // one channel writing and no read in the buffer, the rotation of interface
 // section 15.6 places cell n of the channel in bank (b + n) mod 8, so every
-// class 0 cell of the run is held in one bank.
+// class 0 cell of the run is held in one bank. OMs 0 and 2 are left out, so
+// that link 6 keeps carrying the row of core 2 to the arbiter core.
 task automatic gather_fill(int rounds);
   logic   [31:0] value;
   longint        sent;
@@ -1327,8 +1337,8 @@ task automatic gather_fill(int rounds);
     check_eq(value, 0, $sformatf("core %0d: PWR_CTRL before the packets", c));
   end
   for (int k = 0; k < BankSixPkts; k++) begin
-    apb_write(bank_six_om(k), RegEgrPortCap, 32'd0);
-    apb_write(bank_six_om(k), RegEgrClassWeight, GatherClassWeight);
+    apb_write(GatherOm[k], RegEgrPortCap, 32'd0);
+    apb_write(GatherOm[k], RegEgrClassWeight, GatherClassWeight);
   end
   commit_all();
 
@@ -1336,8 +1346,8 @@ task automatic gather_fill(int rounds);
   src_gap_pct = 0;
   for (int round = 0; round < rounds; round++) begin
     for (int k = 0; k < BankSixPkts; k++) begin
-      void'(sb_offer(BankSixCore, BankStageChan, bank_six_om(k), k, 0, GatherHeadBytes));
-      void'(sb_offer(BankSixCore, BankStageChan, bank_six_om(k), k, GatherTailClass,
+      void'(sb_offer(BankSixCore, BankStageChan, GatherOm[k], k, 0, GatherHeadBytes));
+      void'(sb_offer(BankSixCore, BankStageChan, GatherOm[k], k, GatherTailClass,
                      GatherTailBytes));
     end
   end
@@ -1346,54 +1356,79 @@ task automatic gather_fill(int rounds);
   check_eq(bank_six_sent() - sent, 0, "DATA cells sent before the grants");
 endtask
 
+// Commits TX_ENABLE of the source core a few slots ahead and returns in the
+// slot of the commit
+task automatic gather_links(bit [7:0] mask, output int applied);
+  applied = slot_i + GatherCommitAhead;
+  dis_commit_tx(BankSixCore, applied, mask);
+  while (slot_i < applied) next_slot();
+endtask
+
 // A cap of one cell per class 0 packet lets each OM grant exactly its class 0
-// cells, two a slot, and the class 3 cells only once those have left. The
-// cap returns to N / 4 afterwards.
-task automatic gather_grant(int heads, output int applied);
-  for (int k = 0; k < BankSixPkts; k++) apb_write(bank_six_om(k), RegEgrPortCap, 32'(heads));
+// cells, and the class 3 cells only once those have gone. Each OM sends its
+// grant when its message pointer reaches the flow, which differs from pair to
+// pair, so the static links of the six groups are disabled first and the
+// grants are left 80 slots to arrive.
+task automatic gather_grant(int heads);
+  int applied;
+  gather_links(GatherHoldMask, applied);
+  for (int k = 0; k < BankSixPkts; k++) apb_write(GatherOm[k], RegEgrPortCap, 32'(heads));
   bank_commit_at(applied);
-  wait_slots(GatherHeadWait);
+  $display("  grants of %0d cells per OM from slot %0d", heads, applied);
+  wait_slots(GatherGrantWait);
+  check_eq(bank_six_sent(), 0, "DATA cells sent while the static links are disabled");
+endtask
+
+task automatic gather_uncap();
   for (int k = 0; k < BankSixPkts; k++)
-    apb_write(bank_six_om(k), RegEgrPortCap, 32'(EbufCells / 4));
+    apb_write(GatherOm[k], RegEgrPortCap, 32'(EbufCells / 4));
   commit_all();
 endtask
 
 // The class 0 cells are the only credited cells of a group until they have
-// gone, so they are the first DATA cells of its static link. Without a
-// deferral they leave in consecutive slots, and a group is deferred in at
-// most two slots in a row, so each leaves one to three slots after the one
-// before.
+// gone, so they are the first DATA cells of its static link. All six groups
+// pick in the slot that enables their links, and a group that the read
+// budget defers is deferred in at most two slots in a row, so each cell
+// leaves one to three slots after the one before.
 function automatic void gather_check_heads(string what, int heads);
   int bad;
-  bad = 0;
+  int first;
+  int spread;
+  bad    = 0;
+  spread = 0;
+  first  = -1;
   for (int k = 0; k < BankSixPkts; k++) begin
     int    link;
     int    prior;
     bit    ok;
     string list;
-    link  = (bank_six_om(k) - BankSixCore + NumCores) % NumCores;
+    link  = gather_link(k);
     prior = 0;
     ok    = obs_q[BankSixCore][link].size() >= heads;
     list  = "";
     for (int n = 0; n < heads && n < obs_q[BankSixCore][link].size(); n++) begin
       obs_cell_t entry;
       entry = obs_q[BankSixCore][link][n];
-      list = {list, $sformatf(" %0d/%0d", entry.slot, entry.voq % NumCls)};
+      list  = {list, $sformatf(" %0d/%0d", entry.slot, entry.voq % NumCls)};
       if (entry.voq % NumCls != 0) ok = 0;
       if (n > 0 && (entry.slot - prior < 1 || entry.slot - prior > BankDeferRun + 1)) ok = 0;
+      if (n == 0 && first < 0) first = entry.slot;
+      if (n == 0 && entry.slot != first) spread++;
       prior = entry.slot;
     end
     $display("  %s: link %0d to OM %0d, first %0d DATA cells (slot/class):%s", what, link,
-             bank_six_om(k), heads, list);
+             GatherOm[k], heads, list);
     if (!ok) bad++;
   end
+  check_eq(spread, 0, $sformatf("%s: links whose first cell left after that of link %0d", what,
+                                gather_link(0)));
   check_eq(bad, 0, $sformatf(
            "%s: links whose first %0d DATA cells are not class 0 one to three slots apart", what,
            heads));
 endfunction
 
-// Runs of three discharge slots toward the six OMs in the window after the
-// grants, and the class 0 cells that staging picked
+// Runs of three discharge slots toward the six OMs from the first one on,
+// and the class 0 cells that staging picked
 task automatic gather_stage_runs(string what, int from);
   int     run;
   int     runs;
@@ -1406,12 +1441,16 @@ task automatic gather_stage_runs(string what, int from);
   last = -2;
   list = "";
   foreach (bank_route[slot]) begin
-    int shift;
+    int  shift;
+    bit  toward;
     if (slot < from || slot >= from + GatherRunWindow) continue;
-    shift = bank_route[slot];
-    list  = {list, $sformatf(" %0d/%0d", slot, shift)};
-    if (shift >= 1 && shift <= BankSixPkts && slot == last + 1) run++;
-    else run = (shift >= 1 && shift <= BankSixPkts) ? 1 : 0;
+    shift  = bank_route[slot];
+    toward = 0;
+    for (int k = 0; k < BankSixPkts; k++)
+    if (shift == (GatherOm[k] - BankSixCore + NumCores) % NumCores) toward = 1;
+    list = {list, $sformatf(" %0d/%0d", slot, shift)};
+    if (toward && slot == last + 1) run++;
+    else run = toward ? 1 : 0;
     if (run == BankStageRun) runs++;
     last = slot;
   end
@@ -1423,18 +1462,19 @@ task automatic gather_stage_runs(string what, int from);
   $display("  %s: %0d runs of three toward the six OMs, %0d class 0 cells staged", what, runs,
            staged);
   check(runs >= GatherRunsNeeded, $sformatf(
-        "%s: %0d runs of three discharge slots toward the six OMs within %0d slots of the grants, need %0d",
+        "%s: %0d runs of three discharge slots toward the six OMs within %0d slots, need %0d",
         what, runs, GatherRunWindow, GatherRunsNeeded));
   check(staged > 0, $sformatf("%s: no class 0 cell staged", what));
   read_ctr48(BankSixCore, RegDisLate, value);
   check_eq(value, 0, $sformatf("%s: DIS_LATE of core %0d", what, BankSixCore));
 endtask
 
-// Case of the static picks. Once the grants come, strict priority makes the
-// six groups pick their class 0 cells in the same three slots, six picks a
-// slot on the one bank that holds them.
+// Case of the static picks. Once every grant has come, one commit enables
+// the six static links and strict priority makes the six groups pick their
+// class 0 cells in the same three slots, six picks a slot on the one bank
+// that holds them.
 task automatic test_pwr_banks_gather_static();
-  int granted;
+  int applied;
   bank_six_settings();
   bank_even_fabric(1);
   bank_assert_keep_going();
@@ -1443,8 +1483,11 @@ task automatic test_pwr_banks_gather_static();
   bank_pick_on = 1;
 
   gather_fill(GatherStaticRound);
-  gather_grant(GatherStaticRound, granted);
-  $display("  gathered: grants from slot %0d", granted);
+  gather_grant(GatherStaticRound);
+  gather_links(8'hFF, applied);
+  $display("  gathered: static links enabled in slot %0d", applied);
+  wait_slots(GatherHeadWait);
+  gather_uncap();
   drain(20_000, 3_000);
   bank_pick_on = 0;
 
@@ -1456,15 +1499,19 @@ task automatic test_pwr_banks_gather_static();
   finish_checks(0, 7'h40, 7'h00, 0);
 endtask
 
-// Case of the staging picks, with twelve class 0 cells per OM. Every core
-// holds LOAD_THRESH 0, so each row is full on every OM without a discharge
-// pending, and the arbiter core orders in-time discharge slots, with a lead
-// of 24 slots, from before the packets arrive. The staging picks of runs of
-// three toward the six OMs and the static picks between them then take the
-// class 0 cells from the one bank as the grants come.
+// Case of the staging picks, with twelve class 0 cells per OM. The cores
+// other than the source hold LOAD_THRESH 0, so their rows are full on every
+// OM without a discharge pending, and the source holds a LOAD_ON of 16383
+// until every grant has come. Its reset thresholds then turn on its row
+// toward the six OMs, and the arbiter core orders in-time discharge slots
+// toward them, in runs of three, with a lead of 24 slots. The static links
+// are enabled in the staging slot of the first, so the stagings of the runs
+// and the static picks between them all take class 0 cells from the one
+// bank.
 task automatic test_pwr_banks_gather_stage();
   int applied;
-  int granted;
+  int first;
+  int shift;
   bank_six_settings();
   bank_even_fabric(1);
   bank_assert_keep_going();
@@ -1474,19 +1521,40 @@ task automatic test_pwr_banks_gather_stage();
   tx_gaps_ok = 1;
   apb_write_all(RegArbMaxLat, 32'(2 * bank_hop + 1));
   apb_write_all(RegArbLead, 32'(BankStageLead));
-  apb_write_all(RegLoadThresh, 32'd0);
+  for (int x = 0; x < cores_n; x++)
+    apb_write(x, RegLoadThresh, (x == BankSixCore) ? BankStageLoadOff : 32'd0);
   dis_commit_all(applied);
   cfg_lead_changes.push_back('{slot: applied, lead: BankStageLead});
   first_slot   = slot_i;
   bank_pick_on = 1;
 
   gather_fill(GatherStageRound);
-  gather_grant(GatherStageRound, granted);
-  $display("  gathered staging: grants from slot %0d", granted);
+  gather_grant(GatherStageRound);
+  apb_write(BankSixCore, RegLoadThresh, BankStageLoadOn);
+  apb_write(BankSixCore, RegCommit,
+            32'h0001_0000 | 32'((slot_i + GatherCommitAhead - sync_base[BankSixCore]) & 16'hFFFF));
+  $display("  gathered staging: row of core %0d from slot %0d", BankSixCore,
+           slot_i + GatherCommitAhead);
+
+  // First discharge slot that the fabric holds
+  first = -1;
+  for (int n = 0; n < GatherOrderWait && first < 0; n++) begin
+    next_slot();
+    first = fe_next_discharge(slot_i, slot_i, shift);
+  end
+  check(first >= slot_i + GatherCommitAhead + 6, $sformatf(
+        "gathered staging: first discharge slot %0d, too close to slot %0d", first, slot_i));
+  if (first >= slot_i + GatherCommitAhead + 6) begin
+    dis_commit_tx(BankSixCore, first - 6, 8'hFF);
+    $display("  gathered staging: first discharge slot %0d (shift %0d), static links enabled in slot %0d",
+             first, shift, first - 6);
+  end
+  wait_slots(GatherHeadWait);
+  gather_uncap();
   drain(20_000, 3_000);
   bank_pick_on = 0;
 
-  gather_stage_runs("gathered staging", granted);
+  gather_stage_runs("gathered staging", first);
   bank_show_links("gathered staging");
   bank_check_departs("gathered staging");
   bank_check_delivered("gathered staging");
