@@ -684,30 +684,37 @@ the tests check every cell against that bound instead of the exact slot.
        delivered once and in order
    * - ``chassis_pwr_banks_gather_static``
      - ``PWR_CTRL`` 0 from reset, a fabric whose hops take one slot each,
-       A(c) = 0 from the first slot start; the six OMs 3 + k (mod 8) hold
+       A(c) = 0 from the first slot start; OMs 3 to 7 and 1 hold
        ``EGR_PORT_CAP`` 0 and class 0 weight 15; channel 0 of core 2 sends,
-       three times over and for each k of 0 to 5, a 240-byte class 0 packet
-       and a 1,680-byte class 3 packet to port k of OM 3 + k, so that the
-       write rotation places every class 0 cell in one bank; 40 slots after
-       the last packet the six caps become 3 in one commit, and N / 4 60
-       slots later
-     - no DATA cell sent before the grants; the first three DATA cells of
-       each of the six static links are its class 0 cells, one to three
-       slots apart; every static pick in slot p + 4 by the dequeue
-       handshakes below; no failed assertion of the RTL; every packet
-       delivered once and in order, none refused at admission
+       three times over and for each of those OMs in turn, a 240-byte
+       class 0 packet and a 1,680-byte class 3 packet to port k of the k-th
+       OM, so that the write rotation places every class 0 cell in one bank;
+       40 slots after the last packet core 2 disables its static links to
+       the six OMs and their caps become 3 in one commit; 80 slots later one
+       commit enables the links, and 60 slots after it the caps return to
+       N / 4
+     - no DATA cell sent before the links are enabled; the first three DATA
+       cells of each of the six static links are its class 0 cells, one to
+       three slots apart, and the first of them leave in one slot; every
+       static pick in slot p + 4 by the dequeue handshakes below; no failed
+       assertion of the RTL; every packet delivered once and in order, none
+       refused at admission
    * - ``chassis_pwr_banks_gather_stage``
      - the packets of ``chassis_pwr_banks_gather_static`` twelve times over,
-       with ``ARB_LEAD`` 24, ``ARB_MAX_LAT`` 3 and ``LOAD_THRESH`` 0 in every
-       core from before the packets, so that in-time discharge slots are
-       ordered throughout; the caps become 12 and then N / 4
+       with ``ARB_LEAD`` 24, ``ARB_MAX_LAT`` 3, ``LOAD_THRESH`` 0 in every
+       core but core 2 and ``LOAD_ON`` 16383 in core 2; the caps become 12
+       with the static links disabled, and 80 slots later the reset
+       ``LOAD_THRESH`` of core 2 turns its row on toward the six OMs, so that
+       the arbiter core orders in-time discharge slots toward them in runs
+       of three; one commit enables the static links in the staging slot of
+       the first discharge slot
      - at least two runs of three discharge slots toward the six OMs in the
-       60 slots after the caps return, at least one class 0 cell staged and
+       40 slots from the first, at least one class 0 cell staged and
        ``DIS_LATE`` 0; every staged cell sent in its discharge slot and
        every static pick in slot p + 4 by the dequeue handshakes below; no
        pair_seq hole at the TX ports of core 2 and ``LNK_STAGE_DROP`` 0; no
        failed assertion of the RTL; every packet delivered once and in
-       order, none refused at admission
+       order, none refused at admission; sequence reports not checked
    * - ``chassis_pwr_regs``
      - reset values and fields of every power register, the bank-cycle
        counter, a bank hold, bank sleep on and off around traffic
@@ -820,12 +827,23 @@ of interface section 15.6 places every eighth cell of the channel in one
 bank, and each pair of a one-cell class 0 packet and a seven-cell class 3
 packet puts its class 0 cell there. A cap of one cell per class 0 packet,
 with class 0 weighted at 15, makes each OM grant exactly its class 0 cells
-first, two a slot, so they are the only credited cells of their group until
-they have gone. The slots in which the read budget defers a group or ends a
+first, so they are the only credited cells of their group until they have
+gone. Each OM sends the grant when its message pointer reaches the flow,
+which differs from pair to pair, so the static links stay disabled until
+every grant has come and the six groups then pick together. OMs 0 and 2 are
+left out, so that link 6 of core 2 keeps carrying its row to the arbiter
+core. The slots in which the read budget defers a group or ends a
 staging depend on the banks that hold the cells, so these tests do not
 compare departures with the model. They judge them by the dequeue
 handshakes above, by the order and spacing of the class 0 cells at the TX
 ports in the static case, and by delivery.
+
+``chassis_pwr_banks_gather_stage`` runs with ``+report_check=0``. A staged
+cell that is lost inside the core keeps its stamp, so the sequence report
+check fails on every later report of its VOQ and shows only the first three
+of those failures, while a run that is listed as failing must show every
+failure that it counts. The sequence reports of the run are therefore not
+checked.
 
 Every cell of ``chassis_pwr_banks_six_off`` is written while
 ``PWR_CTRL.bank_sleep`` is 1, so the read budget of interface section 15.6
