@@ -1441,8 +1441,8 @@ task automatic gather_stage_runs(string what, int from);
   last = -2;
   list = "";
   foreach (bank_route[slot]) begin
-    int  shift;
-    bit  toward;
+    int shift;
+    bit toward;
     if (slot < from || slot >= from + GatherRunWindow) continue;
     shift  = bank_route[slot];
     toward = 0;
