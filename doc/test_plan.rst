@@ -838,13 +838,6 @@ compare departures with the model. They judge them by the dequeue
 handshakes above, by the order and spacing of the class 0 cells at the TX
 ports in the static case, and by delivery.
 
-``chassis_pwr_banks_gather_stage`` runs with ``+report_check=0``. A staged
-cell that is lost inside the core keeps its stamp, so the sequence report
-check fails on every later report of its VOQ and shows only the first three
-of those failures, while a run that is listed as failing must show every
-failure that it counts. The sequence reports of the run are therefore not
-checked.
-
 Every cell of ``chassis_pwr_banks_six_off`` is written while
 ``PWR_CTRL.bank_sleep`` is 1, so the read budget of interface section 15.6
 acts until the last of them has been read, which is past the last departure
