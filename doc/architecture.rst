@@ -570,12 +570,12 @@ units that did not finish.
      - 4 min 33 s (4 min 02 s)
      - ``6e8f07e``
    * - ``mqv_dispatch``
-     - 240,733
+     - 238,219
      - 18,210
      - 0
-     - +69.3
-     - 14 min 52 s
-     - ``d40284a``
+     - +12.6
+     - 18 min 44 s
+     - ``7d76478``
    * - ``mqv_arbiter``
      - 71,507
      - 1,796
@@ -900,10 +900,12 @@ each of the three units in the earlier runs.
      - ``out_free_o[0]``
      - 18
 
-The dispatcher has no failing end in ``make synth`` on commit ``d40284a``.
-Its worst path (+69.3 ps over 32 levels) runs from ``slot_i`` through the
-arrival age of an append and the join bins into a visible count
-(``count_q``), and the next one into a bin (+172.0 ps). With the read budget
+The dispatcher has no failing end in ``make synth`` on commit ``7d76478``,
+where the read budget acts in every cycle. Its worst path (+12.6 ps over 33
+levels) runs from ``slot_i`` through the arrival age of an append and the
+join bins into a visible count (``count_q``). The same path had +69.3 ps on
+``d40284a`` and on ``768e9a8``, with the budget switched by bank sleep, so
+runs of nearly the same logic differ by about 60 ps on it. With the read budget
 as first built (``89b59ba``) the path from a group's ``avail_q`` through the
 staging pick into a visible count failed by 7.3 ps on 12 ends. The pick now
 enters the count as a borrow (section 2.4), the staging limit takes the

@@ -83,7 +83,13 @@ make target that measured it.
        first ``make synth`` run of the unit that finished since the dequeue
        chain was shortened (-3,024 ps on ``d4d5e18``), and -1,215.8 ps on
        30,151 ends on commit ``d22ddee`` (676,304 cells, 14,650 flops), on
-       the path from ``deq_i`` into the free-list count over 50 levels. Its worst path runs
+       the path from ``deq_i`` into the free-list count over 50 levels.
+       On ``768e9a8``, which read each descriptor at every free for a bit
+       since removed, it had -1,393.8 ps on 68,229 ends (725,411 cells). On
+       ``7d76478``, with the descriptor read as on ``d22ddee`` again, it has
+       -2,940.5 ps on 52,849 ends (679,858 cells, 14,650 flops, 384 macros),
+       of which 1,625.7 ps is one allocator gate driving 48 pins (170 fF)
+       that the unit's synthesis leaves unbuffered. Its worst path runs
        from a dequeue request (``deq_i``) through the dequeue decode and the
        write allocator into the free-list count, over 54 cell levels. A
        second restructuring gave each bank a one-cell write buffer and a

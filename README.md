@@ -202,7 +202,7 @@ shorter dequeue chain, and have not been measured again.
 | `mqv_core`, hierarchical | no figure: stopped after 61 min in technology mapping at 9.8 GB, when the machine ran out of memory (listed) | `make synth` |
 | `mqv_credit` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 170,855 cells, 13,826 flops, no macro, worst setup slack +390 ps, synthesis 21 min 35 s wall (17 min 16 s of Yosys processor time) | `make synth` |
 | `mqv_load_mon` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 45,154 cells, 1,752 flops, no macro, worst setup slack +616 ps, synthesis 4 min 33 s wall (4 min 02 s of Yosys processor time) | `make synth` |
-| `mqv_dispatch` with the read budget, the staging limit and the pick taken into the join count as a borrow, on commit d40284a | 240,733 cells, 18,210 flops, no macro, worst setup slack +69.3 ps from `slot_i` through the join bins into a visible count, no failing path (the same run of the same logic moved a path by about 200 ps between commits); with the budget as first built (89b59ba) -7.3 ps on 12 ends | `make synth` |
+| `mqv_dispatch` with the read budget acting in every cycle, the staging limit and the pick taken into the join count as a borrow, on commit 7d76478 | 238,219 cells, 18,210 flops, no macro, worst setup slack +12.6 ps from `slot_i` through the join bins into a visible count, no failing path (+69.3 ps on the same path on d40284a, so runs of nearly the same logic differ by about 60 ps); with the budget as first built (89b59ba) -7.3 ps on 12 ends | `make synth` |
 | `mqv_dispatch` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 229,895 cells, 17,967 flops, no macro, worst setup slack +31 ps, synthesis 37 min 04 s wall (31 min 42 s of Yosys processor time) | `make synth` |
 | `mqv_arbiter` synthesized and timed at 384 MHz, slow corner, on commit 90a2d0f | 70,010 cells, 1,796 flops, no macro, worst setup slack +587 ps, no path from `rst_ni`, synthesis 36 min 47 s wall (18 min 12 s of Yosys processor time) | `make synth` |
 | `mqv_arbiter` before the reset left the gate enable, on commit 9a9ef99 | 71,507 cells, 1,796 flops, no macro, worst setup slack -3,460 ps on one end, from `rst_ni` into the enable of the engine's clock gate through the unbuffered reset net (listed); worst logic path +602 ps, synthesis 37 min 08 s wall (33 min 42 s of Yosys processor time) | `make synth` |
@@ -218,7 +218,7 @@ shorter dequeue chain, and have not been measured again.
 | `mqv_ebm` synthesized and timed at 384 MHz, slow corner, on commit 844a6e4 | 963,068 cells, 98,941 flops, 192 macros, worst setup slack +45.0 ps from the allocator's bank lane state to `out_free_o`, hold +19.4 ps at the fast corner, synthesis 53 min 9 s wall at low priority beside the CI run; on 9e4a7cb, before the master's packet pick and the token order changed, +73.5 ps; before the token refill was restructured, -1,135 ps on 363 ends (a90ab74) | `make synth` |
 | `mqv_ecs` synthesized and timed at 384 MHz, slow corner, on commit 43a6fb6 | 275,314 cells, 17,200 flops, no macro, worst setup slack +173.0 ps, from `acc_i` into the gap of a release lane, no failing path; synthesis 49 min 14 s wall at a load of about 20 | `make synth` |
 | `mqv_ecs` on commit 7d94318, before its grant counts took the hold last | 268,572 cells, 17,214 flops, no macro, worst setup slack -1,901.5 ps on 415 ends, from `peer_quiet_i` through the hold of the applied grants, the restart cut and the release sum into a port's ordinary count, 80 levels; synthesis 15 min 38 s | `make synth` |
-| `mqv_ibm` on commit d22ddee | 676,304 cells, 14,650 flops, 384 macros, worst setup slack -1,215.8 ps on 30,151 ends, from the dequeue requests into the free-list count, 50 levels (listed); synthesis 28 min 21 s | `make synth` |
+| `mqv_ibm` on commit 7d76478 | 679,858 cells, 14,650 flops, 384 macros, worst setup slack -2,940.5 ps on 52,849 ends, from the dequeue requests into the free-list count, 51 levels, of which 1,625.7 ps is one allocator gate driving 48 unbuffered pins (listed); -1,215.8 ps on d22ddee and -1,393.8 ps on 768e9a8; synthesis 19 min 40 s | `make synth` |
 | `mqv_regs` synthesized and timed at 384 MHz, slow corner, on commit 5ef0713 | 79,511 cells, 17,705 flops, no macro, worst setup slack +161 ps, no path from `rst_ni`, synthesis 26 min 29 s wall (5 min 16 s of Yosys processor time) | `make synth` |
 | `mqv_regs` before the run flag, on commit 6e8f07e | 79,582 cells, 17,702 flops, no macro, worst setup slack -49,846 ps from `rst_ni` to `pready` through the unbuffered reset net (listed); worst logic path +161 ps, synthesis 12 min 48 s wall (10 min 27 s of Yosys processor time) | `make synth` |
 
