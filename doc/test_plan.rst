@@ -40,7 +40,8 @@ The checks below run in every chassis test.
    * - order
      - zero out-of-order or duplicated deliveries per (ingress channel, VOQ)
    * - first-stage delay
-     - each cell's departure slot against the model (interface section 6)
+     - each cell's departure slot against the model (interface section 6),
+       with the read budget's decisions taken from the core (below)
    * - counters
      - ingress drop counters equal the drops the sources injected
    * - same shift
@@ -75,6 +76,45 @@ The checks below run in every chassis test.
        ingress beats, dispatcher picks, cells sent and received per link,
        resequencer releases and host output beats) have not changed for 500
        slots, and the cycle of their last change
+
+The read budget of interface section 15.6 defers static picks and ends
+stagings by the banks that hold the cells, which the ports do not show. The
+model therefore takes these decisions from the dispatcher of every core,
+brought out by the chassis wrapper in the table below, and predicts all
+else from the ports. A deferred group makes no static pick in its slot and
+keeps its pointers and deficits. A staging that the budget ends makes only
+the picks whose dequeue requests (discharge flag set, target T) the core
+handshook, in the order of interface section 12.5. The row of slot T - 5
+counts every pick that the staging would have made with no refusal as made
+when the refusal came in staging cycle 3 or later, and the row of slot
+T - 4 does so when it came in cycle 7.
+
+The probes are listed in the following table.
+
+.. list-table:: Read budget probes
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Signal in ``u_dispatch``
+     - Use
+   * - ``select_q``
+     - phase 2 of a pick slot, in which static picks are made
+   * - ``deferred[g]``
+     - group g deferred in that cycle
+   * - ``g_group[g].u_group.stage_refused``
+     - staging pick of group g refused in this cycle
+   * - ``g_group[g].u_group.stage_target_q``
+     - target slot T of the staging, mod 128
+   * - ``g_group[g].u_group.cycles_q``
+     - staging cycles left, so the refusal is in staging cycle 8 - ``cycles_q``
+
+A test that compares departures exactly fails on a deferral of a group that
+the model would not let pick, on an ended staging whose group or picks the
+model cannot match, on a select outside phase 2, and on a refusal whose
+staging cycle disagrees with the slot phase (cycle 0 is phase 2 of slot
+T - 6) or with the number of staging picks made before it. The summary line
+of the model comparison gives the deferred group-slots and the ended
+stagings that the model followed.
 
 3 Cover points
 ==============
@@ -452,7 +492,12 @@ the mean first-stage delay beside the model's and the out-of-order and
 duplicate counts. Beside the checks of the short versions they require at
 least 99% of the offered bytes to be delivered, a mean first-stage delay
 within 10% of the model's, and at least 99% of the cells offered in the
-measured slots to leave in them. Every trans-diagonal
+measured slots to leave in them. The delay target is held against the model
+without the read budget, because the target bounds the delay that the core
+adds. The model runs a second time for it, after the cell-by-cell comparison
+with the model that takes the core's deferrals, and the run prints both
+means with the deferred group-slots and ended stagings of the measured
+slots. Every trans-diagonal
 run sets ``REASM_TIMEOUT`` to 4095 slots, because strict priority keeps class
 3 cells waiting for up to about 4,300 slots at loads 0.6 and 0.9 in the model,
 past the 1024-slot reset value.
@@ -665,7 +710,9 @@ the tests check every cell against that bound instead of the exact slot.
        every static pick in slot p + 4, by the dequeue handshakes below; no
        pair_seq hole at the TX ports of core 2 and ``LNK_STAGE_DROP`` 0; no
        failed assertion of the RTL; every packet delivered once and in
-       order, none refused at admission
+       order, none refused at admission; every departure slot, row and
+       route against the model with the core's deferrals and ended
+       stagings (section 2)
    * - ``chassis_pwr_banks_six_off``
      - the rounds of ``chassis_pwr_banks_six_stage`` with the reset lead
        and ``LOAD_THRESH`` in every core, so that no discharge slot is
@@ -675,8 +722,9 @@ the tests check every cell against that bound instead of the exact slot.
        before the grants; every static pick in slot p + 4 by the dequeue
        handshakes below; the departures against the model as in
        ``chassis_pwr_banks_six_held``, with the L of each round's
-       ``BANK_WAKE``; no failed assertion of the RTL; every packet
-       delivered once and in order
+       ``BANK_WAKE``; every departure slot and row against the model with
+       the core's deferrals (section 2); no failed assertion of the RTL;
+       every packet delivered once and in order
    * - ``chassis_pwr_regs``
      - reset values and fields of every power register, the bank-cycle
        counter, a bank hold, bank sleep on and off around traffic
@@ -784,13 +832,14 @@ input runs with bank sleep off from before the packets
 Every cell of ``chassis_pwr_banks_six_off`` is written while
 ``PWR_CTRL.bank_sleep`` is 1, so the read budget of interface section 15.6
 acts until the last of them has been read, which is past the last departure
-of each round. The test therefore holds the departures to the bound L + e of
-that section, by the checks of ``chassis_pwr_banks_six_held``, and not to
-the model's exact slots. The exact slots that the section gives once no
-cell written under bank sleep remains are not checked, because no cell of
-the test departs in that span. The overload rows are compared with the
-model in the report only, as in the other bank sleep tests, so the L-slot
-window of section 15.6 within which a row bit may differ is not checked.
+of each round. The test holds the departures to the bound L + e of that
+section against the model without the budget, by the checks of
+``chassis_pwr_banks_six_held``. It also compares every departure slot and
+row exactly with the model that takes the core's deferrals, as
+``chassis_pwr_banks_six_stage`` does with its ended stagings. The rows can
+be exact in both tests, although the joins of the bursts are delayed,
+because the six OMs grant nothing until the cells are stored, so the
+delayed cells are not yet counted in W.
 
 Admission is checked by a replay of every accepted beat after the drain,
 when each packet is known to be admitted or refused. At the first beat of a

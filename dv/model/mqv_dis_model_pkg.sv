@@ -69,6 +69,21 @@ package mqv_dis_model_pkg;
     bit [7:0] mask;
   } tx_change_t;
 
+  // A staging that the read budget ended, as the core reported it
+  typedef struct {
+    int group;
+    int made;
+    int stage_cycle;
+  } refusal_t;
+
+  // Picks that an ended staging left, for the rows of the two slots after it
+  typedef struct {
+    int target;
+    int om;
+    int unmade;
+    int stage_cycle;
+  } shortfall_t;
+
   // {discharge, shift} of one decision entry, as in the header
   function automatic bit [3:0] entry_of(int shift);
     return (shift < 0) ? 4'h0 : {1'b1, 3'(shift)};
@@ -162,6 +177,18 @@ package mqv_dis_model_pkg;
     // Input-side credits, off until a test feeds grants
     mqv_credit_in         credit;
 
+    // Read budget of section 15.6, taken from the cores when followed
+    bit                   follow_budget;
+    bit             [7:0] budget_defer       [         MaxCores] [int];
+    refusal_t             budget_refusal     [         MaxCores] [int];
+    shortfall_t           shortfall          [         MaxCores] [HistSlots];
+    longint               defer_count;
+    longint               defer_idle;
+    longint               refuse_count;
+    longint               refuse_unmade;
+    longint               refuse_bad;
+    int                   budget_shown;
+
     // Departures and measurement window [window_first, window_end)
     dep_t                 departures         [                $];
     bit                   keep_departures;
@@ -214,6 +241,13 @@ package mqv_dis_model_pkg;
       asleep_due      = 0;
       asleep_holds    = 0;
       credit          = new();
+      follow_budget   = 0;
+      defer_count     = 0;
+      defer_idle      = 0;
+      refuse_count    = 0;
+      refuse_unmade   = 0;
+      refuse_bad      = 0;
+      budget_shown    = 0;
       trace_core      = -1;
       sent_slot       = -1;
       copy_first      = 0;
@@ -414,9 +448,10 @@ package mqv_dis_model_pkg;
       for (int v = voq_index(core, 0, 0, 0); v < voq_index(core + 1, 0, 0, 0); v++)
         credit.clear_voq(v);
       for (int k = 0; k < HistSlots; k++) begin
-        row_hist[core][k]     = '0;
-        staged_shift[core][k] = StaticShift;
-        staged_tag[core][k]   = -1;
+        row_hist[core][k]         = '0;
+        staged_shift[core][k]     = StaticShift;
+        staged_tag[core][k]       = -1;
+        shortfall[core][k].target = -1;
       end
       for (int k = 0; k < TableSlots; k++) begin
         table_shift[core][k]   = StaticShift;
@@ -614,6 +649,65 @@ package mqv_dis_model_pkg;
     endfunction
 
     // ------------------------------------------------------------------------
+    // Read budget (section 15.6), fed from the core ahead of the step
+    // ------------------------------------------------------------------------
+
+    // Groups that the core deferred in the static picks of slot
+    function void defer_groups(int core, int slot, bit [7:0] groups);
+      budget_defer[core][slot] = groups;
+    endfunction
+
+    // Staging of target that the budget ended in staging cycle stage_cycle,
+    // after made picks
+    function void refuse_stage(int core, int target, int group, int made, int stage_cycle);
+      refusal_t refusal;
+      refusal.group                = group;
+      refusal.made                 = made;
+      refusal.stage_cycle          = stage_cycle;
+      budget_refusal[core][target] = refusal;
+    endfunction
+
+    function void budget_note(string what);
+      if (budget_shown < 10) $display("  model: %s", what);
+      budget_shown++;
+    endfunction
+
+    // Joined and credited cells of a group that a pick in cycle could take
+    function int eligible_cells(int core, int om, longint cycle);
+      int     total;
+      int     voq;
+      longint room;
+      total = 0;
+      for (int port = 0; port < NumPorts; port++) begin
+        for (int cls = 0; cls < NumClasses; cls++) begin
+          voq  = voq_index(core, om, port, cls);
+          room = voq_cells[voq];
+          if (credit.enabled) begin
+            room = credit.granted_by(voq, cycle - CreditLagCycles) - credit.picks_all(voq);
+            if (room > voq_cells[voq]) room = voq_cells[voq];
+          end
+          if (room > 0) total += int'(room);
+        end
+      end
+      return total;
+    endfunction
+
+    // Picks left out by an ended staging that slot still counts as made.
+    // The row of T - 5 counts them when the refusal came in staging cycle 3
+    // or later, and the row of T - 4 when it came in cycle 7.
+    function int unmade_picks(int core, int om, int slot);
+      int total;
+      total = 0;
+      for (int ahead = StageLead - 2; ahead <= StageLead - 1; ahead++) begin
+        shortfall_t entry;
+        entry = shortfall[core][mod_of(slot + ahead, HistSlots)];
+        if (entry.target != slot + ahead || entry.om != om) continue;
+        if (entry.stage_cycle >= ((ahead == StageLead - 1) ? 3 : 7)) total += entry.unmade;
+      end
+      return total;
+    endfunction
+
+    // ------------------------------------------------------------------------
     // Decision tables
     // ------------------------------------------------------------------------
 
@@ -710,7 +804,8 @@ package mqv_dis_model_pkg;
         table_counted[core][index] = 0;
       end
       for (int om = 0; om < cores; om++) begin
-        net = load_count(core, om, slot) - DischargeCells * held_toward[core][om];
+        net = load_count(core, om, slot) - unmade_picks(core, om, slot) -
+            DischargeCells * held_toward[core][om];
         if (net >= load_on) row_reg[core][om] = 1'b1;
         else if (net < load_off) row_reg[core][om] = 1'b0;
         if (core == trace_core && om == trace_om && slot >= trace_from && slot <= trace_to)
@@ -741,24 +836,64 @@ package mqv_dis_model_pkg;
     endfunction
 
     function void stage(int core, int slot, int target, int shift);
-      int       group;
-      int       link;
-      bit [7:0] mask;
-      cell_t    item;
+      int         group;
+      int         link;
+      int         limit;
+      int         made;
+      int         links_left;
+      int         would;
+      bit   [7:0] mask;
+      cell_t      item;
+      refusal_t   refusal;
+      shortfall_t entry;
       group = (core + shift) % cores;
       staged_shift[core][mod_of(target, HistSlots)] = shift;
       staged_tag[core][mod_of(target, HistSlots)]   = target;
       stage_busy_to[core][group]                    = slot + 1;
       link                                          = 0;
       mask                                          = tx_mask(core, slot);
-      for (int k = 0; k < DischargeCells; k++) begin
+      limit                                         = DischargeCells;
+      made                                          = 0;
+      refusal.made                                  = -1;
+      if (follow_budget && budget_refusal[core].exists(target)) begin
+        refusal = budget_refusal[core][target];
+        budget_refusal[core].delete(target);
+        limit = refusal.made;
+        if (refusal.group != group)
+          budget_note($sformatf("core %0d slot %0d: group %0d ended its staging, the model stages group %0d",
+                                core, target, refusal.group, group));
+        if (refusal.group != group) refuse_bad++;
+      end
+
+      for (int k = 0; k < limit; k++) begin
         while (link < cores && !mask[link]) link++;
         if (link >= cores || !group_ready(core, group, snap_cycle(slot))) break;
         item     = pick(core, group, snap_cycle(slot), snap_cycle(slot));
         item.due = target;
         staged_q[core][link].push_back(item);
         link++;
+        made++;
       end
+      if (refusal.made < 0) return;
+
+      // Picks the staging would have made with no refusal
+      links_left = 0;
+      for (int l = link; l < cores; l++) if (mask[l]) links_left++;
+      would = eligible_cells(core, group, snap_cycle(slot));
+      if (would > links_left) would = links_left;
+      would += made;
+      refuse_count++;
+      refuse_unmade += would - made;
+      if (made != refusal.made || would == made) begin
+        refuse_bad++;
+        budget_note($sformatf("core %0d slot %0d: the core ended the staging after %0d picks, the model makes %0d and would make %0d",
+                              core, target, refusal.made, made, would));
+      end
+      entry.target                              = target;
+      entry.om                                  = group;
+      entry.unmade                              = would - made;
+      entry.stage_cycle                         = refusal.stage_cycle;
+      shortfall[core][mod_of(target, HistSlots)] = entry;
     endfunction
 
     // Static cells of a link that will not have left by the end of slot + 1
@@ -774,7 +909,9 @@ package mqv_dis_model_pkg;
     endfunction
 
     function void core_slot_start(int core, int slot);
-      int shift;
+      int       shift;
+      bit       quiet;
+      bit [7:0] defer;
 
       update_row(core, slot);
 
@@ -785,12 +922,28 @@ package mqv_dis_model_pkg;
       shift = held_shift(core, slot + StageLead);
       if (shift >= 0) stage(core, slot, slot + StageLead, shift);
 
+      // Groups that the read budget deferred keep their pointers and deficits
+      defer = '0;
+      if (follow_budget && budget_defer[core].exists(slot)) begin
+        defer = budget_defer[core][slot];
+        budget_defer[core].delete(slot);
+      end
+
       // Static picks
-      if (held_shift(core, slot + PickLead) >= 0 || busy_groups[core] == '0) return;
+      quiet = held_shift(core, slot + PickLead) >= 0 || busy_groups[core] == '0;
       for (int om = 0; om < cores; om++) begin
-        if (group_ready(core, om, snap_cycle(slot)) && stage_busy_to[core][om] < slot &&
+        bit would;
+        would = !quiet && group_ready(core, om, snap_cycle(slot)) && stage_busy_to[core][om] < slot &&
             tx_enable[core][link_of(core, om)] &&
-            static_behind(core, link_of(core, om), slot) < StaticHeld) begin
+            static_behind(core, link_of(core, om), slot) < StaticHeld;
+        if (defer[om] && would) defer_count++;
+        if (defer[om] && !would) begin
+          defer_idle++;
+          budget_note($sformatf("core %0d slot %0d: group %0d deferred by the core, the model's group makes no pick",
+                                core, slot, om));
+        end
+        if (defer[om]) continue;
+        if (would) begin
           cell_t item;
           item     = pick(core, om, snap_cycle(slot), snap_cycle(slot));
           item.due = slot + PickLead;

@@ -1254,14 +1254,15 @@ task automatic test_pwr_banks_six_stage();
   bank_check_delivered("staging");
   bank_check_holes("staging");
   check_eq(bank_assert_failures(), 0, "staging: assertion failures of the RTL");
-  finish_checks(0, 7'h40, 7'h00, 0);
+  finish_checks(0, 7'h40, 7'h00, 1);
 endtask
 
 // Case of bank sleep switched off. Steps 1 and 2 without discharge slots,
 // with PWR_CTRL 0 committed just before the grants. Every cell of the run
 // is written with bank sleep on, so the read budget acts until the last of
-// them is read, and the departures are held to the bound L + e of the model
-// instead of its exact slots. With +bank_control bank sleep stays on.
+// them is read. The departures are held to the bound L + e of the model
+// without the budget, and exactly to the model that takes the core's
+// deferrals. With +bank_control bank sleep stays on.
 task automatic test_pwr_banks_six_off();
   int granted;
   bit control;
@@ -1291,7 +1292,7 @@ task automatic test_pwr_banks_six_off();
   bank_check_picks("switched off", BankStageWake[0]);
   bank_check_delivered("switched off");
   check_eq(bank_assert_failures(), 0, "switched off: assertion failures of the RTL");
-  finish_checks(0, 7'h40, 7'h00, 0);
+  finish_checks(0, 7'h40, 7'h00, 1);
 endtask
 
 // ============================================================================

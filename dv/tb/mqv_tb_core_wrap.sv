@@ -43,7 +43,13 @@ module mqv_tb_core_wrap
     // Probes of the link clock gates
     output logic          [MqvDefaultCfg.NumLinks-1:0]               tx_gate_en_o,
     output logic          [MqvDefaultCfg.NumLinks-1:0]               rx_gate_en_o,
-    output logic          [MqvDefaultCfg.NumLinks-1:0]               rx_asleep_o
+    output logic          [MqvDefaultCfg.NumLinks-1:0]               rx_asleep_o,
+    // Probes of the read budget
+    output logic                                                     select_o,
+    output logic          [MqvDefaultCfg.NumCores-1:0]               deferred_o,
+    output logic          [MqvDefaultCfg.NumCores-1:0]               stage_refused_o,
+    output target_t       [MqvDefaultCfg.NumCores-1:0]               stage_target_o,
+    output logic          [MqvDefaultCfg.NumCores-1:0][3:0]          stage_cycles_o
 );
 
   // The small chassis build gives every core a 512-cell egress buffer
@@ -95,11 +101,19 @@ module mqv_tb_core_wrap
   assign enq_valid_o    = u_core.enq_valid;
   assign enq_o          = u_core.enq;
   assign rel_fire_o     = u_core.rel_fire;
+  assign select_o       = u_core.u_dispatch.select_q;
+  assign deferred_o     = u_core.u_dispatch.deferred;
 
   for (genvar l = 0; l < MqvDefaultCfg.NumLinks; l++) begin : g_link_probe
     assign tx_gate_en_o[l] = u_core.u_link.g_link[l].u_tx.gate_en;
     assign rx_gate_en_o[l] = u_core.u_link.g_link[l].u_rx.gate_en;
     assign rx_asleep_o[l]  = u_core.u_link.g_link[l].u_rx.asleep_i;
+  end
+
+  for (genvar g = 0; g < MqvDefaultCfg.NumCores; g++) begin : g_group_probe
+    assign stage_refused_o[g] = u_core.u_dispatch.g_group[g].u_group.stage_refused;
+    assign stage_target_o[g]  = u_core.u_dispatch.g_group[g].u_group.stage_target_q;
+    assign stage_cycles_o[g]  = 4'(u_core.u_dispatch.g_group[g].u_group.cycles_q);
   end
 
 endmodule

@@ -97,6 +97,27 @@ package mqv_tb_dis_pkg;
   int               obs_sleep_from;
 
   // ==========================================================================
+  // Read budget seen at the dispatcher probes, by core
+  // ==========================================================================
+
+  typedef struct {
+    longint cycle;
+    int     group;
+    int     stage_cycle;
+  } bud_refusal_t;
+
+  // Deferred groups by pick slot, refusals and staging handshakes by
+  // discharge slot
+  bit           [ 7:0] bud_defer        [NumCores][int];
+  bud_refusal_t        bud_refusal      [NumCores][int];
+  int                  bud_staged       [NumCores][int];
+  longint              bud_select_off;
+  longint              bud_index_bad;
+  longint              bud_target_bad;
+  longint              bud_refuse_twice;
+  int                  bud_shown;
+
+  // ==========================================================================
   // Configuration images for the model
   // ==========================================================================
 
@@ -119,6 +140,11 @@ package mqv_tb_dis_pkg;
   // ==========================================================================
 
   bit               mdl_built;
+  longint           mdl_bud_deferred;
+  longint           mdl_bud_idle;
+  longint           mdl_bud_refused;
+  longint           mdl_bud_unmade;
+  longint           mdl_bud_bad;
   longint           mdl_dis_slots     [NumCores];
   longint           mdl_dis_late      [NumCores];
   longint           mdl_idle_fill     [NumCores][NumLinks];
@@ -169,6 +195,84 @@ package mqv_tb_dis_pkg;
     cfg_load_off       = 4;
     cfg_lead_changes.delete();
     need_sleep_hold    = 0;
+    for (int c = 0; c < NumCores; c++) begin
+      bud_defer[c].delete();
+      bud_refusal[c].delete();
+      bud_staged[c].delete();
+    end
+    bud_select_off   = 0;
+    bud_index_bad    = 0;
+    bud_target_bad   = 0;
+    bud_refuse_twice = 0;
+    bud_shown        = 0;
+  endfunction
+
+  function automatic void bud_show(string what);
+    if (bud_shown < 10) $display("  read budget probe: %s", what);
+    bud_shown++;
+  endfunction
+
+  // Discharge slot of a seven-bit target seen in slot, which lies 3 to 6
+  // slots ahead for every staging request and refusal
+  function automatic int bud_target_slot(int slot, int target);
+    int ahead;
+    ahead = ((target - slot) % FeTableSlots + FeTableSlots) % FeTableSlots;
+    if (ahead < 3 || ahead > 6) bud_target_bad++;
+    return slot + ahead;
+  endfunction
+
+  // Phase 2 of a pick slot, with the groups that the budget deferred
+  function automatic void bud_note_select(int core, longint cycle, bit [7:0] deferred);
+    int slot;
+    slot = int'(cycle / CyclesPerSlot);
+    if (cycle % CyclesPerSlot != 2) begin
+      bud_select_off++;
+      bud_show($sformatf("core %0d cycle %0d: pick select in phase %0d", core, cycle,
+                         cycle % CyclesPerSlot));
+    end
+    if (deferred != '0) bud_defer[core][slot] = deferred;
+  endfunction
+
+  // A staging pick refused in cycle. Staging cycle 0 is phase 2 of T - 6.
+  function automatic void bud_note_refusal(int core, int group, longint cycle, int target,
+                                           int cycles_left);
+    bud_refusal_t refusal;
+    int           slot;
+    int           from_phase;
+    slot       = bud_target_slot(int'(cycle / CyclesPerSlot), target);
+    from_phase = int'(cycle - (longint'(slot - 6) * CyclesPerSlot + 2));
+    refusal.cycle       = cycle;
+    refusal.group       = group;
+    refusal.stage_cycle = 8 - cycles_left;
+    if (refusal.stage_cycle != from_phase) begin
+      bud_index_bad++;
+      bud_show($sformatf("core %0d group %0d cycle %0d: refusal in staging cycle %0d by the counter, %0d by the slot phase of discharge slot %0d",
+                         core, group, cycle, refusal.stage_cycle, from_phase, slot));
+    end
+    if (bud_refusal[core].exists(slot)) bud_refuse_twice++;
+    else bud_refusal[core][slot] = refusal;
+  endfunction
+
+  // A staging request handshaken in cycle
+  function automatic void bud_note_staged(int core, longint cycle, int target);
+    int slot;
+    slot = bud_target_slot(int'(cycle / CyclesPerSlot), target);
+    if (bud_staged[core].exists(slot)) bud_staged[core][slot]++;
+    else bud_staged[core][slot] = 1;
+  endfunction
+
+  // Deferred group-slots and refused stagings with their staging slot in
+  // [first, end)
+  function automatic void bud_counts(int first, int end_slot, output longint deferred,
+                                     output longint refused);
+    deferred = 0;
+    refused  = 0;
+    for (int c = 0; c < NumCores; c++) begin
+      foreach (bud_defer[c][slot])
+      if (slot >= first && slot < end_slot) deferred += $countones(bud_defer[c][slot]);
+      foreach (bud_refusal[c][slot])
+      if (slot - 6 >= first && slot - 6 < end_slot) refused++;
+    end
   endfunction
 
   // Cells of one core in one slot, from the shift checker. Nothing is kept
@@ -183,6 +287,28 @@ package mqv_tb_dis_pkg;
   // ==========================================================================
   // Model hooks of the scoreboard's comparison
   // ==========================================================================
+
+  // Deferrals of slot and the ended stagings of slot + 6, ahead of the step
+  // that stages them. The picks of an ended staging are its handshakes, and
+  // staging cycle j allows j of them.
+  function automatic void dis_model_budget(mqv_dis_model m, int slot);
+    int target;
+    int made;
+    if (!m.follow_budget) return;
+    target = slot + 6;
+    for (int c = 0; c < NumCores; c++) begin
+      if (bud_defer[c].exists(slot)) m.defer_groups(c, slot, bud_defer[c][slot]);
+      if (!bud_refusal[c].exists(target)) continue;
+      made = bud_staged[c].exists(target) ? bud_staged[c][target] : 0;
+      if (made != bud_refusal[c][target].stage_cycle) begin
+        bud_index_bad++;
+        bud_show($sformatf("core %0d discharge slot %0d: %0d staging picks before a refusal in staging cycle %0d",
+                           c, target, made, bud_refusal[c][target].stage_cycle));
+      end
+      m.refuse_stage(c, target, bud_refusal[c][target].group, made,
+                     bud_refusal[c][target].stage_cycle);
+    end
+  endfunction
 
   // Link activity of slot into the model, ahead of the step that needs it
   function automatic void dis_model_links(mqv_dis_model m, int slot);
@@ -280,6 +406,11 @@ package mqv_tb_dis_pkg;
     mdl_asleep_due   = m.asleep_due;
     mdl_asleep_holds = m.asleep_holds;
     mdl_share      = m.discharge_share();
+    mdl_bud_deferred = m.defer_count;
+    mdl_bud_idle     = m.defer_idle;
+    mdl_bud_refused  = m.refuse_count;
+    mdl_bud_unmade   = m.refuse_unmade;
+    mdl_bud_bad      = m.refuse_bad;
   endfunction
 
   // Printed and checked after the departure comparison
@@ -288,6 +419,17 @@ package mqv_tb_dis_pkg;
         "  discharge: %s, model %0d orders, %0d discharge slots at core 0, %0d late, same-shift check %0d slots, %0d fabric discharge slots",
         mdl_built ? "compared with the arbiter on" : "rows and decisions zero, compared as static",
         mdl_arb_orders, mdl_dis_slots[0], mdl_dis_late[0], shift_slots, shift_fe_dis_slots);
+    if (mdl_bud_deferred + mdl_bud_idle + mdl_bud_refused + bud_select_off + bud_index_bad +
+        bud_target_bad + bud_refuse_twice != 0)
+      $display("  read budget: %0d deferred group-slots and %0d ended stagings (%0d picks left out) followed, %0d deferrals of an idle group, %0d stagings unlike the model's, %0d probe readings out of place",
+               mdl_bud_deferred, mdl_bud_refused, mdl_bud_unmade, mdl_bud_idle, mdl_bud_bad,
+               bud_select_off + bud_index_bad + bud_target_bad + bud_refuse_twice);
+    if (must_match) begin
+      check_eq(mdl_bud_idle, 0, "model: groups deferred by the core that would not pick (interface 15.6)");
+      check_eq(mdl_bud_bad, 0, "model: stagings ended by the core unlike the model's (interface 15.6)");
+      check_eq(bud_select_off + bud_index_bad + bud_target_bad + bud_refuse_twice, 0,
+               "read budget probes out of place against the slot phase");
+    end
     if (!mdl_built) return;
     $display("  discharge: %0d core-slots compared, %0d rows, %0d routes, %0d decision fields differ",
              cmp_slots, cmp_row_bad, cmp_route_bad, cmp_dec_bad);

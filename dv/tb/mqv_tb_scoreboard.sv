@@ -14,6 +14,7 @@ package mqv_tb_sb_pkg;
   import mqv_tb_dis_pkg::dis_model_slot;
   import mqv_tb_dis_pkg::dis_model_done;
   import mqv_tb_dis_pkg::dis_model_links;
+  import mqv_tb_dis_pkg::dis_model_budget;
 
   // ==========================================================================
   // Packet records
@@ -139,6 +140,9 @@ package mqv_tb_sb_pkg;
   longint cmp_pred;
   real cmp_obs_mean;
   real cmp_model_mean;
+
+  // Mean of the model that does not follow the read budget
+  real cmp_free_mean;
 
   // Results of the last final accounting, per (core, port) of destination
   longint acc_no_tx[NumCores][NumChans];
@@ -757,12 +761,14 @@ package mqv_tb_sb_pkg;
   // ==========================================================================
 
   // Admitted packets of the slot, the grants and appends of each core up to
-  // its end, and the TX links seen in it and the next slot, into the model
-  // ahead of its step. The engine of a slot needs the links of the next.
+  // its end, the TX links seen in it and the next slot, and the read budget's
+  // decisions, into the model ahead of its step. The engine of a slot needs
+  // the links of the next.
   function automatic void sb_model_feed(mqv_dis_model model, int slot, ref int next_arrival,
                                         ref int next_grant[NumCores], ref int next_append[NumCores]);
     dis_model_links(model, slot);
     dis_model_links(model, slot + 1);
+    dis_model_budget(model, slot);
     while (next_arrival < arrival_list.size() && arrival_list[next_arrival].pkt.arrival_slot <= slot)
     begin
       if (admitted.exists(arrival_list[next_arrival].id))
@@ -792,8 +798,11 @@ package mqv_tb_sb_pkg;
   // Runs the model over every admitted packet, compares departures cell by
   // cell and the mean first-stage delay over the window. Packets of one core,
   // VOQ and arrival slot may trade places, so such a swap counts as a match.
+  // Without follow_budget the model makes every pick that section 6 gives,
+  // and only its mean is kept, in cmp_free_mean.
   function automatic void sb_model_compare(int quantum[NumCores][NumChans], int first_slot,
-                                           int last_slot, bit credit_rules = 1);
+                                           int last_slot, bit credit_rules = 1,
+                                           bit follow_budget = 1);
     mqv_dis_model model;
     dep_t         d;
     obs_cell_t    pred_q       [NumCores][NumLinks][$];
@@ -826,6 +835,7 @@ package mqv_tb_sb_pkg;
     // Grants heard by each IM and the appends are inputs of the model once
     // credits run
     model.credit.enabled = crd_built && credit_rules;
+    model.follow_budget  = follow_budget;
     for (int c = 0; c < NumCores; c++) begin
       next_grant[c]  = 0;
       next_append[c] = 0;
@@ -835,6 +845,19 @@ package mqv_tb_sb_pkg;
     for (int slot = first_slot; slot <= last_slot; slot++) begin
       sb_model_feed(model, slot, next_arrival, next_grant, next_append);
       model.step(slot);
+      if (!follow_budget) begin
+        while (model.pop_departure(d)) begin
+          int unsigned id;
+          int          arrival;
+          id      = int'(d.id);
+          arrival = arr_slot_of.exists(id) ? arr_slot_of[id] : -1;
+          if (arrival >= win_first && arrival < win_end) begin
+            model_sum += d.slot - arrival;
+            model_count++;
+          end
+        end
+        continue;
+      end
       crd_trace_show(slot);
       dis_model_slot(model, slot);
       while (model.pop_departure(
@@ -853,6 +876,10 @@ package mqv_tb_sb_pkg;
           model_count++;
         end
       end
+    end
+    if (!follow_budget) begin
+      cmp_free_mean = (model_count == 0) ? 0.0 : real'(model_sum) / real'(model_count);
+      return;
     end
 
     for (int c = 0; c < NumCores; c++) begin

@@ -486,8 +486,8 @@ module mqv_tb_test
     end
     sb_model_compare(quantum, first_slot, slot_i);
     $display(
-        "  delay reference: %0d cells seen, %0d predicted, %0d exact, %0d swapped within a join tie, %0d mismatched",
-        cmp_obs, cmp_pred, cmp_strict, cmp_tie, cmp_mismatch);
+        "  delay reference: %0d cells seen, %0d predicted, %0d exact, %0d swapped within a join tie, %0d mismatched, read budget followed in %0d deferred group-slots and %0d ended stagings",
+        cmp_obs, cmp_pred, cmp_strict, cmp_tie, cmp_mismatch, mdl_bud_deferred, mdl_bud_refused);
     $display(
         "  delay reference: match %0.3f%%, mean first-stage delay %0.4f slots, model %0.4f, difference %0.4f",
         sb_match_pct(), cmp_obs_mean, cmp_model_mean, cmp_obs_mean - cmp_model_mean);
@@ -658,24 +658,35 @@ module mqv_tb_test
     finish_checks(0, 7'h40, 7'h00, !pwr_targets);
   endtask
 
-  // Targets of the measurement run, after the model comparison
+  // Targets of the measurement run, after the model comparison. The delay
+  // target is held against the model of section 6 without the read budget,
+  // because the target bounds the delay that the core adds, and the model
+  // that follows the core's deferrals already contains it.
   function automatic void measure_report();
-    real offered_pct;
+    real    offered_pct;
+    longint deferred;
+    longint refused;
     offered_pct = (win_offered_bytes == 0) ? 100.0 :
         100.0 * real'(win_delivered_bytes) / real'(win_offered_bytes);
+    cmp_free_mean = cmp_model_mean;
+    if (model_valid) sb_model_compare(quantum, first_slot, slot_i, 1, 0);
+    bud_counts(win_first, win_end, deferred, refused);
     $display(
-        "  measured: offered %0d bytes, delivered %0.3f%%, mean first-stage delay %0.4f slots against model %0.4f, %0d out of order, %0d duplicated",
-        win_offered_bytes, offered_pct, cmp_obs_mean, cmp_model_mean, n_order, n_dup);
+        "  measured: offered %0d bytes, delivered %0.3f%%, mean first-stage delay %0.4f slots against model %0.4f (%0.4f following the read budget), %0d out of order, %0d duplicated",
+        win_offered_bytes, offered_pct, cmp_obs_mean, cmp_free_mean, cmp_model_mean, n_order,
+        n_dup);
+    $display("  measured: read budget deferred %0d group-slots and ended %0d stagings in the window",
+             deferred, refused);
     if (measure_small) begin
       crd_ctrl_report();
       return;
     end
     check(offered_pct >= 99.0, $sformatf(
           "target: delivered %0.3f%% of offered, need 99%%", offered_pct));
-    check(cmp_obs_mean <= 1.1 * cmp_model_mean && cmp_obs_mean >= 0.9 * cmp_model_mean, $sformatf(
+    check(cmp_obs_mean <= 1.1 * cmp_free_mean && cmp_obs_mean >= 0.9 * cmp_free_mean, $sformatf(
           "target: mean first-stage delay %0.4f not within 10%% of the model's %0.4f",
           cmp_obs_mean,
-          cmp_model_mean
+          cmp_free_mean
           ));
     pwr_measure_report();
   endfunction

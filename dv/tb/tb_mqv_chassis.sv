@@ -82,6 +82,13 @@ module tb_mqv_chassis;
   logic            [NumCores-1:0][NumLinks-1:0]                  rx_gate_en;
   logic            [NumCores-1:0][NumLinks-1:0]                  rx_asleep;
 
+  // Read budget probes, indexed [core] and [core][group]
+  logic            [NumCores-1:0]                                select;
+  logic            [NumCores-1:0][NumCores-1:0]                  deferred;
+  logic            [NumCores-1:0][NumCores-1:0]                  stage_refused;
+  target_t         [NumCores-1:0][NumCores-1:0]                  stage_target;
+  logic            [NumCores-1:0][NumCores-1:0][3:0]             stage_cycles;
+
   // Fabric side, indexed [link][core]
   logic          [NumLinks-1:0][NumCores-1:0][511:0] fe_tx_data;
   logic          [NumLinks-1:0][NumCores-1:0]        fe_tx_sof;
@@ -98,40 +105,45 @@ module tb_mqv_chassis;
   for (genvar c = 0; c < NumCores; c++) begin : g_core
 
     mqv_tb_core_wrap u_core (
-        .clk_i         (clk),
-        .rst_ni        (core_rst_n[c]),
-        .core_id_i     (3'(c)),
-        .arbiter_en_i  (arbiter_en[c]),
-        .slot_sync_i   (slot_sync),
-        .axis_in_req_i (in_req[c]),
-        .axis_in_rsp_o (in_rsp[c]),
-        .axis_out_req_o(out_req[c]),
-        .axis_out_rsp_i(out_rsp[c]),
-        .lnk_tx_data_o (tx_data[c]),
-        .lnk_tx_sof_o  (tx_sof[c]),
-        .lnk_tx_valid_o(tx_valid[c]),
-        .lnk_tx_sleep_o(tx_sleep[c]),
-        .lnk_rx_data_i (rx_data[c]),
-        .lnk_rx_sof_i  (rx_sof[c]),
-        .lnk_rx_valid_i(rx_valid[c]),
-        .lnk_rx_up_i   (rx_up[c]),
-        .apb_req_i     (apb_req[c]),
-        .apb_rsp_o     (apb_rsp[c]),
-        .irq_o         (irq[c]),
-        .rx_hdr_valid_o(rx_hdr_valid[c]),
-        .rx_hdr_o      (rx_hdr[c]),
-        .crd_int_gnt_o (int_gnt[c]),
-        .crd_int_req_o (int_req[c]),
-        .ecs_grant_o   (ecs_grant[c]),
-        .crd_balance_o (crd_balance[c]),
-        .deq_fire_o    (deq_fire[c]),
-        .deq_o         (deq[c]),
-        .enq_valid_o   (enq_valid[c]),
-        .enq_o         (enq[c]),
-        .rel_fire_o    (rel_fire[c]),
-        .tx_gate_en_o  (tx_gate_en[c]),
-        .rx_gate_en_o  (rx_gate_en[c]),
-        .rx_asleep_o   (rx_asleep[c])
+        .clk_i          (clk),
+        .rst_ni         (core_rst_n[c]),
+        .core_id_i      (3'(c)),
+        .arbiter_en_i   (arbiter_en[c]),
+        .slot_sync_i    (slot_sync),
+        .axis_in_req_i  (in_req[c]),
+        .axis_in_rsp_o  (in_rsp[c]),
+        .axis_out_req_o (out_req[c]),
+        .axis_out_rsp_i (out_rsp[c]),
+        .lnk_tx_data_o  (tx_data[c]),
+        .lnk_tx_sof_o   (tx_sof[c]),
+        .lnk_tx_valid_o (tx_valid[c]),
+        .lnk_tx_sleep_o (tx_sleep[c]),
+        .lnk_rx_data_i  (rx_data[c]),
+        .lnk_rx_sof_i   (rx_sof[c]),
+        .lnk_rx_valid_i (rx_valid[c]),
+        .lnk_rx_up_i    (rx_up[c]),
+        .apb_req_i      (apb_req[c]),
+        .apb_rsp_o      (apb_rsp[c]),
+        .irq_o          (irq[c]),
+        .rx_hdr_valid_o (rx_hdr_valid[c]),
+        .rx_hdr_o       (rx_hdr[c]),
+        .crd_int_gnt_o  (int_gnt[c]),
+        .crd_int_req_o  (int_req[c]),
+        .ecs_grant_o    (ecs_grant[c]),
+        .crd_balance_o  (crd_balance[c]),
+        .deq_fire_o     (deq_fire[c]),
+        .deq_o          (deq[c]),
+        .enq_valid_o    (enq_valid[c]),
+        .enq_o          (enq[c]),
+        .rel_fire_o     (rel_fire[c]),
+        .tx_gate_en_o   (tx_gate_en[c]),
+        .rx_gate_en_o   (rx_gate_en[c]),
+        .rx_asleep_o    (rx_asleep[c]),
+        .select_o       (select[c]),
+        .deferred_o     (deferred[c]),
+        .stage_refused_o(stage_refused[c]),
+        .stage_target_o (stage_target[c]),
+        .stage_cycles_o (stage_cycles[c])
     );
 
     mqv_tb_credit_mon u_credit_mon (
@@ -209,6 +221,24 @@ module tb_mqv_chassis;
       assign rx_sof[c][l]      = fe_rx_sof[l][c];
       assign rx_valid[c][l]    = fe_rx_valid[l][c];
       assign rx_up[c][l]       = fe_rx_up[l][c];
+    end
+  end
+
+  // ==========================================================================
+  // Read budget decisions, for the reference model
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NumCores; c++) begin
+      if (!core_rst_n[c]) continue;
+      if (select[c]) mqv_tb_dis_pkg::bud_note_select(c, cycle, deferred[c]);
+      for (int g = 0; g < NumCores; g++) begin
+        if (stage_refused[c][g])
+          mqv_tb_dis_pkg::bud_note_refusal(c, g, cycle, int'(stage_target[c][g]),
+                                           int'(stage_cycles[c][g]));
+        if (deq_fire[c][g] && deq[c][g].discharge)
+          mqv_tb_dis_pkg::bud_note_staged(c, cycle, int'(deq[c][g].target));
+      end
     end
   end
 
