@@ -338,7 +338,12 @@ the counters ``DIS_SLOTS``, ``DIS_LATE``, ``ARB_ORDERS``, ``LNK_IDLE_FILL``
 and ``LNK_STAGE_DROP``. ``TX_ENABLE`` may change by commit during a run.
 Static picks and staging use the mask in force in their slot, and a link's
 cell of slot d uses the mask in force in phase 0 of slot d - 1, or on the
-arbiter core any of the masks of the three slots before that as well. With no arbiter the model gives the same departures
+arbiter core any of the masks of the three slots before that as well.
+``LOAD_THRESH`` is followed per core on its APB port. The testbench keeps
+each core's shadow and hands the model the value that every commit applies,
+in the slot that the commit names or the next one (interface sections 9.1
+and 9.3), so the cores of a test may hold different thresholds and change
+them during a run. With no arbiter the model gives the same departures
 as the dispatch model, which ``model_selftest`` checks on bursty traffic,
 beside hand-worked discharge cases (in time, late, a copy after its target,
 disabled links, links disabled over a discharge slot, round robin with

@@ -69,6 +69,13 @@ package mqv_dis_model_pkg;
     bit [7:0] mask;
   } tx_change_t;
 
+  typedef struct {
+    int core;
+    int slot;
+    int on_count;
+    int off_count;
+  } load_change_t;
+
   // A staging that the read budget ended, as the core reported it
   typedef struct {
     int group;
@@ -109,8 +116,9 @@ package mqv_dis_model_pkg;
     int                   lead;
     int                   spacing;
     int                   row_age;
-    int                   load_on;
-    int                   load_off;
+    int                   load_on            [         MaxCores];
+    int                   load_off           [         MaxCores];
+    load_change_t         load_changes       [                $];
     int                   quiet_until;
     bit             [7:0] tx_enable          [         MaxCores];
     bit             [7:0] tx_hist            [         MaxCores] [HistSlots];
@@ -227,8 +235,7 @@ package mqv_dis_model_pkg;
       lead            = DefaultLead;
       spacing         = DefaultSpacing;
       row_age         = DefaultRowAge;
-      load_on         = DefaultLoadOn;
-      load_off        = DefaultLoadOff;
+      set_load(DefaultLoadOn, DefaultLoadOff);
       quiet_until     = 0;
       keep_departures = 1;
       window_first    = 0;
@@ -327,8 +334,28 @@ package mqv_dis_model_pkg;
     endfunction
 
     function void set_load(int on_count, int off_count);
-      load_on  = on_count;
-      load_off = off_count;
+      for (int c = 0; c < MaxCores; c++) begin
+        load_on[c]  = on_count;
+        load_off[c] = off_count;
+      end
+    endfunction
+
+    // LOAD_THRESH of one core applied by a commit in slot
+    function void change_load(int core, int slot, int on_count, int off_count);
+      load_change_t change;
+      change.core      = core;
+      change.slot      = slot;
+      change.on_count  = on_count;
+      change.off_count = off_count;
+      load_changes.push_back(change);
+    endfunction
+
+    function void apply_load(int slot);
+      while (load_changes.size() > 0 && load_changes[0].slot <= slot) begin
+        load_on[load_changes[0].core]  = load_changes[0].on_count;
+        load_off[load_changes[0].core] = load_changes[0].off_count;
+        void'(load_changes.pop_front());
+      end
     endfunction
 
     function void set_tx_enable(int core, bit [7:0] mask);
@@ -806,8 +833,8 @@ package mqv_dis_model_pkg;
       for (int om = 0; om < cores; om++) begin
         net = load_count(core, om, slot) - unmade_picks(core, om, slot) -
             DischargeCells * held_toward[core][om];
-        if (net >= load_on) row_reg[core][om] = 1'b1;
-        else if (net < load_off) row_reg[core][om] = 1'b0;
+        if (net >= load_on[core]) row_reg[core][om] = 1'b1;
+        else if (net < load_off[core]) row_reg[core][om] = 1'b0;
         if (core == trace_core && om == trace_om && slot >= trace_from && slot <= trace_to)
           $display("  model trace slot %0d core %0d OM %0d: W %0d (%0d with E - S), H %0d, N %0d, row %02h",
                    slot, core, om, load_count(core, om, slot), appended_load(core, om, slot),
@@ -1168,6 +1195,7 @@ package mqv_dis_model_pkg;
       for (int c = 0; c < cores; c++) table_clear(c, slot - 1);
       take_copies(slot);
       apply_lead(slot);
+      apply_load(slot);
       lead_hist[mod_of(slot, HistSlots)] = lead;
       if (sent_slot < 0 && arb_core >= 0) arbiter_snapshot(slot - 1);
 

@@ -118,6 +118,23 @@ package mqv_tb_dis_pkg;
   int                  bud_shown;
 
   // ==========================================================================
+  // LOAD_THRESH of every core, followed on its APB port
+  // ==========================================================================
+
+  typedef struct {
+    int slot;
+    int on_count;
+    int off_count;
+  } load_at_t;
+
+  localparam logic [31:0] LoadThreshReset = 32'h0004_0008;
+
+  logic      [31:0] load_shadow       [NumCores];
+  logic      [31:0] load_active       [NumCores];
+  int               commit_slot       [NumCores];
+  load_at_t         load_changes      [NumCores][$];
+
+  // ==========================================================================
   // Configuration images for the model
   // ==========================================================================
 
@@ -200,6 +217,12 @@ package mqv_tb_dis_pkg;
       bud_refusal[c].delete();
       bud_staged[c].delete();
     end
+    for (int c = 0; c < NumCores; c++) begin
+      load_shadow[c] = LoadThreshReset;
+      load_active[c] = LoadThreshReset;
+      commit_slot[c] = -1;
+      load_changes[c].delete();
+    end
     bud_select_off   = 0;
     bud_index_bad    = 0;
     bud_target_bad   = 0;
@@ -259,6 +282,36 @@ package mqv_tb_dis_pkg;
     slot = bud_target_slot(int'(cycle / CyclesPerSlot), target);
     if (bud_staged[core].exists(slot)) bud_staged[core][slot]++;
     else bud_staged[core][slot] = 1;
+  endfunction
+
+  // One cycle of the APB port of a core. A commit copies the shadow at the
+  // edge that ends phase 0 of its slot, ahead of a write in that cycle
+  // (interface sections 9.1 and 9.3). The at-slot mode counts slots from the
+  // core's first sync pulse in slot sync_base.
+  function automatic void dis_note_apb(int core, longint cycle, bit in_reset, bit write,
+                                       logic [11:0] addr, logic [31:0] data, int sync_base);
+    int slot;
+    slot = int'(cycle / CyclesPerSlot);
+    if (in_reset) begin
+      load_shadow[core] = LoadThreshReset;
+      commit_slot[core] = -1;
+      if (load_active[core] != LoadThreshReset)
+        load_changes[core].push_back('{slot: slot, on_count: 8, off_count: 4});
+      load_active[core] = LoadThreshReset;
+      return;
+    end
+    if (cycle % CyclesPerSlot == 0 && commit_slot[core] == slot) begin
+      if (load_shadow[core] != load_active[core])
+        load_changes[core].push_back('{slot: slot, on_count: int'(load_shadow[core][13:0]),
+                                       off_count: int'(load_shadow[core][29:16])});
+      load_active[core] = load_shadow[core];
+      commit_slot[core] = -1;
+    end
+    if (!write) return;
+    if (addr == RegLoadThresh) load_shadow[core] = data;
+    if (addr == RegCommit)
+      commit_slot[core] = data[16] ? slot + int'(16'(data[15:0] - 16'(slot - sync_base))) :
+          slot + 1;
   endfunction
 
   // Deferred group-slots and refused stagings with their staging slot in
@@ -355,6 +408,10 @@ package mqv_tb_dis_pkg;
     m.set_row_age(cfg_row_age);
     m.set_load(cfg_load_on, cfg_load_off);
     m.set_quiet_until(sync_slot[arb_core] + cfg_lead + 4);
+    for (int c = 0; c < NumCores; c++)
+    foreach (load_changes[c][k])
+    m.change_load(c, load_changes[c][k].slot, load_changes[c][k].on_count,
+                  load_changes[c][k].off_count);
     foreach (cfg_lead_changes[k]) m.change_lead(cfg_lead_changes[k].slot, cfg_lead_changes[k].lead);
   endfunction
 

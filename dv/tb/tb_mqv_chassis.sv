@@ -225,11 +225,15 @@ module tb_mqv_chassis;
   end
 
   // ==========================================================================
-  // Read budget decisions, for the reference model
+  // Read budget decisions and LOAD_THRESH, for the reference model
   // ==========================================================================
 
   always @(posedge clk) begin
     for (int c = 0; c < NumCores; c++) begin
+      mqv_tb_dis_pkg::dis_note_apb(c, cycle, !core_rst_n[c],
+                                   apb_req[c].psel && apb_req[c].penable && apb_rsp[c].pready &&
+                                   apb_req[c].pwrite, apb_req[c].paddr, apb_req[c].pwdata,
+                                   u_test.sync_base[c]);
       if (!core_rst_n[c]) continue;
       if (select[c]) mqv_tb_dis_pkg::bud_note_select(c, cycle, deferred[c]);
       for (int g = 0; g < NumCores; g++) begin
