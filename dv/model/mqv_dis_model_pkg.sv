@@ -200,6 +200,7 @@ package mqv_dis_model_pkg;
     // Departures and measurement window [window_first, window_end)
     dep_t                 departures         [                $];
     bit                   keep_departures;
+    int                   first_step;
     int                   last_step;
     int                   late_arrivals;
     int                   window_first;
@@ -240,6 +241,7 @@ package mqv_dis_model_pkg;
       keep_departures = 1;
       window_first    = 0;
       window_end      = NeverSlot;
+      first_step      = -1;
       last_step       = -1;
       late_arrivals   = 0;
       rr_ptr          = 0;
@@ -340,14 +342,17 @@ package mqv_dis_model_pkg;
       end
     endfunction
 
-    // LOAD_THRESH of one core applied by a commit in slot
+    // LOAD_THRESH of one core applied by a commit in slot, kept in slot order
     function void change_load(int core, int slot, int on_count, int off_count);
       load_change_t change;
+      int           at;
       change.core      = core;
       change.slot      = slot;
       change.on_count  = on_count;
       change.off_count = off_count;
-      load_changes.push_back(change);
+      at               = load_changes.size();
+      while (at > 0 && load_changes[at-1].slot > slot) at--;
+      load_changes.insert(at, change);
     endfunction
 
     function void apply_load(int slot);
@@ -1190,7 +1195,24 @@ package mqv_dis_model_pkg;
       end
     endfunction
 
+    // Rows of the three slots before the first step, which the cells of that
+    // step carry. No cell has joined by then, so each row follows its
+    // thresholds from the reset row of 0.
+    function void prime_rows(int slot);
+      for (int k = RowLag; k >= 1; k--) begin
+        apply_load(slot - k);
+        for (int c = 0; c < cores; c++) begin
+          for (int om = 0; om < cores; om++) begin
+            if (0 >= load_on[c]) row_reg[c][om] = 1'b1;
+            else if (0 < load_off[c]) row_reg[c][om] = 1'b0;
+          end
+          row_hist[c][mod_of(slot - k, HistSlots)] = row_reg[c];
+        end
+      end
+    endfunction
+
     function void step(int slot);
+      if (first_step < 0) prime_rows(slot);
       apply_tx_enable(slot);
       for (int c = 0; c < cores; c++) table_clear(c, slot - 1);
       take_copies(slot);
@@ -1219,6 +1241,7 @@ package mqv_dis_model_pkg;
         if (sent_shift[0] >= 0) window_dis_slots++;
       end
       sent_slot = slot;
+      if (first_step < 0) first_step = slot;
       last_step = slot;
     endfunction
 
