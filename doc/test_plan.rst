@@ -108,13 +108,17 @@ The probes are listed in the following table.
    * - ``g_group[g].u_group.cycles_q``
      - staging cycles left, so the refusal is in staging cycle 8 - ``cycles_q``
 
-A test that compares departures exactly fails on a deferral of a group that
-the model would not let pick, on an ended staging whose group or picks the
-model cannot match, on a select outside phase 2, and on a refusal whose
-staging cycle disagrees with the slot phase (cycle 0 is phase 2 of slot
-T - 6) or with the number of staging picks made before it. The summary line
-of the model comparison gives the deferred group-slots and the ended
-stagings that the model followed.
+The core also raises ``stage_refused`` in a staging whose group has run out
+of eligible cells, where it leaves no pick out. The model counts such a
+refusal apart and changes nothing for it. A test that compares departures
+exactly fails on a deferral of a group that the model would not let pick,
+on an ended staging whose group or picks the model cannot match, on a
+select outside phase 2, and on a refusal whose staging cycle disagrees
+with the slot phase (cycle 0 is phase 2 of slot T - 6). It also fails when
+the picks before a refusal outnumber its staging cycle, or fall short of it
+while the group still had a cell to pick. The summary line of the model
+comparison gives the deferred group-slots and the ended stagings that the
+model followed.
 
 3 Cover points
 ==============

@@ -194,6 +194,7 @@ package mqv_dis_model_pkg;
     longint               defer_idle;
     longint               refuse_count;
     longint               refuse_unmade;
+    longint               refuse_dry;
     longint               refuse_bad;
     int                   budget_shown;
 
@@ -255,6 +256,7 @@ package mqv_dis_model_pkg;
       defer_idle      = 0;
       refuse_count    = 0;
       refuse_unmade   = 0;
+      refuse_dry      = 0;
       refuse_bad      = 0;
       budget_shown    = 0;
       trace_core      = -1;
@@ -908,19 +910,26 @@ package mqv_dis_model_pkg;
       end
       if (refusal.made < 0) return;
 
-      // Picks the staging would have made with no refusal
+      // Picks the staging would have made with no refusal. A refusal that
+      // comes after the group has run out of cells leaves nothing out, and
+      // the picks before it may then be fewer than its staging cycle.
       links_left = 0;
       for (int l = link; l < cores; l++) if (mask[l]) links_left++;
       would = eligible_cells(core, group, snap_cycle(slot));
       if (would > links_left) would = links_left;
       would += made;
+      if (made != refusal.made || made > refusal.stage_cycle ||
+          (would > made && made != refusal.stage_cycle)) begin
+        refuse_bad++;
+        budget_note($sformatf("core %0d slot %0d: the core ended the staging in staging cycle %0d after %0d picks, the model makes %0d and would make %0d",
+                              core, target, refusal.stage_cycle, refusal.made, made, would));
+      end
+      if (would == made) begin
+        refuse_dry++;
+        return;
+      end
       refuse_count++;
       refuse_unmade += would - made;
-      if (made != refusal.made || would == made) begin
-        refuse_bad++;
-        budget_note($sformatf("core %0d slot %0d: the core ended the staging after %0d picks, the model makes %0d and would make %0d",
-                              core, target, refusal.made, made, would));
-      end
       entry.target                              = target;
       entry.om                                  = group;
       entry.unmade                              = would - made;

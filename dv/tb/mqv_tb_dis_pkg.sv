@@ -161,6 +161,7 @@ package mqv_tb_dis_pkg;
   longint           mdl_bud_idle;
   longint           mdl_bud_refused;
   longint           mdl_bud_unmade;
+  longint           mdl_bud_dry;
   longint           mdl_bud_bad;
   longint           mdl_dis_slots     [NumCores];
   longint           mdl_dis_late      [NumCores];
@@ -342,8 +343,7 @@ package mqv_tb_dis_pkg;
   // ==========================================================================
 
   // Deferrals of slot and the ended stagings of slot + 6, ahead of the step
-  // that stages them. The picks of an ended staging are its handshakes, and
-  // staging cycle j allows j of them.
+  // that stages them. The picks of an ended staging are its handshakes.
   function automatic void dis_model_budget(mqv_dis_model m, int slot);
     int target;
     int made;
@@ -353,11 +353,6 @@ package mqv_tb_dis_pkg;
       if (bud_defer[c].exists(slot)) m.defer_groups(c, slot, bud_defer[c][slot]);
       if (!bud_refusal[c].exists(target)) continue;
       made = bud_staged[c].exists(target) ? bud_staged[c][target] : 0;
-      if (made != bud_refusal[c][target].stage_cycle) begin
-        bud_index_bad++;
-        bud_show($sformatf("core %0d discharge slot %0d: %0d staging picks before a refusal in staging cycle %0d",
-                           c, target, made, bud_refusal[c][target].stage_cycle));
-      end
       m.refuse_stage(c, target, bud_refusal[c][target].group, made,
                      bud_refusal[c][target].stage_cycle);
     end
@@ -467,6 +462,7 @@ package mqv_tb_dis_pkg;
     mdl_bud_idle     = m.defer_idle;
     mdl_bud_refused  = m.refuse_count;
     mdl_bud_unmade   = m.refuse_unmade;
+    mdl_bud_dry      = m.refuse_dry;
     mdl_bud_bad      = m.refuse_bad;
   endfunction
 
@@ -476,11 +472,11 @@ package mqv_tb_dis_pkg;
         "  discharge: %s, model %0d orders, %0d discharge slots at core 0, %0d late, same-shift check %0d slots, %0d fabric discharge slots",
         mdl_built ? "compared with the arbiter on" : "rows and decisions zero, compared as static",
         mdl_arb_orders, mdl_dis_slots[0], mdl_dis_late[0], shift_slots, shift_fe_dis_slots);
-    if (mdl_bud_deferred + mdl_bud_idle + mdl_bud_refused + bud_select_off + bud_index_bad +
-        bud_target_bad + bud_refuse_twice != 0)
-      $display("  read budget: %0d deferred group-slots and %0d ended stagings (%0d picks left out) followed, %0d deferrals of an idle group, %0d stagings unlike the model's, %0d probe readings out of place",
-               mdl_bud_deferred, mdl_bud_refused, mdl_bud_unmade, mdl_bud_idle, mdl_bud_bad,
-               bud_select_off + bud_index_bad + bud_target_bad + bud_refuse_twice);
+    if (mdl_bud_deferred + mdl_bud_idle + mdl_bud_refused + mdl_bud_dry + bud_select_off +
+        bud_index_bad + bud_target_bad + bud_refuse_twice != 0)
+      $display("  read budget: %0d deferred group-slots and %0d ended stagings (%0d picks left out) followed, %0d refusals after the group ran out of cells, %0d deferrals of an idle group, %0d stagings unlike the model's, %0d probe readings out of place",
+               mdl_bud_deferred, mdl_bud_refused, mdl_bud_unmade, mdl_bud_dry, mdl_bud_idle,
+               mdl_bud_bad, bud_select_off + bud_index_bad + bud_target_bad + bud_refuse_twice);
     if (must_match) begin
       check_eq(mdl_bud_idle, 0, "model: groups deferred by the core that would not pick (interface 15.6)");
       check_eq(mdl_bud_bad, 0, "model: stagings ended by the core unlike the model's (interface 15.6)");
