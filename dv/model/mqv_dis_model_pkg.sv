@@ -69,6 +69,28 @@ package mqv_dis_model_pkg;
     bit [7:0] mask;
   } tx_change_t;
 
+  typedef struct {
+    int core;
+    int slot;
+    int on_count;
+    int off_count;
+  } load_change_t;
+
+  // A staging that the read budget ended, as the core reported it
+  typedef struct {
+    int group;
+    int made;
+    int stage_cycle;
+  } refusal_t;
+
+  // Picks that an ended staging left, for the rows of the two slots after it
+  typedef struct {
+    int target;
+    int om;
+    int unmade;
+    int stage_cycle;
+  } shortfall_t;
+
   // {discharge, shift} of one decision entry, as in the header
   function automatic bit [3:0] entry_of(int shift);
     return (shift < 0) ? 4'h0 : {1'b1, 3'(shift)};
@@ -94,8 +116,9 @@ package mqv_dis_model_pkg;
     int                   lead;
     int                   spacing;
     int                   row_age;
-    int                   load_on;
-    int                   load_off;
+    int                   load_on            [         MaxCores];
+    int                   load_off           [         MaxCores];
+    load_change_t         load_changes       [                $];
     int                   quiet_until;
     bit             [7:0] tx_enable          [         MaxCores];
     bit             [7:0] tx_hist            [         MaxCores] [HistSlots];
@@ -162,9 +185,23 @@ package mqv_dis_model_pkg;
     // Input-side credits, off until a test feeds grants
     mqv_credit_in         credit;
 
+    // Read budget of section 15.6, taken from the cores when followed
+    bit                   follow_budget;
+    bit             [7:0] budget_defer       [         MaxCores] [int];
+    refusal_t             budget_refusal     [         MaxCores] [int];
+    shortfall_t           shortfall          [         MaxCores] [HistSlots];
+    longint               defer_count;
+    longint               defer_idle;
+    longint               refuse_count;
+    longint               refuse_unmade;
+    longint               refuse_dry;
+    longint               refuse_bad;
+    int                   budget_shown;
+
     // Departures and measurement window [window_first, window_end)
     dep_t                 departures         [                $];
     bit                   keep_departures;
+    int                   first_step;
     int                   last_step;
     int                   late_arrivals;
     int                   window_first;
@@ -200,12 +237,12 @@ package mqv_dis_model_pkg;
       lead            = DefaultLead;
       spacing         = DefaultSpacing;
       row_age         = DefaultRowAge;
-      load_on         = DefaultLoadOn;
-      load_off        = DefaultLoadOff;
+      set_load(DefaultLoadOn, DefaultLoadOff);
       quiet_until     = 0;
       keep_departures = 1;
       window_first    = 0;
       window_end      = NeverSlot;
+      first_step      = -1;
       last_step       = -1;
       late_arrivals   = 0;
       rr_ptr          = 0;
@@ -214,6 +251,14 @@ package mqv_dis_model_pkg;
       asleep_due      = 0;
       asleep_holds    = 0;
       credit          = new();
+      follow_budget   = 0;
+      defer_count     = 0;
+      defer_idle      = 0;
+      refuse_count    = 0;
+      refuse_unmade   = 0;
+      refuse_dry      = 0;
+      refuse_bad      = 0;
+      budget_shown    = 0;
       trace_core      = -1;
       sent_slot       = -1;
       copy_first      = 0;
@@ -293,8 +338,31 @@ package mqv_dis_model_pkg;
     endfunction
 
     function void set_load(int on_count, int off_count);
-      load_on  = on_count;
-      load_off = off_count;
+      for (int c = 0; c < MaxCores; c++) begin
+        load_on[c]  = on_count;
+        load_off[c] = off_count;
+      end
+    endfunction
+
+    // LOAD_THRESH of one core applied by a commit in slot, kept in slot order
+    function void change_load(int core, int slot, int on_count, int off_count);
+      load_change_t change;
+      int           at;
+      change.core      = core;
+      change.slot      = slot;
+      change.on_count  = on_count;
+      change.off_count = off_count;
+      at               = load_changes.size();
+      while (at > 0 && load_changes[at-1].slot > slot) at--;
+      load_changes.insert(at, change);
+    endfunction
+
+    function void apply_load(int slot);
+      while (load_changes.size() > 0 && load_changes[0].slot <= slot) begin
+        load_on[load_changes[0].core]  = load_changes[0].on_count;
+        load_off[load_changes[0].core] = load_changes[0].off_count;
+        void'(load_changes.pop_front());
+      end
     endfunction
 
     function void set_tx_enable(int core, bit [7:0] mask);
@@ -414,9 +482,10 @@ package mqv_dis_model_pkg;
       for (int v = voq_index(core, 0, 0, 0); v < voq_index(core + 1, 0, 0, 0); v++)
         credit.clear_voq(v);
       for (int k = 0; k < HistSlots; k++) begin
-        row_hist[core][k]     = '0;
-        staged_shift[core][k] = StaticShift;
-        staged_tag[core][k]   = -1;
+        row_hist[core][k]         = '0;
+        staged_shift[core][k]     = StaticShift;
+        staged_tag[core][k]       = -1;
+        shortfall[core][k].target = -1;
       end
       for (int k = 0; k < TableSlots; k++) begin
         table_shift[core][k]   = StaticShift;
@@ -614,6 +683,65 @@ package mqv_dis_model_pkg;
     endfunction
 
     // ------------------------------------------------------------------------
+    // Read budget (section 15.6), fed from the core ahead of the step
+    // ------------------------------------------------------------------------
+
+    // Groups that the core deferred in the static picks of slot
+    function void defer_groups(int core, int slot, bit [7:0] groups);
+      budget_defer[core][slot] = groups;
+    endfunction
+
+    // Staging of target that the budget ended in staging cycle stage_cycle,
+    // after made picks
+    function void refuse_stage(int core, int target, int group, int made, int stage_cycle);
+      refusal_t refusal;
+      refusal.group                = group;
+      refusal.made                 = made;
+      refusal.stage_cycle          = stage_cycle;
+      budget_refusal[core][target] = refusal;
+    endfunction
+
+    function void budget_note(string what);
+      if (budget_shown < 10) $display("  model: %s", what);
+      budget_shown++;
+    endfunction
+
+    // Joined and credited cells of a group that a pick in cycle could take
+    function int eligible_cells(int core, int om, longint cycle);
+      int     total;
+      int     voq;
+      longint room;
+      total = 0;
+      for (int port = 0; port < NumPorts; port++) begin
+        for (int cls = 0; cls < NumClasses; cls++) begin
+          voq  = voq_index(core, om, port, cls);
+          room = voq_cells[voq];
+          if (credit.enabled) begin
+            room = credit.granted_by(voq, cycle - CreditLagCycles) - credit.picks_all(voq);
+            if (room > voq_cells[voq]) room = voq_cells[voq];
+          end
+          if (room > 0) total += int'(room);
+        end
+      end
+      return total;
+    endfunction
+
+    // Picks left out by an ended staging that slot still counts as made.
+    // The row of T - 5 counts them when the refusal came in staging cycle 3
+    // or later, and the row of T - 4 when it came in cycle 7.
+    function int unmade_picks(int core, int om, int slot);
+      int total;
+      total = 0;
+      for (int ahead = StageLead - 2; ahead <= StageLead - 1; ahead++) begin
+        shortfall_t entry;
+        entry = shortfall[core][mod_of(slot + ahead, HistSlots)];
+        if (entry.target != slot + ahead || entry.om != om) continue;
+        if (entry.stage_cycle >= ((ahead == StageLead - 1) ? 3 : 7)) total += entry.unmade;
+      end
+      return total;
+    endfunction
+
+    // ------------------------------------------------------------------------
     // Decision tables
     // ------------------------------------------------------------------------
 
@@ -710,9 +838,10 @@ package mqv_dis_model_pkg;
         table_counted[core][index] = 0;
       end
       for (int om = 0; om < cores; om++) begin
-        net = load_count(core, om, slot) - DischargeCells * held_toward[core][om];
-        if (net >= load_on) row_reg[core][om] = 1'b1;
-        else if (net < load_off) row_reg[core][om] = 1'b0;
+        net = load_count(core, om, slot) - unmade_picks(core, om, slot) -
+            DischargeCells * held_toward[core][om];
+        if (net >= load_on[core]) row_reg[core][om] = 1'b1;
+        else if (net < load_off[core]) row_reg[core][om] = 1'b0;
         if (core == trace_core && om == trace_om && slot >= trace_from && slot <= trace_to)
           $display("  model trace slot %0d core %0d OM %0d: W %0d (%0d with E - S), H %0d, N %0d, row %02h",
                    slot, core, om, load_count(core, om, slot), appended_load(core, om, slot),
@@ -741,24 +870,71 @@ package mqv_dis_model_pkg;
     endfunction
 
     function void stage(int core, int slot, int target, int shift);
-      int       group;
-      int       link;
-      bit [7:0] mask;
-      cell_t    item;
+      int         group;
+      int         link;
+      int         limit;
+      int         made;
+      int         links_left;
+      int         would;
+      bit   [7:0] mask;
+      cell_t      item;
+      refusal_t   refusal;
+      shortfall_t entry;
       group = (core + shift) % cores;
       staged_shift[core][mod_of(target, HistSlots)] = shift;
       staged_tag[core][mod_of(target, HistSlots)]   = target;
       stage_busy_to[core][group]                    = slot + 1;
       link                                          = 0;
       mask                                          = tx_mask(core, slot);
-      for (int k = 0; k < DischargeCells; k++) begin
+      limit                                         = DischargeCells;
+      made                                          = 0;
+      refusal.made                                  = -1;
+      if (follow_budget && budget_refusal[core].exists(target)) begin
+        refusal = budget_refusal[core][target];
+        budget_refusal[core].delete(target);
+        limit = refusal.made;
+        if (refusal.group != group)
+          budget_note($sformatf("core %0d slot %0d: group %0d ended its staging, the model stages group %0d",
+                                core, target, refusal.group, group));
+        if (refusal.group != group) refuse_bad++;
+      end
+
+      for (int k = 0; k < limit; k++) begin
         while (link < cores && !mask[link]) link++;
         if (link >= cores || !group_ready(core, group, snap_cycle(slot))) break;
         item     = pick(core, group, snap_cycle(slot), snap_cycle(slot));
         item.due = target;
         staged_q[core][link].push_back(item);
         link++;
+        made++;
       end
+      if (refusal.made < 0) return;
+
+      // Picks the staging would have made with no refusal. A refusal that
+      // comes after the group has run out of cells leaves nothing out, and
+      // the picks before it may then be fewer than its staging cycle.
+      links_left = 0;
+      for (int l = link; l < cores; l++) if (mask[l]) links_left++;
+      would = eligible_cells(core, group, snap_cycle(slot));
+      if (would > links_left) would = links_left;
+      would += made;
+      if (made != refusal.made || made > refusal.stage_cycle ||
+          (would > made && made != refusal.stage_cycle)) begin
+        refuse_bad++;
+        budget_note($sformatf("core %0d slot %0d: the core ended the staging in staging cycle %0d after %0d picks, the model makes %0d and would make %0d",
+                              core, target, refusal.stage_cycle, refusal.made, made, would));
+      end
+      if (would == made) begin
+        refuse_dry++;
+        return;
+      end
+      refuse_count++;
+      refuse_unmade += would - made;
+      entry.target                              = target;
+      entry.om                                  = group;
+      entry.unmade                              = would - made;
+      entry.stage_cycle                         = refusal.stage_cycle;
+      shortfall[core][mod_of(target, HistSlots)] = entry;
     endfunction
 
     // Static cells of a link that will not have left by the end of slot + 1
@@ -774,7 +950,9 @@ package mqv_dis_model_pkg;
     endfunction
 
     function void core_slot_start(int core, int slot);
-      int shift;
+      int       shift;
+      bit       quiet;
+      bit [7:0] defer;
 
       update_row(core, slot);
 
@@ -785,12 +963,28 @@ package mqv_dis_model_pkg;
       shift = held_shift(core, slot + StageLead);
       if (shift >= 0) stage(core, slot, slot + StageLead, shift);
 
+      // Groups that the read budget deferred keep their pointers and deficits
+      defer = '0;
+      if (follow_budget && budget_defer[core].exists(slot)) begin
+        defer = budget_defer[core][slot];
+        budget_defer[core].delete(slot);
+      end
+
       // Static picks
-      if (held_shift(core, slot + PickLead) >= 0 || busy_groups[core] == '0) return;
+      quiet = held_shift(core, slot + PickLead) >= 0 || busy_groups[core] == '0;
       for (int om = 0; om < cores; om++) begin
-        if (group_ready(core, om, snap_cycle(slot)) && stage_busy_to[core][om] < slot &&
+        bit would;
+        would = !quiet && group_ready(core, om, snap_cycle(slot)) && stage_busy_to[core][om] < slot &&
             tx_enable[core][link_of(core, om)] &&
-            static_behind(core, link_of(core, om), slot) < StaticHeld) begin
+            static_behind(core, link_of(core, om), slot) < StaticHeld;
+        if (defer[om] && would) defer_count++;
+        if (defer[om] && !would) begin
+          defer_idle++;
+          budget_note($sformatf("core %0d slot %0d: group %0d deferred by the core, the model's group makes no pick",
+                                core, slot, om));
+        end
+        if (defer[om]) continue;
+        if (would) begin
           cell_t item;
           item     = pick(core, om, snap_cycle(slot), snap_cycle(slot));
           item.due = slot + PickLead;
@@ -1010,11 +1204,29 @@ package mqv_dis_model_pkg;
       end
     endfunction
 
+    // Rows of the three slots before the first step, which the cells of that
+    // step carry. No cell has joined by then, so each row follows its
+    // thresholds from the reset row of 0.
+    function void prime_rows(int slot);
+      for (int k = RowLag; k >= 1; k--) begin
+        apply_load(slot - k);
+        for (int c = 0; c < cores; c++) begin
+          for (int om = 0; om < cores; om++) begin
+            if (0 >= load_on[c]) row_reg[c][om] = 1'b1;
+            else if (0 < load_off[c]) row_reg[c][om] = 1'b0;
+          end
+          row_hist[c][mod_of(slot - k, HistSlots)] = row_reg[c];
+        end
+      end
+    endfunction
+
     function void step(int slot);
+      if (first_step < 0) prime_rows(slot);
       apply_tx_enable(slot);
       for (int c = 0; c < cores; c++) table_clear(c, slot - 1);
       take_copies(slot);
       apply_lead(slot);
+      apply_load(slot);
       lead_hist[mod_of(slot, HistSlots)] = lead;
       if (sent_slot < 0 && arb_core >= 0) arbiter_snapshot(slot - 1);
 
@@ -1038,6 +1250,7 @@ package mqv_dis_model_pkg;
         if (sent_shift[0] >= 0) window_dis_slots++;
       end
       sent_slot = slot;
+      if (first_step < 0) first_step = slot;
       last_step = slot;
     endfunction
 

@@ -97,6 +97,44 @@ package mqv_tb_dis_pkg;
   int               obs_sleep_from;
 
   // ==========================================================================
+  // Read budget seen at the dispatcher probes, by core
+  // ==========================================================================
+
+  typedef struct {
+    longint cycle;
+    int     group;
+    int     stage_cycle;
+  } bud_refusal_t;
+
+  // Deferred groups by pick slot, refusals and staging handshakes by
+  // discharge slot
+  bit           [ 7:0] bud_defer        [NumCores][int];
+  bud_refusal_t        bud_refusal      [NumCores][int];
+  int                  bud_staged       [NumCores][int];
+  longint              bud_select_off;
+  longint              bud_index_bad;
+  longint              bud_target_bad;
+  longint              bud_refuse_twice;
+  int                  bud_shown;
+
+  // ==========================================================================
+  // LOAD_THRESH of every core, followed on its APB port
+  // ==========================================================================
+
+  typedef struct {
+    int slot;
+    int on_count;
+    int off_count;
+  } load_at_t;
+
+  localparam logic [31:0] LoadThreshReset = 32'h0004_0008;
+
+  logic      [31:0] load_shadow       [NumCores];
+  logic      [31:0] load_active       [NumCores];
+  int               commit_slot       [NumCores];
+  load_at_t         load_changes      [NumCores][$];
+
+  // ==========================================================================
   // Configuration images for the model
   // ==========================================================================
 
@@ -119,6 +157,12 @@ package mqv_tb_dis_pkg;
   // ==========================================================================
 
   bit               mdl_built;
+  longint           mdl_bud_deferred;
+  longint           mdl_bud_idle;
+  longint           mdl_bud_refused;
+  longint           mdl_bud_unmade;
+  longint           mdl_bud_dry;
+  longint           mdl_bud_bad;
   longint           mdl_dis_slots     [NumCores];
   longint           mdl_dis_late      [NumCores];
   longint           mdl_idle_fill     [NumCores][NumLinks];
@@ -169,6 +213,120 @@ package mqv_tb_dis_pkg;
     cfg_load_off       = 4;
     cfg_lead_changes.delete();
     need_sleep_hold    = 0;
+    for (int c = 0; c < NumCores; c++) begin
+      bud_defer[c].delete();
+      bud_refusal[c].delete();
+      bud_staged[c].delete();
+    end
+    for (int c = 0; c < NumCores; c++) begin
+      load_shadow[c] = LoadThreshReset;
+      load_active[c] = LoadThreshReset;
+      commit_slot[c] = -1;
+      load_changes[c].delete();
+    end
+    bud_select_off   = 0;
+    bud_index_bad    = 0;
+    bud_target_bad   = 0;
+    bud_refuse_twice = 0;
+    bud_shown        = 0;
+  endfunction
+
+  function automatic void bud_show(string what);
+    if (bud_shown < 10) $display("  read budget probe: %s", what);
+    bud_shown++;
+  endfunction
+
+  // Discharge slot of a seven-bit target seen in slot, which lies 3 to 6
+  // slots ahead for every staging request and refusal
+  function automatic int bud_target_slot(int slot, int target);
+    int ahead;
+    ahead = ((target - slot) % FeTableSlots + FeTableSlots) % FeTableSlots;
+    if (ahead < 3 || ahead > 6) bud_target_bad++;
+    return slot + ahead;
+  endfunction
+
+  // Phase 2 of a pick slot, with the groups that the budget deferred
+  function automatic void bud_note_select(int core, longint cycle, bit [7:0] deferred);
+    int slot;
+    slot = int'(cycle / CyclesPerSlot);
+    if (cycle % CyclesPerSlot != 2) begin
+      bud_select_off++;
+      bud_show($sformatf("core %0d cycle %0d: pick select in phase %0d", core, cycle,
+                         cycle % CyclesPerSlot));
+    end
+    if (deferred != '0) bud_defer[core][slot] = deferred;
+  endfunction
+
+  // A staging pick refused in cycle. Staging cycle 0 is phase 2 of T - 6.
+  function automatic void bud_note_refusal(int core, int group, longint cycle, int target,
+                                           int cycles_left);
+    bud_refusal_t refusal;
+    int           slot;
+    int           from_phase;
+    slot       = bud_target_slot(int'(cycle / CyclesPerSlot), target);
+    from_phase = int'(cycle - (longint'(slot - 6) * CyclesPerSlot + 2));
+    refusal.cycle       = cycle;
+    refusal.group       = group;
+    refusal.stage_cycle = 8 - cycles_left;
+    if (refusal.stage_cycle != from_phase) begin
+      bud_index_bad++;
+      bud_show($sformatf("core %0d group %0d cycle %0d: refusal in staging cycle %0d by the counter, %0d by the slot phase of discharge slot %0d",
+                         core, group, cycle, refusal.stage_cycle, from_phase, slot));
+    end
+    if (bud_refusal[core].exists(slot)) bud_refuse_twice++;
+    else bud_refusal[core][slot] = refusal;
+  endfunction
+
+  // A staging request handshaken in cycle
+  function automatic void bud_note_staged(int core, longint cycle, int target);
+    int slot;
+    slot = bud_target_slot(int'(cycle / CyclesPerSlot), target);
+    if (bud_staged[core].exists(slot)) bud_staged[core][slot]++;
+    else bud_staged[core][slot] = 1;
+  endfunction
+
+  // One cycle of the APB port of a core. A commit copies the shadow at the
+  // edge that ends phase 0 of its slot, ahead of a write in that cycle
+  // (interface sections 9.1 and 9.3). The at-slot mode counts slots from the
+  // core's first sync pulse in slot sync_base.
+  function automatic void dis_note_apb(int core, longint cycle, bit in_reset, bit write,
+                                       logic [11:0] addr, logic [31:0] data, int sync_base);
+    int slot;
+    slot = int'(cycle / CyclesPerSlot);
+    if (in_reset) begin
+      load_shadow[core] = LoadThreshReset;
+      commit_slot[core] = -1;
+      if (load_active[core] != LoadThreshReset)
+        load_changes[core].push_back('{slot: slot, on_count: 8, off_count: 4});
+      load_active[core] = LoadThreshReset;
+      return;
+    end
+    if (cycle % CyclesPerSlot == 0 && commit_slot[core] == slot) begin
+      if (load_shadow[core] != load_active[core])
+        load_changes[core].push_back('{slot: slot, on_count: int'(load_shadow[core][13:0]),
+                                       off_count: int'(load_shadow[core][29:16])});
+      load_active[core] = load_shadow[core];
+      commit_slot[core] = -1;
+    end
+    if (!write) return;
+    if (addr == RegLoadThresh) load_shadow[core] = data;
+    if (addr == RegCommit)
+      commit_slot[core] = data[16] ? slot + int'(16'(data[15:0] - 16'(slot - sync_base))) :
+          slot + 1;
+  endfunction
+
+  // Deferred group-slots and refused stagings with their staging slot in
+  // [first, end)
+  function automatic void bud_counts(int first, int end_slot, output longint deferred,
+                                     output longint refused);
+    deferred = 0;
+    refused  = 0;
+    for (int c = 0; c < NumCores; c++) begin
+      foreach (bud_defer[c][slot])
+      if (slot >= first && slot < end_slot) deferred += $countones(bud_defer[c][slot]);
+      foreach (bud_refusal[c][slot])
+      if (slot - 6 >= first && slot - 6 < end_slot) refused++;
+    end
   endfunction
 
   // Cells of one core in one slot, from the shift checker. Nothing is kept
@@ -183,6 +341,22 @@ package mqv_tb_dis_pkg;
   // ==========================================================================
   // Model hooks of the scoreboard's comparison
   // ==========================================================================
+
+  // Deferrals of slot and the ended stagings of slot + 6, ahead of the step
+  // that stages them. The picks of an ended staging are its handshakes.
+  function automatic void dis_model_budget(mqv_dis_model m, int slot);
+    int target;
+    int made;
+    if (!m.follow_budget) return;
+    target = slot + 6;
+    for (int c = 0; c < NumCores; c++) begin
+      if (bud_defer[c].exists(slot)) m.defer_groups(c, slot, bud_defer[c][slot]);
+      if (!bud_refusal[c].exists(target)) continue;
+      made = bud_staged[c].exists(target) ? bud_staged[c][target] : 0;
+      m.refuse_stage(c, target, bud_refusal[c][target].group, made,
+                     bud_refusal[c][target].stage_cycle);
+    end
+  endfunction
 
   // Link activity of slot into the model, ahead of the step that needs it
   function automatic void dis_model_links(mqv_dis_model m, int slot);
@@ -229,6 +403,10 @@ package mqv_tb_dis_pkg;
     m.set_row_age(cfg_row_age);
     m.set_load(cfg_load_on, cfg_load_off);
     m.set_quiet_until(sync_slot[arb_core] + cfg_lead + 4);
+    for (int c = 0; c < NumCores; c++)
+    foreach (load_changes[c][k])
+    m.change_load(c, load_changes[c][k].slot, load_changes[c][k].on_count,
+                  load_changes[c][k].off_count);
     foreach (cfg_lead_changes[k]) m.change_lead(cfg_lead_changes[k].slot, cfg_lead_changes[k].lead);
   endfunction
 
@@ -280,6 +458,12 @@ package mqv_tb_dis_pkg;
     mdl_asleep_due   = m.asleep_due;
     mdl_asleep_holds = m.asleep_holds;
     mdl_share      = m.discharge_share();
+    mdl_bud_deferred = m.defer_count;
+    mdl_bud_idle     = m.defer_idle;
+    mdl_bud_refused  = m.refuse_count;
+    mdl_bud_unmade   = m.refuse_unmade;
+    mdl_bud_dry      = m.refuse_dry;
+    mdl_bud_bad      = m.refuse_bad;
   endfunction
 
   // Printed and checked after the departure comparison
@@ -288,6 +472,17 @@ package mqv_tb_dis_pkg;
         "  discharge: %s, model %0d orders, %0d discharge slots at core 0, %0d late, same-shift check %0d slots, %0d fabric discharge slots",
         mdl_built ? "compared with the arbiter on" : "rows and decisions zero, compared as static",
         mdl_arb_orders, mdl_dis_slots[0], mdl_dis_late[0], shift_slots, shift_fe_dis_slots);
+    if (mdl_bud_deferred + mdl_bud_idle + mdl_bud_refused + mdl_bud_dry + bud_select_off +
+        bud_index_bad + bud_target_bad + bud_refuse_twice != 0)
+      $display("  read budget: %0d deferred group-slots and %0d ended stagings (%0d picks left out) followed, %0d refusals after the group ran out of cells, %0d deferrals of an idle group, %0d stagings unlike the model's, %0d probe readings out of place",
+               mdl_bud_deferred, mdl_bud_refused, mdl_bud_unmade, mdl_bud_dry, mdl_bud_idle,
+               mdl_bud_bad, bud_select_off + bud_index_bad + bud_target_bad + bud_refuse_twice);
+    if (must_match) begin
+      check_eq(mdl_bud_idle, 0, "model: groups deferred by the core that would not pick (interface 15.6)");
+      check_eq(mdl_bud_bad, 0, "model: stagings ended by the core unlike the model's (interface 15.6)");
+      check_eq(bud_select_off + bud_index_bad + bud_target_bad + bud_refuse_twice, 0,
+               "read budget probes out of place against the slot phase");
+    end
     if (!mdl_built) return;
     $display("  discharge: %0d core-slots compared, %0d rows, %0d routes, %0d decision fields differ",
              cmp_slots, cmp_row_bad, cmp_route_bad, cmp_dec_bad);
