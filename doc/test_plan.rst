@@ -77,7 +77,7 @@ The checks below run in every chassis test.
        resequencer releases and host output beats) have not changed for 500
        slots, and the cycle of their last change
 
-The read budget of interface section 15.6 defers static picks and ends
+The read budget of interface section 6.4 defers static picks and ends
 stagings by the banks that hold the cells, which the ports do not show. The
 model therefore takes these decisions from the dispatcher of every core,
 brought out by the chassis wrapper in the table below, and predicts all
@@ -895,11 +895,9 @@ compare departures with the model. They judge them by the dequeue
 handshakes above, by the order and spacing of the class 0 cells at the TX
 ports in the static case, and by delivery.
 
-Every cell of ``chassis_pwr_banks_six_off`` is written while
-``PWR_CTRL.bank_sleep`` is 1, so the read budget of interface section 15.6
-acts until the last of them has been read, which is past the last departure
-of each round. The test holds the departures to the bound L + e of that
-section against the model without the budget, by the checks of
+``chassis_pwr_banks_six_off`` holds the departures, against the model
+without the budget, to the bound L of interface section 15.6 plus the slots
+in which the core deferred the group, by the checks of
 ``chassis_pwr_banks_six_held``. It also compares every departure slot and
 row exactly with the model that takes the core's deferrals, as
 ``chassis_pwr_banks_six_stage`` does with its ended stagings. The rows can
