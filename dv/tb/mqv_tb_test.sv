@@ -659,9 +659,8 @@ module mqv_tb_test
   endtask
 
   // Targets of the measurement run, after the model comparison. The delay
-  // target is held against the model of section 6 without the read budget,
-  // because the target bounds the delay that the core adds, and the model
-  // that follows the core's deferrals already contains it.
+  // target is held against the model without the read budget, because the
+  // target bounds the delay that the core adds, deferrals included.
   function automatic void measure_report();
     real    offered_pct;
     longint deferred;
@@ -675,7 +674,7 @@ module mqv_tb_test
         "  measured: offered %0d bytes, delivered %0.3f%%, mean first-stage delay %0.4f slots against model %0.4f (%0.4f following the read budget), %0d out of order, %0d duplicated",
         win_offered_bytes, offered_pct, cmp_obs_mean, cmp_free_mean, cmp_model_mean, n_order,
         n_dup);
-    $display("  measured: read budget deferred %0d group-slots and ended %0d stagings in the window",
+    $display("  measured: read budget deferred %0d group-slots and refused a pick in %0d stagings in the window",
              deferred, refused);
     if (measure_small) begin
       crd_ctrl_report();
