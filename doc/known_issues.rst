@@ -452,6 +452,21 @@ design. None of them fails a test on main.
        moves that cell up to two slots past the bound L (review finding
        J4). Interface sections 6.4 and 15.6 give no bound for either. Found
        by reasoning, not tested.
+   * - read budget, spread banks
+     - The read budget of interface section 6.4 counts every dequeue request
+       as if all were on one bank, so it also defers picks that spread banks
+       would read in time. With bank sleep off the chassis tests deferred 6
+       group-slots beside 51,519 cells in ``chassis_uniform95``, 73 beside
+       72,349 in ``chassis_dis_td90``, 115 beside 72,349 in
+       ``chassis_dis_skew`` and 184 beside 77,696 in ``crd_short_pkts``,
+       and ended no staging. Each deferral delays its group's later cells by
+       a slot. A budget counted per bank would defer fewer, but needs the
+       bank of each picked cell when the pick is made, which the buffer
+       knows only once the cells before it in its VOQ have been read. The
+       reference model takes the deferrals from the core. It does not check
+       that the groups that pick are the first ones from the pointer, nor
+       the bound of five deferred groups while no group stages, which
+       section 6.4 leaves to check.
    * - read budget, ended stagings
      - When the read budget of interface section 6.4 ends a staging, the
        links without a pick send IDLE fill in a discharge slot that the
