@@ -507,8 +507,8 @@ task automatic test_crd_td_free();
   traffic_run(run_slots);
   drain(40_000, 3_000);
   crd_expect_built();
-  sb_model_compare(quantum, first_slot, slot_i, 0);
-  free_mean = cmp_model_mean;
+  sb_model_compare(quantum, first_slot, slot_i, 0, 0);
+  free_mean = cmp_free_mean;
   sb_model_compare(quantum, first_slot, slot_i, 1);
   $display("  mean first-stage delay %0.4f slots, model with credits %0.4f, without %0.4f",
            cmp_obs_mean, cmp_model_mean, free_mean);
@@ -522,13 +522,14 @@ task automatic test_crd_td_free();
 endtask
 
 // The target run of trans-diagonal traffic with credits provisioned: its
-// mean first-stage delay against the model without credit rules
+// mean first-stage delay against the model without credit rules or the
+// core's read budget deferrals
 task automatic crd_free_target();
   real obs_mean;
   real free_mean;
   obs_mean = cmp_obs_mean;
-  sb_model_compare(quantum, first_slot, slot_i, 0);
-  free_mean = cmp_model_mean;
+  sb_model_compare(quantum, first_slot, slot_i, 0, 0);
+  free_mean = cmp_free_mean;
   $display("  measured: mean first-stage delay %0.4f slots, model without credit rules %0.4f",
            obs_mean, free_mean);
   check(obs_mean <= 1.1 * free_mean && obs_mean >= 0.9 * free_mean, $sformatf(
