@@ -185,7 +185,7 @@ package mqv_dis_model_pkg;
     // Input-side credits, off until a test feeds grants
     mqv_credit_in         credit;
 
-    // Read budget of section 15.6, taken from the cores when followed
+    // Read budget of section 6.4, taken from the cores when followed
     bit                   follow_budget;
     bit             [7:0] budget_defer       [         MaxCores] [int];
     refusal_t             budget_refusal     [         MaxCores] [int];
@@ -683,7 +683,7 @@ package mqv_dis_model_pkg;
     endfunction
 
     // ------------------------------------------------------------------------
-    // Read budget (section 15.6), fed from the core ahead of the step
+    // Read budget (section 6.4), fed from the core ahead of the step
     // ------------------------------------------------------------------------
 
     // Groups that the core deferred in the static picks of slot
@@ -717,8 +717,9 @@ package mqv_dis_model_pkg;
           voq  = voq_index(core, om, port, cls);
           room = voq_cells[voq];
           if (credit.enabled) begin
-            room = credit.granted_by(voq, cycle - CreditLagCycles) - credit.picks_all(voq);
-            if (room > voq_cells[voq]) room = voq_cells[voq];
+            longint allowed;
+            allowed = credit.pick_room(voq, cycle);
+            if (allowed < room) room = allowed;
           end
           if (room > 0) total += int'(room);
         end
@@ -893,10 +894,11 @@ package mqv_dis_model_pkg;
         refusal = budget_refusal[core][target];
         budget_refusal[core].delete(target);
         limit = refusal.made;
-        if (refusal.group != group)
+        if (refusal.group != group) begin
+          refuse_bad++;
           budget_note($sformatf("core %0d slot %0d: group %0d ended its staging, the model stages group %0d",
                                 core, target, refusal.group, group));
-        if (refusal.group != group) refuse_bad++;
+        end
       end
 
       for (int k = 0; k < limit; k++) begin

@@ -719,7 +719,12 @@ package mqv_model_pkg;
     // presented up to cycle - 2
     function bit may_pick(int voq, longint cycle);
       if (!enabled) return 1;
-      return granted_by(voq, cycle - CreditLagCycles) > picks_all(voq);
+      return pick_room(voq, cycle) > 0;
+    endfunction
+
+    // Picks that the grants presented up to cycle - 2 still allow
+    function longint pick_room(int voq, longint cycle);
+      return granted_by(voq, cycle - CreditLagCycles) - picks_all(voq);
     endfunction
 
     function void take(int voq, longint cycle);

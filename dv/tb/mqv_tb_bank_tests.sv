@@ -1202,6 +1202,20 @@ task automatic bank_stage_grant(int round, output int applied);
   bank_commit_at(applied);
 endtask
 
+// Discharge settings of the staging cases: the lead, the chassis latency,
+// LOAD_THRESH 0 in the cores other than the source and LOAD_ON 16383 in the
+// source. TX holes are counted once at the end.
+task automatic bank_stage_setup();
+  int applied;
+  tx_gaps_ok = 1;
+  apb_write_all(RegArbMaxLat, 32'(2 * bank_hop + 1));
+  apb_write_all(RegArbLead, 32'(BankStageLead));
+  for (int x = 0; x < cores_n; x++)
+    apb_write(x, RegLoadThresh, (x == BankSixCore) ? BankStageLoadOff : 32'd0);
+  dis_commit_all(applied);
+  cfg_lead_changes.push_back('{slot: applied, lead: BankStageLead});
+endtask
+
 // Case of the staging picks. The cores other than the source hold
 // LOAD_THRESH 0, so their rows are full on every OM without a discharge
 // pending. The source holds a LOAD_ON of 16383, so its row stays 0 until
@@ -1211,7 +1225,6 @@ endtask
 // while the cells are held in bank 0. With +bank_control bank sleep is
 // switched off before the packets.
 task automatic test_pwr_banks_six_stage();
-  int applied;
   int granted;
   int load_at;
   bit control;
@@ -1224,13 +1237,7 @@ task automatic test_pwr_banks_six_stage();
   // A staged cell that misses its queue leaves a pair_seq hole behind it.
   // The monitor counts the holes instead of failing on each cell, so that
   // the checks below report them once each.
-  tx_gaps_ok = 1;
-  apb_write_all(RegArbMaxLat, 32'(2 * bank_hop + 1));
-  apb_write_all(RegArbLead, 32'(BankStageLead));
-  for (int x = 0; x < cores_n; x++)
-    apb_write(x, RegLoadThresh, (x == BankSixCore) ? BankStageLoadOff : 32'd0);
-  dis_commit_all(applied);
-  cfg_lead_changes.push_back('{slot: applied, lead: BankStageLead});
+  bank_stage_setup();
   first_slot   = slot_i;
   bank_pick_on = 1;
 
@@ -1258,11 +1265,10 @@ task automatic test_pwr_banks_six_stage();
 endtask
 
 // Case of bank sleep switched off. Steps 1 and 2 without discharge slots,
-// with PWR_CTRL 0 committed just before the grants. Every cell of the run
-// is written with bank sleep on, so the read budget acts until the last of
-// them is read. The departures are held to the bound L + e of the model
-// without the budget, and exactly to the model that takes the core's
-// deferrals. With +bank_control bank sleep stays on.
+// with PWR_CTRL 0 committed just before the grants. The departures are held
+// to the bound L of the model without the budget plus the deferred slots,
+// and exactly to the model that takes the core's deferrals. With
+// +bank_control bank sleep stays on.
 task automatic test_pwr_banks_six_off();
   int granted;
   bit control;
@@ -1447,8 +1453,7 @@ task automatic gather_stage_runs(string what, int from);
     if (slot < from || slot >= from + GatherRunWindow) continue;
     shift  = bank_route[slot];
     toward = 0;
-    for (int k = 0; k < BankSixPkts; k++)
-    if (shift == (GatherOm[k] - BankSixCore + NumCores) % NumCores) toward = 1;
+    for (int k = 0; k < BankSixPkts; k++) if (shift == gather_link(k)) toward = 1;
     list = {list, $sformatf(" %0d/%0d", slot, shift)};
     if (toward && slot == last + 1) run++;
     else run = toward ? 1 : 0;
@@ -1510,7 +1515,6 @@ endtask
 // and the static picks between them all take class 0 cells from the one
 // bank.
 task automatic test_pwr_banks_gather_stage();
-  int applied;
   int first;
   int shift;
   bank_six_settings();
@@ -1519,13 +1523,7 @@ task automatic test_pwr_banks_gather_stage();
   set_sinks(100, 100);
 
   // Holes are counted once at the end, as in the six-packet staging case
-  tx_gaps_ok = 1;
-  apb_write_all(RegArbMaxLat, 32'(2 * bank_hop + 1));
-  apb_write_all(RegArbLead, 32'(BankStageLead));
-  for (int x = 0; x < cores_n; x++)
-    apb_write(x, RegLoadThresh, (x == BankSixCore) ? BankStageLoadOff : 32'd0);
-  dis_commit_all(applied);
-  cfg_lead_changes.push_back('{slot: applied, lead: BankStageLead});
+  bank_stage_setup();
   first_slot   = slot_i;
   bank_pick_on = 1;
 

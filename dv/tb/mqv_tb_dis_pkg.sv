@@ -217,8 +217,6 @@ package mqv_tb_dis_pkg;
       bud_defer[c].delete();
       bud_refusal[c].delete();
       bud_staged[c].delete();
-    end
-    for (int c = 0; c < NumCores; c++) begin
       load_shadow[c] = LoadThreshReset;
       load_active[c] = LoadThreshReset;
       commit_slot[c] = -1;
@@ -285,6 +283,11 @@ package mqv_tb_dis_pkg;
     else bud_staged[core][slot] = 1;
   endfunction
 
+  // LOAD_THRESH value that a core applies from slot
+  function automatic load_at_t load_at(int slot, logic [31:0] value);
+    return '{slot: slot, on_count: int'(value[13:0]), off_count: int'(value[29:16])};
+  endfunction
+
   // One cycle of the APB port of a core. A commit copies the shadow at the
   // edge that ends phase 0 of its slot, ahead of a write in that cycle
   // (interface sections 9.1 and 9.3). The at-slot mode counts slots from the
@@ -297,14 +300,13 @@ package mqv_tb_dis_pkg;
       load_shadow[core] = LoadThreshReset;
       commit_slot[core] = -1;
       if (load_active[core] != LoadThreshReset)
-        load_changes[core].push_back('{slot: slot, on_count: 8, off_count: 4});
+        load_changes[core].push_back(load_at(slot, LoadThreshReset));
       load_active[core] = LoadThreshReset;
       return;
     end
     if (cycle % CyclesPerSlot == 0 && commit_slot[core] == slot) begin
       if (load_shadow[core] != load_active[core])
-        load_changes[core].push_back('{slot: slot, on_count: int'(load_shadow[core][13:0]),
-                                       off_count: int'(load_shadow[core][29:16])});
+        load_changes[core].push_back(load_at(slot, load_shadow[core]));
       load_active[core] = load_shadow[core];
       commit_slot[core] = -1;
     end
@@ -478,8 +480,8 @@ package mqv_tb_dis_pkg;
                mdl_bud_deferred, mdl_bud_refused, mdl_bud_unmade, mdl_bud_dry, mdl_bud_idle,
                mdl_bud_bad, bud_select_off + bud_index_bad + bud_target_bad + bud_refuse_twice);
     if (must_match) begin
-      check_eq(mdl_bud_idle, 0, "model: groups deferred by the core that would not pick (interface 15.6)");
-      check_eq(mdl_bud_bad, 0, "model: stagings ended by the core unlike the model's (interface 15.6)");
+      check_eq(mdl_bud_idle, 0, "model: groups deferred by the core that would not pick (interface 6.4)");
+      check_eq(mdl_bud_bad, 0, "model: stagings ended by the core unlike the model's (interface 6.4)");
       check_eq(bud_select_off + bud_index_bad + bud_target_bad + bud_refuse_twice, 0,
                "read budget probes out of place against the slot phase");
     end

@@ -845,21 +845,10 @@ package mqv_tb_sb_pkg;
     for (int slot = first_slot; slot <= last_slot; slot++) begin
       sb_model_feed(model, slot, next_arrival, next_grant, next_append);
       model.step(slot);
-      if (!follow_budget) begin
-        while (model.pop_departure(d)) begin
-          int unsigned id;
-          int          arrival;
-          id      = int'(d.id);
-          arrival = arr_slot_of.exists(id) ? arr_slot_of[id] : -1;
-          if (arrival >= win_first && arrival < win_end) begin
-            model_sum += d.slot - arrival;
-            model_count++;
-          end
-        end
-        continue;
+      if (follow_budget) begin
+        crd_trace_show(slot);
+        dis_model_slot(model, slot);
       end
-      crd_trace_show(slot);
-      dis_model_slot(model, slot);
       while (model.pop_departure(
           d
       )) begin
@@ -870,11 +859,11 @@ package mqv_tb_sb_pkg;
         pred.index   = d.cell_index;
         pred.voq     = voq_of.exists(id) ? voq_of[id] : -1;
         pred.arrival = arr_slot_of.exists(id) ? arr_slot_of[id] : -1;
-        pred_q[d.core][d.link].push_back(pred);
         if (pred.arrival >= win_first && pred.arrival < win_end) begin
           model_sum += pred.slot - pred.arrival;
           model_count++;
         end
+        if (follow_budget) pred_q[d.core][d.link].push_back(pred);
       end
     end
     if (!follow_budget) begin
