@@ -46,6 +46,26 @@ package mqv_pkg;
       SPrepSlots:       6
   };
 
+  // Layout build with smaller buffers. Logic per VOQ, port, link and beat
+  // is kept, and only the RAM depths and the counts sized from them shrink.
+  localparam mqv_cfg_t MqvLayoutCfg = '{
+      NumCores:         8,
+      NumPorts:         8,
+      NumLinks:         8,
+      NumClasses:       4,
+      IbufCells:        2048,
+      IbufBanks:        8,
+      EbufCells:        1024,
+      EbufBanks:        8,
+      WindowCells:      64,
+      MaxPktCells:      40,
+      TxStaticDepth:    4,
+      TxDischargeDepth: 5,
+      EligLagSlots:     3,
+      PickLeadSlots:    4,
+      SPrepSlots:       6
+  };
+
   // ==========================================================================
   // Fixed format constants
   // ==========================================================================

@@ -54,3 +54,31 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export MACRO_PLACE_HALO = 2 2
+
+# ============================================================================
+# Layout
+# ============================================================================
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.60
+export CORE_ASPECT_RATIO = 1
+
+# Blocks past 40,000 cells are laid out with the buffers of MqvLayoutCfg,
+# set on the top by make pnr (MQV_LAYOUT=1) and never by make synth
+LAYOUT_REDUCED = mqv_reseq mqv_ibm mqv_ebm mqv_host_ingress mqv_ecs mqv_credit mqv_dispatch \
+                 mqv_segmenter mqv_ing_admit mqv_ebm_banks mqv_ebm_reasm mqv_ebm_pktq \
+                 mqv_ebm_master mqv_ebm_alloc mqv_ebm_free mqv_ebm_linkq mqv_ecs_port \
+                 mqv_dispatch_group mqv_ibm_voq mqv_ibm_wr mqv_ibm_deq mqv_ibm_pwr \
+                 mqv_reseq_check mqv_reseq_age mqv_reseq_store
+ifeq ($(MQV_LAYOUT)$(filter $(DESIGN_NAME),$(LAYOUT_REDUCED)),1$(DESIGN_NAME))
+export VERILOG_TOP_PARAMS = Cfg mqv_pkg::MqvLayoutCfg
+endif
+
+# The reset tree is buffered by repair_design before clock tree synthesis,
+# so the reset cut of the constraints file is lifted there and recovery and
+# removal are timed and repaired from then on
+export PRE_CTS_TCL = $(SYN_DIR)/pnr_reset.tcl
+
+# The timing repair of the clock tree step runs in pnr_cts.tcl instead
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(SYN_DIR)/pnr_cts.tcl
