@@ -246,11 +246,45 @@ $(SYN_WORK)/%.rpt: $(wildcard rtl/*.sv) $(RTL_F) syn/config.mk syn/constraints.s
 	cat $(SYN_WORK)/$*.time $(SYN_WORK)/reports/asap7/$*/base/timing.rpt >$@
 	@cat $@
 
-# No layout configuration exists yet (syn/config.mk sets up synthesis only),
-# so the target stops with an error rather than pass without a run
+# Layout of each block by the OpenROAD flow to the routed design, then the
+# sign-off checks of syn/pnr_check.tcl and the gate-level reset check. A
+# block's report is kept only when it passed, so a failed block is run again
+# by the next call. The summary fails on any block without a passing report.
+#
+# Units up to about 40,000 cells are laid out whole. Larger units are laid
+# out whole with the buffers of MqvLayoutCfg, except the fabric links, which
+# are laid out link unit by link unit.
+PNR_WHOLE   := mqv_slot_timer mqv_reset_sync mqv_restart mqv_load_mon mqv_arbiter mqv_regs
+PNR_REDUCED := mqv_reseq mqv_credit mqv_ecs mqv_dispatch mqv_host_ingress mqv_ibm mqv_ebm
+PNR_LINK    := mqv_link_rx mqv_link_pm mqv_pair_seq mqv_link_tx
+PNR_DESIGNS ?= $(PNR_WHOLE) $(PNR_LINK) $(PNR_REDUCED)
+PNR_WORK    := $(abspath $(BUILD))/pnr
+PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+               DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) NUM_CORES=$(JOBS) \
+               LAYOUT_REDUCED="$(PNR_REDUCED)"
+
 pnr:
-	@echo "pnr: the layout flow is not built, no floorplan, placement or routing is configured" >&2
-	@exit 1
+	@mkdir -p $(PNR_WORK)
+	-$(MAKE) --no-print-directory -k $(foreach d,$(PNR_DESIGNS),$(PNR_WORK)/$(d).rpt)
+	@fail=0; for d in $(PNR_DESIGNS); do \
+	  if [ -f $(PNR_WORK)/$$d.rpt ]; then echo "pnr $$d: pass"; \
+	  elif [ -f $(PNR_WORK)/$$d.check ]; then echo "pnr $$d: $$(grep -h -E '^(result|gate reset)' $(PNR_WORK)/$$d.check | tr '\n' ' ')"; fail=1; \
+	  else echo "pnr $$d: FAIL, the flow stopped (log in $(PNR_WORK)/$$d.log)"; fail=1; fi; \
+	done; exit $$fail
+
+$(PNR_WORK)/%.rpt: $(wildcard rtl/*.sv) $(RTL_F) syn/config.mk syn/constraints.sdc syn/pnr_reset.tcl \
+                   syn/pnr_cts.tcl syn/pnr_check.tcl syn/gate_reset.py
+	@mkdir -p $(PNR_WORK)
+	rm -f $(PNR_WORK)/$*.check
+	$(PNR_FLOW) DESIGN_NAME=$* finish >$(PNR_WORK)/$*.log 2>&1 || { tail -n 20 $(PNR_WORK)/$*.log; exit 1; }
+	$(PNR_FLOW) DESIGN_NAME=$* NUM_CORES=1 run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl \
+	  RUN_LOG_NAME_STEM=pnr_check >>$(PNR_WORK)/$*.log 2>&1
+	cp $(PNR_WORK)/reports/asap7/$*/base/pnr_check.rpt $(PNR_WORK)/$*.check
+	python3 syn/gate_reset.py $(PNR_WORK)/results/asap7/$*/base/6_final.v $* $(PNR_WORK)/gate/$* \
+	  2>&1 | tail -n 1 >>$(PNR_WORK)/$*.check
+	@cat $(PNR_WORK)/$*.check
+	grep -q '^result *pass' $(PNR_WORK)/$*.check && grep -q '^gate reset: pass' $(PNR_WORK)/$*.check
+	cp $(PNR_WORK)/$*.check $@
 
 clean:
 	rm -rf $(BUILD)

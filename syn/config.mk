@@ -59,18 +59,32 @@ export MACRO_PLACE_HALO = 2 2
 # Layout
 # ============================================================================
 
-export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 export CORE_ASPECT_RATIO = 1
 
-# Blocks past 40,000 cells are laid out with the buffers of MqvLayoutCfg,
-# set on the top by make pnr (MQV_LAYOUT=1) and never by make synth
-LAYOUT_REDUCED = mqv_reseq mqv_ibm mqv_ebm mqv_host_ingress mqv_ecs mqv_credit mqv_dispatch \
-                 mqv_segmenter mqv_ing_admit mqv_ebm_banks mqv_ebm_reasm mqv_ebm_pktq \
-                 mqv_ebm_master mqv_ebm_alloc mqv_ebm_free mqv_ebm_linkq mqv_ecs_port \
-                 mqv_dispatch_group mqv_ibm_voq mqv_ibm_wr mqv_ibm_deq mqv_ibm_pwr \
-                 mqv_reseq_check mqv_reseq_age mqv_reseq_store
-ifeq ($(MQV_LAYOUT)$(filter $(DESIGN_NAME),$(LAYOUT_REDUCED)),1$(DESIGN_NAME))
+# Units carry thousands of ports, so pins take two layers each way at every
+# track, and the blocks with the most ports per cell are given a larger core
+# to reach the perimeter their pins need
+export IO_PLACER_H     = M4 M6
+export IO_PLACER_V     = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+PIN_BOUND = mqv_reseq mqv_load_mon mqv_regs mqv_credit mqv_ecs
+ifneq ($(filter $(DESIGN_NAME),$(PIN_BOUND)),)
+export CORE_UTILIZATION ?= 20
+endif
+
+# The reset synchronizer is a few cells, so its core is set by hand
+ifeq ($(DESIGN_NAME),mqv_reset_sync)
+export DIE_AREA  = 0 0 12 12
+export CORE_AREA = 1 1 11 11
+else
+export CORE_UTILIZATION ?= 40
+endif
+
+# make pnr names the blocks laid out with the buffers of MqvLayoutCfg in
+# LAYOUT_REDUCED, and make synth names none
+ifneq ($(filter $(DESIGN_NAME),$(LAYOUT_REDUCED)),)
 export VERILOG_TOP_PARAMS = Cfg mqv_pkg::MqvLayoutCfg
 endif
 
