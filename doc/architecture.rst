@@ -511,8 +511,8 @@ placement the reset port drives every asynchronous reset pin of a unit with no
 buffer tree, so the constraints file cuts the paths into those pins, and a
 path from the reset into a data pin, a clock-gate enable or a port is timed
 like any other. The flow carries the constraints as read at synthesis into
-every later stage, so the cut would also hold in layout, and recovery and
-removal are not timed (``doc/known_issues.rst`` section 2). The report of a
+every later stage, so recovery and removal are not timed in ``make synth``.
+Layout lifts the cut once the reset tree is buffered (section 5). The report of a
 unit is written to ``BUILD/syn/<unit>.rpt`` and lists its size, its worst path
 and the worst path of each of its ten worst register pairs.
 
@@ -1019,3 +1019,107 @@ in each bank's RAM wrapper are most of the logic of ``mqv_ibm``, ahead of
 the VOQ tables. Section 2 of
 ``doc/known_issues.rst`` lists the units whose synthesis or timing has not
 finished.
+
+5 Layout
+========
+
+``make pnr`` takes each block through the stock OpenROAD flow on ASAP7, from
+the RTL to the routed design, with the settings of ``syn/config.mk`` and the
+constraints of ``syn/constraints.sdc``, the same clock and port delays as
+synthesis. The blocks are the units of ``mqv_core``, laid out one by one as
+the table below gives. Units up to about 40,000 cells are laid out whole at
+full size. Larger units are laid out whole with the buffers of
+``MqvLayoutCfg`` (2,048 ingress cells, 1,024 egress cells and a window of 64
+cells), which keeps every VOQ, port, link and 512-bit beat and shrinks only
+the RAM depths and the counts sized from them. The fabric links are laid out
+by their own units (``mqv_link_tx``, ``mqv_link_rx``, ``mqv_pair_seq`` and
+``mqv_link_pm``), because eight of each make ``mqv_link`` over a million
+cells.
+
+.. list-table:: Blocks of ``make pnr``
+   :header-rows: 1
+
+   * - Size
+     - Blocks
+   * - whole, full size
+     - ``mqv_slot_timer``, ``mqv_reset_sync``, ``mqv_restart``,
+       ``mqv_load_mon``, ``mqv_arbiter``, ``mqv_regs``
+   * - by link unit, full size
+     - ``mqv_link_rx``, ``mqv_link_pm``, ``mqv_pair_seq``, ``mqv_link_tx``
+   * - whole, ``MqvLayoutCfg``
+     - ``mqv_reseq``, ``mqv_credit``, ``mqv_ecs``, ``mqv_dispatch``,
+       ``mqv_host_ingress``, ``mqv_ibm``, ``mqv_ebm``
+
+The core is sized from the cell area at 40% utilisation, and at 20% for the
+units with the most ports per cell, whose pins set the perimeter. Pins are
+placed on M4 and M6 and on M5 and M7 at every track. The constraints cut the
+paths into asynchronous reset pins for synthesis, where the reset net has no
+buffer tree. A hook before clock tree synthesis lifts the cut, so recovery
+and removal are timed and repaired from then on.
+
+The minimum port delays are taken at the clock port, while the flops sit at
+the end of a clock tree of about 300 ps at the slow corner. Every registered
+input is therefore short by the insertion delay and takes a chain of hold
+buffers. On ``mqv_link_rx`` that is 6,845 buffers, 16% of its area, more
+than the resizer's default share of new buffers, so the repair after the
+clock tree runs in its own hook with that share raised.
+
+A block passes when the checks of ``syn/pnr_check.tcl`` pass on the routed
+design with its extracted parasitics and propagated clocks: no open signal
+net, no violation in the router's DRC report, a minimum and a maximum delay
+on every port, and no negative setup or hold slack, recovery and removal
+included, at the slow (WC) and the fast (BC) corner. Its routed netlist must
+also leave reset from X in Icarus with every control output known
+(``syn/gate_reset.py``). A data output counts as known while its valid is
+low. The report of a block is written to ``BUILD/pnr/<block>.rpt`` when it
+passes and to ``BUILD/pnr/<block>.check`` when it fails, and ``make pnr``
+fails on any block without a passing report. ``doc/known_issues.rst``
+section 2 gives the blocks that were not laid out to the end.
+
+.. list-table:: Routed blocks at 384 MHz (``make pnr``)
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Die (um)
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - Result
+   * - ``mqv_slot_timer``
+     - 169
+     - 8.6 x 8.6
+     - +824.8
+     - +22.8
+     - pass
+   * - ``mqv_reset_sync``
+     - 14
+     - 12.0 x 12.0
+     - +1,632.6
+     - +23.2
+     - pass
+   * - ``mqv_restart``
+     - 2,532
+     - 28.7 x 28.7
+     - +746.7
+     - +10.3
+     - pass
+   * - ``mqv_link_pm``
+     - 350
+     - 11.6 x 11.6
+     - +622.7
+     - +17.5
+     - pass, earlier pin settings
+   * - ``mqv_link_rx``
+     - 33,666
+     - 89.7 x 89.7
+     - +96.3
+     - +11.7
+     - pass, earlier pin settings
+
+Cells count every placed standard cell but fillers and taps, hold buffers
+included. Every routed block has no open net and no router DRC violation,
+and its netlist leaves reset with every control output known. The first
+three rows come from the settings of this release. ``mqv_link_pm`` and
+``mqv_link_rx`` were routed with pins on M4 and M5 only, two tracks apart,
+and were not laid out again after the pin settings changed.
+

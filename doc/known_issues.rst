@@ -59,10 +59,13 @@ complete in this release. The table gives the effect of each.
        enable is not known. ``unit_clkgate`` compares one gated and one held
        TX and RX link pair with their sleep control, and the chassis checks
        the gates only in ``chassis_pwr_sleep``.
-   * - coverage, formal and layout (``make coverage``, ``make formal``,
-       ``make pnr``)
-     - not run in this release. No layout configuration exists, so
-       ``make pnr`` stops with an error.
+   * - coverage and formal (``make coverage``, ``make formal``)
+     - not run in this release.
+   * - the synthesized netlist in one top-level test
+     - not run. The whole core has not been synthesized (section 2), and
+       a chassis of eight gate-level cores in a simulator is beyond this
+       machine. Each routed block leaves reset from X in Icarus with its
+       control outputs known (``make pnr``).
 
 2 Missed targets
 ================
@@ -174,21 +177,33 @@ make target that measured it.
        section 4). It still runs from a dequeue request through the decode
        and the allocator into the link RAM write data, and from the ports
        through both into ``cell_ready_o``, which has only 40% of the period.
-   * - no negative setup or hold slack at the slow and fast corners,
-       recovery and removal of the reset tree included
-     - Recovery and removal are not timed in any run. The constraints
-       file cuts every path into an asynchronous reset pin
-       (``syn/constraints.sdc``).
-     - The cut is needed before placement, where one cell drives every
-       reset pin and the timer gives the net a slew of tens of
-       nanoseconds. The flow reads the constraints file once, at
-       synthesis, and writes the constraints as read into the file that
-       every later stage loads, so no setting in the constraints file can
-       cut these paths in the synthesis timing alone. A layout run must
-       remove the cut after synthesis (OpenSTA's
-       ``unset_path_exceptions`` in a floorplan hook) and time recovery
-       and removal on the buffered reset tree at both corners. Layout is
-       not built. This is an open sign-off item.
+   * - every block laid out and routed with no negative setup or hold
+       slack at both corners, no router DRC violation and every net
+       routed (``make pnr``)
+     - Five blocks pass (``doc/architecture.rst`` section 5):
+       ``mqv_slot_timer``, ``mqv_reset_sync``, ``mqv_restart``,
+       ``mqv_link_pm`` and ``mqv_link_rx``, the last two with earlier pin
+       settings and not laid out again. ``mqv_pair_seq`` reached global
+       routing with setup +14.4 ps and hold +46.9 ps (estimates from the
+       global routes), and the router was killed for memory at 17.0 GB in
+       its second pass, after the first left 23,823 violations.
+       ``mqv_load_mon`` reached global routing with setup +25.9 ps and hold
+       +40.1 ps and was killed for memory at 17.5 GB at 60% of the first
+       pass (4,510 violations), while the other router ran. ``mqv_arbiter``
+       reached global routing with setup +7.8 ps and hold +38.4 ps and no
+       overflow, and was stopped at 60% of the first detailed pass. The
+       smaller-buffer ``mqv_reseq`` (85,376 cells in synthesis, 33,594 pins)
+       was stopped in global placement. ``mqv_regs``, ``mqv_link_tx``,
+       ``mqv_credit``, ``mqv_ecs``, ``mqv_dispatch``, ``mqv_host_ingress``,
+       ``mqv_ibm`` and ``mqv_ebm`` were not laid out.
+     - The detailed router needs about 17 GB for 30,000 to 45,000 cells
+       on ASAP7 here, so two such blocks at once exceed the 24 GB of this
+       machine, and its first pass of ``mqv_arbiter`` (75,697 cells after
+       placement) had 21,098 violations at 60% after 49 min at 15.4 GB. At that rate the blocks over 100,000 cells take hours
+       each on eight cores, and several need more memory than the 24 GB
+       of this machine. ``mqv_ibm`` also fails synthesis timing (row
+       above). Recovery and removal are timed only in layout, so they are
+       known only for the blocks that were routed.
    * - every path between two units within one cycle
      - Not timed. ``make synth`` times each unit alone with 30% of the
        period as input and output delay on every port, so each unit may
@@ -285,6 +300,13 @@ design. None of them fails a test on main.
 
    * - Unit
      - Weakness
+   * - every unit, layout
+     - The minimum port delays are taken at the clock port, so every
+       registered input of a laid-out unit takes hold buffers for the whole
+       insertion delay of its clock tree (about 300 ps at the slow corner).
+       ``mqv_link_rx`` took 6,845 of them, 16% of its area. On the chip the
+       neighbouring unit launches from the same tree, so most of these
+       buffers would not be needed there. The constraints were not changed.
    * - ingress buffer manager, timing
      - The dequeue read and the write allocation have no cycle to spare
        between them. Eight static reads of one bank handshaken in phase 3

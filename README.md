@@ -118,13 +118,14 @@ AXI4-Stream masters. One clock of 384 MHz drives the whole core.
 | `rtl/` | the design, `mqv_core.f` file list, lint waivers |
 | `dv/` | chassis testbench (`tb/`), reference model (`model/`), unit testbenches (`unit/`), Murphi models (`murphi/`), test list and inputs (`tests/`), mutant table (`mutants/`), scripts |
 | `doc/` | interface specification, design description, test plan, design review, known issues |
-| `syn/` | elaboration script and flow configuration |
+| `syn/` | elaboration script, flow configuration and constraints, layout hooks and checks |
 | `sw/` | register header |
 
 ## Use
 
-The tools are Verilator 5.052, Yosys with slang, slang, Python 3 and, for
-`make model`, Debian's rumur package.
+The tools are Verilator 5.052, Yosys with slang, slang, Python 3, for
+`make model` Debian's rumur package, and for `make synth` and `make pnr` the
+OpenROAD flow scripts with ASAP7 (`FLOW_HOME`) and Icarus Verilog.
 
 | Command | What it does |
 |---|---|
@@ -135,7 +136,7 @@ The tools are Verilator 5.052, Yosys with slang, slang, Python 3 and, for
 | `make sweep` | runs the reference model's load sweep (outside CI) |
 | `make mutants` | runs the deliberate test bugs of `dv/mutants/table.tsv` on copies |
 | `make synth` | OpenROAD flow synthesis of each unit alone on ASAP7, timed at 384 MHz at the slow corner (outside CI) |
-| `make pnr` | stops with an error, because the layout flow is not built (outside CI) |
+| `make pnr` | OpenROAD flow layout of each unit on ASAP7 (whole, with smaller buffers past 40,000 cells, the fabric links by link unit), checked for open nets, router DRC, port delays, setup and hold at both corners and a gate-level reset from X in Icarus; fails on any block that misses (outside CI) |
 
 `.ci/run` runs `make ci`, which is `make lint`, `make elab`, `make test`
 and `make mutants` in one make with one job per core. The builds, the tests
@@ -199,6 +200,7 @@ shorter dequeue chain, and have not been measured again.
 | `mqv_host_ingress` before the run flag and the staging in RAM, on commit 6e8f07e | 408,921 cells, 60,819 flops, no macro, worst setup slack -14,030 ps on 9,504 ends, every one in the top 5,000 reached from `rst_ni` through the unbuffered reset net (listed); with `rst_ni` excluded, a separate timer run gives +481 ps, synthesis 38 min 53 s wall (33 min 24 s of Yosys processor time) | `make synth` |
 | `mqv_ibm` synthesized and timed at 384 MHz, slow corner, on commit d4d5e18 | 588,214 cells, 14,321 flops, 384 macros (256 `fakeram7_256x256`, 128 `fakeregfile_128x64`), worst setup slack -3,024 ps on 68,546 ends, from the dequeue requests through the write allocator (listed), synthesis 47 min 35 s wall (41 min 31 s of Yosys processor time) | `make synth` |
 | `mqv_ibm` after the dequeue chain was shortened, on commit 49d9aec | 680,494 cells, 14,606 flops, 384 macros, worst setup slack -1,227 ps on 45,124 ends, from the dequeue requests through the write allocator into the free-list count (listed), synthesis 27 min 15 s wall (18 min 57 s of Yosys processor time) | `make synth` |
+| layout of the units at 384 MHz, both corners, on the settings of commit 54ab1a3 or earlier | `mqv_slot_timer`, `mqv_reset_sync`, `mqv_restart`, `mqv_link_pm` and `mqv_link_rx` routed with no open net, no router DRC violation, no negative setup or hold slack and a known reset from X; `mqv_link_rx` 33,666 cells, setup +96.3 ps; the other units not routed (listed, `doc/architecture.rst` section 5) | `make pnr` |
 | `mqv_core`, hierarchical | no figure: stopped after 61 min in technology mapping at 9.8 GB, when the machine ran out of memory (listed) | `make synth` |
 | `mqv_credit` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 170,855 cells, 13,826 flops, no macro, worst setup slack +390 ps, synthesis 21 min 35 s wall (17 min 16 s of Yosys processor time) | `make synth` |
 | `mqv_load_mon` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 45,154 cells, 1,752 flops, no macro, worst setup slack +616 ps, synthesis 4 min 33 s wall (4 min 02 s of Yosys processor time) | `make synth` |
