@@ -201,6 +201,7 @@ shorter dequeue chain, and have not been measured again.
 | `mqv_ibm` synthesized and timed at 384 MHz, slow corner, on commit d4d5e18 | 588,214 cells, 14,321 flops, 384 macros (256 `fakeram7_256x256`, 128 `fakeregfile_128x64`), worst setup slack -3,024 ps on 68,546 ends, from the dequeue requests through the write allocator (listed), synthesis 47 min 35 s wall (41 min 31 s of Yosys processor time) | `make synth` |
 | `mqv_ibm` after the dequeue chain was shortened, on commit 49d9aec | 680,494 cells, 14,606 flops, 384 macros, worst setup slack -1,227 ps on 45,124 ends, from the dequeue requests through the write allocator into the free-list count (listed), synthesis 27 min 15 s wall (18 min 57 s of Yosys processor time) | `make synth` |
 | layout of the units at 384 MHz, both corners, on the settings of commit 54ab1a3 or earlier | `mqv_slot_timer`, `mqv_reset_sync`, `mqv_restart`, `mqv_link_pm` and `mqv_link_rx` routed with no open net, no router DRC violation, no negative setup or hold slack and a known reset from X; `mqv_link_rx` 33,666 cells, setup +96.3 ps; the other units not routed (listed, `doc/architecture.rst` section 5) | `make pnr` |
+| every unit of `SYN_DESIGNS` synthesized and timed at 384 MHz on commit 653f56b, one `make synth` from a clean clone, two units at a time on a loaded machine | all 16 finished in 5 h 42 min; no failing end in 15, worst `mqv_link` +4.5 ps and `mqv_dispatch` +12.6 ps; `mqv_ibm` -2,940.5 ps on 52,849 ends (listed) | `make synth` |
 | `mqv_core`, hierarchical | no figure: stopped after 61 min in technology mapping at 9.8 GB, when the machine ran out of memory (listed) | `make synth` |
 | `mqv_credit` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 170,855 cells, 13,826 flops, no macro, worst setup slack +390 ps, synthesis 21 min 35 s wall (17 min 16 s of Yosys processor time) | `make synth` |
 | `mqv_load_mon` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 45,154 cells, 1,752 flops, no macro, worst setup slack +616 ps, synthesis 4 min 33 s wall (4 min 02 s of Yosys processor time) | `make synth` |
