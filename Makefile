@@ -228,8 +228,9 @@ SYN_DESIGNS ?= mqv_reseq mqv_link_rx mqv_ebm mqv_dispatch mqv_host_ingress mqv_i
                mqv_arbiter mqv_load_mon mqv_credit mqv_ecs mqv_link_tx mqv_pair_seq mqv_regs \
                mqv_restart mqv_link mqv_slot_timer
 SYN_WORK    := $(abspath $(BUILD))/syn
-SYN_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-               DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) NUM_CORES=$(JOBS)
+FLOW         = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+               DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(JOBS)
+SYN_FLOW     = $(FLOW) WORK_HOME=$(SYN_WORK)
 
 synth: $(foreach d,$(SYN_DESIGNS),$(SYN_WORK)/$(d).rpt)
 
@@ -259,9 +260,7 @@ PNR_REDUCED := mqv_reseq mqv_credit mqv_ecs mqv_dispatch mqv_host_ingress mqv_ib
 PNR_LINK    := mqv_link_rx mqv_link_pm mqv_pair_seq mqv_link_tx
 PNR_DESIGNS ?= $(PNR_WHOLE) $(PNR_LINK) $(PNR_REDUCED)
 PNR_WORK    := $(abspath $(BUILD))/pnr
-PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-               DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) NUM_CORES=$(JOBS) \
-               LAYOUT_REDUCED="$(PNR_REDUCED)"
+PNR_FLOW     = $(FLOW) WORK_HOME=$(PNR_WORK) LAYOUT_REDUCED="$(PNR_REDUCED)"
 
 pnr:
 	@mkdir -p $(PNR_WORK)

@@ -68,16 +68,14 @@ export CORE_ASPECT_RATIO = 1
 export IO_PLACER_H     = M4 M6
 export IO_PLACER_V     = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-
-PIN_BOUND = mqv_reseq mqv_load_mon mqv_regs mqv_credit mqv_ecs
-ifneq ($(filter $(DESIGN_NAME),$(PIN_BOUND)),)
-export CORE_UTILIZATION ?= 20
-endif
+PIN_BOUND              = mqv_reseq mqv_load_mon mqv_regs mqv_credit mqv_ecs
 
 # The reset synchronizer is a few cells, so its core is set by hand
 ifeq ($(DESIGN_NAME),mqv_reset_sync)
 export DIE_AREA  = 0 0 12 12
 export CORE_AREA = 1 1 11 11
+else ifneq ($(filter $(DESIGN_NAME),$(PIN_BOUND)),)
+export CORE_UTILIZATION ?= 20
 else
 export CORE_UTILIZATION ?= 40
 endif
