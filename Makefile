@@ -252,9 +252,9 @@ $(SYN_WORK)/%.rpt: $(wildcard rtl/*.sv) $(RTL_F) syn/config.mk syn/constraints.s
 # block's report is kept only when it passed, so a failed block is run again
 # by the next call. The summary fails on any block without a passing report.
 #
-# Units up to about 40,000 cells are laid out whole. Larger units are laid
-# out whole with the buffers of MqvLayoutCfg, except the fabric links, which
-# are laid out link unit by link unit.
+# The units of PNR_REDUCED are laid out whole with the buffers of
+# MqvLayoutCfg, the fabric links link unit by link unit, and every other unit
+# whole at full size.
 PNR_WHOLE   := mqv_slot_timer mqv_reset_sync mqv_restart mqv_load_mon mqv_arbiter mqv_regs
 PNR_REDUCED := mqv_reseq mqv_credit mqv_ecs mqv_dispatch mqv_host_ingress mqv_ibm mqv_ebm
 PNR_LINK    := mqv_link_rx mqv_link_pm mqv_pair_seq mqv_link_tx

@@ -46,9 +46,9 @@ set_load 2.0 [all_outputs]
 
 # Before placement the reset net has no buffer tree, so the timer sees one
 # cell driving every asynchronous reset pin and gives the net a slew of tens
-# of nanoseconds. Paths into those pins are therefore cut. The flow writes
-# this file, as read at synthesis, into the constraints of every later
-# stage, so the cut also holds after the reset tree is buffered and recovery
-# and removal are timed in no run. A path from the reset into a data pin or
-# a port is timed.
+# of nanoseconds. Paths into those pins are therefore cut for synthesis.
+# Layout lifts the cut before clock tree synthesis (syn/pnr_reset.tcl), once
+# the reset tree is buffered, so recovery and removal are timed and repaired
+# from then on. A path from the reset into a data pin or a port is always
+# timed.
 set_false_path -to [all_registers -async_pins]
