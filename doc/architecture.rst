@@ -1027,14 +1027,15 @@ finished.
 the RTL to the routed design, with the settings of ``syn/config.mk`` and the
 constraints of ``syn/constraints.sdc``, the same clock and port delays as
 synthesis. The blocks are the units of ``mqv_core``, laid out one by one as
-the table below gives. Units up to about 40,000 cells are laid out whole at
-full size. Larger units are laid out whole with the buffers of
-``MqvLayoutCfg`` (2,048 ingress cells, 1,024 egress cells and a window of 64
-cells), which keeps every VOQ, port, link and 512-bit beat and shrinks only
-the RAM depths and the counts sized from them. The fabric links are laid out
-by their own units (``mqv_link_tx``, ``mqv_link_rx``, ``mqv_pair_seq`` and
-``mqv_link_pm``), because eight of each make ``mqv_link`` over a million
-cells.
+the table below gives. ``mqv_reseq``, ``mqv_credit``, ``mqv_ecs``,
+``mqv_dispatch``, ``mqv_host_ingress``, ``mqv_ibm`` and ``mqv_ebm`` are laid
+out whole with the buffers of ``MqvLayoutCfg`` (2,048 ingress cells, 1,024
+egress cells and a window of 64 cells), which keeps every VOQ, port, link and
+512-bit beat and shrinks only the RAM depths and the counts sized from them.
+The fabric links are laid out by link unit (``mqv_link_tx``, ``mqv_link_rx``,
+``mqv_pair_seq`` and ``mqv_link_pm``), because eight of each make
+``mqv_link`` over a million cells. Every other unit is laid out whole at full
+size.
 
 .. list-table:: Blocks of ``make pnr``
    :header-rows: 1

@@ -136,7 +136,7 @@ OpenROAD flow scripts with ASAP7 (`FLOW_HOME`) and Icarus Verilog.
 | `make sweep` | runs the reference model's load sweep (outside CI) |
 | `make mutants` | runs the deliberate test bugs of `dv/mutants/table.tsv` on copies |
 | `make synth` | OpenROAD flow synthesis of each unit alone on ASAP7, timed at 384 MHz at the slow corner (outside CI) |
-| `make pnr` | OpenROAD flow layout of each unit on ASAP7 (whole, with smaller buffers past 40,000 cells, the fabric links by link unit), checked for open nets, router DRC, port delays, setup and hold at both corners and a gate-level reset from X in Icarus; fails on any block that misses (outside CI) |
+| `make pnr` | OpenROAD flow layout of each unit on ASAP7 (`mqv_reseq`, `mqv_credit`, `mqv_ecs`, `mqv_dispatch`, `mqv_host_ingress`, `mqv_ibm` and `mqv_ebm` whole with the buffers of `MqvLayoutCfg`, the fabric links by link unit, and every other unit whole at full size), checked for open nets, router DRC, port delays, setup and hold at both corners and a gate-level reset from X in Icarus; fails on any block that misses (outside CI) |
 
 `.ci/run` runs `make ci`, which is `make lint`, `make elab`, `make test`
 and `make mutants` in one make with one job per core. The builds, the tests
