@@ -35,18 +35,24 @@ module mqv_ram_sp #(
 
   // The fakeram macros have no power-down pin. Power-down only holds them
   // disabled here, and the power switch belongs to the floorplan.
+  //
+  // Each row gates its own write enable. The write valid then drives one
+  // gate per row instead of every macro pin, which the unit's synthesis
+  // does not buffer across the wrapper's ports.
   for (genvar r = 0; r < Rows; r++) begin : g_row
     logic row_en;
+    logic row_we;
     if (Rows > 1) begin : g_sel
       assign row_en = en_i && !pd_i && (addr_i[AddrBits-1:8] == RowBits'(r));
     end else begin : g_one
       assign row_en = en_i && !pd_i;
     end
+    assign row_we = row_en && we_i;
     for (genvar c = 0; c < Cols; c++) begin : g_col
       fakeram7_256x256 u_macro (
           .clk    (clk_i),
           .ce_in  (row_en),
-          .we_in  (we_i),
+          .we_in  (row_we),
           .addr_in(addr_i[7:0]),
           .wd_in  (wdata_wide[c*MacroWidth+:MacroWidth]),
           .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth])
