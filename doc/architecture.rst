@@ -549,12 +549,12 @@ units that did not finish.
      - 38 min 53 s (33 min 24 s)
      - ``6e8f07e``
    * - ``mqv_ibm``
-     - 588,214
-     - 14,321
+     - 679,587
+     - 14,650
      - 384
-     - -3,024
-     - 47 min 35 s (41 min 31 s)
-     - ``d4d5e18``
+     - -791.7
+     - 23 min 12 s (22 min 54 s)
+     - ``a460d6a``
    * - ``mqv_credit``
      - 170,855
      - 13,826
@@ -660,13 +660,6 @@ units that did not finish.
      - +73.5
      - 92 min 10 s (28 min 43 s)
      - ``9e4a7cb``
-   * - ``mqv_ibm``, shortened dequeue chain
-     - 680,494
-     - 14,606
-     - 384
-     - -1,227
-     - 27 min 15 s (18 min 57 s)
-     - ``49d9aec``
    * - ``mqv_reseq``, entry ages
      - 152,800
      - 7,158
@@ -682,27 +675,29 @@ units that did not finish.
      - 23 min 02 s (8 min 26 s)
      - ``2f1a0fa``
 
-The ingress buffer manager fails on logic paths, with -3,024 ps on the worst
-of 68,546 failing ends over 69 cell levels. Its worst path starts at a
+The ingress buffer manager fails on logic paths, with -791.7 ps on the worst
+of 52,238 failing ends over 23 cell levels. Its worst path starts at a
 dequeue request (``deq_i``), decodes the banks that the dequeues read in
-``mqv_ibm_deq``, picks the write banks around them in the allocator
-(``u_wr/u_alloc``), forms the write addresses of the link RAMs in
-``mqv_ibm_wr`` and ends in the compare of the link RAM's read-write
-forwarding (``fwd_hit_q``). The same chain ends in the free-list heads
-(-2,887 ps) and in the RAM address pins (-2,790 ps), and the power
-controller's load sum has -2,076 ps. The chain of dequeue, allocation and
-write in one cycle is listed in ``doc/known_issues.rst`` section 2.
+``mqv_ibm_deq`` and selects a bank's RAM address between the read index and
+the free cell. That select drives the address pins of the bank's 32 cell RAM
+macros and the row decode of its descriptor RAM, a net of 39 pins (164 fF)
+that the per-module synthesis leaves unbuffered, and the path ends at a
+descriptor RAM read enable. The same select reaches the cell RAM address pins
+with -651.3 ps. The chain from ``deq_i`` through the write allocator
+(``u_wr/u_alloc``) into the free-list count has -635.8 ps over 51 levels.
+Each row of a cell RAM gates its own write enable, so a bank's write valid
+from the allocator drives one gate per row and not the 32 macro pins. The
+chain of dequeue, allocation and write in one cycle is listed in
+``doc/known_issues.rst`` section 2.
 
-The unit was then restructured, up to commit ``d88712e``. The dequeue decode
+The unit was restructured, up to commit ``d88712e``. The dequeue decode
 and the write allocation still share a cycle, for the reasons given in
 section 2.3, so the chain was shortened rather than cut. The allocator grants
 by rank against the count of usable banks, the parked links, drain steps,
 read indices and link write ports are decided for all channels or groups
 side by side and merged by balanced OR trees, the forwarding compare runs in
 the cycle after the access, and the power controller counts from registered
-vectors. Its ``make synth`` run was started at a machine load of about 30 and
-had not finished when this was written, so the table above keeps the figures
-of ``d4d5e18``. A generic synthesis made by hand (Yosys ``synth -noabc`` of
+vectors. A generic synthesis made by hand (Yosys ``synth -noabc`` of
 ``mqv_ibm`` with the RAM macros as black boxes, not part of ``make synth``)
 gives the cell counts in the table below.
 
@@ -828,9 +823,9 @@ each of the three units in the earlier runs.
      - ``gen_chan[5].u_segmenter/end_q[51]``
      - 34
    * - ``mqv_ibm``
-     - ``deq_i[30]``
-     - ``fwd_hit_q[1]``
-     - 69
+     - ``deq_i[125]``
+     - ``g_bank[4].u_desc/g_macro.g_row[4].g_col[0].u_macro/ren_in``
+     - 23
    * - ``mqv_credit``
      - ``core_id_i[0]``
      - ``ev_o[2]``

@@ -82,31 +82,22 @@ make target that measured it.
      - Reason
    * - every unit synthesized and timed at 384 MHz with no negative setup
        slack (``make synth``)
-     - ``mqv_ibm`` has -1,227 ps on 45,124 ends on commit ``49d9aec``, the
-       first ``make synth`` run of the unit that finished since the dequeue
-       chain was shortened (-3,024 ps on ``d4d5e18``), and -1,215.8 ps on
-       30,151 ends on commit ``d22ddee`` (676,304 cells, 14,650 flops), on
-       the path from ``deq_i`` into the free-list count over 50 levels.
-       On ``768e9a8``, which read each descriptor at every free for a bit
-       since removed, it had -1,393.8 ps on 68,229 ends (725,411 cells). On
-       ``7d76478``, with the descriptor read as on ``d22ddee`` again, it has
-       -2,940.5 ps on 52,849 ends (679,858 cells, 14,650 flops, 384 macros),
-       of which 1,625.7 ps is one allocator gate driving 48 pins (170 fF)
-       that the unit's synthesis leaves unbuffered. Its worst path runs
-       from a dequeue request (``deq_i``) through the dequeue decode and the
-       write allocator into the free-list count, over 54 cell levels. A
-       second restructuring gave each bank a one-cell write buffer and a
-       spare free cell, so that the allocator and ``cell_ready_o`` work from
-       registered bank state, and moved the data selects into one-hot
-       multiplexer instances. Its ``make synth`` run gave -1,053 ps on 4,018
-       ends (527,758 cells, 30,230 flops, 384 macros), on the path from
-       ``deq_i`` through the dequeue decode into the write enables of the 32
-       cell RAM macros of a bank, a net of 39 pins that the per-module
-       synthesis leaves unbuffered. It cost 15,440 flops, let a bank take a
-       new cell only every second cycle, and moved one cell of
+     - ``mqv_ibm`` has -791.7 ps on 52,238 ends on commit ``a460d6a``
+       (679,587 cells, 14,650 flops, 384 macros). Its worst path runs from a
+       dequeue request (``deq_i``) through the dequeue decode into the RAM
+       address select of a bank and ends at a descriptor RAM read enable,
+       over 23 cell levels. The select drives the address pins of the
+       bank's 32 cell RAM macros and the row decode of its descriptor RAM,
+       39 pins (164 fF) that the per-module synthesis leaves unbuffered. The
+       chain through the write allocator into the free-list count has
+       -635.8 ps. A restructuring that gave each bank a one-cell write
+       buffer and a spare free cell, so that the allocator and
+       ``cell_ready_o`` work from registered bank state, gave -1,053 ps on
+       4,018 ends (527,758 cells, 30,230 flops). It cost 15,440 flops, let a
+       bank take a new cell only every second cycle, and moved one cell of
        ``chassis_pwr_banks`` 12 slots past the model against the bound of
        10, with the cause not found, so it was not taken into the design.
-       After these two attempts the unit's timing is listed here.
+       After these attempts the unit's timing is listed here.
        ``mqv_regs`` keeps +161 ps on ``5ef0713``, and ``mqv_host_ingress``
        +251 ps and ``mqv_arbiter`` +587 ps on ``90a2d0f``, where none of
        them is reached from the reset port any longer. No path fails in the
@@ -174,9 +165,10 @@ make target that measured it.
        from the reads of the cycle before made about a quarter of the writes
        wait a cycle, which moved 20 cells of ``chassis_dis_td90`` to another
        slot. The chain was shortened instead (``doc/architecture.rst``
-       section 4). It still runs from a dequeue request through the decode
-       and the allocator into the link RAM write data, and from the ports
-       through both into ``cell_ready_o``, which has only 40% of the period.
+       section 4). Its worst path runs from a dequeue request through the
+       decode into the address select of a bank's RAMs, and the chain
+       through the allocator runs into the free-list count and, from the
+       ports, into ``cell_ready_o``, which has only 40% of the period.
    * - every block laid out and routed with no negative setup or hold
        slack at both corners, no router DRC violation and every net
        routed (``make pnr``)
@@ -307,6 +299,14 @@ design. None of them fails a test on main.
        ``mqv_link_rx`` took 6,845 of them, 16% of its area. On the chip the
        neighbouring unit launches from the same tree, so most of these
        buffers would not be needed there. The constraints were not changed.
+   * - gate-level reset check, cell RAM macros
+     - ``syn/gate_reset.py`` compiles the platform's Verilog model of
+       ``fakeram7_256x256``, whose timing block Icarus does not parse even
+       with ``-gno-specify`` (a syntax error at the edge-sensitive path of
+       its line 58). The check therefore fails to build for ``mqv_ibm`` and
+       ``mqv_ebm``, the blocks with that macro, and reports a failure, not a
+       pass. Neither block has been laid out, so the check has not run on
+       either. Found by a bench built beside the RAM wrapper.
    * - ingress buffer manager, timing
      - The dequeue read and the write allocation have no cycle to spare
        between them. Eight static reads of one bank handshaken in phase 3

@@ -222,6 +222,7 @@ shorter dequeue chain, and have not been measured again.
 | `mqv_ecs` synthesized and timed at 384 MHz, slow corner, on commit 43a6fb6 | 275,314 cells, 17,200 flops, no macro, worst setup slack +173.0 ps, from `acc_i` into the gap of a release lane, no failing path; synthesis 49 min 14 s wall at a load of about 20 | `make synth` |
 | `mqv_ecs` on commit 7d94318, before its grant counts took the hold last | 268,572 cells, 17,214 flops, no macro, worst setup slack -1,901.5 ps on 415 ends, from `peer_quiet_i` through the hold of the applied grants, the restart cut and the release sum into a port's ordinary count, 80 levels; synthesis 15 min 38 s | `make synth` |
 | `mqv_ibm` on commit 7d76478 | 679,858 cells, 14,650 flops, 384 macros, worst setup slack -2,940.5 ps on 52,849 ends, from the dequeue requests into the free-list count, 51 levels, of which 1,625.7 ps is one allocator gate driving 48 unbuffered pins (listed); -1,215.8 ps on d22ddee and -1,393.8 ps on 768e9a8; synthesis 19 min 40 s | `make synth` |
+| `mqv_ibm` with a write enable gate in each cell RAM row, on commit a460d6a, from a clean clone | 679,587 cells, 14,650 flops, 384 macros, worst setup slack -791.7 ps on 52,238 ends, from the dequeue requests through a bank's RAM address select into a descriptor RAM read enable, 23 levels; -635.8 ps through the write allocator into the free-list count (listed); synthesis 23 min 12 s wall (22 min 54 s of Yosys processor time); the same run on 8066857 gave -2,940.5 ps | `make synth` |
 | `mqv_regs` synthesized and timed at 384 MHz, slow corner, on commit 5ef0713 | 79,511 cells, 17,705 flops, no macro, worst setup slack +161 ps, no path from `rst_ni`, synthesis 26 min 29 s wall (5 min 16 s of Yosys processor time) | `make synth` |
 | `mqv_regs` before the run flag, on commit 6e8f07e | 79,582 cells, 17,702 flops, no macro, worst setup slack -49,846 ps from `rst_ni` to `pready` through the unbuffered reset net (listed); worst logic path +161 ps, synthesis 12 min 48 s wall (10 min 27 s of Yosys processor time) | `make synth` |
 
