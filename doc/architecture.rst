@@ -1100,22 +1100,21 @@ section 2 gives the blocks that were not laid out to the end.
      - +10.3
      - pass
    * - ``mqv_link_pm``
-     - 350
+     - 349
      - 11.6 x 11.6
-     - +622.7
-     - +17.5
-     - pass, earlier pin settings
+     - +625.6
+     - +17.8
+     - pass
    * - ``mqv_link_rx``
-     - 33,666
+     - 33,415
      - 89.7 x 89.7
-     - +96.3
-     - +11.7
-     - pass, earlier pin settings
+     - +129.1
+     - +12.8
+     - pass
 
 Cells count every placed standard cell but fillers and taps, hold buffers
 included. Every routed block has no open net and no router DRC violation,
-and its netlist leaves reset with every control output known. The first
-three rows come from the settings of this release. ``mqv_link_pm`` and
-``mqv_link_rx`` were routed with pins on M4 and M5 only, two tracks apart,
-and were not laid out again after the pin settings changed.
+and its netlist leaves reset with every control output known. Every row
+comes from one ``make pnr`` run on commit ``69df6ca``. The later commits
+change none of the RTL, settings or constraint commands of these blocks.
 

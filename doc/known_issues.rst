@@ -118,7 +118,8 @@ make target that measured it.
        ``177975f``) ``mqv_reseq`` has +104.3 ps (157,699 cells, 7,473
        flops), ``mqv_ecs`` +208.1 ps (261,706 cells, 17,209 flops) and
        ``mqv_ebm`` +101.0 ps (956,236 cells, 98,946 flops, 192 macros), none
-       with a failing end. On ``89b59ba`` ``mqv_arbiter`` has
+       with a failing end. With a write enable gate in each cell RAM row
+       (commit ``a460d6a``) ``mqv_ebm`` has +281.0 ps (956,252 cells). On ``89b59ba`` ``mqv_arbiter`` has
        +549.5 ps, ``mqv_load_mon`` +542.8 ps, ``mqv_regs`` +160.8 ps,
        ``mqv_restart`` +887.8 ps and ``mqv_slot_timer`` +898.0 ps.
        ``mqv_dispatch`` has no failing end and +69.3 ps on commit
@@ -174,8 +175,8 @@ make target that measured it.
        routed (``make pnr``)
      - Five blocks pass (``doc/architecture.rst`` section 5):
        ``mqv_slot_timer``, ``mqv_reset_sync``, ``mqv_restart``,
-       ``mqv_link_pm`` and ``mqv_link_rx``, the last two with earlier pin
-       settings and not laid out again. ``mqv_pair_seq`` reached global
+       ``mqv_link_pm`` and ``mqv_link_rx``, on commit ``69df6ca``.
+       ``mqv_pair_seq`` reached global
        routing with setup +14.4 ps and hold +46.9 ps (estimates from the
        global routes), and the router was killed for memory at 17.0 GB in
        its second pass, after the first left 23,823 violations.

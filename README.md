@@ -200,7 +200,7 @@ shorter dequeue chain, and have not been measured again.
 | `mqv_host_ingress` before the run flag and the staging in RAM, on commit 6e8f07e | 408,921 cells, 60,819 flops, no macro, worst setup slack -14,030 ps on 9,504 ends, every one in the top 5,000 reached from `rst_ni` through the unbuffered reset net (listed); with `rst_ni` excluded, a separate timer run gives +481 ps, synthesis 38 min 53 s wall (33 min 24 s of Yosys processor time) | `make synth` |
 | `mqv_ibm` synthesized and timed at 384 MHz, slow corner, on commit d4d5e18 | 588,214 cells, 14,321 flops, 384 macros (256 `fakeram7_256x256`, 128 `fakeregfile_128x64`), worst setup slack -3,024 ps on 68,546 ends, from the dequeue requests through the write allocator (listed), synthesis 47 min 35 s wall (41 min 31 s of Yosys processor time) | `make synth` |
 | `mqv_ibm` after the dequeue chain was shortened, on commit 49d9aec | 680,494 cells, 14,606 flops, 384 macros, worst setup slack -1,227 ps on 45,124 ends, from the dequeue requests through the write allocator into the free-list count (listed), synthesis 27 min 15 s wall (18 min 57 s of Yosys processor time) | `make synth` |
-| layout of the units at 384 MHz, both corners, on the settings of commit 54ab1a3 or earlier | `mqv_slot_timer`, `mqv_reset_sync`, `mqv_restart`, `mqv_link_pm` and `mqv_link_rx` routed with no open net, no router DRC violation, no negative setup or hold slack and a known reset from X; `mqv_link_rx` 33,666 cells, setup +96.3 ps; the other units not routed (listed, `doc/architecture.rst` section 5) | `make pnr` |
+| layout of the units at 384 MHz, both corners, one run on commit 69df6ca | `mqv_slot_timer`, `mqv_reset_sync`, `mqv_restart`, `mqv_link_pm` and `mqv_link_rx` routed with no open net, no router DRC violation, no negative setup or hold slack and a known reset from X; `mqv_link_rx` 33,415 cells, setup +129.1 ps, hold +12.8 ps; the other units not routed (listed, `doc/architecture.rst` section 5) | `make pnr` |
 | every unit of `SYN_DESIGNS` synthesized and timed at 384 MHz on commit 653f56b, one `make synth` from a clean clone, two units at a time on a loaded machine | all 16 finished in 5 h 42 min; no failing end in 15, worst `mqv_link` +4.5 ps and `mqv_dispatch` +12.6 ps; `mqv_ibm` -2,940.5 ps on 52,849 ends (listed) | `make synth` |
 | `mqv_core`, hierarchical | no figure: stopped after 61 min in technology mapping at 9.8 GB, when the machine ran out of memory (listed) | `make synth` |
 | `mqv_credit` synthesized and timed at 384 MHz, slow corner, on commit 6e8f07e | 170,855 cells, 13,826 flops, no macro, worst setup slack +390 ps, synthesis 21 min 35 s wall (17 min 16 s of Yosys processor time) | `make synth` |
@@ -223,6 +223,7 @@ shorter dequeue chain, and have not been measured again.
 | `mqv_ecs` on commit 7d94318, before its grant counts took the hold last | 268,572 cells, 17,214 flops, no macro, worst setup slack -1,901.5 ps on 415 ends, from `peer_quiet_i` through the hold of the applied grants, the restart cut and the release sum into a port's ordinary count, 80 levels; synthesis 15 min 38 s | `make synth` |
 | `mqv_ibm` on commit 7d76478 | 679,858 cells, 14,650 flops, 384 macros, worst setup slack -2,940.5 ps on 52,849 ends, from the dequeue requests into the free-list count, 51 levels, of which 1,625.7 ps is one allocator gate driving 48 unbuffered pins (listed); -1,215.8 ps on d22ddee and -1,393.8 ps on 768e9a8; synthesis 19 min 40 s | `make synth` |
 | `mqv_ibm` with a write enable gate in each cell RAM row, on commit a460d6a, from a clean clone | 679,587 cells, 14,650 flops, 384 macros, worst setup slack -791.7 ps on 52,238 ends, from the dequeue requests through a bank's RAM address select into a descriptor RAM read enable, 23 levels; -635.8 ps through the write allocator into the free-list count (listed); synthesis 23 min 12 s wall (22 min 54 s of Yosys processor time); the same run on 8066857 gave -2,940.5 ps | `make synth` |
+| `mqv_ebm` with a write enable gate in each cell RAM row, on commit a460d6a, from a clean clone | 956,252 cells, 98,946 flops, 192 macros, worst setup slack +281.0 ps from a master's request address to `drop_free_o`, no failing end, hold +19.4 ps at the fast corner; synthesis 37 min 13 s wall (36 min 49 s of Yosys processor time) | `make synth` |
 | `mqv_regs` synthesized and timed at 384 MHz, slow corner, on commit 5ef0713 | 79,511 cells, 17,705 flops, no macro, worst setup slack +161 ps, no path from `rst_ni`, synthesis 26 min 29 s wall (5 min 16 s of Yosys processor time) | `make synth` |
 | `mqv_regs` before the run flag, on commit 6e8f07e | 79,582 cells, 17,702 flops, no macro, worst setup slack -49,846 ps from `rst_ni` to `pready` through the unbuffered reset net (listed); worst logic path +161 ps, synthesis 12 min 48 s wall (10 min 27 s of Yosys processor time) | `make synth` |
 
