@@ -119,9 +119,10 @@ make target that measured it.
        flops), ``mqv_ecs`` +208.1 ps (261,706 cells, 17,209 flops) and
        ``mqv_ebm`` +101.0 ps (956,236 cells, 98,946 flops, 192 macros), none
        with a failing end. With a write enable gate in each cell RAM row
-       (commit ``a460d6a``) ``mqv_ebm`` has +281.0 ps (956,252 cells). On ``89b59ba`` ``mqv_arbiter`` has
-       +549.5 ps, ``mqv_load_mon`` +542.8 ps, ``mqv_regs`` +160.8 ps,
-       ``mqv_restart`` +887.8 ps and ``mqv_slot_timer`` +898.0 ps.
+       (commit ``a460d6a``) ``mqv_ebm`` has +281.0 ps (956,252 cells). On
+       ``89b59ba`` ``mqv_arbiter`` has +549.5 ps, ``mqv_load_mon``
+       +542.8 ps, ``mqv_regs`` +160.8 ps, ``mqv_restart`` +887.8 ps and
+       ``mqv_slot_timer`` +898.0 ps.
        ``mqv_dispatch`` has no failing end and +69.3 ps on commit
        ``d40284a`` (240,733 cells, 18,210 flops), on the path of 32 levels
        from ``slot_i`` through the join bins into a visible count. With the
@@ -176,10 +177,10 @@ make target that measured it.
      - Five blocks pass (``doc/architecture.rst`` section 5):
        ``mqv_slot_timer``, ``mqv_reset_sync``, ``mqv_restart``,
        ``mqv_link_pm`` and ``mqv_link_rx``, on commit ``69df6ca``.
-       ``mqv_pair_seq`` reached global
-       routing with setup +14.4 ps and hold +46.9 ps (estimates from the
-       global routes), and the router was killed for memory at 17.0 GB in
-       its second pass, after the first left 23,823 violations.
+       ``mqv_pair_seq`` reached global routing with setup +14.4 ps and
+       hold +46.9 ps (estimates from the global routes), and the router
+       was killed for memory at 17.0 GB in its second pass, after the first
+       left 23,823 violations.
        ``mqv_load_mon`` reached global routing with setup +25.9 ps and hold
        +40.1 ps and was killed for memory at 17.5 GB at 60% of the first
        pass (4,510 violations), while the other router ran. ``mqv_arbiter``
